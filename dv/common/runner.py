@@ -1,0 +1,112 @@
+import os
+import random
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+BUILD = Path(os.environ.get("THR_BUILD", ROOT / "build"))
+SIM = os.environ.get("THR_SIM", "verilator")
+
+VERILATOR_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "-Wno-WIDTHEXPAND",
+    "-Wno-WIDTHTRUNC",
+    "-Wno-UNUSEDSIGNAL",
+    "-Wno-UNUSEDPARAM",
+    "-Wno-PINCONNECTEMPTY",
+    "-Wno-DECLFILENAME",
+    "-Wno-GENUNNAMED",
+    "--timing",
+]
+
+
+def read_filelist(path, seen=None):
+    """Expand a .f list into source files, include dirs and defines."""
+    path = Path(path)
+    seen = seen if seen is not None else set()
+    sources, includes, defines = [], [], {}
+    for raw in path.read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            sub = (path.parent / line[3:].strip()).resolve()
+            if sub not in seen:
+                seen.add(sub)
+                s, i, d = read_filelist(sub, seen)
+                sources += s
+                includes += i
+                defines.update(d)
+        elif line.startswith("+incdir+"):
+            includes.append(str((path.parent / line[8:]).resolve()))
+        elif line.startswith("+define+"):
+            name, _, value = line[8:].partition("=")
+            defines[name] = value if value else 1
+        else:
+            sources.append(str((path.parent / line).resolve()))
+    return sources, includes, defines
+
+
+def run(
+    name,
+    top,
+    test_module,
+    sources=(),
+    filelists=(),
+    parameters=None,
+    defines=None,
+    seed=None,
+    testcase=None,
+    extra_env=None,
+    build_args=(),
+    test_dir=None,
+    module_dir=None,
+):
+    """Build a unit with Verilator and run one cocotb test module against it."""
+    all_sources, includes, all_defines = [], [str(RTL)], {}
+    for filelist in filelists:
+        s, i, d = read_filelist(filelist)
+        all_sources += s
+        includes += i
+        all_defines.update(d)
+    all_sources += [str(s) for s in sources]
+    all_defines.update(defines or {})
+    unique = list(dict.fromkeys(all_sources))
+
+    build_dir = BUILD / "sim" / name
+    runner = get_runner(SIM)
+    args = list(VERILATOR_ARGS) if SIM == "verilator" else []
+    if SIM == "verilator" and os.environ.get("THR_COVERAGE"):
+        args += ["--coverage-line", "--coverage-user"]
+    runner.build(
+        sources=unique,
+        includes=includes,
+        defines=all_defines,
+        parameters=parameters or {},
+        hdl_toplevel=top,
+        build_dir=build_dir,
+        build_args=args + list(build_args),
+        always=False,
+        timescale=("1ns", "1ps"),
+    )
+    paths = [str(ROOT / "dv"), str(module_dir or ROOT / "dv" / "tests"), os.environ.get("PYTHONPATH", "")]
+    env = {"PYTHONPATH": os.pathsep.join(paths)}
+    env.update(extra_env or {})
+    if seed is None:
+        seed = int(os.environ.get("THR_SEED", "1"))
+    runner.test(
+        hdl_toplevel=top,
+        test_module=test_module,
+        build_dir=build_dir,
+        test_dir=test_dir or build_dir,
+        seed=seed,
+        testcase=testcase,
+        extra_env=env,
+    )
