@@ -1,0 +1,2 @@
++define+THR_LAYOUT_SIZE
+-f thr_full.f
