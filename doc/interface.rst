@@ -1,0 +1,631 @@
+Thrips-AER interface specification
+====================================
+
+Thrips-AER carries spike events from the local cores of one chip quadrant
+to the endpoints subscribed to them and delivers the events that other
+endpoints send it. Every event reaches every subscribed endpoint exactly
+once, in the bin of its delivery tick, or a loss is reported. One instance
+serves one quadrant, so an endpoint is a (chip, quadrant) pair and a board
+of 16 chips has 64 endpoints.
+
+The block has one clock (``clk_i``, 360 MHz) and one active-low
+asynchronous reset (``rst_ni``). Everything on this page is seen at the
+ports of ``thr_top`` and in its registers.
+
+Sizes
+-----
+
+The sizes are fixed at build time. The full size is the product; the
+layout size is built for place and route.
+
+========================= ============================ ============================
+Parameter                 Full size                    Layout size
+========================= ============================ ============================
+Local cores (event ports) 32                           8
+Endpoints                 64                           32
+Send streams              2,048                        256
+Receive contexts          2,048                        256
+Multicast table entries   4,096                        1,024
+Retransmit buffer         2,048 flits, 256 slots of 8  same
+Reorder buffer            8,192 events, 512 blocks     same
+Timer wheel               1,024 slots of 8 cycles      same
+========================= ============================ ============================
+
+A send stream is a (local core, destination endpoint) pair and a receive
+context a (source endpoint, source core) pair. Every instance of a system
+is built with the same number of cores.
+
+Ports
+-----
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+========== === ===== ===========================================
+Port       Dir Width Description
+========== === ===== ===========================================
+clk_i      in  1     Clock
+rst_ni     in  1     Asynchronous reset, active low
+========== === ===== ===========================================
+
+Event ports
+~~~~~~~~~~~
+
+=========== === ======== ====================================================
+Port        Dir Width    Description
+=========== === ======== ====================================================
+ev_valid_i  in  cores    One valid per core
+ev_ready_o  out cores    One ready per core
+ev_data_i   in  64/core  Event of core c in bits [64c+63:64c]
+=========== === ======== ====================================================
+
+A transfer happens on a rising edge with valid and ready both high. Valid
+must be held, and the data stable, until ready. A port is ready only after
+the init sweep has ended and the first tick pulse has been seen, and only
+while its one-event input register is empty.
+
+Delivery port (AXI4-Stream master)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============== === ===== ==========================================================
+Port            Dir Width Description
+=============== === ===== ==========================================================
+m_axis_tvalid_o out 1     Beat valid
+m_axis_tready_i in  1     Beat accepted
+m_axis_tdata_o  out 128   Event 0 in bits [63:0], event 1 in bits [127:64]
+m_axis_tkeep_o  out 16    16'hffff two events, 16'h00ff one event, 16'h0000 empty tick
+m_axis_tlast_o  out 1     Last beat of a tick
+m_axis_tuser_o  out 17    Bit 16 error flag, bits [15:0] tick number
+=============== === ===== ==========================================================
+
+Every tick from the first release on is delivered as one or more beats,
+in tick order, and the last beat of a tick has TLAST. A tick without
+events is one beat with TKEEP clear. TUSER is the same on every beat of
+a tick. The error flag marks a tick that was released although a peer
+failed to close it, or whose stored data had an uncorrectable error. The
+order of events inside a tick is free. TVALID is low in reset and during
+the init sweep.
+
+APB4 slave
+~~~~~~~~~~
+
+========== === ===== =================================================
+Port       Dir Width Description
+========== === ===== =================================================
+psel_i     in  1     Select
+penable_i  in  1     Enable
+pwrite_i   in  1     Write
+paddr_i    in  12    Byte address, word aligned
+pwdata_i   in  32    Write data
+pstrb_i    in  4     Byte strobes (a write with any strobe clear is refused)
+pprot_i    in  3     Ignored
+prdata_o   out 32    Read data
+pready_o   out 1     Ready
+pslverr_o  out 1     Error
+========== === ===== =================================================
+
+Register accesses complete in the access phase's first cycle, from the
+first cycle after reset. Multicast table commands hold PREADY low until
+the table has answered, which is never before the init sweep ends. An
+access to an unmapped address, a write to a read-only register and a
+write with a partial strobe end with PSLVERR and change nothing.
+
+Tick and interrupt
+~~~~~~~~~~~~~~~~~~
+
+========== === ===== ==============================================================
+Port       Dir Width Description
+========== === ===== ==============================================================
+tick_i     in  1     One-cycle pulse from the timestep synchronizer
+tick_num_i in  16    Number of the tick that begins, valid with the pulse
+irq_o      out 1     OR of the enabled interrupt status bits, level
+========== === ===== ==============================================================
+
+Tick numbers must be consecutive modulo 2^16. Pulses must be at least 64
+cycles apart.
+
+Router port
+~~~~~~~~~~~
+
+================= === ===== ============================================================
+Port              Dir Width Description
+================= === ===== ============================================================
+link_down_o       out 1     High in reset and during the init sweep
+link_tx_valid_o   out 1     Flit valid
+link_tx_vc_o      out 1     Virtual channel of the flit (0 data, 1 control)
+link_tx_last_o    out 1     Last flit of a packet
+link_tx_flit_o    out 128   Flit
+link_tx_credit_i  in  2     Bit v returns one credit of VC v
+link_rx_valid_i   in  1     Flit valid
+link_rx_vc_i      in  1     Virtual channel of the flit
+link_rx_last_i    in  1     Last flit of a packet
+link_rx_flit_i    in  128   Flit
+link_rx_credit_o  out 2     Bit v returns one credit of VC v
+================= === ===== ============================================================
+
+Flow control is by credits, one per flit, per virtual channel. There is
+no ready signal: a flit may be sent only against a credit. The block's
+receive buffers hold 32 flits on VC0 and 16 on VC1.
+
+The link restarts with the block. While ``link_down_o`` is high the router
+must not send to the block, must discard any packet the block had only
+partly sent, and must forget its credits for the block. When
+``link_down_o`` falls, each side advertises its whole buffer by credit
+pulses: the block returns 32 credits on VC0 and 16 on VC1, at most one
+per channel per cycle, and the router returns its own. The block's
+transmit credit counters are zero after reset. A router that advertises
+fewer credits is allowed; a data packet needs up to 8 credits and a
+control packet up to 5, so a router must advertise at least that many.
+
+Events
+------
+
+An event is 64 bits.
+
+====== ======= =======================================================
+Bits   Field   Description
+====== ======= =======================================================
+63:60  chip    Source chip
+59:53  core    Source core (bits 6:5 quadrant, bits 4:0 local port)
+52:39  neuron  Neuron
+38:23  tick    Delivery tick
+22:15  payload Graded payload
+14:0   flags   Flags and destination axon group, carried unchanged
+====== ======= =======================================================
+
+The block overwrites chip and core with its own chip (``LOCAL_EP`` bits
+5:2) and the port's core number, so the fields seen at delivery name the
+true source. All other fields are delivered as sent.
+
+Packets
+-------
+
+Flits and byte order
+~~~~~~~~~~~~~~~~~~~~
+
+A flit is 128 bits. Byte k of a flit is bits [8k+7:8k]. Data packets
+travel on VC0 and control packets on VC1. A packet is a header flit
+followed by its payload flits, and ``last`` is set on its final flit.
+
+Data packet
+~~~~~~~~~~~
+
+A data packet is one header flit and 1 to 7 payload flits. Payload flit k
+holds events 2k (bits 63:0) and 2k+1 (bits 127:64); the upper half of a
+last flit with one event is zero. The number of payload flits is
+ceil(events / 2).
+
+======== ========= ==========================================================
+Bits     Field     Description
+======== ========= ==========================================================
+3:0      type      1 (data)
+9:4      dst       Destination endpoint
+15:10    src       Source endpoint
+19:16    epoch     Pair epoch
+24:20    core      Source core (local port number of the sender)
+40:25    seq       Stream sequence
+43:41    nflits    Payload flits, 1 to 7
+47:44    nevents   Events, 1 to 14, nflits = ceil(nevents / 2)
+63:48    emit_tick Tick in which the packet's events were accepted
+64       ack_valid Piggybacked acknowledgment present
+69:65    ack_core  Core of the acknowledged stream at the destination
+85:70    ack_seq   Cumulative acknowledgment (next sequence expected)
+95:86    reserved  Zero
+127:96   crc       CRC-32
+======== ========= ==========================================================
+
+The piggybacked acknowledgment is for the stream (``ack_core``, ``src``
+as seen from the destination), that is, the stream that the destination's
+core ``ack_core`` sends to this packet's source.
+
+Control packets
+~~~~~~~~~~~~~~~
+
+Every control packet starts with this header flit.
+
+======== ============ ============================================================
+Bits     Field        Description
+======== ============ ============================================================
+3:0      type         2 to 11, see below
+9:4      dst          Destination endpoint
+15:10    src          Source endpoint
+19:16    epoch        Pair epoch
+20       tc_ack_valid A tick-close from dst has been applied
+36:21    tc_ack_tick  Newest tick-close tick applied from dst (its acknowledgment)
+95:37    body         Type-specific
+127:96   crc          CRC-32
+======== ============ ============================================================
+
+===== ========= ======= ==============================================================
+Type  Name      Flits   Body (bit positions in the header flit)
+===== ========= ======= ==============================================================
+2     SACK      1       41:37 core, 57:42 cumulative sequence A, 89:58 bitmap
+3     NAK       1       41:37 core, 57:42 first missing sequence F, 89:58 missing bitmap
+4     RNR       1       52:37 pause in cycles
+5     TCLOSE    1 to 5  52:37 tick, 84:53 core mask, 87:85 payload flits
+6     TC_ACK    1       none (carries only the tc_ack fields)
+7     RS_REQ    1       44:37 reset id, 48:45 epoch, 49 state kept
+8     RS_ACK    1       as RS_REQ
+9     RS_CONF   1       as RS_REQ
+10    SKIP      1       41:37 core, 57:42 next sequence
+11    SKIP_ACK  1       as SKIP
+===== ========= ======= ==============================================================
+
+Body bits not listed are reserved and zero. In a SACK, bit i of the
+bitmap means that sequence A+1+i has been received. In a NAK, bit i means
+that sequence F+1+i is missing too. A SACK or NAK names the stream (core,
+dst) of the destination. A TCLOSE lists the cores set in its mask; its
+payload holds their next sequences in ascending core order, eight per
+flit, sequence j of a flit in bits [16j+15:16j], unused ones zero, and
+nflits = ceil(listed cores / 8).
+
+CRC
+~~~
+
+The CRC field holds zlib's CRC-32 of the payload flits in wire order (16
+bytes each) followed by bytes 0 to 11 of the header flit, that is, of the
+header without its CRC field. In Python::
+
+    crc = zlib.crc32(b"".join(payload_flits) + header[0:12])
+
+A one-flit packet's CRC covers its 12 header bytes only. This order lets
+the payload part be computed once while the packet is assembled, although
+the header changes on every transmission.
+
+Transmit path
+-------------
+
+Ingress
+~~~~~~~
+
+An event accepted at port c is checked in this order, and the first
+failing check drops it:
+
+1. Disabled: ``CTRL.ENABLE`` or bit c of ``CORE_ENABLE`` is clear.
+2. Tick range: its delivery tick is not 1 to 63 ticks after the current
+   tick, modulo 2^16.
+3. Policer: the core's traffic contract is exceeded.
+
+A dropped event is consumed, counted per core and cause, and sets the
+core's bit in ``CORE_FLAGS``. An event that passes is stamped with the
+current tick (its emit tick) and waits in the port register until the
+concentrator takes it. An event accepted in the cycle of a tick pulse is
+stamped with the tick that ends.
+
+The policer keeps two token buckets per core, for the peak rate and for
+the sustained rate and maximum burst size of the traffic contract
+("Broadband and flexible switching systems", section 5.4). Levels have 16
+fractional bits. Each cycle the peak bucket gains ``PEAK_RATE``/65536
+tokens up to ``PEAK_DEPTH`` tokens, and the sustained bucket gains
+``SUSTAINED_RATE``/65536 tokens up to ``BURST`` tokens. An event conforms
+when both buckets hold at least one token and then takes one from each.
+Buckets are full after reset. With the core's ``ENABLE`` clear every
+event conforms and the buckets are held full.
+
+A 32-to-4 knockout concentrator ("Broadband and flexible switching
+systems", sections 2.1.2 and 2.1.3) takes up to four waiting registers per
+cycle and a shifter writes them into four FIFOs that act as one queue of
+64 events. Offers beyond four wait in their registers and are never lost.
+The priority rotates every cycle, so a waiting port is served within a
+bounded number of cycles while the queue has room.
+
+Multicast translation
+~~~~~~~~~~~~~~~~~~~~~
+
+The multicast table maps (local core, neuron bits 13:7) to an endpoint
+bitmap, an indirect translation of the kind described in "Broadband and
+flexible switching systems", section 3.3. The bitmap is masked with
+``SUB_MASK``. The event is copied once for each remaining endpoint, lowest
+endpoint first. An event whose masked bitmap is empty is dropped, counted
+and logged. Two events are translated and two copies produced per cycle.
+
+Packets and sequences
+~~~~~~~~~~~~~~~~~~~~~
+
+Copies for one stream are packed into a data packet. A packet closes when
+it holds 14 events, 64 cycles after it opened, at the end of a tick, or
+when a copy for a new stream finds 64 packets open (the oldest closes).
+All events of a packet have the same emit tick. Events keep their order
+within a stream.
+
+A packet takes the stream's next sequence when it closes. Sequences are
+16 bits and wrap. A stream may have 32 packets unacknowledged; a later
+packet waits until the window moves. A retransmit slot is held until an
+acknowledgment covers the packet:
+
+* a cumulative acknowledgment A, piggybacked or in a SACK, covers every
+  sequence before A (it is taken only when it lies after the oldest
+  unacknowledged sequence U and not after the next sequence N, modulo
+  2^16, and ignored otherwise);
+* a SACK bitmap covers the sequences it marks.
+
+A slot acknowledged while a transmission of it is queued or being read is
+freed only when that transmission ends or is discarded. The discarded
+transmission sends nothing.
+
+Retransmission
+~~~~~~~~~~~~~~
+
+Each stream with unacknowledged packets has a timer. It starts at
+``BASE_TIMEOUT`` cycles and restarts whenever U advances. When it expires,
+the packet at U is sent again and the timeout doubles. A NAK sends again
+every listed packet that is still unacknowledged. A retransmission goes
+before new data, but while new data waits at most three of any four data
+packets started are retransmissions.
+
+A NAKed packet leaves again within 32 cycles of the NAK's arrival, and a
+lost final packet within 64 cycles after its timeout expires; these are
+the specification's recovery targets.
+
+Scheduling
+~~~~~~~~~~
+
+A packet starts only when its channel holds credits for all its flits, so
+a packet never stops part way and data never blocks control. Control
+packets go before data at packet boundaries, except that while a
+retransmission waits, at most one one-flit control packet goes before it
+and tick-closes wait.
+
+Receive path
+------------
+
+Checks
+~~~~~~
+
+A packet is held until its last flit and checked. A packet that fails is
+dropped whole, its cause is counted and it is logged; nothing else
+changes. The checks are:
+
+============ ==================================================================
+Cause        Condition
+============ ==================================================================
+CRC          CRC field differs from the CRC of the packet
+Length       Flit count differs from 1 + nflits, nflits or nevents out of range,
+             or a one-flit control type with payload
+Type         Unknown type, data on VC1, control on VC0
+Field        Reserved bits set, core not below the number of cores, or an
+             event's delivery tick not 1 to 63 after the emit tick
+Destination  dst differs from ``LOCAL_EP``
+Source       src not an endpoint of the system; data or TCLOSE from an endpoint
+             not in ``PEER_MASK``; SACK, NAK, RNR or TC_ACK from an endpoint not
+             in ``SUB_MASK``
+============ ==================================================================
+
+Credits are returned as the flits leave the receive buffer, also for a
+dropped packet.
+
+Receive contexts
+~~~~~~~~~~~~~~~~
+
+Each receive context keeps the expected sequence E (the first one not yet
+received) and a bitmap R (bit i: sequence E+1+i received). For a data
+packet with sequence s let d = s - E modulo 2^16. Before any state
+changes the packet is classed, in this order:
+
+1. Wrong epoch: its epoch differs from the pair epoch. Dropped, counted.
+2. Outside the window: d is 32 or more and s is not behind E. Dropped,
+   counted.
+3. Duplicate: 1 <= d <= 31 with R bit d-1 set, or E - s modulo 2^16 in 1
+   to 32,768. Dropped, counted, and a SACK is sent at once, which covers
+   an acknowledgment lost after delivery.
+4. No room: the reorder buffer refuses it. Dropped unacknowledged,
+   counted, and an RNR is raised for the sender.
+5. Accepted: its events enter the reorder buffer and E and R are updated.
+
+Until the resync handshake is built the pair epoch is ``EPOCH``.
+
+A context sends a SACK (cumulative E and bitmap R) after ``ACK_COUNT``
+accepted packets or ``ACK_AGE`` cycles after its oldest unacknowledged
+one, whichever is first. Every data packet to a peer carries the
+acknowledgment of the context of that peer that accepted a packet last.
+When a packet arrives beyond a gap, a NAK for the gap (first missing
+sequence E and the missing bitmap) is sent once, and the same E is not
+NAKed again within ``NAK_HOLDOFF`` cycles.
+
+Reorder buffer and release
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Events go into bin (delivery tick mod 64). The release tick R is the next
+tick to be delivered; at the first tick pulse after reset it is set to the
+tick number plus one. A packet is refused when one of its events lies more
+than 63 ticks after R, or when the space left would not hold its events
+plus the reserve. The reserve (``ROB_RESERVE`` blocks) may be used only
+by packets whose emit tick is at or before R - 1, because only those can
+hold back the next release. An event whose tick is before R arrives after
+its tick was released; it is dropped, counted and logged. RNR is sent to
+the peers that send while fewer than ``RNR_THRESHOLD`` blocks are free.
+
+Ticks
+-----
+
+At each tick pulse the tick that ends, t, is closed on the transmit side:
+every packet open with events of tick t closes, and each closed packet
+takes its sequence. Then a tick-close for t goes to every endpoint in
+``SUB_MASK``. It lists the local cores whose next sequence to that
+endpoint changed since the newest tick-close the endpoint acknowledged,
+each with its next sequence. A tick-close is acknowledged by the
+``tc_ack`` fields of every control packet the endpoint sends back (a
+TC_ACK packet when it has nothing else to send). A tick-close not
+acknowledged within ``TC_RESEND`` cycles is built again from current state
+with the same tick and sent again.
+
+A receiver keeps, per peer, the newest tick-close tick applied. A
+tick-close that is not newer is acknowledged and otherwise ignored, so a
+late copy can never lower a requirement. A newer one sets the listed
+cores' requirements. Peer p has closed tick t when its newest applied
+tick-close is for t or later and, for every core of p, either every
+packet before that core's requirement has been accepted, or the packet at
+the core's expected sequence has arrived and been refused with an emit
+tick after t. Sequence order guarantees that in the second case nothing
+of tick t or earlier is missing, and it prevents a deadlock when the
+requirement of a newer tick-close includes a packet whose events lie
+beyond the reorder window.
+
+Bin t+1 is released when the local tick has reached t+1 and every peer in
+``PEER_MASK`` has closed tick t. With an empty peer mask a bin releases
+when the local tick reaches it. No event is delivered before its tick is
+released.
+
+Registers
+---------
+
+All registers are 32 bits. Fields not listed read as zero and ignore
+writes. Access types: RW read and write, RO read only, W1C write one to
+clear, WO write only (reads zero).
+
+========== ================ ==== ============================================================
+Offset     Name             Type Fields (reset value)
+========== ================ ==== ============================================================
+0x000      ID               RO   31:0 0x54485241
+0x004      CONFIG           RO   7:0 cores, 15:8 endpoints
+0x008      CTRL             RW   0 ENABLE (0)
+0x00c      STATUS           RO   0 INIT_DONE, 1 TICK_SEEN, 31:16 CUR_TICK
+0x010      LOCAL_EP         RW   5:0 endpoint id (0)
+0x014      EPOCH            RW   3:0 epoch (0)
+0x018      CORE_ENABLE      RW   cores-1:0 (all ones)
+0x020      SUB_MASK_LO      RW   31:0 endpoints 31 to 0 (0)
+0x024      SUB_MASK_HI      RW   31:0 endpoints 63 to 32 (0)
+0x028      PEER_MASK_LO     RW   31:0 endpoints 31 to 0 (0)
+0x02c      PEER_MASK_HI     RW   31:0 endpoints 63 to 32 (0)
+0x030      BASE_TIMEOUT     RW   15:0 cycles (1,024)
+0x034      ACK_CTRL         RW   3:0 ACK_COUNT (8), 15:8 ACK_AGE cycles (128)
+0x038      NAK_HOLDOFF      RW   15:0 cycles (600)
+0x03c      TC_RESEND        RW   15:0 cycles (1,024)
+0x040      TICK_TIMEOUT     RW   23:0 cycles (65,536)
+0x044      RNR_CTRL         RW   9:0 RNR_THRESHOLD blocks (160), 31:16 RNR_PAUSE cycles (512)
+0x048      ROB_RESERVE      RW   9:0 blocks (124)
+0x04c      RELEASE_TICK     RO   15:0 next tick to be delivered
+0x050      CREDITS          RO   6:0 VC0 transmit credits, 14:8 VC1 transmit credits
+0x054      FREE             RO   8:0 free retransmit slots, 25:16 free reorder blocks
+0x060      INT_STATUS       W1C  see below (0)
+0x064      INT_ENABLE       RW   see below (0)
+0x068      CORE_FLAGS       W1C  cores-1:0 a core had an event dropped (0)
+0x070      LOG_STATUS       RO   4:0 entries, 15:8 overflow count
+0x074      LOG_DATA0        RO   4:0 cause, 31:16 stream or peer id, of the oldest entry
+0x078      LOG_DATA1        RO   15:0 tick of the oldest entry
+0x07c      LOG_POP          WO   any write removes the oldest entry
+0x080      TBL_ADDR         RW   table index (0)
+0x084      TBL_DATA_LO      RW   31:0 endpoints 31 to 0 (0)
+0x088      TBL_DATA_HI      RW   31:0 endpoints 63 to 32 (0)
+0x08c      TBL_CMD          WO   0 write entry TBL_ADDR from TBL_DATA, 1 read it into TBL_DATA
+0x100+16c  POLICE_CFG[c]    RW   0 ENABLE (0), 15:8 PEAK_DEPTH (1), 27:16 BURST (16)
+0x104+16c  POLICE_PEAK[c]   RW   15:0 PEAK_RATE (65,535)
+0x108+16c  POLICE_SUST[c]   RW   15:0 SUSTAINED_RATE (65,535)
+0x400+4i   STAT[i]          RO   31:0 counter i, wraps
+0x600+8c   CORE_DROP0[c]    RO   15:0 police drops, 31:16 tick-range drops, saturating
+0x604+8c   CORE_DROP1[c]    RO   15:0 disabled drops, saturating
+========== ================ ==== ============================================================
+
+Writing TBL_CMD with both bits set is refused with PSLVERR. The table
+index is {core, neuron bits 13:7}. The endpoint masks and table words use
+only the bits of existing endpoints; the rest read as zero.
+
+Interrupt status bits:
+
+=== ============ ==========================================================
+Bit Name         Set when
+=== ============ ==========================================================
+0   CORE_FLAG    An event was dropped at ingress
+1   ERROR_LOGGED An entry was written to the error log
+2   STREAM_FAIL  A stream failed
+3   PEER_FAIL    A peer failed to close a tick in time
+4   ECC_UNCORR   An uncorrectable memory error was seen
+5   ECC_CORR     A correctable memory error was corrected
+6   LOG_OVERFLOW An error was lost because the log was full
+7   TICK_ERROR   A tick was delivered with the error flag
+=== ============ ==========================================================
+
+``irq_o`` is the OR of ``INT_STATUS`` and ``INT_ENABLE``.
+
+Statistics counters (``STAT[i]``):
+
+==  ================  ==  ================  ==  ================
+i   Counter           i   Counter           i   Counter
+==  ================  ==  ================  ==  ================
+0   events accepted   13  rx type           26  timeouts
+1   events dropped    14  rx field          27  NAKs received
+2   copies            15  rx destination    28  SACKs received
+3   empty bitmaps     16  rx source         29  NAKs sent
+4   packets closed    17  rx duplicate      30  SACKs sent
+5   data sent         18  rx epoch          31  tick-closes sent
+6   retransmissions   19  rx outside window 32  tick-closes received
+7   control sent      20  rx no room        33  ticks released
+8   flits sent        21  packets accepted  34  ticks with error
+9   packets received  22  events delivered  35  RNRs sent
+10  flits received    23  late events       36  RNRs received
+11  rx CRC            24  ECC corrected     37  stream failures
+12  rx length         25  ECC uncorrectable
+==  ================  ==  ================  ==  ================
+
+Error log
+---------
+
+The error log is a 16-entry FIFO of (cause, id, tick). When several units
+report in one cycle, the lowest source in the order multicast, parser,
+receive contexts, reorder buffer, send contexts, transmit is logged and
+the others count as overflow, as does any report while the log is full.
+
+=== ================ ====================== ================================
+No. Cause            Logged by              id
+=== ================ ====================== ================================
+4   EMPTY_MAP        multicast              {core, neuron group}
+5   TABLE_ECC        multicast              table index
+6   CRC              parser                 src field
+7   LENGTH           parser                 src field
+8   TYPE             parser                 src field
+9   FIELD            parser                 src field
+10  DEST             parser                 src field
+11  SOURCE           parser                 src field
+16  LATE_EVENT       reorder buffer         {event chip, event core}
+17  RETRY_LIMIT      send contexts          stream
+18  RETX_ECC         send contexts, framer  stream
+19  CTX_ECC          receive contexts       context
+20  PEER_TIMEOUT     tick tracker           peer
+21  ROB_ECC          reorder buffer         row
+22  RESYNC_LOSS      send contexts          peer
+23  STREAM_SKIP      receive contexts       context
+=== ================ ====================== ================================
+
+Causes 1 to 3 (ingress) and 12 to 15 (duplicate, epoch, window, no room)
+are counted but not logged.
+
+Reset
+-----
+
+The whole block has one reset domain. While ``rst_ni`` is low every
+output is inactive: no ready, no valid, no credit. After ``rst_ni`` rises
+an init sweep clears every memory (about 2,048 cycles at full size).
+During the sweep register accesses work, table commands wait, the event
+ports are not ready, the delivery port is not valid, ``link_down_o`` is
+high and no credit is returned. Registers return to their reset values.
+
+A reset in mid-traffic loses the block's state. The router discards the
+block's partly sent packet and both sides set their credits afresh when
+``link_down_o`` falls. Until the resync handshake is built, the peers of a
+reset block must be reset or reconfigured with it.
+
+Concurrent requests
+-------------------
+
+Where two requests meet on one resource the outcome is fixed as follows.
+
+* A table write and a lookup of the same entry: a lookup issued before the
+  write's cycle uses the old bitmap, one issued after uses the new one,
+  and all copies of one event come from one lookup.
+* Two closes, or a close and an acknowledgment, of one stream in adjacent
+  cycles: each sees the result of the other in arrival order.
+* An acknowledgment for a slot that is queued for transmission or being
+  read: the transmission is discarded or completed, and the slot is freed
+  afterwards.
+* A tick pulse while events wait in port registers: the waiting events
+  belong to the ending tick, and the tick's marker follows them.
+* A tick pulse in the cycle an event is accepted: the event belongs to the
+  ending tick.
+* A tick-close read of a stream and a close of the same stream: the read
+  follows every close that came before the tick's marker.
+* A duplicate and a new packet of one context in adjacent cycles: each is
+  decided against the state left by the one before.
+* An old tick-close after a newer one from the same peer: acknowledged
+  and ignored.
+* An APB write of a setting while traffic runs: takes effect from the
+  next cycle; the order against traffic in flight is free.
