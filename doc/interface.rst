@@ -539,23 +539,23 @@ Bit Name         Set when
 
 Statistics counters (``STAT[i]``):
 
-==  ================  ==  ================  ==  ================
-i   Counter           i   Counter           i   Counter
-==  ================  ==  ================  ==  ================
-0   events accepted   13  rx type           26  timeouts
-1   events dropped    14  rx field          27  NAKs received
-2   copies            15  rx destination    28  SACKs received
-3   empty bitmaps     16  rx source         29  NAKs sent
-4   packets closed    17  rx duplicate      30  SACKs sent
-5   data sent         18  rx epoch          31  tick-closes sent
-6   retransmissions   19  rx outside window 32  tick-closes received
-7   control sent      20  rx no room        33  ticks released
-8   flits sent        21  packets accepted  34  ticks with error
-9   packets received  22  events delivered  35  RNRs sent
-10  flits received    23  late events       36  RNRs received
-11  rx CRC            24  ECC corrected     37  stream failures
-12  rx length         25  ECC uncorrectable
-==  ================  ==  ================  ==  ================
+=== ====================== === ====================== === ======================
+i   Counter                i   Counter                i   Counter
+=== ====================== === ====================== === ======================
+0   events accepted        13  rx type                26  timeouts
+1   events dropped         14  rx field               27  NAKs received
+2   copies                 15  rx destination         28  SACKs received
+3   empty bitmaps          16  rx source              29  NAKs sent
+4   packets closed         17  rx duplicate           30  SACKs sent
+5   data sent              18  rx epoch               31  tick-closes sent
+6   retransmissions        19  rx outside window      32  tick-closes received
+7   control sent           20  rx no room             33  ticks released
+8   flits sent             21  packets accepted       34  ticks with error
+9   packets received       22  events delivered       35  RNRs sent
+10  flits received         23  late events            36  RNRs received
+11  rx CRC                 24  ECC corrected          37  stream failures
+12  rx length              25  ECC uncorrectable
+=== ====================== === ====================== === ======================
 
 Error log
 ---------
