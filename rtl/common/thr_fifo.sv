@@ -15,8 +15,8 @@ module thr_fifo #(
     output logic [$clog2(DEPTH + 1) - 1 : 0] count_o
 );
 
-  localparam int unsigned PtrWidth = $clog2(DEPTH);
-  localparam int unsigned CountWidth = $clog2(DEPTH + 1);
+  localparam int unsigned PtrWidth = unsigned'($clog2(DEPTH));
+  localparam int unsigned CountWidth = unsigned'($clog2(DEPTH + 1));
   localparam logic [PtrWidth-1:0] LastSlot = PtrWidth'(DEPTH - 1);
   localparam logic [CountWidth-1:0] Full = CountWidth'(DEPTH);
 
@@ -72,12 +72,15 @@ module thr_fifo #(
   end
 
   // checks
+  // The checks sample rst_ni through disable iff, which Verilator reports as a synchronous use.
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_HANDSHAKE(pop_handshake, pop_valid_o, pop_ready_i, pop_data_o)
-  `THR_ASSERT(count_in_range, count_q <= Full)
-  `THR_ASSERT(no_overflow, push_valid_i && count_q == Full |=> count_q == Full)
+  `THR_ASSERT(pointers_match_count,
+              (write_ptr_q == read_ptr_q) == (count_q == '0 || count_q == Full))
+  `THR_ASSERT(no_overflow, push_valid_i && !push_ready_o |=> count_q <= $past(count_q))
   `THR_ASSERT(no_underflow, !pop_valid_o |-> !pop)
-  `THR_ASSERT(count_tracks, count_q == $past(count_q) + $past(push) - $past(pop))
+  `THR_ASSERT(count_up, $past(push && !pop) |-> count_q == $past(count_q) + 1'b1)
+  `THR_ASSERT(count_down, $past(pop && !push) |-> count_q == $past(count_q) - 1'b1)
   `THR_ASSERT_KNOWN(push_valid_known, push_valid_i)
   `THR_ASSERT_KNOWN(pop_ready_known, pop_ready_i)
   `THR_COVER(full_seen, count_q == Full)

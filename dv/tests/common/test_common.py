@@ -1,0 +1,49 @@
+from pathlib import Path
+
+import pytest
+
+from dv.common.runner import ROOT, run
+
+HERE = Path(__file__).parent
+COMMON_F = ROOT / "rtl" / "thr_common.f"
+BUILD_ARGS = ["-j", "2"]
+
+
+@pytest.mark.parametrize("depth,width", [(3, 8), (16, 32)])
+def test_fifo(depth, width):
+    run(
+        f"common_fifo_d{depth}",
+        "thr_fifo",
+        "cocotb_fifo",
+        filelists=[COMMON_F],
+        parameters={"DEPTH": depth, "WIDTH": width},
+        module_dir=HERE,
+        build_args=BUILD_ARGS,
+    )
+
+
+@pytest.mark.parametrize("nbytes", [16, 12])
+def test_crc32_step(nbytes):
+    run(
+        f"common_crc_b{nbytes}",
+        "thr_crc32_step",
+        "cocotb_crc",
+        filelists=[COMMON_F],
+        parameters={"BYTES": nbytes},
+        module_dir=HERE,
+        build_args=BUILD_ARGS,
+    )
+
+
+@pytest.mark.parametrize("data_w", [64, 39, 9, 57, 1])
+def test_secded(data_w):
+    run(
+        f"common_secded_w{data_w}",
+        "tb_secded",
+        "cocotb_secded",
+        filelists=[COMMON_F],
+        sources=[HERE / "tb_secded.sv"],
+        parameters={"DATA_W": data_w},
+        module_dir=HERE,
+        build_args=BUILD_ARGS,
+    )
