@@ -1,5 +1,3 @@
-`include "thr_assert.svh"
-
 module thr_crc32_step #(
     parameter int unsigned BYTES = 16
 ) (
