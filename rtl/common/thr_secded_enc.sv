@@ -1,10 +1,9 @@
-`include "thr_assert.svh"
 `include "common/thr_ecc.svh"
 
 module thr_secded_enc #(
-    parameter int unsigned DATA_W = 64,
+    parameter  int unsigned DATA_W  = 64,
     localparam int unsigned CHECK_W = `THR_SECDED_CHECK_W(DATA_W),
-    localparam int unsigned CODE_W = DATA_W + CHECK_W
+    localparam int unsigned CODE_W  = DATA_W + CHECK_W
 ) (
     input  logic [DATA_W-1:0] data_i,
     output logic [CODE_W-1:0] code_o
@@ -15,10 +14,10 @@ module thr_secded_enc #(
     logic [DATA_W*CHECK_W-1:0] columns;
     int unsigned found;
     columns = '0;
-    found = 0;
+    found   = 0;
     for (int unsigned weight = 3; weight <= CHECK_W; weight += 2) begin
       for (int unsigned value = 0; value < (1 << CHECK_W); value++) begin
-        if ($countones(value) == weight && found < DATA_W) begin
+        if (unsigned'($countones(value)) == weight && found < DATA_W) begin
           columns[found*CHECK_W+:CHECK_W] = CHECK_W'(value);
           found++;
         end
