@@ -1,0 +1,12 @@
+# team tools: synthesis, simulation, equivalence and place and route
+SYNTH_TOOL := gatesyn
+SIM_TOOL   := poppy
+EQUIV_TOOL := eqcheck
+PNR_TOOL   := laypnr
+
+# elaboration check: no latch, combinational loop, undriven or multiply driven net
+ELAB_CHECK = $(SYNTH_TOOL) lint --rules chip --no-latches --top $(TOP)
+ELAB_MODELS = $(addprefix --ours ,$(wildcard rtl/macros/*.sv))
+
+# the same cocotb tests on the team simulator
+TEAM_SIM_RUN = python3 tools/team_sim.py
