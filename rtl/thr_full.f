@@ -1,6 +1,6 @@
 +incdir+.
 +incdir+common
 thr_pkg.sv
--f thr_common.f
--f thr_units.f
+-F thr_common.f
+-F thr_units.f
 thr_top.sv

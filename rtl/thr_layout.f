@@ -1,2 +1,2 @@
 +define+THR_LAYOUT_SIZE
--f thr_full.f
+-F thr_full.f

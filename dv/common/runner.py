@@ -36,7 +36,7 @@ def read_filelist(path, seen=None):
         line = raw.split("//")[0].strip()
         if not line:
             continue
-        if line.startswith("-f "):
+        if line.startswith(("-f ", "-F ")):
             sub = (path.parent / line[3:].strip()).resolve()
             if sub not in seen:
                 seen.add(sub)

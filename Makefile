@@ -1,0 +1,40 @@
+TOP     := thr_top
+BUILDS  := full layout
+PYTEST  := python3 -m pytest
+SEED    ?= 1
+
+include tools/tools.mk
+
+.PHONY: all lint test elab model clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+
+all: lint test elab
+
+# lint every shipped build with both front ends
+lint: $(BUILDS:%=lint-%)
+
+lint-%:
+	verilator --lint-only -Wall -Wno-fatal --top-module $(TOP) -F rtl/thr_$*.f rtl/lint/waivers.vlt 2>&1 | tee build/lint-$*.log
+	@! grep -q '^%\(Warning\|Error\)' build/lint-$*.log
+	slang --top $(TOP) -F rtl/thr_$*.f
+
+$(BUILDS:%=lint-%): | build
+
+# unit and top-level tests
+test: | build
+	THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider dv/tests
+
+# whole-design elaboration with the synthesis front end
+elab: $(BUILDS:%=elab-%)
+
+elab-%: | build
+	$(ELAB_CHECK) $(ELAB_MODELS) -F rtl/thr_$*.f
+
+# protocol models, outside CI
+model:
+	bash dv/murphi/run.sh
+
+build:
+	mkdir -p build
+
+clean:
+	rm -rf build
