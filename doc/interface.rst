@@ -466,6 +466,48 @@ Bin t+1 is released when the local tick has reached t+1 and every peer in
 when the local tick reaches it. No event is delivered before its tick is
 released.
 
+Resync and stream failure
+-------------------------
+
+These rules are part of the specification; the README lists what of them
+is built.
+
+Each peer pair has a 4-bit epoch that both directions use. After reset an
+instance sends RS_REQ to every endpoint in ``PEER_MASK`` or ``SUB_MASK``,
+carrying ``RESET_ID`` and ``EPOCH``, which software sets afresh before
+enabling the block after each reset. Until the pair's handshake ends it
+neither sends nor accepts data for that pair. The handshake is RS_REQ,
+RS_ACK carrying the new epoch, and RS_CONF, each re-sent every
+``TC_RESEND`` cycles until answered.
+
+* A receiver that kept its state for the pair answers an RS_REQ whose
+  reset id differs from that of the pair's last handshake by picking its
+  pair epoch plus one, freeing its in-flight packets to that endpoint
+  (logged as RESYNC_LOSS), restarting both directions at sequence 0 and
+  sending RS_ACK with the new epoch and the echoed reset id.
+* An RS_REQ with the reset id of the last handshake is a repeat. It is
+  answered again with the same epoch and causes no second restart.
+* When both sides lost state, the endpoint with the higher id picks the
+  epoch, from its ``EPOCH`` register.
+
+A stream fails after its eighth expiry without progress, or on an
+uncorrectable error in its retransmit data or context. A failed stream
+drops and counts every later event for it, frees its slots and sends SKIP
+(core, next sequence), re-sent until SKIP_ACK arrives. New data on the
+stream waits until the SKIP is acknowledged. A receiver applies a SKIP
+only when it moves the context's expected sequence forward: it logs the
+skipped range as STREAM_SKIP, sets the error flag on every unreleased
+bin, moves its expected sequence and clears the bitmap. A SKIP that does
+not move it forward is only acknowledged. The stream stays failed until
+software writes its number to ``STREAM_CLEAR``, which sends another SKIP,
+or a resync restarts the pair.
+
+A peer that has not closed tick t within ``TICK_TIMEOUT`` cycles after
+the local tick t+1 began is marked failed. The tick is released with the
+error flag, and the failure is logged and raised as an interrupt. An RNR
+from a peer pauses new data and retransmissions to it for the stated
+number of cycles, and expiries while paused do not count as retries.
+
 Registers
 ---------
 
@@ -483,6 +525,7 @@ Offset     Name             Type Fields (reset value)
 0x010      LOCAL_EP         RW   5:0 endpoint id (0)
 0x014      EPOCH            RW   3:0 epoch (0)
 0x018      CORE_ENABLE      RW   cores-1:0 (all ones)
+0x01c      RESET_ID         RW   7:0 reset id (0)
 0x020      SUB_MASK_LO      RW   31:0 endpoints 31 to 0 (0)
 0x024      SUB_MASK_HI      RW   31:0 endpoints 63 to 32 (0)
 0x028      PEER_MASK_LO     RW   31:0 endpoints 31 to 0 (0)
@@ -508,6 +551,7 @@ Offset     Name             Type Fields (reset value)
 0x084      TBL_DATA_LO      RW   31:0 endpoints 31 to 0 (0)
 0x088      TBL_DATA_HI      RW   31:0 endpoints 63 to 32 (0)
 0x08c      TBL_CMD          WO   0 write entry TBL_ADDR from TBL_DATA, 1 read it into TBL_DATA
+0x090      STREAM_CLEAR     WO   stream number of a failed stream to clear
 0x100+16c  POLICE_CFG[c]    RW   0 ENABLE (0), 15:8 PEAK_DEPTH (1), 27:16 BURST (16)
 0x104+16c  POLICE_PEAK[c]   RW   15:0 PEAK_RATE (65,535)
 0x108+16c  POLICE_SUST[c]   RW   15:0 SUSTAINED_RATE (65,535)

@@ -1,0 +1,168 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through
+it: operations that meet on the same state, full queues, errors and resets
+in mid-operation, and the budgets recomputed. A second review of the plan
+added cases S1 to S6. Each row gives the failing case as found, its
+severity, the fix now in the design or the reason for none, and the test or
+run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - The retransmit RAM takes one two-flit row every other cycle. Written
+       copy by copy, the copies of one event to two endpoints land in two
+       slots and the assembler carries 0.5 to 1.0 events per cycle.
+     - missed goodput
+     - Each open packet stages its current row of up to three events in
+       flops, and only whole rows or the last partial row are written,
+       through a four-row write queue.
+     - no test yet
+   * - R2
+     - The tick marker leaves the assembler while closes still wait for
+       their sequences, a tick-close reads a stream before its close, and
+       the receiver releases a tick before the packet arrives.
+     - data loss
+     - The marker travels through the close queue and the send-context
+       pipeline behind the closes it caused; tick-close reads start only
+       after it.
+     - no test yet
+   * - R3
+     - Receive-side control messages queue into a FIFO; when it is full the
+       receive pipeline stalls and two instances stall on each other's
+       control inputs.
+     - hang
+     - Everything the receive side asks the transmit side to send is state
+       (due bits per context, flags per peer), scanned by the control
+       generator.
+     - no test yet
+   * - R4
+     - A NAK waits behind tick-close work in the control input, and control
+       packets pass a waiting retransmission at every boundary, so recovery
+       takes up to 341 cycles.
+     - missed NAK recovery
+     - The control input drains one flit per cycle and tick-closes go to a
+       pending record per peer; while a retransmission waits, at most one
+       one-flit control packet goes first and tick-closes wait.
+     - no test yet
+   * - R5
+     - A reserve that admits only packets with an event for the next bin
+       refuses for ever the packet that gates the release when it carries
+       only later events.
+     - hang, false peer failure
+     - Reserve admission by the packet's emit tick, carried in the data
+       header.
+     - no test yet
+   * - R6
+     - Tick-close work read every context on both sides each tick, forcing
+       long tick periods and low goodput.
+     - missed goodput
+     - Tick-closes list only the cores changed since the newest
+       acknowledged tick-close; one-read one-write context RAMs; repeated
+       piggybacked acknowledgments filtered.
+     - no test yet
+   * - R7
+     - An old tick-close arriving after a newer one lowers the requirements,
+       and a tick releases early.
+     - data loss
+     - Newest-tick register per peer; only strictly newer tick-closes are
+       applied.
+     - no test yet
+   * - R8
+     - Epoch resync with crossing requests, equal reset epochs or a lost
+       acknowledgment leaves the pair on different epochs or restarts it
+       twice.
+     - data loss, dead pair
+     - Three-way handshake; the side that kept state picks the new epoch;
+       the reset side sends and accepts no data until done; repeats are
+       answered without a restart.
+     - not built yet
+   * - R9
+     - A failed stream is never reported to its receiver, so every later
+       tick waits for the tick timeout and healthy cores are failed too.
+     - hang
+     - Stream-skip packet on failure and on software clear, re-sent until
+       acknowledged.
+     - not built yet
+   * - R10
+     - A packet refused because an event lies beyond the window raises no
+       RNR, so its refusals count as retries and a healthy stream fails.
+     - false stream failure
+     - Every refused packet raises RNR to its sender; expiries while paused
+       do not count.
+     - not built yet
+   * - R11
+     - A concentrator check at its own boundary with fresh offers matches
+       the binomial figure by construction.
+     - check that cannot fail
+     - Holdback is measured at the event ports with real holding and the
+       queue drained at two per cycle, at four loads.
+     - no test yet
+   * - R12
+     - The descriptor needed 82 bits for a 64-bit ECC word.
+     - lesser
+     - Stream and sequence stay in the directory.
+     - no test yet
+   * - R13
+     - Flop arrays above the 4,096-bit rule.
+     - lesser
+     - Block links in a one-read one-write RAM; the two staging arrays stay
+       flops because they take two writes per cycle to different entries.
+     - no test yet
+   * - S1
+     - A second reset of a peer sends a resync request that cannot be told
+       from a late copy of the first, so the pair is not restarted and new
+       packets are dropped as duplicates.
+     - data loss
+     - Every resync request carries a reset id that software sets afresh
+       with the epoch after each reset; a request with a new reset id
+       restarts the pair.
+     - not built yet
+   * - S2
+     - A slot acknowledged while it waits in the retransmit queue is freed
+       and reopened for another stream; the old queue entry then sends the
+       old events under the new stream's header.
+     - data loss
+     - An acknowledged slot that is queued or being read is only marked; it
+       is freed when its transmission ends or is discarded.
+     - no test yet
+   * - S3
+     - A reset in mid-traffic loses or duplicates link credits, and the
+       resync handshake cannot repair it.
+     - hang, overflow
+     - Link restart: link_down_o holds the router off during reset and the
+       init sweep, the router discards the partial packet, and both sides
+       advertise their whole buffers afresh.
+     - no test yet
+   * - S4
+     - With requirements kept only for two ticks, a tick can wait for a
+       packet that the reorder window refuses, which waits for that tick.
+     - hang, false peer failure
+     - A core has reached tick t when the packet at its expected sequence
+       was refused with an emit tick after t.
+     - no test yet
+   * - S5
+     - A reserve of one round trip cannot hold all the data that the oldest
+       tick still needs when another peer has filled the buffer with later
+       ticks.
+     - false peer failure
+     - The reserve is a register, which software sizes for all the events
+       one emission tick can send to the endpoint under the policer
+       settings and tick period.
+     - no test yet
+   * - S6
+     - A late stream-skip moves the receiver back over packets it has
+       already accepted.
+     - data loss, duplicates
+     - New data on the stream waits until the stream-skip is acknowledged,
+       and a receiver applies a stream-skip only if it moves the expected
+       sequence forward.
+     - not built yet
