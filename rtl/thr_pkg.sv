@@ -426,6 +426,7 @@ package thr_pkg;
     logic                     enable;
     logic [WIRE_EP_W-1:0]     local_ep;
     logic [EPOCH_W-1:0]       epoch;
+    logic [RESET_ID_W-1:0]    reset_id;
     logic [NUM_CORES-1:0]     core_enable;
     logic [NUM_ENDPOINTS-1:0] sub_mask;
     logic [NUM_ENDPOINTS-1:0] peer_mask;
