@@ -68,6 +68,7 @@ def run(
     build_args=(),
     test_dir=None,
     module_dir=None,
+    plusargs=(),
 ):
     """Build a unit with Verilator and run one cocotb test module against it."""
     all_sources, includes, all_defines = [], [str(RTL)], {}
@@ -109,4 +110,5 @@ def run(
         seed=seed,
         testcase=testcase,
         extra_env=env,
+        plusargs=list(plusargs),
     )
