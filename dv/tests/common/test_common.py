@@ -47,3 +47,31 @@ def test_secded(data_w):
         module_dir=HERE,
         build_args=BUILD_ARGS,
     )
+
+
+@pytest.mark.parametrize("words,width", [(64, 32), (4096, 72), (1024, 24)])
+def test_ram_1p(words, width):
+    run(
+        f"common_ram_1p_{words}x{width}",
+        "thr_ram_1p",
+        "cocotb_ram",
+        filelists=[COMMON_F],
+        parameters={"WORDS": words, "WIDTH": width},
+        testcase="ram_1p_random",
+        module_dir=HERE,
+        build_args=BUILD_ARGS,
+    )
+
+
+@pytest.mark.parametrize("words,width", [(64, 32), (512, 16), (2048, 144)])
+def test_ram_1r1w(words, width):
+    run(
+        f"common_ram_1r1w_{words}x{width}",
+        "thr_ram_1r1w",
+        "cocotb_ram",
+        filelists=[COMMON_F],
+        parameters={"WORDS": words, "WIDTH": width},
+        testcase="ram_1r1w_random",
+        module_dir=HERE,
+        build_args=BUILD_ARGS,
+    )

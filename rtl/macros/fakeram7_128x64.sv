@@ -1,0 +1,24 @@
+`ifndef SYNTHESIS
+module fakeram7_128x64 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [6:0] addr_in,
+    input logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  thr_fakeram_model #(
+      .WORDS(128),
+      .BITS (64)
+  ) u_model (
+      .clk_i(clk),
+      .ce_i(ce_in),
+      .we_i(we_in),
+      .addr_i(addr_in),
+      .wdata_i(wd_in),
+      .rdata_o(rd_out)
+  );
+
+endmodule
+`endif

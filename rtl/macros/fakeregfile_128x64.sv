@@ -1,0 +1,30 @@
+`ifndef SYNTHESIS
+module fakeregfile_128x64 (
+    input logic rclk,
+    input logic ren_in,
+    input logic [6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input logic wclk,
+    input logic wen_in,
+    input logic [6:0] waddr_in,
+    input logic [63:0] wdata_in,
+    input logic [63:0] wmask_in
+);
+
+  thr_fakeregfile_model #(
+      .WORDS(128),
+      .BITS (64)
+  ) u_model (
+      .rclk_i(rclk),
+      .re_i(ren_in),
+      .raddr_i(raddr_in),
+      .rdata_o(rdata_out),
+      .wclk_i(wclk),
+      .we_i(wen_in),
+      .waddr_i(waddr_in),
+      .wdata_i(wdata_in),
+      .wmask_i(wmask_in)
+  );
+
+endmodule
+`endif
