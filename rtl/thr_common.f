@@ -5,6 +5,7 @@ common/thr_secded_enc.sv
 common/thr_secded_dec.sv
 common/thr_ram_1p.sv
 common/thr_ram_1r1w.sv
+common/thr_ecc_ram.sv
 macros/fakeram7_128x64.sv
 macros/fakeram7_2048x39.sv
 macros/fakeram7_256x256.sv

@@ -75,3 +75,18 @@ def test_ram_1r1w(words, width):
         module_dir=HERE,
         build_args=BUILD_ARGS,
     )
+
+
+@pytest.mark.parametrize(
+    "words,width,two_port", [(64, 64, 0), (32, 100, 1), (512, 72, 1), (1024, 39, 0)]
+)
+def test_ecc_ram(words, width, two_port):
+    run(
+        f"common_ecc_ram_{words}x{width}_p{two_port + 1}",
+        "thr_ecc_ram",
+        "cocotb_ecc_ram",
+        filelists=[COMMON_F],
+        parameters={"WORDS": words, "WIDTH": width, "TWO_PORT": two_port},
+        module_dir=HERE,
+        build_args=BUILD_ARGS,
+    )
