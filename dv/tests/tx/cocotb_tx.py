@@ -1,0 +1,399 @@
+import cocotb
+
+from tx_tb import Bench
+
+ERR_RETX_ECC = 18
+
+
+def stream_of(bench, core, ep):
+    return core << bench.ep_w | ep
+
+
+async def drain(bench, limit=3000, quiet=60):
+    """Run until nothing is queued in the models and the link has been quiet a while."""
+    still = 0
+    for _ in range(limit):
+        await bench.cycle()
+        busy = (bench.new_pending or bench.retx_pending or bench.info_q or bench.flit_q
+                or bench.ctrl_pending or bench.chg_events or bench.link_open is not None
+                or int(bench.dut.link_tx_valid_o.value))
+        still = 0 if busy else still + 1
+        if still == quiet:
+            return
+    bench.error("traffic did not drain")
+
+
+@cocotb.test()
+async def framer_fields(dut):
+    """Every header field and CRC, dead and uncorrectable slots, random latencies."""
+    bench = Bench(dut, seed=11)
+    bench.info_lat = (1, 4)
+    bench.flit_lat = (1, 6)
+    bench.req_ready_prob = 0.7
+    bench.flit_gap_prob = 0.1
+    bench.credit_delay = (3, 30)
+    await bench.start()
+    rng = bench.rng
+    dead, ecc = [], []
+    for slot in range(200):
+        kind = rng.random()
+        live, bad = (0, 0) if kind < 0.08 else (1, 1) if kind < 0.14 else (1, 0)
+        pkt = bench.add_packet(slot, "retx" if rng.random() < 0.3 else "new", live=live, ecc=bad)
+        if not live:
+            dead.append(slot)
+        elif bad:
+            ecc.append((slot, pkt.stream))
+    for cycle in range(2500):
+        if cycle % 37 == 0:
+            bench.set_pb(rng.randrange(bench.num_ep), rng.randint(0, 1), rng.randrange(32),
+                         rng.getrandbits(16))
+        await bench.cycle()
+    await drain(bench)
+    sent = {bench.slot_of(p["flits"][0]) for p in bench.packets if p["vc"] == 0}
+    assert not sent & set(dead), "a dead slot was sent"
+    assert not sent & {s for s, _ in ecc}, "a slot with an ECC error was sent"
+    assert len(sent) == 200 - len(dead) - len(ecc), f"{len(sent)} packets sent"
+    logged = [(r["cause"], r["id"]) for _, r in bench.err_log]
+    assert sorted(logged) == sorted((ERR_RETX_ECC, stream) for _, stream in ecc), logged
+    # discarded slots take no credits, so every credit is back once the link is quiet
+    await bench.run(60)
+    assert int(dut.vc0_credits_o.value) == 32 and int(dut.vc1_credits_o.value) == 16
+    assert bench.stat_counts.get("flit_sent_o") == bench.flit_cycles
+    bench.check()
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """Link utilization with data waiting and credits plentiful, and the header latencies."""
+    bench = Bench(dut, seed=12)
+    bench.info_lat = (2, 2)
+    bench.flit_lat = (3, 3)
+    bench.credit_delay = (4, 4)
+    await bench.start()
+    await bench.run(40)
+
+    # idle link: a retransmission from its push to its header
+    bench.add_packet(250, "retx", nflits=3)
+    await drain(bench)
+    push = [t for t, kind, slot in bench.push_log if slot == 250][0]
+    start = [t for t, kind, flit in bench.starts if kind == "retx"][0]
+    retx_latency = start - push
+
+    # saturated link, small and large packets
+    first = len(bench.packets)
+    for slot in range(150):
+        bench.add_packet(slot, "new", nflits=1 if slot < 50 else None)
+    await drain(bench)
+    window = bench.packets[first:]
+    span = window[-1]["start"] + len(window[-1]["flits"]) - window[0]["start"]
+    flits = sum(len(p["flits"]) for p in window)
+    info_latency = min(p["start"] - bench.info_cycle[bench.slot_of(p["flits"][0])] for p in window)
+    dut._log.info(f"utilization {flits}/{span} flits per cycle, rd_info to header {info_latency},"
+                  f" retxq push to header on an idle link {retx_latency}")
+    assert flits == span, f"{flits} flits in {span} cycles"
+    bench.check()
+
+
+@cocotb.test()
+async def three_in_four(dut):
+    """Retransmissions first, but every fourth start is new data while new data waits."""
+    bench = Bench(dut, seed=13)
+    bench.init_done = 0
+    await bench.start()
+    for slot in range(60):
+        bench.add_packet(slot, "retx", nflits=bench.rng.randint(1, 3))
+    for slot in range(60, 100):
+        bench.add_packet(slot, "new", nflits=bench.rng.randint(1, 3))
+    await bench.run(120)
+    assert not bench.packets, "sent before init_done"
+    bench.init_done = 1
+    await drain(bench)
+    kinds = [kind for _, kind, _ in bench.starts if kind in ("new", "retx")]
+    head = kinds[:80]
+    assert head == ["retx", "retx", "retx", "new"] * 20, " ".join(k[0] for k in kinds)
+    assert kinds[80:] == ["new"] * 20
+    bench.check()
+
+
+@cocotb.test()
+async def credit_minimum(dut):
+    """Whole-packet credit checks with VC0 at 8 and VC1 at 5 credits."""
+    bench = Bench(dut, seed=14)
+    bench.credits_init = (8, 5)
+    bench.credit_delay = (5, 40)
+    bench.info_lat = (1, 3)
+    bench.flit_lat = (1, 4)
+    bench.cfg["sub_mask"] = 0b1111 << 8
+    bench.cfg["tc_resend"] = 0
+    await bench.start()
+    rng = bench.rng
+    for slot in range(120):
+        bench.add_packet(slot, "retx" if slot % 5 == 0 else "new", nflits=rng.choice([1, 4, 7]))
+    for c in range(32):
+        for e in range(8, 12):
+            bench.close_packet(c, e)
+    bench.mark(1)
+    for i in range(40):
+        bench.ctrl_item("PKT_SACK", rng.randrange(bench.num_ep), seq=i)
+    await drain(bench, limit=6000)
+    await bench.run(200)
+    tcloses = [t for t in bench.tclose_log if t[2] == 1]
+    assert len(tcloses) == 4 and all(len(t[4]) == 32 for t in tcloses), tcloses
+    assert len([p for p in bench.packets if p["vc"] == 0]) == 120
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_priority(dut):
+    """Control ahead of data, one control packet ahead of a waiting retransmission."""
+    bench = Bench(dut, seed=15)
+    bench.cfg["sub_mask"] = (1 << 40) - 1
+    bench.cfg["tc_resend"] = 0
+    await bench.start()
+    rng = bench.rng
+
+    # control at the next packet boundary of a saturated data stream
+    for slot in range(60):
+        bench.add_packet(slot, "new", nflits=7)
+    for i in range(12):
+        await bench.run(25)
+        bench.ctrl_item("PKT_NAK", 3, seq=i)
+    await drain(bench)
+    data_starts = [t for t, kind, _ in bench.starts if kind == "new"]
+    for t, item in bench.ctrl_log:
+        start = [s for s, name, d, h in bench.ctrl_sent_log if h["body"] >> 5 & 0xFFFF ==
+                 item["seq"] and name == "PKT_NAK"][0]
+        late = [s for s in data_starts if t + 3 <= s < start]
+        assert not late, f"data started at {late} while a NAK from {t} waited until {start}"
+
+    # retransmissions among control and tick-close traffic
+    slot = 100
+    retx = []
+    for round_ in range(14):
+        for _ in range(8):
+            bench.add_packet(slot, "new", nflits=rng.choice([1, 7]))
+            slot += 1
+        for _ in range(30):
+            bench.ctrl_item("PKT_SACK", rng.randrange(64), seq=rng.getrandbits(16))
+        for c in range(8):
+            bench.close_packet(rng.randrange(32), rng.randrange(40))
+        bench.mark(round_ + 1)
+        await bench.run(rng.randint(10, 30))
+        bench.add_packet(slot, "retx", nflits=rng.choice([1, 7]))
+        retx.append(slot)
+        slot += 1
+        await bench.run(40)
+    await drain(bench, limit=8000)
+    starts = bench.starts
+    previous = 0
+    worst = 0
+    for s in retx:
+        push = bench.slot_push[s]
+        start = [t for t, kind, flit in starts if kind == "retx" and t > push][0]
+        opened = max(push + 2, previous + 1)
+        ahead = [kind for t, kind, _ in starts if opened <= t < start]
+        ctrl = [k for k in ahead if k in ("PKT_SACK", "PKT_NAK", "PKT_RNR", "PKT_TC_ACK")]
+        assert len(ctrl) <= 1, f"retransmission at {start} waited behind {ahead}"
+        assert "PKT_TCLOSE" not in ahead, f"tick-close passed a retransmission: {ahead}"
+        worst = max(worst, start - push)
+        previous = start
+    dut._log.info(f"retxq push to header, worst {worst} cycles among control traffic")
+    assert worst <= 22, f"retransmission waited {worst} cycles"
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_without_vc0_credits(dut):
+    """A data stall on VC0 does not hold control packets back."""
+    bench = Bench(dut, seed=16)
+    bench.credits_init = (0, 16)
+    await bench.start()
+    bench.add_packet(1, "retx", nflits=2)
+    bench.add_packet(2, "new", nflits=2)
+    for i in range(10):
+        bench.ctrl_item("PKT_RNR", i, pause=i)
+    await bench.run(100)
+    assert len(bench.ctrl_sent_log) == 10
+    assert not [p for p in bench.packets if p["vc"] == 0]
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_formats(dut):
+    """SACK, NAK, RNR and TC_ACK fields, tc_ack fields and tc_ack_clear."""
+    bench = Bench(dut, seed=17)
+    await bench.start()
+    rng = bench.rng
+    for i in range(60):
+        ptype = rng.choice(["PKT_SACK", "PKT_NAK", "PKT_RNR"])
+        bench.ctrl_item(ptype, rng.randrange(64), core=rng.randrange(32),
+                        seq=rng.getrandbits(16), bitmap=rng.getrandbits(32),
+                        pause=rng.getrandbits(16))
+        if i % 3 == 0:
+            bench.set_newest(rng.randrange(64), rng.getrandbits(16), due=rng.random() < 0.5)
+        await bench.run(rng.randint(0, 4))
+    await drain(bench)
+    sent = [(name, d, h) for _, name, d, h in bench.ctrl_sent_log if name != "PKT_TC_ACK"]
+    assert len(sent) == len(bench.ctrl_log) == 60
+    for (name, dst, h), (_, item) in zip(sent, bench.ctrl_log):
+        assert bench.ptype[name] == item["ptype"] and dst == item["peer"]
+        if name == "PKT_RNR":
+            body = bench.pkg.unpack("thr_rnr_body_t", h["body"])
+            assert body == dict(reserved=0, pause=item["pause"]), body
+        else:
+            body = bench.pkg.unpack("thr_ack_body_t", h["body"])
+            assert body == dict(reserved=0, bitmap=item["bitmap"], seq=item["seq"],
+                                core=item["core"]), body
+    assert not any(bench.due), "an acknowledgment due was never sent"
+
+    # TC_ACK alone, and none where a SACK to the same peer carries it
+    bench.ctrl_sent_log.clear()
+    for e in (4, 9, 33):
+        bench.set_newest(e, 100 + e)
+    bench.set_newest(20, 7)
+    bench.ctrl_item("PKT_SACK", 20, seq=1)
+    await bench.run(30)
+    by_peer = {}
+    for _, name, d, h in bench.ctrl_sent_log:
+        by_peer.setdefault(d, []).append(name)
+        if name == "PKT_TC_ACK":
+            assert h["body"] == 0 and h["tc_ack_valid"] == 1 and h["tc_ack_tick"] == 100 + d
+    assert by_peer == {4: ["PKT_TC_ACK"], 9: ["PKT_TC_ACK"], 33: ["PKT_TC_ACK"], 20: ["PKT_SACK"]}, \
+        by_peer
+    assert not any(bench.due)
+    assert bench.stat_counts.get("sack_sent_o", 0) == sum(1 for _, i in bench.ctrl_log
+                                                          if i["ptype"] == bench.ptype["PKT_SACK"])
+    bench.check()
+
+
+@cocotb.test()
+async def tclose_masks(dut):
+    """Tick-closes over several ticks with acknowledgments lost, reordered and late."""
+    bench = Bench(dut, seed=18)
+    peers = [2, 17, 40, 63]
+    bench.cfg["sub_mask"] = sum(1 << e for e in peers)
+    bench.cfg["tc_resend"] = 150
+    bench.ack_drop = 0.3
+    bench.tclose_drop = 0.2
+    bench.peer_delay = (3, 250)
+    bench.seq_ready_prob = 0.6
+    bench.seq_lat = (1, 5)
+    await bench.start()
+    rng = bench.rng
+    for slot in range(60):
+        bench.add_packet(slot, "new")
+    for tick in range(1, 13):
+        for _ in range(rng.randint(0, 40)):
+            bench.close_packet(rng.randrange(32), rng.choice(peers))
+        bench.mark(tick)
+        await bench.run(rng.randint(60, 200))
+    bench.ack_drop = 0.0
+    bench.tclose_drop = 0.0
+    await bench.run(2000)
+    assert all(bench.peer_newest.get(e) == 12 for e in peers), bench.peer_newest
+    reads = len(bench.seq_reads)
+
+    # nothing changed since the acknowledged tick-close, so nothing is read
+    await bench.run(300)
+    bench.mark(13)
+    await bench.run(300)
+    last = [t for t in bench.tclose_log if t[2] == 13]
+    assert sorted({t[1] for t in last}) == peers and all(t[3] == 0 for t in last), last
+    assert len(bench.seq_reads) == reads
+    assert bench.applied, "no tick-close was applied"
+    bench.check()
+
+
+@cocotb.test()
+async def tclose_hazard(dut):
+    """A core changed between a build and its rebuild is listed in the next tick."""
+    bench = Bench(dut, seed=19)
+    e = 7
+    bench.cfg["sub_mask"] = 1 << e
+    bench.cfg["tc_resend"] = 80
+    await bench.start()
+
+    # the acknowledgment of tick 10 arrives late, after the rebuild
+    bench.peer_delay = (5, 5)
+    bench.ack_delay = (250, 250)
+    bench.close_packet(1, e)
+    bench.mark(10)
+    await bench.run(20)
+    first = [t for t in bench.tclose_log if t[2] == 10]
+    assert len(first) == 1 and first[0][3] == 1 << 1, first
+    bench.close_packet(2, e)
+    await bench.run(150)
+    rebuilt = [t for t in bench.tclose_log if t[2] == 10]
+    assert len(rebuilt) >= 2 and rebuilt[1][3] == 0b110, rebuilt
+    gap = rebuilt[1][0] - rebuilt[0][0]
+    assert 80 <= gap <= 110, f"resent after {gap} cycles"
+    await bench.run(150)
+    bench.ack_delay = None
+    # an acknowledgment of an older tick changes nothing
+    bench.ack_q.append((e, 9))
+    bench.mark(11)
+    await bench.run(40)
+    nxt = [t for t in bench.tclose_log if t[2] == 11]
+    assert nxt and nxt[0][3] == 0b100, nxt
+    assert nxt[0][4][2] == 1
+
+    # the first copy lost, the rebuild delivered
+    bench.close_packet(3, e)
+    bench.tclose_drop = 1.0
+    bench.mark(12)
+    await bench.run(20)
+    bench.close_packet(4, e)
+    bench.tclose_drop = 0.0
+    await bench.run(200)
+    bench.mark(13)
+    await bench.run(60)
+    nxt = [t for t in bench.tclose_log if t[2] == 13]
+    assert nxt and nxt[0][3] & (1 << 4), nxt
+
+    # no acknowledgments at all: resent every tc_resend cycles
+    bench.ack_drop = 1.0
+    bench.close_packet(5, e)
+    bench.mark(14)
+    await bench.run(600)
+    times = [t[0] for t in bench.tclose_log if t[2] == 14]
+    gaps = [b - a for a, b in zip(times, times[1:])]
+    assert len(gaps) >= 5 and all(80 <= g <= 110 for g in gaps), gaps
+    bench.check()
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with packets on the link, then traffic from the first cycle after it."""
+    bench = Bench(dut, seed=20)
+    bench.cfg["sub_mask"] = 0b11
+    bench.credit_delay = (3, 20)
+    await bench.start()
+    rng = bench.rng
+    for slot in range(40):
+        bench.add_packet(slot, rng.choice(["new", "retx"]))
+    for i in range(10):
+        bench.ctrl_item("PKT_SACK", i)
+    for c in range(20):
+        bench.close_packet(c, 1)
+    bench.mark(3)
+    await bench.run(150)
+    assert bench.link_open is not None or bench.packets
+    await bench.reset(4)
+    assert int(dut.vc0_credits_o.value) == 0 and int(dut.vc1_credits_o.value) == 0
+
+    # first cycle after reset, init sweep still running
+    bench.init_done = 0
+    for slot in range(100, 130):
+        bench.add_packet(slot, rng.choice(["new", "retx"]))
+    bench.ctrl_item("PKT_NAK", 5, seq=77)
+    bench.close_packet(2, 0)
+    bench.mark(4)
+    await bench.run(30)
+    assert not bench.packets and not int(dut.seq_rd_valid_o.value)
+    bench.init_done = 1
+    await drain(bench)
+    await bench.run(200)
+    data = [p for p in bench.packets if p["vc"] == 0]
+    assert len(data) == 30
+    assert [t[1] for t in bench.tclose_log if t[2] == 4] == [0, 1]
+    bench.check()

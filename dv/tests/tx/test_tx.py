@@ -1,0 +1,24 @@
+from pathlib import Path
+
+from dv.common.runner import ROOT, run
+
+HERE = Path(__file__).parent
+RTL = ROOT / "rtl"
+
+
+def tx_sources():
+    """thr_tx.f lists its files relative to rtl/."""
+    lines = (RTL / "tx" / "thr_tx.f").read_text().split()
+    return [RTL / "thr_pkg.sv", RTL / "common" / "thr_fifo.sv",
+            RTL / "common" / "thr_crc32_step.sv"] + [RTL / line for line in lines]
+
+
+def test_tx():
+    run(
+        "tx_unit",
+        "thr_tx",
+        "cocotb_tx",
+        sources=tx_sources(),
+        module_dir=HERE,
+        build_args=["-j", "2"],
+    )

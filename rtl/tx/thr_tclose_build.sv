@@ -1,0 +1,483 @@
+`include "thr_assert.svh"
+
+module thr_tclose_build
+  import thr_pkg::*;
+#(
+    parameter int unsigned READ_DEPTH = 8,
+    parameter int unsigned RESEND_W   = 16
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     init_done_i,
+    input logic [    WIRE_EP_W-1:0] local_ep_i,
+    input logic [      EPOCH_W-1:0] epoch_i,
+    input logic [NUM_ENDPOINTS-1:0] sub_mask_i,
+    input logic [     RESEND_W-1:0] resend_i,
+
+    // changes and tick markers from the send contexts
+    input logic                chg_valid_i,
+    input logic [STREAM_W-1:0] chg_stream_i,
+    input logic                mark_valid_i,
+    input logic [  TICK_W-1:0] mark_tick_i,
+
+    // acknowledgments seen by the receive side
+    input logic                              tc_acked_valid_i,
+    input logic          [         EP_W-1:0] tc_acked_ep_i,
+    input logic          [       TICK_W-1:0] tc_acked_tick_i,
+    input thr_tick_opt_t [NUM_ENDPOINTS-1:0] tc_newest_i,
+
+    // sequence reads
+    output logic                seq_rd_valid_o,
+    input  logic                seq_rd_ready_i,
+    output logic [STREAM_W-1:0] seq_rd_stream_o,
+    input  logic                seq_rsp_valid_i,
+    input  logic [   SEQ_W-1:0] seq_rsp_seq_i,
+
+    // finished packets to the link
+    output logic                              valid_o,
+    output logic          [       FLIT_W-1:0] hdr_o,
+    output logic          [     NFLITS_W-1:0] nflits_o,
+    output logic          [       FLIT_W-1:0] flit_o,
+    output logic          [         EP_W-1:0] dst_o,
+    output thr_tick_opt_t                     carried_o,
+    input  logic          [              1:0] index_i,
+    input  logic                              start_i,
+    input  logic                              done_i,
+    output logic          [NUM_ENDPOINTS-1:0] pending_o
+);
+
+  localparam int unsigned NumBuffers = 2;
+  localparam int unsigned SlotW = $clog2(TC_SEQS_PER_FLIT);
+  localparam int unsigned FlitIndexW = $clog2(MAX_TC_FLITS);
+  localparam int unsigned CountW = $clog2(NUM_CORES + 1);
+  localparam int unsigned ReadCountW = $clog2(READ_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    BUF_FREE,
+    BUF_FILL,
+    BUF_READY
+  } buf_state_e;
+
+  typedef struct packed {
+    logic                  buffer;
+    logic [FlitIndexW-1:0] flit;
+    logic [SlotW-1:0]      slot;
+    logic                  last;
+  } read_tag_t;
+
+  // per-endpoint state
+  logic          [    NUM_CORES-1:0] changed_acked_q[NUM_ENDPOINTS];
+  logic          [    NUM_CORES-1:0] changed_acked_d[NUM_ENDPOINTS];
+  logic          [    NUM_CORES-1:0] changed_built_q[NUM_ENDPOINTS];
+  logic          [    NUM_CORES-1:0] changed_built_d[NUM_ENDPOINTS];
+  logic          [       TICK_W-1:0] built_tick_q   [NUM_ENDPOINTS];
+  logic          [       TICK_W-1:0] built_tick_d   [NUM_ENDPOINTS];
+  logic          [     RESEND_W-1:0] timer_q        [NUM_ENDPOINTS];
+  logic          [     RESEND_W-1:0] timer_d        [NUM_ENDPOINTS];
+  logic          [NUM_ENDPOINTS-1:0] built_q;
+  logic          [NUM_ENDPOINTS-1:0] built_d;
+  logic          [NUM_ENDPOINTS-1:0] acked_q;
+  logic          [NUM_ENDPOINTS-1:0] acked_d;
+  logic          [NUM_ENDPOINTS-1:0] new_due_q;
+  logic          [NUM_ENDPOINTS-1:0] new_due_d;
+  logic          [NUM_ENDPOINTS-1:0] resend_due_q;
+  logic          [NUM_ENDPOINTS-1:0] resend_due_d;
+  logic          [NUM_ENDPOINTS-1:0] armed_q;
+  logic          [NUM_ENDPOINTS-1:0] armed_d;
+  logic          [       TICK_W-1:0] mark_tick_q;
+
+  // buffers
+  buf_state_e                        buf_state_q    [   NumBuffers];
+  logic          [         EP_W-1:0] buf_ep_q       [   NumBuffers];
+  logic          [       TICK_W-1:0] buf_tick_q     [   NumBuffers];
+  logic          [    NUM_CORES-1:0] buf_mask_q     [   NumBuffers];
+  logic          [     NFLITS_W-1:0] buf_nflits_q   [   NumBuffers];
+  logic                              buf_done_q     [   NumBuffers];
+  logic          [        CRC_W-1:0] buf_crc_q      [   NumBuffers];
+  logic          [       FLIT_W-1:0] buf_hdr_q      [   NumBuffers];
+  thr_tick_opt_t                     buf_carried_q  [   NumBuffers];
+  logic          [       FLIT_W-1:0] buf_flit_q     [   NumBuffers] [MAX_TC_FLITS];
+  logic                              wr_ptr_q;
+  logic                              fin_ptr_q;
+  logic                              send_ptr_q;
+
+  // endpoint pick
+  logic          [NUM_ENDPOINTS-1:0] due;
+  logic          [NUM_ENDPOINTS-1:0] due_upper;
+  logic          [         EP_W-1:0] next_ep_q;
+  logic                              pick;
+  logic          [         EP_W-1:0] pick_ep;
+  logic                              pick_first;
+  logic          [    NUM_CORES-1:0] pick_mask;
+  logic          [       CountW-1:0] pick_count;
+  logic          [     NFLITS_W-1:0] pick_nflits;
+  logic                              req_busy_q;
+
+  assign due = new_due_q | resend_due_q;
+  assign due_upper = due & ({NUM_ENDPOINTS{1'b1}} << next_ep_q);
+  assign pick = init_done_i && !req_busy_q && (buf_state_q[wr_ptr_q] == BUF_FREE) && (|due);
+
+  always_comb begin
+    pick_ep = '0;
+    for (int e = NUM_ENDPOINTS - 1; e >= 0; e--) begin
+      if (due[e]) begin
+        pick_ep = EP_W'(e);
+      end
+    end
+    for (int e = NUM_ENDPOINTS - 1; e >= 0; e--) begin
+      if (due_upper[e]) begin
+        pick_ep = EP_W'(e);
+      end
+    end
+  end
+
+  assign pick_first = new_due_q[pick_ep];
+  assign pick_mask  = changed_acked_q[pick_ep];
+
+  always_comb begin
+    pick_count = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      pick_count = pick_count + CountW'(pick_mask[c]);
+    end
+  end
+
+  assign pick_nflits = NFLITS_W'((pick_count + CountW'(TC_SEQS_PER_FLIT - 1)) >> SlotW);
+
+  // sequence reads, one listed core per cycle
+  logic        [ NUM_CORES-1:0] req_mask_q;
+  logic        [      EP_W-1:0] req_ep_q;
+  logic                         req_buffer_q;
+  logic        [    CountW-1:0] req_index_q;
+  logic        [    CORE_W-1:0] req_core;
+  logic        [ NUM_CORES-1:0] req_rest;
+  logic                         read_take;
+  logic                         tag_push_ready;
+  logic                         tag_valid;
+  read_tag_t                    tag_push;
+  read_tag_t                    tag_head;
+  logic        [ReadCountW-1:0] tag_count;
+  thr_stream_t                  req_stream;
+
+  always_comb begin
+    req_core = '0;
+    for (int c = NUM_CORES - 1; c >= 0; c--) begin
+      if (req_mask_q[c]) begin
+        req_core = CORE_W'(c);
+      end
+    end
+  end
+
+  assign req_rest = req_mask_q & ~(NUM_CORES'(1) << req_core);
+  assign req_stream.core = req_core;
+  assign req_stream.ep = req_ep_q;
+  assign seq_rd_valid_o = req_busy_q && tag_push_ready;
+  assign seq_rd_stream_o = req_stream;
+  assign read_take = seq_rd_valid_o && seq_rd_ready_i;
+
+  assign tag_push.buffer = req_buffer_q;
+  assign tag_push.flit = FlitIndexW'(req_index_q >> SlotW);
+  assign tag_push.slot = SlotW'(req_index_q);
+  assign tag_push.last = req_rest == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_busy_q   <= 1'b0;
+      req_mask_q   <= '0;
+      req_ep_q     <= '0;
+      req_buffer_q <= 1'b0;
+      req_index_q  <= '0;
+      next_ep_q    <= '0;
+    end else if (pick) begin
+      req_busy_q   <= pick_mask != '0;
+      req_mask_q   <= pick_mask;
+      req_ep_q     <= pick_ep;
+      req_buffer_q <= wr_ptr_q;
+      req_index_q  <= '0;
+      next_ep_q    <= pick_ep + 1'b1;
+    end else if (read_take) begin
+      req_busy_q  <= req_rest != '0;
+      req_mask_q  <= req_rest;
+      req_index_q <= req_index_q + 1'b1;
+    end
+  end
+
+  // Responses carry no ready, so a read is issued only with room for its tag.
+  thr_fifo #(
+      .WIDTH($bits(read_tag_t)),
+      .DEPTH(READ_DEPTH)
+  ) u_read_tags (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(read_take),
+      .push_ready_o(tag_push_ready),
+      .push_data_i (tag_push),
+      .pop_valid_o (tag_valid),
+      .pop_ready_i (seq_rsp_valid_i),
+      .pop_data_o  (tag_head),
+      .count_o     (tag_count)
+  );
+
+  // payload assembly
+  logic [FLIT_W-1:0] flit_q;
+  logic [FLIT_W-1:0] flit_next;
+  logic              flit_close;
+  logic [ CRC_W-1:0] flit_crc;
+
+  assign flit_next  = flit_q | (FLIT_W'(seq_rsp_seq_i) << (SEQ_W * tag_head.slot));
+  assign flit_close = seq_rsp_valid_i && ((tag_head.slot == '1) || tag_head.last);
+
+  thr_crc32_step #(
+      .BYTES(FLIT_BYTES)
+  ) u_flit_crc (
+      .crc_i (buf_crc_q[tag_head.buffer]),
+      .data_i(flit_next),
+      .crc_o (flit_crc)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit_q <= '0;
+    end else if (flit_close) begin
+      flit_q <= '0;
+    end else if (seq_rsp_valid_i) begin
+      flit_q <= flit_next;
+    end
+  end
+
+  // header finish
+  logic                         finish;
+  thr_ctrl_hdr_t                fin_hdr;
+  thr_tclose_body_t             fin_body;
+  thr_tick_opt_t                fin_newest;
+  logic             [CRC_W-1:0] fin_crc;
+
+  assign finish = (buf_state_q[fin_ptr_q] == BUF_FILL) && buf_done_q[fin_ptr_q];
+  assign fin_newest = tc_newest_i[buf_ep_q[fin_ptr_q]];
+
+  always_comb begin
+    fin_body             = '0;
+    fin_body.nflits      = buf_nflits_q[fin_ptr_q];
+    fin_body.mask        = MAX_CORES'(buf_mask_q[fin_ptr_q]);
+    fin_body.tick        = buf_tick_q[fin_ptr_q];
+    fin_hdr              = '0;
+    fin_hdr.ptype        = PKT_TCLOSE;
+    fin_hdr.dst          = WIRE_EP_W'(buf_ep_q[fin_ptr_q]);
+    fin_hdr.src          = local_ep_i;
+    fin_hdr.epoch        = epoch_i;
+    fin_hdr.tc_ack_valid = fin_newest.valid;
+    fin_hdr.tc_ack_tick  = fin_newest.tick;
+    fin_hdr.body         = CTRL_BODY_W'(fin_body);
+  end
+
+  thr_crc32_step #(
+      .BYTES(HDR_CRC_BYTES)
+  ) u_hdr_crc (
+      .crc_i (buf_crc_q[fin_ptr_q]),
+      .data_i(fin_hdr[8*HDR_CRC_BYTES-1:0]),
+      .crc_o (fin_crc)
+  );
+
+  // buffer state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q   <= 1'b0;
+      fin_ptr_q  <= 1'b0;
+      send_ptr_q <= 1'b0;
+      for (int b = 0; b < NumBuffers; b++) begin
+        buf_state_q[b]  <= BUF_FREE;
+        buf_done_q[b]   <= 1'b0;
+        buf_ep_q[b]     <= '0;
+        buf_tick_q[b]   <= '0;
+        buf_mask_q[b]   <= '0;
+        buf_nflits_q[b] <= '0;
+        buf_crc_q[b]    <= '1;
+      end
+    end else begin
+      if (pick) begin
+        buf_state_q[wr_ptr_q]  <= BUF_FILL;
+        buf_done_q[wr_ptr_q]   <= pick_mask == '0;
+        buf_ep_q[wr_ptr_q]     <= pick_ep;
+        buf_tick_q[wr_ptr_q]   <= pick_first ? mark_tick_q : built_tick_q[pick_ep];
+        buf_mask_q[wr_ptr_q]   <= pick_mask;
+        buf_nflits_q[wr_ptr_q] <= pick_nflits;
+        buf_crc_q[wr_ptr_q]    <= '1;
+        wr_ptr_q               <= !wr_ptr_q;
+      end
+      if (flit_close) begin
+        buf_crc_q[tag_head.buffer] <= flit_crc;
+        if (tag_head.last) begin
+          buf_done_q[tag_head.buffer] <= 1'b1;
+        end
+      end
+      if (finish) begin
+        buf_state_q[fin_ptr_q] <= BUF_READY;
+        fin_ptr_q              <= !fin_ptr_q;
+      end
+      if (done_i) begin
+        buf_state_q[send_ptr_q] <= BUF_FREE;
+        send_ptr_q              <= !send_ptr_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flit_close) begin
+      buf_flit_q[tag_head.buffer][tag_head.flit] <= flit_next;
+    end
+    if (finish) begin
+      buf_hdr_q[fin_ptr_q]                  <= fin_hdr;
+      buf_carried_q[fin_ptr_q]              <= fin_newest;
+      buf_hdr_q[fin_ptr_q][FLIT_W-1-:CRC_W] <= ~fin_crc;
+    end
+  end
+
+  // to the link
+  assign valid_o = buf_state_q[send_ptr_q] == BUF_READY;
+  assign hdr_o = buf_hdr_q[send_ptr_q];
+  assign nflits_o = buf_nflits_q[send_ptr_q];
+  assign dst_o = buf_ep_q[send_ptr_q];
+  assign carried_o = buf_carried_q[send_ptr_q];
+  assign flit_o = buf_flit_q[send_ptr_q][FlitIndexW'(index_i)];
+
+  always_comb begin
+    pending_o = '0;
+    for (int b = 0; b < NumBuffers; b++) begin
+      if (buf_state_q[b] != BUF_FREE) begin
+        pending_o[buf_ep_q[b]] = 1'b1;
+      end
+    end
+  end
+
+  // masks, built ticks and resend timers
+  thr_stream_t              chg;
+  logic        [CORE_W-1:0] chg_core;
+  logic        [  EP_W-1:0] chg_ep;
+  logic        [  EP_W-1:0] start_ep;
+
+  assign chg = thr_stream_t'(chg_stream_i);
+  assign chg_core = chg.core;
+  assign chg_ep = chg.ep;
+  assign start_ep = buf_ep_q[send_ptr_q];
+
+  // The masks hold the cores changed since the newest acknowledged tick-close (acked) and
+  // since the newest build (built). Only a first build clears the built mask, and only an
+  // acknowledgment of the newest build copies it, or a changed core drops out of the next
+  // tick-close and the peer releases a tick early.
+  always_comb begin
+    for (int e = 0; e < NUM_ENDPOINTS; e++) begin
+      changed_acked_d[e] = changed_acked_q[e];
+      changed_built_d[e] = changed_built_q[e];
+      built_tick_d[e]    = built_tick_q[e];
+      timer_d[e]         = timer_q[e];
+      built_d[e]         = built_q[e];
+      acked_d[e]         = acked_q[e];
+      new_due_d[e]       = new_due_q[e];
+      resend_due_d[e]    = resend_due_q[e];
+      armed_d[e]         = armed_q[e];
+
+      // resend timer
+      if (start_i && (start_ep == EP_W'(e)) && !acked_q[e] && (resend_i != '0)) begin
+        armed_d[e] = 1'b1;
+        timer_d[e] = resend_i;
+      end else if (armed_q[e]) begin
+        if (timer_q[e] == '0) begin
+          armed_d[e]      = 1'b0;
+          resend_due_d[e] = 1'b1;
+        end else begin
+          timer_d[e] = timer_q[e] - 1'b1;
+        end
+      end
+
+      // acknowledgment of the newest build
+      if (tc_acked_valid_i && (tc_acked_ep_i == EP_W'(e)) && built_q[e] &&
+          (tc_acked_tick_i == built_tick_q[e])) begin
+        changed_acked_d[e] = changed_built_q[e];
+        acked_d[e]         = 1'b1;
+        armed_d[e]         = 1'b0;
+        resend_due_d[e]    = 1'b0;
+      end
+
+      // build started
+      if (pick && (pick_ep == EP_W'(e))) begin
+        resend_due_d[e] = 1'b0;
+        if (pick_first) begin
+          new_due_d[e]       = 1'b0;
+          changed_built_d[e] = '0;
+          built_tick_d[e]    = mark_tick_q;
+          built_d[e]         = 1'b1;
+          acked_d[e]         = 1'b0;
+          armed_d[e]         = 1'b0;
+        end
+      end
+
+      // new tick
+      if (mark_valid_i && sub_mask_i[e]) begin
+        new_due_d[e] = 1'b1;
+      end
+
+      // changed core, set wins over clear and copy
+      if (chg_valid_i && (chg_ep == EP_W'(e))) begin
+        changed_acked_d[e][chg_core] = 1'b1;
+        changed_built_d[e][chg_core] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < NUM_ENDPOINTS; e++) begin
+        changed_acked_q[e] <= '0;
+        changed_built_q[e] <= '0;
+        built_tick_q[e]    <= '0;
+        timer_q[e]         <= '0;
+      end
+      built_q      <= '0;
+      acked_q      <= '0;
+      new_due_q    <= '0;
+      resend_due_q <= '0;
+      armed_q      <= '0;
+      mark_tick_q  <= '0;
+    end else begin
+      changed_acked_q <= changed_acked_d;
+      changed_built_q <= changed_built_d;
+      built_tick_q    <= built_tick_d;
+      timer_q         <= timer_d;
+      built_q         <= built_d;
+      acked_q         <= acked_d;
+      new_due_q       <= new_due_d;
+      resend_due_q    <= resend_due_d;
+      armed_q         <= armed_d;
+      if (mark_valid_i) begin
+        mark_tick_q <= mark_tick_i;
+      end
+    end
+  end
+
+  // checks
+  logic masks_nested;
+
+  always_comb begin
+    masks_nested = 1'b1;
+    for (int e = 0; e < NUM_ENDPOINTS; e++) begin
+      if ((changed_built_q[e] & ~changed_acked_q[e]) != '0) begin
+        masks_nested = 1'b0;
+      end
+    end
+  end
+
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT_HANDSHAKE(seq_rd_handshake, seq_rd_valid_o, seq_rd_ready_i, seq_rd_stream_o)
+  `THR_ASSERT(response_expected, seq_rsp_valid_i |-> tag_valid)
+  `THR_ASSERT(start_when_ready, start_i |-> valid_o)
+  `THR_ASSERT(done_when_ready, done_i |-> valid_o)
+  `THR_ASSERT(chg_core_range, chg_valid_i |-> 32'(chg_core) < NUM_CORES)
+  `THR_ASSERT(built_within_acked, masks_nested)
+  `THR_COVER(both_buffers_busy, buf_state_q[0] != BUF_FREE && buf_state_q[1] != BUF_FREE)
+  `THR_COVER(read_tags_full, tag_count == ReadCountW'(READ_DEPTH))
+  `THR_COVER(rebuild_started, pick && !pick_first)
+  `THR_COVER(
+      old_ack_ignored,
+      tc_acked_valid_i && built_q[tc_acked_ep_i] && tc_acked_tick_i != built_tick_q[tc_acked_ep_i])
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
