@@ -1,0 +1,227 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+STREAMS = 64
+STEP = 8
+# head read, head buffer and the due queue, one cycle more each for a busy head or link port
+FIXED_LATENCY = 5
+# one cycle for each stream walked ahead of it, one more where the walk moves to the next slot
+PER_STREAM = 2
+TIME_MASK = (1 << 22) - 1
+
+
+class WheelModel:
+    """Deadlines as the send contexts keep them, with the wheel seen only through its ports."""
+
+    def __init__(self, log, base_range, rng, check_latency=True):
+        self.check_latency = check_latency
+        self.log = log
+        self.rng = rng
+        self.base_range = base_range
+        self.active = [False] * STREAMS
+        self.deadline = [0] * STREAMS
+        self.timeout = [0] * STREAMS
+        self.base = [rng.randint(*base_range) for _ in range(STREAMS)]
+        self.on_wheel = [False] * STREAMS
+        self.last_insert = [0] * STREAMS
+        self.inserts = []
+        self.history = []
+        self.push_times = []
+        self.last_pop = -100
+        self.burst = 0
+        self.expiries = 0
+        self.checks = 0
+        self.worst = 0
+        self.errors = []
+
+    def insert(self, stream, when):
+        assert not self.on_wheel[stream]
+        self.on_wheel[stream] = True
+        self.last_insert[stream] = when
+        self.inserts.append((stream, when & TIME_MASK))
+
+    def arm(self, stream, now):
+        self.active[stream] = True
+        self.timeout[stream] = self.base[stream]
+        self.deadline[stream] = now + self.base[stream]
+        if not self.on_wheel[stream]:
+            self.insert(stream, now + self.base[stream])
+
+    def rearm(self, stream, now):
+        self.timeout[stream] = self.base[stream]
+        self.deadline[stream] = now + self.base[stream]
+
+    def cancel(self, stream):
+        self.active[stream] = False
+
+    def due(self, stream, now):
+        self.checks += 1
+        if not self.on_wheel[stream]:
+            self.errors.append(f"stream {stream} came off the wheel at {now} but was not on it")
+            return
+        self.on_wheel[stream] = False
+        # streams walked just before this one, in its slot or in slots the walk ran late for
+        if now - self.last_pop <= 6:
+            self.burst += 1
+        else:
+            self.burst = 0
+        self.last_pop = now
+        ahead_of_it = self.burst
+        if not self.active[stream]:
+            return
+        deadline = self.deadline[stream]
+        base = self.base[stream]
+        if deadline > now:
+            self.insert(stream, min(deadline, now + base))
+            return
+        late = now - deadline
+        # an insertion takes the head or link port for a cycle
+        pushed = sum(1 for t in self.push_times if t >= deadline)
+        bound = STEP + FIXED_LATENCY + PER_STREAM * ahead_of_it + pushed
+        self.worst = max(self.worst, late)
+        self.expiries += 1
+        if self.check_latency and late > bound:
+            self.errors.append(
+                f"stream {stream} expired {late} cycles after its deadline {deadline} (bound {bound}, "
+                f"inserted {self.last_insert[stream]})"
+            )
+        self.timeout[stream] = min(self.timeout[stream] * 2, base << 7)
+        self.deadline[stream] = now + self.timeout[stream]
+        self.insert(stream, now + base)
+
+    def lost(self, now, slack):
+        for s in range(STREAMS):
+            if self.active[s] and now > self.deadline[s] + slack:
+                return s
+        return None
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk_i, 1, unit="ns").start())
+    dut.rst_ni.value = 0
+    dut.enable_i.value = 0
+    dut.ins_valid_i.value = 0
+    dut.ins_stream_i.value = 0
+    dut.ins_time_i.value = 0
+    dut.due_ready_i.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    while not int(dut.init_done_o.value):
+        await RisingEdge(dut.clk_i)
+    dut.enable_i.value = 1
+
+
+async def drive(dut, model, cycles, rng, arm_p, rearm_p, cancel_p, ready_p, check_latency):
+    """Drive on the falling edge. A transfer happens at the next rising edge."""
+    for _ in range(cycles):
+        await FallingEdge(dut.clk_i)
+        now = int(dut.now_o.value)
+
+        ready = 1 if rng.random() < ready_p else 0
+        if ready and int(dut.due_valid_o.value):
+            stream = int(dut.due_stream_o.value)
+            # the transfer happens at the next edge, one cycle later
+            model.history.append((now, "pop", stream, 0))
+            model.due(stream, now + 1)
+        dut.due_ready_i.value = ready
+
+        for s in range(STREAMS):
+            r = rng.random()
+            if not model.active[s]:
+                if r < arm_p:
+                    model.arm(s, now + 1)
+            elif r < cancel_p:
+                model.cancel(s)
+            elif r < cancel_p + rearm_p:
+                model.rearm(s, now + 1)
+
+        if model.inserts and int(dut.ins_ready_o.value):
+            stream, when = model.inserts.pop(0)
+            model.history.append((now, "push", stream, when))
+            model.push_times.append(now)
+            if len(model.push_times) > 64:
+                model.push_times.pop(0)
+            dut.ins_valid_i.value = 1
+            dut.ins_stream_i.value = stream
+            dut.ins_time_i.value = when
+        else:
+            dut.ins_valid_i.value = 0
+
+        if check_latency:
+            slack = STEP + FIXED_LATENCY + 2 * STREAMS + 16
+        else:
+            slack = 4 * STEP * STREAMS
+        lost = model.lost(now, slack)
+        if lost is not None:
+            model.errors.append(f"stream {lost} missed its deadline {model.deadline[lost]} (now {now})")
+        if model.errors:
+            for h in model.history[-40:]:
+                dut._log.info(str(h))
+            break
+    await FallingEdge(dut.clk_i)
+    dut.ins_valid_i.value = 0
+    dut.due_ready_i.value = 0
+
+
+@cocotb.test()
+async def random_deadlines(dut):
+    """Arm, re-arm and cancel at random with short timeouts: every expiry on time."""
+    rng = random.Random(11)
+    await start(dut)
+    model = WheelModel(dut._log, (60, 600), rng)
+    await drive(dut, model, 20000, rng, 0.002, 0.002, 0.001, 1.0, True)
+    dut._log.info(f"checks {model.checks} expiries {model.expiries} worst lateness {model.worst}")
+    assert not model.errors, model.errors[:5]
+    assert model.expiries > 500
+
+
+@cocotb.test()
+async def acknowledged_streams(dut):
+    """Streams whose deadline keeps moving out are re-inserted and never fire."""
+    rng = random.Random(12)
+    await start(dut)
+    model = WheelModel(dut._log, (100, 300), rng)
+    await drive(dut, model, 6000, rng, 0.05, 0.05, 0.0, 1.0, True)
+    assert not model.errors, model.errors[:5]
+    assert model.checks > 100
+
+
+@cocotb.test()
+async def long_timeouts(dut):
+    """Timeouts beyond the wheel horizon and slow draining of the due queue."""
+    rng = random.Random(13)
+    await start(dut)
+    model = WheelModel(dut._log, (3000, 12000), rng, check_latency=False)
+    await drive(dut, model, 40000, rng, 0.002, 0.0001, 0.0002, 0.5, False)
+    dut._log.info(f"checks {model.checks} expiries {model.expiries} worst lateness {model.worst}")
+    assert not model.errors, model.errors[:5]
+    assert model.expiries > 20
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset with streams on the wheel, then an insertion in the first cycle after init."""
+    rng = random.Random(14)
+    await start(dut)
+    model = WheelModel(dut._log, (100, 600), rng)
+    await drive(dut, model, 3000, rng, 0.004, 0.002, 0.001, 1.0, True)
+    assert not model.errors, model.errors[:5]
+    dut.rst_ni.value = 0
+    await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    dut.enable_i.value = 0
+    while not int(dut.init_done_o.value):
+        await RisingEdge(dut.clk_i)
+    dut.enable_i.value = 1
+    await FallingEdge(dut.clk_i)
+    assert int(dut.now_o.value) <= 1
+    model = WheelModel(dut._log, (100, 600), rng)
+    for s in range(8):
+        model.arm(s, int(dut.now_o.value) + 1)
+    await drive(dut, model, 3000, rng, 0.004, 0.002, 0.001, 1.0, True)
+    assert not model.errors, model.errors[:5]
+    assert model.expiries > 10

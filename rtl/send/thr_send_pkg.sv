@@ -1,0 +1,88 @@
+package thr_send_pkg;
+
+  import thr_pkg::*;
+
+  // time base of the timer wheel and the deadlines
+  parameter int unsigned TIME_W = 22;
+  parameter int unsigned RETRY_W = 4;
+  parameter int unsigned MAX_BACKOFF = 7;
+  parameter logic [TIME_W-1:0] TIMEOUT_MAX = TIME_W'((1 << (TIME_W - 2)) - 1);
+
+  // match window of one acknowledgment, sequences base to base + 32
+  parameter int unsigned MATCH_W = WINDOW + 1;
+
+  typedef enum logic [2:0] {
+    SLOT_FREE       = 3'd0,
+    SLOT_ASSEMBLING = 3'd1,
+    SLOT_PARKED     = 3'd2,
+    SLOT_QUEUED     = 3'd3,
+    SLOT_IN_FLIGHT  = 3'd4
+  } thr_slot_state_e;
+
+  // one directory entry
+  typedef struct packed {
+    thr_slot_state_e     state;
+    logic                acked;
+    logic                retx_pending;
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    seq;
+    logic [NFLITS_W-1:0] nflits;
+  } thr_dir_entry_t;
+
+  // one send context, one word per stream
+  typedef struct packed {
+    logic               failed;
+    logic               on_wheel;
+    logic [RETRY_W-1:0] retry;
+    logic [TIME_W-1:0]  deadline;
+    logic [SEQ_W-1:0]   unacked;
+    logic [SEQ_W-1:0]   next;
+  } thr_send_ctx_t;
+
+  parameter int unsigned CTX_W = $bits(thr_send_ctx_t);
+
+  typedef enum logic [2:0] {
+    OP_NONE   = 3'd0,
+    OP_CLOSE  = 3'd1,
+    OP_MARKER = 3'd2,
+    OP_SEQ_RD = 3'd3,
+    OP_ACK    = 3'd4,
+    OP_CHECK  = 3'd5
+  } thr_ctx_op_e;
+
+  typedef enum logic {
+    MATCH_FREE = 1'b0,
+    MATCH_RETX = 1'b1
+  } thr_match_action_e;
+
+  // directory match of one stream against a sequence window
+  typedef struct packed {
+    logic                valid;
+    thr_match_action_e   action;
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    base;
+    logic                below;
+    logic [MATCH_W-1:0]  mask;
+  } thr_match_req_t;
+
+  // directory write of a closed packet
+  typedef struct packed {
+    logic                valid;
+    logic [SLOT_W-1:0]   slot;
+    logic                admit;
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    seq;
+    logic [NFLITS_W-1:0] nflits;
+  } thr_close_wr_t;
+
+  // new-data queue entry, one admitted slot or a range of parked sequences
+  typedef struct packed {
+    logic                range;
+    logic [SLOT_W-1:0]   slot;
+    logic [NFLITS_W-1:0] nflits;
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    seq;
+    logic [SEQ_W-1:0]    count;
+  } thr_admit_t;
+
+endpackage

@@ -1,0 +1,366 @@
+`include "thr_assert.svh"
+
+module thr_timer_wheel
+  import thr_pkg::*;
+  import thr_send_pkg::*;
+#(
+    parameter int unsigned STREAMS = NUM_STREAMS,
+    localparam int unsigned SW = $clog2(STREAMS)
+) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              enable_i,
+    output logic              init_done_o,
+    output logic [TIME_W-1:0] now_o,
+
+    // insertion at a check time
+    input  logic              ins_valid_i,
+    output logic              ins_ready_o,
+    output logic              ins_space_o,
+    input  logic [    SW-1:0] ins_stream_i,
+    input  logic [TIME_W-1:0] ins_time_i,
+
+    // streams whose slot the cursor has passed
+    output logic          due_valid_o,
+    input  logic          due_ready_i,
+    output logic [SW-1:0] due_stream_o,
+
+    output logic ecc_cor_o,
+    output logic ecc_unc_o
+);
+
+  localparam int unsigned STEP_W = $clog2(WHEEL_STEP);
+  localparam int unsigned LINK_W = SW + 1;
+  localparam int unsigned INS_DEPTH = 8;
+  localparam int unsigned INS_CNT_W = $clog2(INS_DEPTH + 1);
+  localparam int unsigned INS_RESERVE = 4;
+  localparam int unsigned DUE_DEPTH = 4;
+  localparam int unsigned MAX_LAG = 64;
+  localparam logic [TIME_W-1:0] MaxAhead = TIME_W'((WHEEL_SLOTS - 2 * MAX_LAG) * WHEEL_STEP);
+  localparam logic [TIME_W-1:0] RoundUp = TIME_W'(WHEEL_STEP - 1);
+
+  typedef struct packed {
+    logic          valid;
+    logic [SW-1:0] stream;
+  } link_t;
+
+  typedef struct packed {
+    logic [SW-1:0]       stream;
+    logic [WHEEL_AW-1:0] slot;
+  } ins_entry_t;
+
+  // time
+  logic              head_init_done;
+  logic              next_init_done;
+  logic              running;
+  logic [TIME_W-1:0] now_q;
+
+  assign init_done_o = head_init_done && next_init_done;
+  assign running = enable_i && init_done_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else if (running) begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  assign now_o = now_q;
+
+  // target slot, rounded up so that no stream is checked before its time
+  logic       [TIME_W-1:0] ahead;
+  logic       [TIME_W-1:0] target;
+  // only the slot bits are kept
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [TIME_W-1:0] target_up;
+  // verilator lint_on UNUSEDSIGNAL
+  ins_entry_t              ins_push;
+
+  always_comb begin
+    ahead = ins_time_i - now_q;
+    if (ahead[TIME_W-1]) begin
+      target = now_q;
+    end else if (ahead > MaxAhead) begin
+      target = now_q + MaxAhead;
+    end else begin
+      target = ins_time_i;
+    end
+    target_up = target + RoundUp;
+    ins_push.stream = ins_stream_i;
+    ins_push.slot = target_up[STEP_W+:WHEEL_AW];
+  end
+
+  logic                       ins_valid;
+  logic                       ins_pop;
+  ins_entry_t                 ins_head;
+  logic       [INS_CNT_W-1:0] ins_count;
+  logic                       ins_push_ready;
+
+  thr_fifo #(
+      .WIDTH($bits(ins_entry_t)),
+      .DEPTH(INS_DEPTH)
+  ) u_ins_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(ins_valid_i && running),
+      .push_ready_o(ins_push_ready),
+      .push_data_i (ins_push),
+      .pop_valid_o (ins_valid),
+      .pop_ready_i (ins_pop),
+      .pop_data_o  (ins_head),
+      .count_o     (ins_count)
+  );
+
+  assign ins_ready_o = ins_push_ready && running;
+  assign ins_space_o = running && (ins_count <= INS_CNT_W'(INS_DEPTH - INS_RESERVE));
+
+  // cursor and walker position
+  logic [WHEEL_AW-1:0] cursor;
+  logic [WHEEL_AW-1:0] walk_slot_q;
+  logic [WHEEL_AW-1:0] lag;
+  logic                slot_due;
+
+  assign cursor = now_q[STEP_W+:WHEEL_AW];
+  assign lag = cursor - walk_slot_q;
+  assign slot_due = running && !lag[WHEEL_AW-1];
+
+  // head port
+  logic                    head_rd_req;
+  logic  [   WHEEL_AW-1:0] head_rd_addr;
+  link_t                   head_rd_data;
+  logic                    head_wr_req;
+  logic  [   WHEEL_AW-1:0] head_wr_addr;
+  link_t                   head_wr_data;
+  logic                    head_cor;
+  logic                    head_unc;
+
+  // A slot whose head is known empty is neither read by the walk nor by an insertion, so an
+  // insertion into an empty slot takes one cycle of the port instead of two.
+  logic  [WHEEL_SLOTS-1:0] head_valid_q;
+  logic                    head_wr_q;
+  logic  [   WHEEL_AW-1:0] head_wr_slot_q;
+  logic  [         SW-1:0] head_wr_stream_q;
+  logic                    walk_rd_q;
+  logic                    ins_rd_q;
+
+  // walker state
+  logic                    head_buf_valid_q;
+  logic  [         SW-1:0] head_buf_q;
+  logic                    cur_valid_q;
+  logic  [         SW-1:0] cur_q;
+  logic                    next_rd_q;
+  logic                    walk_step;
+  logic                    walk_read;
+  logic                    ins_start;
+  logic                    ins_read;
+  logic                    ins_direct;
+  logic  [   WHEEL_AW-1:0] ins_slot;
+  logic  [   WHEEL_AW-1:0] ins_dist;
+  logic                    link_wr_q;
+  logic                    link_wr;
+  logic                    emit;
+
+  // The head of the next due slot is read while the current list is walked.
+  assign walk_step = running && !head_wr_q && slot_due && !walk_rd_q && !head_buf_valid_q;
+  assign walk_read = walk_step && head_valid_q[walk_slot_q];
+
+  // An insertion whose slot the walker has already read goes to the next slot to be read.
+  assign ins_dist = ins_head.slot - walk_slot_q;
+  assign ins_slot = (ins_dist >= WHEEL_AW'(WHEEL_SLOTS - MAX_LAG)) ? walk_slot_q : ins_head.slot;
+  assign ins_start = running && !head_wr_q && !walk_step && ins_valid;
+  assign ins_read = ins_start && head_valid_q[ins_slot];
+  assign ins_direct = ins_start && !head_valid_q[ins_slot];
+  assign ins_pop = ins_start;
+
+  always_comb begin
+    head_rd_req  = walk_read || ins_read;
+    head_rd_addr = walk_read ? walk_slot_q : ins_slot;
+    head_wr_req  = head_wr_q || ins_direct;
+    head_wr_addr = head_wr_q ? head_wr_slot_q : ins_slot;
+    head_wr_data = '{valid: 1'b1, stream: head_wr_q ? head_wr_stream_q : ins_head.stream};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= '0;
+      head_wr_q <= 1'b0;
+      head_wr_slot_q <= '0;
+      head_wr_stream_q <= '0;
+      walk_rd_q <= 1'b0;
+      ins_rd_q <= 1'b0;
+      walk_slot_q <= '0;
+    end else begin
+      head_wr_q <= ins_read;
+      walk_rd_q <= walk_read;
+      ins_rd_q  <= ins_read;
+      if (walk_step) begin
+        head_valid_q[walk_slot_q] <= 1'b0;
+        walk_slot_q <= walk_slot_q + 1'b1;
+      end
+      if (ins_start) begin
+        head_valid_q[ins_slot] <= 1'b1;
+        head_wr_slot_q <= ins_slot;
+        head_wr_stream_q <= ins_head.stream;
+      end
+    end
+  end
+
+  // next pointer port
+  logic           next_rd_req;
+  logic  [SW-1:0] next_rd_addr;
+  link_t          next_rd_data;
+  logic           next_cor;
+  logic           next_unc;
+  logic  [SW-1:0] link_wr_stream_q;
+  link_t          link_wr_data_q;
+  logic           due_push_ready;
+  logic           from_next;
+  logic           held;
+  logic           take_head;
+  logic           cur_valid;
+  logic  [SW-1:0] cur;
+
+  // one stream per cycle, the next pointer goes straight back to the read address
+  assign from_next = next_rd_q && next_rd_data.valid;
+  assign held = !next_rd_q && cur_valid_q;
+  assign take_head = !from_next && !held && head_buf_valid_q;
+  assign cur_valid = from_next || held || take_head;
+  assign cur = from_next ? next_rd_data.stream : (held ? cur_q : head_buf_q);
+
+  // A pending link write goes first, so that an insertion waits at most two cycles for the port
+  // and a stream's own link is written before the walk reads it.
+  assign link_wr = link_wr_q;
+  assign emit = running && cur_valid && due_push_ready && !link_wr_q;
+  assign next_rd_req = emit;
+  assign next_rd_addr = cur;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_wr_q <= 1'b0;
+      link_wr_stream_q <= '0;
+      link_wr_data_q <= '0;
+      head_buf_valid_q <= 1'b0;
+      head_buf_q <= '0;
+      cur_valid_q <= 1'b0;
+      cur_q <= '0;
+      next_rd_q <= 1'b0;
+    end else begin
+      link_wr_q <= ins_rd_q || ins_direct;
+      if (ins_rd_q) begin
+        link_wr_stream_q <= head_wr_stream_q;
+        link_wr_data_q   <= head_rd_data;
+      end else if (ins_direct) begin
+        link_wr_stream_q <= ins_head.stream;
+        link_wr_data_q   <= '0;
+      end
+
+      if (walk_rd_q) begin
+        head_buf_valid_q <= head_rd_data.valid;
+        head_buf_q <= head_rd_data.stream;
+      end else if (take_head) begin
+        head_buf_valid_q <= 1'b0;
+      end
+
+      next_rd_q <= emit;
+      cur_valid_q <= cur_valid && !emit;
+      cur_q <= cur;
+    end
+  end
+
+  thr_ecc_ram #(
+      .WORDS   (WHEEL_SLOTS),
+      .WIDTH   (LINK_W),
+      .TWO_PORT(1'b0)
+  ) u_head_ram (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(head_init_done),
+      .rd_req_i   (head_rd_req),
+      .rd_addr_i  (head_rd_addr),
+      .rd_data_o  (head_rd_data),
+      .wr_req_i   (head_wr_req),
+      .wr_addr_i  (head_wr_addr),
+      .wr_data_i  (head_wr_data),
+      .err_cor_o  (head_cor),
+      .err_unc_o  (head_unc),
+      // verilator lint_off PINCONNECTEMPTY
+      .err_addr_o (),
+      // verilator lint_on PINCONNECTEMPTY
+      .inj_mask_i ('0)
+  );
+
+  thr_ecc_ram #(
+      .WORDS   (STREAMS),
+      .WIDTH   (LINK_W),
+      .TWO_PORT(1'b0)
+  ) u_next_ram (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(next_init_done),
+      .rd_req_i   (next_rd_req),
+      .rd_addr_i  (next_rd_addr),
+      .rd_data_o  (next_rd_data),
+      .wr_req_i   (link_wr),
+      .wr_addr_i  (link_wr_stream_q),
+      .wr_data_i  (link_wr_data_q),
+      .err_cor_o  (next_cor),
+      .err_unc_o  (next_unc),
+      // verilator lint_off PINCONNECTEMPTY
+      .err_addr_o (),
+      // verilator lint_on PINCONNECTEMPTY
+      .inj_mask_i ('0)
+  );
+
+  assign ecc_cor_o = head_cor || next_cor;
+  assign ecc_unc_o = head_unc || next_unc;
+
+  // due streams
+  thr_fifo #(
+      .WIDTH(SW),
+      .DEPTH(DUE_DEPTH)
+  ) u_due_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(emit),
+      .push_ready_o(due_push_ready),
+      .push_data_i (cur),
+      .pop_valid_o (due_valid_o),
+      .pop_ready_i (due_ready_i),
+      .pop_data_o  (due_stream_o),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT_HANDSHAKE(due_handshake, due_valid_o, due_ready_i, due_stream_o)
+  `THR_ASSERT(insert_has_room, ins_valid_i |-> ins_ready_o)
+  `THR_ASSERT(walker_keeps_up, running |-> lag < WHEEL_AW'(MAX_LAG) || lag[WHEEL_AW-1])
+  `THR_ASSERT(one_head_access, !(walk_step && ins_start))
+  `THR_ASSERT(one_link_write, !(ins_rd_q && ins_direct))
+
+`ifndef SYNTHESIS
+  // shadow of wheel membership, checks only
+  logic [STREAMS-1:0] on_wheel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      on_wheel_q <= '0;
+    end else begin
+      if (emit) begin
+        on_wheel_q[cur] <= 1'b0;
+      end
+      if (ins_valid_i && ins_ready_o) begin
+        on_wheel_q[ins_stream_i] <= 1'b1;
+      end
+    end
+  end
+
+  `THR_ASSERT(once_on_wheel, ins_valid_i |-> !on_wheel_q[ins_stream_i])
+  `THR_ASSERT(emit_from_wheel, emit |-> on_wheel_q[cur])
+`endif
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
