@@ -263,6 +263,20 @@ async def ctrl_formats(dut):
     assert not any(bench.due)
     assert bench.stat_counts.get("sack_sent_o", 0) == sum(1 for _, i in bench.ctrl_log
                                                           if i["ptype"] == bench.ptype["PKT_SACK"])
+
+    # a tick-close being built for the peer carries the acknowledgment instead
+    bench.ctrl_sent_log.clear()
+    bench.cfg["sub_mask"] = 1 << 12
+    bench.cfg_dirty = True
+    for c in range(32):
+        bench.close_packet(c, 12)
+    bench.mark(50)
+    await bench.run(40)
+    bench.set_newest(12, 900)
+    await bench.run(60)
+    assert not bench.ctrl_sent_log, bench.ctrl_sent_log
+    tclose = [t for t in bench.tclose_log if t[1] == 12]
+    assert len(tclose) == 1 and not bench.due[12]
     bench.check()
 
 

@@ -1,6 +1,8 @@
+import re
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
-from dv.common.runner import ROOT, run
+from dv.common.runner import BUILD, ROOT, run
 
 HERE = Path(__file__).parent
 RTL = ROOT / "rtl"
@@ -22,3 +24,8 @@ def test_tx():
         module_dir=HERE,
         build_args=["-j", "2"],
     )
+    # a module that fails to import leaves an empty result, which must not pass
+    declared = len(re.findall(r"^@cocotb\.test\(", (HERE / "cocotb_tx.py").read_text(), re.M))
+    results = ET.parse(BUILD / "sim" / "tx_unit" / "test_tx.result.xml")
+    cases = results.getroot().findall(".//testcase")
+    assert len(cases) == declared, f"{len(cases)} of {declared} test cases ran"

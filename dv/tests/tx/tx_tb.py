@@ -122,6 +122,7 @@ class Bench:
         self.ctrl_sent_log = []
         self.pb_dirty = True
         self.newest_dirty = True
+        self.cfg_dirty = True
 
     def error(self, msg):
         self.errors.append(f"cycle {self.now}: {msg}")
@@ -245,6 +246,9 @@ class Bench:
         rng = self.rng
         now = self.now
         d.init_done_i.value = self.init_done
+        if self.cfg_dirty:
+            self.write_cfg()
+            self.cfg_dirty = False
         if self.pb_dirty:
             self.write_pb()
             self.pb_dirty = False
