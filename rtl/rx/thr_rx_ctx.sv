@@ -1,0 +1,691 @@
+`include "thr_assert.svh"
+
+module thr_rx_ctx
+  import thr_pkg::*;
+  import thr_rx_pkg::*;
+#(
+  parameter int unsigned STREAM_DEPTH = 8,
+  localparam int unsigned StreamCountW = $clog2(STREAM_DEPTH + 1)
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic                              init_done_i,
+  output logic                              init_done_o,
+  input  thr_cfg_t                          cfg_i,
+  input  logic [TICK_W-1:0]                 cur_tick_i,
+  input  logic [TICK_W-1:0]                 rel_tick_i,
+
+  // data packet headers
+  input  logic                              data_valid_i,
+  output logic                              data_ready_o,
+  input  thr_rx_op_t                        data_op_i,
+  output logic                              stream_valid_o,
+  output thr_rx_stream_t                    stream_o,
+  input  logic [StreamCountW-1:0]           stream_count_i,
+
+  // requirement writes from the tick tracker
+  input  logic                              req_valid_i,
+  output logic                              req_ready_o,
+  input  logic [RX_CTX_W-1:0]               req_ctx_i,
+  input  logic [SEQ_W-1:0]                  req_seq_i,
+  output logic                              req_done_o,
+
+  // reorder buffer admission
+  output logic                              adm_valid_o,
+  input  logic                              adm_ready_i,
+  output thr_rob_adm_t                      adm_o,
+  input  logic                              adm_rsp_valid_i,
+  input  thr_adm_result_e                   adm_rsp_i,
+
+  // transmit side
+  output thr_pb_ack_t [NUM_ENDPOINTS-1:0]   pb_ack_o,
+  output logic                              ctrl_valid_o,
+  input  logic                              ctrl_ready_i,
+  output thr_ctrl_item_t                    ctrl_o,
+
+  // closure summary
+  output logic [NUM_ENDPOINTS-1:0]          peer_blocked_o,
+  output logic [TICK_W-1:0]                 blocked_tick_o,
+
+  // status
+  output logic                              drop_valid_o,
+  input  logic                              drop_ready_i,
+  output thr_err_cause_e                    drop_cause_o,
+  output logic                              accepted_o,
+  output logic                              ecc_cor_o,
+  output logic                              ecc_unc_o,
+  output logic                              err_valid_o,
+  output thr_err_rec_t                      err_rec_o
+);
+
+  localparam int unsigned DropDepth = 8;
+  localparam int unsigned CtrlDepth = 2;
+  localparam int unsigned InflightW = 3;
+  localparam int unsigned DropCountW = $clog2(DropDepth + 1);
+  localparam int unsigned CtrlCountW = $clog2(CtrlDepth + 1);
+
+  typedef logic [NUM_RX_CTX-1:0] ctx_bits_t;
+
+  function automatic logic [DIST_W:0] trailing_ones(input logic [WINDOW-1:0] value);
+    logic [DIST_W:0] count;
+    count = (DIST_W + 1)'(WINDOW);
+    for (int index = WINDOW - 1; index >= 0; index--) begin
+      if (!value[index]) count = (DIST_W + 1)'(index);
+    end
+    return count;
+  endfunction
+
+  // missing sequences below the highest one received
+  function automatic logic [RECEIVED_W-1:0] missing_below_top(
+      input logic [RECEIVED_W-1:0] received);
+    logic [RECEIVED_W-1:0] missing;
+    logic                  seen;
+    seen = 1'b0;
+    for (int index = RECEIVED_W - 1; index >= 0; index--) begin
+      missing[index] = seen && !received[index];
+      seen = seen || received[index];
+    end
+    return missing;
+  endfunction
+
+  function automatic logic blocks_tick(input thr_rx_ctx_t ctx, input logic [TICK_W-1:0] tick);
+    return seq_before(ctx.expected, ctx.required) &&
+        !(ctx.refused_valid && tick_before(tick, ctx.refused_tick));
+  endfunction
+
+  // status bitmaps, one bit per context
+  ctx_bits_t sack_due_q;
+  ctx_bits_t nak_due_q;
+  ctx_bits_t age_new_q;
+  ctx_bits_t age_old_q;
+  ctx_bits_t blocked_q;
+  ctx_bits_t guarded_q;
+  ctx_bits_t recheck_q;
+
+  // pipeline registers
+  logic        r1_valid_q;
+  thr_rx_op_t  r1_op_q;
+  logic        r2_valid_q;
+  thr_rx_op_t  r2_op_q;
+  thr_rx_ctx_t r2_ctx_q;
+  logic        r3_valid_q;
+  thr_rx_op_t  r3_op_q;
+  thr_rx_ctx_t r3_ctx_q;
+  thr_rx_dec_e r3_dec_q;
+  logic [DIST_W-1:0] r3_dist_q;
+  logic        r4_valid_q;
+  thr_rx_op_t  r4_op_q;
+  thr_rx_dec_e r4_dec_q;
+  thr_rx_ctx_t r4_ok_q;
+  thr_rx_ctx_t r4_refused_q;
+  logic        r4_sack_q;
+  logic        r4_nak_q;
+  logic        r4_item_nak_q;
+  thr_ctrl_item_t r4_item_q;
+  logic        wb_valid_q;
+  logic [RX_CTX_W-1:0] wb_ctx_q;
+  thr_rx_ctx_t wb_word_q;
+
+  logic        r1_stall;
+  logic        r2_stall;
+  logic        r3_stall;
+  thr_rx_ctx_t s4_word;
+  logic        s4_accepted;
+  logic        s4_refused;
+
+  // arbitration
+  logic [InflightW-1:0]  data_inflight_q;
+  logic                  build_busy_q;
+  logic                  recheck_busy_q;
+  logic [1:0]            turn_q;
+  logic [DropCountW-1:0] drop_count;
+  logic [CtrlCountW-1:0] ctrl_count;
+  logic                  due_valid;
+  logic [RX_CTX_W-1:0]   due_ctx;
+  logic                  recheck_valid;
+  logic [RX_CTX_W-1:0]   recheck_ctx;
+  logic                  data_ok;
+  logic                  build_ok;
+  logic                  recheck_ok;
+  logic                  issue;
+  logic                  grant_data;
+  logic                  grant_req;
+  logic                  grant_build;
+  logic                  grant_recheck;
+  thr_rx_op_t            issue_op;
+
+  thr_rx_scan #(
+    .ENTRIES(NUM_RX_CTX)
+  ) u_due_scan (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pending_i   (sack_due_q | nak_due_q),
+    .cand_valid_o(due_valid),
+    .cand_o      (due_ctx),
+    .take_i      (grant_build)
+  );
+
+  thr_rx_scan #(
+    .ENTRIES(NUM_RX_CTX)
+  ) u_recheck_scan (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pending_i   (recheck_q),
+    .cand_valid_o(recheck_valid),
+    .cand_o      (recheck_ctx),
+    .take_i      (grant_recheck)
+  );
+
+  assign data_ok = data_valid_i &&
+      {1'b0, data_inflight_q} + (InflightW + 1)'(stream_count_i) < (InflightW + 1)'(STREAM_DEPTH) &&
+      {1'b0, data_inflight_q} + (InflightW + 1)'(drop_count) < (InflightW + 1)'(DropDepth);
+  assign build_ok = due_valid && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth);
+  assign recheck_ok = recheck_valid && !recheck_busy_q;
+  assign issue = init_done_i && !r1_stall;
+
+  // data first, then the other three users in turn
+  always_comb begin
+    grant_data = 1'b0;
+    grant_req = 1'b0;
+    grant_build = 1'b0;
+    grant_recheck = 1'b0;
+    if (issue) begin
+      if (data_ok) begin
+        grant_data = 1'b1;
+      end else begin
+        unique case (turn_q)
+          2'd0: begin
+            if (req_valid_i) grant_req = 1'b1;
+            else if (build_ok) grant_build = 1'b1;
+            else if (recheck_ok) grant_recheck = 1'b1;
+          end
+          2'd1: begin
+            if (build_ok) grant_build = 1'b1;
+            else if (recheck_ok) grant_recheck = 1'b1;
+            else if (req_valid_i) grant_req = 1'b1;
+          end
+          default: begin
+            if (recheck_ok) grant_recheck = 1'b1;
+            else if (req_valid_i) grant_req = 1'b1;
+            else if (build_ok) grant_build = 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    issue_op = '0;
+    if (grant_data) begin
+      issue_op = data_op_i;
+    end else if (grant_req) begin
+      issue_op.kind = OP_REQ;
+      issue_op.ctx = req_ctx_i;
+      issue_op.seq = req_seq_i;
+    end else if (grant_build) begin
+      issue_op.kind = OP_BUILD;
+      issue_op.ctx = due_ctx;
+    end else begin
+      issue_op.kind = OP_EVAL;
+      issue_op.ctx = recheck_ctx;
+    end
+  end
+
+  assign data_ready_o = grant_data;
+  assign req_ready_o = grant_req;
+
+  // context RAM
+  logic                ram_rd_req;
+  logic [RX_CTX_W-1:0] ram_rd_addr;
+  thr_rx_ctx_t         ram_rd_data;
+  logic                ram_cor;
+  logic                ram_unc;
+  logic [RX_CTX_W-1:0] ram_err_addr;
+
+  assign ram_rd_req = r1_stall || (issue && (grant_data || grant_req || grant_build || grant_recheck));
+  assign ram_rd_addr = r1_stall ? r1_op_q.ctx : issue_op.ctx;
+
+  thr_ecc_ram #(
+    .WORDS   (NUM_RX_CTX),
+    .WIDTH   (CTX_WORD_W),
+    .TWO_PORT(1)
+  ) u_ram (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .init_done_o(init_done_o),
+    .rd_req_i   (ram_rd_req),
+    .rd_addr_i  (ram_rd_addr),
+    .rd_data_o  (ram_rd_data),
+    .wr_req_i   (r4_valid_q),
+    .wr_addr_i  (r4_op_q.ctx),
+    .wr_data_i  (s4_word),
+    .err_cor_o  (ram_cor),
+    .err_unc_o  (ram_unc),
+    .err_addr_o (ram_err_addr),
+    .inj_mask_i ('0)
+  );
+
+  // stage 1: read returns, picks up writes the read missed
+  logic        s4_hits_r1;
+  logic        wb_hits_r1;
+  logic        s4_hits_r2;
+  thr_rx_ctx_t r2_load;
+
+  assign s4_hits_r1 = r4_valid_q && r4_op_q.ctx == r1_op_q.ctx;
+  assign wb_hits_r1 = wb_valid_q && wb_ctx_q == r1_op_q.ctx;
+  assign s4_hits_r2 = r4_valid_q && r4_op_q.ctx == r2_op_q.ctx;
+  assign r1_stall = r1_valid_q && r2_valid_q && r2_stall;
+
+  always_comb begin
+    if (s4_hits_r1) r2_load = s4_word;
+    else if (wb_hits_r1) r2_load = wb_word_q;
+    else r2_load = ram_rd_data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r1_valid_q <= 1'b0;
+      r1_op_q <= '0;
+      r2_valid_q <= 1'b0;
+      r2_op_q <= '0;
+      r2_ctx_q <= '0;
+    end else begin
+      if (!r1_stall) begin
+        r1_valid_q <= issue && ram_rd_req;
+        r1_op_q <= issue_op;
+      end
+      if (r2_stall) begin
+        if (s4_hits_r2) r2_ctx_q <= s4_word;
+      end else begin
+        r2_valid_q <= r1_valid_q;
+        r2_op_q <= r1_op_q;
+        r2_ctx_q <= r2_load;
+      end
+    end
+  end
+
+  // stage 2: classify, with the word being written this cycle forwarded
+  thr_rx_ctx_t       s2_ctx;
+  logic [SEQ_W-1:0]  s2_dist;
+  thr_rx_dec_e       s2_dec;
+
+  assign r2_stall = r2_valid_q && (r3_stall || (r3_valid_q && r3_op_q.ctx == r2_op_q.ctx));
+  assign s2_ctx = s4_hits_r2 ? s4_word : r2_ctx_q;
+  assign s2_dist = r2_op_q.seq - s2_ctx.expected;
+
+  always_comb begin
+    s2_dec = DEC_PASS;
+    if (r2_op_q.kind == OP_DATA) begin
+      if (r2_op_q.epoch != cfg_i.epoch) begin
+        s2_dec = DEC_EPOCH;
+      end else if (s2_dist == '0) begin
+        s2_dec = DEC_CAND;
+      end else if (s2_dist < SEQ_W'(WINDOW)) begin
+        s2_dec = s2_ctx.received[DIST_W'(s2_dist - 1'b1)] ? DEC_DUP : DEC_CAND;
+      end else if (s2_dist[SEQ_W-1]) begin
+        s2_dec = DEC_DUP;
+      end else begin
+        s2_dec = DEC_WINDOW;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r3_valid_q <= 1'b0;
+      r3_op_q <= '0;
+      r3_ctx_q <= '0;
+      r3_dec_q <= DEC_PASS;
+      r3_dist_q <= '0;
+    end else if (!r3_stall) begin
+      r3_valid_q <= r2_valid_q && !r2_stall;
+      r3_op_q <= r2_op_q;
+      r3_ctx_q <= s2_ctx;
+      r3_dec_q <= s2_dec;
+      r3_dist_q <= DIST_W'(s2_dist);
+    end
+  end
+
+  // stage 3: admission request and both possible outcomes
+  logic [NAK_TIME_W-1:0] now_q;
+  thr_rx_ctx_t           s3_ok;
+  thr_rx_ctx_t           s3_refused;
+  logic                  s3_sack;
+  logic                  s3_nak;
+  logic                  s3_item_nak;
+  thr_ctrl_item_t        s3_item;
+  logic [WINDOW-1:0]     s3_window;
+  logic [DIST_W:0]       s3_advance;
+  logic [ACK_COUNT_W:0]  s3_count;
+  logic                  s3_recent_nak;
+
+  assign r3_stall = r3_valid_q && r3_dec_q == DEC_CAND && !adm_ready_i;
+  assign adm_valid_o = r3_valid_q && r3_dec_q == DEC_CAND;
+  assign adm_o.peer = r3_op_q.ctx[RX_CTX_W-1:CORE_W];
+  assign adm_o.nevents = r3_op_q.nevents;
+  assign adm_o.emit_tick = r3_op_q.emit_tick;
+  assign adm_o.ahead_min = r3_op_q.ahead_min;
+  assign adm_o.ahead_max = r3_op_q.ahead_max;
+
+  assign s3_window = {r3_ctx_q.received, 1'b1};
+  assign s3_advance = trailing_ones(s3_window);
+  assign s3_count = {1'b0, r3_ctx_q.sack_count} + 1'b1;
+  assign s3_recent_nak = r3_ctx_q.nak_valid && r3_ctx_q.nak_seq == r3_ctx_q.expected &&
+      (now_q - r3_ctx_q.nak_time) < cfg_i.nak_holdoff;
+
+  always_comb begin
+    s3_ok = r3_ctx_q;
+    s3_refused = r3_ctx_q;
+    s3_sack = 1'b0;
+    s3_nak = 1'b0;
+    s3_item_nak = nak_due_q[r3_op_q.ctx];
+    s3_item = '0;
+    s3_item.ptype = s3_item_nak ? PKT_NAK : PKT_SACK;
+    s3_item.peer = r3_op_q.ctx[RX_CTX_W-1:CORE_W];
+    s3_item.core = r3_op_q.ctx[CORE_W-1:0];
+    s3_item.seq = r3_ctx_q.expected;
+    s3_item.bitmap = s3_item_nak ? {1'b0, missing_below_top(r3_ctx_q.received)} :
+        {1'b0, r3_ctx_q.received};
+    unique case (r3_op_q.kind)
+      OP_DATA: begin
+        if (r3_dec_q == DEC_DUP) begin
+          s3_sack = 1'b1;
+        end else if (r3_dec_q == DEC_CAND) begin
+          // accepted
+          if (r3_dist_q == '0) begin
+            s3_ok.expected = r3_ctx_q.expected + SEQ_W'(s3_advance);
+            s3_ok.received = RECEIVED_W'(s3_window >> s3_advance);
+            s3_ok.refused_valid = 1'b0;
+          end else begin
+            s3_ok.received[r3_dist_q-1'b1] = 1'b1;
+            if (!s3_recent_nak) begin
+              s3_nak = 1'b1;
+              s3_ok.nak_valid = 1'b1;
+              s3_ok.nak_seq = r3_ctx_q.expected;
+              s3_ok.nak_time = now_q;
+            end
+          end
+          s3_ok.sack_count = s3_count[ACK_COUNT_W] ? '1 : s3_count[ACK_COUNT_W-1:0];
+          s3_sack = s3_count >= {1'b0, cfg_i.ack_count};
+          // refused
+          if (r3_dist_q == '0) begin
+            s3_refused.refused_valid = 1'b1;
+            s3_refused.refused_tick = r3_op_q.emit_tick;
+          end
+        end
+      end
+      OP_REQ: s3_ok.required = r3_op_q.seq;
+      OP_BUILD: begin
+        if (!s3_item_nak) s3_ok.sack_count = '0;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r4_valid_q <= 1'b0;
+      r4_op_q <= '0;
+      r4_dec_q <= DEC_PASS;
+      r4_ok_q <= '0;
+      r4_refused_q <= '0;
+      r4_sack_q <= 1'b0;
+      r4_nak_q <= 1'b0;
+      r4_item_nak_q <= 1'b0;
+      r4_item_q <= '0;
+    end else begin
+      r4_valid_q <= r3_valid_q && !r3_stall;
+      r4_op_q <= r3_op_q;
+      r4_dec_q <= r3_dec_q;
+      r4_ok_q <= s3_ok;
+      r4_refused_q <= s3_refused;
+      r4_sack_q <= s3_sack;
+      r4_nak_q <= s3_nak;
+      r4_item_nak_q <= s3_item_nak;
+      r4_item_q <= s3_item;
+    end
+  end
+
+  // stage 4: admission answer, write back
+  logic          s4_data;
+  logic          s4_build;
+  logic          s4_item_due;
+  logic          s4_drop;
+  thr_err_cause_e s4_cause;
+  logic [EP_W-1:0] s4_peer;
+
+  assign s4_data = r4_valid_q && r4_op_q.kind == OP_DATA;
+  assign s4_build = r4_valid_q && r4_op_q.kind == OP_BUILD;
+  assign s4_accepted = s4_data && r4_dec_q == DEC_CAND && adm_rsp_i == ADM_OK;
+  assign s4_refused = s4_data && r4_dec_q == DEC_CAND && adm_rsp_i != ADM_OK;
+  assign s4_word = s4_refused ? r4_refused_q : r4_ok_q;
+  assign s4_peer = r4_op_q.ctx[RX_CTX_W-1:CORE_W];
+  assign s4_item_due = r4_item_nak_q ? nak_due_q[r4_op_q.ctx] : sack_due_q[r4_op_q.ctx];
+
+  always_comb begin
+    s4_drop = s4_data && r4_dec_q != DEC_CAND;
+    s4_cause = ERR_NONE;
+    unique case (r4_dec_q)
+      DEC_EPOCH: s4_cause = ERR_EPOCH;
+      DEC_WINDOW: s4_cause = ERR_OUT_WINDOW;
+      DEC_DUP: s4_cause = ERR_DUPLICATE;
+      default: s4_cause = ERR_ROB_FULL;
+    endcase
+    if (s4_refused) s4_drop = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+      wb_ctx_q <= '0;
+      wb_word_q <= '0;
+    end else begin
+      wb_valid_q <= r4_valid_q;
+      wb_ctx_q <= r4_op_q.ctx;
+      wb_word_q <= s4_word;
+    end
+  end
+
+  assign stream_valid_o = s4_data;
+  assign stream_o.accept = s4_accepted;
+  assign stream_o.nflits = r4_op_q.nflits;
+  assign stream_o.nevents = r4_op_q.nevents;
+  assign accepted_o = s4_accepted;
+  assign req_done_o = r4_valid_q && r4_op_q.kind == OP_REQ;
+
+  // occupancy of the pipeline per user
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_inflight_q <= '0;
+      build_busy_q <= 1'b0;
+      recheck_busy_q <= 1'b0;
+      turn_q <= '0;
+    end else begin
+      data_inflight_q <= data_inflight_q + InflightW'(grant_data) - InflightW'(s4_data);
+      if (grant_build) build_busy_q <= 1'b1;
+      else if (s4_build) build_busy_q <= 1'b0;
+      if (grant_recheck) recheck_busy_q <= 1'b1;
+      else if (r4_valid_q && r4_op_q.kind == OP_EVAL) recheck_busy_q <= 1'b0;
+      if (grant_req) turn_q <= 2'd1;
+      else if (grant_build) turn_q <= 2'd2;
+      else if (grant_recheck) turn_q <= 2'd0;
+    end
+  end
+
+  // dropped packets wait here for the shared drop report
+  thr_fifo #(
+    .WIDTH($bits(thr_err_cause_e)),
+    .DEPTH(DropDepth)
+  ) u_drop (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(s4_drop),
+    .push_ready_o(),
+    .push_data_i (s4_cause),
+    .pop_valid_o (drop_valid_o),
+    .pop_ready_i (drop_ready_i),
+    .pop_data_o  (drop_cause_o),
+    .count_o     (drop_count)
+  );
+
+  // built control items
+  thr_fifo #(
+    .WIDTH($bits(thr_ctrl_item_t)),
+    .DEPTH(CtrlDepth)
+  ) u_ctrl (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(s4_build && s4_item_due),
+    .push_ready_o(),
+    .push_data_i (r4_item_q),
+    .pop_valid_o (ctrl_valid_o),
+    .pop_ready_i (ctrl_ready_i),
+    .pop_data_o  (ctrl_o),
+    .count_o     (ctrl_count)
+  );
+
+  // piggyback state and receiver-not-ready flags
+  thr_pb_ack_t [NUM_ENDPOINTS-1:0] pb_ack_q;
+  // Kept for the receiver-not-ready packet, which the control scanner does not send yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_ENDPOINTS-1:0] rnr_due_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pb_ack_q <= '0;
+      rnr_due_q <= '0;
+    end else begin
+      if (s4_accepted) begin
+        pb_ack_q[s4_peer].valid <= 1'b1;
+        pb_ack_q[s4_peer].core <= WIRE_CORE_W'(r4_op_q.ctx[CORE_W-1:0]);
+        pb_ack_q[s4_peer].seq <= s4_word.expected;
+      end
+      if (s4_refused) begin
+        rnr_due_q[s4_peer] <= 1'b1;
+      end
+    end
+  end
+
+  assign pb_ack_o = pb_ack_q;
+
+  // acknowledgment aging in two phases
+  logic [7:0] phase_count_q;
+  logic       phase_end;
+
+  assign phase_end = phase_count_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_count_q <= '0;
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+      if (phase_end) begin
+        phase_count_q <= (cfg_i.ack_age >> 1) == '0 ? '0 : (cfg_i.ack_age >> 1) - 1'b1;
+      end else begin
+        phase_count_q <= phase_count_q - 1'b1;
+      end
+    end
+  end
+
+  // bitmap updates
+  logic [TICK_W-1:0] tick_now;
+  logic [TICK_W-1:0] tick_q;
+  logic              tick_changed;
+  ctx_bits_t         s4_onehot;
+  ctx_bits_t         sack_set;
+  ctx_bits_t         sack_clear;
+  ctx_bits_t         nak_set;
+  ctx_bits_t         nak_clear;
+  ctx_bits_t         age_set;
+  ctx_bits_t         newly_guarded;
+  logic              s4_blocks;
+  logic              s4_guarded;
+
+  assign tick_now = rel_tick_i - 1'b1;
+  assign tick_changed = tick_now != tick_q;
+  assign s4_onehot = r4_valid_q ? ctx_bits_t'(1) << r4_op_q.ctx : '0;
+  assign sack_set = (s4_data && (r4_dec_q == DEC_DUP || (s4_accepted && r4_sack_q))) ?
+      s4_onehot : '0;
+  assign age_set = (s4_accepted && !r4_sack_q) ? s4_onehot : '0;
+  assign nak_set = (s4_accepted && r4_nak_q) ? s4_onehot : '0;
+  assign sack_clear = (s4_build && s4_item_due && !r4_item_nak_q) ? s4_onehot : '0;
+  assign nak_clear = (s4_build && s4_item_due && r4_item_nak_q) ? s4_onehot : '0;
+  assign s4_blocks = blocks_tick(s4_word, tick_now);
+  assign s4_guarded = seq_before(s4_word.expected, s4_word.required) && s4_word.refused_valid;
+  assign newly_guarded = tick_changed ? guarded_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sack_due_q <= '0;
+      nak_due_q <= '0;
+      age_new_q <= '0;
+      age_old_q <= '0;
+      blocked_q <= '0;
+      guarded_q <= '0;
+      recheck_q <= '0;
+      tick_q <= '1;
+    end else begin
+      sack_due_q <= (sack_due_q | sack_set | (phase_end ? age_old_q : '0)) & ~sack_clear;
+      nak_due_q <= (nak_due_q | nak_set) & ~nak_clear;
+      age_new_q <= ((phase_end ? '0 : age_new_q) | age_set) & ~sack_clear;
+      age_old_q <= (phase_end ? age_new_q : age_old_q) & ~sack_clear;
+      blocked_q <= ((blocked_q | newly_guarded) & ~s4_onehot) | (s4_blocks ? s4_onehot : '0);
+      guarded_q <= (guarded_q & ~s4_onehot) | (s4_guarded ? s4_onehot : '0);
+      recheck_q <= (recheck_q | newly_guarded) & ~s4_onehot;
+      tick_q <= tick_now;
+    end
+  end
+
+  // per-peer summary, one cycle behind the bitmap and carrying the tick it was judged for
+  logic [NUM_ENDPOINTS-1:0] peer_blocked_q;
+  logic [TICK_W-1:0]        blocked_tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_blocked_q <= '1;
+      blocked_tick_q <= '0;
+    end else begin
+      for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+        peer_blocked_q[peer] <= |blocked_q[peer*NUM_CORES+:NUM_CORES];
+      end
+      blocked_tick_q <= tick_q;
+    end
+  end
+
+  assign peer_blocked_o = peer_blocked_q;
+  assign blocked_tick_o = blocked_tick_q;
+
+  // uncorrectable context words are logged
+  assign ecc_cor_o = ram_cor;
+  assign ecc_unc_o = ram_unc;
+  assign err_valid_o = ram_unc;
+  assign err_rec_o.cause = ERR_CTX_ECC;
+  assign err_rec_o.id = LOG_ID_W'(ram_err_addr);
+  assign err_rec_o.tick = cur_tick_i;
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT_HANDSHAKE(adm_handshake, adm_valid_o, adm_ready_i, adm_o)
+  `THR_ASSERT(adm_answer_timing, adm_rsp_valid_i == (r4_valid_q && r4_dec_q == DEC_CAND))
+  `THR_ASSERT(events_after_ok, stream_valid_o && stream_o.accept |-> adm_rsp_valid_i &&
+              adm_rsp_i == ADM_OK)
+  `THR_ASSERT(drop_fifo_room, s4_drop |-> drop_count < DropCountW'(DropDepth))
+  `THR_ASSERT(ctrl_fifo_room, s4_build |-> ctrl_count < CtrlCountW'(CtrlDepth))
+  `THR_ASSERT(no_same_context_behind, r2_valid_q && !r2_stall && r3_valid_q |->
+              r3_op_q.ctx != r2_op_q.ctx)
+  `THR_ASSERT(data_inflight_bound, data_inflight_q <= InflightW'(4))
+  `THR_ASSERT(stream_room, stream_valid_o |-> stream_count_i < StreamCountW'(STREAM_DEPTH))
+  `THR_COVER(same_context_back_to_back, r2_valid_q && r3_valid_q && r3_op_q.ctx == r2_op_q.ctx)
+  `THR_COVER(forward_from_write, r2_valid_q && s4_hits_r2)
+  `THR_COVER(refused_head, s4_refused && r4_refused_q.refused_valid)
+  // verilator lint_on SYNCASYNCNET
+
+  // A dropped packet leaves its context as it was.
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT(dropped_context_unchanged, r3_valid_q && r3_op_q.kind == OP_DATA &&
+              r3_dec_q inside {DEC_EPOCH, DEC_WINDOW, DEC_DUP} |-> s3_ok == r3_ctx_q)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,254 @@
+`include "thr_assert.svh"
+
+module thr_rx_parser
+  import thr_pkg::*;
+  import thr_rx_pkg::*;
+#(
+  localparam int unsigned Vc0PtrW = $clog2(VC0_CREDITS),
+  localparam int unsigned Vc0FreeW = $clog2(MAX_PAYLOAD_FLITS + 2)
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  init_done_i,
+  input  thr_cfg_t              cfg_i,
+  input  logic [TICK_W-1:0]     cur_tick_i,
+
+  // link receive
+  input  logic                  link_rx_valid_i,
+  input  logic                  link_rx_vc_i,
+  input  logic                  link_rx_last_i,
+  input  logic [FLIT_W-1:0]     link_rx_flit_i,
+  output logic [NUM_VC-1:0]     link_rx_credit_o,
+
+  // data packets, read in place
+  output logic                  data_good_o,
+  output logic [AHEAD_W-1:0]    data_ahead_min_o,
+  output logic [AHEAD_W-1:0]    data_ahead_max_o,
+  output logic [Vc0PtrW:0]      data_commit_ptr_o,
+  input  logic [Vc0PtrW-1:0]    data_rd_addr_a_i,
+  output logic [FLIT_W-1:0]     data_rd_data_a_o,
+  input  logic [Vc0PtrW-1:0]    data_rd_addr_b_i,
+  output logic [FLIT_W-1:0]     data_rd_data_b_o,
+  input  logic [Vc0FreeW-1:0]   data_free_i,
+
+  // sack and nak for the send contexts
+  output logic                  ack_valid_o,
+  input  logic                  ack_ready_i,
+  output thr_ack_in_t           ack_o,
+
+  // tick-close records
+  output logic                  tc_hdr_valid_o,
+  output thr_rx_tc_hdr_t        tc_hdr_o,
+  output logic                  tc_row_valid_o,
+  output thr_rx_tc_row_t        tc_row_o,
+  input  logic                  tc_lock_valid_i,
+  input  logic [EP_W-1:0]       tc_lock_peer_i,
+  output logic                  tc_acked_valid_o,
+  output logic [EP_W-1:0]       tc_acked_ep_o,
+  output logic [TICK_W-1:0]     tc_acked_tick_o,
+
+  // status
+  output logic                  pkt_rcvd_o,
+  output logic                  flit_rcvd_o,
+  output logic                  drop_valid_o,
+  output thr_err_cause_e        drop_cause_o,
+  output thr_err_rec_t          err_rec_o,
+  output logic                  sack_rcvd_o,
+  output logic                  nak_rcvd_o,
+  output logic                  tclose_rcvd_o,
+  output logic                  rnr_rcvd_o
+);
+
+  localparam int unsigned Vc1PtrW = $clog2(VC1_CREDITS);
+  localparam int unsigned Vc1MaxFlits = 1 + MAX_TC_FLITS;
+
+  // channel split
+  logic vc0_valid;
+  logic vc1_valid;
+
+  assign vc0_valid = link_rx_valid_i && link_rx_vc_i == 1'(VC_DATA);
+  assign vc1_valid = link_rx_valid_i && link_rx_vc_i == 1'(VC_CTRL);
+
+  logic                 vc0_bad;
+  thr_err_cause_e       vc0_cause;
+  logic [WIRE_EP_W-1:0] vc0_src;
+  logic                 vc1_good;
+  logic                 vc1_bad;
+  thr_err_cause_e       vc1_cause;
+  logic [WIRE_EP_W-1:0] vc1_src;
+  logic [Vc1PtrW:0]     vc1_commit_ptr;
+  logic [FLIT_W-1:0]    vc1_flit;
+  logic                 vc1_free;
+
+  thr_rx_inbuf #(
+    .CTRL_VC  (0),
+    .DEPTH    (VC0_CREDITS),
+    .MAX_FLITS(1 + MAX_PAYLOAD_FLITS)
+  ) u_vc0 (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .init_done_i     (init_done_i),
+    .cfg_i           (cfg_i),
+    .flit_valid_i    (vc0_valid),
+    .flit_last_i     (link_rx_last_i),
+    .flit_i          (link_rx_flit_i),
+    .credit_o        (link_rx_credit_o[VC_DATA]),
+    .good_o          (data_good_o),
+    .good_ahead_min_o(data_ahead_min_o),
+    .good_ahead_max_o(data_ahead_max_o),
+    .bad_o           (vc0_bad),
+    .bad_cause_o     (vc0_cause),
+    .bad_src_o       (vc0_src),
+    .commit_ptr_o    (data_commit_ptr_o),
+    .rd_addr_a_i     (data_rd_addr_a_i),
+    .rd_data_a_o     (data_rd_data_a_o),
+    .rd_addr_b_i     (data_rd_addr_b_i),
+    .rd_data_b_o     (data_rd_data_b_o),
+    .free_i          (data_free_i)
+  );
+
+  logic [Vc1PtrW:0] vc1_rd_ptr_q;
+
+  thr_rx_inbuf #(
+    .CTRL_VC  (1),
+    .DEPTH    (VC1_CREDITS),
+    .MAX_FLITS(Vc1MaxFlits)
+  ) u_vc1 (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .init_done_i     (init_done_i),
+    .cfg_i           (cfg_i),
+    .flit_valid_i    (vc1_valid),
+    .flit_last_i     (link_rx_last_i),
+    .flit_i          (link_rx_flit_i),
+    .credit_o        (link_rx_credit_o[VC_CTRL]),
+    .good_o          (vc1_good),
+    .good_ahead_min_o(),
+    .good_ahead_max_o(),
+    .bad_o           (vc1_bad),
+    .bad_cause_o     (vc1_cause),
+    .bad_src_o       (vc1_src),
+    .commit_ptr_o    (vc1_commit_ptr),
+    .rd_addr_a_i     (vc1_rd_ptr_q[Vc1PtrW-1:0]),
+    .rd_data_a_o     (vc1_flit),
+    .rd_addr_b_i     (vc1_rd_ptr_q[Vc1PtrW-1:0]),
+    .rd_data_b_o     (),
+    .free_i          ($clog2(Vc1MaxFlits + 1)'(vc1_free))
+  );
+
+  // verdicts, at most one per cycle since tails arrive on distinct cycles
+  assign pkt_rcvd_o = data_good_o || vc1_good;
+  assign flit_rcvd_o = link_rx_valid_i && init_done_i;
+  assign drop_valid_o = vc0_bad || vc1_bad;
+  assign drop_cause_o = vc0_bad ? vc0_cause : vc1_cause;
+  assign err_rec_o.cause = drop_cause_o;
+  assign err_rec_o.id = LOG_ID_W'(vc0_bad ? vc0_src : vc1_src);
+  assign err_rec_o.tick = cur_tick_i;
+
+  // control drain, one flit per cycle
+  thr_ctrl_hdr_t     ctrl_hdr;
+  thr_ack_body_t     ack_body;
+  thr_tclose_body_t  tclose_body;
+  logic              vc1_avail;
+  logic              in_header;
+  logic              is_ack;
+  logic              is_tclose;
+  logic              locked;
+  logic              stall;
+  logic [EP_W-1:0]   hdr_peer;
+  logic [2:0]        rows_left_q;
+  logic [TC_ROW_W-1:0] row_q;
+  logic [EP_W-1:0]   row_peer_q;
+  logic              ack_valid_q;
+  thr_ack_in_t       ack_q;
+  logic              ack_free;
+
+  assign ctrl_hdr = vc1_flit;
+  assign ack_body = ctrl_hdr.body;
+  assign tclose_body = ctrl_hdr.body;
+  assign hdr_peer = ctrl_hdr.src[EP_W-1:0];
+  assign vc1_avail = vc1_rd_ptr_q != vc1_commit_ptr;
+  assign in_header = rows_left_q == '0;
+  assign is_ack = ctrl_hdr.ptype inside {PKT_SACK, PKT_NAK};
+  assign is_tclose = ctrl_hdr.ptype == PKT_TCLOSE;
+  assign ack_free = !ack_valid_q || ack_ready_i;
+
+  // A tick-close waits while the tracker loads a record of the same peer, because the rows
+  // it would overwrite are still being read.
+  always_comb begin
+    if (in_header) begin
+      locked = tc_lock_valid_i && tc_lock_peer_i == hdr_peer;
+      stall = (is_ack && !ack_free) || (is_tclose && locked);
+    end else begin
+      locked = tc_lock_valid_i && tc_lock_peer_i == row_peer_q;
+      stall = locked;
+    end
+  end
+
+  assign vc1_free = vc1_avail && !stall;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vc1_rd_ptr_q <= '0;
+      rows_left_q <= '0;
+      row_q <= '0;
+      row_peer_q <= '0;
+    end else if (vc1_free) begin
+      vc1_rd_ptr_q <= vc1_rd_ptr_q + 1'b1;
+      if (in_header) begin
+        rows_left_q <= is_tclose ? tclose_body.nflits : '0;
+        row_q <= '0;
+        row_peer_q <= hdr_peer;
+      end else begin
+        rows_left_q <= rows_left_q - 1'b1;
+        row_q <= row_q + 1'b1;
+      end
+    end
+  end
+
+  assign tc_hdr_valid_o = vc1_free && in_header && is_tclose;
+  assign tc_hdr_o.peer = hdr_peer;
+  assign tc_hdr_o.tick = tclose_body.tick;
+  assign tc_hdr_o.mask = tclose_body.mask;
+  assign tc_hdr_o.last = tclose_body.nflits == '0;
+  assign tc_row_valid_o = vc1_free && !in_header;
+  assign tc_row_o.row = row_q;
+  assign tc_row_o.data = vc1_flit;
+  assign tc_row_o.last = rows_left_q == 3'd1;
+
+  assign tc_acked_valid_o = vc1_free && in_header && ctrl_hdr.tc_ack_valid;
+  assign tc_acked_ep_o = hdr_peer;
+  assign tc_acked_tick_o = ctrl_hdr.tc_ack_tick;
+
+  assign sack_rcvd_o = vc1_free && in_header && ctrl_hdr.ptype == PKT_SACK;
+  assign nak_rcvd_o = vc1_free && in_header && ctrl_hdr.ptype == PKT_NAK;
+  assign rnr_rcvd_o = vc1_free && in_header && ctrl_hdr.ptype == PKT_RNR;
+  assign tclose_rcvd_o = tc_hdr_valid_o;
+
+  // acknowledgment register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+      ack_q <= '0;
+    end else if (ack_free) begin
+      ack_valid_q <= vc1_free && in_header && is_ack;
+      ack_q.kind <= ctrl_hdr.ptype == PKT_NAK ? ACK_NAK : ACK_SACK;
+      ack_q.stream <= {ack_body.core[CORE_W-1:0], hdr_peer};
+      ack_q.seq <= ack_body.seq;
+      ack_q.bitmap <= ack_body.bitmap;
+    end
+  end
+
+  assign ack_valid_o = ack_valid_q;
+  assign ack_o = ack_q;
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT(one_verdict_per_cycle, !((data_good_o || vc0_bad) && (vc1_good || vc1_bad)))
+  `THR_ASSERT_HANDSHAKE(ack_handshake, ack_valid_o, ack_ready_i, ack_o)
+  `THR_ASSERT(row_only_in_tclose, tc_row_valid_o |-> rows_left_q <= 3'(MAX_TC_FLITS))
+  `THR_COVER(ack_backpressure, ack_valid_o && !ack_ready_i && vc1_avail)
+  `THR_COVER(tclose_locked, vc1_avail && locked)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
