@@ -1,0 +1,264 @@
+`include "thr_assert.svh"
+
+module thr_reorder_deliver
+  import thr_pkg::*;
+#(
+    parameter  int unsigned OUT_DEPTH  = 4,
+    localparam int unsigned RowW       = ROW_EVENTS * EVENT_W,
+    localparam int unsigned StageSlots = ROW_EVENTS - 1
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       enable_i,
+    input  logic          [TICK_W-1:0] cur_tick_i,
+    input  logic                       tick_seen_i,
+    input  thr_tick_opt_t              closed_i,
+    output logic          [TICK_W-1:0] rel_tick_o,
+    output logic                       released_o,
+
+    // bin store and staging
+    input  logic                        bin_busy_i,
+    output logic                        drain_start_o,
+    output logic                        drain_mark_last_o,
+    input  logic                        drain_has_rows_i,
+    output logic                        drain_credit_o,
+    input  logic                        drain_done_i,
+    input  logic                        row_valid_i,
+    input  logic       [      RowW-1:0] row_data_i,
+    input  logic                        row_last_i,
+    input  logic                        row_err_i,
+    input  thr_event_t [StageSlots-1:0] stage_events_i,
+    input  logic       [           1:0] stage_count_i,
+
+    // stream
+    output logic                  m_axis_tvalid_o,
+    input  logic                  m_axis_tready_i,
+    output logic [    FLIT_W-1:0] m_axis_tdata_o,
+    output logic [FLIT_BYTES-1:0] m_axis_tkeep_o,
+    output logic                  m_axis_tlast_o,
+    output logic [      TICK_W:0] m_axis_tuser_o,
+
+    output logic       tick_released_o,
+    output logic [1:0] delivered_o,
+    output logic       tick_error_o
+);
+
+  localparam int unsigned CountW = $clog2(ROW_EVENTS + 1);
+  localparam int unsigned FifoCountW = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned BeatEvents = FLIT_W / EVENT_W;
+
+  typedef enum logic [1:0] {
+    REL_IDLE,
+    REL_WAIT,
+    REL_DRAIN,
+    REL_FINISH
+  } rel_state_e;
+
+  typedef struct packed {
+    logic [TICK_W-1:0] tick;
+    logic              err;
+    logic              last;
+    logic [CountW-1:0] count;
+    logic [RowW-1:0]   data;
+  } out_entry_t;
+
+  localparam int unsigned EntryW = $bits(out_entry_t);
+
+  rel_state_e state_d, state_q;
+  logic started_q;
+  logic [TICK_W-1:0] rel_tick_d, rel_tick_q;
+  logic [TICK_W-1:0] tick_ahead;
+  logic reached;
+  logic gate_closed;
+  logic release_now;
+  logic [RowW-1:0] stage_row_q;
+  logic [1:0] stage_count_q;
+  logic has_rows_q;
+  logic stage_push;
+  logic need_stage;
+
+  out_entry_t push_entry;
+  logic push_valid;
+  logic push_ready;
+  out_entry_t head;
+  logic head_valid;
+  logic head_pop;
+  logic [FifoCountW-1:0] fifo_count;
+
+  logic half_q;
+  logic err_seen_q;
+  logic [1:0] beat_events;
+  logic final_beat;
+  logic load;
+  logic [1:0] events_q;
+
+  // release conditions
+  assign tick_ahead = cur_tick_i - rel_tick_q;
+  assign reached = !tick_ahead[TICK_W-1];
+  assign gate_closed = closed_i.valid && closed_i.tick == rel_tick_q - TICK_W'(1);
+  assign release_now = state_q == REL_IDLE && enable_i && started_q && tick_seen_i && reached &&
+      gate_closed;
+  assign need_stage = stage_count_q != '0 || !has_rows_q;
+  assign stage_push = state_q == REL_FINISH && need_stage && push_ready;
+
+  always_comb begin
+    state_d    = state_q;
+    rel_tick_d = rel_tick_q;
+    unique case (state_q)
+      REL_IDLE: begin
+        if (!started_q) begin
+          rel_tick_d = cur_tick_i + TICK_W'(1);
+        end
+        if (release_now) begin
+          state_d = REL_WAIT;
+        end
+      end
+      REL_WAIT: begin
+        if (!bin_busy_i) begin
+          state_d = REL_DRAIN;
+        end
+      end
+      REL_DRAIN: begin
+        if (drain_done_i) begin
+          state_d = REL_FINISH;
+        end
+      end
+      REL_FINISH: begin
+        if (!need_stage || push_ready) begin
+          state_d    = REL_IDLE;
+          rel_tick_d = rel_tick_q + TICK_W'(1);
+        end
+      end
+      default: state_d = REL_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= REL_IDLE;
+      started_q  <= 1'b0;
+      rel_tick_q <= '0;
+    end else begin
+      state_q    <= state_d;
+      started_q  <= started_q || tick_seen_i;
+      rel_tick_q <= rel_tick_d;
+    end
+  end
+
+  assign rel_tick_o        = rel_tick_q;
+  assign released_o        = state_q != REL_IDLE;
+  assign tick_released_o   = release_now;
+  assign drain_start_o     = state_q == REL_WAIT && !bin_busy_i;
+
+  // The last RAM row carries TLAST only when no staged events follow it.
+  assign drain_mark_last_o = stage_count_i == '0;
+
+  // staging taken at drain start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_row_q   <= '0;
+      stage_count_q <= '0;
+      has_rows_q    <= 1'b0;
+    end else if (drain_start_o) begin
+      stage_row_q   <= {EVENT_W'(0), stage_events_i};
+      stage_count_q <= stage_count_i;
+      has_rows_q    <= drain_has_rows_i;
+    end
+  end
+
+  // output queue
+  always_comb begin
+    push_entry = '0;
+    push_valid = 1'b0;
+    push_entry.tick = rel_tick_q;
+    if (row_valid_i) begin
+      push_valid       = 1'b1;
+      push_entry.err   = row_err_i;
+      push_entry.last  = row_last_i;
+      push_entry.count = CountW'(ROW_EVENTS);
+      push_entry.data  = row_data_i;
+    end else if (stage_push) begin
+      push_valid       = 1'b1;
+      push_entry.last  = 1'b1;
+      push_entry.count = CountW'(stage_count_q);
+      push_entry.data  = stage_row_q;
+    end
+  end
+
+  thr_fifo #(
+      .WIDTH(EntryW),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push_valid),
+      .push_ready_o(push_ready),
+      .push_data_i (push_entry),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_pop),
+      .pop_data_o  (head),
+      .count_o     (fifo_count)
+  );
+
+  // a read is issued only when its row has a place to land
+  assign drain_credit_o = 32'(fifo_count) + 32'(row_valid_i) < OUT_DEPTH;
+
+  // beats
+  always_comb begin
+    if (head.count == '0) begin
+      beat_events = 2'd0;
+    end else if (half_q) begin
+      beat_events = 32'(head.count) > 3 ? 2'd2 : 2'd1;
+    end else begin
+      beat_events = 32'(head.count) > 1 ? 2'd2 : 2'd1;
+    end
+    final_beat = half_q || 32'(head.count) <= BeatEvents;
+    load       = head_valid && (!m_axis_tvalid_o || m_axis_tready_i);
+    head_pop   = load && final_beat;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_axis_tvalid_o <= 1'b0;
+      m_axis_tdata_o  <= '0;
+      m_axis_tkeep_o  <= '0;
+      m_axis_tlast_o  <= 1'b0;
+      m_axis_tuser_o  <= '0;
+      events_q        <= '0;
+      half_q          <= 1'b0;
+      err_seen_q      <= 1'b0;
+    end else begin
+      if (load) begin
+        m_axis_tvalid_o <= 1'b1;
+        m_axis_tdata_o <= half_q ? head.data[RowW-1:FLIT_W] : head.data[FLIT_W-1:0];
+        m_axis_tkeep_o  <= beat_events == 2'd2 ? '1 :
+                           beat_events == 2'd1 ? FLIT_BYTES'({(FLIT_BYTES / 2){1'b1}}) : '0;
+        m_axis_tlast_o <= head.last && final_beat;
+        m_axis_tuser_o <= {err_seen_q || head.err, head.tick};
+        events_q <= beat_events;
+        half_q <= !final_beat;
+        err_seen_q <= (err_seen_q || head.err) && !(head.last && final_beat);
+      end else if (m_axis_tready_i) begin
+        m_axis_tvalid_o <= 1'b0;
+      end
+    end
+  end
+
+  assign delivered_o = m_axis_tvalid_o && m_axis_tready_i ? events_q : 2'd0;
+  assign tick_error_o = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o &&
+                        m_axis_tuser_o[TICK_W];
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT_HANDSHAKE(axis, m_axis_tvalid_o, m_axis_tready_i, {m_axis_tdata_o, m_axis_tkeep_o,
+                                                                 m_axis_tlast_o, m_axis_tuser_o})
+  `THR_ASSERT(release_when_closed, tick_released_o |-> gate_closed && reached && tick_seen_i)
+  `THR_ASSERT(rows_only_while_draining, row_valid_i |-> state_q == REL_DRAIN)
+  `THR_ASSERT(row_has_room, row_valid_i |-> push_ready)
+  `THR_ASSERT(one_push, !(row_valid_i && stage_push))
+  `THR_ASSERT(no_stream_before_enable, !enable_i |-> !m_axis_tvalid_o)
+  `THR_COVER(empty_tick, stage_push && !has_rows_q && stage_count_q == '0)
+  `THR_COVER(stalled_beat, m_axis_tvalid_o && !m_axis_tready_i)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
