@@ -1,0 +1,773 @@
+"""Unit tests of the event-time reorder buffer against a Python model of its bins."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiStreamBus, AxiStreamSink
+
+TICK_MOD = 1 << 16
+NUM_BINS = 64
+ROB_BLOCKS = 512
+BLOCK_EVENTS = 16
+CAPACITY = (ROB_BLOCKS - NUM_BINS) * BLOCK_EVENTS
+TICK_AHEAD = 63
+MAX_EVENTS = 14
+
+ADM_OK, ADM_ROOM, ADM_WINDOW = 0, 1, 2
+ERR_LATE_EVENT = 16
+ERR_ROB_ECC = 21
+
+WATCHDOG = 200_000
+
+
+class DeliveryBus(AxiStreamBus):
+    _signals = {"tdata": "tdata_o"}
+    _optional_signals = {
+        "tvalid": "tvalid_o",
+        "tready": "tready_i",
+        "tlast": "tlast_o",
+        "tkeep": "tkeep_o",
+        "tuser": "tuser_o",
+    }
+
+
+def signed16(value):
+    value &= TICK_MOD - 1
+    return value - TICK_MOD if value & 0x8000 else value
+
+
+def unwrap(tick16, near):
+    return near + signed16(tick16 - near)
+
+
+def pack_event(chip, core, uid, tick):
+    neuron = (uid >> 23) & 0x3FFF
+    payload = (uid >> 15) & 0xFF
+    flags = uid & 0x7FFF
+    return (chip << 60) | (core << 53) | (neuron << 39) | ((tick & 0xFFFF) << 23) | (payload << 15) | flags
+
+
+def unpack_event(word):
+    uid = (((word >> 39) & 0x3FFF) << 23) | (((word >> 15) & 0xFF) << 15) | (word & 0x7FFF)
+    return uid, (word >> 23) & 0xFFFF, (word >> 60) & 0xF, (word >> 53) & 0x7F
+
+
+def pack_adm(peer, nevents, emit, amin, amax):
+    return (peer << 32) | (nevents << 28) | ((emit & 0xFFFF) << 12) | (amin << 6) | amax
+
+
+def pack_cfg(reserve, threshold):
+    # thr_cfg_t from its least significant field: rob_reserve, rnr_pause, rnr_threshold
+    return reserve | (threshold << 26)
+
+
+class Event:
+    __slots__ = ("uid", "tick", "chip", "core", "word", "packet")
+
+    def __init__(self, uid, tick, chip, core, packet):
+        self.uid = uid
+        self.tick = tick
+        self.chip = chip
+        self.core = core
+        self.packet = packet
+        self.word = pack_event(chip, core, uid, tick)
+
+
+class Packet:
+    __slots__ = ("emit", "events", "peer", "amin", "amax", "retry_at", "left", "gates", "tries")
+
+    def __init__(self, emit, aheads, peer, tb, gates=True):
+        self.emit = emit
+        self.peer = peer
+        self.amin = min(aheads)
+        self.amax = max(aheads)
+        self.retry_at = 0
+        self.gates = gates
+        self.tries = 0
+        self.events = []
+        for ahead in aheads:
+            tb.uid += 1
+            self.events.append(Event(tb.uid, emit + ahead, tb.rng.randrange(16), tb.rng.randrange(128), self))
+        self.left = len(self.events)
+
+
+class Tb:
+    def __init__(self, dut, seed, reserve=64, threshold=96):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.reserve = reserve
+        self.threshold = threshold
+        self.uid = 0
+        self.sink = AxiStreamSink(DeliveryBus(dut, "m_axis"), dut.clk_i, dut.rst_ni, reset_active_level=False)
+        self.stall_plan = None
+        self.sink.set_pause_generator(self.pause_source())
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+
+        # traffic knobs
+        self.packet_rate = 0.0
+        self.event_rate = 1.0
+        self.ahead_range = (1, 8)
+        self.tick_period = 200
+        self.tick_running = True
+        self.pause_rate = 0.0
+        self.long_stall_rate = 0.0
+        self.long_stall = (100, 400)
+        self.stats_window = None
+        self.reset_model(0)
+
+    # model state, cleared by every reset
+    def reset_model(self, start_tick):
+        self.cycle = 0
+        self.local_tick = start_tick
+        self.tick_seen = False
+        self.seen_cycle = None
+        self.first_rel_tick = None
+        self.tick_timer = 0
+        self.closed_upto = None
+        self.first_release = None
+        self.next_release = None
+        self.rel_seen = 0
+        self.release_cycle = {}
+        self.last_released = None
+        self.next_frame = None
+        self.frame_events = []
+        self.frame_beats = 0
+        self.frame_err = False
+        self.expected = {}
+        self.delivered_uids = set()
+        self.late_queue = deque()
+        self.late_logged = 0
+        self.ecc_logged = []
+        self.err_frames = []
+        self.corrupt_xor = 0
+        self.corrupted = 0
+        self.frames_done = 0
+        self.adm_queue = deque()
+        self.adm_current = None
+        self.adm_prev = None
+        self.ev_queue = deque()
+        self.ev_lanes = []
+        self.outstanding = {}
+        self.occupancy = 0
+        self.late_prev = 0
+        self.init_seen = False
+        self.init_cycle = None
+        self.first_adm_cycle = None
+        self.results = {ADM_OK: 0, ADM_ROOM: 0, ADM_WINDOW: 0}
+        self.reserve_used = 0
+        self.ev_in = 0
+        self.ev_out = 0
+        self.window_in = 0
+        self.window_out = 0
+        self.window_cycles = 0
+        self.driven = dict(closed=0, cur_tick=start_tick & 0xFFFF, tick_seen=0, init_done=0)
+        self.init_done_in = 0
+
+    def pause_source(self):
+        stall = 0
+        while True:
+            if stall:
+                stall -= 1
+                yield True
+                continue
+            if self.long_stall_rate and self.rng.random() < self.long_stall_rate:
+                stall = self.rng.randint(*self.long_stall)
+            yield self.pause_rate > 0 and self.rng.random() < self.pause_rate
+
+    async def reset(self, start_tick=100, cycles=4):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.init_done_i.value = 0
+        dut.cfg_i.value = pack_cfg(self.reserve, self.threshold)
+        dut.cur_tick_i.value = start_tick & 0xFFFF
+        dut.tick_seen_i.value = 0
+        dut.adm_valid_i.value = 0
+        dut.adm_i.value = 0
+        dut.ev_valid_i.value = 0
+        dut.ev_i.value = 0
+        dut.closed_i.value = 0
+        dut.inj_enable_i.value = 0
+        dut.inj_mask_i.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk_i)
+            assert not int(dut.m_axis_tvalid_o.value), "stream valid during reset"
+            assert not int(dut.adm_ready_o.value), "admission ready during reset"
+        self.reset_model(start_tick)
+        dut.rst_ni.value = 1
+
+    # traffic sources
+    def make_packet(self, emit=None, aheads=None, gates=True):
+        if emit is None:
+            emit = self.local_tick
+        if aheads is None:
+            low, high = self.ahead_range
+            count = self.rng.randint(1, MAX_EVENTS)
+            aheads = [self.rng.randint(low, high) for _ in range(count)]
+        packet = Packet(emit, aheads, self.rng.randrange(64), self, gates)
+        if gates:
+            self.outstanding[emit] = self.outstanding.get(emit, 0) + 1
+        self.adm_queue.append(packet)
+        return packet
+
+    def packet_done(self, packet):
+        if packet.gates:
+            self.outstanding[packet.emit] -= 1
+            if not self.outstanding[packet.emit]:
+                del self.outstanding[packet.emit]
+
+    def closure_limit(self):
+        limit = self.local_tick - 1
+        if self.outstanding:
+            limit = min(limit, min(self.outstanding) - 1)
+        return limit
+
+    # one clock cycle: sample what the cycle just ended carried, check it, then drive the next
+    async def step(self):
+        dut = self.dut
+        await RisingEdge(dut.clk_i)
+        self.cycle += 1
+        c = self.cycle
+        assert c < WATCHDOG, "cycle watchdog expired"
+        init_done_out = int(dut.init_done_o.value)
+
+        if not self.init_done_in:
+            assert not int(dut.m_axis_tvalid_o.value), "stream valid before init"
+            assert not int(dut.adm_ready_o.value), "admission ready before init"
+            assert not int(dut.ev_ready_o.value), "events ready before init"
+        elif self.init_cycle is None:
+            self.init_cycle = c
+
+        rel16 = int(dut.rel_tick_o.value)
+        self.check_release(c, rel16)
+        self.check_admission(c, rel16)
+        late_now = self.check_events(c)
+        delivered = self.check_beat(c)
+        self.check_errors(c)
+
+        # occupancy seen by the next decision
+        self.occupancy -= delivered + self.late_prev
+        self.late_prev = late_now
+        if self.stats_window is not None:
+            self.window_cycles += 1
+            self.window_out += delivered
+
+        self.drive(c, rel16, init_done_out)
+
+    def check_release(self, c, rel16):
+        dut = self.dut
+        if self.next_release is not None:
+            self.rel_seen = unwrap(rel16, self.next_release)
+        if not int(dut.tick_released_o.value):
+            return
+        closed = self.driven["closed"]
+        assert self.tick_seen, "release before the first tick"
+        if self.first_release is None:
+            self.first_release = self.next_release
+            self.next_frame = self.next_release
+        tick = self.next_release
+        assert rel16 == tick & 0xFFFF, f"released tick {rel16} where {tick & 0xFFFF} was next"
+        assert closed >> 16 & 1 and closed & 0xFFFF == (tick - 1) & 0xFFFF, "release without closure"
+        assert self.closed_upto is not None and self.closed_upto >= tick - 1, "released an open tick"
+        assert signed16(self.driven["cur_tick"] - tick) >= 0, "released before the local tick"
+        self.release_cycle[tick] = c
+        self.last_released = tick
+        self.next_release = tick + 1
+
+    def check_admission(self, c, rel16):
+        dut = self.dut
+        pending = self.adm_prev
+        self.adm_prev = None
+        if self.adm_current is not None and int(dut.adm_ready_o.value):
+            self.adm_prev = self.adm_current
+            self.adm_current = None
+            if self.first_adm_cycle is None:
+                self.first_adm_cycle = c
+        rsp_valid = int(dut.adm_rsp_valid_o.value)
+        if pending is None:
+            assert not rsp_valid, "admission answer without a request"
+            return
+        assert rsp_valid, "admission answer missing one cycle after the handshake"
+        packet = pending
+        answer = int(dut.adm_rsp_o.value)
+
+        # model decision
+        beyond = signed16(packet.emit + packet.amax - rel16)
+        gating = 0 < signed16(rel16 - packet.emit)
+        needed = self.occupancy + len(packet.events)
+        limit = CAPACITY if gating else max(0, CAPACITY - self.reserve * BLOCK_EVENTS)
+        if beyond > TICK_AHEAD:
+            expect = ADM_WINDOW
+        elif needed > limit:
+            expect = ADM_ROOM
+        else:
+            expect = ADM_OK
+        assert answer == expect, (
+            f"cycle {c}: answer {answer}, model {expect} (occupancy {self.occupancy}, "
+            f"nevents {len(packet.events)}, emit {packet.emit}, amax {packet.amax}, R {rel16})"
+        )
+        self.results[answer] += 1
+        packet.tries += 1
+        if answer == ADM_OK:
+            if gating and needed > CAPACITY - self.reserve * BLOCK_EVENTS:
+                self.reserve_used += 1
+            self.occupancy += len(packet.events)
+            self.ev_queue.extend(packet.events)
+        else:
+            packet.retry_at = c + self.rng.randint(20, 120)
+            self.adm_queue.append(packet)
+
+    def check_events(self, c):
+        dut = self.dut
+        late_now = 0
+        if not self.ev_lanes:
+            return 0
+        ready = int(dut.ev_ready_o.value)
+        accepted = []
+        for lane, event in enumerate(self.ev_lanes):
+            if ready >> lane & 1:
+                accepted.append(event)
+        assert ready & 0b10 == 0 or ready & 0b01, "lane 1 ready without lane 0"
+        for event in accepted:
+            self.ev_queue.popleft()
+            self.ev_in += 1
+            if self.stats_window is not None:
+                self.window_in += 1
+            if self.last_released is not None:
+                late = event.tick <= self.last_released
+            elif self.seen_cycle is not None and self.seen_cycle < c:
+                late = event.tick < self.first_rel_tick
+            else:
+                late = event.tick <= self.local_tick
+            if late:
+                self.late_queue.append(event)
+                late_now += 1
+            else:
+                self.expected.setdefault(event.tick, set()).add(event.uid)
+            event.packet.left -= 1
+            if not event.packet.left:
+                self.packet_done(event.packet)
+        return late_now
+
+    def check_beat(self, c):
+        dut = self.dut
+        if not (int(dut.m_axis_tvalid_o.value) and int(dut.m_axis_tready_i.value)):
+            assert int(dut.delivered_o.value) == 0
+            return 0
+        data = int(dut.m_axis_tdata_o.value)
+        keep = int(dut.m_axis_tkeep_o.value)
+        last = int(dut.m_axis_tlast_o.value)
+        user = int(dut.m_axis_tuser_o.value)
+        tick = self.next_frame
+        assert tick is not None, "beat before the first release"
+        assert user & 0xFFFF == tick & 0xFFFF, f"beat of tick {user & 0xFFFF} where {tick & 0xFFFF} was due"
+        assert tick in self.release_cycle and self.release_cycle[tick] < c, "beat of a tick not released"
+        assert keep in (0xFFFF, 0x00FF, 0x0000), f"tkeep {keep:#x}"
+        if keep == 0:
+            assert last and self.frame_beats == 0, "empty beat inside a tick"
+        count = {0xFFFF: 2, 0x00FF: 1, 0x0000: 0}[keep]
+        assert int(dut.delivered_o.value) == count
+        flagged = self.frame_err or user >> 16 & 1
+        for lane in range(count):
+            uid, etick, _, _ = unpack_event(data >> (64 * lane))
+            # a word with an uncorrectable error is delivered as read, under the error flag
+            if flagged and self.corrupt_xor and uid not in self.expected.get(tick, ()):
+                if uid ^ self.corrupt_xor in self.expected.get(tick, ()):
+                    uid ^= self.corrupt_xor
+                    self.corrupted += 1
+            assert etick == tick & 0xFFFF, f"event of tick {etick} in tick {tick & 0xFFFF}"
+            assert uid in self.expected.get(tick, ()), f"event {uid} not expected in tick {tick}"
+            assert uid not in self.delivered_uids, f"event {uid} delivered twice"
+            self.delivered_uids.add(uid)
+            self.frame_events.append(uid)
+        self.frame_beats += 1
+        if user >> 16 & 1:
+            self.frame_err = True
+        if last:
+            missing = self.expected.pop(tick, set()) - set(self.frame_events)
+            assert not missing, f"tick {tick}: {len(missing)} events not delivered"
+            if self.frame_err:
+                self.err_frames.append(tick)
+            assert int(dut.tick_error_o.value) == int(self.frame_err)
+            self.frame_events = []
+            self.frame_beats = 0
+            self.frame_err = False
+            self.next_frame = tick + 1
+            self.frames_done += 1
+        else:
+            assert not int(dut.tick_error_o.value)
+        self.ev_out += count
+        return count
+
+    def check_errors(self, c):
+        dut = self.dut
+        if not int(dut.err_valid_o.value):
+            assert not int(dut.late_event_o.value)
+            return
+        rec = int(dut.err_rec_o.value)
+        cause = rec >> 32 & 0x1F
+        ident = rec >> 16 & 0xFFFF
+        tick = rec & 0xFFFF
+        if cause == ERR_LATE_EVENT:
+            assert int(dut.late_event_o.value)
+            assert self.late_queue, (
+                f"cycle {c}: late event of tick {tick} core {ident} logged that the model accepted, "
+                f"last released {self.last_released}, release tick {self.rel_seen}"
+            )
+            event = self.late_queue.popleft()
+            assert ident == (event.chip << 7 | event.core) and tick == event.tick & 0xFFFF, "late record fields"
+            self.late_logged += 1
+        else:
+            assert cause == ERR_ROB_ECC, f"unexpected error cause {cause}"
+            assert int(dut.ecc_unc_o.value)
+            self.ecc_logged.append((ident, tick))
+
+    def drive(self, c, rel16, init_done_out):
+        dut = self.dut
+        rng = self.rng
+
+        # init handshake as the top level does it, one cycle late
+        if init_done_out != self.init_done_in:
+            self.init_done_in = init_done_out
+            dut.init_done_i.value = init_done_out
+
+        # local tick
+        if self.tick_running:
+            self.tick_timer += 1
+            if self.tick_timer >= self.tick_period:
+                self.tick_timer = 0
+                self.local_tick += 1
+                dut.cur_tick_i.value = self.local_tick & 0xFFFF
+                self.driven["cur_tick"] = self.local_tick & 0xFFFF
+            if not self.tick_seen and self.init_done_in:
+                self.tick_seen = True
+                self.next_release = self.local_tick + 1
+                self.first_rel_tick = self.next_release
+                self.seen_cycle = c + 1
+                self.rel_seen = self.next_release
+                dut.tick_seen_i.value = 1
+
+        # closure as the receive side reports it for rel_tick_o - 1
+        if self.tick_seen:
+            limit = self.closure_limit()
+            if self.closed_upto is None or limit > self.closed_upto:
+                self.closed_upto = limit
+        closed = 0
+        if self.closed_upto is not None and self.next_release is not None:
+            gate = self.rel_seen - 1
+            if gate <= self.closed_upto:
+                closed = 1 << 16 | (gate & 0xFFFF)
+        if closed != self.driven["closed"]:
+            dut.closed_i.value = closed
+            self.driven["closed"] = closed
+
+        # new packets
+        if self.packet_rate and self.tick_seen and rng.random() < self.packet_rate and len(self.adm_queue) < 8:
+            self.make_packet()
+
+        # admission request
+        if self.adm_current is None:
+            for _ in range(len(self.adm_queue)):
+                packet = self.adm_queue.popleft()
+                if packet.retry_at <= c:
+                    self.adm_current = packet
+                    dut.adm_i.value = pack_adm(packet.peer, len(packet.events), packet.emit, packet.amin, packet.amax)
+                    break
+                self.adm_queue.append(packet)
+        dut.adm_valid_i.value = int(self.adm_current is not None)
+
+        # events, lane 0 first
+        lanes = []
+        if self.ev_queue and rng.random() < self.event_rate:
+            lanes = list(self.ev_queue)[:2] if rng.random() < self.event_rate else [self.ev_queue[0]]
+        if lanes or self.ev_lanes:
+            word = 0
+            for lane, event in enumerate(lanes):
+                word |= event.word << (64 * lane)
+            dut.ev_i.value = word
+            dut.ev_valid_i.value = (1 << len(lanes)) - 1
+        self.ev_lanes = lanes
+
+    def set_tick(self, tick):
+        self.local_tick = tick
+        self.dut.cur_tick_i.value = tick & 0xFFFF
+        self.driven["cur_tick"] = tick & 0xFFFF
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=40_000):
+        """Stop new traffic and run until every accepted event has left."""
+        self.packet_rate = 0.0
+        self.tick_running = True
+        for _ in range(limit):
+            await self.step()
+            if not self.adm_queue and self.adm_current is None and not self.ev_queue and not self.outstanding:
+                if not self.expected and self.next_frame is not None and self.next_frame > self.local_tick - 2:
+                    break
+        else:
+            assert False, "traffic did not drain"
+        await self.run(20)
+        assert not self.expected, f"ticks never delivered: {sorted(self.expected)[:5]}"
+        assert not self.late_queue, f"{len(self.late_queue)} late events never logged"
+
+    def check_idle(self):
+        dut = self.dut
+        assert int(dut.rob_free_o.value) == ROB_BLOCKS, "blocks not returned"
+        assert self.occupancy == 0
+        assert int(dut.u_dut.u_admit.occupancy_q.value) == 0, "admission count not back to zero"
+        assert not int(dut.rob_low_o.value)
+
+    def sink_frames(self):
+        frames = []
+        while not self.sink.empty():
+            frames.append(self.sink.recv_nowait())
+        return frames
+
+
+async def start(dut, seed, start_tick=100, **kwargs):
+    tb = Tb(dut, seed, **kwargs)
+    await tb.reset(start_tick)
+    await tb.run(5)
+    while not tb.init_done_in:
+        await tb.step()
+    return tb
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random packets over many bins, random and long stalls, ticks wrapping at 2^16."""
+    tb = await start(dut, 11, start_tick=TICK_MOD - 40)
+    tb.packet_rate = 0.25
+    tb.ahead_range = (1, 63)
+    tb.tick_period = 150
+    tb.pause_rate = 0.3
+    tb.long_stall_rate = 0.0005
+    await tb.run(15_000)
+    tb.ahead_range = (1, 4)
+    tb.packet_rate = 0.05
+    await tb.run(3_000)
+    await tb.drain()
+    tb.check_idle()
+    frames = tb.sink_frames()
+    assert len(frames) == tb.frames_done
+    assert sum(len(frame.tdata) for frame in frames) == 8 * tb.ev_out
+    dut._log.info(
+        "frames %d, events %d, answers %s, reserve used %d",
+        tb.frames_done, tb.ev_out, tb.results, tb.reserve_used,
+    )
+    assert tb.results[ADM_OK] > 100
+
+
+@cocotb.test()
+async def empty_ticks_and_stalls(dut):
+    """Sparse traffic leaves most ticks empty; every beat is stalled at random."""
+    tb = await start(dut, 12)
+    tb.packet_rate = 0.01
+    tb.ahead_range = (1, 3)
+    tb.tick_period = 20
+    tb.pause_rate = 0.6
+    await tb.run(4_000)
+    await tb.drain()
+    tb.check_idle()
+    frames = tb.sink_frames()
+    empty = sum(1 for frame in frames if len(frame.tdata) == 0)
+    dut._log.info("frames %d, empty %d", len(frames), empty)
+    assert empty > 20
+
+
+@cocotb.test()
+async def late_events(dut):
+    """Events for released ticks are dropped and logged, never delivered."""
+    tb = await start(dut, 13)
+    tb.tick_period = 30
+    tb.packet_rate = 0.1
+    tb.ahead_range = (1, 3)
+    await tb.run(1_000)
+    for _ in range(20):
+        released = tb.last_released
+        emit = released - tb.rng.randint(1, 3)
+        aheads = [tb.rng.randint(1, released - emit) for _ in range(tb.rng.randint(1, 6))]
+        aheads += [tb.rng.randint(released - emit + 1, released - emit + 4)]
+        tb.make_packet(emit=emit, aheads=aheads, gates=False)
+        await tb.run(tb.rng.randint(5, 40))
+    await tb.drain()
+    tb.check_idle()
+    dut._log.info("late events logged %d", tb.late_logged)
+    assert tb.late_logged >= 20
+
+
+@cocotb.test()
+async def window_limit(dut):
+    """An event 63 ticks past the release tick is taken, 64 is refused."""
+    tb = await start(dut, 14)
+    tb.tick_running = False
+    await tb.run(10)
+    release = tb.local_tick + 1
+    cases = ((release, 63, ADM_OK), (release + 1, 63, ADM_WINDOW), (release + 7, 63, ADM_WINDOW),
+             (release, 1, ADM_OK), (release - 1, 63, ADM_OK))
+    for emit, reach, expect in cases:
+        packet = Packet(emit, [reach, 1], 0, tb, gates=False)
+        tb.adm_queue.append(packet)
+        before = dict(tb.results)
+        await tb.run(4)
+        assert tb.results[expect] == before[expect] + 1, f"emit {emit} ahead {reach}"
+    # refused packets come back once the release tick has moved on
+    tb.tick_period = 5
+    await tb.drain()
+    tb.check_idle()
+
+
+@cocotb.test()
+async def reserve_rule(dut):
+    """Far-future events fill the buffer, then only packets emitted at R-1 use the reserve."""
+    tb = await start(dut, 15, reserve=40)
+    tb.tick_running = False
+    await tb.run(10)
+    now = tb.local_tick
+    # a packet emitted at now + 1 is held back, so tick now + 1 stays open
+    held = tb.make_packet(emit=now + 1, aheads=[tb.rng.randint(2, 30) for _ in range(MAX_EVENTS)])
+    tb.adm_queue.remove(held)
+    tb.set_tick(now + 3)
+    await tb.run(30)
+    assert tb.rel_seen == now + 2, f"release tick {tb.rel_seen}"
+    # later packets fill the buffer up to the reserve
+    while not tb.results[ADM_ROOM]:
+        tb.make_packet(emit=now + 3, aheads=[tb.rng.randint(30, 62) for _ in range(MAX_EVENTS)], gates=False)
+        await tb.run(4)
+    assert tb.occupancy > CAPACITY - tb.reserve * BLOCK_EVENTS - MAX_EVENTS
+    tb.adm_queue.clear()
+    room = tb.results[ADM_ROOM]
+    later = tb.make_packet(emit=now + 3, aheads=[40] * MAX_EVENTS, gates=False)
+    await tb.run(4)
+    assert tb.results[ADM_ROOM] == room + 1 and later.tries == 1, "a later packet took the reserve"
+    tb.adm_queue.remove(later)
+    # the held packet and more emitted at R-1 or before are admitted from the reserve
+    ok = tb.results[ADM_OK]
+    tb.adm_queue.append(held)
+    await tb.run(4)
+    for _ in range(9):
+        tb.make_packet(emit=now + tb.rng.randint(-2, 1), aheads=[tb.rng.randint(4, 40) for _ in range(MAX_EVENTS)])
+        await tb.run(4)
+    assert tb.results[ADM_OK] == ok + 10, "gating packets refused"
+    assert tb.reserve_used >= 9
+    await tb.drain()
+    tb.check_idle()
+
+
+@cocotb.test()
+async def full_while_arriving(dut):
+    """The sink stops until the buffer is full; packets keep coming and are retried."""
+    tb = await start(dut, 16, reserve=32)
+    tb.tick_period = 40
+    tb.packet_rate = 0.5
+    tb.ahead_range = (1, 20)
+    await tb.run(300)
+    tb.pause_rate = 1.0
+    await tb.run(6_000)
+    assert tb.results[ADM_ROOM] > 0, "the buffer never filled"
+    low_free = int(dut.rob_free_o.value)
+    assert int(dut.rob_low_o.value) == int(low_free < tb.threshold), "receiver-not-ready level"
+    dut._log.info("free blocks at the limit %d, occupancy %d", low_free, tb.occupancy)
+    tb.pause_rate = 0.2
+    await tb.run(2_000)
+    await tb.drain()
+    tb.check_idle()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in mid-traffic, then an admission in the first cycle after init."""
+    tb = await start(dut, 17)
+    tb.packet_rate = 0.3
+    tb.ahead_range = (1, 10)
+    tb.tick_period = 40
+    tb.pause_rate = 0.3
+    await tb.run(2_500)
+    assert tb.ev_in > 500
+    tb.packet_rate = 0.0
+    await tb.reset(start_tick=900)
+    packet = tb.make_packet(emit=900, aheads=[1, 2, 3])
+    tb.adm_current = tb.adm_queue.popleft()
+    dut.adm_i.value = pack_adm(packet.peer, 3, 900, 1, 3)
+    dut.adm_valid_i.value = 1
+    while tb.init_cycle is None:
+        await tb.step()
+    await tb.run(3)
+    assert tb.first_adm_cycle == tb.init_cycle, "admission not taken in the first cycle after init"
+    assert tb.results[ADM_OK] == 1
+    tb.packet_rate = 0.3
+    await tb.run(2_000)
+    await tb.drain()
+    tb.check_idle()
+
+
+async def ecc_case(dut, seed, flips):
+    tb = await start(dut, seed)
+    if len(flips) > 1:
+        # event 0 of a row sits in data bits 63:0, and its flags hold the low uid bits
+        tb.corrupt_xor = sum(1 << bit for bit in flips)
+    tb.tick_running = False
+    await tb.run(10)
+    now = tb.local_tick
+    # eight rows of tick now + 1 written with the mask forced on the data RAM
+    mask = 0
+    for bit in flips:
+        mask |= 1 << bit
+    dut.inj_mask_i.value = mask
+    dut.inj_enable_i.value = 1
+    tb.make_packet(emit=now, aheads=[1] * 14)
+    tb.make_packet(emit=now, aheads=[1] * 14)
+    tb.make_packet(emit=now, aheads=[1] * 4)
+    await tb.run(60)
+    dut.inj_enable_i.value = 0
+    tb.tick_running = True
+    tb.tick_period = 10
+    cor = 0
+    for _ in range(400):
+        await tb.step()
+        cor += int(dut.ecc_cor_o.value)
+    await tb.drain()
+    tb.check_idle()
+    return tb, cor
+
+
+@cocotb.test()
+async def ecc_single(dut):
+    """Single-bit errors are corrected: data intact, counted, no error flag."""
+    tb, cor = await ecc_case(dut, 18, [5])
+    assert cor >= 8, f"{cor} corrections"
+    assert not tb.err_frames and not tb.ecc_logged
+
+
+@cocotb.test()
+async def ecc_double(dut):
+    """Double-bit errors flag the tick and are logged."""
+    tb, cor = await ecc_case(dut, 19, [5, 9])
+    assert tb.err_frames == [tb.first_release], f"error flag on ticks {tb.err_frames}"
+    assert len(tb.ecc_logged) >= 8 and tb.corrupted >= 8
+    assert all(tick == tb.first_release & 0xFFFF for _, tick in tb.ecc_logged)
+
+
+@cocotb.test()
+async def throughput(dut):
+    """Sustained events per cycle in and out with the sink always ready."""
+    tb = await start(dut, 20)
+    tb.tick_period = 120
+    tb.packet_rate = 0.35
+    tb.ahead_range = (1, 2)
+    await tb.run(1_500)
+    tb.stats_window = True
+    tb.window_in = tb.window_out = tb.window_cycles = 0
+    await tb.run(6_000)
+    rate_in = tb.window_in / tb.window_cycles
+    rate_out = tb.window_out / tb.window_cycles
+    dut._log.info("sustained events per cycle: in %.3f, out %.3f (target 2.0 each)", rate_in, rate_out)
+    tb.stats_window = None
+    await tb.drain()
+    tb.check_idle()
+    with open("reorder_throughput.txt", "w") as report:
+        report.write(f"in {rate_in:.3f}\nout {rate_out:.3f}\n")
