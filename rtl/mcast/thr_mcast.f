@@ -1,0 +1,2 @@
+mcast/thr_lane_fifo.sv
+mcast/thr_mcast.sv
