@@ -137,11 +137,12 @@ module thr_ram_1p #(
     localparam int unsigned Columns = (WIDTH + MacroWordBits - 1) / MacroWordBits;
     localparam int unsigned RowWidth = Rows > 1 ? unsigned'($clog2(Rows)) : 1;
     localparam int unsigned PaddedWidth = Columns * MacroWordBits;
+    localparam int unsigned MuxRows = 1 << RowWidth;
 
     logic [PaddedWidth-1:0] wdata_padded;
     // verilator lint_off UNUSEDSIGNAL
     // the padding bits of the last column are never read
-    logic [Rows-1:0][PaddedWidth-1:0] row_rdata;
+    logic [MuxRows-1:0][PaddedWidth-1:0] row_rdata;
     // verilator lint_on UNUSEDSIGNAL
     logic [MacroAddrWidth-1:0] macro_addr;
     logic [RowWidth-1:0] row;
@@ -158,6 +159,11 @@ module thr_ram_1p #(
     end else begin : g_one_row
       assign macro_addr = MacroAddrWidth'(addr_i);
       assign row = '0;
+    end
+
+    // rows past the last one read as zero, so that the mux has no open index
+    if (MuxRows > Rows) begin : g_unused_rows
+      assign row_rdata[MuxRows-1:Rows] = '0;
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row

@@ -75,11 +75,12 @@ module thr_ram_1r1w #(
     localparam int unsigned Columns = (WIDTH + MacroWordBits - 1) / MacroWordBits;
     localparam int unsigned RowWidth = Rows > 1 ? unsigned'($clog2(Rows)) : 1;
     localparam int unsigned PaddedWidth = Columns * MacroWordBits;
+    localparam int unsigned MuxRows = 1 << RowWidth;
 
     logic [PaddedWidth-1:0] wdata_padded;
     // verilator lint_off UNUSEDSIGNAL
     // the padding bits of the last column are never read
-    logic [Rows-1:0][PaddedWidth-1:0] row_rdata;
+    logic [MuxRows-1:0][PaddedWidth-1:0] row_rdata;
     // verilator lint_on UNUSEDSIGNAL
     logic [MacroAddrWidth-1:0] macro_raddr;
     logic [MacroAddrWidth-1:0] macro_waddr;
@@ -102,6 +103,11 @@ module thr_ram_1r1w #(
       assign macro_waddr = MacroAddrWidth'(waddr_i);
       assign read_row = '0;
       assign write_row = '0;
+    end
+
+    // rows past the last one read as zero, so that the mux has no open index
+    if (MuxRows > Rows) begin : g_unused_rows
+      assign row_rdata[MuxRows-1:Rows] = '0;
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row

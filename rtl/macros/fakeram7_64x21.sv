@@ -1,4 +1,3 @@
-`ifndef SYNTHESIS
 module fakeram7_64x21 (
     input logic clk,
     input logic ce_in,
@@ -21,4 +20,3 @@ module fakeram7_64x21 (
   );
 
 endmodule
-`endif

@@ -1,4 +1,3 @@
-`ifndef SYNTHESIS
 module fakeram_512x8 (
     input logic clk,
     input logic ce_in,
@@ -21,4 +20,3 @@ module fakeram_512x8 (
   );
 
 endmodule
-`endif

@@ -1,4 +1,3 @@
-`ifndef SYNTHESIS
 module fakeram_64x20 (
     input logic clk,
     input logic ce_in,
@@ -21,4 +20,3 @@ module fakeram_64x20 (
   );
 
 endmodule
-`endif

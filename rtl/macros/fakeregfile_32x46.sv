@@ -1,4 +1,3 @@
-`ifndef SYNTHESIS
 module fakeregfile_32x46 (
     input logic rclk,
     input logic ren_in,
@@ -27,4 +26,3 @@ module fakeregfile_32x46 (
   );
 
 endmodule
-`endif

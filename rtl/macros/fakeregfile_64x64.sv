@@ -1,4 +1,3 @@
-`ifndef SYNTHESIS
 module fakeregfile_64x64 (
     input logic rclk,
     input logic ren_in,
@@ -27,4 +26,3 @@ module fakeregfile_64x64 (
   );
 
 endmodule
-`endif

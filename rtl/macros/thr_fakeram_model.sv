@@ -17,13 +17,13 @@ module thr_fakeram_model #(
 
   logic [BITS-1:0] mem_q[WORDS];
 
-  // The Liberty file gives only the clk to rd_out arc. The output during a write or an idle
-  // cycle is not described, so a write drives X and the wrapper holds read data itself.
+  // The Liberty file gives only the clk to rd_out arc, not the output during a write. The model
+  // passes the write data through, so a wrapper that relies on the output holding a read fails.
   always_ff @(posedge clk_i) begin
     if (ce_i) begin
       if (we_i) begin
         mem_q[addr_i] <= wdata_i;
-        rdata_o <= 'x;
+        rdata_o <= wdata_i;
       end else begin
         rdata_o <= mem_q[addr_i];
       end
