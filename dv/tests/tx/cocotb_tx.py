@@ -411,3 +411,30 @@ async def reset_mid_traffic(dut):
     assert len(data) == 30
     assert [t[1] for t in bench.tclose_log if t[2] == 4] == [0, 1]
     bench.check()
+
+
+@cocotb.test()
+async def retx_worst_case(dut):
+    """Retransmission behind a forced new-data start and a control packet, 8-flit packets."""
+    bench = Bench(dut, seed=21)
+    await bench.start()
+    await bench.run(40)
+    for slot in range(30):
+        bench.add_packet(slot, "new", nflits=7)
+    for slot in range(100, 103):
+        bench.add_packet(slot, "retx", nflits=7)
+    third = None
+    while third is None:
+        await bench.cycle()
+        third = bench.req_cycle.get(102)
+    # the fourth retransmission arrives as the third is read, so a new start is forced first
+    bench.add_packet(103, "retx", nflits=7)
+    bench.ctrl_item("PKT_SACK", 1)
+    await drain(bench)
+    push = bench.slot_push[103]
+    start = [t for t, kind, flit in bench.starts if bench.slot_of(flit) == 103][0]
+    order = [bench.slot_of(f) if k in ("new", "retx") else k for t, k, f in bench.starts
+             if push <= t <= start]
+    dut._log.info(f"retxq push to header {start - push} cycles, ahead of it: {order}")
+    assert start - push <= 22, f"retransmission waited {start - push} cycles"
+    bench.check()

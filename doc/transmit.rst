@@ -1,0 +1,186 @@
+Transmit back end
+=================
+
+The transmit back end (``thr_tx``) turns queued slot numbers and control requests into
+packets on the router port. It contains four blocks:
+
+* the scheduler (``thr_tx_sched``) holds the retransmit and new-data queues, chooses the next
+  data packet, requests its read from the send side, and grants the link at packet boundaries.
+  The credit counters are kept here.
+* the framer (``thr_framer``) builds the data header and its CRC from the packet information,
+  buffers payload flits and drives the link registers and the statistics pulses.
+* the control generator (``thr_ctrl_gen``) queues SACK, NAK and RNR requests, picks tick-close
+  acknowledgments (PKT_TC_ACK) from the due bits and builds one-flit control headers.
+* the tick-close builder (``thr_tclose_build``) keeps the per-endpoint change masks, reads the
+  sequences of the listed cores and assembles tick-close packets.
+
+The wire format, the CRC order and the port list are specified in the interface document. This
+chapter describes the behaviour behind those ports.
+
+Data packets
+------------
+
+The send side pushes ``thr_txq_entry_t`` entries into the retransmit queue (``retxq_*``) and the
+new-data queue (``newq_*``). Each queue holds ``NUM_SLOTS`` entries, so it never pushes back
+while every slot number is queued at most once.
+
+A data packet is chosen (and its read requested on ``rd_req_*``) when fewer than
+``PREFETCH_FLITS`` flits of earlier chosen packets are still waiting for the link. A
+retransmission is chosen first. When the last three choices were all retransmissions and new
+data waits, new data is chosen instead, so at most three of any four data packet starts are
+retransmissions. The rule is applied to choices, which are also the order of starts on VC0.
+
+The send side answers each request in order with one ``thr_pkt_info_t`` on ``rd_info_*`` and,
+for a live slot without an ECC error, with ``desc.nflits`` payload flits on ``rd_flit_*``. The
+framer accepts the information whenever its header register is empty and builds the header
+with the CRC in the same cycle. The CRC register starts from the payload residue in the
+descriptor, takes header bytes 0 to 11 in one step and is inverted. The framer keeps up to
+``FLIT_DEPTH`` payload flits, so the next packet's information and flits arrive while the
+current payload streams.
+
+Packets of the information are handled as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``live``
+     - ``ecc_err``
+     - action
+   * - 1
+     - 0
+     - header and payload are sent, ``data_sent_o`` or ``retx_sent_o`` pulses
+   * - 1
+     - 1
+     - nothing is sent and no credit is used, ERR_RETX_ECC is logged
+   * - 0
+     - any
+     - nothing is sent, no credit is used and nothing is logged
+
+The send side must deliver no payload flits for a slot that is not sent. The error record
+carries the stream as its id and the emission tick read from the descriptor, which may itself
+be corrupt.
+
+Link and credits
+----------------
+
+One packet is on the link at a time and its flits are contiguous. A transmit credit counter
+per VC starts at zero after reset, counts one up per ``link_tx_credit_i`` pulse and one down
+per flit. A packet starts only when its counter holds credits for every one of its flits, so
+a packet never stalls on credits once started. A data packet also starts only when its first
+payload flit is at hand. A gap inside a data packet can only come from the send side stopping
+its flit stream.
+
+At a packet boundary the next packet is granted in this order:
+
+#. a one-flit control packet or a tick-close, alternating when both wait,
+#. the next data packet.
+
+While a retransmission waits (queued, being read or framed), at most one one-flit control
+packet goes ahead of it, and tick-closes are held. When the waiting data packet lacks VC0
+credits, one-flit control packets are not held, because the data packet could not leave
+anyway and VC1 must not depend on VC0.
+
+Nothing is requested or sent while ``init_done_i`` is low. The queues and the control request
+port accept entries during that time.
+
+Control packets
+---------------
+
+SACK, NAK and RNR requests are queued (``ITEM_DEPTH`` entries) and ``ctrl_ready_o`` is low only
+while the queue is full. The header is built when the packet is granted, so it carries the
+``tc_newest_i`` value of that cycle. SACK and NAK bodies take core, sequence and bitmap from the
+request, RNR takes the pause. Other types get an all-zero body.
+
+A PKT_TC_ACK is sent to a peer whose ``tc_ack_due_i`` bit is set when no request is queued and
+no tick-close to that peer is being built or waiting. Peers are taken in round-robin order.
+Whenever a control packet to peer p is granted and carries the current ``tc_newest_i[p]``,
+``tc_ack_clear_o[p]`` pulses in the grant cycle, one cycle before the header appears on
+``link_tx_flit_o``. The receive side must give a new due bit priority over the clear, and
+should drop a cleared bit in the next cycle. A due bit that stays set one cycle longer is
+masked, and a slower receive side only causes a repeated PKT_TC_ACK.
+
+Tick-close builder
+------------------
+
+Two masks of NUM_CORES bits are kept per endpoint e. Mask A holds the cores whose next
+sequence to e changed since the newest tick-close that e acknowledged. Mask B holds the cores
+that changed since the newest tick was built. A ``chg_valid_i`` pulse sets the core in both
+masks, and a set in the same cycle wins over any clear or copy.
+
+A ``mark_valid_i`` pulse makes a first build of the marked tick due for every endpoint in
+``sub_mask``. Builds are taken in round-robin order. A first build records the tick as T[e],
+clears B[e] and marks it unacknowledged. Every build lists the cores of A[e] at the time it
+starts, reads their sequences in ascending core order through ``seq_rd_*`` (at most one per
+cycle and ``READ_DEPTH`` outstanding) and places them in the payload. The CRC runs over each
+payload flit as it completes and then over the header. Two packet buffers let one tick-close
+wait for the link while the next is read. When a second mark arrives before an endpoint's
+build starts, only the newer tick is built for it.
+
+An acknowledgment (``tc_acked_*``) from e whose tick equals T[e] copies B[e] into A[e] and stops
+the resend timer. An acknowledgment of any other tick changes nothing. While T[e] is
+unacknowledged, the tick-close is rebuilt from the current A[e] with the same tick when
+``tc_resend`` cycles have passed since the previous copy started on the link. A rebuild never
+clears B[e]. A ``tc_resend`` of zero turns resending off.
+
+Because the sequences are read after the marker, a tick-close may list sequences of packets
+from later ticks. This delays a release at the peer and never releases a tick early.
+
+Parameters
+----------
+
+================== ======= ============================================================
+parameter          default meaning
+================== ======= ============================================================
+``QUEUE_DEPTH``    256     entries of each data queue
+``PREFETCH_FLITS`` 4       a data packet is chosen while at most this many flits wait
+``TAG_DEPTH``      4       data packets chosen but not yet framed
+``FLIT_DEPTH``     4       payload flits buffered in the framer
+``ITEM_DEPTH``     4       queued control requests
+``READ_DEPTH``     8       sequence reads outstanding in the tick-close builder
+================== ======= ============================================================
+
+``PREFETCH_FLITS`` must be at least the send side's information latency plus two, or the link
+idles between back-to-back packets.
+
+Measured results
+----------------
+
+The figures below come from the transmit unit test (``make test``, test module ``cocotb_tx``),
+with the send side answering a request with information two cycles later and the first
+payload flit three cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - target
+     - measured
+   * - link utilization, data waiting, credits plentiful
+     - 1 flit per cycle
+     - 597 flits in 597 cycles
+   * - ``rd_info`` accepted to header on the link
+     - none set
+     - 2 cycles
+   * - ``retxq`` push to header, idle link
+     - none set
+     - 6 cycles
+   * - ``retxq`` push to header, forced new start and one control packet ahead, 8-flit packets
+     - 22 cycles
+     - 20 cycles
+   * - ``retxq`` push to header among control and tick-close traffic
+     - 22 cycles
+     - 15 cycles (worst seen)
+
+The 22-cycle target is this unit's share of the 32 cycles from a NAK's arrival to the
+retransmission leaving.
+
+Assertions
+----------
+
+Every module carries concurrent checks on its handshakes (queues, packet read, control
+requests and sequence reads). The scheduler checks the three-in-four rule, that a packet is
+granted only with credits for all its flits, that no flit is sent with its counter at zero, and
+that tick-closes never pass a waiting retransmission. The framer checks that grants come only
+at packet boundaries and that the flits of one packet stay on one VC. The tick-close builder
+checks that mask B is always contained in mask A and that every sequence response was asked
+for.
