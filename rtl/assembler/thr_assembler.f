@@ -1,0 +1,1 @@
+assembler/thr_assembler.sv
