@@ -13,6 +13,7 @@ ENTRY_W = 1 + CORE_W + 16 + 64
 COPY_W = 1 + CORE_W + EP_W + 16 + 64
 SUB_MASK_LSB = 184
 ERR_EMPTY_MAP = 4
+ERR_TABLE_ECC = 5
 WATCHDOG = 100_000
 ALL_ENDPOINTS = (1 << NUM_ENDPOINTS) - 1
 
@@ -66,6 +67,10 @@ class Bench:
         self.empties = 0
         self.empties_counted = 0
         self.output_cycles = []
+        self.corrupt = {}  # table index -> bits flipped in the stored word
+        self.cor_pulses = 0
+        self.unc_pulses = 0
+        self.unc_lookups = 0
         self.write_cycles = []
         for sig in ("in_valid_i", "in_entry_i", "out_ready_i", "tbl_req_valid_i", "tbl_req_write_i",
                     "tbl_req_addr_i", "tbl_req_data_i", "init_done_i"):
@@ -110,6 +115,10 @@ class Bench:
             self.expected.append({"marker": 1, "stream": 0, "tick": tick, "event": event})
             return
         index = table_index(core, event)
+        if self.corrupt.get(index, 0) >= 2:
+            self.expected_errors.append((ERR_TABLE_ECC, index, tick))
+            self.unc_lookups += 1
+            return
         bitmap = self.table.get(index, 0) & self.sub_mask
         if bitmap == 0:
             self.expected_errors.append((ERR_EMPTY_MAP, index, tick))
@@ -153,6 +162,7 @@ class Bench:
             write, addr, data = command
             if write:
                 self.table[addr] = data
+                self.corrupt.pop(addr, None)
                 self.write_cycles.append(self.cycle)
             else:
                 self.responses.append(self.table.get(addr, 0))
@@ -182,7 +192,10 @@ class Bench:
             assert self.expected_errors, f"unexpected error record {got}"
             want = self.expected_errors.popleft()
             assert got == want, f"error record {got}, expected {want}"
-        assert int(dut.ecc_unc_o.value) == 0 and int(dut.ecc_cor_o.value) == 0
+        self.cor_pulses += int(dut.ecc_cor_o.value)
+        self.unc_pulses += int(dut.ecc_unc_o.value)
+        if not self.corrupt:
+            assert int(dut.ecc_unc_o.value) == 0 and int(dut.ecc_cor_o.value) == 0
         await FallingEdge(dut.clk_i)
         self.cycle += 1
         assert self.cycle < WATCHDOG, "cycle watchdog expired"
@@ -201,6 +214,20 @@ class Bench:
         assert not self.expected_errors, "error records missing"
         assert self.copies_counted == self.copies_out, "copies_o does not match the copies sent"
         assert self.empties_counted == self.empties, "empty_map_o does not match the drops"
+
+    def flip_stored_bits(self, index, bits):
+        """Flips data bits of the stored code word in both table copies."""
+        for copy in range(2):
+            macros = self.dut.g_table[copy].u_table.g_single_port.u_ram.g_macros
+            depth = int(macros.MacroDepth.value)
+            column = macros.g_row[index // depth].g_column[0]
+            macro = next(child for child in column if child._name.startswith("g_fakeram"))
+            word = macro.u_macro.u_model.mem_q[index % depth]
+            value = int(word.value)
+            for bit in bits:
+                value ^= 1 << bit
+            word.value = value
+        self.corrupt[index] = len(bits)
 
     def write(self, addr, data):
         self.commands.append((1, addr, data))
@@ -350,3 +377,29 @@ async def reset_mid_traffic(dut):
     bench.send_event(0, 0)
     await bench.drain()
     assert bench.copies_out == 2
+
+
+@cocotb.test()
+async def table_ecc_errors(dut):
+    """A single flipped bit is corrected; a double one drops the event and logs the index."""
+    bench = await start(dut, 17)
+    rng = bench.rng
+    single, double = (3 << GROUP_W) | 9, (4 << GROUP_W) | 100
+    bench.write(single, 0b110)
+    bench.write(double, 0b1)
+    await bench.drain()
+    bench.flip_stored_bits(single, [5])
+    bench.flip_stored_bits(double, [2, 30])
+    for _ in range(60):
+        core, group = rng.choice([(3, 9), (4, 100)])
+        bench.send_event(core, group << 7)
+    bench.read(single)
+    await bench.drain()
+    dut._log.info("%d corrected and %d uncorrectable pulses, %d dropped lookups",
+                  bench.cor_pulses, bench.unc_pulses, bench.unc_lookups)
+    assert bench.cor_pulses >= 1 and bench.unc_pulses >= 1 and bench.unc_lookups >= 1
+    assert bench.unc_pulses <= bench.unc_lookups
+    # a rewrite stores a clean word again
+    bench.write(double, 0b1)
+    bench.send_event(4, 100 << 7)
+    await bench.drain()
