@@ -1,0 +1,176 @@
+Multicast and packet assembly
+=============================
+
+The multicast unit (``thr_mcast``) turns the two-lane ingress queue into
+copies, one for each subscribed endpoint of an event. The packet assembler
+(``thr_assembler``) packs the copies of each stream into retransmit slots
+and hands closed packets to the send contexts. Both move two entries per
+cycle. A two-lane queue (``thr_lane_fifo``) is used by both. It is built from
+two ``thr_fifo`` banks that are written and read alternately, so that two
+entries can enter and two can leave in one cycle.
+
+Multicast translation
+---------------------
+
+The table maps {local core, neuron bits 13:7} to an endpoint bitmap. This is
+the indirect multicast addressing through a translation table described in
+"Broadband and flexible switching systems", section 3.3. Two identical
+single-port copies are held in ``thr_ecc_ram``, so each lane has its own
+lookup port.
+
+Pipeline
+~~~~~~~~
+
+An entry is accepted in cycle 0, when its table read is issued. The
+corrected word arrives in cycle 1 and is registered. In cycle 2 it is masked
+with ``sub_mask``, classified (event, marker, empty map, uncorrectable) and
+written into an eight-entry lookup queue. Entries are accepted only while
+the queue has room for them and for every lookup still in flight, because a
+table read cannot be held back. The duplicator reads the two oldest queue
+entries and writes up to two copies per cycle into a four-entry output
+queue, so the first copy of an event leaves four cycles after the event was
+accepted.
+
+The duplicator keeps a mask of the endpoints already copied for the oldest
+entry. It emits the lowest remaining endpoint on lane 0 and the next one on
+lane 1. When the oldest entry has a single copy left, lane 1 carries the
+first copy of the next entry. A marker is one copy with ``marker`` set,
+``stream`` zero and the ended tick in ``emit_tick``. An entry that is
+dropped (empty map or uncorrectable word) takes one duplicator cycle with no
+copies, and its error record leaves on ``err_valid_o`` in the next cycle.
+
+Table access
+~~~~~~~~~~~~
+
+A table request is accepted whenever both ``init_done_i`` and the unit's own
+init sweep are done. It has priority over lookups, and no entry is accepted
+in its cycle. A write updates both copies. A read uses copy 0 and its word
+appears on ``tbl_rsp_data_o`` with ``tbl_rsp_valid_o`` two cycles after the
+request was accepted. The response cannot be held back.
+
+A lookup accepted before the cycle of a write uses the old bitmap, and one
+accepted after it uses the new bitmap. Every copy of an event comes from the
+one lookup made when the event was accepted. A change of ``sub_mask`` applies
+to events accepted two or more cycles later.
+
+Results
+~~~~~~~
+
+============== ==============================================================
+Output         Meaning
+============== ==============================================================
+copies_o       Event copies accepted on the output in the previous cycle (0 to 2), markers not counted
+empty_map_o    1 for each event dropped for an empty masked bitmap
+ecc_cor_o      A lookup or table read was corrected in the previous cycle
+ecc_unc_o      A lookup or table read had an uncorrectable error
+err_valid_o    One record per cycle: ``ERR_EMPTY_MAP`` or ``ERR_TABLE_ECC``, id = table index, tick = ``emit_tick``
+============== ==============================================================
+
+A table read with an ECC error pulses ``ecc_cor_o`` or ``ecc_unc_o`` but
+writes no error record.
+
+Packet assembler
+----------------
+
+Up to 64 assemblers are open at once. Each holds its stream, slot, event
+count, age, emit tick, CRC register and a staging row of up to three events.
+The stream is found in a flop CAM with two search ports. The staging rows
+are flops (64 x 192 bits) because two appends in one cycle can write two
+different entries.
+
+Stages
+~~~~~~
+
+============= ================================================================
+Stage         Work
+============= ================================================================
+decide        CAM search, lane decisions, opens, counts and close decisions
+append        staging writes, one 128-bit CRC step per completed flit, row writes, close queue writes
+close 1       reads the closed entry and frees it
+close 2       last CRC step for an odd count, descriptor write
+done queue    holds each close until its rows and descriptor are accepted
+============= ================================================================
+
+Lane 0 appends to its stream's assembler, opens a new one when a free entry
+and a slot are available, or waits. Lane 1 moves only with lane 0. It waits
+when either lane holds a marker, when an age close is decided in the same
+cycle, when lane 0 filled the same packet, or when it needs a new assembler
+in a cycle in which lane 0 opened one, because ``slot_take_o`` takes one slot
+per cycle. Two copies of one stream in one cycle are both appended, also to
+an assembler that lane 0 opens in that cycle.
+
+Rows
+~~~~
+
+Whole rows (four events) and the partial last row of a closed packet are
+written from the append stage, up to two per cycle, into a four-row queue
+that drains through ``row_wr_*``. A row is decided only when the queue will
+have room for it. Positions beyond the packet's last event are zero.
+
+CRC and descriptor
+~~~~~~~~~~~~~~~~~~
+
+The CRC register starts at ``0xFFFFFFFF`` when the assembler opens and takes
+one ``thr_crc32_step`` of 16 bytes for every completed flit. For an odd
+count the last flit is stepped at close with its upper half zero. The
+residue is not inverted, so ``zlib.crc32(payload) == ~crc``. The descriptor
+holds ``nflits`` = (``nevents`` + 1) / 2, ``nevents``, the residue and the
+emit tick.
+
+Close reasons
+~~~~~~~~~~~~~
+
+============ =================================================================
+Reason       Rule
+============ =================================================================
+full         the 14th event is appended
+age          64 cycles after the open; deferred by a cycle while lane 0 appends to that packet or the row queue is full
+tick marker  every open assembler closes, one per cycle, then the marker enters the close queue
+eviction     a copy for a new stream finds no free and no closing assembler and none past its age; the oldest closes
+============ =================================================================
+
+Opens take at most one per cycle, so when 64 assemblers are open the oldest
+has already reached its age limit and the age close comes first. Eviction
+therefore does not occur at the package sizes. All events of a packet carry
+the same emit tick, which an assertion checks on every append.
+
+Closes enter the close queue in decision order (age, lane 0, lane 1 within a
+cycle) and leave on ``close_o`` in that order, each only after its rows and
+descriptor were accepted. A marker leaves behind every close that it
+caused. ``pkt_closed_o`` pulses when a packet close is accepted on
+``close_o``. For a packet close ``close_o.tick`` holds the packet's emit
+tick.
+
+Stalls
+~~~~~~
+
+While no slot is offered, a copy that needs a new assembler waits with
+``in_ready_o`` low and the pipeline behind it backs up. Nothing is accepted
+in the first cycle after reset.
+
+Measured rates
+--------------
+
+The figures below are measured by ``make test`` (the multicast and assembler
+unit tests). The bound with a row accepted every other cycle is 1.75 copies
+per cycle (14 events in four rows).
+
+================================================ ========= ========
+Case                                             Result    Target
+================================================ ========= ========
+multicast, one copy per event                    2.000     2
+multicast, five copies per event                 2.000     2
+assembler, one stream, rows every cycle          2.000     2
+assembler, two streams, rows every cycle         2.000     2
+assembler, two streams, rows every other cycle   1.753     1.75
+assembler, six streams, rows every other cycle   1.508     1.75
+assembler, 24 streams, rows every other cycle    1.110     1.75
+================================================ ========= ========
+
+Known issues
+------------
+
+* Copies of one event reach many streams in lockstep, so their rows
+  complete together. With six or more such streams the four-row write queue
+  fills, the lanes stall, and the row port then idles while the next rows
+  are assembled. The two cases above are kept as expected failures.
