@@ -61,8 +61,8 @@ Output         Meaning
 ============== ==============================================================
 copies_o       Event copies accepted on the output in the previous cycle (0 to 2), markers not counted
 empty_map_o    1 for each event dropped for an empty masked bitmap
-ecc_cor_o      A lookup or table read was corrected in the previous cycle
-ecc_unc_o      A lookup or table read had an uncorrectable error
+ecc_cor_o      Pulse for a corrected lookup or table read
+ecc_unc_o      Pulse for a lookup or table read with an uncorrectable error
 err_valid_o    One record per cycle: ``ERR_EMPTY_MAP`` or ``ERR_TABLE_ECC``, id = table index, tick = ``emit_tick``
 ============== ==============================================================
 
@@ -124,7 +124,7 @@ Close reasons
 Reason       Rule
 ============ =================================================================
 full         the 14th event is appended
-age          64 cycles after the open; deferred by a cycle while lane 0 appends to that packet or the row queue is full
+age          64 cycles after the open; deferred while lane 0 appends to that packet or the row queue is full
 tick marker  every open assembler closes, one per cycle, then the marker enters the close queue
 eviction     a copy for a new stream finds no free and no closing assembler and none past its age; the oldest closes
 ============ =================================================================
