@@ -3,31 +3,316 @@
 module thr_ingress
   import thr_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic                         init_done_i,
-  input  thr_cfg_t                     cfg_i,
-  input  thr_police_cfg_t [NUM_CORES-1:0] police_cfg_i,
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            init_done_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the shared settings carry every unit's fields, of which only enables and local_ep are read here
+    input thr_cfg_t                        cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input thr_police_cfg_t [NUM_CORES-1:0] police_cfg_i,
 
-  // tick from the timestep synchronizer
-  input  logic                         tick_i,
-  input  logic [TICK_W-1:0]            tick_num_i,
-  output logic [TICK_W-1:0]            cur_tick_o,
-  output logic                         tick_seen_o,
+    // tick from the timestep synchronizer
+    input  logic              tick_i,
+    input  logic [TICK_W-1:0] tick_num_i,
+    output logic [TICK_W-1:0] cur_tick_o,
+    output logic              tick_seen_o,
 
-  // event ports
-  input  logic [NUM_CORES-1:0]         ev_valid_i,
-  output logic [NUM_CORES-1:0]         ev_ready_o,
-  input  thr_event_t [NUM_CORES-1:0]   ev_data_i,
+    // event ports
+    input  logic       [NUM_CORES-1:0] ev_valid_i,
+    output logic       [NUM_CORES-1:0] ev_ready_o,
+    input  thr_event_t [NUM_CORES-1:0] ev_data_i,
 
-  // two-lane queue output, lane 0 oldest
-  output logic [1:0]                   out_valid_o,
-  input  logic [1:0]                   out_ready_i,
-  output thr_ing_entry_t [1:0]         out_entry_o,
+    // two-lane queue output, lane 0 oldest
+    output logic           [1:0] out_valid_o,
+    input  logic           [1:0] out_ready_i,
+    output thr_ing_entry_t [1:0] out_entry_o,
 
-  // drops and counts
-  output logic [NUM_CORES-1:0]         core_drop_valid_o,
-  output thr_drop_cause_e [NUM_CORES-1:0] core_drop_cause_o,
-  output logic [STAT_INC_W-1:0]        accepted_o
+    // drops and counts
+    output logic            [ NUM_CORES-1:0] core_drop_valid_o,
+    output thr_drop_cause_e [ NUM_CORES-1:0] core_drop_cause_o,
+    output logic            [STAT_INC_W-1:0] accepted_o
 );
+
+  localparam int unsigned NumSections = 4;
+  localparam int unsigned NumBanks = NumSections;
+  localparam int unsigned BankDepth = 16;
+  localparam int unsigned QueueDepth = NumBanks * BankDepth;
+  localparam int unsigned CreditW = $clog2(QueueDepth + 1);
+  localparam int unsigned LimitW = $clog2(NumSections + 1);
+  localparam int unsigned PendingDepth = 8;
+  localparam int unsigned GenW = $clog2(PendingDepth) + 1;
+  localparam int unsigned PendingW = TICK_W + GenW;
+  localparam int unsigned TickAhead = 63;
+
+  typedef struct packed {
+    logic [TICK_W-1:0] tick;
+    logic [GenW-1:0]   gen;
+  } pending_t;
+
+  // tick state
+  logic [TICK_W-1:0] cur_tick_q;
+  logic tick_seen_q;
+  logic [GenW-1:0] gen_q;
+  logic marker_push;
+  logic pending_ready;
+  logic pending_valid;
+  pending_t pending_head;
+  logic marker_issue;
+  logic [$clog2(PendingDepth+1)-1:0] pending_count;
+
+  // port registers
+  logic [NUM_CORES-1:0] occupied_d, occupied_q;
+  thr_event_t [NUM_CORES-1:0] port_event_q;
+  logic [NUM_CORES-1:0][TICK_W-1:0] port_stamp_q;
+  logic [NUM_CORES-1:0][GenW-1:0] port_gen_q;
+  logic [NUM_CORES-1:0] accept, store;
+  logic [NUM_CORES-1:0] police_check, conform;
+  logic [NUM_CORES-1:0] drop_valid_d, drop_valid_q;
+  thr_drop_cause_e [NUM_CORES-1:0] drop_cause_d, drop_cause_q;
+  logic [STAT_INC_W-1:0] accepted_q;
+
+  // concentrator and queue
+  logic [NUM_CORES-1:0] eligible;
+  logic [NUM_CORES-1:0] grant;
+  logic [LimitW-1:0] limit;
+  logic [LimitW-1:0] grant_count;
+  logic [NumSections-1:0] win_valid_q;
+  logic [NumSections-1:0][CORE_W-1:0] win_index_q;
+  logic marker_q;
+  logic [TICK_W-1:0] marker_tick_q;
+  logic [NumSections-1:0] push_valid;
+  thr_ing_entry_t [NumSections-1:0] push_entry;
+  logic [CreditW-1:0] credits_d, credits_q;
+  logic [CreditW-1:0] queue_count;
+  logic [1:0] out_move;
+
+  // tick
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_tick_q <= '0;
+      tick_seen_q <= 1'b0;
+      gen_q <= '0;
+    end else begin
+      if (tick_i) begin
+        cur_tick_q  <= tick_num_i;
+        tick_seen_q <= 1'b1;
+      end
+      if (marker_push) begin
+        gen_q <= gen_q + 1'b1;
+      end
+    end
+  end
+
+  assign cur_tick_o  = cur_tick_q;
+  assign tick_seen_o = tick_seen_q;
+
+  // Each pulse after the first owes a marker for the tick that ends. The registers stamped with
+  // that tick carry its generation, and only they are eligible until the marker has gone out.
+  assign marker_push = tick_i && tick_seen_q;
+
+  thr_fifo #(
+      .WIDTH(PendingW),
+      .DEPTH(PendingDepth)
+  ) u_pending (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(marker_push),
+      .push_ready_o(pending_ready),
+      .push_data_i ({cur_tick_q, gen_q}),
+      .pop_valid_o (pending_valid),
+      .pop_ready_i (marker_issue),
+      .pop_data_o  (pending_head),
+      .count_o     (pending_count)
+  );
+
+  // port checks in order: disabled, tick range, policer
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_port
+    logic disabled;
+    logic [TICK_W-1:0] ahead;
+    logic in_range;
+
+    assign ev_ready_o[c] = init_done_i && tick_seen_q && !occupied_q[c];
+    assign accept[c] = ev_valid_i[c] && ev_ready_o[c];
+
+    assign disabled = !cfg_i.enable || !cfg_i.core_enable[c];
+    assign ahead = ev_data_i[c].tick - cur_tick_q;
+    assign in_range = ahead != '0 && ahead <= TICK_W'(TickAhead);
+    assign police_check[c] = accept[c] && !disabled && in_range;
+    assign store[c] = police_check[c] && conform[c];
+
+    thr_policer u_policer (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .cfg_i    (police_cfg_i[c]),
+        .take_i   (store[c]),
+        .conform_o(conform[c])
+    );
+
+    always_comb begin
+      drop_valid_d[c] = accept[c] && !store[c];
+      if (disabled) begin
+        drop_cause_d[c] = DROP_DISABLED;
+      end else if (!in_range) begin
+        drop_cause_d[c] = DROP_RANGE;
+      end else begin
+        drop_cause_d[c] = DROP_POLICE;
+      end
+    end
+
+    assign occupied_d[c] = store[c] || (occupied_q[c] && !grant[c]);
+
+    // stored event with its source rewritten
+    always_ff @(posedge clk_i) begin
+      if (store[c]) begin
+        port_event_q[c] <= ev_data_i[c];
+        port_event_q[c].chip <= cfg_i.local_ep[WIRE_EP_W-1:2];
+        port_event_q[c].core <= {cfg_i.local_ep[1:0], WIRE_CORE_W'(c)};
+        port_stamp_q[c] <= cur_tick_q;
+        port_gen_q[c] <= gen_q;
+      end
+    end
+
+    assign eligible[c] = occupied_q[c] && (!pending_valid || port_gen_q[c] == pending_head.gen);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q   <= '0;
+      drop_valid_q <= '0;
+      drop_cause_q <= {NUM_CORES{DROP_POLICE}};
+      accepted_q   <= '0;
+    end else begin
+      occupied_q   <= occupied_d;
+      drop_valid_q <= drop_valid_d;
+      drop_cause_q <= drop_cause_d;
+      accepted_q   <= STAT_INC_W'($countones(store));
+    end
+  end
+
+  assign core_drop_valid_o = drop_valid_q;
+  assign core_drop_cause_o = drop_cause_q;
+  assign accepted_o = accepted_q;
+
+  // concentrator, limited by the free queue entries
+  assign limit = (credits_q >= CreditW'(NumSections)) ? LimitW'(NumSections) : LimitW'(credits_q);
+
+  thr_knockout #(
+      .NUM_INPUTS (NUM_CORES),
+      .NUM_OUTPUTS(NumSections)
+  ) u_knockout (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (eligible),
+      .limit_i      (limit),
+      .grant_o      (grant),
+      .grant_count_o(grant_count),
+      .win_valid_o  (win_valid_q),
+      .win_index_o  (win_index_q)
+  );
+
+  // The marker leaves once no register of its tick is left, in a cycle with no winners, and
+  // follows the last of them down the pipeline.
+  assign marker_issue = pending_valid && !(|eligible) && credits_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_q <= 1'b0;
+      marker_tick_q <= '0;
+    end else begin
+      marker_q <= marker_issue;
+      if (marker_issue) begin
+        marker_tick_q <= pending_head.tick;
+      end
+    end
+  end
+
+  // data of the winners, read from the port registers before a new event can overwrite them
+  always_comb begin
+    for (int j = 0; j < NumSections; j++) begin
+      push_valid[j] = win_valid_q[j];
+      push_entry[j].marker = 1'b0;
+      push_entry[j].core = win_index_q[j];
+      push_entry[j].emit_tick = port_stamp_q[win_index_q[j]];
+      push_entry[j].ev = port_event_q[win_index_q[j]];
+    end
+    if (marker_q) begin
+      push_valid[0] = 1'b1;
+      push_entry[0] = '0;
+      push_entry[0].marker = 1'b1;
+      push_entry[0].emit_tick = marker_tick_q;
+    end
+  end
+
+  // shifter and four banks
+  thr_ingress_fifo #(
+      .NUM_BANKS (NumBanks),
+      .BANK_DEPTH(BankDepth)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push_valid),
+      .push_entry_i(push_entry),
+      .pop_valid_o (out_valid_o),
+      .pop_ready_i (out_ready_i),
+      .pop_entry_o (out_entry_o),
+      .count_o     (queue_count)
+  );
+
+  // free entries not yet promised to a winner or marker
+  assign out_move = out_valid_o & out_ready_i;
+  assign credits_d = credits_q - CreditW'(grant_count) - CreditW'(marker_issue)
+      + CreditW'(out_move[0]) + CreditW'(out_move[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q <= CreditW'(QueueDepth);
+    end else begin
+      credits_q <= credits_d;
+    end
+  end
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  logic marker_seen_q;
+  logic [TICK_W-1:0] last_marker_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_seen_q <= 1'b0;
+      last_marker_q <= '0;
+    end else if (marker_q) begin
+      marker_seen_q <= 1'b1;
+      last_marker_q <= marker_tick_q;
+    end
+  end
+
+  for (genvar j = 0; j < NumSections; j++) begin : gen_order_check
+    `THR_ASSERT(event_after_marker,
+                win_valid_q[j] && marker_seen_q |-> port_stamp_q[win_index_q[j]] != last_marker_q)
+  end
+`endif
+
+  `THR_ASSERT(pending_room, marker_push |-> pending_ready)
+  `THR_ASSERT(marker_alone, marker_issue |-> grant == '0)
+  `THR_ASSERT(marker_no_winners, marker_q |-> win_valid_q == '0)
+  `THR_ASSERT(marker_in_order, marker_q && marker_seen_q |-> marker_tick_q != last_marker_q)
+  `THR_ASSERT(store_into_empty, (store & occupied_q) == '0)
+  `THR_ASSERT(grant_only_eligible, (grant & ~eligible) == '0)
+  `THR_ASSERT(one_entry_per_grant, $countones(win_valid_q) == 32'($past(grant_count)))
+  `THR_ASSERT(credits_balance, 32'(credits_q) + 32'(queue_count) + $countones(win_valid_q)
+              + 32'(marker_q) == QueueDepth)
+  `THR_ASSERT(out_lane_order, out_valid_o[1] |-> out_valid_o[0])
+  `THR_ASSERT(out_ready_order, out_ready_i[1] |-> out_ready_i[0])
+  `THR_ASSERT(ready_needs_tick, ev_ready_o != '0 |-> init_done_i && tick_seen_q)
+  `THR_ASSERT(drop_or_store, (drop_valid_d & store) == '0)
+  `THR_ASSERT_KNOWN(ev_valid_known, ev_valid_i)
+  `THR_ASSERT_KNOWN(out_ready_known, out_ready_i)
+  `THR_ASSERT_KNOWN(tick_known, tick_i)
+  `THR_COVER(marker_waits, pending_valid && |eligible)
+  `THR_COVER(two_markers_waiting, pending_count > 1)
+  `THR_COVER(police_drop, |(drop_valid_d & police_check))
+  // verilator lint_on SYNCASYNCNET
+
 endmodule

@@ -1,0 +1,57 @@
+import os
+
+import cocotb
+from cocotb.triggers import RisingEdge, Timer
+
+from ingress_model import knockout_holdback
+
+# Cycles per load, longer at light load where held offers are rare, for a statistical error of
+# about 3% of the figure at p = 0.025 and under 2% above it. THR_HOLDBACK_SCALE multiplies them.
+LOADS = ((0.025, 1_000_000), (0.035, 450_000), (0.045, 300_000), (0.055, 300_000))
+TOLERANCE = 0.10
+FLOOR = 0.001
+
+
+@cocotb.test()
+async def holdback_against_binomial(dut):
+    """Holdback per offer at the event ports against the knockout binomial figure."""
+    scale = float(os.environ.get("THR_HOLDBACK_SCALE", "1"))
+    warmup = 2000
+    inputs = len(dut.u_dut.ev_ready_o)
+    rows = []
+    for index, (p, base_cycles) in enumerate(LOADS):
+        cycles = int(base_cycles * scale)
+        dut.start_i.value = 0
+        dut.threshold_i.value = int(round(p * (1 << 32)))
+        dut.seed_i.value = 0x1234567 + 7919 * index
+        dut.warmup_i.value = warmup
+        dut.cycles_i.value = cycles
+        dut.rst_ni.value = 0
+        await Timer(5, unit="ns")
+        dut.rst_ni.value = 1
+        await Timer(5, unit="ns")
+        dut.start_i.value = 1
+        await RisingEdge(dut.done_o)
+
+        offers = int(dut.offers_o.value)
+        occupied = int(dut.occupied_o.value)
+        freed = int(dut.freed_o.value)
+        popped = int(dut.popped_o.value)
+        measured = (occupied - freed) / occupied
+        expected = knockout_holdback(p, inputs)
+        rows.append((p, expected, measured, offers / (inputs * cycles), popped, freed, cycles))
+
+    dut._log.info("holdback per offer at %d ports", inputs)
+    dut._log.info("%8s %10s %12s %12s %8s %10s", "p", "cycles", "binomial", "measured", "ratio", "offer rate")
+    for p, expected, measured, rate, _, _, cycles in rows:
+        dut._log.info(
+            "%8.3f %10d %12.5f %12.5f %8.3f %10.5f", p, cycles, expected, measured, measured / expected, rate
+        )
+
+    failures = []
+    for p, expected, measured, _, popped, freed, _ in rows:
+        # every register taken must come out of the queue, two cycles later at most
+        assert abs(popped - freed) <= 2 * inputs, (p, popped, freed)
+        if expected >= FLOOR and abs(measured / expected - 1.0) > TOLERANCE:
+            failures.append(f"p={p}: binomial {expected:.5f} measured {measured:.5f}")
+    assert not failures, "; ".join(failures)

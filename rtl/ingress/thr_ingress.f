@@ -1,0 +1,4 @@
+ingress/thr_policer.sv
+ingress/thr_knockout.sv
+ingress/thr_ingress_fifo.sv
+ingress/thr_ingress.sv
