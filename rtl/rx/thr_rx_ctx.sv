@@ -183,14 +183,20 @@ module thr_rx_ctx
   assign recheck_ok = recheck_valid && !recheck_busy_q;
   assign issue = init_done_i && !r1_stall;
 
-  // data first, then the other three users in turn
+  // Data goes first, but a waiting user of another kind gets every other slot, because a burst
+  // of one stream leaves only every other cycle free and would starve the control builder.
+  logic other_ok;
+  logic other_turn_q;
+
+  assign other_ok = req_valid_i || build_ok || recheck_ok;
+
   always_comb begin
     grant_data = 1'b0;
     grant_req = 1'b0;
     grant_build = 1'b0;
     grant_recheck = 1'b0;
     if (issue) begin
-      if (data_ok) begin
+      if (data_ok && !(other_turn_q && other_ok)) begin
         grant_data = 1'b1;
       end else begin
         unique case (turn_q)
@@ -394,7 +400,7 @@ module thr_rx_ctx
           // accepted
           if (r3_dist_q == '0) begin
             s3_ok.expected = r3_ctx_q.expected + SEQ_W'(s3_advance);
-            s3_ok.received = RECEIVED_W'(s3_window >> s3_advance);
+            s3_ok.received = RECEIVED_W'({1'b0, s3_window} >> (s3_advance + 1'b1));
             s3_ok.refused_valid = 1'b0;
           end else begin
             s3_ok.received[r3_dist_q-1'b1] = 1'b1;
@@ -500,12 +506,15 @@ module thr_rx_ctx
       build_busy_q <= 1'b0;
       recheck_busy_q <= 1'b0;
       turn_q <= '0;
+      other_turn_q <= 1'b0;
     end else begin
       data_inflight_q <= data_inflight_q + InflightW'(grant_data) - InflightW'(s4_data);
       if (grant_build) build_busy_q <= 1'b1;
       else if (s4_build) build_busy_q <= 1'b0;
       if (grant_recheck) recheck_busy_q <= 1'b1;
       else if (r4_valid_q && r4_op_q.kind == OP_EVAL) recheck_busy_q <= 1'b0;
+      if (grant_data) other_turn_q <= other_ok;
+      else if (grant_req || grant_build || grant_recheck) other_turn_q <= 1'b0;
       if (grant_req) turn_q <= 2'd1;
       else if (grant_build) turn_q <= 2'd2;
       else if (grant_recheck) turn_q <= 2'd0;

@@ -264,6 +264,9 @@ class Bench:
         self.nak_flit_cycle = None
         self.nak_latency = []
         self.flit_cycles = []
+        self.credit_cycles = []
+        self.accept_cycles = []
+        self.tc_acked = []
 
     def ctx(self, peer, core):
         return self.contexts.setdefault((peer, core), Context())
@@ -373,6 +376,8 @@ class Bench:
         for vc in range(2):
             if credit >> vc & 1:
                 self.new_credits[vc] += 1
+        if credit:
+            self.credit_cycles.append(self.cycle)
 
         # link
         vc = None if rng.random() < self.idle_rate else self._next_flit()
@@ -501,6 +506,10 @@ class Bench:
             assert not int(dut.parser_err_valid_o.value)
         assert not int(dut.rx_err_valid_o.value), "context error logged"
         assert not int(dut.peer_fail_o.value)
+        if int(dut.tc_acked_valid_o.value):
+            self.tc_acked.append((int(dut.tc_acked_ep_o.value), int(dut.tc_acked_tick_o.value)))
+        if int(dut.rx_accepted_o.value):
+            self.accept_cycles.append(self.cycle)
         self.counts["pkt_rcvd"] += int(dut.pkt_rcvd_o.value)
         self.counts["flits"] += int(dut.flit_rcvd_o.value)
         closed = int(dut.closed_o.value)

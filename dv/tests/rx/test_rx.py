@@ -30,3 +30,7 @@ def run_rx(test_module, testcase=None):
 def test_rx_parser():
     run_rx("cocotb_rx_parser")
 
+
+
+def test_rx_contexts():
+    run_rx("cocotb_rx")

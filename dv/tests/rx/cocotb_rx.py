@@ -1,0 +1,406 @@
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from rx_bench import (
+    ADM_OK, ADM_ROOM, ERR, PKT_NAK, PKT_SACK, SEQ_MOD, Bench, data_packet, make_event,
+    sack_packet, seq_add, tclose_packet,
+)
+
+LOCAL = 3
+EPOCH = 2
+PEERS = (5, 6)
+SUBS = (5, 7)
+EMIT = 200
+CFG = dict(local_ep=LOCAL, epoch=EPOCH, peer_mask=(1 << 5) | (1 << 6),
+           sub_mask=(1 << 5) | (1 << 7), ack_count=8, ack_age=128, nak_holdoff=300)
+
+
+def data(peer, core, seq, count=1, emit=EMIT, epoch=EPOCH, ack=None, ahead=1):
+    events = [make_event(emit + ahead + (i % 5), neuron=(seq * 16 + i) % 16384, core=core,
+                         chip=peer % 16) for i in range(count)]
+    return data_packet(dst=LOCAL, src=peer, core=core, seq=seq % SEQ_MOD, events=events,
+                       epoch=epoch, emit_tick=emit, ack=ack)
+
+
+def items(bench, peer, core, ptype):
+    return [(cycle, item) for cycle, item in bench.ctrl_items
+            if item["peer"] == peer and item["core"] == core and item["ptype"] == ptype]
+
+
+def pb_word(dut, peer):
+    word = int(dut.pb_ack_o.value) >> (22 * peer)
+    return {"seq": word & 0xFFFF, "core": (word >> 16) & 0x1F, "valid": (word >> 21) & 1}
+
+
+def newest(dut, peer):
+    word = int(dut.tc_newest_o.value) >> (17 * peer)
+    return (word >> 16) & 1, word & 0xFFFF
+
+
+async def settle(bench, cycles=60):
+    await bench.drain()
+    await bench.run(cycles)
+
+
+@cocotb.test()
+async def rx_window_duplicates_epoch(dut):
+    """Out-of-order, duplicate, wrong-epoch and outside-window packets; piggyback filtering."""
+    bench = Bench(dut, random.Random(21), CFG)
+    await bench.start()
+    plan = [0, 2, 1, 1, 2, 5, 5, 40, 3, 4, 100, 65000, 6]
+    acks = [(2, 10), (2, 10), (2, 11), (3, 11), (2, 11), (2, 11), (2, 12), (2, 12), None,
+            (2, 12), (2, 13), (2, 13), (2, 13)]
+    for seq, ack in zip(plan, acks):
+        bench.send(data(5, 1, seq, count=1 + seq % 4, ack=ack))
+    bench.send(data(5, 1, 7, epoch=EPOCH + 1, ack=(4, 1)))
+    bench.send(data(6, 1, 0, count=14))
+    await settle(bench)
+    drops = bench.counts["drops"]
+    assert drops.get(ERR["DUPLICATE"]) == 4, drops
+    assert drops.get(ERR["OUT_WINDOW"]) == 2, drops
+    assert drops.get(ERR["EPOCH"]) == 1, drops
+    assert bench.ctx(5, 1).expected == 7
+    assert pb_word(dut, 5) == {"valid": 1, "core": 1, "seq": 7}
+    assert pb_word(dut, 6) == {"valid": 1, "core": 1, "seq": 1}
+    assert pb_word(dut, 7)["valid"] == 0
+    # every duplicate asks for a SACK at once
+    assert items(bench, 5, 1, PKT_SACK), bench.ctrl_items
+
+
+@cocotb.test()
+async def rx_sack_coalescing(dut):
+    """A SACK every ack_count accepted packets, or ack_age cycles after the oldest."""
+    bench = Bench(dut, random.Random(22), CFG)
+    await bench.start()
+
+    # eight packets in a burst: one SACK, after the eighth
+    for seq in range(8):
+        bench.send(data(5, 2, seq))
+    await settle(bench, 20)
+    sacks = items(bench, 5, 2, PKT_SACK)
+    assert len(sacks) == 1, sacks
+    assert sacks[0][1]["seq"] == 8 and sacks[0][1]["bitmap"] == 0
+    assert sacks[0][0] > bench.accept_cycles[7]
+    assert sacks[0][0] - bench.accept_cycles[7] < 20
+
+    # three packets: the age rule sends the SACK
+    start = len(bench.accept_cycles)
+    for seq in range(8, 11):
+        bench.send(data(5, 2, seq))
+    await bench.drain()
+    first = bench.accept_cycles[start]
+    await bench.run(200)
+    sacks = items(bench, 5, 2, PKT_SACK)
+    assert len(sacks) == 2, sacks
+    age = sacks[1][0] - first
+    assert sacks[1][1]["seq"] == 11
+    assert 64 <= age <= 128 + 20, age
+
+    # forty more in order: five by count
+    for seq in range(11, 51):
+        bench.send(data(5, 2, seq, count=2))
+    await bench.drain()
+    await bench.run(200)
+    sacks = items(bench, 5, 2, PKT_SACK)
+    assert 4 + 2 <= len(sacks) <= 6 + 2, [s[1]["seq"] for s in sacks]
+    assert sacks[-1][1]["seq"] == 51
+    dut._log.info("sack sequences %s", [s[1]["seq"] for s in sacks])
+
+
+@cocotb.test()
+async def rx_nak_once_per_gap(dut):
+    """A gap is NAKed once until the holdoff has passed; a new expected sequence is a new gap."""
+    bench = Bench(dut, random.Random(23), CFG)
+    await bench.start()
+    bench.send(data(6, 3, 0))
+    bench.send(data(6, 3, 2))
+    await settle(bench, 20)
+    naks = items(bench, 6, 3, PKT_NAK)
+    assert [(n["seq"], n["bitmap"]) for _, n in naks] == [(1, 0)], naks
+
+    # the holdoff has not passed yet
+    bench.send(data(6, 3, 4))
+    bench.send(data(6, 3, 5))
+    await settle(bench, 20)
+    assert len(items(bench, 6, 3, PKT_NAK)) == 1
+    await bench.run(320)
+    bench.send(data(6, 3, 7))
+    await settle(bench, 20)
+    naks = items(bench, 6, 3, PKT_NAK)
+    assert [(n["seq"], n["bitmap"]) for _, n in naks] == [(1, 0), (1, 0b10010)], naks
+
+    # filling the first hole moves E, and the next gap is new
+    bench.send(data(6, 3, 1))
+    bench.send(data(6, 3, 9))
+    await settle(bench, 20)
+    naks = items(bench, 6, 3, PKT_NAK)
+    assert [(n["seq"], n["bitmap"]) for _, n in naks][2:] == [(3, 0b10100)], naks
+
+    # a NAK from a peer goes to the send contexts
+    for index in range(4):
+        bench.send(sack_packet(LOCAL, 5, 4, 100 + index, bitmap=0x5, nak=True, epoch=EPOCH,
+                               tc_ack=9 + index))
+        await settle(bench, 10)
+    assert bench.nak_latency and len(set(bench.nak_latency)) == 1, bench.nak_latency
+    assert bench.tc_acked[-4:] == [(5, 9), (5, 10), (5, 11), (5, 12)], bench.tc_acked
+    dut._log.info("cycles from a NAK's last flit to ack_o: %d", bench.nak_latency[0])
+
+
+async def wait_closed(bench, tick, cycles=40):
+    for _ in range(cycles):
+        await bench.step()
+        if bench.closed_log[-1] == (1, tick):
+            return True
+    return False
+
+
+async def never_closed(bench, tick, cycles=40):
+    for _ in range(cycles):
+        await bench.step()
+        assert bench.closed_log[-1] != (1, tick), f"tick {tick} closed early"
+
+
+@cocotb.test()
+async def rx_tick_close(dut):
+    """Closure per peer, reordered and lost tick-closes, and the refused-head rule."""
+    bench = Bench(dut, random.Random(24), CFG)
+    await bench.start()
+    bench.rel_tick = 1
+    await never_closed(bench, 0, 20)
+
+    # one peer alone does not close the tick
+    bench.send(tclose_packet(LOCAL, 5, 0, {}))
+    await never_closed(bench, 0, 30)
+    assert newest(dut, 5) == (1, 0)
+    assert int(dut.tc_ack_due_o.value) >> 5 & 1
+    dut.tc_ack_clear_i.value = 1 << 5
+    await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.tc_ack_clear_i.value = 0
+    assert not int(dut.tc_ack_due_o.value) >> 5 & 1
+
+    # the second peer needs two packets of core 1 first
+    bench.send(tclose_packet(LOCAL, 6, 0, {1: 2}))
+    await never_closed(bench, 0, 40)
+    bench.send(data(6, 1, 0, emit=0))
+    bench.send(data(6, 1, 1, emit=0))
+    assert await wait_closed(bench, 0)
+
+    # an old tick-close after a newer one changes nothing
+    bench.send(tclose_packet(LOCAL, 5, 2, {0: 3}))
+    bench.send(tclose_packet(LOCAL, 5, 1, {0: 1}))
+    bench.send(tclose_packet(LOCAL, 6, 2, {}))
+    bench.rel_tick = 2
+    await never_closed(bench, 1, 40)
+    assert newest(dut, 5) == (1, 2)
+    bench.send(data(5, 0, 0, emit=1))
+    bench.send(data(5, 0, 1, emit=1))
+    await never_closed(bench, 1, 60)
+    bench.send(data(5, 0, 2, emit=1))
+    assert await wait_closed(bench, 1)
+
+    # tick-close 3 is lost, 4 lists the change since the acknowledged one
+    bench.send(tclose_packet(LOCAL, 5, 4, {0: 6}))
+    bench.send(tclose_packet(LOCAL, 6, 4, {1: 5}))
+    bench.rel_tick = 4
+    for seq in (3, 4, 5):
+        bench.send(data(5, 0, seq, emit=2))
+    await never_closed(bench, 3, 60)
+
+    # the head packet is refused and lies beyond the tick, so the peer has closed it
+    bench.refuse_next.append(ADM_ROOM)
+    bench.send(data(6, 1, 2, emit=5))
+    assert await wait_closed(bench, 3)
+    bench.send(tclose_packet(LOCAL, 5, 5, {}))
+    bench.send(tclose_packet(LOCAL, 6, 5, {}))
+    bench.rel_tick = 5
+    assert await wait_closed(bench, 4, 60)
+
+    # at the refused packet's own tick the rule no longer applies
+    bench.rel_tick = 6
+    await never_closed(bench, 5, 60)
+    bench.send(data(6, 1, 2, emit=5))
+    await never_closed(bench, 5, 40)
+    bench.send(data(6, 1, 3, emit=5))
+    bench.send(data(6, 1, 4, emit=5))
+    assert await wait_closed(bench, 5, 60)
+    await bench.drain()
+
+    # with no configured peer every tick is closed at once
+    bench.cfg["peer_mask"] = 0
+    bench.drive_cfg()
+    bench.rel_tick = 9
+    assert await wait_closed(bench, 8, 10)
+
+
+async def fast_forward(bench, peer, core, count):
+    """In-order one-event packets at link rate, with every handshake ready."""
+    dut = bench.dut
+    flits = []
+    for seq in range(count):
+        pkt = data(peer, core, seq)
+        flits.append((pkt.flits[0], 0))
+        flits.append((pkt.flits[1], 1))
+    dut.ev_ready_i.value = 3
+    dut.ack_ready_i.value = 1
+    dut.ctrl_ready_i.value = 1
+    dut.adm_ready_i.value = 1
+    dut.adm_rsp_i.value = ADM_OK
+    credits = bench.credits[0] + bench.new_credits[0]
+    control_credits = 0
+    pending = 0
+    index = 0
+    answered = 0
+    while answered < count:
+        both = int(dut.link_rx_credit_o.value)
+        credit = both & 1
+        control_credits += both >> 1
+        if index < len(flits) and credits:
+            flit, last = flits[index]
+            dut.link_rx_valid_i.value = 1
+            dut.link_rx_vc_i.value = 0
+            dut.link_rx_last_i.value = last
+            dut.link_rx_flit_i.value = flit
+            credits -= 1
+            index += 1
+        else:
+            dut.link_rx_valid_i.value = 0
+        credits += credit
+        dut.adm_rsp_valid_i.value = pending
+        answered += pending
+        pending = int(dut.adm_valid_o.value)
+        assert not int(dut.rx_drop_valid_o.value)
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        bench.cycle += 1
+    dut.link_rx_valid_i.value = 0
+    dut.adm_rsp_valid_i.value = 0
+    for _ in range(30):
+        both = int(dut.link_rx_credit_o.value)
+        credits += both & 1
+        control_credits += both >> 1
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+    assert not int(dut.ev_valid_o.value)
+    bench.credits[0], bench.new_credits[0] = credits, 0
+    bench.credits[1] += bench.new_credits[1] + control_credits
+    bench.new_credits[1] = 0
+    ctx = bench.ctx(peer, core)
+    ctx.expected = count % SEQ_MOD
+    ctx.states = {ctx.key()}
+
+
+@cocotb.test()
+async def rx_sequence_wrap(dut):
+    """Duplicates and out-of-order packets across the wrap at 65,535, with a gap across it."""
+    bench = Bench(dut, random.Random(25), CFG)
+    await bench.start()
+    await fast_forward(bench, 5, 2, 65530)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 2, "seq": 65530}
+    plan = [65531, 65533, 0, 65530, 65529, 65532, 1, 65535, 0, 65534, 3, 2, 65535, 20000, 4]
+    for seq in plan:
+        bench.send(data(5, 2, seq, count=2))
+    await settle(bench, 300)
+    assert bench.ctx(5, 2).expected == 5
+    drops = bench.counts["drops"]
+    assert drops.get(ERR["DUPLICATE"]) == 3, drops
+    assert drops.get(ERR["OUT_WINDOW"]) == 1, drops
+    # the first gap reaches across the wrap; its contents are checked against the model
+    naks = items(bench, 5, 2, PKT_NAK)
+    assert naks and 65530 <= naks[0][1]["seq"] <= 65535, naks
+    assert naks[0][1]["seq"] + 1 + naks[0][1]["bitmap"].bit_length() > 65535, naks
+    assert pb_word(dut, 5) == {"valid": 1, "core": 2, "seq": 5}
+
+
+class Sender:
+    """A peer's send stream as far as the receiver can tell: new packets, resends of
+    anything not yet accepted, and stale copies."""
+
+    def __init__(self, bench, rng, peer, core):
+        self.bench = bench
+        self.rng = rng
+        self.peer = peer
+        self.core = core
+        self.next_seq = 0
+        self.emit = 1
+
+    def offer(self):
+        ctx = self.bench.ctx(self.peer, self.core)
+        rng = self.rng
+        choice = rng.random()
+        if choice < 0.55 and (self.next_seq - ctx.expected) % SEQ_MOD < 28:
+            seq = self.next_seq
+            self.next_seq = seq_add(seq, 1)
+            if rng.random() < 0.2:
+                self.emit += 1
+        elif choice < 0.85:
+            # resend the oldest missing one or a random one in flight
+            span = (self.next_seq - ctx.expected) % SEQ_MOD
+            if span == 0:
+                return None
+            seq = seq_add(ctx.expected, rng.randrange(span) if rng.random() < 0.5 else 0)
+        else:
+            seq = (ctx.expected - 1 - rng.randrange(40)) % SEQ_MOD
+        ack = (rng.randrange(8), rng.randrange(4)) if rng.random() < 0.7 else None
+        return data(self.peer, self.core, seq, count=rng.randrange(1, 15),
+                    emit=self.emit, ack=ack, ahead=rng.randrange(1, 50))
+
+
+async def random_traffic(bench, rng, cycles):
+    senders = [Sender(bench, rng, peer, core) for peer in PEERS for core in (0, 3, 7)]
+    for _ in range(cycles):
+        if len(bench.queues[0]) < 3:
+            pkt = rng.choice(senders).offer()
+            if pkt is not None:
+                bench.send(pkt)
+        if len(bench.queues[1]) < 2 and rng.random() < 0.05:
+            peer = rng.choice(SUBS)
+            bench.send(sack_packet(LOCAL, peer, rng.randrange(8), rng.randrange(SEQ_MOD),
+                                   bitmap=rng.getrandbits(32), nak=rng.random() < 0.3,
+                                   epoch=EPOCH, tc_ack=rng.randrange(100)))
+        if len(bench.queues[1]) < 2 and rng.random() < 0.01:
+            peer = rng.choice(PEERS)
+            seqs = {core: rng.randrange(4) for core in range(8) if rng.random() < 0.5}
+            bench.send(tclose_packet(LOCAL, peer, rng.randrange(1, 50), seqs, epoch=EPOCH))
+        await bench.step()
+    return senders
+
+
+@cocotb.test()
+async def rx_random_with_reset(dut):
+    """Random traffic and backpressure, a reset in mid-traffic, then traffic at once."""
+    rng = random.Random(26)
+    bench = Bench(dut, rng, dict(CFG, ack_count=4, ack_age=64, nak_holdoff=100))
+    await bench.start()
+    bench.ev_ready_rate = 0.6
+    bench.adm_ready_rate = 0.7
+    bench.ack_ready_rate = 0.6
+    bench.ctrl_ready_rate = 0.5
+    bench.refuse_rate = 0.1
+    bench.idle_rate = 0.1
+    await random_traffic(bench, rng, 3000)
+    accepted = bench.counts["accepted"]
+    events = bench.counts["events"]
+    assert accepted > 200 and events > 1000, bench.counts
+    assert bench.counts["drops"].get(ERR["DUPLICATE"], 0) > 20
+    assert bench.counts["drops"].get(ERR["ROB_FULL"], 0) > 10
+
+    # reset with traffic in flight, then a flit in the first cycle a credit allows
+    await bench.reset()
+    bench.send(data(5, 0, 0, count=3))
+    bench.send(data(5, 0, 1, count=3))
+    bench.send(sack_packet(LOCAL, 5, 1, 9, epoch=EPOCH))
+    await bench.drain()
+    assert bench.flit_cycles[0] == bench.credit_cycles[0] + 1, \
+        (bench.flit_cycles[:3], bench.credit_cycles[:3])
+    assert bench.counts["accepted"] == 2
+    assert pb_word(dut, 5) == {"valid": 1, "core": 0, "seq": 2}
+    assert pb_word(dut, 6)["valid"] == 0
+    assert newest(dut, 5)[0] == 0
+    await random_traffic(bench, rng, 1500)
+    await bench.drain()
+    assert bench.credits_home()
+    dut._log.info("before reset: %d accepted, %d events; after: %s", accepted, events,
+                  bench.counts)
