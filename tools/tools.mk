@@ -9,4 +9,4 @@ ELAB_CHECK = $(SYNTH_TOOL) lint --rules chip --no-latches --top $(TOP)
 ELAB_MODELS = $(addprefix --ours ,$(wildcard rtl/macros/*.sv))
 
 # the same cocotb tests on the team simulator
-TEAM_SIM_RUN = python3 tools/team_sim.py
+# cocotb tests on the team simulator: dv/common/runner.py loads tools/team_sim.py when THR_SIM=team
