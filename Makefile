@@ -5,7 +5,7 @@ SEED    ?= 1
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-team elab model clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -22,6 +22,10 @@ $(BUILDS:%=lint-%): | build
 # unit and top-level tests
 test: | build
 	THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider dv/tests
+
+# the same tests on the team simulator, see tools/README.rst
+test-team: | build
+	THR_SIM=team THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider dv/tests
 
 # whole-design elaboration with the synthesis front end
 elab: $(BUILDS:%=elab-%)

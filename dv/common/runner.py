@@ -1,3 +1,4 @@
+import importlib.util
 import os
 import random
 from pathlib import Path
@@ -81,6 +82,21 @@ def run(
     all_defines.update(defines or {})
     unique = list(dict.fromkeys(all_sources))
 
+    env = {"PYTHONPATH": os.pathsep.join(
+        [str(ROOT), str(ROOT / "dv"), str(module_dir or ROOT / "dv" / "tests"), os.environ.get("PYTHONPATH", "")])}
+    env.update(extra_env or {})
+    if seed is None:
+        seed = int(os.environ.get("THR_SEED", "1"))
+
+    # the team simulator is reached through its hook in tools/
+    if SIM == "team":
+        hook = importlib.util.spec_from_file_location("team_sim", ROOT / "tools" / "team_sim.py")
+        team_sim = importlib.util.module_from_spec(hook)
+        hook.loader.exec_module(team_sim)
+        team_sim.run(top, unique, includes, all_defines, parameters or {}, test_module,
+                     BUILD / "team_sim" / name, env, seed, testcase, plusargs)
+        return
+
     build_dir = BUILD / "sim" / name
     runner = get_runner(SIM)
     args = list(VERILATOR_ARGS) if SIM == "verilator" else []
@@ -97,11 +113,6 @@ def run(
         always=False,
         timescale=("1ns", "1ps"),
     )
-    paths = [str(ROOT / "dv"), str(module_dir or ROOT / "dv" / "tests"), os.environ.get("PYTHONPATH", "")]
-    env = {"PYTHONPATH": os.pathsep.join(paths)}
-    env.update(extra_env or {})
-    if seed is None:
-        seed = int(os.environ.get("THR_SEED", "1"))
     runner.test(
         hdl_toplevel=top,
         test_module=test_module,
