@@ -60,6 +60,7 @@ module thr_reorder
   logic init_done_q;
   logic store_init_done;
   logic [TICK_W-1:0] rel_tick;
+  logic [TICK_W-1:0] read_tick;
   logic released;
 
   logic row_valid;
@@ -75,6 +76,7 @@ module thr_reorder
   logic drain_start;
   logic drain_mark_last;
   logic drain_has_rows;
+  logic drain_idle;
   logic drain_credit;
   logic drain_done;
   logic out_valid;
@@ -167,6 +169,7 @@ module thr_reorder
       .drain_bin_i      (rel_tick[BIN_W-1:0]),
       .drain_mark_last_i(drain_mark_last),
       .drain_has_rows_o (drain_has_rows),
+      .drain_idle_o     (drain_idle),
       .drain_credit_i   (drain_credit),
       .drain_done_o     (drain_done),
       .out_valid_o      (out_valid),
@@ -191,9 +194,11 @@ module thr_reorder
       .tick_seen_i      (tick_seen_i),
       .closed_i         (closed_i),
       .rel_tick_o       (rel_tick),
+      .read_tick_o      (read_tick),
       .released_o       (released),
       .bin_busy_i       (bin_busy),
       .drain_start_o    (drain_start),
+      .drain_idle_i     (drain_idle),
       .drain_mark_last_o(drain_mark_last),
       .drain_has_rows_i (drain_has_rows),
       .drain_credit_o   (drain_credit),
@@ -239,11 +244,11 @@ module thr_reorder
     end
     err_push_rec[2].cause = ERR_ROB_ECC;
     err_push_rec[2].id    = LOG_ID_W'(data_err_addr);
-    err_push_rec[2].tick  = rel_tick;
+    err_push_rec[2].tick  = read_tick;
     // link RAM errors are told apart by the top bit of the id
     err_push_rec[3].cause = ERR_ROB_ECC;
     err_push_rec[3].id    = {1'b1, (LOG_ID_W - 1)'(link_err_addr)};
-    err_push_rec[3].tick  = rel_tick;
+    err_push_rec[3].tick  = read_tick;
   end
 
   thr_reorder_pushq #(

@@ -14,11 +14,13 @@ module thr_reorder_deliver
     input  logic                       tick_seen_i,
     input  thr_tick_opt_t              closed_i,
     output logic          [TICK_W-1:0] rel_tick_o,
+    output logic          [TICK_W-1:0] read_tick_o,
     output logic                       released_o,
 
     // bin store and staging
     input  logic                        bin_busy_i,
     output logic                        drain_start_o,
+    input  logic                        drain_idle_i,
     output logic                        drain_mark_last_o,
     input  logic                        drain_has_rows_i,
     output logic                        drain_credit_o,
@@ -47,11 +49,9 @@ module thr_reorder_deliver
   localparam int unsigned FifoCountW = $clog2(OUT_DEPTH + 1);
   localparam int unsigned BeatEvents = FLIT_W / EVENT_W;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     REL_IDLE,
-    REL_WAIT,
-    REL_DRAIN,
-    REL_FINISH
+    REL_WAIT
   } rel_state_e;
 
   typedef struct packed {
@@ -71,15 +71,20 @@ module thr_reorder_deliver
   logic reached;
   logic gate_closed;
   logic release_now;
+
+  // the bin whose rows are being read, and its staged events
+  logic pending_q;
+  logic armed_q;
+  logic [TICK_W-1:0] pending_tick_q;
   logic [RowW-1:0] stage_row_q;
   logic [1:0] stage_count_q;
   logic has_rows_q;
-  logic stage_push;
   logic need_stage;
+  logic stage_push;
+  logic pending_done;
 
-  out_entry_t push_entry;
-  logic push_valid;
-  logic push_ready;
+  logic [1:0] push_valid;
+  out_entry_t [1:0] push_entry;
   out_entry_t head;
   logic head_valid;
   logic head_pop;
@@ -98,8 +103,11 @@ module thr_reorder_deliver
   assign gate_closed = closed_i.valid && closed_i.tick == rel_tick_q - TICK_W'(1);
   assign release_now = state_q == REL_IDLE && enable_i && started_q && tick_seen_i && reached &&
       gate_closed;
-  assign need_stage = stage_count_q != '0 || !has_rows_q;
-  assign stage_push = state_q == REL_FINISH && need_stage && push_ready;
+
+  // The bin is handed to the drain once no row of it waits in the row queue and the previous bin
+  // has been read. R moves on at that point, so the next release overlaps the reading.
+  assign drain_start_o = state_q == REL_WAIT && !bin_busy_i && drain_idle_i &&
+      (!pending_q || pending_done);
 
   always_comb begin
     state_d    = state_q;
@@ -114,17 +122,7 @@ module thr_reorder_deliver
         end
       end
       REL_WAIT: begin
-        if (!bin_busy_i) begin
-          state_d = REL_DRAIN;
-        end
-      end
-      REL_DRAIN: begin
-        if (drain_done_i) begin
-          state_d = REL_FINISH;
-        end
-      end
-      REL_FINISH: begin
-        if (!need_stage || push_ready) begin
+        if (drain_start_o) begin
           state_d    = REL_IDLE;
           rel_tick_d = rel_tick_q + TICK_W'(1);
         end
@@ -145,63 +143,81 @@ module thr_reorder_deliver
     end
   end
 
-  assign rel_tick_o        = rel_tick_q;
-  assign released_o        = state_q != REL_IDLE;
-  assign tick_released_o   = release_now;
-  assign drain_start_o     = state_q == REL_WAIT && !bin_busy_i;
+  assign rel_tick_o = rel_tick_q;
+  assign released_o = state_q == REL_WAIT;
+  assign read_tick_o = pending_tick_q;
+  assign tick_released_o = release_now;
 
   // The last RAM row carries TLAST only when no staged events follow it.
   assign drain_mark_last_o = stage_count_i == '0;
 
-  // staging taken at drain start
+  // Staged events follow the last row into the queue in the same cycle, or on their own once the
+  // queue has room when the bin had no rows.
+  assign need_stage = stage_count_q != '0 || !has_rows_q;
+  assign stage_push = pending_q && need_stage && (drain_done_i || armed_q) &&
+      32'(fifo_count) + 32'(row_valid_i) < OUT_DEPTH;
+  assign pending_done = pending_q && (drain_done_i || armed_q) && (!need_stage || stage_push);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_row_q   <= '0;
-      stage_count_q <= '0;
-      has_rows_q    <= 1'b0;
+      pending_q      <= 1'b0;
+      armed_q        <= 1'b0;
+      pending_tick_q <= '0;
+      stage_row_q    <= '0;
+      stage_count_q  <= '0;
+      has_rows_q     <= 1'b0;
     end else if (drain_start_o) begin
-      stage_row_q   <= {EVENT_W'(0), stage_events_i};
-      stage_count_q <= stage_count_i;
-      has_rows_q    <= drain_has_rows_i;
+      pending_q      <= 1'b1;
+      armed_q        <= 1'b0;
+      pending_tick_q <= rel_tick_q;
+      stage_row_q    <= {EVENT_W'(0), stage_events_i};
+      stage_count_q  <= stage_count_i;
+      has_rows_q     <= drain_has_rows_i;
+    end else if (pending_done) begin
+      pending_q <= 1'b0;
+      armed_q   <= 1'b0;
+    end else if (drain_done_i) begin
+      armed_q <= 1'b1;
     end
   end
 
   // output queue
   always_comb begin
-    push_entry = '0;
-    push_valid = 1'b0;
-    push_entry.tick = rel_tick_q;
-    if (row_valid_i) begin
-      push_valid       = 1'b1;
-      push_entry.err   = row_err_i;
-      push_entry.last  = row_last_i;
-      push_entry.count = CountW'(ROW_EVENTS);
-      push_entry.data  = row_data_i;
-    end else if (stage_push) begin
-      push_valid       = 1'b1;
-      push_entry.last  = 1'b1;
-      push_entry.count = CountW'(stage_count_q);
-      push_entry.data  = stage_row_q;
-    end
+    push_entry          = '0;
+    push_valid          = {stage_push, row_valid_i};
+    push_entry[0].tick  = pending_tick_q;
+    push_entry[0].err   = row_err_i;
+    push_entry[0].last  = row_last_i;
+    push_entry[0].count = CountW'(ROW_EVENTS);
+    push_entry[0].data  = row_data_i;
+    push_entry[1].tick  = pending_tick_q;
+    push_entry[1].last  = 1'b1;
+    push_entry[1].count = CountW'(stage_count_q);
+    push_entry[1].data  = stage_row_q;
   end
 
-  thr_fifo #(
-      .WIDTH(EntryW),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(push_valid),
-      .push_ready_o(push_ready),
-      .push_data_i (push_entry),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (head_pop),
-      .pop_data_o  (head),
-      .count_o     (fifo_count)
+  thr_reorder_pushq #(
+      .WIDTH (EntryW),
+      .DEPTH (OUT_DEPTH),
+      .PUSHES(2)
+  ) u_out_queue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (push_valid),
+      .push_data_i  (push_entry),
+      .pop_valid_o  (head_valid),
+      .pop_ready_i  (head_pop),
+      .pop_data_o   (head),
+      .count_o      (fifo_count),
+      // the output queue is never searched
+      // verilator lint_off PINCONNECTEMPTY
+      .entry_valid_o(),
+      .entry_data_o ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
-  // a read is issued only when its row has a place to land
-  assign drain_credit_o = 32'(fifo_count) + 32'(row_valid_i) < OUT_DEPTH;
+  // a read is issued only when its row, and the staged events that may follow it, have room
+  assign drain_credit_o = 32'(fifo_count) + 2 * 32'(row_valid_i) + 2 <= OUT_DEPTH;
 
   // beats
   always_comb begin
@@ -253,11 +269,12 @@ module thr_reorder_deliver
   `THR_ASSERT_HANDSHAKE(axis, m_axis_tvalid_o, m_axis_tready_i, {m_axis_tdata_o, m_axis_tkeep_o,
                                                                  m_axis_tlast_o, m_axis_tuser_o})
   `THR_ASSERT(release_when_closed, tick_released_o |-> gate_closed && reached && tick_seen_i)
-  `THR_ASSERT(rows_only_while_draining, row_valid_i |-> state_q == REL_DRAIN)
-  `THR_ASSERT(row_has_room, row_valid_i |-> push_ready)
-  `THR_ASSERT(one_push, !(row_valid_i && stage_push))
+  `THR_ASSERT(rows_only_while_pending, row_valid_i |-> pending_q)
+  `THR_ASSERT(done_only_while_pending, drain_done_i |-> pending_q && !armed_q)
   `THR_ASSERT(no_stream_before_enable, !enable_i |-> !m_axis_tvalid_o)
   `THR_COVER(empty_tick, stage_push && !has_rows_q && stage_count_q == '0)
+  `THR_COVER(stage_with_last_row, stage_push && row_valid_i)
+  `THR_COVER(release_during_read, release_now && pending_q)
   `THR_COVER(stalled_beat, m_axis_tvalid_o && !m_axis_tready_i)
   // verilator lint_on SYNCASYNCNET
 

@@ -22,6 +22,7 @@ module thr_reorder_store
     input  logic [BIN_W-1:0] drain_bin_i,
     input  logic             drain_mark_last_i,
     output logic             drain_has_rows_o,
+    output logic             drain_idle_o,
     input  logic             drain_credit_i,
     output logic             drain_done_o,
     output logic             out_valid_o,
@@ -150,6 +151,7 @@ module thr_reorder_store
   end
 
   assign drain_has_rows_o = nonempty_q[drain_bin_i];
+  assign drain_idle_o = !active_q;
 
   // drain walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,7 +295,7 @@ module thr_reorder_store
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(single_port_data, !(data_rd_req && data_wr_req))
-  `THR_ASSERT(no_drain_overlap, drain_start_i |-> !active_q && !read_wait_q)
+  `THR_ASSERT(no_drain_overlap, drain_start_i |-> !active_q)
   `THR_ASSERT(no_write_to_drained_bin, drain_start_i |-> !(write_row && row_bin_i == drain_bin_i))
   `THR_ASSERT(next_block_known, read_row && block_end && !last_row |-> !link_wait_q)
   `THR_ASSERT(free_list_reads_in_write_cycles, free_rd_req |-> write_phase_q)
