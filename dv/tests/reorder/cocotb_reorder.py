@@ -116,6 +116,8 @@ class Tb:
         self.long_stall_rate = 0.0
         self.long_stall = (100, 400)
         self.stats_window = None
+        self.obey_rnr = True
+        self.rob_low = 0
         self.reset_model(0)
 
     # model state, cleared by every reset
@@ -241,6 +243,7 @@ class Tb:
             self.init_cycle = c
 
         rel16 = int(dut.rel_tick_o.value)
+        self.rob_low = int(dut.rob_low_o.value)
         self.check_release(c, rel16)
         self.check_admission(c, rel16)
         late_now = self.check_events(c)
@@ -463,8 +466,9 @@ class Tb:
             dut.closed_i.value = closed
             self.driven["closed"] = closed
 
-        # new packets
-        if self.packet_rate and self.tick_seen and rng.random() < self.packet_rate and len(self.adm_queue) < 8:
+        # new packets, paused by receiver-not-ready as the senders would be
+        paused = self.obey_rnr and self.rob_low
+        if self.packet_rate and self.tick_seen and not paused and rng.random() < self.packet_rate and len(self.adm_queue) < 8:
             self.make_packet()
 
         # admission request
@@ -509,7 +513,14 @@ class Tb:
                 if not self.expected and self.next_frame is not None and self.next_frame > self.local_tick - 2:
                     break
         else:
-            assert False, "traffic did not drain"
+            deliver = self.dut.u_dut.u_deliver
+            assert False, (
+                f"traffic did not drain: next frame {self.next_frame}, release tick {self.rel_seen}, "
+                f"local tick {self.local_tick}, closed {self.closed_upto}, ticks left {sorted(self.expected)[:4]}, "
+                f"queued packets {len(self.adm_queue)}, events {len(self.ev_queue)}, "
+                f"pending {deliver.pending_q.value} armed {deliver.armed_q.value} state {deliver.state_q.value}, "
+                f"occupancy {self.occupancy}, packets {[(p.emit, len(p.events), p.amax, p.tries) for p in self.adm_queue]}"
+            )
         await self.run(20)
         assert not self.expected, f"ticks never delivered: {sorted(self.expected)[:5]}"
         assert not self.late_queue, f"{len(self.late_queue)} late events never logged"
@@ -560,6 +571,23 @@ async def random_traffic(dut):
         tb.frames_done, tb.ev_out, tb.results, tb.reserve_used,
     )
     assert tb.results[ADM_OK] > 100
+
+
+# Known issue: senders that ignore receiver-not-ready overload the buffer until reserve-admitted
+# events for later ticks fill it and the packet that gates the next release finds no room.
+@cocotb.test(expect_fail=True)
+async def overload_without_rnr(dut):
+    """Random traffic above the drain rate from senders that never pause."""
+    tb = await start(dut, 11, start_tick=TICK_MOD - 40)
+    tb.obey_rnr = False
+    tb.packet_rate = 0.25
+    tb.ahead_range = (1, 63)
+    tb.tick_period = 150
+    tb.pause_rate = 0.3
+    tb.long_stall_rate = 0.0005
+    await tb.run(15_000)
+    await tb.drain(limit=20_000)
+    tb.check_idle()
 
 
 @cocotb.test()
@@ -662,6 +690,7 @@ async def reserve_rule(dut):
 async def full_while_arriving(dut):
     """The sink stops until the buffer is full; packets keep coming and are retried."""
     tb = await start(dut, 16, reserve=32)
+    tb.obey_rnr = False
     tb.tick_period = 40
     tb.packet_rate = 0.5
     tb.ahead_range = (1, 20)
@@ -768,6 +797,28 @@ async def throughput(dut):
     dut._log.info("sustained events per cycle: in %.3f, out %.3f (target 2.0 each)", rate_in, rate_out)
     tb.stats_window = None
     await tb.drain()
+
+    # a backlog of 40 ticks released back to back, drained with the sink always ready
+    tb.tick_running = False
+    tb.packet_rate = 0.3
+    tb.ahead_range = (1, 40)
+    first = tb.local_tick + 1
+    await tb.run(2_000)
+    tb.packet_rate = 0.0
+    while tb.adm_queue or tb.adm_current is not None or tb.ev_queue:
+        await tb.step()
+    await tb.run(10)
+    backlog = sum(len(uids) for tick, uids in tb.expected.items())
+    tb.set_tick(first + 45)
+    while tb.next_frame is None or tb.next_frame <= first:
+        await tb.step()
+    start_out, cycles = tb.ev_out, 0
+    while tb.next_frame <= first + 40:
+        await tb.step()
+        cycles += 1
+    rate_drain = (tb.ev_out - start_out) / cycles
+    dut._log.info("backlog of %d events over 40 ticks drained at %.3f events per cycle", backlog, rate_drain)
+    await tb.drain()
     tb.check_idle()
     with open("reorder_throughput.txt", "w") as report:
-        report.write(f"in {rate_in:.3f}\nout {rate_out:.3f}\n")
+        report.write(f"in {rate_in:.3f}\nout {rate_out:.3f}\ndrain {rate_drain:.3f}\n")
