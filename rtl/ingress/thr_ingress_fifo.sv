@@ -23,9 +23,6 @@ module thr_ingress_fifo
   localparam int unsigned PtrW = $clog2(BANK_DEPTH);
   localparam int unsigned Capacity = NUM_BANKS * BANK_DEPTH;
 
-  // Every cycle may write all banks and read two, so each bank is its own flop array
-  // (BANK_DEPTH entries of one queue entry, well under the RAM size).
-  thr_ing_entry_t mem_q[NUM_BANKS][BANK_DEPTH];
   logic [NUM_BANKS-1:0][PtrW:0] write_ptr_d, write_ptr_q;
   logic [NUM_BANKS-1:0][PtrW:0] read_ptr_d, read_ptr_q;
   logic [BankW-1:0] write_bank_d, write_bank_q;
@@ -34,6 +31,7 @@ module thr_ingress_fifo
   logic [NUM_BANKS-1:0] bank_empty, bank_full;
   logic [NUM_BANKS-1:0] bank_write, bank_read;
   thr_ing_entry_t [NUM_BANKS-1:0] bank_entry;
+  thr_ing_entry_t [NUM_BANKS-1:0] bank_head;
   logic [PUSH_W-1:0] push_count;
   logic [NUM_LANES-1:0] lane_pop;
   logic [1:0] pop_count;
@@ -65,7 +63,7 @@ module thr_ingress_fifo
     for (int j = 0; j < NUM_LANES; j++) begin
       logic [BankW-1:0] bank;
       bank = read_bank_q + BankW'(j);
-      pop_entry_o[j] = mem_q[bank][read_ptr_q[bank][PtrW-1:0]];
+      pop_entry_o[j] = bank_head[bank];
     end
     pop_valid_o[0] = !bank_empty[read_bank_q];
     pop_valid_o[1] = pop_valid_o[0] && !bank_empty[read_bank_q+1'b1];
@@ -105,13 +103,18 @@ module thr_ingress_fifo
     end
   end
 
-  // storage
-  always_ff @(posedge clk_i) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
+  // Every cycle may write all banks and read two, so each bank is a flop array of its own,
+  // BANK_DEPTH entries deep and well under the RAM size.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_bank
+    thr_ing_entry_t mem_q[BANK_DEPTH];
+
+    always_ff @(posedge clk_i) begin
       if (bank_write[b]) begin
-        mem_q[b][write_ptr_q[b][PtrW-1:0]] <= bank_entry[b];
+        mem_q[write_ptr_q[b][PtrW-1:0]] <= bank_entry[b];
       end
     end
+
+    assign bank_head[b] = mem_q[read_ptr_q[b][PtrW-1:0]];
   end
 
   assign count_o = count_q;
