@@ -87,12 +87,15 @@ Control packets
 ---------------
 
 SACK, NAK and RNR requests are queued (``ITEM_DEPTH`` entries) and ``ctrl_ready_o`` is low only
-while the queue is full. The header is built when the packet is granted, so it carries the
-``tc_newest_i`` value of that cycle. SACK and NAK bodies take core, sequence and bitmap from the
-request, RNR takes the pause. Other types get an all-zero body.
+while the queue is full. The next header is built with its CRC into an output register, so
+it carries the ``tc_newest_i`` value of the cycle in which it was built. SACK and NAK bodies take
+core, sequence and bitmap from the request, RNR takes the pause. Other types get an all-zero
+body.
 
 A PKT_TC_ACK is sent to a peer whose ``tc_ack_due_i`` bit is set when no request is queued and
-no tick-close to that peer is being built or waiting. Peers are taken in round-robin order.
+no tick-close to that peer is being built or waiting. Peers are taken in round-robin order. A
+PKT_TC_ACK already in the output register is dropped when its due bit falls before it is
+granted.
 Whenever a control packet to peer p is granted and carries the current ``tc_newest_i[p]``,
 ``tc_ack_clear_o[p]`` pulses in the grant cycle, one cycle before the header appears on
 ``link_tx_flit_o``. The receive side must give a new due bit priority over the clear, and
@@ -169,7 +172,7 @@ payload flit three cycles later.
      - 20 cycles
    * - ``retxq`` push to header among control and tick-close traffic
      - 22 cycles
-     - 15 cycles (worst seen)
+     - 16 cycles (worst seen)
 
 The 22-cycle target is this unit's share of the 32 cycles from a NAK's arrival to the
 retransmission leaving.

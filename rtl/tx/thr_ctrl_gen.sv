@@ -55,20 +55,29 @@ module thr_ctrl_gen
       .count_o     (item_count)
   );
 
-  // tick-close acknowledgment candidate
-  logic [NUM_ENDPOINTS-1:0] cleared_q;
-  logic [NUM_ENDPOINTS-1:0] ack_eligible;
-  logic [NUM_ENDPOINTS-1:0] ack_candidates;
-  logic [         EP_W-1:0] next_peer_q;
-  logic                     ack_pick_valid_q;
-  logic [         EP_W-1:0] ack_pick_q;
-  logic                     ack_found;
-  logic [         EP_W-1:0] ack_found_peer;
-  logic                     ack_ready;
-  logic                     ack_pop;
+  // output register
+  logic                              out_valid_q;
+  logic          [       FLIT_W-1:0] out_hdr_q;
+  logic          [         EP_W-1:0] out_peer_q;
+  logic                              out_ack_q;
+  thr_tick_opt_t                     out_carried_q;
+  logic          [NUM_ENDPOINTS-1:0] out_peer_mask;
+  logic                              out_stale;
+  logic                              out_free;
+  logic                              load_ack;
 
-  assign ack_eligible   = tc_ack_due_i & ~tclose_pending_i & ~cleared_q;
-  assign ack_candidates = ack_eligible & ~tc_ack_clear_o;
+  // tick-close acknowledgment candidate
+  logic          [NUM_ENDPOINTS-1:0] cleared_q;
+  logic          [NUM_ENDPOINTS-1:0] ack_eligible;
+  logic          [NUM_ENDPOINTS-1:0] ack_candidates;
+  logic          [         EP_W-1:0] next_peer_q;
+  logic                              ack_pick_valid_q;
+  logic          [         EP_W-1:0] ack_pick_q;
+  logic                              ack_found;
+  logic          [         EP_W-1:0] ack_found_peer;
+  logic                              ack_ready;
+
+  assign ack_eligible = tc_ack_due_i & ~tclose_pending_i & ~cleared_q;
 
   // round robin from next_peer_q
   always_comb begin
@@ -88,11 +97,18 @@ module thr_ctrl_gen
     end
   end
 
-  // The pick is registered and checked again when it leaves, because a packet to the
-  // same peer may have carried the acknowledgment in between.
-  assign ack_ready = ack_pick_valid_q && ack_eligible[ack_pick_q];
-  assign item_pop  = pop_i && item_valid;
-  assign ack_pop   = pop_i && !item_valid;
+  // The pick is registered and checked again when it loads, because a packet to the same
+  // peer may have carried the acknowledgment in between. A loaded PKT_TC_ACK is dropped
+  // for the same reason.
+  assign out_peer_mask = out_valid_q ? (NUM_ENDPOINTS'(1) << out_peer_q) : '0;
+  assign ack_candidates = ack_eligible & ~out_peer_mask;
+  assign ack_ready = ack_pick_valid_q && ack_eligible[ack_pick_q] && !out_peer_mask[ack_pick_q];
+  assign out_stale = out_valid_q && out_ack_q && !tc_ack_due_i[out_peer_q];
+  assign out_free = !out_valid_q || pop_i || out_stale;
+  assign item_pop = out_free && item_valid;
+  assign load_ack = out_free && !item_valid && ack_ready;
+  assign hdr_valid_o = out_valid_q && !out_stale;
+  assign hdr_o = out_hdr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,7 +120,7 @@ module thr_ctrl_gen
       ack_pick_valid_q <= ack_found;
       ack_pick_q       <= ack_found_peer;
       cleared_q        <= tc_ack_clear_o;
-      if (ack_pop) begin
+      if (load_ack) begin
         next_peer_q <= ack_pick_q + 1'b1;
       end
     end
@@ -155,22 +171,40 @@ module thr_ctrl_gen
       .crc_o (crc_state)
   );
 
-  always_comb begin
-    hdr_o                  = hdr;
-    hdr_o[FLIT_W-1-:CRC_W] = ~crc_state;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      out_peer_q    <= '0;
+      out_ack_q     <= 1'b0;
+      out_carried_q <= '0;
+    end else if (out_free) begin
+      out_valid_q <= item_valid || ack_ready;
+      if (item_valid || ack_ready) begin
+        out_peer_q    <= peer;
+        out_ack_q     <= !item_valid;
+        out_carried_q <= newest;
+      end
+    end
   end
 
-  assign hdr_valid_o = item_valid || ack_ready;
+  always_ff @(posedge clk_i) begin
+    if (out_free && (item_valid || ack_ready)) begin
+      out_hdr_q                  <= hdr;
+      out_hdr_q[FLIT_W-1-:CRC_W] <= ~crc_state;
+    end
+  end
 
   // acknowledgment carried away
+  thr_tick_opt_t out_newest;
   thr_tick_opt_t tclose_newest;
 
+  assign out_newest    = tc_newest_i[out_peer_q];
   assign tclose_newest = tc_newest_i[tclose_dst_i];
 
   always_comb begin
     tc_ack_clear_o = '0;
-    if (pop_i && newest.valid) begin
-      tc_ack_clear_o[peer] = 1'b1;
+    if (pop_i && out_newest.valid && (out_carried_q == out_newest)) begin
+      tc_ack_clear_o[out_peer_q] = 1'b1;
     end
     if (tclose_start_i && tclose_newest.valid && (tclose_carried_i == tclose_newest)) begin
       tc_ack_clear_o[tclose_dst_i] = 1'b1;
@@ -182,9 +216,10 @@ module thr_ctrl_gen
   `THR_ASSERT_HANDSHAKE(ctrl_handshake, ctrl_valid_i, ctrl_ready_o, ctrl_i)
   `THR_ASSERT(pop_when_valid, pop_i |-> hdr_valid_o)
   `THR_ASSERT(one_leaves, !(pop_i && tclose_start_i))
-  `THR_ASSERT(ack_only_when_due, ack_pop |-> tc_ack_due_i[ack_pick_q])
+  `THR_ASSERT(ack_only_when_due, load_ack |-> tc_ack_due_i[ack_pick_q])
   `THR_COVER(item_queue_full, item_count == ItemCountW'(ITEM_DEPTH))
-  `THR_COVER(ack_sent, ack_pop)
+  `THR_COVER(ack_loaded, load_ack)
+  `THR_COVER(ack_dropped, out_stale)
   `THR_COVER(ack_suppressed_by_tclose, |(tc_ack_due_i & tclose_pending_i))
   // verilator lint_on SYNCASYNCNET
 

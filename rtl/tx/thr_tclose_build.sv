@@ -218,31 +218,99 @@ module thr_tclose_build
   );
 
   // payload assembly
-  logic [FLIT_W-1:0] flit_q;
-  logic [FLIT_W-1:0] flit_next;
-  logic              flit_close;
-  logic [ CRC_W-1:0] flit_crc;
+  // The response is registered with its tag before the insert, and a closed flit is
+  // registered again before its CRC step, so the step starts from flops.
+  logic                   rsp_valid_q;
+  logic      [ SEQ_W-1:0] rsp_seq_q;
+  read_tag_t              rsp_tag_q;
+  logic      [FLIT_W-1:0] flit_q;
+  logic      [FLIT_W-1:0] flit_next;
+  logic                   flit_close;
+  logic      [ CRC_W-1:0] flit_crc;
 
-  assign flit_next  = flit_q | (FLIT_W'(seq_rsp_seq_i) << (SEQ_W * tag_head.slot));
-  assign flit_close = seq_rsp_valid_i && ((tag_head.slot == '1) || tag_head.last);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_seq_q   <= '0;
+      rsp_tag_q   <= '0;
+    end else begin
+      rsp_valid_q <= seq_rsp_valid_i;
+      if (seq_rsp_valid_i) begin
+        rsp_seq_q <= seq_rsp_seq_i;
+        rsp_tag_q <= tag_head;
+      end
+    end
+  end
 
-  thr_crc32_step #(
-      .BYTES(FLIT_BYTES)
-  ) u_flit_crc (
-      .crc_i (buf_crc_q[tag_head.buffer]),
-      .data_i(flit_next),
-      .crc_o (flit_crc)
-  );
+  always_comb begin
+    flit_next = flit_q;
+    for (int j = 0; j < TC_SEQS_PER_FLIT; j++) begin
+      if (rsp_tag_q.slot == SlotW'(j)) begin
+        flit_next[SEQ_W*j+:SEQ_W] = rsp_seq_q;
+      end
+    end
+  end
+
+  assign flit_close = rsp_valid_q && ((rsp_tag_q.slot == '1) || rsp_tag_q.last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flit_q <= '0;
     end else if (flit_close) begin
       flit_q <= '0;
-    end else if (seq_rsp_valid_i) begin
+    end else if (rsp_valid_q) begin
       flit_q <= flit_next;
     end
   end
+
+  // a closed flit takes its CRC step in the next cycle
+  logic                  closed_valid_q;
+  logic [    FLIT_W-1:0] closed_flit_q;
+  logic                  closed_buffer_q;
+  logic [FlitIndexW-1:0] closed_index_q;
+  logic                  closed_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_valid_q  <= 1'b0;
+      closed_buffer_q <= 1'b0;
+      closed_index_q  <= '0;
+      closed_last_q   <= 1'b0;
+    end else begin
+      closed_valid_q <= flit_close;
+      if (flit_close) begin
+        closed_buffer_q <= rsp_tag_q.buffer;
+        closed_index_q  <= rsp_tag_q.flit;
+        closed_last_q   <= rsp_tag_q.last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flit_close) begin
+      closed_flit_q <= flit_next;
+    end
+  end
+
+  // Jobs close their flits in order, so one running register feeds the step and the
+  // result moves to the job's buffer with its last flit.
+  logic [CRC_W-1:0] running_crc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_crc_q <= '1;
+    end else if (closed_valid_q) begin
+      running_crc_q <= closed_last_q ? '1 : flit_crc;
+    end
+  end
+
+  thr_crc32_step #(
+      .BYTES(FLIT_BYTES)
+  ) u_flit_crc (
+      .crc_i (running_crc_q),
+      .data_i(closed_flit_q),
+      .crc_o (flit_crc)
+  );
 
   // header finish
   logic                         finish;
@@ -303,11 +371,9 @@ module thr_tclose_build
         buf_crc_q[wr_ptr_q]    <= '1;
         wr_ptr_q               <= !wr_ptr_q;
       end
-      if (flit_close) begin
-        buf_crc_q[tag_head.buffer] <= flit_crc;
-        if (tag_head.last) begin
-          buf_done_q[tag_head.buffer] <= 1'b1;
-        end
+      if (closed_valid_q && closed_last_q) begin
+        buf_crc_q[closed_buffer_q]  <= flit_crc;
+        buf_done_q[closed_buffer_q] <= 1'b1;
       end
       if (finish) begin
         buf_state_q[fin_ptr_q] <= BUF_READY;
@@ -321,8 +387,8 @@ module thr_tclose_build
   end
 
   always_ff @(posedge clk_i) begin
-    if (flit_close) begin
-      buf_flit_q[tag_head.buffer][tag_head.flit] <= flit_next;
+    if (closed_valid_q) begin
+      buf_flit_q[closed_buffer_q][closed_index_q] <= closed_flit_q;
     end
     if (finish) begin
       buf_hdr_q[fin_ptr_q]                  <= fin_hdr;

@@ -548,8 +548,6 @@ class Bench:
         carried = (h["tc_ack_valid"], h["tc_ack_tick"])
         grant = pkt["start"] - 1
         current = [v for t, v in self.newest_hist[dst] if t <= grant][-1]
-        if name != "PKT_TCLOSE" and carried != current:
-            self.error(f"{name} to {dst} carries {carried}, newest was {current}")
         if carried not in [v for t, v in self.newest_hist[dst] if t <= grant]:
             self.error(f"{name} to {dst} carries {carried}, never offered")
         # the acknowledgment is cleared exactly when the carried value is current
