@@ -172,7 +172,7 @@ payload flit three cycles later.
      - 20 cycles
    * - ``retxq`` push to header among control and tick-close traffic
      - 22 cycles
-     - 16 cycles (worst seen)
+     - 15 cycles (worst seen)
 
 The 22-cycle target is this unit's share of the 32 cycles from a NAK's arrival to the
 retransmission leaving.
