@@ -20,6 +20,10 @@ module thr_fifo #(
   localparam logic [PtrWidth-1:0] LastSlot = PtrWidth'(DEPTH - 1);
   localparam logic [CountWidth-1:0] Full = CountWidth'(DEPTH);
 
+  if (DEPTH < 2) begin : g_bad_depth
+    $error("thr_fifo needs a depth of at least two");
+  end
+
   logic [WIDTH-1:0] mem_q[DEPTH];
   logic [PtrWidth-1:0] write_ptr_d, write_ptr_q;
   logic [PtrWidth-1:0] read_ptr_d, read_ptr_q;
