@@ -99,7 +99,7 @@ module thr_reorder
   logic err_pop_valid;
   thr_err_rec_t err_head;
   logic [ErrCountW-1:0] err_count;
-  logic [1:0] cor_pending_q;
+  logic [3:0] cor_pending_q;
   logic rob_low_q;
 
   // enable after every sweep
@@ -281,7 +281,7 @@ module thr_reorder
     if (!rst_ni) begin
       cor_pending_q <= '0;
     end else begin
-      cor_pending_q <= cor_pending_q + 2'(data_cor) + 2'(link_cor) - 2'(cor_pending_q != '0);
+      cor_pending_q <= cor_pending_q + 4'(data_cor) + 4'(link_cor) - 4'(cor_pending_q != '0);
     end
   end
 
@@ -295,6 +295,7 @@ module thr_reorder
   `THR_ASSERT_KNOWN(ev_valid_known, ev_valid_i)
   `THR_ASSERT_KNOWN(tready_known, m_axis_tready_i)
   `THR_ASSERT(no_event_without_admission, 32'(occupancy) >= 32'(leave))
+  `THR_ASSERT(corrections_counted, cor_pending_q != '1)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

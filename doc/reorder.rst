@@ -1,0 +1,231 @@
+Reorder buffer
+==============
+
+The reorder buffer (``thr_reorder``) holds received events in 64 bins, one per delivery tick
+modulo 64, and delivers each bin on the AXI4-Stream port once its tick is released. It takes two
+events per cycle from the receive contexts and sends one 128-bit beat of two events per cycle.
+The unit contains six modules:
+
+* ``thr_reorder_admit`` answers admission requests and keeps the count of promised events.
+* ``thr_reorder_stage`` takes events, drops late ones, stages up to three events per bin and
+  queues whole rows of four.
+* ``thr_reorder_store`` writes rows into the data RAM, keeps the block lists per bin and reads
+  a released bin back.
+* ``thr_reorder_free`` keeps the free blocks.
+* ``thr_reorder_deliver`` decides releases, queues rows and staged events, and drives the
+  stream.
+* ``thr_reorder_pushq`` is the flop queue with several push ports used for rows, output
+  entries and error records.
+
+The ports and the behaviour seen at them are specified in the interface document. This chapter
+describes how the unit meets them.
+
+Storage
+-------
+
+A block holds 16 events as four rows of four. The data RAM holds 2,048 rows (512 blocks) of
+256 bits through ``thr_ecc_ram`` with SECDED. It is single-port and alternates: the cycle after
+reset and every second one after it is a write cycle, the others are read cycles. Rows are
+written only in write cycles and read only in read cycles, so the buffer writes four events and
+reads four events every two cycles.
+
+Each bin is a linked list of blocks. Head, tail, rows written into the tail block and a
+non-empty flag are kept per bin in flops. The link of each block is held in a 512 x 9 link RAM
+(``thr_ecc_ram`` with one read and one write port). The free blocks are held in three places:
+
+* a stack of four block numbers in flops, from which blocks are taken,
+* a list threaded through the link RAM,
+* a counter of the blocks not used since reset.
+
+The counter replaces building the free list after the sweep. A free block is taken only in a
+write cycle. The stack is refilled in write cycles, from the list (one link read) or from the
+counter, and the refill lands in the following read cycle. A block given back while reading
+goes onto the stack, or onto the list head when the stack is full. The link RAM is shared by
+cycle type as follows.
+
+=========== ================================ ====================================
+Cycle       Read port                        Write port
+=========== ================================ ====================================
+write       free list refill                 link from the old tail to a new block
+read        next block of the bin being read free list push
+=========== ================================ ====================================
+
+Staging is a flop array of 64 bins x 3 events (12,288 bits). It exceeds the 4,096-bit limit
+for flop arrays because the two lanes can write two different bins in one cycle, which no RAM
+macro supports.
+
+=============================== ============= ===============
+Storage                         Words x bits  Kind
+=============================== ============= ===============
+data rows                       2,048 x 256   1-port RAM, ECC
+block links, free list          512 x 9       1R1W RAM, ECC
+bin staging                     64 x 192      flops
+bin heads, tails, rows, flags   64 x 22       flops
+row queue                       8 x 262       flops
+output queue                    4 x 277       flops
+error records                   16 x 37       flops
+=============================== ============= ===============
+
+Admission
+---------
+
+A request is taken whenever the unit is enabled (``adm_ready_o`` is high from the cycle
+``init_done_i`` is seen). It is registered, and the answer is given in the next cycle from the
+release tick R of that cycle and the occupancy. The occupancy counts the events of every
+admitted packet until they are delivered (a beat accepted on the stream) or dropped as late.
+Its value in the answering cycle includes every admission answered and every beat accepted
+before that cycle, and every late event accepted at least two cycles before it.
+
+Every bin can hold one partly filled block, so 64 blocks are never promised. The limit is
+therefore (512 - 64) x 16 = 7,168 events, and ``ROB_RESERVE`` blocks of it are kept for
+packets that can hold back a release. The answer is found as follows, in this order:
+
+========================================================= ==============
+Condition                                                 Answer
+========================================================= ==============
+(emit_tick + ahead_max - R) mod 2^16, as a signed value,   ADM_WINDOW
+is above 63
+occupancy + nevents > 7,168, for emit_tick at or before    ADM_ROOM
+R - 1
+occupancy + nevents > 7,168 - 16 x rob_reserve (at least   ADM_ROOM
+0), for a later emit_tick
+otherwise                                                 ADM_OK
+========================================================= ==============
+
+An admission never waits for the events of earlier packets, and events never wait for an
+admission. The limit keeps every admitted event placeable, because a bin with e events uses
+fewer than e / 16 + 1 blocks.
+
+Events
+------
+
+Both lanes are accepted together while the row queue holds at most four rows and the error
+queue at most eight records. Accepted events are registered and handled in the next cycle. An
+event is late when its tick is before R, or equal to R while bin R is released and not yet
+handed to the drain. A late event is dropped and logged. Any other event goes into the staging
+of its bin. The event that completes a row of four takes the three staged events with it into
+the row queue, so up to two rows are queued per cycle (one per bin). In each write cycle the
+oldest row is written to its bin's tail block, or to a new block when the tail block is full or
+the bin is empty. A row waits when no free block is on the stack.
+
+Release and delivery
+--------------------
+
+R is held at the local tick plus one until ``tick_seen_i`` is first seen. Bin R is released
+when the following all hold: ``tick_seen_i`` is high, the local tick has reached R
+((``cur_tick_i`` - R) mod 2^16 < 2^15), and ``closed_i`` is valid for tick R - 1.
+``tick_released_o`` pulses in that cycle. The bin is handed to the drain as soon as no row of
+it waits in the row queue and the previous bin has been read. In that cycle its list and
+staging move to the drain, the bin becomes empty, and R advances. The next release can
+therefore be decided while the previous bin is still being read.
+
+The drain reads the bin's rows in list order, one per read cycle, while the output queue has
+room for the row and the staged events that may follow it. It reads the next block's link with
+the first row of each block and frees each block after its last row is read. The staged events
+follow the last row into the output queue in the same cycle. A bin with no rows sends its
+staged events on their own, or one empty beat.
+
+Each queue entry leaves as one or two beats:
+
+=============== ============== ===========
+Events in beat  tkeep          delivered_o
+=============== ============== ===========
+2               16'hffff       2
+1               16'h00ff       1
+0 (empty tick)  16'h0000       0
+=============== ============== ===========
+
+Event 0 is in bits 63:0 and event 1 in bits 127:64. The last beat of a tick carries TLAST. TUSER
+is {error flag, tick}. The error flag is set on the beat that carries a word with an
+uncorrectable error and on every later beat of that tick, so the TLAST beat shows whether the
+tick had an error. ``tick_error_o`` pulses when such a TLAST beat is accepted. The stream
+register is loaded whenever it is empty or its beat is taken, and holds valid and data
+otherwise.
+
+Errors and status
+-----------------
+
+Late events and uncorrectable RAM errors are queued as records and leave one per cycle on
+``err_valid_o``/``err_rec_o``. ``late_event_o`` and ``ecc_unc_o`` pulse with the record, so
+each is counted once even when two arrive in one cycle. ``ecc_cor_o`` pulses once for every
+corrected word of either RAM.
+
+============= ======================================= ================================
+Cause         id                                      tick
+============= ======================================= ================================
+LATE_EVENT    {event chip, event core}                event tick
+ROB_ECC       data row address (bit 15 clear)         tick of the bin being read
+ROB_ECC       16'h8000 + block number (link RAM)      tick of the bin being read
+============= ======================================= ================================
+
+A word with an uncorrectable error is delivered as read. An uncorrectable link word read by the
+drain sets the error flag on the rest of that tick. ``rob_free_o`` is the number of free blocks
+and ``rob_low_o`` is high, one cycle later, while it is below ``rnr_threshold``.
+
+Reset
+-----
+
+Reset empties every queue, list and stage and starts both RAM sweeps. ``init_done_o`` rises the
+cycle after both sweeps end (2,048 cycles). Nothing is accepted and the stream is not valid
+until ``init_done_i`` is high.
+
+Checks
+------
+
+The modules carry concurrent assertions for the admission and stream handshakes, lane order on
+``ev_*``, queue overflow, single-port use of the data RAM, releases only with ``closed_i`` valid
+for R - 1, no write into a bin being handed to the drain, events inside the 64-tick window, and
+a free count that matches the stack, list and counter. A simulation-only ownership map checks
+that a block is taken only when it is owned by no bin and given back only when owned, so a block
+is never on two lists, and that owned and free blocks add up to 512.
+
+Verification
+------------
+
+The testbench (``dv/tests/reorder``) drives the unit against a Python model of the bins,
+the release rule and the admission rule. The AXI4-Stream sink of cocotbext-axi takes the
+beats under a pause generator. Every event must appear exactly once, in the frame of its tick,
+after that tick's release, with frames in tick order and one frame for every tick from the
+first release. Every admission answer is compared exactly with the model. Every late event
+must be logged with its fields.
+
+====================== =======================================================================
+Test                   What it drives
+====================== =======================================================================
+random_traffic         random packets with aheads of 1 to 63, ticks wrapping at 2^16, random
+                       and long stalls, senders pausing on ``rob_low_o``
+overload_without_rnr   expected to fail, senders that never pause (see Limitations)
+empty_ticks_and_stalls sparse traffic with most ticks empty, 60% of cycles stalled
+late_events            packets with events for released ticks
+window_limit           events 63 and 64 ticks past R, and a packet emitted before R
+reserve_rule           far-future events fill the buffer, a later packet is refused and
+                       packets emitted at or before R - 1 are admitted from the reserve
+full_while_arriving    sink stopped until the buffer is full while packets keep arriving
+reset_in_traffic       reset in mid-traffic, an admission in the first cycle after init
+ecc_single, ecc_double one and two flipped bits forced into the data RAM's written code words
+throughput             sustained rates, and a 40-tick backlog drained with the sink ready
+====================== =======================================================================
+
+Measured results
+----------------
+
+These figures are measured by ``make test`` (test ``throughput``, seed 1).
+
+================================================ ======== ========
+Figure                                           Target   Measured
+================================================ ======== ========
+events accepted per cycle, sustained             2.0      2.000
+events delivered per cycle, sustained            2.0      1.984
+events delivered per cycle, 40 ticks of backlog  2.0      1.991
+================================================ ======== ========
+
+The delivered rates include the beat of one event that a tick can end with.
+
+Limitations
+-----------
+
+The reserve keeps a release from being blocked only while senders pause on receiver-not-ready.
+When they do not, the buffer can fill with events admitted from the reserve for later ticks.
+The next packet that gates a release then finds no room and the buffer stops
+(``overload_without_rnr``). An uncorrectable error in the link RAM is logged but not repaired.
+The affected list or free list is then wrong.
