@@ -10,7 +10,10 @@ module thr_rx
   output logic                              init_done_o,
   input  thr_cfg_t                          cfg_i,
   input  logic [TICK_W-1:0]                 cur_tick_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // the tick is read through rel_tick_i, and receiver-not-ready is not sent yet
   input  logic                              tick_seen_i,
+  // verilator lint_on UNUSEDSIGNAL
 
   // link receive
   input  logic                              link_rx_valid_i,
@@ -45,7 +48,9 @@ module thr_rx
   output logic [1:0]                        ev_valid_o,
   input  logic [1:0]                        ev_ready_i,
   output thr_event_t [1:0]                  ev_o,
+  // verilator lint_off UNUSEDSIGNAL
   input  logic                              rob_low_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic [TICK_W-1:0]                 rel_tick_i,
   output thr_tick_opt_t                     closed_o,
 

@@ -11,7 +11,10 @@ module thr_rx_ctx
   input  logic                              rst_ni,
   input  logic                              init_done_i,
   output logic                              init_done_o,
+  // verilator lint_off UNUSEDSIGNAL
+  // the shared settings carry every unit's fields
   input  thr_cfg_t                          cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic [TICK_W-1:0]                 cur_tick_i,
   input  logic [TICK_W-1:0]                 rel_tick_i,
 
@@ -88,10 +91,12 @@ module thr_rx_ctx
     return missing;
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic blocks_tick(input thr_rx_ctx_t ctx, input logic [TICK_W-1:0] tick);
     return seq_before(ctx.expected, ctx.required) &&
         !(ctx.refused_valid && tick_before(tick, ctx.refused_tick));
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // status bitmaps, one bit per context
   ctx_bits_t sack_due_q;
@@ -114,7 +119,10 @@ module thr_rx_ctx
   thr_rx_dec_e r3_dec_q;
   logic [DIST_W-1:0] r3_dist_q;
   logic        r4_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the last stage needs only the kind, the context and the length
   thr_rx_op_t  r4_op_q;
+  // verilator lint_on UNUSEDSIGNAL
   thr_rx_dec_e r4_dec_q;
   thr_rx_ctx_t r4_ok_q;
   thr_rx_ctx_t r4_refused_q;
@@ -522,6 +530,10 @@ module thr_rx_ctx
   end
 
   // dropped packets wait here for the shared drop report
+  logic [$bits(thr_err_cause_e)-1:0] drop_cause_bits;
+
+  assign drop_cause_o = thr_err_cause_e'(drop_cause_bits);
+
   thr_fifo #(
     .WIDTH($bits(thr_err_cause_e)),
     .DEPTH(DropDepth)
@@ -529,11 +541,14 @@ module thr_rx_ctx
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(s4_drop),
+    // issue is held back while the drops in flight could fill it
+    // verilator lint_off PINCONNECTEMPTY
     .push_ready_o(),
+    // verilator lint_on PINCONNECTEMPTY
     .push_data_i (s4_cause),
     .pop_valid_o (drop_valid_o),
     .pop_ready_i (drop_ready_i),
-    .pop_data_o  (drop_cause_o),
+    .pop_data_o  (drop_cause_bits),
     .count_o     (drop_count)
   );
 
@@ -545,7 +560,10 @@ module thr_rx_ctx
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(s4_build && s4_item_due),
+    // a build is issued only with room for its item
+    // verilator lint_off PINCONNECTEMPTY
     .push_ready_o(),
+    // verilator lint_on PINCONNECTEMPTY
     .push_data_i (r4_item_q),
     .pop_valid_o (ctrl_valid_o),
     .pop_ready_i (ctrl_ready_i),

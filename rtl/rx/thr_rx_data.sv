@@ -11,7 +11,10 @@ module thr_rx_data
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
+  // verilator lint_off UNUSEDSIGNAL
+  // the shared settings carry every unit's fields, of which only epoch is read here
   input  thr_cfg_t                  cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
 
   // data channel buffer
   input  logic                      good_i,
@@ -68,12 +71,18 @@ module thr_rx_data
     .pop_valid_o (meta_valid),
     .pop_ready_i (header_pop),
     .pop_data_o  (meta_data),
+    // one entry per committed packet, bounded by the buffer
+    // verilator lint_off PINCONNECTEMPTY
     .count_o     ()
+    // verilator lint_on PINCONNECTEMPTY
   );
 
   // header pop and piggyback filter
   ptr_t              hdr_ptr_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the crc and the checked fields are not needed past the parser
   thr_data_hdr_t     hdr;
+  // verilator lint_on UNUSEDSIGNAL
   logic [EP_W-1:0]   src;
   logic              hdr_avail;
   logic              op_valid_q;
@@ -144,7 +153,9 @@ module thr_rx_data
     .pop_valid_o (pb_valid_o),
     .pop_ready_i (pb_ready_i),
     .pop_data_o  (pb_o),
+    // verilator lint_off PINCONNECTEMPTY
     .count_o     ()
+    // verilator lint_on PINCONNECTEMPTY
   );
 
   // verdicts in packet order
@@ -159,7 +170,10 @@ module thr_rx_data
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(stream_valid_i),
+    // the context pipeline counts its own entries in flight against the depth
+    // verilator lint_off PINCONNECTEMPTY
     .push_ready_o(),
+    // verilator lint_on PINCONNECTEMPTY
     .push_data_i (stream_i),
     .pop_valid_o (head_valid),
     .pop_ready_i (head_pop),

@@ -71,7 +71,10 @@ module thr_rx_inbuf
   // check stage
   logic                chk_valid_q;
   logic [FLIT_W-1:0]   chk_header_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the listed count is only needed while the payload arrives
   thr_rx_hdr_check_t   chk_hdr_check_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic                chk_payload_err_q;
   logic                chk_too_long_q;
   logic [CountW-1:0]   chk_count_q;
@@ -95,7 +98,10 @@ module thr_rx_inbuf
   thr_rx_hdr_check_t   new_check;
   thr_rx_hdr_check_t   cur_check;
   logic [FLIT_W-1:0]   cur_header;
+  // verilator lint_off UNUSEDSIGNAL
+  // payload checks read only the event count and the emission tick
   thr_data_hdr_t       cur_data_hdr;
+  // verilator lint_on UNUSEDSIGNAL
   logic [CRC_W-1:0]    crc_payload;
   logic                flit_err;
   logic [AHEAD_W-1:0]  flit_ahead_min;
@@ -235,7 +241,10 @@ module thr_rx_inbuf
   logic             crc_err;
   logic             length_err;
   thr_err_cause_e   cause;
+  // verilator lint_off UNUSEDSIGNAL
+  // the verdict reads only the crc and the source
   thr_data_hdr_t    chk_data_hdr;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign chk_data_hdr = chk_header_q;
 

@@ -123,8 +123,11 @@ module thr_rx_parser
     .flit_i          (link_rx_flit_i),
     .credit_o        (link_rx_credit_o[VC_CTRL]),
     .good_o          (vc1_good),
+    // control packets carry no events, and the drain reads one flit at a time
+    // verilator lint_off PINCONNECTEMPTY
     .good_ahead_min_o(),
     .good_ahead_max_o(),
+    // verilator lint_on PINCONNECTEMPTY
     .bad_o           (vc1_bad),
     .bad_cause_o     (vc1_cause),
     .bad_src_o       (vc1_src),
@@ -132,7 +135,9 @@ module thr_rx_parser
     .rd_addr_a_i     (vc1_rd_ptr_q[Vc1PtrW-1:0]),
     .rd_data_a_o     (vc1_flit),
     .rd_addr_b_i     (vc1_rd_ptr_q[Vc1PtrW-1:0]),
+    // verilator lint_off PINCONNECTEMPTY
     .rd_data_b_o     (),
+    // verilator lint_on PINCONNECTEMPTY
     .free_i          ($clog2(Vc1MaxFlits + 1)'(vc1_free))
   );
 
@@ -146,9 +151,12 @@ module thr_rx_parser
   assign err_rec_o.tick = cur_tick_i;
 
   // control drain, one flit per cycle
+  // verilator lint_off UNUSEDSIGNAL
+  // views of a checked flit, each read for its own fields
   thr_ctrl_hdr_t     ctrl_hdr;
   thr_ack_body_t     ack_body;
   thr_tclose_body_t  tclose_body;
+  // verilator lint_on UNUSEDSIGNAL
   logic              vc1_avail;
   logic              in_header;
   logic              is_ack;

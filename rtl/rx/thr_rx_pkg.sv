@@ -96,6 +96,8 @@ package thr_rx_pkg;
     return {1'b0, ep} < (WIRE_EP_W + 1)'(NUM_ENDPOINTS);
   endfunction
 
+  // verilator lint_off UNUSEDSIGNAL
+  // the header is decoded in every layout, and each check reads only its own fields
   function automatic thr_rx_hdr_check_t check_header(input logic [FLIT_W-1:0] flit,
                                                      input thr_cfg_t cfg, input logic ctrl_vc);
     thr_data_hdr_t      data;
@@ -105,6 +107,7 @@ package thr_rx_pkg;
     thr_tclose_body_t   tclose_body;
     thr_resync_body_t   resync_body;
     thr_skip_body_t     skip_body;
+    // verilator lint_on UNUSEDSIGNAL
     thr_rx_hdr_check_t  check;
     logic [MAX_CORES-1:0] core_mask;
     logic [EP_W-1:0]      src;
@@ -127,10 +130,10 @@ package thr_rx_pkg;
     if (data.ptype == PKT_DATA) begin
       check.length = LEN_W'(data.nflits) + LEN_W'(1);
       check.length_err = data.nevents == '0 || data.nevents > NEVENTS_W'(MAX_EVENTS) ||
-          {1'b0, data.nflits} != NFLITS_W'((data.nevents + 1'b1) >> 1);
+          data.nflits != NFLITS_W'((data.nevents + 1'b1) >> 1);
     end else if (data.ptype == PKT_TCLOSE) begin
       check.length = LEN_W'(tclose_body.nflits) + LEN_W'(1);
-      check.length_err = tclose_body.nflits != 3'((check.listed + 7) >> 3);
+      check.length_err = tclose_body.nflits != 3'((check.listed + LISTED_W'(7)) >> 3);
     end
 
     // type
@@ -185,7 +188,7 @@ package thr_rx_pkg;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       event_word = flit[lane*EVENT_W+:EVENT_W];
       ahead = event_word.tick - emit_tick;
-      if ({index, 1'(lane)} < {1'b0, nevents}) begin
+      if ({1'b0, index, 1'(lane)} < {1'b0, nevents}) begin
         err = err || ahead == '0 || ahead > TICK_W'(TICK_AHEAD);
         if (AHEAD_W'(ahead) < ahead_min) ahead_min = AHEAD_W'(ahead);
         if (AHEAD_W'(ahead) > ahead_max) ahead_max = AHEAD_W'(ahead);

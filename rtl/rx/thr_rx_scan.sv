@@ -23,13 +23,11 @@ module thr_rx_scan #(
   logic [GroupW-1:0] last_q;
 
   // rotating pick of the next group after the last one taken
-  logic [2*Groups-1:0] doubled;
   logic [Groups-1:0]   rotated;
   logic [GroupW-1:0]   offset;
   logic                found;
 
-  assign doubled = {group_any_q, group_any_q} >> (last_q + 1'b1);
-  assign rotated = doubled[Groups-1:0];
+  assign rotated = Groups'({group_any_q, group_any_q} >> (last_q + 1'b1));
 
   always_comb begin
     offset = '0;

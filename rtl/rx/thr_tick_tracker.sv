@@ -7,7 +7,10 @@ module thr_tick_tracker
   input  logic                              clk_i,
   input  logic                              rst_ni,
   output logic                              init_done_o,
+  // verilator lint_off UNUSEDSIGNAL
+  // the shared settings carry every unit's fields, of which only peer_mask is read here
   input  thr_cfg_t                          cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic [TICK_W-1:0]                 cur_tick_i,
 
   // tick-close records from the control drain
@@ -118,7 +121,10 @@ module thr_tick_tracker
   logic [TC_ADDR_W-1:0] ram_wr_addr;
   logic                 ram_cor;
   logic                 ram_unc;
+  // verilator lint_off UNUSEDSIGNAL
+  // an error is logged against the peer, not the row
   logic [TC_ADDR_W-1:0] ram_err_addr;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign ram_rd_req = state_q == TRACK_LOAD && read_count_q < work_rows_q;
   assign ram_rd_addr = {work_peer_q, TC_ROW_W'(read_count_q)};
@@ -221,7 +227,7 @@ module thr_tick_tracker
             work_peer_q <= pick_peer;
             work_tick_q <= pend_tick_q[pick_peer];
             work_mask_q <= pend_mask_q[pick_peer];
-            work_rows_q <= (TC_ROW_W + 1)'((pick_listed + 7) >> 3);
+            work_rows_q <= (TC_ROW_W + 1)'((pick_listed + LISTED_W'(7)) >> 3);
             read_count_q <= '0;
             load_count_q <= '0;
             slot_q <= '0;

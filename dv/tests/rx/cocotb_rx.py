@@ -4,8 +4,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from rx_bench import (
-    ADM_OK, ADM_ROOM, ERR, PKT_NAK, PKT_SACK, SEQ_MOD, Bench, data_packet, make_event,
-    sack_packet, seq_add, tclose_packet,
+    ADM_OK, ADM_ROOM, CORE_W, EP_W, ERR, NUM_CORES, PKT_NAK, PKT_SACK, SEQ_MOD, Bench,
+    data_packet, make_event, sack_packet, seq_add, tclose_packet,
 )
 
 LOCAL = 3
@@ -160,6 +160,27 @@ async def never_closed(bench, tick, cycles=40):
     for _ in range(cycles):
         await bench.step()
         assert bench.closed_log[-1] != (1, tick), f"tick {tick} closed early"
+
+
+@cocotb.test()
+async def rx_tick_close_every_core(dut):
+    """A tick-close listing every core: each core's requirement lands in its own context."""
+    bench = Bench(dut, random.Random(27), CFG)
+    await bench.start()
+    bench.rel_tick = 1
+    need = {core: 1 + core % 3 for core in range(NUM_CORES)}
+    bench.send(tclose_packet(LOCAL, 5, 0, need))
+    bench.send(tclose_packet(LOCAL, 6, 0, {}))
+    last = NUM_CORES - 1
+    for core in range(NUM_CORES):
+        for seq in range(need[core] - (1 if core == last else 0)):
+            bench.send(data(5, core, seq, emit=0))
+    await never_closed(bench, 0, 40)
+    await bench.drain()
+    await never_closed(bench, 0, 40)
+    bench.send(data(5, last, need[last] - 1, emit=0))
+    assert await wait_closed(bench, 0, 60)
+    assert newest(dut, 5) == (1, 0)
 
 
 @cocotb.test()

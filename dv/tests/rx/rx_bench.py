@@ -4,6 +4,7 @@ Everything here follows the wire format and the receive rules of the interface
 specification; nothing is read back from the design to form an expectation.
 """
 
+import os
 import zlib
 from collections import deque
 
@@ -11,11 +12,12 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-# layout build sizes
-NUM_CORES = 8
-NUM_ENDPOINTS = 32
-CORE_W = 3
-EP_W = 5
+# build sizes, the layout one unless the runner asks for the full one
+FULL_SIZE = os.environ.get("THR_RX_SIZE") == "full"
+NUM_CORES = 32 if FULL_SIZE else 8
+NUM_ENDPOINTS = 64 if FULL_SIZE else 32
+CORE_W = 5 if FULL_SIZE else 3
+EP_W = 6 if FULL_SIZE else 5
 FREE_W = 10
 WINDOW = 32
 SEQ_MOD = 1 << 16

@@ -13,15 +13,16 @@ RX_SOURCES = [RTL / line.strip() for line in (RTL / "rx" / "thr_rx.f").read_text
               if line.strip()]
 
 
-def run_rx(test_module, testcase=None):
+def run_rx(test_module, testcase=None, full=False):
     run(
-        "rx_layout",
+        "rx_full" if full else "rx_layout",
         "thr_rx",
         test_module,
         sources=[RTL / "thr_pkg.sv", *RX_SOURCES],
         filelists=[RTL / "thr_common.f"],
-        defines={"THR_LAYOUT_SIZE": 1},
+        defines={} if full else {"THR_LAYOUT_SIZE": 1},
         testcase=testcase,
+        extra_env={"THR_RX_SIZE": "full" if full else "layout"},
         module_dir=HERE,
         build_args=BUILD_ARGS,
     )
@@ -34,3 +35,8 @@ def test_rx_parser():
 
 def test_rx_contexts():
     run_rx("cocotb_rx")
+
+
+def test_rx_full_size():
+    # records of up to four rows only exist with 32 cores
+    run_rx("cocotb_rx", testcase=["rx_tick_close_every_core", "rx_tick_close"], full=True)
