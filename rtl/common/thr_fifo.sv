@@ -32,7 +32,6 @@ module thr_fifo #(
 
   assign push_ready_o = count_q != Full;
   assign pop_valid_o = count_q != '0;
-  assign pop_data_o = mem_q[read_ptr_q];
   assign count_o = count_q;
 
   assign push = push_valid_i && push_ready_o;
@@ -65,6 +64,14 @@ module thr_fifo #(
       write_ptr_q <= write_ptr_d;
       read_ptr_q <= read_ptr_d;
       count_q <= count_d;
+    end
+  end
+
+  // read mux as and-or, so that a depth other than a power of two has no open index
+  always_comb begin
+    pop_data_o = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      pop_data_o |= {WIDTH{read_ptr_q == PtrWidth'(i)}} & mem_q[i];
     end
   end
 
