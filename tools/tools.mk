@@ -6,7 +6,8 @@ PNR_TOOL   := laypnr
 
 # elaboration check: no latch, combinational loop, undriven or multiply driven net
 ELAB_CHECK = $(SYNTH_TOOL) lint --rules chip --no-latches --top $(TOP)
-ELAB_MODELS = $(addprefix --ours ,$(wildcard rtl/macros/*.sv))
+# the macro models are read as ordinary modules, so no file is named twice
+ELAB_MODELS =
 
 # the same cocotb tests on the team simulator
 # cocotb tests on the team simulator: dv/common/runner.py loads tools/team_sim.py when THR_SIM=team
