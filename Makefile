@@ -12,12 +12,10 @@ all: lint test elab
 # lint every shipped build with both front ends
 lint: $(BUILDS:%=lint-%)
 
-lint-%:
+$(BUILDS:%=lint-%): lint-%: | build
 	verilator --lint-only -Wall -Wno-fatal --top-module $(TOP) -F rtl/thr_$*.f rtl/lint/waivers.vlt 2>&1 | tee build/lint-$*.log
 	@! grep -q '^%\(Warning\|Error\)' build/lint-$*.log
 	slang --top $(TOP) -F rtl/thr_$*.f
-
-$(BUILDS:%=lint-%): | build
 
 # unit and top-level tests
 test: | build
@@ -30,7 +28,7 @@ test-team: | build
 # whole-design elaboration with the synthesis front end
 elab: $(BUILDS:%=elab-%)
 
-elab-%: | build
+$(BUILDS:%=elab-%): elab-%: | build
 	$(ELAB_CHECK) $(ELAB_MODELS) -F rtl/thr_$*.f
 
 # protocol models, outside CI
