@@ -3,70 +3,314 @@
 module thr_send
   import thr_pkg::*;
 (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  logic                init_done_i,
-  output logic                init_done_o,
-  input  thr_cfg_t            cfg_i,
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     init_done_i,
+    output logic     init_done_o,
+    input  thr_cfg_t cfg_i,
 
-  // slot free list and writes from the assembler
-  output logic                slot_valid_o,
-  output logic [SLOT_W-1:0]   slot_id_o,
-  input  logic                slot_take_i,
-  input  logic                row_wr_valid_i,
-  output logic                row_wr_ready_o,
-  input  thr_row_wr_t         row_wr_i,
-  input  logic                desc_wr_valid_i,
-  output logic                desc_wr_ready_o,
-  input  thr_desc_wr_t        desc_wr_i,
+    // slot free list and writes from the assembler
+    output logic                      slot_valid_o,
+    output logic         [SLOT_W-1:0] slot_id_o,
+    input  logic                      slot_take_i,
+    input  logic                      row_wr_valid_i,
+    output logic                      row_wr_ready_o,
+    input  thr_row_wr_t               row_wr_i,
+    input  logic                      desc_wr_valid_i,
+    output logic                      desc_wr_ready_o,
+    input  thr_desc_wr_t              desc_wr_i,
 
-  // close queue
-  input  logic                close_valid_i,
-  output logic                close_ready_o,
-  input  thr_close_t          close_i,
+    // close queue
+    input  logic       close_valid_i,
+    output logic       close_ready_o,
+    input  thr_close_t close_i,
 
-  // acknowledgments from the receive side
-  input  logic                ack_valid_i,
-  output logic                ack_ready_o,
-  input  thr_ack_in_t         ack_i,
+    // acknowledgments from the receive side
+    input  logic        ack_valid_i,
+    output logic        ack_ready_o,
+    input  thr_ack_in_t ack_i,
 
-  // transmit queues
-  output logic                newq_valid_o,
-  input  logic                newq_ready_i,
-  output thr_txq_entry_t      newq_o,
-  output logic                retxq_valid_o,
-  input  logic                retxq_ready_i,
-  output thr_txq_entry_t      retxq_o,
+    // transmit queues
+    output logic           newq_valid_o,
+    input  logic           newq_ready_i,
+    output thr_txq_entry_t newq_o,
+    output logic           retxq_valid_o,
+    input  logic           retxq_ready_i,
+    output thr_txq_entry_t retxq_o,
 
-  // packet read for the framer
-  input  logic                rd_req_valid_i,
-  output logic                rd_req_ready_o,
-  input  logic [SLOT_W-1:0]   rd_req_slot_i,
-  output logic                rd_info_valid_o,
-  input  logic                rd_info_ready_i,
-  output thr_pkt_info_t       rd_info_o,
-  output logic                rd_flit_valid_o,
-  input  logic                rd_flit_ready_i,
-  output logic [FLIT_W-1:0]   rd_flit_o,
+    // packet read for the framer
+    input  logic                       rd_req_valid_i,
+    output logic                       rd_req_ready_o,
+    input  logic          [SLOT_W-1:0] rd_req_slot_i,
+    output logic                       rd_info_valid_o,
+    input  logic                       rd_info_ready_i,
+    output thr_pkt_info_t              rd_info_o,
+    output logic                       rd_flit_valid_o,
+    input  logic                       rd_flit_ready_i,
+    output logic          [FLIT_W-1:0] rd_flit_o,
 
-  // tick-close support
-  output logic                chg_valid_o,
-  output logic [STREAM_W-1:0] chg_stream_o,
-  output logic                mark_valid_o,
-  output logic [TICK_W-1:0]   mark_tick_o,
-  input  logic                seq_rd_valid_i,
-  output logic                seq_rd_ready_o,
-  input  logic [STREAM_W-1:0] seq_rd_stream_i,
-  output logic                seq_rsp_valid_o,
-  output logic [SEQ_W-1:0]    seq_rsp_seq_o,
+    // tick-close support
+    output logic                chg_valid_o,
+    output logic [STREAM_W-1:0] chg_stream_o,
+    output logic                mark_valid_o,
+    output logic [  TICK_W-1:0] mark_tick_o,
+    input  logic                seq_rd_valid_i,
+    output logic                seq_rd_ready_o,
+    input  logic [STREAM_W-1:0] seq_rd_stream_i,
+    output logic                seq_rsp_valid_o,
+    output logic [   SEQ_W-1:0] seq_rsp_seq_o,
 
-  // status
-  output logic [SLOT_W:0]     free_slots_o,
-  output logic                timeout_o,
-  output logic                stream_fail_o,
-  output logic                ecc_cor_o,
-  output logic                ecc_unc_o,
-  output logic                err_valid_o,
-  output thr_err_rec_t        err_rec_o
+    // status
+    output logic         [SLOT_W:0] free_slots_o,
+    output logic                    timeout_o,
+    output logic                    stream_fail_o,
+    output logic                    ecc_cor_o,
+    output logic                    ecc_unc_o,
+    output logic                    err_valid_o,
+    output thr_err_rec_t            err_rec_o
 );
+  import thr_send_pkg::*;
+
+  logic ctx_init_done;
+  logic buf_init_done;
+  logic wheel_init_done;
+
+  assign init_done_o = ctx_init_done && buf_init_done && wheel_init_done;
+
+  // directory and free list
+  thr_close_wr_t                 close_wr;
+  thr_match_req_t                match;
+  logic                          admit_req;
+  logic           [STREAM_W-1:0] admit_stream;
+  logic           [   SEQ_W-1:0] admit_seq;
+  logic                          admit_hit;
+  logic           [  SLOT_W-1:0] admit_slot;
+  logic           [NFLITS_W-1:0] admit_nflits;
+  logic                          admit_take;
+  logic           [  SLOT_W-1:0] lookup_slot;
+  thr_dir_entry_t                lookup;
+  logic                          discard;
+  logic           [  SLOT_W-1:0] discard_slot;
+  logic                          done;
+  logic           [  SLOT_W-1:0] done_slot;
+
+  thr_send_dir u_dir (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (init_done_i),
+      .slot_valid_o  (slot_valid_o),
+      .slot_id_o     (slot_id_o),
+      .slot_take_i   (slot_take_i),
+      .free_slots_o  (free_slots_o),
+      .close_wr_i    (close_wr),
+      .match_i       (match),
+      .admit_req_i   (admit_req),
+      .admit_stream_i(admit_stream),
+      .admit_seq_i   (admit_seq),
+      .admit_hit_o   (admit_hit),
+      .admit_slot_o  (admit_slot),
+      .admit_nflits_o(admit_nflits),
+      .admit_take_i  (admit_take),
+      .retxq_valid_o (retxq_valid_o),
+      .retxq_ready_i (retxq_ready_i),
+      .retxq_o       (retxq_o),
+      .lookup_slot_i (lookup_slot),
+      .lookup_o      (lookup),
+      .discard_i     (discard),
+      .discard_slot_i(discard_slot),
+      .done_i        (done),
+      .done_slot_i   (done_slot)
+  );
+
+  // send contexts
+  logic       [  TIME_W-1:0] now;
+  logic                      admit_push;
+  thr_admit_t                admit_entry;
+  logic       [         3:0] admit_count;
+  logic                      ins_valid;
+  logic       [STREAM_W-1:0] ins_stream;
+  logic       [  TIME_W-1:0] ins_time;
+  logic                      ins_space;
+  logic                      due_valid;
+  logic                      due_ready;
+  logic       [STREAM_W-1:0] due_stream;
+  logic                      ctx_cor;
+  logic                      ctx_unc;
+  logic       [STREAM_W-1:0] ctx_err_stream;
+
+  thr_send_ctx u_ctx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (init_done_i),
+      .init_done_o    (ctx_init_done),
+      .cfg_i          (cfg_i),
+      .now_i          (now),
+      .close_valid_i  (close_valid_i),
+      .close_ready_o  (close_ready_o),
+      .close_i        (close_i),
+      .ack_valid_i    (ack_valid_i),
+      .ack_ready_o    (ack_ready_o),
+      .ack_i          (ack_i),
+      .seq_rd_valid_i (seq_rd_valid_i),
+      .seq_rd_ready_o (seq_rd_ready_o),
+      .seq_rd_stream_i(seq_rd_stream_i),
+      .due_valid_i    (due_valid),
+      .due_ready_o    (due_ready),
+      .due_stream_i   (due_stream),
+      .close_wr_o     (close_wr),
+      .match_o        (match),
+      .admit_push_o   (admit_push),
+      .admit_entry_o  (admit_entry),
+      .admit_count_i  (admit_count),
+      .ins_valid_o    (ins_valid),
+      .ins_stream_o   (ins_stream),
+      .ins_time_o     (ins_time),
+      .ins_space_i    (ins_space),
+      .chg_valid_o    (chg_valid_o),
+      .chg_stream_o   (chg_stream_o),
+      .mark_valid_o   (mark_valid_o),
+      .mark_tick_o    (mark_tick_o),
+      .seq_rsp_valid_o(seq_rsp_valid_o),
+      .seq_rsp_seq_o  (seq_rsp_seq_o),
+      .timeout_o      (timeout_o),
+      .ecc_cor_o      (ctx_cor),
+      .ecc_unc_o      (ctx_unc),
+      .ecc_stream_o   (ctx_err_stream)
+  );
+
+  // new data in close order
+  thr_send_admit u_admit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (admit_push),
+      .push_entry_i(admit_entry),
+      .count_o     (admit_count),
+      .dir_req_o   (admit_req),
+      .dir_stream_o(admit_stream),
+      .dir_seq_o   (admit_seq),
+      .dir_hit_i   (admit_hit),
+      .dir_slot_i  (admit_slot),
+      .dir_nflits_i(admit_nflits),
+      .dir_take_o  (admit_take),
+      .newq_valid_o(newq_valid_o),
+      .newq_ready_i(newq_ready_i),
+      .newq_o      (newq_o)
+  );
+
+  // timer wheel
+  logic wheel_cor;
+  logic wheel_unc;
+
+  thr_timer_wheel u_wheel (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (init_done_i),
+      .init_done_o (wheel_init_done),
+      .now_o       (now),
+      .ins_valid_i (ins_valid),
+      // the contexts reserve room before they insert
+      // verilator lint_off PINCONNECTEMPTY
+      .ins_ready_o (),
+      // verilator lint_on PINCONNECTEMPTY
+      .ins_space_o (ins_space),
+      .ins_stream_i(ins_stream),
+      .ins_time_i  (ins_time),
+      .due_valid_o (due_valid),
+      .due_ready_i (due_ready),
+      .due_stream_o(due_stream),
+      .ecc_cor_o   (wheel_cor),
+      .ecc_unc_o   (wheel_unc)
+  );
+
+  // retransmit data and descriptors
+  logic         buf_cor;
+  logic         buf_unc;
+  logic         buf_err_valid;
+  thr_err_rec_t buf_err_rec;
+
+  thr_retx_buf u_buf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (init_done_i),
+      .init_done_o    (buf_init_done),
+      .row_wr_valid_i (row_wr_valid_i),
+      .row_wr_ready_o (row_wr_ready_o),
+      .row_wr_i       (row_wr_i),
+      .desc_wr_valid_i(desc_wr_valid_i),
+      .desc_wr_ready_o(desc_wr_ready_o),
+      .desc_wr_i      (desc_wr_i),
+      .rd_req_valid_i (rd_req_valid_i),
+      .rd_req_ready_o (rd_req_ready_o),
+      .rd_req_slot_i  (rd_req_slot_i),
+      .rd_info_valid_o(rd_info_valid_o),
+      .rd_info_ready_i(rd_info_ready_i),
+      .rd_info_o      (rd_info_o),
+      .rd_flit_valid_o(rd_flit_valid_o),
+      .rd_flit_ready_i(rd_flit_ready_i),
+      .rd_flit_o      (rd_flit_o),
+      .lookup_slot_o  (lookup_slot),
+      .lookup_i       (lookup),
+      .discard_o      (discard),
+      .discard_slot_o (discard_slot),
+      .done_o         (done),
+      .done_slot_o    (done_slot),
+      .ecc_cor_o      (buf_cor),
+      .ecc_unc_o      (buf_unc),
+      .err_valid_o    (buf_err_valid),
+      .err_rec_o      (buf_err_rec)
+  );
+
+  // status and error log
+  // Errors of several memories in one cycle are logged once, retransmit buffer first.
+  logic         err_valid_q;
+  thr_err_rec_t err_rec_q;
+  logic         cor_q;
+  logic         unc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_rec_q <= '0;
+      cor_q <= 1'b0;
+      unc_q <= 1'b0;
+    end else begin
+      cor_q <= buf_cor || ctx_cor || wheel_cor;
+      unc_q <= buf_unc || ctx_unc || wheel_unc;
+      err_valid_q <= buf_err_valid || ctx_unc || wheel_unc;
+      if (buf_err_valid) begin
+        err_rec_q <= buf_err_rec;
+      end else begin
+        err_rec_q.cause <= ERR_CTX_ECC;
+        err_rec_q.id <= ctx_unc ? LOG_ID_W'(ctx_err_stream) : '0;
+        err_rec_q.tick <= '0;
+      end
+    end
+  end
+
+  assign ecc_cor_o = cor_q;
+  assign ecc_unc_o = unc_q;
+  assign err_valid_o = err_valid_q;
+  assign err_rec_o = err_rec_q;
+  assign stream_fail_o = 1'b0;
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT_HANDSHAKE(newq_handshake, newq_valid_o, newq_ready_i, newq_o)
+  `THR_ASSERT_HANDSHAKE(retxq_handshake, retxq_valid_o, retxq_ready_i, retxq_o)
+  `THR_ASSERT_HANDSHAKE(info_handshake, rd_info_valid_o, rd_info_ready_i, rd_info_o)
+  `THR_ASSERT_HANDSHAKE(flit_handshake, rd_flit_valid_o, rd_flit_ready_i, rd_flit_o)
+  `THR_ASSUME(close_stable, close_valid_i && !close_ready_o |=> close_valid_i && $stable(close_i))
+  `THR_ASSUME(ack_stable, ack_valid_i && !ack_ready_o |=> ack_valid_i && $stable(ack_i))
+  `THR_ASSUME(row_stable, row_wr_valid_i && !row_wr_ready_o |=> row_wr_valid_i && $stable(row_wr_i))
+  `THR_ASSUME(desc_stable, desc_wr_valid_i && !desc_wr_ready_o |=> desc_wr_valid_i && $stable
+                           (desc_wr_i))
+  `THR_ASSUME(req_stable, rd_req_valid_i && !rd_req_ready_o |=> rd_req_valid_i && $stable
+                          (rd_req_slot_i))
+  `THR_ASSUME(seq_rd_stable, seq_rd_valid_i && !seq_rd_ready_o |=> seq_rd_valid_i && $stable
+                             (seq_rd_stream_i))
+  `THR_ASSERT(
+      nothing_before_init,
+      !init_done_i |-> !slot_valid_o && !close_ready_o && !ack_ready_o && !rd_req_ready_o && !row_wr_ready_o && !desc_wr_ready_o && !seq_rd_ready_o)
+  // verilator lint_on SYNCASYNCNET
+
 endmodule

@@ -1,0 +1,487 @@
+"""Drivers, a reference model and checks for the send side, written from its specification."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+STREAM_W = 11
+SLOT_W = 8
+SEQ_W = 16
+WINDOW = 32
+NUM_SLOTS = 256
+FLIT_W = 128
+SEQ_MASK = (1 << SEQ_W) - 1
+BASE_TIMEOUT_LSB = 104
+
+ACK_CUM, ACK_SACK, ACK_NAK = 0, 1, 2
+
+
+def pack(fields, values):
+    """Pack a struct, first field in the most significant bits."""
+    word = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), (name, value)
+        word = (word << width) | value
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+CLOSE_T = [("marker", 1), ("tick", 16), ("stream", STREAM_W), ("slot", SLOT_W), ("nflits", 3)]
+ACK_T = [("kind", 2), ("stream", STREAM_W), ("seq", SEQ_W), ("bitmap", WINDOW)]
+ROW_T = [("slot", SLOT_W), ("row", 2), ("data", 2 * FLIT_W)]
+DESC_T = [("nflits", 3), ("nevents", 4), ("crc", 32), ("emit_tick", 16)]
+DESC_WR_T = [("slot", SLOT_W), ("desc", 55)]
+TXQ_T = [("slot", SLOT_W), ("nflits", 3)]
+INFO_T = [("live", 1), ("ecc_err", 1), ("stream", STREAM_W), ("seq", SEQ_W), ("desc", 55)]
+
+
+def seq_before(a, b):
+    diff = (b - a) & SEQ_MASK
+    return diff != 0 and diff < 0x8000
+
+
+class Packet:
+    def __init__(self, stream, flits, tick):
+        self.stream = stream
+        self.flits = flits
+        self.tick = tick
+        self.slot = None
+        self.seq = None
+        self.acked = False
+        self.sent = 0
+        self.closed_at = None
+
+
+class SendTb:
+    """Cycle loop on the falling edge. Inputs set here are sampled at the next rising edge."""
+
+    def __init__(self, dut, seed=1, base_timeout=2000):
+        self.dut = dut
+        self.log = dut._log
+        self.rng = random.Random(seed)
+        self.base_timeout = base_timeout
+        self.cycle = 0
+        self.errors = []
+
+        # requests waiting to be driven
+        self.rows = deque()
+        self.descs = deque()
+        self.closes = deque()
+        self.acks = deque()
+        self.seq_reads = deque()
+        self.want_slots = 0
+        self.taken = deque()
+
+        # framer side
+        self.newq_ready = 1
+        self.retxq_ready = 1
+        self.flit_ready_p = 1.0
+        self.info_ready = 1
+        self.auto_read = True
+        self.read_queue = deque()
+        self.info_expect = deque()
+        self.flit_expect = deque()
+
+        # model
+        self.packets = {}
+        self.next_seq = {}
+        self.unacked = {}
+        self.next_new = {}
+        self.slot_state = ["free"] * NUM_SLOTS
+        self.expect_retx = set()
+
+        # observations
+        self.newq_log = []
+        self.retxq_log = []
+        self.info_log = []
+        self.flit_cycles = []
+        self.chg_log = []
+        self.mark_log = []
+        self.seq_rsp_log = []
+        self.seq_req_log = []
+        self.timeout_log = []
+        self.close_log = []
+        self.ack_log = []
+        self.row_wr_cycles = []
+        self.free_seen = 0
+        self.take_log = []
+        self.history = []
+        self.ack_on_send = None
+
+    # setup
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 1, unit="ns").start())
+        self.idle_inputs()
+        dut.rst_ni.value = 0
+        await RisingEdge(dut.clk_i)
+        await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await self.wait_init()
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.init_done_i.value = 0
+        dut.cfg_i.value = self.base_timeout << BASE_TIMEOUT_LSB
+        for name in ("slot_take_i", "row_wr_valid_i", "desc_wr_valid_i", "close_valid_i", "ack_valid_i",
+                     "rd_req_valid_i", "seq_rd_valid_i"):
+            getattr(dut, name).value = 0
+        for name in ("row_wr_i", "desc_wr_i", "close_i", "ack_i", "rd_req_slot_i", "seq_rd_stream_i"):
+            getattr(dut, name).value = 0
+        dut.newq_ready_i.value = 0
+        dut.retxq_ready_i.value = 0
+        dut.rd_info_ready_i.value = 0
+        dut.rd_flit_ready_i.value = 0
+
+    async def wait_init(self):
+        dut = self.dut
+        cycles = 0
+        while not int(dut.init_done_o.value):
+            await RisingEdge(dut.clk_i)
+            cycles += 1
+            assert cycles < 5000, "init sweep did not end"
+        # nothing is accepted before init_done_i
+        await FallingEdge(dut.clk_i)
+        for name in ("slot_valid_o", "close_ready_o", "ack_ready_o", "rd_req_ready_o", "row_wr_ready_o",
+                     "desc_wr_ready_o", "seq_rd_ready_o"):
+            assert int(getattr(dut, name).value) == 0, f"{name} high before init_done_i"
+        dut.init_done_i.value = 1
+        self.init_cycle = self.cycle
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        self.idle_inputs()
+        await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        self.__init__(dut, self.rng.randrange(1 << 30), self.base_timeout)
+        await self.wait_init()
+
+    # requests
+    def packet(self, stream, nflits=None, tick=0):
+        nflits = nflits or self.rng.randint(1, 7)
+        flits = [self.rng.getrandbits(FLIT_W) for _ in range(nflits)]
+        return Packet(stream, flits, tick)
+
+    def send(self, pkt):
+        """Take a slot, write rows and descriptor, then close."""
+        self.want_slots += 1
+        self.taken.append(pkt)
+
+    def ack(self, stream, seq, kind=ACK_CUM, bitmap=0):
+        self.acks.append(dict(kind=kind, stream=stream, seq=seq & SEQ_MASK, bitmap=bitmap))
+
+    def marker(self, tick):
+        self.closes.append(("marker", tick))
+
+    def seq_read(self, stream):
+        self.seq_reads.append(stream)
+
+    def model_seq(self, stream):
+        return self.next_seq.get(stream, 0)
+
+    # cycle loop
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def run_until(self, cond, limit):
+        for _ in range(limit):
+            if cond():
+                return True
+            await self.step()
+        return cond()
+
+    async def drain(self, limit=3000):
+        ok = await self.run_until(
+            lambda: not (self.rows or self.descs or self.closes or self.acks or self.seq_reads or self.want_slots
+                         or self.read_queue or self.info_expect or self.flit_expect), limit)
+        await self.run(12)
+        assert ok, "requests still pending"
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        self.cycle += 1
+        rng = self.rng
+
+        # pulses of this cycle
+        if int(dut.chg_valid_o.value):
+            self.chg_log.append((self.cycle, int(dut.chg_stream_o.value)))
+        if int(dut.mark_valid_o.value):
+            self.mark_log.append((self.cycle, int(dut.mark_tick_o.value), len(self.chg_log)))
+        if int(dut.seq_rsp_valid_o.value):
+            stream = self.seq_req_log[len(self.seq_rsp_log)][1] if len(self.seq_req_log) > len(self.seq_rsp_log) else 0
+            self.seq_rsp_log.append((self.cycle, int(dut.seq_rsp_seq_o.value), self.model_seq(stream)))
+        if int(dut.timeout_o.value):
+            self.timeout_log.append(self.cycle)
+        self.free_seen = int(dut.free_slots_o.value)
+
+        # free list
+        take = 0
+        if self.want_slots and int(dut.slot_valid_o.value):
+            slot = int(dut.slot_id_o.value)
+            take = 1
+            self.want_slots -= 1
+            if self.slot_state[slot] != "free":
+                pkt = self.packets.get(slot)
+                if pkt is not None and pkt.acked and not self.reading(slot):
+                    self.release(slot)
+                else:
+                    self.errors.append(f"cycle {self.cycle}: slot {slot} offered while {self.slot_state[slot]}")
+            self.slot_state[slot] = "assembling"
+            pkt = self.taken.popleft()
+            pkt.slot = slot
+            self.take_log.append((self.cycle, slot))
+            for r in range((len(pkt.flits) + 1) // 2):
+                lo = pkt.flits[2 * r]
+                hi = pkt.flits[2 * r + 1] if 2 * r + 1 < len(pkt.flits) else 0
+                self.rows.append(dict(slot=slot, row=r, data=(hi << FLIT_W) | lo))
+            desc = pack(DESC_T, dict(nflits=len(pkt.flits), nevents=2 * len(pkt.flits), crc=slot * 77,
+                                     emit_tick=pkt.tick))
+            self.descs.append(dict(slot=slot, desc=desc))
+            self.closes.append(("close", pkt))
+        dut.slot_take_i.value = take
+
+        # row writes
+        if self.rows:
+            dut.row_wr_valid_i.value = 1
+            dut.row_wr_i.value = pack(ROW_T, self.rows[0])
+            if int(dut.row_wr_ready_o.value):
+                self.rows.popleft()
+                self.row_wr_cycles.append(self.cycle)
+        else:
+            dut.row_wr_valid_i.value = 0
+
+        # descriptor writes
+        if self.descs:
+            dut.desc_wr_valid_i.value = 1
+            dut.desc_wr_i.value = pack(DESC_WR_T, self.descs[0])
+            if int(dut.desc_wr_ready_o.value):
+                self.descs.popleft()
+        else:
+            dut.desc_wr_valid_i.value = 0
+
+        # closes, only after the packet's rows and descriptor went in
+        close_valid = 0
+        if self.closes:
+            kind, item = self.closes[0]
+            if kind == "marker":
+                close_valid = 1
+                dut.close_i.value = pack(CLOSE_T, dict(marker=1, tick=item, stream=0, slot=0, nflits=0))
+            else:
+                pending = any(r["slot"] == item.slot for r in self.rows) or any(
+                    d["slot"] == item.slot for d in self.descs)
+                if not pending:
+                    close_valid = 1
+                    dut.close_i.value = pack(CLOSE_T, dict(marker=0, tick=item.tick, stream=item.stream,
+                                                           slot=item.slot, nflits=len(item.flits)))
+            if close_valid and int(dut.close_ready_o.value):
+                self.closes.popleft()
+                if kind == "close":
+                    self.on_close(item)
+                else:
+                    self.close_log.append((self.cycle, "marker", item))
+        dut.close_valid_i.value = close_valid
+
+        # acknowledgments
+        if self.acks:
+            dut.ack_valid_i.value = 1
+            dut.ack_i.value = pack(ACK_T, self.acks[0])
+            if int(dut.ack_ready_o.value):
+                self.on_ack(self.acks.popleft())
+        else:
+            dut.ack_valid_i.value = 0
+
+        # sequence reads
+        if self.seq_reads:
+            dut.seq_rd_valid_i.value = 1
+            dut.seq_rd_stream_i.value = self.seq_reads[0]
+            if int(dut.seq_rd_ready_o.value):
+                stream = self.seq_reads.popleft()
+                self.seq_req_log.append((self.cycle, stream, self.model_seq(stream)))
+        else:
+            dut.seq_rd_valid_i.value = 0
+
+        # transmit queues, retransmissions first
+        newq_ready = self.newq_ready if self.auto_read else 0
+        retxq_ready = self.retxq_ready if self.auto_read else 0
+        if int(dut.retxq_valid_o.value) and retxq_ready:
+            newq_ready = 0
+        dut.newq_ready_i.value = newq_ready
+        dut.retxq_ready_i.value = retxq_ready
+        if int(dut.newq_valid_o.value) and newq_ready:
+            self.on_newq(unpack(TXQ_T, int(dut.newq_o.value)))
+        if int(dut.retxq_valid_o.value) and retxq_ready:
+            self.on_retxq(unpack(TXQ_T, int(dut.retxq_o.value)))
+
+        # packet reads
+        if self.read_queue:
+            dut.rd_req_valid_i.value = 1
+            dut.rd_req_slot_i.value = self.read_queue[0]
+            if int(dut.rd_req_ready_o.value):
+                self.info_expect.append(self.read_queue.popleft())
+        else:
+            dut.rd_req_valid_i.value = 0
+
+        dut.rd_info_ready_i.value = self.info_ready
+        if int(dut.rd_info_valid_o.value) and self.info_ready:
+            self.on_info(unpack(INFO_T, int(dut.rd_info_o.value)))
+
+        flit_ready = 1 if rng.random() < self.flit_ready_p else 0
+        dut.rd_flit_ready_i.value = flit_ready
+        if int(dut.rd_flit_valid_o.value) and flit_ready:
+            self.on_flit(int(dut.rd_flit_o.value))
+
+    # model updates and checks
+    def on_close(self, pkt):
+        stream = pkt.stream
+        pkt.seq = self.next_seq.get(stream, 0)
+        self.next_seq[stream] = (pkt.seq + 1) & SEQ_MASK
+        self.unacked.setdefault(stream, 0)
+        self.next_new.setdefault(stream, pkt.seq)
+        pkt.closed_at = self.cycle
+        self.packets[pkt.slot] = pkt
+        self.slot_state[pkt.slot] = "closed"
+        self.close_log.append((self.cycle, "close", pkt))
+        self.history.append((self.cycle, "close", stream, pkt.seq, pkt.slot))
+
+    def on_ack(self, ack):
+        self.ack_log.append((self.cycle, ack))
+        self.history.append((self.cycle, "ack", ack["stream"], ack["kind"], ack["seq"], ack["bitmap"]))
+        stream = ack["stream"]
+        u = self.unacked.get(stream, 0)
+        n = self.next_seq.get(stream, 0)
+        a = ack["seq"]
+        if ack["kind"] == ACK_NAK:
+            missing = {a} | {(a + 1 + i) & SEQ_MASK for i in range(WINDOW) if ack["bitmap"] >> i & 1}
+            for pkt in self.packets.values():
+                if pkt.stream == stream and pkt.seq in missing and pkt.sent and not pkt.acked:
+                    self.expect_retx.add(pkt.slot)
+            return
+        a_off = (a - u) & SEQ_MASK
+        n_off = (n - u) & SEQ_MASK
+        take = 0 < a_off <= n_off
+        covered = set()
+        if take:
+            covered |= {(u + i) & SEQ_MASK for i in range(a_off)}
+            self.unacked[stream] = a
+        if ack["kind"] == ACK_SACK and (take or a_off == 0):
+            covered |= {(a + 1 + i) & SEQ_MASK for i in range(WINDOW) if ack["bitmap"] >> i & 1}
+        for pkt in self.packets.values():
+            if pkt.stream == stream and pkt.seq in covered and not pkt.acked:
+                pkt.acked = True
+                self.expect_retx.discard(pkt.slot)
+
+    def on_newq(self, entry):
+        slot = entry["slot"]
+        pkt = self.packets.get(slot)
+        self.newq_log.append((self.cycle, slot))
+        if pkt is not None:
+            self.history.append((self.cycle, "newq", pkt.stream, pkt.seq, slot))
+        if pkt is None or self.slot_state[slot] != "closed":
+            self.errors.append(f"cycle {self.cycle}: newq slot {slot} not closed")
+            return
+        if entry["nflits"] != len(pkt.flits):
+            self.errors.append(f"cycle {self.cycle}: newq slot {slot} nflits {entry['nflits']}")
+        # new data leaves in sequence order, except that acknowledged packets may be skipped
+        skipped = (pkt.seq - self.next_new[pkt.stream]) & SEQ_MASK
+        if skipped >= 0x8000 or any(not self.seq_acked(pkt.stream, (pkt.seq - 1 - i) & SEQ_MASK)
+                                     for i in range(skipped)):
+            self.errors.append(f"cycle {self.cycle}: stream {pkt.stream} new seq {pkt.seq}, "
+                               f"expected {self.next_new[pkt.stream]}")
+        self.next_new[pkt.stream] = (pkt.seq + 1) & SEQ_MASK
+        if ((pkt.seq - self.unacked[pkt.stream]) & SEQ_MASK) >= WINDOW and not pkt.acked:
+            self.errors.append(f"cycle {self.cycle}: seq {pkt.seq} sent outside the window")
+        self.slot_state[slot] = "queued"
+        self.read_queue.append(slot)
+        if self.ack_on_send == pkt.stream:
+            self.ack(pkt.stream, (pkt.seq + 1) & SEQ_MASK)
+
+    def on_retxq(self, entry):
+        slot = entry["slot"]
+        pkt = self.packets.get(slot)
+        self.retxq_log.append((self.cycle, slot))
+        if pkt is not None:
+            self.history.append((self.cycle, "retxq", pkt.stream, pkt.seq, slot))
+        if pkt is None or not pkt.sent or self.slot_state[slot] not in ("sent",):
+            self.errors.append(f"cycle {self.cycle}: retxq slot {slot} not in flight")
+            return
+        if entry["nflits"] != len(pkt.flits):
+            self.errors.append(f"cycle {self.cycle}: retxq slot {slot} nflits {entry['nflits']}")
+        self.expect_retx.discard(slot)
+        self.slot_state[slot] = "queued"
+        self.read_queue.append(slot)
+
+    def on_info(self, info):
+        if not self.info_expect:
+            self.errors.append(f"cycle {self.cycle}: info without a request")
+            return
+        slot = self.info_expect.popleft()
+        pkt = self.packets[slot]
+        self.info_log.append((self.cycle, slot, info["live"]))
+        self.history.append((self.cycle, "info", pkt.stream, pkt.seq, slot, info["live"]))
+        if info["stream"] != pkt.stream or info["seq"] != pkt.seq:
+            self.errors.append(f"cycle {self.cycle}: info for slot {slot} says stream {info['stream']} "
+                               f"seq {info['seq']}, model {pkt.stream} {pkt.seq}")
+        desc = unpack(DESC_T, info["desc"])
+        if desc["nflits"] != len(pkt.flits) or desc["emit_tick"] != pkt.tick or desc["crc"] != slot * 77:
+            self.errors.append(f"cycle {self.cycle}: descriptor of slot {slot} wrong: {desc}")
+        if info["ecc_err"]:
+            self.errors.append(f"cycle {self.cycle}: unexpected ecc error on slot {slot}")
+        if info["live"]:
+            pkt.sent += 1
+            self.flit_expect.extend((slot, f) for f in pkt.flits)
+            self.slot_state[slot] = "sent"
+        else:
+            if not pkt.acked:
+                self.errors.append(f"cycle {self.cycle}: slot {slot} read as dead but not acknowledged")
+            self.release(slot)
+
+    def on_flit(self, flit):
+        self.flit_cycles.append(self.cycle)
+        if not self.flit_expect:
+            self.errors.append(f"cycle {self.cycle}: flit without a packet")
+            return
+        slot, expected = self.flit_expect.popleft()
+        if flit != expected:
+            self.errors.append(f"cycle {self.cycle}: flit of slot {slot} differs")
+        pkt = self.packets[slot]
+        if not any(s == slot for s, _ in self.flit_expect) and pkt.acked:
+            self.release(slot)
+
+    def release(self, slot):
+        self.history.append((self.cycle, "release", 0, 0, slot))
+        self.slot_state[slot] = "free"
+        del self.packets[slot]
+
+    def seq_acked(self, stream, seq):
+        for pkt in self.packets.values():
+            if pkt.stream == stream and pkt.seq == seq:
+                return pkt.acked
+        return True
+
+    def reading(self, slot):
+        return (slot in self.read_queue or slot in self.info_expect
+                or any(s == slot for s, _ in self.flit_expect))
+
+    def in_use(self):
+        """Slots the model still counts as holding a packet that is not acknowledged or still read."""
+        return sum(1 for slot, pkt in self.packets.items() if not pkt.acked or self.reading(slot))
+
+    def check(self):
+        if self.errors:
+            for h in self.history[-300:]:
+                self.log.info(str(h))
+        assert not self.errors, self.errors[:8]

@@ -1,0 +1,96 @@
+`include "thr_assert.svh"
+
+module thr_send_admit
+  import thr_pkg::*;
+  import thr_send_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // entries from the context pipeline, in close and acknowledgment order
+    input  logic             push_i,
+    input  thr_admit_t       push_entry_i,
+    output logic       [3:0] count_o,
+
+    // release of parked slots by (stream, sequence)
+    output logic                dir_req_o,
+    output logic [STREAM_W-1:0] dir_stream_o,
+    output logic [   SEQ_W-1:0] dir_seq_o,
+    input  logic                dir_hit_i,
+    input  logic [  SLOT_W-1:0] dir_slot_i,
+    input  logic [NFLITS_W-1:0] dir_nflits_i,
+    output logic                dir_take_o,
+
+    output logic           newq_valid_o,
+    input  logic           newq_ready_i,
+    output thr_txq_entry_t newq_o
+);
+
+  localparam int unsigned DEPTH = 8;
+
+  logic                       head_valid;
+  thr_admit_t                 head;
+  logic                       pop;
+  logic                       push_ready;
+  logic           [SEQ_W-1:0] offset_q;
+  logic                       last;
+  logic                       load;
+  logic                       newq_valid_q;
+  thr_txq_entry_t             newq_q;
+
+  thr_fifo #(
+      .WIDTH($bits(thr_admit_t)),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push_i),
+      .push_ready_o(push_ready),
+      .push_data_i (push_entry_i),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (pop),
+      .pop_data_o  (head),
+      .count_o     (count_o)
+  );
+
+  // one parked sequence per cycle
+  assign dir_req_o = head_valid && head.range;
+  assign dir_stream_o = head.stream;
+  assign dir_seq_o = head.seq + offset_q;
+
+  assign load = head_valid && (!newq_valid_q || newq_ready_i) && (!head.range || dir_hit_i);
+  assign dir_take_o = load && head.range;
+  assign last = !head.range || (offset_q + 1'b1 == head.count);
+  assign pop = head_valid && (!newq_valid_q || newq_ready_i) && last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= '0;
+      newq_valid_q <= 1'b0;
+      newq_q <= '0;
+    end else begin
+      if (head_valid && head.range && (!newq_valid_q || newq_ready_i)) begin
+        offset_q <= last ? '0 : offset_q + 1'b1;
+      end
+
+      if (load) begin
+        newq_valid_q  <= 1'b1;
+        newq_q.slot   <= head.range ? dir_slot_i : head.slot;
+        newq_q.nflits <= head.range ? dir_nflits_i : head.nflits;
+      end else if (newq_ready_i) begin
+        newq_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign newq_valid_o = newq_valid_q;
+  assign newq_o = newq_q;
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT_HANDSHAKE(newq_handshake, newq_valid_o, newq_ready_i, newq_o)
+  `THR_ASSERT(no_overflow, push_i |-> push_ready)
+  `THR_ASSERT(range_not_empty, push_i && push_entry_i.range |-> push_entry_i.count != '0)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,309 @@
+`include "thr_assert.svh"
+
+module thr_send_dir
+  import thr_pkg::*;
+  import thr_send_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // free list
+    output logic              slot_valid_o,
+    output logic [SLOT_W-1:0] slot_id_o,
+    input  logic              slot_take_i,
+    output logic [  SLOT_W:0] free_slots_o,
+
+    // context pipeline
+    input thr_close_wr_t  close_wr_i,
+    input thr_match_req_t match_i,
+
+    // release of parked packets
+    input  logic                admit_req_i,
+    input  logic [STREAM_W-1:0] admit_stream_i,
+    input  logic [   SEQ_W-1:0] admit_seq_i,
+    output logic                admit_hit_o,
+    output logic [  SLOT_W-1:0] admit_slot_o,
+    output logic [NFLITS_W-1:0] admit_nflits_o,
+    input  logic                admit_take_i,
+
+    // retransmissions
+    output logic           retxq_valid_o,
+    input  logic           retxq_ready_i,
+    output thr_txq_entry_t retxq_o,
+
+    // packet read
+    input  logic           [SLOT_W-1:0] lookup_slot_i,
+    output thr_dir_entry_t              lookup_o,
+    input  logic                        discard_i,
+    input  logic           [SLOT_W-1:0] discard_slot_i,
+    input  logic                        done_i,
+    input  logic           [SLOT_W-1:0] done_slot_i
+);
+
+  localparam int unsigned GROUP = 32;
+  localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP;
+  localparam int unsigned GROUP_CNT_W = $clog2(GROUP + 1);
+
+  // The directory stays in flops (256 x 35 bits) because every entry is compared with the match
+  // ports in every cycle, which no RAM macro allows.
+  thr_dir_entry_t [NUM_SLOTS-1:0] dir_d, dir_q;
+
+  logic [NUM_SLOTS-1:0] ack_hit;
+  logic [NUM_SLOTS-1:0] retx_hit;
+  logic [NUM_SLOTS-1:0] admit_hit;
+  logic [NUM_SLOTS-1:0] is_free;
+  logic [NUM_SLOTS-1:0] is_pending;
+  logic [NUM_SLOTS-1:0] retx_pop;
+
+  // match ports
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      logic             live;
+      logic [SEQ_W-1:0] offset;
+      logic             in_mask;
+      logic             covered;
+      live = dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT};
+      offset = dir_q[i].seq - match_i.base;
+      in_mask = (offset < SEQ_W'(MATCH_W)) && match_i.mask[offset[$clog2(MATCH_W)-1:0]];
+      covered = match_i.valid && live && (dir_q[i].stream == match_i.stream)
+                && ((match_i.below && offset[SEQ_W-1]) || in_mask);
+      ack_hit[i] = covered && (match_i.action == MATCH_FREE);
+      retx_hit[i] = covered && (match_i.action == MATCH_RETX) && (dir_q[i].state == SLOT_IN_FLIGHT);
+      admit_hit[i] = admit_req_i && (dir_q[i].state == SLOT_PARKED)
+                     && (dir_q[i].stream == admit_stream_i) && (dir_q[i].seq == admit_seq_i);
+      is_free[i] = dir_q[i].state == SLOT_FREE;
+      is_pending[i] = dir_q[i].retx_pending;
+    end
+  end
+
+  always_comb begin
+    admit_hit_o = |admit_hit;
+    admit_slot_o = '0;
+    admit_nflits_o = '0;
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      if (admit_hit[i]) begin
+        admit_slot_o |= SLOT_W'(i);
+        admit_nflits_o |= dir_q[i].nflits;
+      end
+    end
+  end
+
+  // free slot offer
+  logic              slot_valid_q;
+  logic [SLOT_W-1:0] slot_id_q;
+  logic              candidate_valid;
+  logic [SLOT_W-1:0] candidate;
+  logic              take;
+
+  always_comb begin
+    logic [NUM_SLOTS-1:0] open;
+    open = is_free;
+    if (slot_valid_q) begin
+      open[slot_id_q] = 1'b0;
+    end
+    candidate_valid = |open;
+    candidate = '0;
+    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
+      if (open[i]) begin
+        candidate = SLOT_W'(i);
+      end
+    end
+  end
+
+  assign take = slot_valid_q && slot_take_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= 1'b0;
+      slot_id_q <= '0;
+    end else if (enable_i && (!slot_valid_q || take)) begin
+      slot_valid_q <= candidate_valid;
+      slot_id_q <= candidate;
+    end
+  end
+
+  assign slot_valid_o = slot_valid_q && enable_i;
+  assign slot_id_o = slot_id_q;
+
+  // retransmit queue head
+  logic                        retxq_valid_q;
+  thr_txq_entry_t              retxq_q;
+  logic                        retx_load;
+  logic           [SLOT_W-1:0] retx_slot;
+
+  always_comb begin
+    retx_slot = '0;
+    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
+      if (is_pending[i]) begin
+        retx_slot = SLOT_W'(i);
+      end
+    end
+  end
+
+  assign retx_load = (|is_pending) && (!retxq_valid_q || retxq_ready_i);
+
+  always_comb begin
+    retx_pop = '0;
+    retx_pop[retx_slot] = retx_load;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retxq_valid_q <= 1'b0;
+      retxq_q <= '0;
+    end else if (retx_load) begin
+      retxq_valid_q  <= 1'b1;
+      retxq_q.slot   <= retx_slot;
+      retxq_q.nflits <= dir_q[retx_slot].nflits;
+    end else if (retxq_ready_i) begin
+      retxq_valid_q <= 1'b0;
+    end
+  end
+
+  assign retxq_valid_o = retxq_valid_q;
+  assign retxq_o = retxq_q;
+
+  // entry updates
+  always_comb begin
+    dir_d = dir_q;
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      logic done_here;
+      logic discard_here;
+      done_here = done_i && (done_slot_i == SLOT_W'(i));
+      discard_here = discard_i && (discard_slot_i == SLOT_W'(i));
+
+      if (take && (slot_id_q == SLOT_W'(i))) begin
+        dir_d[i].state = SLOT_ASSEMBLING;
+        dir_d[i].acked = 1'b0;
+        dir_d[i].retx_pending = 1'b0;
+      end
+
+      if (close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i))) begin
+        dir_d[i].state = close_wr_i.admit ? SLOT_QUEUED : SLOT_PARKED;
+        dir_d[i].acked = 1'b0;
+        dir_d[i].retx_pending = 1'b0;
+        dir_d[i].stream = close_wr_i.stream;
+        dir_d[i].seq = close_wr_i.seq;
+        dir_d[i].nflits = close_wr_i.nflits;
+      end
+
+      if (retx_hit[i]) begin
+        dir_d[i].state = SLOT_QUEUED;
+        dir_d[i].retx_pending = 1'b1;
+      end
+
+      if (retx_pop[i]) begin
+        dir_d[i].retx_pending = 1'b0;
+      end
+
+      if (admit_take_i && admit_hit[i]) begin
+        dir_d[i].state = SLOT_QUEUED;
+      end
+
+      // A slot that some queue or read still points at is only marked, and it is freed when
+      // that transmission ends or is discarded.
+      if (ack_hit[i]) begin
+        unique case (dir_q[i].state)
+          SLOT_PARKED: begin
+            if (admit_take_i && admit_hit[i]) begin
+              dir_d[i].acked = 1'b1;
+            end else begin
+              dir_d[i].state = SLOT_FREE;
+            end
+          end
+          SLOT_QUEUED: begin
+            if (dir_q[i].retx_pending && !retx_pop[i]) begin
+              dir_d[i].state = SLOT_FREE;
+              dir_d[i].retx_pending = 1'b0;
+            end else begin
+              dir_d[i].acked = 1'b1;
+            end
+          end
+          default: begin
+            dir_d[i].state = SLOT_FREE;
+          end
+        endcase
+      end
+
+      if (done_here) begin
+        dir_d[i].state = (dir_q[i].acked || ack_hit[i]) ? SLOT_FREE : SLOT_IN_FLIGHT;
+        dir_d[i].acked = 1'b0;
+      end
+
+      if (discard_here) begin
+        dir_d[i].state = SLOT_FREE;
+        dir_d[i].acked = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+        dir_q[i] <= '{state: SLOT_FREE, default: '0};
+      end
+    end else begin
+      dir_q <= dir_d;
+    end
+  end
+
+  assign lookup_o = dir_q[lookup_slot_i];
+
+  // free count in two steps
+  logic [NUM_GROUPS-1:0][GROUP_CNT_W-1:0] group_free_q;
+  logic [      SLOT_W:0]                  free_slots_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_free_q <= '0;
+      free_slots_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        group_free_q[g] <= GROUP_CNT_W'($countones(is_free[g*GROUP+:GROUP]));
+      end
+      free_slots_q <= sum_groups(group_free_q);
+    end
+  end
+
+  function automatic logic [SLOT_W:0] sum_groups(
+      input logic [NUM_GROUPS-1:0][GROUP_CNT_W-1:0] groups);
+    logic [SLOT_W:0] sum;
+    sum = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      sum += (SLOT_W + 1)'(groups[g]);
+    end
+    return sum;
+  endfunction
+
+  assign free_slots_o = free_slots_q;
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT_HANDSHAKE(retxq_handshake, retxq_valid_o, retxq_ready_i, retxq_o)
+  `THR_ASSERT_HANDSHAKE(slot_offer, slot_valid_o, slot_take_i, slot_id_o)
+  `THR_ASSERT(offer_is_free, slot_valid_q |-> dir_q[slot_id_q].state == SLOT_FREE)
+  `THR_ASSERT(take_needs_offer, slot_take_i |-> slot_valid_o)
+  `THR_ASSERT(close_to_assembling,
+              close_wr_i.valid |-> dir_q[close_wr_i.slot].state == SLOT_ASSEMBLING)
+  `THR_ASSERT(done_while_queued, done_i |-> dir_q[done_slot_i].state == SLOT_QUEUED)
+  `THR_ASSERT(
+      discard_when_acked,
+      discard_i |-> dir_q[discard_slot_i].state == SLOT_QUEUED && dir_q[discard_slot_i].acked)
+  `THR_ASSERT(admit_single, $onehot0(admit_hit))
+  `THR_ASSERT(admit_take_hit, admit_take_i |-> admit_hit_o)
+  `THR_ASSERT(retx_queued_only, retxq_valid_o |-> dir_q[retxq_o.slot].state != SLOT_FREE)
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_entry_checks
+    logic done_here;
+    logic discard_here;
+    assign done_here = done_i && (done_slot_i == SLOT_W'(i));
+    assign discard_here = discard_i && (discard_slot_i == SLOT_W'(i));
+    `THR_ASSERT(free_only_on_ack,
+                dir_q[i].state != SLOT_FREE && dir_d[i].state == SLOT_FREE
+                |-> ack_hit[i] || (dir_q[i].acked && (done_here || discard_here)))
+    `THR_ASSERT(pending_is_queued, dir_q[i].retx_pending |-> dir_q[i].state == SLOT_QUEUED)
+  end
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
