@@ -1,0 +1,260 @@
+import heapq
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+from dv.model.codec import VC_CTRL, VC_DATA, decode, get_bits
+
+BLOCK_BUFFER = (32, 16)
+NORMAL_CREDITS = (32, 16)
+MINIMUM_CREDITS = (8, 5)
+
+
+@dataclass
+class ChannelFaults:
+    """Per virtual channel behaviour of the network. Probabilities are per packet."""
+
+    delay: int = 4
+    jitter: int = 0
+    drop: float = 0.0
+    corrupt: float = 0.0
+    reorder: float = 0.0
+    reorder_delay: int = 200
+
+    @property
+    def lossless(self):
+        return self.drop == 0 and self.corrupt == 0
+
+
+@dataclass
+class PortIn:
+    link_down: int = 1
+    tx_valid: int = 0
+    tx_vc: int = 0
+    tx_last: int = 0
+    tx_flit: int = 0
+    rx_credit: int = 0
+
+
+@dataclass
+class PortOut:
+    rx_valid: int = 0
+    rx_vc: int = 0
+    rx_last: int = 0
+    rx_flit: int = 0
+    tx_credit: int = 0
+
+
+@dataclass
+class Transit:
+    ready: int
+    serial: int
+    src: int
+    dst: int
+    vc: int
+    flits: list
+    packet: object = None
+
+    def __lt__(self, other):
+        return (self.ready, self.serial) < (other.ready, other.serial)
+
+
+@dataclass
+class Port:
+    ep: int
+    down: bool = True
+    inbound: list = field(default_factory=lambda: [deque(), deque()])
+    assembling: list = field(default_factory=lambda: [[], []])
+    credit_return: list = field(default_factory=lambda: [0, 0])
+    credits: list = field(default_factory=lambda: [0, 0])
+    waiting: list = field(default_factory=lambda: [[], []])
+    sending: list = field(default_factory=lambda: [None, None])
+    sent_flits: list = field(default_factory=lambda: [0, 0])
+    taken_flits: list = field(default_factory=lambda: [0, 0])
+
+
+class Router:
+    """Router with one port per instance, routing by the header's dst field.
+
+    step() takes what every instance shows at a clock edge and returns what the
+    router drives until the next edge.
+    """
+
+    def __init__(self, endpoints, credits=NORMAL_CREDITS, faults=None, seed=1,
+                 drain=1.0, interleave=True, flush_on_down=True):
+        self.ports = {ep: Port(ep) for ep in endpoints}
+        self.advertise = tuple(credits)
+        self.faults = list(faults) if faults else [ChannelFaults(), ChannelFaults()]
+        self.rng = random.Random(seed)
+        self.drain = drain
+        self.interleave = interleave
+        self.flush_on_down = flush_on_down
+        self.cycle = 0
+        self.serial = 0
+        self.errors = []
+        self.on_sent = []
+        self.on_arrived = []
+        self.dropped = [0, 0]
+        self.corrupted = [0, 0]
+        self.discarded = 0
+
+    def error(self, message):
+        self.errors.append(f"cycle {self.cycle}: {message}")
+
+    @property
+    def lossless(self):
+        return all(f.lossless for f in self.faults)
+
+    def step(self, inputs):
+        self.cycle += 1
+        outputs = {}
+        for ep, port in self.ports.items():
+            self._take(port, inputs.get(ep, PortIn()))
+        for port in self.ports.values():
+            if not port.down:
+                self._drain(port)
+        for ep, port in self.ports.items():
+            outputs[ep] = self._give(port)
+        return outputs
+
+    def idle(self):
+        for port in self.ports.values():
+            if any(port.inbound) or any(port.assembling) or any(port.waiting) or any(port.sending):
+                return False
+        return True
+
+    # from the instances
+    def _take(self, port, inp):
+        if inp.link_down:
+            if inp.tx_valid:
+                self.error(f"{port.ep}: flit sent while link_down_o is high")
+            if inp.rx_credit:
+                self.error(f"{port.ep}: credit returned while link_down_o is high")
+            if not port.down:
+                self._link_lost(port)
+            return
+        if port.down:
+            port.down = False
+            port.credit_return = list(self.advertise)
+            port.credits = [0, 0]
+            port.inbound = [deque(), deque()]
+            port.assembling = [[], []]
+
+        if inp.tx_valid:
+            vc = inp.tx_vc
+            if len(port.inbound[vc]) >= self.advertise[vc]:
+                self.error(f"{port.ep}: flit on VC{vc} without a credit")
+            port.inbound[vc].append((inp.tx_flit, inp.tx_last))
+            port.taken_flits[vc] += 1
+
+        for vc in (VC_DATA, VC_CTRL):
+            if inp.rx_credit >> vc & 1:
+                port.credits[vc] += 1
+                if port.credits[vc] > BLOCK_BUFFER[vc]:
+                    self.error(f"{port.ep}: more than {BLOCK_BUFFER[vc]} credits on VC{vc}")
+
+    def _link_lost(self, port):
+        # whole packets already taken still go on; a partly sent one is discarded
+        for vc in (VC_DATA, VC_CTRL):
+            while port.inbound[vc]:
+                self._accept_flit(port, vc, *port.inbound[vc].popleft())
+            if port.assembling[vc]:
+                self.discarded += 1
+            port.assembling[vc] = []
+            port.sending[vc] = None
+            if self.flush_on_down:
+                self.discarded += len(port.waiting[vc])
+                port.waiting[vc] = []
+        if self.flush_on_down:
+            for other in self.ports.values():
+                for vc in (VC_DATA, VC_CTRL):
+                    kept = [t for t in other.waiting[vc] if t.src != port.ep]
+                    self.discarded += len(other.waiting[vc]) - len(kept)
+                    heapq.heapify(kept)
+                    other.waiting[vc] = kept
+        port.down = True
+        port.credits = [0, 0]
+        port.credit_return = [0, 0]
+
+    def _drain(self, port):
+        for vc in (VC_DATA, VC_CTRL):
+            if port.inbound[vc] and (self.drain >= 1.0 or self.rng.random() < self.drain):
+                self._accept_flit(port, vc, *port.inbound[vc].popleft())
+                port.credit_return[vc] += 1
+
+    def _accept_flit(self, port, vc, flit, last):
+        port.assembling[vc].append(flit)
+        if last:
+            flits, port.assembling[vc] = port.assembling[vc], []
+            self._packet_in(port.ep, vc, flits)
+
+    def _packet_in(self, src, vc, flits):
+        pkt = decode(flits, vc)
+        for callback in self.on_sent:
+            callback(src, pkt, self.cycle)
+        if pkt.errors and self.lossless:
+            self.error(f"{src}: {pkt}: {', '.join(pkt.errors)}")
+        dst = get_bits(flits[0], 4, 6)
+        if dst not in self.ports:
+            self.error(f"{src}: {pkt} to endpoint {dst}, which has no port")
+            return
+        faults = self.faults[vc]
+        if faults.drop and self.rng.random() < faults.drop:
+            self.dropped[vc] += 1
+            return
+        if faults.corrupt and self.rng.random() < faults.corrupt:
+            self.corrupted[vc] += 1
+            flits = list(flits)
+            k = self.rng.randrange(len(flits))
+            flits[k] ^= 1 << self.rng.randrange(128)
+        ready = self.cycle + faults.delay
+        if faults.jitter:
+            ready += self.rng.randint(0, faults.jitter)
+        if faults.reorder and self.rng.random() < faults.reorder:
+            ready += faults.reorder_delay
+        self.serial += 1
+        transit = Transit(ready, self.serial, src, dst, vc, list(flits), decode(flits, vc))
+        heapq.heappush(self.ports[dst].waiting[vc], transit)
+
+    # to the instances
+    def _give(self, port):
+        out = PortOut()
+        if port.down:
+            return out
+        for vc in (VC_DATA, VC_CTRL):
+            if port.credit_return[vc]:
+                port.credit_return[vc] -= 1
+                out.tx_credit |= 1 << vc
+
+        ready = []
+        for vc in (VC_CTRL, VC_DATA):
+            if not port.credits[vc]:
+                continue
+            if port.sending[vc] is not None:
+                ready.append(vc)
+            elif port.waiting[vc] and port.waiting[vc][0].ready <= self.cycle:
+                ready.append(vc)
+        if not ready:
+            return out
+        if self.interleave and len(ready) > 1:
+            vc = self.rng.choice(ready)
+        else:
+            busy = [v for v in ready if port.sending[v] is not None]
+            vc = busy[0] if busy else ready[0]
+        if port.sending[vc] is None:
+            transit = heapq.heappop(port.waiting[vc])
+            port.sending[vc] = [transit, 0]
+        transit, index = port.sending[vc]
+        out.rx_valid = 1
+        out.rx_vc = vc
+        out.rx_flit = transit.flits[index]
+        out.rx_last = int(index == len(transit.flits) - 1)
+        port.credits[vc] -= 1
+        port.sent_flits[vc] += 1
+        if out.rx_last:
+            port.sending[vc] = None
+            for callback in self.on_arrived:
+                callback(port.ep, transit.packet, self.cycle + 1)
+        else:
+            port.sending[vc][1] = index + 1
+        return out

@@ -1,0 +1,308 @@
+from collections import deque
+from dataclasses import dataclass, field
+
+from .codec import (
+    SEQ_MOD,
+    TYPE_DATA,
+    TYPE_NAK,
+    TYPE_SACK,
+    TYPE_TCLOSE,
+    event_tick,
+    seq_sub,
+    tick_after,
+    tick_at_or_after,
+    tick_sub,
+)
+from .refmodel import SendStream
+
+
+class CheckError(AssertionError):
+    pass
+
+
+def unwrap(seq, near):
+    """Absolute sequence index of a 16-bit sequence, taken nearest to index near."""
+    diff = seq_sub(seq, near % SEQ_MOD)
+    if diff >= SEQ_MOD // 2:
+        diff -= SEQ_MOD
+    return near + diff
+
+
+@dataclass
+class StreamRecord:
+    """What the wire showed of one (source, core, destination) stream."""
+
+    queue: deque = field(default_factory=deque)  # (event, emit tick) accepted, not yet packed
+    sent: dict = field(default_factory=dict)  # absolute index -> events
+    emit: dict = field(default_factory=dict)  # absolute index -> emit tick
+    arrived: dict = field(default_factory=dict)  # absolute index -> first arrival time
+    next_new: int = 0
+    acks: SendStream = field(default_factory=SendStream)
+    ack_checked: int = 0
+    release_checked: int = 0
+    retransmissions: int = 0
+
+
+@dataclass
+class CloseRecord:
+    """Tick-closes from one peer as they arrived at one receiver."""
+
+    history: list = field(default_factory=list)  # (time, tick, next_seqs)
+    sent_ticks: set = field(default_factory=set)
+
+
+class Scoreboard:
+    """End-to-end checks over every instance of a system, fed by the drivers, the router and the sinks."""
+
+    def __init__(self, models, log=None):
+        self.models = models  # endpoint -> InstanceModel
+        self.log = log
+        self.errors = []
+        self.expected = {ep: {} for ep in models}  # event -> delivered count
+        self.streams = {}
+        self.closes = {}
+        self.tick_times = {ep: [] for ep in models}  # (time, tick number) of pulses
+        self.delivered_ticks = {ep: [] for ep in models}
+        self.delivered = {ep: 0 for ep in models}
+        self.pending = {ep: 0 for ep in models}
+        self.packets = {"data": 0, "control": 0, "retransmissions": 0, "events on wire": 0}
+        self.last_tc_ack = {}
+
+    def fail(self, message):
+        self.errors.append(message)
+        if self.log:
+            self.log.error(message)
+
+    def check(self):
+        if self.errors:
+            raise CheckError(f"{len(self.errors)} check failures, first: {self.errors[0]}")
+
+    def stream(self, src, core, dst):
+        return self.streams.setdefault((src, core, dst), StreamRecord())
+
+    def close_record(self, src, dst):
+        return self.closes.setdefault((src, dst), CloseRecord())
+
+    # stimulus side
+    def tick_pulse(self, ep, time, number):
+        self.tick_times[ep].append((time, number))
+
+    def accepted(self, ep, result):
+        if result.drop or result.empty_map:
+            return
+        for dst, event in result.copies:
+            if event in self.expected[dst]:
+                self.fail(f"stimulus reused event {event:#018x}")
+            self.expected[dst][event] = 0
+            self.pending[dst] += 1
+            self.stream(ep, result.port, dst).queue.append((event, result.emit_tick))
+
+    # wire side
+    def packet_sent(self, src, pkt, time):
+        model = self.models.get(src)
+        if pkt.errors:
+            self.fail(f"{src}: bad packet on the wire {pkt}: {', '.join(pkt.errors)}")
+            return
+        h = pkt.header
+        if model is not None and h["src"] != model.local_ep:
+            self.fail(f"{src}: packet with src {h['src']}")
+        if model is not None and h["epoch"] != model.epoch:
+            self.fail(f"{src}: packet with epoch {h['epoch']}, pair epoch {model.epoch}")
+        if pkt.ptype == TYPE_DATA:
+            self.packets["data"] += 1
+            self._data_sent(src, pkt)
+        else:
+            self.packets["control"] += 1
+            if pkt.ptype == TYPE_TCLOSE:
+                self.close_record(src, h["dst"]).sent_ticks.add(pkt.body["tick"])
+            if h.get("tc_ack_valid"):
+                self._tc_ack_sent(src, h["dst"], h["tc_ack_tick"])
+
+    def _data_sent(self, src, pkt):
+        h = pkt.header
+        st = self.stream(src, h["core"], h["dst"])
+        index = unwrap(h["seq"], st.next_new)
+        events = tuple(pkt.events)
+        if index < st.next_new:
+            self.packets["retransmissions"] += 1
+            st.retransmissions += 1
+            if st.sent.get(index) != events or st.emit.get(index) != h["emit_tick"]:
+                self.fail(f"{src}: retransmission of {pkt} differs from the first one")
+            return
+        if index != st.next_new:
+            self.fail(f"{src}: {pkt} skips sequences, next new one is {st.next_new % SEQ_MOD}")
+            return
+        if seq_sub(h["seq"], st.acks.oldest) >= 32:
+            self.fail(f"{src}: {pkt} outside the window, oldest unacknowledged {st.acks.oldest}")
+        st.acks.close()
+        st.next_new += 1
+        st.sent[index] = events
+        st.emit[index] = h["emit_tick"]
+        self.packets["events on wire"] += len(events)
+        for event in events:
+            if not st.queue:
+                self.fail(f"{src}: {pkt} carries event {event:#018x} that was never accepted")
+                return
+            want, emit = st.queue.popleft()
+            if want != event:
+                self.fail(f"{src}: {pkt} carries {event:#018x}, stream order wants {want:#018x}")
+                return
+            if emit != h["emit_tick"]:
+                self.fail(f"{src}: event {event:#018x} of emit tick {emit} in {pkt}")
+
+    def _tc_ack_sent(self, src, dst, tick):
+        rec = self.closes.get((dst, src))
+        seen = [t for _, t, _ in rec.history] if rec else []
+        if tick not in seen:
+            self.fail(f"{src}: acknowledges tick-close {tick} of {dst} that never arrived")
+
+    def packet_arrived(self, dst, pkt, time):
+        if pkt.errors:
+            return
+        h = pkt.header
+        src = h["src"]
+        if pkt.ptype == TYPE_DATA:
+            st = self.stream(src, h["core"], dst)
+            index = unwrap(h["seq"], st.next_new)
+            st.arrived.setdefault(index, time)
+            if h["ack_valid"]:
+                self._ack_arrived(dst, src, h["ack_core"], h["ack_seq"], None)
+        elif pkt.ptype == TYPE_TCLOSE:
+            self.close_record(src, dst).history.append((time, pkt.body["tick"], dict(pkt.next_seqs)))
+        elif pkt.ptype == TYPE_SACK:
+            self._ack_arrived(dst, src, pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"])
+        elif pkt.ptype == TYPE_NAK:
+            st = self.stream(dst, pkt.body["core"], src)
+            first = unwrap(pkt.body["seq"], st.next_new)
+            if first in st.arrived:
+                self.fail(f"{src}: NAK for sequence {pkt.body['seq']} of core {pkt.body['core']}, "
+                          "which had already arrived")
+
+    def _ack_arrived(self, sender, receiver, core, ack, bitmap):
+        """An acknowledgment from receiver for the stream (core, receiver) of sender."""
+        st = self.stream(sender, core, receiver)
+        upto = unwrap(ack, st.next_new)
+        for index in range(max(st.ack_checked, upto - 64), upto):
+            if index not in st.arrived:
+                self.fail(f"{receiver}: acknowledges sequence {index % SEQ_MOD} of stream "
+                          f"({sender}, core {core}) that never arrived")
+                break
+        st.ack_checked = max(st.ack_checked, upto)
+        st.acks.cumulative(ack)
+        if bitmap is not None:
+            for i in range(32):
+                if bitmap >> i & 1 and upto + 1 + i not in st.arrived:
+                    self.fail(f"{receiver}: SACK marks sequence {(ack + 1 + i) % SEQ_MOD} of "
+                              f"stream ({sender}, core {core}) that never arrived")
+            st.acks.selective(ack, bitmap)
+
+    # delivery side
+    def tick_delivered(self, ep, tick, beats, time, error_flag=False):
+        """One tick from the delivery port: beats are (tdata, tkeep, tuser, tlast)."""
+        model = self.models[ep]
+        done = self.delivered_ticks[ep]
+        if done:
+            want = (done[-1] + 1) % 65536
+        else:
+            want = model.release
+        if want is not None and tick != want:
+            self.fail(f"{ep}: tick {tick} delivered, tick {want} expected next")
+        done.append(tick)
+        if error_flag:
+            self.fail(f"{ep}: tick {tick} delivered with the error flag")
+
+        if len(beats) > 1 and any(b[1] == 0 for b in beats):
+            self.fail(f"{ep}: tick {tick} has an empty beat among {len(beats)} beats")
+        for data, keep, user, last in beats:
+            if keep not in (0xFFFF, 0x00FF, 0x0000):
+                self.fail(f"{ep}: tick {tick} beat with TKEEP {keep:#06x}")
+            if user & 0xFFFF != tick:
+                self.fail(f"{ep}: TUSER {user:#x} inside tick {tick}")
+            events = []
+            if keep & 0x00FF:
+                events.append(data & ((1 << 64) - 1))
+            if keep & 0xFF00:
+                events.append(data >> 64)
+            for event in events:
+                self._event_delivered(ep, tick, event)
+        if not beats[-1][3]:
+            self.fail(f"{ep}: tick {tick} does not end with TLAST")
+
+        local = [t for when, t in self.tick_times[ep] if when <= time]
+        if not local or tick_after(tick, local[-1]):
+            self.fail(f"{ep}: tick {tick} delivered before the local tick reached it")
+        self._check_release(ep, tick, time)
+
+    def _event_delivered(self, ep, tick, event):
+        count = self.expected[ep].get(event)
+        if count is None:
+            self.fail(f"{ep}: delivered event {event:#018x} in tick {tick} was never sent to it")
+            return
+        if count:
+            self.fail(f"{ep}: event {event:#018x} delivered again in tick {tick}")
+        if event_tick(event) != tick:
+            self.fail(f"{ep}: event {event:#018x} for tick {event_tick(event)} delivered in tick {tick}")
+        self.expected[ep][event] = count + 1
+        if not count:
+            self.delivered[ep] += 1
+            self.pending[ep] -= 1
+
+    def _check_release(self, ep, tick, time):
+        """Tick must not be released before every peer has closed the tick before it."""
+        model = self.models[ep]
+        before = (tick - 1) % 65536
+        for peer in range(64):
+            if not model.peer_mask >> peer & 1:
+                continue
+            rec = self.closes.get((peer, ep))
+            newest, required = None, {}
+            for when, number, seqs in rec.history if rec else []:
+                if when >= time:
+                    break
+                if newest is None or tick_after(number, newest):
+                    newest = number
+                    required.update(seqs)
+            if newest is None or not tick_at_or_after(newest, before):
+                self.fail(f"{ep}: tick {tick} released without a tick-close for {before} from {peer}")
+                continue
+            for core, need in required.items():
+                st = self.stream(peer, core, ep)
+                upto = unwrap(need, st.next_new)
+                for index in range(st.release_checked, upto):
+                    arrived = st.arrived.get(index)
+                    if arrived is not None and arrived < time:
+                        continue
+                    refused_later = any(
+                        st.arrived.get(k, time) < time and k in st.emit
+                        and tick_after(st.emit[k], before)
+                        for k in range(max(0, index - 32), index + 1)
+                    )
+                    if not refused_later:
+                        self.fail(f"{ep}: tick {tick} released before sequence {index % SEQ_MOD} "
+                                  f"of ({peer}, core {core}) arrived")
+                    break
+                else:
+                    st.release_checked = max(st.release_checked, upto)
+
+    def finish(self, drained=True):
+        """Final checks once traffic has stopped and the last ticks have been delivered."""
+        for ep, table in self.expected.items():
+            done = self.delivered_ticks[ep]
+            last = done[-1] if done else None
+            missing = [e for e, n in table.items() if n == 0
+                       and last is not None and not tick_after(event_tick(e), last)]
+            if missing:
+                self.fail(f"{ep}: {len(missing)} events never delivered in their tick, "
+                          f"first {missing[0]:#018x} for tick {event_tick(missing[0])}")
+            if drained and self.pending[ep] - len(missing):
+                self.fail(f"{ep}: {self.pending[ep] - len(missing)} events still wait for later ticks")
+        for (src, core, dst), st in self.streams.items():
+            if st.queue:
+                self.fail(f"{src}: {len(st.queue)} accepted copies for ({core}, {dst}) never sent")
+
+    def summary(self):
+        return {
+            "expected": sum(len(t) for t in self.expected.values()),
+            "delivered": sum(self.delivered.values()),
+            **self.packets,
+        }
