@@ -4,73 +4,73 @@ module thr_rx
   import thr_pkg::*;
   import thr_rx_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              init_done_i,
-  output logic                              init_done_o,
-  input  thr_cfg_t                          cfg_i,
-  input  logic [TICK_W-1:0]                 cur_tick_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // the tick is read through rel_tick_i, and receiver-not-ready is not sent yet
-  input  logic                              tick_seen_i,
-  // verilator lint_on UNUSEDSIGNAL
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  init_done_i,
+    output logic                  init_done_o,
+    input  thr_cfg_t              cfg_i,
+    input  logic     [TICK_W-1:0] cur_tick_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the tick is read through rel_tick_i, and receiver-not-ready is not sent yet
+    input  logic                  tick_seen_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // link receive
-  input  logic                              link_rx_valid_i,
-  input  logic                              link_rx_vc_i,
-  input  logic                              link_rx_last_i,
-  input  logic [FLIT_W-1:0]                 link_rx_flit_i,
-  output logic [NUM_VC-1:0]                 link_rx_credit_o,
+    // link receive
+    input  logic              link_rx_valid_i,
+    input  logic              link_rx_vc_i,
+    input  logic              link_rx_last_i,
+    input  logic [FLIT_W-1:0] link_rx_flit_i,
+    output logic [NUM_VC-1:0] link_rx_credit_o,
 
-  // acknowledgments for the send contexts
-  output logic                              ack_valid_o,
-  input  logic                              ack_ready_i,
-  output thr_ack_in_t                       ack_o,
+    // acknowledgments for the send contexts
+    output logic        ack_valid_o,
+    input  logic        ack_ready_i,
+    output thr_ack_in_t ack_o,
 
-  // state offered to the transmit side
-  output thr_pb_ack_t [NUM_ENDPOINTS-1:0]   pb_ack_o,
-  output logic                              ctrl_valid_o,
-  input  logic                              ctrl_ready_i,
-  output thr_ctrl_item_t                    ctrl_o,
-  output thr_tick_opt_t [NUM_ENDPOINTS-1:0] tc_newest_o,
-  output logic [NUM_ENDPOINTS-1:0]          tc_ack_due_o,
-  input  logic [NUM_ENDPOINTS-1:0]          tc_ack_clear_i,
-  output logic                              tc_acked_valid_o,
-  output logic [EP_W-1:0]                   tc_acked_ep_o,
-  output logic [TICK_W-1:0]                 tc_acked_tick_o,
+    // state offered to the transmit side
+    output thr_pb_ack_t    [NUM_ENDPOINTS-1:0] pb_ack_o,
+    output logic                               ctrl_valid_o,
+    input  logic                               ctrl_ready_i,
+    output thr_ctrl_item_t                     ctrl_o,
+    output thr_tick_opt_t  [NUM_ENDPOINTS-1:0] tc_newest_o,
+    output logic           [NUM_ENDPOINTS-1:0] tc_ack_due_o,
+    input  logic           [NUM_ENDPOINTS-1:0] tc_ack_clear_i,
+    output logic                               tc_acked_valid_o,
+    output logic           [         EP_W-1:0] tc_acked_ep_o,
+    output logic           [       TICK_W-1:0] tc_acked_tick_o,
 
-  // reorder buffer
-  output logic                              adm_valid_o,
-  input  logic                              adm_ready_i,
-  output thr_rob_adm_t                      adm_o,
-  input  logic                              adm_rsp_valid_i,
-  input  thr_adm_result_e                   adm_rsp_i,
-  output logic [1:0]                        ev_valid_o,
-  input  logic [1:0]                        ev_ready_i,
-  output thr_event_t [1:0]                  ev_o,
-  // verilator lint_off UNUSEDSIGNAL
-  input  logic                              rob_low_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic [TICK_W-1:0]                 rel_tick_i,
-  output thr_tick_opt_t                     closed_o,
+    // reorder buffer
+    output logic                         adm_valid_o,
+    input  logic                         adm_ready_i,
+    output thr_rob_adm_t                 adm_o,
+    input  logic                         adm_rsp_valid_i,
+    input  thr_adm_result_e              adm_rsp_i,
+    output logic            [       1:0] ev_valid_o,
+    input  logic            [       1:0] ev_ready_i,
+    output thr_event_t      [       1:0] ev_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                         rob_low_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic            [TICK_W-1:0] rel_tick_i,
+    output thr_tick_opt_t                closed_o,
 
-  // status
-  output logic                              pkt_rcvd_o,
-  output logic                              flit_rcvd_o,
-  output logic                              rx_drop_valid_o,
-  output thr_err_cause_e                    rx_drop_cause_o,
-  output logic                              rx_accepted_o,
-  output logic                              sack_rcvd_o,
-  output logic                              nak_rcvd_o,
-  output logic                              tclose_rcvd_o,
-  output logic                              rnr_rcvd_o,
-  output logic                              peer_fail_o,
-  output logic                              ecc_cor_o,
-  output logic                              ecc_unc_o,
-  output logic                              parser_err_valid_o,
-  output thr_err_rec_t                      parser_err_rec_o,
-  output logic                              rx_err_valid_o,
-  output thr_err_rec_t                      rx_err_rec_o
+    // status
+    output logic           pkt_rcvd_o,
+    output logic           flit_rcvd_o,
+    output logic           rx_drop_valid_o,
+    output thr_err_cause_e rx_drop_cause_o,
+    output logic           rx_accepted_o,
+    output logic           sack_rcvd_o,
+    output logic           nak_rcvd_o,
+    output logic           tclose_rcvd_o,
+    output logic           rnr_rcvd_o,
+    output logic           peer_fail_o,
+    output logic           ecc_cor_o,
+    output logic           ecc_unc_o,
+    output logic           parser_err_valid_o,
+    output thr_err_rec_t   parser_err_rec_o,
+    output logic           rx_err_valid_o,
+    output thr_err_rec_t   rx_err_rec_o
 );
 
   localparam int unsigned StreamDepth = 8;
@@ -79,169 +79,169 @@ module thr_rx
   localparam int unsigned StreamCountW = $clog2(StreamDepth + 1);
 
   // parser
-  logic                data_good;
-  logic [AHEAD_W-1:0]  data_ahead_min;
-  logic [AHEAD_W-1:0]  data_ahead_max;
-  logic [Vc0PtrW:0]    data_commit_ptr;
-  logic [Vc0PtrW-1:0]  data_rd_addr_a;
-  logic [FLIT_W-1:0]   data_rd_data_a;
-  logic [Vc0PtrW-1:0]  data_rd_addr_b;
-  logic [FLIT_W-1:0]   data_rd_data_b;
-  logic [Vc0FreeW-1:0] data_free;
-  logic                ctrl_ack_valid;
-  logic                ctrl_ack_ready;
-  thr_ack_in_t         ctrl_ack;
-  logic                tc_hdr_valid;
-  thr_rx_tc_hdr_t      tc_hdr;
-  logic                tc_row_valid;
-  thr_rx_tc_row_t      tc_row;
-  logic                tc_lock_valid;
-  logic [EP_W-1:0]     tc_lock_peer;
-  logic                parser_drop_valid;
-  thr_err_cause_e      parser_drop_cause;
+  logic                          data_good;
+  logic           [ AHEAD_W-1:0] data_ahead_min;
+  logic           [ AHEAD_W-1:0] data_ahead_max;
+  logic           [   Vc0PtrW:0] data_commit_ptr;
+  logic           [ Vc0PtrW-1:0] data_rd_addr_a;
+  logic           [  FLIT_W-1:0] data_rd_data_a;
+  logic           [ Vc0PtrW-1:0] data_rd_addr_b;
+  logic           [  FLIT_W-1:0] data_rd_data_b;
+  logic           [Vc0FreeW-1:0] data_free;
+  logic                          ctrl_ack_valid;
+  logic                          ctrl_ack_ready;
+  thr_ack_in_t                   ctrl_ack;
+  logic                          tc_hdr_valid;
+  thr_rx_tc_hdr_t                tc_hdr;
+  logic                          tc_row_valid;
+  thr_rx_tc_row_t                tc_row;
+  logic                          tc_lock_valid;
+  logic           [    EP_W-1:0] tc_lock_peer;
+  logic                          parser_drop_valid;
+  thr_err_cause_e                parser_drop_cause;
 
   thr_rx_parser u_parser (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .init_done_i      (init_done_i),
-    .cfg_i            (cfg_i),
-    .cur_tick_i       (cur_tick_i),
-    .link_rx_valid_i  (link_rx_valid_i),
-    .link_rx_vc_i     (link_rx_vc_i),
-    .link_rx_last_i   (link_rx_last_i),
-    .link_rx_flit_i   (link_rx_flit_i),
-    .link_rx_credit_o (link_rx_credit_o),
-    .data_good_o      (data_good),
-    .data_ahead_min_o (data_ahead_min),
-    .data_ahead_max_o (data_ahead_max),
-    .data_commit_ptr_o(data_commit_ptr),
-    .data_rd_addr_a_i (data_rd_addr_a),
-    .data_rd_data_a_o (data_rd_data_a),
-    .data_rd_addr_b_i (data_rd_addr_b),
-    .data_rd_data_b_o (data_rd_data_b),
-    .data_free_i      (data_free),
-    .ack_valid_o      (ctrl_ack_valid),
-    .ack_ready_i      (ctrl_ack_ready),
-    .ack_o            (ctrl_ack),
-    .tc_hdr_valid_o   (tc_hdr_valid),
-    .tc_hdr_o         (tc_hdr),
-    .tc_row_valid_o   (tc_row_valid),
-    .tc_row_o         (tc_row),
-    .tc_lock_valid_i  (tc_lock_valid),
-    .tc_lock_peer_i   (tc_lock_peer),
-    .tc_acked_valid_o (tc_acked_valid_o),
-    .tc_acked_ep_o    (tc_acked_ep_o),
-    .tc_acked_tick_o  (tc_acked_tick_o),
-    .pkt_rcvd_o       (pkt_rcvd_o),
-    .flit_rcvd_o      (flit_rcvd_o),
-    .drop_valid_o     (parser_drop_valid),
-    .drop_cause_o     (parser_drop_cause),
-    .err_rec_o        (parser_err_rec_o),
-    .sack_rcvd_o      (sack_rcvd_o),
-    .nak_rcvd_o       (nak_rcvd_o),
-    .tclose_rcvd_o    (tclose_rcvd_o),
-    .rnr_rcvd_o       (rnr_rcvd_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_done_i      (init_done_i),
+      .cfg_i            (cfg_i),
+      .cur_tick_i       (cur_tick_i),
+      .link_rx_valid_i  (link_rx_valid_i),
+      .link_rx_vc_i     (link_rx_vc_i),
+      .link_rx_last_i   (link_rx_last_i),
+      .link_rx_flit_i   (link_rx_flit_i),
+      .link_rx_credit_o (link_rx_credit_o),
+      .data_good_o      (data_good),
+      .data_ahead_min_o (data_ahead_min),
+      .data_ahead_max_o (data_ahead_max),
+      .data_commit_ptr_o(data_commit_ptr),
+      .data_rd_addr_a_i (data_rd_addr_a),
+      .data_rd_data_a_o (data_rd_data_a),
+      .data_rd_addr_b_i (data_rd_addr_b),
+      .data_rd_data_b_o (data_rd_data_b),
+      .data_free_i      (data_free),
+      .ack_valid_o      (ctrl_ack_valid),
+      .ack_ready_i      (ctrl_ack_ready),
+      .ack_o            (ctrl_ack),
+      .tc_hdr_valid_o   (tc_hdr_valid),
+      .tc_hdr_o         (tc_hdr),
+      .tc_row_valid_o   (tc_row_valid),
+      .tc_row_o         (tc_row),
+      .tc_lock_valid_i  (tc_lock_valid),
+      .tc_lock_peer_i   (tc_lock_peer),
+      .tc_acked_valid_o (tc_acked_valid_o),
+      .tc_acked_ep_o    (tc_acked_ep_o),
+      .tc_acked_tick_o  (tc_acked_tick_o),
+      .pkt_rcvd_o       (pkt_rcvd_o),
+      .flit_rcvd_o      (flit_rcvd_o),
+      .drop_valid_o     (parser_drop_valid),
+      .drop_cause_o     (parser_drop_cause),
+      .err_rec_o        (parser_err_rec_o),
+      .sack_rcvd_o      (sack_rcvd_o),
+      .nak_rcvd_o       (nak_rcvd_o),
+      .tclose_rcvd_o    (tclose_rcvd_o),
+      .rnr_rcvd_o       (rnr_rcvd_o)
   );
 
   assign parser_err_valid_o = parser_drop_valid;
 
   // data front end and event streamer
-  logic                    data_op_valid;
-  logic                    data_op_ready;
-  thr_rx_op_t              data_op;
-  logic                    stream_valid;
-  thr_rx_stream_t          stream;
-  logic [StreamCountW-1:0] stream_count;
-  logic                    pb_valid;
-  logic                    pb_ready;
-  thr_ack_in_t             pb;
+  logic                              data_op_valid;
+  logic                              data_op_ready;
+  thr_rx_op_t                        data_op;
+  logic                              stream_valid;
+  thr_rx_stream_t                    stream;
+  logic           [StreamCountW-1:0] stream_count;
+  logic                              pb_valid;
+  logic                              pb_ready;
+  thr_ack_in_t                       pb;
 
   thr_rx_data #(
-    .STREAM_DEPTH(StreamDepth)
+      .STREAM_DEPTH(StreamDepth)
   ) u_data (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .cfg_i         (cfg_i),
-    .good_i        (data_good),
-    .ahead_min_i   (data_ahead_min),
-    .ahead_max_i   (data_ahead_max),
-    .commit_ptr_i  (data_commit_ptr),
-    .rd_addr_a_o   (data_rd_addr_a),
-    .rd_data_a_i   (data_rd_data_a),
-    .rd_addr_b_o   (data_rd_addr_b),
-    .rd_data_b_i   (data_rd_data_b),
-    .free_o        (data_free),
-    .op_valid_o    (data_op_valid),
-    .op_ready_i    (data_op_ready),
-    .op_o          (data_op),
-    .stream_valid_i(stream_valid),
-    .stream_i      (stream),
-    .stream_count_o(stream_count),
-    .pb_valid_o    (pb_valid),
-    .pb_ready_i    (pb_ready),
-    .pb_o          (pb),
-    .ev_valid_o    (ev_valid_o),
-    .ev_ready_i    (ev_ready_i),
-    .ev_o          (ev_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .good_i        (data_good),
+      .ahead_min_i   (data_ahead_min),
+      .ahead_max_i   (data_ahead_max),
+      .commit_ptr_i  (data_commit_ptr),
+      .rd_addr_a_o   (data_rd_addr_a),
+      .rd_data_a_i   (data_rd_data_a),
+      .rd_addr_b_o   (data_rd_addr_b),
+      .rd_data_b_i   (data_rd_data_b),
+      .free_o        (data_free),
+      .op_valid_o    (data_op_valid),
+      .op_ready_i    (data_op_ready),
+      .op_o          (data_op),
+      .stream_valid_i(stream_valid),
+      .stream_i      (stream),
+      .stream_count_o(stream_count),
+      .pb_valid_o    (pb_valid),
+      .pb_ready_i    (pb_ready),
+      .pb_o          (pb),
+      .ev_valid_o    (ev_valid_o),
+      .ev_ready_i    (ev_ready_i),
+      .ev_o          (ev_o)
   );
 
   // receive contexts
-  logic                ctx_init_done;
-  logic                req_valid;
-  logic                req_ready;
-  logic [RX_CTX_W-1:0] req_ctx;
-  logic [SEQ_W-1:0]    req_seq;
-  logic                req_done;
-  logic [NUM_ENDPOINTS-1:0] peer_blocked;
-  logic [TICK_W-1:0]   blocked_tick;
-  logic                ctx_drop_valid;
-  logic                ctx_drop_ready;
-  thr_err_cause_e      ctx_drop_cause;
-  logic                ctx_ecc_cor;
-  logic                ctx_ecc_unc;
-  logic                ctx_err_valid;
-  thr_err_rec_t        ctx_err_rec;
+  logic                               ctx_init_done;
+  logic                               req_valid;
+  logic                               req_ready;
+  logic           [     RX_CTX_W-1:0] req_ctx;
+  logic           [        SEQ_W-1:0] req_seq;
+  logic                               req_done;
+  logic           [NUM_ENDPOINTS-1:0] peer_blocked;
+  logic           [       TICK_W-1:0] blocked_tick;
+  logic                               ctx_drop_valid;
+  logic                               ctx_drop_ready;
+  thr_err_cause_e                     ctx_drop_cause;
+  logic                               ctx_ecc_cor;
+  logic                               ctx_ecc_unc;
+  logic                               ctx_err_valid;
+  thr_err_rec_t                       ctx_err_rec;
 
   thr_rx_ctx #(
-    .STREAM_DEPTH(StreamDepth)
+      .STREAM_DEPTH(StreamDepth)
   ) u_ctx (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .init_done_i    (init_done_i),
-    .init_done_o    (ctx_init_done),
-    .cfg_i          (cfg_i),
-    .cur_tick_i     (cur_tick_i),
-    .rel_tick_i     (rel_tick_i),
-    .data_valid_i   (data_op_valid),
-    .data_ready_o   (data_op_ready),
-    .data_op_i      (data_op),
-    .stream_valid_o (stream_valid),
-    .stream_o       (stream),
-    .stream_count_i (stream_count),
-    .req_valid_i    (req_valid),
-    .req_ready_o    (req_ready),
-    .req_ctx_i      (req_ctx),
-    .req_seq_i      (req_seq),
-    .req_done_o     (req_done),
-    .adm_valid_o    (adm_valid_o),
-    .adm_ready_i    (adm_ready_i),
-    .adm_o          (adm_o),
-    .adm_rsp_valid_i(adm_rsp_valid_i),
-    .adm_rsp_i      (adm_rsp_i),
-    .pb_ack_o       (pb_ack_o),
-    .ctrl_valid_o   (ctrl_valid_o),
-    .ctrl_ready_i   (ctrl_ready_i),
-    .ctrl_o         (ctrl_o),
-    .peer_blocked_o (peer_blocked),
-    .blocked_tick_o (blocked_tick),
-    .drop_valid_o   (ctx_drop_valid),
-    .drop_ready_i   (ctx_drop_ready),
-    .drop_cause_o   (ctx_drop_cause),
-    .accepted_o     (rx_accepted_o),
-    .ecc_cor_o      (ctx_ecc_cor),
-    .ecc_unc_o      (ctx_ecc_unc),
-    .err_valid_o    (ctx_err_valid),
-    .err_rec_o      (ctx_err_rec)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done_i),
+      .init_done_o    (ctx_init_done),
+      .cfg_i          (cfg_i),
+      .cur_tick_i     (cur_tick_i),
+      .rel_tick_i     (rel_tick_i),
+      .data_valid_i   (data_op_valid),
+      .data_ready_o   (data_op_ready),
+      .data_op_i      (data_op),
+      .stream_valid_o (stream_valid),
+      .stream_o       (stream),
+      .stream_count_i (stream_count),
+      .req_valid_i    (req_valid),
+      .req_ready_o    (req_ready),
+      .req_ctx_i      (req_ctx),
+      .req_seq_i      (req_seq),
+      .req_done_o     (req_done),
+      .adm_valid_o    (adm_valid_o),
+      .adm_ready_i    (adm_ready_i),
+      .adm_o          (adm_o),
+      .adm_rsp_valid_i(adm_rsp_valid_i),
+      .adm_rsp_i      (adm_rsp_i),
+      .pb_ack_o       (pb_ack_o),
+      .ctrl_valid_o   (ctrl_valid_o),
+      .ctrl_ready_i   (ctrl_ready_i),
+      .ctrl_o         (ctrl_o),
+      .peer_blocked_o (peer_blocked),
+      .blocked_tick_o (blocked_tick),
+      .drop_valid_o   (ctx_drop_valid),
+      .drop_ready_i   (ctx_drop_ready),
+      .drop_cause_o   (ctx_drop_cause),
+      .accepted_o     (rx_accepted_o),
+      .ecc_cor_o      (ctx_ecc_cor),
+      .ecc_unc_o      (ctx_ecc_unc),
+      .err_valid_o    (ctx_err_valid),
+      .err_rec_o      (ctx_err_rec)
   );
 
   // tick tracker, receiving side
@@ -252,32 +252,32 @@ module thr_rx
   thr_err_rec_t tracker_err_rec;
 
   thr_tick_tracker u_tracker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .init_done_o    (tracker_init_done),
-    .cfg_i          (cfg_i),
-    .cur_tick_i     (cur_tick_i),
-    .tc_hdr_valid_i (tc_hdr_valid),
-    .tc_hdr_i       (tc_hdr),
-    .tc_row_valid_i (tc_row_valid),
-    .tc_row_i       (tc_row),
-    .tc_lock_valid_o(tc_lock_valid),
-    .tc_lock_peer_o (tc_lock_peer),
-    .req_valid_o    (req_valid),
-    .req_ready_i    (req_ready),
-    .req_ctx_o      (req_ctx),
-    .req_seq_o      (req_seq),
-    .req_done_i     (req_done),
-    .peer_blocked_i (peer_blocked),
-    .blocked_tick_i (blocked_tick),
-    .closed_o       (closed_o),
-    .tc_newest_o    (tc_newest_o),
-    .tc_ack_due_o   (tc_ack_due_o),
-    .tc_ack_clear_i (tc_ack_clear_i),
-    .ecc_cor_o      (tracker_ecc_cor),
-    .ecc_unc_o      (tracker_ecc_unc),
-    .err_valid_o    (tracker_err_valid),
-    .err_rec_o      (tracker_err_rec)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (tracker_init_done),
+      .cfg_i          (cfg_i),
+      .cur_tick_i     (cur_tick_i),
+      .tc_hdr_valid_i (tc_hdr_valid),
+      .tc_hdr_i       (tc_hdr),
+      .tc_row_valid_i (tc_row_valid),
+      .tc_row_i       (tc_row),
+      .tc_lock_valid_o(tc_lock_valid),
+      .tc_lock_peer_o (tc_lock_peer),
+      .req_valid_o    (req_valid),
+      .req_ready_i    (req_ready),
+      .req_ctx_o      (req_ctx),
+      .req_seq_o      (req_seq),
+      .req_done_i     (req_done),
+      .peer_blocked_i (peer_blocked),
+      .blocked_tick_i (blocked_tick),
+      .closed_o       (closed_o),
+      .tc_newest_o    (tc_newest_o),
+      .tc_ack_due_o   (tc_ack_due_o),
+      .tc_ack_clear_i (tc_ack_clear_i),
+      .ecc_cor_o      (tracker_ecc_cor),
+      .ecc_unc_o      (tracker_ecc_unc),
+      .err_valid_o    (tracker_err_valid),
+      .err_rec_o      (tracker_err_rec)
   );
 
   assign init_done_o = ctx_init_done && tracker_init_done;
@@ -313,7 +313,7 @@ module thr_rx
   // drop reports, the parser's cannot wait
   assign rx_drop_valid_o = parser_drop_valid || ctx_drop_valid;
   assign rx_drop_cause_o = parser_drop_valid ? parser_drop_cause : ctx_drop_cause;
-  assign ctx_drop_ready = !parser_drop_valid;
+  assign ctx_drop_ready  = !parser_drop_valid;
 
   // ecc events from both RAMs, a second one in the same cycle waits a cycle
   logic         cor_held_q;

@@ -4,61 +4,61 @@ module thr_rx_ctx
   import thr_pkg::*;
   import thr_rx_pkg::*;
 #(
-  parameter int unsigned STREAM_DEPTH = 8,
-  localparam int unsigned StreamCountW = $clog2(STREAM_DEPTH + 1)
+    parameter  int unsigned STREAM_DEPTH = 8,
+    localparam int unsigned StreamCountW = $clog2(STREAM_DEPTH + 1)
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              init_done_i,
-  output logic                              init_done_o,
-  // verilator lint_off UNUSEDSIGNAL
-  // the shared settings carry every unit's fields
-  input  thr_cfg_t                          cfg_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic [TICK_W-1:0]                 cur_tick_i,
-  input  logic [TICK_W-1:0]                 rel_tick_i,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  init_done_i,
+    output logic                  init_done_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // the shared settings carry every unit's fields
+    input  thr_cfg_t              cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic     [TICK_W-1:0] cur_tick_i,
+    input  logic     [TICK_W-1:0] rel_tick_i,
 
-  // data packet headers
-  input  logic                              data_valid_i,
-  output logic                              data_ready_o,
-  input  thr_rx_op_t                        data_op_i,
-  output logic                              stream_valid_o,
-  output thr_rx_stream_t                    stream_o,
-  input  logic [StreamCountW-1:0]           stream_count_i,
+    // data packet headers
+    input  logic                              data_valid_i,
+    output logic                              data_ready_o,
+    input  thr_rx_op_t                        data_op_i,
+    output logic                              stream_valid_o,
+    output thr_rx_stream_t                    stream_o,
+    input  logic           [StreamCountW-1:0] stream_count_i,
 
-  // requirement writes from the tick tracker
-  input  logic                              req_valid_i,
-  output logic                              req_ready_o,
-  input  logic [RX_CTX_W-1:0]               req_ctx_i,
-  input  logic [SEQ_W-1:0]                  req_seq_i,
-  output logic                              req_done_o,
+    // requirement writes from the tick tracker
+    input  logic                req_valid_i,
+    output logic                req_ready_o,
+    input  logic [RX_CTX_W-1:0] req_ctx_i,
+    input  logic [   SEQ_W-1:0] req_seq_i,
+    output logic                req_done_o,
 
-  // reorder buffer admission
-  output logic                              adm_valid_o,
-  input  logic                              adm_ready_i,
-  output thr_rob_adm_t                      adm_o,
-  input  logic                              adm_rsp_valid_i,
-  input  thr_adm_result_e                   adm_rsp_i,
+    // reorder buffer admission
+    output logic            adm_valid_o,
+    input  logic            adm_ready_i,
+    output thr_rob_adm_t    adm_o,
+    input  logic            adm_rsp_valid_i,
+    input  thr_adm_result_e adm_rsp_i,
 
-  // transmit side
-  output thr_pb_ack_t [NUM_ENDPOINTS-1:0]   pb_ack_o,
-  output logic                              ctrl_valid_o,
-  input  logic                              ctrl_ready_i,
-  output thr_ctrl_item_t                    ctrl_o,
+    // transmit side
+    output thr_pb_ack_t    [NUM_ENDPOINTS-1:0] pb_ack_o,
+    output logic                               ctrl_valid_o,
+    input  logic                               ctrl_ready_i,
+    output thr_ctrl_item_t                     ctrl_o,
 
-  // closure summary
-  output logic [NUM_ENDPOINTS-1:0]          peer_blocked_o,
-  output logic [TICK_W-1:0]                 blocked_tick_o,
+    // closure summary
+    output logic [NUM_ENDPOINTS-1:0] peer_blocked_o,
+    output logic [       TICK_W-1:0] blocked_tick_o,
 
-  // status
-  output logic                              drop_valid_o,
-  input  logic                              drop_ready_i,
-  output thr_err_cause_e                    drop_cause_o,
-  output logic                              accepted_o,
-  output logic                              ecc_cor_o,
-  output logic                              ecc_unc_o,
-  output logic                              err_valid_o,
-  output thr_err_rec_t                      err_rec_o
+    // status
+    output logic           drop_valid_o,
+    input  logic           drop_ready_i,
+    output thr_err_cause_e drop_cause_o,
+    output logic           accepted_o,
+    output logic           ecc_cor_o,
+    output logic           ecc_unc_o,
+    output logic           err_valid_o,
+    output thr_err_rec_t   err_rec_o
 );
 
   localparam int unsigned DropDepth = 8;
@@ -99,89 +99,89 @@ module thr_rx_ctx
   // verilator lint_on UNUSEDSIGNAL
 
   // status bitmaps, one bit per context
-  ctx_bits_t sack_due_q;
-  ctx_bits_t nak_due_q;
-  ctx_bits_t age_new_q;
-  ctx_bits_t age_old_q;
-  ctx_bits_t blocked_q;
-  ctx_bits_t guarded_q;
-  ctx_bits_t recheck_q;
+  ctx_bits_t                       sack_due_q;
+  ctx_bits_t                       nak_due_q;
+  ctx_bits_t                       age_new_q;
+  ctx_bits_t                       age_old_q;
+  ctx_bits_t                       blocked_q;
+  ctx_bits_t                       guarded_q;
+  ctx_bits_t                       recheck_q;
 
   // pipeline registers
-  logic        r1_valid_q;
-  thr_rx_op_t  r1_op_q;
-  logic        r2_valid_q;
-  thr_rx_op_t  r2_op_q;
-  thr_rx_ctx_t r2_ctx_q;
-  logic        r3_valid_q;
-  thr_rx_op_t  r3_op_q;
-  thr_rx_ctx_t r3_ctx_q;
-  thr_rx_dec_e r3_dec_q;
-  logic [DIST_W-1:0] r3_dist_q;
-  logic        r4_valid_q;
+  logic                            r1_valid_q;
+  thr_rx_op_t                      r1_op_q;
+  logic                            r2_valid_q;
+  thr_rx_op_t                      r2_op_q;
+  thr_rx_ctx_t                     r2_ctx_q;
+  logic                            r3_valid_q;
+  thr_rx_op_t                      r3_op_q;
+  thr_rx_ctx_t                     r3_ctx_q;
+  thr_rx_dec_e                     r3_dec_q;
+  logic           [    DIST_W-1:0] r3_dist_q;
+  logic                            r4_valid_q;
   // verilator lint_off UNUSEDSIGNAL
   // the last stage needs only the kind, the context and the length
-  thr_rx_op_t  r4_op_q;
+  thr_rx_op_t                      r4_op_q;
   // verilator lint_on UNUSEDSIGNAL
-  thr_rx_dec_e r4_dec_q;
-  thr_rx_ctx_t r4_ok_q;
-  thr_rx_ctx_t r4_refused_q;
-  logic        r4_sack_q;
-  logic        r4_nak_q;
-  logic        r4_item_nak_q;
-  thr_ctrl_item_t r4_item_q;
-  logic        wb_valid_q;
-  logic [RX_CTX_W-1:0] wb_ctx_q;
-  thr_rx_ctx_t wb_word_q;
+  thr_rx_dec_e                     r4_dec_q;
+  thr_rx_ctx_t                     r4_ok_q;
+  thr_rx_ctx_t                     r4_refused_q;
+  logic                            r4_sack_q;
+  logic                            r4_nak_q;
+  logic                            r4_item_nak_q;
+  thr_ctrl_item_t                  r4_item_q;
+  logic                            wb_valid_q;
+  logic           [  RX_CTX_W-1:0] wb_ctx_q;
+  thr_rx_ctx_t                     wb_word_q;
 
-  logic        r1_stall;
-  logic        r2_stall;
-  logic        r3_stall;
-  thr_rx_ctx_t s4_word;
-  logic        s4_accepted;
-  logic        s4_refused;
+  logic                            r1_stall;
+  logic                            r2_stall;
+  logic                            r3_stall;
+  thr_rx_ctx_t                     s4_word;
+  logic                            s4_accepted;
+  logic                            s4_refused;
 
   // arbitration
-  logic [InflightW-1:0]  data_inflight_q;
-  logic                  build_busy_q;
-  logic                  recheck_busy_q;
-  logic [1:0]            turn_q;
-  logic [DropCountW-1:0] drop_count;
-  logic [CtrlCountW-1:0] ctrl_count;
-  logic                  due_valid;
-  logic [RX_CTX_W-1:0]   due_ctx;
-  logic                  recheck_valid;
-  logic [RX_CTX_W-1:0]   recheck_ctx;
-  logic                  data_ok;
-  logic                  build_ok;
-  logic                  recheck_ok;
-  logic                  issue;
-  logic                  grant_data;
-  logic                  grant_req;
-  logic                  grant_build;
-  logic                  grant_recheck;
-  thr_rx_op_t            issue_op;
+  logic           [ InflightW-1:0] data_inflight_q;
+  logic                            build_busy_q;
+  logic                            recheck_busy_q;
+  logic           [           1:0] turn_q;
+  logic           [DropCountW-1:0] drop_count;
+  logic           [CtrlCountW-1:0] ctrl_count;
+  logic                            due_valid;
+  logic           [  RX_CTX_W-1:0] due_ctx;
+  logic                            recheck_valid;
+  logic           [  RX_CTX_W-1:0] recheck_ctx;
+  logic                            data_ok;
+  logic                            build_ok;
+  logic                            recheck_ok;
+  logic                            issue;
+  logic                            grant_data;
+  logic                            grant_req;
+  logic                            grant_build;
+  logic                            grant_recheck;
+  thr_rx_op_t                      issue_op;
 
   thr_rx_scan #(
-    .ENTRIES(NUM_RX_CTX)
+      .ENTRIES(NUM_RX_CTX)
   ) u_due_scan (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .pending_i   (sack_due_q | nak_due_q),
-    .cand_valid_o(due_valid),
-    .cand_o      (due_ctx),
-    .take_i      (grant_build)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pending_i   (sack_due_q | nak_due_q),
+      .cand_valid_o(due_valid),
+      .cand_o      (due_ctx),
+      .take_i      (grant_build)
   );
 
   thr_rx_scan #(
-    .ENTRIES(NUM_RX_CTX)
+      .ENTRIES(NUM_RX_CTX)
   ) u_recheck_scan (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .pending_i   (recheck_q),
-    .cand_valid_o(recheck_valid),
-    .cand_o      (recheck_ctx),
-    .take_i      (grant_recheck)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pending_i   (recheck_q),
+      .cand_valid_o(recheck_valid),
+      .cand_o      (recheck_ctx),
+      .take_i      (grant_recheck)
   );
 
   assign data_ok = data_valid_i &&
@@ -234,49 +234,49 @@ module thr_rx_ctx
       issue_op = data_op_i;
     end else if (grant_req) begin
       issue_op.kind = OP_REQ;
-      issue_op.ctx = req_ctx_i;
-      issue_op.seq = req_seq_i;
+      issue_op.ctx  = req_ctx_i;
+      issue_op.seq  = req_seq_i;
     end else if (grant_build) begin
       issue_op.kind = OP_BUILD;
-      issue_op.ctx = due_ctx;
+      issue_op.ctx  = due_ctx;
     end else begin
       issue_op.kind = OP_EVAL;
-      issue_op.ctx = recheck_ctx;
+      issue_op.ctx  = recheck_ctx;
     end
   end
 
   assign data_ready_o = grant_data;
-  assign req_ready_o = grant_req;
+  assign req_ready_o  = grant_req;
 
   // context RAM
-  logic                ram_rd_req;
-  logic [RX_CTX_W-1:0] ram_rd_addr;
-  thr_rx_ctx_t         ram_rd_data;
-  logic                ram_cor;
-  logic                ram_unc;
-  logic [RX_CTX_W-1:0] ram_err_addr;
+  logic                       ram_rd_req;
+  logic        [RX_CTX_W-1:0] ram_rd_addr;
+  thr_rx_ctx_t                ram_rd_data;
+  logic                       ram_cor;
+  logic                       ram_unc;
+  logic        [RX_CTX_W-1:0] ram_err_addr;
 
   assign ram_rd_req = r1_stall || (issue && (grant_data || grant_req || grant_build || grant_recheck));
   assign ram_rd_addr = r1_stall ? r1_op_q.ctx : issue_op.ctx;
 
   thr_ecc_ram #(
-    .WORDS   (NUM_RX_CTX),
-    .WIDTH   (CTX_WORD_W),
-    .TWO_PORT(1)
+      .WORDS   (NUM_RX_CTX),
+      .WIDTH   (CTX_WORD_W),
+      .TWO_PORT(1)
   ) u_ram (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .init_done_o(init_done_o),
-    .rd_req_i   (ram_rd_req),
-    .rd_addr_i  (ram_rd_addr),
-    .rd_data_o  (ram_rd_data),
-    .wr_req_i   (r4_valid_q),
-    .wr_addr_i  (r4_op_q.ctx),
-    .wr_data_i  (s4_word),
-    .err_cor_o  (ram_cor),
-    .err_unc_o  (ram_unc),
-    .err_addr_o (ram_err_addr),
-    .inj_mask_i ('0)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(init_done_o),
+      .rd_req_i   (ram_rd_req),
+      .rd_addr_i  (ram_rd_addr),
+      .rd_data_o  (ram_rd_data),
+      .wr_req_i   (r4_valid_q),
+      .wr_addr_i  (r4_op_q.ctx),
+      .wr_data_i  (s4_word),
+      .err_cor_o  (ram_cor),
+      .err_unc_o  (ram_unc),
+      .err_addr_o (ram_err_addr),
+      .inj_mask_i ('0)
   );
 
   // stage 1: read returns, picks up writes the read missed
@@ -288,7 +288,7 @@ module thr_rx_ctx
   assign s4_hits_r1 = r4_valid_q && r4_op_q.ctx == r1_op_q.ctx;
   assign wb_hits_r1 = wb_valid_q && wb_ctx_q == r1_op_q.ctx;
   assign s4_hits_r2 = r4_valid_q && r4_op_q.ctx == r2_op_q.ctx;
-  assign r1_stall = r1_valid_q && r2_valid_q && r2_stall;
+  assign r1_stall   = r1_valid_q && r2_valid_q && r2_stall;
 
   always_comb begin
     if (s4_hits_r1) r2_load = s4_word;
@@ -319,13 +319,13 @@ module thr_rx_ctx
   end
 
   // stage 2: classify, with the word being written this cycle forwarded
-  thr_rx_ctx_t       s2_ctx;
-  logic [SEQ_W-1:0]  s2_dist;
-  thr_rx_dec_e       s2_dec;
+  thr_rx_ctx_t             s2_ctx;
+  logic        [SEQ_W-1:0] s2_dist;
+  thr_rx_dec_e             s2_dec;
 
   assign r2_stall = r2_valid_q && (r3_stall || (r3_valid_q && r3_op_q.ctx == r2_op_q.ctx));
-  assign s2_ctx = s4_hits_r2 ? s4_word : r2_ctx_q;
-  assign s2_dist = r2_op_q.seq - s2_ctx.expected;
+  assign s2_ctx   = s4_hits_r2 ? s4_word : r2_ctx_q;
+  assign s2_dist  = r2_op_q.seq - s2_ctx.expected;
 
   always_comb begin
     s2_dec = DEC_PASS;
@@ -335,7 +335,7 @@ module thr_rx_ctx
       end else if (s2_dist == '0) begin
         s2_dec = DEC_CAND;
       end else if (s2_dist < SEQ_W'(WINDOW)) begin
-        s2_dec = s2_ctx.received[DIST_W'(s2_dist - 1'b1)] ? DEC_DUP : DEC_CAND;
+        s2_dec = s2_ctx.received[DIST_W'(s2_dist-1'b1)] ? DEC_DUP : DEC_CAND;
       end else if (s2_dist[SEQ_W-1]) begin
         s2_dec = DEC_DUP;
       end else begin
@@ -361,17 +361,17 @@ module thr_rx_ctx
   end
 
   // stage 3: admission request and both possible outcomes
-  logic [NAK_TIME_W-1:0] now_q;
-  thr_rx_ctx_t           s3_ok;
-  thr_rx_ctx_t           s3_refused;
-  logic                  s3_sack;
-  logic                  s3_nak;
-  logic                  s3_item_nak;
-  thr_ctrl_item_t        s3_item;
-  logic [WINDOW-1:0]     s3_window;
-  logic [DIST_W:0]       s3_advance;
-  logic [ACK_COUNT_W:0]  s3_count;
-  logic                  s3_recent_nak;
+  logic           [NAK_TIME_W-1:0] now_q;
+  thr_rx_ctx_t                     s3_ok;
+  thr_rx_ctx_t                     s3_refused;
+  logic                            s3_sack;
+  logic                            s3_nak;
+  logic                            s3_item_nak;
+  thr_ctrl_item_t                  s3_item;
+  logic           [    WINDOW-1:0] s3_window;
+  logic           [      DIST_W:0] s3_advance;
+  logic           [ ACK_COUNT_W:0] s3_count;
+  logic                            s3_recent_nak;
 
   assign r3_stall = r3_valid_q && r3_dec_q == DEC_CAND && !adm_ready_i;
   assign adm_valid_o = r3_valid_q && r3_dec_q == DEC_CAND;
@@ -398,8 +398,8 @@ module thr_rx_ctx
     s3_item.peer = r3_op_q.ctx[RX_CTX_W-1:CORE_W];
     s3_item.core = r3_op_q.ctx[CORE_W-1:0];
     s3_item.seq = r3_ctx_q.expected;
-    s3_item.bitmap = s3_item_nak ? {1'b0, missing_below_top(r3_ctx_q.received)} :
-        {1'b0, r3_ctx_q.received};
+    s3_item.bitmap = s3_item_nak ?
+        {1'b0, missing_below_top(r3_ctx_q.received)} : {1'b0, r3_ctx_q.received};
     unique case (r3_op_q.kind)
       OP_DATA: begin
         if (r3_dec_q == DEC_DUP) begin
@@ -424,11 +424,11 @@ module thr_rx_ctx
           // refused
           if (r3_dist_q == '0) begin
             s3_refused.refused_valid = 1'b1;
-            s3_refused.refused_tick = r3_op_q.emit_tick;
+            s3_refused.refused_tick  = r3_op_q.emit_tick;
           end
         end
       end
-      OP_REQ: s3_ok.required = r3_op_q.seq;
+      OP_REQ:  s3_ok.required = r3_op_q.seq;
       OP_BUILD: begin
         if (!s3_item_nak) s3_ok.sack_count = '0;
       end
@@ -461,12 +461,12 @@ module thr_rx_ctx
   end
 
   // stage 4: admission answer, write back
-  logic          s4_data;
-  logic          s4_build;
-  logic          s4_item_due;
-  logic          s4_drop;
-  thr_err_cause_e s4_cause;
-  logic [EP_W-1:0] s4_peer;
+  logic                      s4_data;
+  logic                      s4_build;
+  logic                      s4_item_due;
+  logic                      s4_drop;
+  thr_err_cause_e            s4_cause;
+  logic           [EP_W-1:0] s4_peer;
 
   assign s4_data = r4_valid_q && r4_op_q.kind == OP_DATA;
   assign s4_build = r4_valid_q && r4_op_q.kind == OP_BUILD;
@@ -477,7 +477,7 @@ module thr_rx_ctx
   assign s4_item_due = r4_item_nak_q ? nak_due_q[r4_op_q.ctx] : sack_due_q[r4_op_q.ctx];
 
   always_comb begin
-    s4_drop = s4_data && r4_dec_q != DEC_CAND;
+    s4_drop  = s4_data && r4_dec_q != DEC_CAND;
     s4_cause = ERR_NONE;
     unique case (r4_dec_q)
       DEC_EPOCH: s4_cause = ERR_EPOCH;
@@ -491,12 +491,12 @@ module thr_rx_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;
-      wb_ctx_q <= '0;
-      wb_word_q <= '0;
+      wb_ctx_q   <= '0;
+      wb_word_q  <= '0;
     end else begin
       wb_valid_q <= r4_valid_q;
-      wb_ctx_q <= r4_op_q.ctx;
-      wb_word_q <= s4_word;
+      wb_ctx_q   <= r4_op_q.ctx;
+      wb_word_q  <= s4_word;
     end
   end
 
@@ -535,40 +535,40 @@ module thr_rx_ctx
   assign drop_cause_o = thr_err_cause_e'(drop_cause_bits);
 
   thr_fifo #(
-    .WIDTH($bits(thr_err_cause_e)),
-    .DEPTH(DropDepth)
+      .WIDTH($bits(thr_err_cause_e)),
+      .DEPTH(DropDepth)
   ) u_drop (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(s4_drop),
-    // issue is held back while the drops in flight could fill it
-    // verilator lint_off PINCONNECTEMPTY
-    .push_ready_o(),
-    // verilator lint_on PINCONNECTEMPTY
-    .push_data_i (s4_cause),
-    .pop_valid_o (drop_valid_o),
-    .pop_ready_i (drop_ready_i),
-    .pop_data_o  (drop_cause_bits),
-    .count_o     (drop_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(s4_drop),
+      // issue is held back while the drops in flight could fill it
+      // verilator lint_off PINCONNECTEMPTY
+      .push_ready_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .push_data_i (s4_cause),
+      .pop_valid_o (drop_valid_o),
+      .pop_ready_i (drop_ready_i),
+      .pop_data_o  (drop_cause_bits),
+      .count_o     (drop_count)
   );
 
   // built control items
   thr_fifo #(
-    .WIDTH($bits(thr_ctrl_item_t)),
-    .DEPTH(CtrlDepth)
+      .WIDTH($bits(thr_ctrl_item_t)),
+      .DEPTH(CtrlDepth)
   ) u_ctrl (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(s4_build && s4_item_due),
-    // a build is issued only with room for its item
-    // verilator lint_off PINCONNECTEMPTY
-    .push_ready_o(),
-    // verilator lint_on PINCONNECTEMPTY
-    .push_data_i (r4_item_q),
-    .pop_valid_o (ctrl_valid_o),
-    .pop_ready_i (ctrl_ready_i),
-    .pop_data_o  (ctrl_o),
-    .count_o     (ctrl_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(s4_build && s4_item_due),
+      // a build is issued only with room for its item
+      // verilator lint_off PINCONNECTEMPTY
+      .push_ready_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .push_data_i (r4_item_q),
+      .pop_valid_o (ctrl_valid_o),
+      .pop_ready_i (ctrl_ready_i),
+      .pop_data_o  (ctrl_o),
+      .count_o     (ctrl_count)
   );
 
   // piggyback state and receiver-not-ready flags
@@ -580,13 +580,13 @@ module thr_rx_ctx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pb_ack_q <= '0;
+      pb_ack_q  <= '0;
       rnr_due_q <= '0;
     end else begin
       if (s4_accepted) begin
         pb_ack_q[s4_peer].valid <= 1'b1;
-        pb_ack_q[s4_peer].core <= WIRE_CORE_W'(r4_op_q.ctx[CORE_W-1:0]);
-        pb_ack_q[s4_peer].seq <= s4_word.expected;
+        pb_ack_q[s4_peer].core  <= WIRE_CORE_W'(r4_op_q.ctx[CORE_W-1:0]);
+        pb_ack_q[s4_peer].seq   <= s4_word.expected;
       end
       if (s4_refused) begin
         rnr_due_q[s4_peer] <= 1'b1;
@@ -617,18 +617,18 @@ module thr_rx_ctx
   end
 
   // bitmap updates
-  logic [TICK_W-1:0] tick_now;
-  logic [TICK_W-1:0] tick_q;
-  logic              tick_changed;
-  ctx_bits_t         s4_onehot;
-  ctx_bits_t         sack_set;
-  ctx_bits_t         sack_clear;
-  ctx_bits_t         nak_set;
-  ctx_bits_t         nak_clear;
-  ctx_bits_t         age_set;
-  ctx_bits_t         newly_guarded;
-  logic              s4_blocks;
-  logic              s4_guarded;
+  logic      [TICK_W-1:0] tick_now;
+  logic      [TICK_W-1:0] tick_q;
+  logic                   tick_changed;
+  ctx_bits_t              s4_onehot;
+  ctx_bits_t              sack_set;
+  ctx_bits_t              sack_clear;
+  ctx_bits_t              nak_set;
+  ctx_bits_t              nak_clear;
+  ctx_bits_t              age_set;
+  ctx_bits_t              newly_guarded;
+  logic                   s4_blocks;
+  logic                   s4_guarded;
 
   assign tick_now = rel_tick_i - 1'b1;
   assign tick_changed = tick_now != tick_q;
@@ -667,7 +667,7 @@ module thr_rx_ctx
 
   // per-peer summary, one cycle behind the bitmap and carrying the tick it was judged for
   logic [NUM_ENDPOINTS-1:0] peer_blocked_q;
-  logic [TICK_W-1:0]        blocked_tick_q;
+  logic [       TICK_W-1:0] blocked_tick_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -696,12 +696,12 @@ module thr_rx_ctx
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_HANDSHAKE(adm_handshake, adm_valid_o, adm_ready_i, adm_o)
   `THR_ASSERT(adm_answer_timing, adm_rsp_valid_i == (r4_valid_q && r4_dec_q == DEC_CAND))
-  `THR_ASSERT(events_after_ok, stream_valid_o && stream_o.accept |-> adm_rsp_valid_i &&
-              adm_rsp_i == ADM_OK)
+  `THR_ASSERT(events_after_ok,
+              stream_valid_o && stream_o.accept |-> adm_rsp_valid_i && adm_rsp_i == ADM_OK)
   `THR_ASSERT(drop_fifo_room, s4_drop |-> drop_count < DropCountW'(DropDepth))
   `THR_ASSERT(ctrl_fifo_room, s4_build |-> ctrl_count < CtrlCountW'(CtrlDepth))
-  `THR_ASSERT(no_same_context_behind, r2_valid_q && !r2_stall && r3_valid_q |->
-              r3_op_q.ctx != r2_op_q.ctx)
+  `THR_ASSERT(no_same_context_behind,
+              r2_valid_q && !r2_stall && r3_valid_q |-> r3_op_q.ctx != r2_op_q.ctx)
   `THR_ASSERT(data_inflight_bound, data_inflight_q <= InflightW'(4))
   `THR_ASSERT(stream_room, stream_valid_o |-> stream_count_i < StreamCountW'(STREAM_DEPTH))
   `THR_COVER(same_context_back_to_back, r2_valid_q && r3_valid_q && r3_op_q.ctx == r2_op_q.ctx)
@@ -711,8 +711,9 @@ module thr_rx_ctx
 
   // A dropped packet leaves its context as it was.
   // verilator lint_off SYNCASYNCNET
-  `THR_ASSERT(dropped_context_unchanged, r3_valid_q && r3_op_q.kind == OP_DATA &&
-              r3_dec_q inside {DEC_EPOCH, DEC_WINDOW, DEC_DUP} |-> s3_ok == r3_ctx_q)
+  `THR_ASSERT(
+      dropped_context_unchanged,
+      r3_valid_q && r3_op_q.kind == OP_DATA && r3_dec_q inside {DEC_EPOCH, DEC_WINDOW, DEC_DUP} |-> s3_ok == r3_ctx_q)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

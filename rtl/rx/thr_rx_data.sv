@@ -4,48 +4,48 @@ module thr_rx_data
   import thr_pkg::*;
   import thr_rx_pkg::*;
 #(
-  parameter int unsigned STREAM_DEPTH = 8,
-  localparam int unsigned PtrW = $clog2(VC0_CREDITS),
-  localparam int unsigned FreeW = $clog2(MAX_PAYLOAD_FLITS + 2),
-  localparam int unsigned StreamCountW = $clog2(STREAM_DEPTH + 1)
+    parameter int unsigned STREAM_DEPTH = 8,
+    localparam int unsigned PtrW = $clog2(VC0_CREDITS),
+    localparam int unsigned FreeW = $clog2(MAX_PAYLOAD_FLITS + 2),
+    localparam int unsigned StreamCountW = $clog2(STREAM_DEPTH + 1)
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  // verilator lint_off UNUSEDSIGNAL
-  // the shared settings carry every unit's fields, of which only epoch is read here
-  input  thr_cfg_t                  cfg_i,
-  // verilator lint_on UNUSEDSIGNAL
+    input logic     clk_i,
+    input logic     rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // the shared settings carry every unit's fields, of which only epoch is read here
+    input thr_cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // data channel buffer
-  input  logic                      good_i,
-  input  logic [AHEAD_W-1:0]        ahead_min_i,
-  input  logic [AHEAD_W-1:0]        ahead_max_i,
-  input  logic [PtrW:0]             commit_ptr_i,
-  output logic [PtrW-1:0]           rd_addr_a_o,
-  input  logic [FLIT_W-1:0]         rd_data_a_i,
-  output logic [PtrW-1:0]           rd_addr_b_o,
-  input  logic [FLIT_W-1:0]         rd_data_b_i,
-  output logic [FreeW-1:0]          free_o,
+    // data channel buffer
+    input  logic               good_i,
+    input  logic [AHEAD_W-1:0] ahead_min_i,
+    input  logic [AHEAD_W-1:0] ahead_max_i,
+    input  logic [     PtrW:0] commit_ptr_i,
+    output logic [   PtrW-1:0] rd_addr_a_o,
+    input  logic [ FLIT_W-1:0] rd_data_a_i,
+    output logic [   PtrW-1:0] rd_addr_b_o,
+    input  logic [ FLIT_W-1:0] rd_data_b_i,
+    output logic [  FreeW-1:0] free_o,
 
-  // headers to the context pipeline
-  output logic                      op_valid_o,
-  input  logic                      op_ready_i,
-  output thr_rx_op_t                op_o,
+    // headers to the context pipeline
+    output logic       op_valid_o,
+    input  logic       op_ready_i,
+    output thr_rx_op_t op_o,
 
-  // verdicts back in packet order
-  input  logic                      stream_valid_i,
-  input  thr_rx_stream_t            stream_i,
-  output logic [StreamCountW-1:0]   stream_count_o,
+    // verdicts back in packet order
+    input  logic                              stream_valid_i,
+    input  thr_rx_stream_t                    stream_i,
+    output logic           [StreamCountW-1:0] stream_count_o,
 
-  // piggybacked acknowledgments
-  output logic                      pb_valid_o,
-  input  logic                      pb_ready_i,
-  output thr_ack_in_t               pb_o,
+    // piggybacked acknowledgments
+    output logic        pb_valid_o,
+    input  logic        pb_ready_i,
+    output thr_ack_in_t pb_o,
 
-  // events to the reorder buffer
-  output logic [1:0]                ev_valid_o,
-  input  logic [1:0]                ev_ready_i,
-  output thr_event_t [1:0]          ev_o
+    // events to the reorder buffer
+    output logic       [1:0] ev_valid_o,
+    input  logic       [1:0] ev_ready_i,
+    output thr_event_t [1:0] ev_o
 );
 
   localparam int unsigned MetaDepth = VC0_CREDITS / 2;
@@ -60,37 +60,37 @@ module thr_rx_data
   logic                 header_pop;
 
   thr_fifo #(
-    .WIDTH(2 * AHEAD_W),
-    .DEPTH(MetaDepth)
+      .WIDTH(2 * AHEAD_W),
+      .DEPTH(MetaDepth)
   ) u_meta (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(good_i),
-    .push_ready_o(meta_push_ready),
-    .push_data_i ({ahead_max_i, ahead_min_i}),
-    .pop_valid_o (meta_valid),
-    .pop_ready_i (header_pop),
-    .pop_data_o  (meta_data),
-    // one entry per committed packet, bounded by the buffer
-    // verilator lint_off PINCONNECTEMPTY
-    .count_o     ()
-    // verilator lint_on PINCONNECTEMPTY
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(good_i),
+      .push_ready_o(meta_push_ready),
+      .push_data_i ({ahead_max_i, ahead_min_i}),
+      .pop_valid_o (meta_valid),
+      .pop_ready_i (header_pop),
+      .pop_data_o  (meta_data),
+      // one entry per committed packet, bounded by the buffer
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o     ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // header pop and piggyback filter
-  ptr_t              hdr_ptr_q;
+  ptr_t                              hdr_ptr_q;
   // verilator lint_off UNUSEDSIGNAL
   // the crc and the checked fields are not needed past the parser
-  thr_data_hdr_t     hdr;
+  thr_data_hdr_t                     hdr;
   // verilator lint_on UNUSEDSIGNAL
-  logic [EP_W-1:0]   src;
-  logic              hdr_avail;
-  logic              op_valid_q;
-  thr_rx_op_t        op_q;
-  thr_pb_ack_t [NUM_ENDPOINTS-1:0] last_pb_q;
-  thr_pb_ack_t       seen_pb;
-  logic              pb_new;
-  logic              pb_push_ready;
+  logic          [         EP_W-1:0] src;
+  logic                              hdr_avail;
+  logic                              op_valid_q;
+  thr_rx_op_t                        op_q;
+  thr_pb_ack_t   [NUM_ENDPOINTS-1:0] last_pb_q;
+  thr_pb_ack_t                       seen_pb;
+  logic                              pb_new;
+  logic                              pb_push_ready;
 
   assign hdr = rd_data_a_i;
   assign src = hdr.src[EP_W-1:0];
@@ -142,20 +142,20 @@ module thr_rx_data
   assign pb_entry.bitmap = '0;
 
   thr_fifo #(
-    .WIDTH($bits(thr_ack_in_t)),
-    .DEPTH(PbDepth)
+      .WIDTH($bits(thr_ack_in_t)),
+      .DEPTH(PbDepth)
   ) u_pb (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(header_pop && pb_new),
-    .push_ready_o(pb_push_ready),
-    .push_data_i (pb_entry),
-    .pop_valid_o (pb_valid_o),
-    .pop_ready_i (pb_ready_i),
-    .pop_data_o  (pb_o),
-    // verilator lint_off PINCONNECTEMPTY
-    .count_o     ()
-    // verilator lint_on PINCONNECTEMPTY
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(header_pop && pb_new),
+      .push_ready_o(pb_push_ready),
+      .push_data_i (pb_entry),
+      .pop_valid_o (pb_valid_o),
+      .pop_ready_i (pb_ready_i),
+      .pop_data_o  (pb_o),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o     ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // verdicts in packet order
@@ -164,27 +164,27 @@ module thr_rx_data
   logic           head_pop;
 
   thr_fifo #(
-    .WIDTH($bits(thr_rx_stream_t)),
-    .DEPTH(STREAM_DEPTH)
+      .WIDTH($bits(thr_rx_stream_t)),
+      .DEPTH(STREAM_DEPTH)
   ) u_stream (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(stream_valid_i),
-    // the context pipeline counts its own entries in flight against the depth
-    // verilator lint_off PINCONNECTEMPTY
-    .push_ready_o(),
-    // verilator lint_on PINCONNECTEMPTY
-    .push_data_i (stream_i),
-    .pop_valid_o (head_valid),
-    .pop_ready_i (head_pop),
-    .pop_data_o  (head),
-    .count_o     (stream_count_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(stream_valid_i),
+      // the context pipeline counts its own entries in flight against the depth
+      // verilator lint_off PINCONNECTEMPTY
+      .push_ready_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .push_data_i (stream_i),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_pop),
+      .pop_data_o  (head),
+      .count_o     (stream_count_o)
   );
 
   // event streamer, two events per flit
   ptr_t                 pos_q;
   logic                 active_q;
-  logic [NFLITS_W-1:0]  flits_left_q;
+  logic [ NFLITS_W-1:0] flits_left_q;
   logic [NEVENTS_W-1:0] events_left_q;
   logic                 half_q;
   logic                 take0;

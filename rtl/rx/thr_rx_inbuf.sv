@@ -4,38 +4,38 @@ module thr_rx_inbuf
   import thr_pkg::*;
   import thr_rx_pkg::*;
 #(
-  parameter int unsigned CTRL_VC = 0,
-  parameter int unsigned DEPTH = VC0_CREDITS,
-  parameter int unsigned MAX_FLITS = 1 + MAX_PAYLOAD_FLITS,
-  localparam int unsigned PtrW = $clog2(DEPTH),
-  localparam int unsigned FreeW = $clog2(MAX_FLITS + 1)
+    parameter int unsigned CTRL_VC = 0,
+    parameter int unsigned DEPTH = VC0_CREDITS,
+    parameter int unsigned MAX_FLITS = 1 + MAX_PAYLOAD_FLITS,
+    localparam int unsigned PtrW = $clog2(DEPTH),
+    localparam int unsigned FreeW = $clog2(MAX_FLITS + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  init_done_i,
-  input  thr_cfg_t              cfg_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     init_done_i,
+    input thr_cfg_t cfg_i,
 
-  // flits of this channel
-  input  logic                  flit_valid_i,
-  input  logic                  flit_last_i,
-  input  logic [FLIT_W-1:0]     flit_i,
-  output logic                  credit_o,
+    // flits of this channel
+    input  logic              flit_valid_i,
+    input  logic              flit_last_i,
+    input  logic [FLIT_W-1:0] flit_i,
+    output logic              credit_o,
 
-  // checked packets
-  output logic                  good_o,
-  output logic [AHEAD_W-1:0]    good_ahead_min_o,
-  output logic [AHEAD_W-1:0]    good_ahead_max_o,
-  output logic                  bad_o,
-  output thr_err_cause_e        bad_cause_o,
-  output logic [WIRE_EP_W-1:0]  bad_src_o,
+    // checked packets
+    output logic                           good_o,
+    output logic           [  AHEAD_W-1:0] good_ahead_min_o,
+    output logic           [  AHEAD_W-1:0] good_ahead_max_o,
+    output logic                           bad_o,
+    output thr_err_cause_e                 bad_cause_o,
+    output logic           [WIRE_EP_W-1:0] bad_src_o,
 
-  // reader
-  output logic [PtrW:0]         commit_ptr_o,
-  input  logic [PtrW-1:0]       rd_addr_a_i,
-  output logic [FLIT_W-1:0]     rd_data_a_o,
-  input  logic [PtrW-1:0]       rd_addr_b_i,
-  output logic [FLIT_W-1:0]     rd_data_b_o,
-  input  logic [FreeW-1:0]      free_i
+    // reader
+    output logic [    PtrW:0] commit_ptr_o,
+    input  logic [  PtrW-1:0] rd_addr_a_i,
+    output logic [FLIT_W-1:0] rd_data_a_o,
+    input  logic [  PtrW-1:0] rd_addr_b_i,
+    output logic [FLIT_W-1:0] rd_data_b_o,
+    input  logic [ FreeW-1:0] free_i
 );
 
   localparam int unsigned CountW = 4;
@@ -45,68 +45,68 @@ module thr_rx_inbuf
 
   typedef logic [PtrW:0] ptr_t;
 
-  logic [FLIT_W-1:0] mem_q[DEPTH];
+  logic              [  FLIT_W-1:0] mem_q             [DEPTH];
 
-  ptr_t                wr_ptr_q;
-  ptr_t                wr_ptr_d;
-  ptr_t                start_ptr_q;
-  ptr_t                start_ptr_d;
-  ptr_t                commit_ptr_q;
-  ptr_t                free_ptr_q;
-  logic [CountW-1:0]   count_q;
-  logic [CountW-1:0]   count_d;
-  logic                too_long_q;
-  logic                too_long_d;
-  logic [FLIT_W-1:0]   header_q;
-  thr_rx_hdr_check_t   hdr_check_q;
-  logic [CRC_W-1:0]    crc_q;
-  logic [CRC_W-1:0]    crc_d;
-  logic                payload_err_q;
-  logic                payload_err_d;
-  logic [AHEAD_W-1:0]  ahead_min_q;
-  logic [AHEAD_W-1:0]  ahead_min_d;
-  logic [AHEAD_W-1:0]  ahead_max_q;
-  logic [AHEAD_W-1:0]  ahead_max_d;
+  ptr_t                             wr_ptr_q;
+  ptr_t                             wr_ptr_d;
+  ptr_t                             start_ptr_q;
+  ptr_t                             start_ptr_d;
+  ptr_t                             commit_ptr_q;
+  ptr_t                             free_ptr_q;
+  logic              [  CountW-1:0] count_q;
+  logic              [  CountW-1:0] count_d;
+  logic                             too_long_q;
+  logic                             too_long_d;
+  logic              [  FLIT_W-1:0] header_q;
+  thr_rx_hdr_check_t                hdr_check_q;
+  logic              [   CRC_W-1:0] crc_q;
+  logic              [   CRC_W-1:0] crc_d;
+  logic                             payload_err_q;
+  logic                             payload_err_d;
+  logic              [ AHEAD_W-1:0] ahead_min_q;
+  logic              [ AHEAD_W-1:0] ahead_min_d;
+  logic              [ AHEAD_W-1:0] ahead_max_q;
+  logic              [ AHEAD_W-1:0] ahead_max_d;
 
   // check stage
-  logic                chk_valid_q;
-  logic [FLIT_W-1:0]   chk_header_q;
+  logic                             chk_valid_q;
+  logic              [  FLIT_W-1:0] chk_header_q;
   // verilator lint_off UNUSEDSIGNAL
   // the listed count is only needed while the payload arrives
-  thr_rx_hdr_check_t   chk_hdr_check_q;
+  thr_rx_hdr_check_t                chk_hdr_check_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic                chk_payload_err_q;
-  logic                chk_too_long_q;
-  logic [CountW-1:0]   chk_count_q;
-  logic [CRC_W-1:0]    chk_crc_q;
-  ptr_t                chk_start_q;
-  ptr_t                chk_end_q;
-  logic [AHEAD_W-1:0]  chk_ahead_min_q;
-  logic [AHEAD_W-1:0]  chk_ahead_max_q;
+  logic                             chk_payload_err_q;
+  logic                             chk_too_long_q;
+  logic              [  CountW-1:0] chk_count_q;
+  logic              [   CRC_W-1:0] chk_crc_q;
+  ptr_t                             chk_start_q;
+  ptr_t                             chk_end_q;
+  logic              [ AHEAD_W-1:0] chk_ahead_min_q;
+  logic              [ AHEAD_W-1:0] chk_ahead_max_q;
 
-  logic                init_seen_q;
-  logic [CreditW-1:0]  credit_pend_q;
-  logic [CreditW-1:0]  credits_out_q;
+  logic                             init_seen_q;
+  logic              [ CreditW-1:0] credit_pend_q;
+  logic              [ CreditW-1:0] credits_out_q;
 
   // arrival
-  logic                arrive;
-  logic                is_header;
-  logic                store;
-  logic                discard;
-  logic                rollback;
-  ptr_t                write_ptr;
-  thr_rx_hdr_check_t   new_check;
-  thr_rx_hdr_check_t   cur_check;
-  logic [FLIT_W-1:0]   cur_header;
+  logic                             arrive;
+  logic                             is_header;
+  logic                             store;
+  logic                             discard;
+  logic                             rollback;
+  ptr_t                             write_ptr;
+  thr_rx_hdr_check_t                new_check;
+  thr_rx_hdr_check_t                cur_check;
+  logic              [  FLIT_W-1:0] cur_header;
   // verilator lint_off UNUSEDSIGNAL
   // payload checks read only the event count and the emission tick
-  thr_data_hdr_t       cur_data_hdr;
+  thr_data_hdr_t                    cur_data_hdr;
   // verilator lint_on UNUSEDSIGNAL
-  logic [CRC_W-1:0]    crc_payload;
-  logic                flit_err;
-  logic [AHEAD_W-1:0]  flit_ahead_min;
-  logic [AHEAD_W-1:0]  flit_ahead_max;
-  logic [NFLITS_W-1:0] payload_index;
+  logic              [   CRC_W-1:0] crc_payload;
+  logic                             flit_err;
+  logic              [ AHEAD_W-1:0] flit_ahead_min;
+  logic              [ AHEAD_W-1:0] flit_ahead_max;
+  logic              [NFLITS_W-1:0] payload_index;
 
   assign arrive = flit_valid_i && init_seen_q;
   assign is_header = count_q == '0;
@@ -120,11 +120,11 @@ module thr_rx_inbuf
   assign payload_index = NFLITS_W'(count_q - 1'b1);
 
   thr_crc32_step #(
-    .BYTES(FLIT_BYTES)
+      .BYTES(FLIT_BYTES)
   ) u_crc_payload (
-    .crc_i (crc_q),
-    .data_i(flit_i),
-    .crc_o (crc_payload)
+      .crc_i (crc_q),
+      .data_i(flit_i),
+      .crc_o (crc_payload)
   );
 
   // payload field checks
@@ -134,8 +134,14 @@ module thr_rx_inbuf
     if (CTRL_VC != 0) begin
       flit_err = check_tclose_slots(flit_i, payload_index, hdr_check_q.listed);
     end else begin
-      flit_err = check_events(flit_i, payload_index, cur_data_hdr.nevents,
-                              cur_data_hdr.emit_tick, flit_ahead_min, flit_ahead_max);
+      flit_err = check_events(
+        flit_i,
+        payload_index,
+        cur_data_hdr.nevents,
+        cur_data_hdr.emit_tick,
+        flit_ahead_min,
+        flit_ahead_max
+      );
     end
   end
 
@@ -237,23 +243,23 @@ module thr_rx_inbuf
   end
 
   // check stage: crc over the header, then the verdict
-  logic [CRC_W-1:0] crc_header;
-  logic             crc_err;
-  logic             length_err;
-  thr_err_cause_e   cause;
+  logic           [CRC_W-1:0] crc_header;
+  logic                       crc_err;
+  logic                       length_err;
+  thr_err_cause_e             cause;
   // verilator lint_off UNUSEDSIGNAL
   // the verdict reads only the crc and the source
-  thr_data_hdr_t    chk_data_hdr;
+  thr_data_hdr_t              chk_data_hdr;
   // verilator lint_on UNUSEDSIGNAL
 
   assign chk_data_hdr = chk_header_q;
 
   thr_crc32_step #(
-    .BYTES(HDR_CRC_BYTES)
+      .BYTES(HDR_CRC_BYTES)
   ) u_crc_header (
-    .crc_i (chk_crc_q),
-    .data_i(chk_header_q[HDR_CRC_BYTES*8-1:0]),
-    .crc_o (crc_header)
+      .crc_i (chk_crc_q),
+      .data_i(chk_header_q[HDR_CRC_BYTES*8-1:0]),
+      .crc_o (crc_header)
   );
 
   assign crc_err = ~crc_header != chk_data_hdr.crc;
@@ -282,7 +288,7 @@ module thr_rx_inbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_ptr_q <= '0;
-      free_ptr_q <= '0;
+      free_ptr_q   <= '0;
     end else begin
       if (good_o) begin
         commit_ptr_q <= chk_end_q;
@@ -292,8 +298,8 @@ module thr_rx_inbuf
   end
 
   assign commit_ptr_o = commit_ptr_q;
-  assign rd_data_a_o = mem_q[rd_addr_a_i];
-  assign rd_data_b_o = mem_q[rd_addr_b_i];
+  assign rd_data_a_o  = mem_q[rd_addr_a_i];
+  assign rd_data_b_o  = mem_q[rd_addr_b_i];
 
   // credit return, one pulse per cycle
   logic [CreditW-1:0] credit_add;
@@ -304,12 +310,12 @@ module thr_rx_inbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_seen_q <= 1'b0;
+      init_seen_q   <= 1'b0;
       credit_pend_q <= '0;
       credits_out_q <= '0;
     end else begin
       if (!init_seen_q) begin
-        init_seen_q <= init_done_i;
+        init_seen_q   <= init_done_i;
         credit_pend_q <= init_done_i ? CreditW'(DEPTH) : '0;
       end else begin
         credit_pend_q <= credit_pend_q + credit_add - CreditW'(credit_o);
@@ -323,10 +329,11 @@ module thr_rx_inbuf
   `THR_ASSERT(flit_has_credit, flit_valid_i |-> credits_out_q != '0)
   `THR_ASSERT(no_flit_before_init, flit_valid_i |-> init_seen_q)
   `THR_ASSERT(no_overflow, ptr_t'(wr_ptr_q - free_ptr_q) <= ptr_t'(DEPTH))
-  `THR_ASSERT(commit_behind_write, ptr_t'(commit_ptr_q - free_ptr_q) <= ptr_t'(wr_ptr_q - free_ptr_q))
-  `THR_ASSERT(credits_conserved,
-              init_seen_q |-> credit_pend_q + credits_out_q + CreditW'(ptr_t'(wr_ptr_q - free_ptr_q))
-                  == CreditW'(DEPTH))
+  `THR_ASSERT(commit_behind_write,
+              ptr_t'(commit_ptr_q - free_ptr_q) <= ptr_t'(wr_ptr_q - free_ptr_q))
+  `THR_ASSERT(
+      credits_conserved,
+      init_seen_q |-> credit_pend_q + credits_out_q + CreditW'(ptr_t'(wr_ptr_q - free_ptr_q)) == CreditW'(DEPTH))
   `THR_ASSERT(free_within_commit, ptr_t'(free_i) <= ptr_t'(commit_ptr_q - free_ptr_q))
   `THR_ASSERT_KNOWN(flit_valid_known, flit_valid_i)
   `THR_COVER(rollback_with_new_header, rollback && arrive)

@@ -4,59 +4,59 @@ module thr_rx_parser
   import thr_pkg::*;
   import thr_rx_pkg::*;
 #(
-  localparam int unsigned Vc0PtrW = $clog2(VC0_CREDITS),
-  localparam int unsigned Vc0FreeW = $clog2(MAX_PAYLOAD_FLITS + 2)
+    localparam int unsigned Vc0PtrW  = $clog2(VC0_CREDITS),
+    localparam int unsigned Vc0FreeW = $clog2(MAX_PAYLOAD_FLITS + 2)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  init_done_i,
-  input  thr_cfg_t              cfg_i,
-  input  logic [TICK_W-1:0]     cur_tick_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  init_done_i,
+    input thr_cfg_t              cfg_i,
+    input logic     [TICK_W-1:0] cur_tick_i,
 
-  // link receive
-  input  logic                  link_rx_valid_i,
-  input  logic                  link_rx_vc_i,
-  input  logic                  link_rx_last_i,
-  input  logic [FLIT_W-1:0]     link_rx_flit_i,
-  output logic [NUM_VC-1:0]     link_rx_credit_o,
+    // link receive
+    input  logic              link_rx_valid_i,
+    input  logic              link_rx_vc_i,
+    input  logic              link_rx_last_i,
+    input  logic [FLIT_W-1:0] link_rx_flit_i,
+    output logic [NUM_VC-1:0] link_rx_credit_o,
 
-  // data packets, read in place
-  output logic                  data_good_o,
-  output logic [AHEAD_W-1:0]    data_ahead_min_o,
-  output logic [AHEAD_W-1:0]    data_ahead_max_o,
-  output logic [Vc0PtrW:0]      data_commit_ptr_o,
-  input  logic [Vc0PtrW-1:0]    data_rd_addr_a_i,
-  output logic [FLIT_W-1:0]     data_rd_data_a_o,
-  input  logic [Vc0PtrW-1:0]    data_rd_addr_b_i,
-  output logic [FLIT_W-1:0]     data_rd_data_b_o,
-  input  logic [Vc0FreeW-1:0]   data_free_i,
+    // data packets, read in place
+    output logic                data_good_o,
+    output logic [ AHEAD_W-1:0] data_ahead_min_o,
+    output logic [ AHEAD_W-1:0] data_ahead_max_o,
+    output logic [   Vc0PtrW:0] data_commit_ptr_o,
+    input  logic [ Vc0PtrW-1:0] data_rd_addr_a_i,
+    output logic [  FLIT_W-1:0] data_rd_data_a_o,
+    input  logic [ Vc0PtrW-1:0] data_rd_addr_b_i,
+    output logic [  FLIT_W-1:0] data_rd_data_b_o,
+    input  logic [Vc0FreeW-1:0] data_free_i,
 
-  // sack and nak for the send contexts
-  output logic                  ack_valid_o,
-  input  logic                  ack_ready_i,
-  output thr_ack_in_t           ack_o,
+    // sack and nak for the send contexts
+    output logic        ack_valid_o,
+    input  logic        ack_ready_i,
+    output thr_ack_in_t ack_o,
 
-  // tick-close records
-  output logic                  tc_hdr_valid_o,
-  output thr_rx_tc_hdr_t        tc_hdr_o,
-  output logic                  tc_row_valid_o,
-  output thr_rx_tc_row_t        tc_row_o,
-  input  logic                  tc_lock_valid_i,
-  input  logic [EP_W-1:0]       tc_lock_peer_i,
-  output logic                  tc_acked_valid_o,
-  output logic [EP_W-1:0]       tc_acked_ep_o,
-  output logic [TICK_W-1:0]     tc_acked_tick_o,
+    // tick-close records
+    output logic                        tc_hdr_valid_o,
+    output thr_rx_tc_hdr_t              tc_hdr_o,
+    output logic                        tc_row_valid_o,
+    output thr_rx_tc_row_t              tc_row_o,
+    input  logic                        tc_lock_valid_i,
+    input  logic           [  EP_W-1:0] tc_lock_peer_i,
+    output logic                        tc_acked_valid_o,
+    output logic           [  EP_W-1:0] tc_acked_ep_o,
+    output logic           [TICK_W-1:0] tc_acked_tick_o,
 
-  // status
-  output logic                  pkt_rcvd_o,
-  output logic                  flit_rcvd_o,
-  output logic                  drop_valid_o,
-  output thr_err_cause_e        drop_cause_o,
-  output thr_err_rec_t          err_rec_o,
-  output logic                  sack_rcvd_o,
-  output logic                  nak_rcvd_o,
-  output logic                  tclose_rcvd_o,
-  output logic                  rnr_rcvd_o
+    // status
+    output logic           pkt_rcvd_o,
+    output logic           flit_rcvd_o,
+    output logic           drop_valid_o,
+    output thr_err_cause_e drop_cause_o,
+    output thr_err_rec_t   err_rec_o,
+    output logic           sack_rcvd_o,
+    output logic           nak_rcvd_o,
+    output logic           tclose_rcvd_o,
+    output logic           rnr_rcvd_o
 );
 
   localparam int unsigned Vc1PtrW = $clog2(VC1_CREDITS);
@@ -69,76 +69,76 @@ module thr_rx_parser
   assign vc0_valid = link_rx_valid_i && link_rx_vc_i == 1'(VC_DATA);
   assign vc1_valid = link_rx_valid_i && link_rx_vc_i == 1'(VC_CTRL);
 
-  logic                 vc0_bad;
-  thr_err_cause_e       vc0_cause;
-  logic [WIRE_EP_W-1:0] vc0_src;
-  logic                 vc1_good;
-  logic                 vc1_bad;
-  thr_err_cause_e       vc1_cause;
-  logic [WIRE_EP_W-1:0] vc1_src;
-  logic [Vc1PtrW:0]     vc1_commit_ptr;
-  logic [FLIT_W-1:0]    vc1_flit;
-  logic                 vc1_free;
+  logic                           vc0_bad;
+  thr_err_cause_e                 vc0_cause;
+  logic           [WIRE_EP_W-1:0] vc0_src;
+  logic                           vc1_good;
+  logic                           vc1_bad;
+  thr_err_cause_e                 vc1_cause;
+  logic           [WIRE_EP_W-1:0] vc1_src;
+  logic           [    Vc1PtrW:0] vc1_commit_ptr;
+  logic           [   FLIT_W-1:0] vc1_flit;
+  logic                           vc1_free;
 
   thr_rx_inbuf #(
-    .CTRL_VC  (0),
-    .DEPTH    (VC0_CREDITS),
-    .MAX_FLITS(1 + MAX_PAYLOAD_FLITS)
+      .CTRL_VC  (0),
+      .DEPTH    (VC0_CREDITS),
+      .MAX_FLITS(1 + MAX_PAYLOAD_FLITS)
   ) u_vc0 (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .init_done_i     (init_done_i),
-    .cfg_i           (cfg_i),
-    .flit_valid_i    (vc0_valid),
-    .flit_last_i     (link_rx_last_i),
-    .flit_i          (link_rx_flit_i),
-    .credit_o        (link_rx_credit_o[VC_DATA]),
-    .good_o          (data_good_o),
-    .good_ahead_min_o(data_ahead_min_o),
-    .good_ahead_max_o(data_ahead_max_o),
-    .bad_o           (vc0_bad),
-    .bad_cause_o     (vc0_cause),
-    .bad_src_o       (vc0_src),
-    .commit_ptr_o    (data_commit_ptr_o),
-    .rd_addr_a_i     (data_rd_addr_a_i),
-    .rd_data_a_o     (data_rd_data_a_o),
-    .rd_addr_b_i     (data_rd_addr_b_i),
-    .rd_data_b_o     (data_rd_data_b_o),
-    .free_i          (data_free_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
+      .cfg_i           (cfg_i),
+      .flit_valid_i    (vc0_valid),
+      .flit_last_i     (link_rx_last_i),
+      .flit_i          (link_rx_flit_i),
+      .credit_o        (link_rx_credit_o[VC_DATA]),
+      .good_o          (data_good_o),
+      .good_ahead_min_o(data_ahead_min_o),
+      .good_ahead_max_o(data_ahead_max_o),
+      .bad_o           (vc0_bad),
+      .bad_cause_o     (vc0_cause),
+      .bad_src_o       (vc0_src),
+      .commit_ptr_o    (data_commit_ptr_o),
+      .rd_addr_a_i     (data_rd_addr_a_i),
+      .rd_data_a_o     (data_rd_data_a_o),
+      .rd_addr_b_i     (data_rd_addr_b_i),
+      .rd_data_b_o     (data_rd_data_b_o),
+      .free_i          (data_free_i)
   );
 
   logic [Vc1PtrW:0] vc1_rd_ptr_q;
 
   thr_rx_inbuf #(
-    .CTRL_VC  (1),
-    .DEPTH    (VC1_CREDITS),
-    .MAX_FLITS(Vc1MaxFlits)
+      .CTRL_VC  (1),
+      .DEPTH    (VC1_CREDITS),
+      .MAX_FLITS(Vc1MaxFlits)
   ) u_vc1 (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .init_done_i     (init_done_i),
-    .cfg_i           (cfg_i),
-    .flit_valid_i    (vc1_valid),
-    .flit_last_i     (link_rx_last_i),
-    .flit_i          (link_rx_flit_i),
-    .credit_o        (link_rx_credit_o[VC_CTRL]),
-    .good_o          (vc1_good),
-    // control packets carry no events, and the drain reads one flit at a time
-    // verilator lint_off PINCONNECTEMPTY
-    .good_ahead_min_o(),
-    .good_ahead_max_o(),
-    // verilator lint_on PINCONNECTEMPTY
-    .bad_o           (vc1_bad),
-    .bad_cause_o     (vc1_cause),
-    .bad_src_o       (vc1_src),
-    .commit_ptr_o    (vc1_commit_ptr),
-    .rd_addr_a_i     (vc1_rd_ptr_q[Vc1PtrW-1:0]),
-    .rd_data_a_o     (vc1_flit),
-    .rd_addr_b_i     (vc1_rd_ptr_q[Vc1PtrW-1:0]),
-    // verilator lint_off PINCONNECTEMPTY
-    .rd_data_b_o     (),
-    // verilator lint_on PINCONNECTEMPTY
-    .free_i          ($clog2(Vc1MaxFlits + 1)'(vc1_free))
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
+      .cfg_i           (cfg_i),
+      .flit_valid_i    (vc1_valid),
+      .flit_last_i     (link_rx_last_i),
+      .flit_i          (link_rx_flit_i),
+      .credit_o        (link_rx_credit_o[VC_CTRL]),
+      .good_o          (vc1_good),
+      // control packets carry no events, and the drain reads one flit at a time
+      // verilator lint_off PINCONNECTEMPTY
+      .good_ahead_min_o(),
+      .good_ahead_max_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .bad_o           (vc1_bad),
+      .bad_cause_o     (vc1_cause),
+      .bad_src_o       (vc1_src),
+      .commit_ptr_o    (vc1_commit_ptr),
+      .rd_addr_a_i     (vc1_rd_ptr_q[Vc1PtrW-1:0]),
+      .rd_data_a_o     (vc1_flit),
+      .rd_addr_b_i     (vc1_rd_ptr_q[Vc1PtrW-1:0]),
+      // verilator lint_off PINCONNECTEMPTY
+      .rd_data_b_o     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .free_i          ($clog2(Vc1MaxFlits + 1)'(vc1_free))
   );
 
   // verdicts, at most one per cycle since tails arrive on distinct cycles
@@ -153,23 +153,23 @@ module thr_rx_parser
   // control drain, one flit per cycle
   // verilator lint_off UNUSEDSIGNAL
   // views of a checked flit, each read for its own fields
-  thr_ctrl_hdr_t     ctrl_hdr;
-  thr_ack_body_t     ack_body;
-  thr_tclose_body_t  tclose_body;
+  thr_ctrl_hdr_t                   ctrl_hdr;
+  thr_ack_body_t                   ack_body;
+  thr_tclose_body_t                tclose_body;
   // verilator lint_on UNUSEDSIGNAL
-  logic              vc1_avail;
-  logic              in_header;
-  logic              is_ack;
-  logic              is_tclose;
-  logic              locked;
-  logic              stall;
-  logic [EP_W-1:0]   hdr_peer;
-  logic [2:0]        rows_left_q;
-  logic [TC_ROW_W-1:0] row_q;
-  logic [EP_W-1:0]   row_peer_q;
-  logic              ack_valid_q;
-  thr_ack_in_t       ack_q;
-  logic              ack_free;
+  logic                            vc1_avail;
+  logic                            in_header;
+  logic                            is_ack;
+  logic                            is_tclose;
+  logic                            locked;
+  logic                            stall;
+  logic             [    EP_W-1:0] hdr_peer;
+  logic             [         2:0] rows_left_q;
+  logic             [TC_ROW_W-1:0] row_q;
+  logic             [    EP_W-1:0] row_peer_q;
+  logic                            ack_valid_q;
+  thr_ack_in_t                     ack_q;
+  logic                            ack_free;
 
   assign ctrl_hdr = vc1_flit;
   assign ack_body = ctrl_hdr.body;
@@ -186,10 +186,10 @@ module thr_rx_parser
   always_comb begin
     if (in_header) begin
       locked = tc_lock_valid_i && tc_lock_peer_i == hdr_peer;
-      stall = (is_ack && !ack_free) || (is_tclose && locked);
+      stall  = (is_ack && !ack_free) || (is_tclose && locked);
     end else begin
       locked = tc_lock_valid_i && tc_lock_peer_i == row_peer_q;
-      stall = locked;
+      stall  = locked;
     end
   end
 

@@ -100,18 +100,18 @@ package thr_rx_pkg;
   // the header is decoded in every layout, and each check reads only its own fields
   function automatic thr_rx_hdr_check_t check_header(input logic [FLIT_W-1:0] flit,
                                                      input thr_cfg_t cfg, input logic ctrl_vc);
-    thr_data_hdr_t      data;
-    thr_ctrl_hdr_t      ctrl;
-    thr_ack_body_t      ack_body;
-    thr_rnr_body_t      rnr_body;
-    thr_tclose_body_t   tclose_body;
-    thr_resync_body_t   resync_body;
-    thr_skip_body_t     skip_body;
+    thr_data_hdr_t                     data;
+    thr_ctrl_hdr_t                     ctrl;
+    thr_ack_body_t                     ack_body;
+    thr_rnr_body_t                     rnr_body;
+    thr_tclose_body_t                  tclose_body;
+    thr_resync_body_t                  resync_body;
+    thr_skip_body_t                    skip_body;
     // verilator lint_on UNUSEDSIGNAL
-    thr_rx_hdr_check_t  check;
-    logic [MAX_CORES-1:0] core_mask;
-    logic [EP_W-1:0]      src;
-    logic                 control;
+    thr_rx_hdr_check_t                 check;
+    logic              [MAX_CORES-1:0] core_mask;
+    logic              [     EP_W-1:0] src;
+    logic                              control;
     data = flit;
     ctrl = flit;
     ack_body = ctrl.body;
@@ -160,7 +160,7 @@ package thr_rx_pkg;
       default: check.field_err = 1'b0;
     endcase
 
-    check.dest_err = data.dst != cfg.local_ep;
+    check.dest_err   = data.dst != cfg.local_ep;
 
     // source
     check.source_err = !ep_in_range(data.src);
@@ -173,15 +173,13 @@ package thr_rx_pkg;
   endfunction
 
   // event delivery ticks of one payload flit, and zero padding
-  function automatic logic check_events(input logic [FLIT_W-1:0] flit,
-                                        input logic [NFLITS_W-1:0] index,
-                                        input logic [NEVENTS_W-1:0] nevents,
-                                        input logic [TICK_W-1:0] emit_tick,
-                                        output logic [AHEAD_W-1:0] ahead_min,
-                                        output logic [AHEAD_W-1:0] ahead_max);
-    thr_event_t        event_word;
-    logic [TICK_W-1:0] ahead;
-    logic              err;
+  function automatic logic check_events(
+      input logic [FLIT_W-1:0] flit, input logic [NFLITS_W-1:0] index,
+      input logic [NEVENTS_W-1:0] nevents, input logic [TICK_W-1:0] emit_tick,
+      output logic [AHEAD_W-1:0] ahead_min, output logic [AHEAD_W-1:0] ahead_max);
+    thr_event_t              event_word;
+    logic       [TICK_W-1:0] ahead;
+    logic                    err;
     err = 1'b0;
     ahead_min = '1;
     ahead_max = '0;

@@ -1,16 +1,16 @@
 `include "thr_assert.svh"
 
 module thr_rx_scan #(
-  parameter int unsigned ENTRIES = 2048,
-  parameter int unsigned GROUP = 32,
-  localparam int unsigned IndexW = $clog2(ENTRIES)
+    parameter  int unsigned ENTRIES = 2048,
+    parameter  int unsigned GROUP   = 32,
+    localparam int unsigned IndexW  = $clog2(ENTRIES)
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  input  logic [ENTRIES-1:0] pending_i,
-  output logic               cand_valid_o,
-  output logic [IndexW-1:0]  cand_o,
-  input  logic               take_i
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic [ENTRIES-1:0] pending_i,
+    output logic               cand_valid_o,
+    output logic [ IndexW-1:0] cand_o,
+    input  logic               take_i
 );
 
   localparam int unsigned Groups = ENTRIES / GROUP;
@@ -23,19 +23,19 @@ module thr_rx_scan #(
   logic [GroupW-1:0] last_q;
 
   // rotating pick of the next group after the last one taken
-  logic [Groups-1:0]   rotated;
-  logic [GroupW-1:0]   offset;
-  logic                found;
+  logic [Groups-1:0] rotated;
+  logic [GroupW-1:0] offset;
+  logic              found;
 
   assign rotated = Groups'({group_any_q, group_any_q} >> (last_q + 1'b1));
 
   always_comb begin
     offset = '0;
-    found = 1'b0;
+    found  = 1'b0;
     for (int index = Groups - 1; index >= 0; index--) begin
       if (rotated[index]) begin
         offset = GroupW'(index);
-        found = 1'b1;
+        found  = 1'b1;
       end
     end
   end
@@ -60,7 +60,7 @@ module thr_rx_scan #(
 
   // lowest pending entry of the chosen group
   logic [GROUP-1:0] bits;
-  logic [BitW-1:0]  low;
+  logic [ BitW-1:0] low;
 
   assign bits = pending_i[group_q*GROUP+:GROUP];
 

@@ -4,45 +4,45 @@ module thr_tick_tracker
   import thr_pkg::*;
   import thr_rx_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  output logic                              init_done_o,
-  // verilator lint_off UNUSEDSIGNAL
-  // the shared settings carry every unit's fields, of which only peer_mask is read here
-  input  thr_cfg_t                          cfg_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic [TICK_W-1:0]                 cur_tick_i,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    output logic                  init_done_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // the shared settings carry every unit's fields, of which only peer_mask is read here
+    input  thr_cfg_t              cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic     [TICK_W-1:0] cur_tick_i,
 
-  // tick-close records from the control drain
-  input  logic                              tc_hdr_valid_i,
-  input  thr_rx_tc_hdr_t                    tc_hdr_i,
-  input  logic                              tc_row_valid_i,
-  input  thr_rx_tc_row_t                    tc_row_i,
-  output logic                              tc_lock_valid_o,
-  output logic [EP_W-1:0]                   tc_lock_peer_o,
+    // tick-close records from the control drain
+    input  logic                      tc_hdr_valid_i,
+    input  thr_rx_tc_hdr_t            tc_hdr_i,
+    input  logic                      tc_row_valid_i,
+    input  thr_rx_tc_row_t            tc_row_i,
+    output logic                      tc_lock_valid_o,
+    output logic           [EP_W-1:0] tc_lock_peer_o,
 
-  // requirement writes into the receive contexts
-  output logic                              req_valid_o,
-  input  logic                              req_ready_i,
-  output logic [RX_CTX_W-1:0]               req_ctx_o,
-  output logic [SEQ_W-1:0]                  req_seq_o,
-  input  logic                              req_done_i,
+    // requirement writes into the receive contexts
+    output logic                req_valid_o,
+    input  logic                req_ready_i,
+    output logic [RX_CTX_W-1:0] req_ctx_o,
+    output logic [   SEQ_W-1:0] req_seq_o,
+    input  logic                req_done_i,
 
-  // closure
-  input  logic [NUM_ENDPOINTS-1:0]          peer_blocked_i,
-  input  logic [TICK_W-1:0]                 blocked_tick_i,
-  output thr_tick_opt_t                     closed_o,
+    // closure
+    input  logic          [NUM_ENDPOINTS-1:0] peer_blocked_i,
+    input  logic          [       TICK_W-1:0] blocked_tick_i,
+    output thr_tick_opt_t                     closed_o,
 
-  // tick-close acknowledgment state
-  output thr_tick_opt_t [NUM_ENDPOINTS-1:0] tc_newest_o,
-  output logic [NUM_ENDPOINTS-1:0]          tc_ack_due_o,
-  input  logic [NUM_ENDPOINTS-1:0]          tc_ack_clear_i,
+    // tick-close acknowledgment state
+    output thr_tick_opt_t [NUM_ENDPOINTS-1:0] tc_newest_o,
+    output logic          [NUM_ENDPOINTS-1:0] tc_ack_due_o,
+    input  logic          [NUM_ENDPOINTS-1:0] tc_ack_clear_i,
 
-  // status
-  output logic                              ecc_cor_o,
-  output logic                              ecc_unc_o,
-  output logic                              err_valid_o,
-  output thr_err_rec_t                      err_rec_o
+    // status
+    output logic         ecc_cor_o,
+    output logic         ecc_unc_o,
+    output logic         err_valid_o,
+    output thr_err_rec_t err_rec_o
 );
 
   localparam int unsigned InflightW = 3;
@@ -56,67 +56,70 @@ module thr_tick_tracker
   } track_state_e;
 
   // newest applied tick per peer
-  logic [NUM_ENDPOINTS-1:0]                  applied_valid_q;
-  logic [NUM_ENDPOINTS-1:0][TICK_W-1:0]      applied_tick_q;
-  logic [NUM_ENDPOINTS-1:0]                  ack_due_q;
+  logic         [NUM_ENDPOINTS-1:0]                applied_valid_q;
+  logic         [NUM_ENDPOINTS-1:0][   TICK_W-1:0] applied_tick_q;
+  logic         [NUM_ENDPOINTS-1:0]                ack_due_q;
 
   // pending records, the sequences sit in the row RAM
-  logic [NUM_ENDPOINTS-1:0]                  pend_valid_q;
-  logic [NUM_ENDPOINTS-1:0][TICK_W-1:0]      pend_tick_q;
-  logic [NUM_ENDPOINTS-1:0][MAX_CORES-1:0]   pend_mask_q;
-  logic                                      copy_keep_q;
-  logic [EP_W-1:0]                           copy_peer_q;
+  logic         [NUM_ENDPOINTS-1:0]                pend_valid_q;
+  logic         [NUM_ENDPOINTS-1:0][   TICK_W-1:0] pend_tick_q;
+  logic         [NUM_ENDPOINTS-1:0][MAX_CORES-1:0] pend_mask_q;
+  logic                                            copy_keep_q;
+  logic         [         EP_W-1:0]                copy_peer_q;
 
-  track_state_e                              state_q;
-  logic [EP_W-1:0]                           work_peer_q;
-  logic [TICK_W-1:0]                         work_tick_q;
-  logic [MAX_CORES-1:0]                      work_mask_q;
-  logic [TC_ROW_W:0]                         work_rows_q;
-  logic [TC_ROW_W:0]                         read_count_q;
-  logic [TC_ROW_W:0]                         load_count_q;
-  logic                                      read_back_q;
-  logic [TC_ROW_W-1:0]                       read_row_q;
-  logic [MAX_TC_FLITS-1:0][FLIT_W-1:0]       work_seqs_q;
-  logic [SlotW:0]                            slot_q;
-  logic [InflightW-1:0]                      inflight_q;
+  track_state_e                                    state_q;
+  logic         [         EP_W-1:0]                work_peer_q;
+  logic         [       TICK_W-1:0]                work_tick_q;
+  logic         [    MAX_CORES-1:0]                work_mask_q;
+  logic         [       TC_ROW_W:0]                work_rows_q;
+  logic         [       TC_ROW_W:0]                read_count_q;
+  logic         [       TC_ROW_W:0]                load_count_q;
+  logic                                            read_back_q;
+  logic         [     TC_ROW_W-1:0]                read_row_q;
+  logic         [ MAX_TC_FLITS-1:0][   FLIT_W-1:0] work_seqs_q;
+  logic         [          SlotW:0]                slot_q;
+  logic         [    InflightW-1:0]                inflight_q;
 
   // incoming record, kept only if newer than both the applied and the pending one
-  logic [EP_W-1:0] hdr_peer;
-  logic            hdr_keep;
+  logic         [         EP_W-1:0]                hdr_peer;
+  logic                                            hdr_keep;
 
   assign hdr_peer = tc_hdr_i.peer;
-  assign hdr_keep = (!applied_valid_q[hdr_peer] ||
-                     tick_before(applied_tick_q[hdr_peer], tc_hdr_i.tick)) &&
-      (!pend_valid_q[hdr_peer] || tick_before(pend_tick_q[hdr_peer], tc_hdr_i.tick));
+  assign hdr_keep = (!applied_valid_q[hdr_peer] || tick_before(
+      applied_tick_q[hdr_peer], tc_hdr_i.tick
+  )) && (!pend_valid_q[hdr_peer] || tick_before(
+      pend_tick_q[hdr_peer], tc_hdr_i.tick
+  ));
 
   // pick among pending peers
-  logic            pick_valid;
-  logic [EP_W-1:0] pick_peer;
-  logic            pick;
-  logic            pick_newer;
+  logic                pick_valid;
+  logic [    EP_W-1:0] pick_peer;
+  logic                pick;
+  logic                pick_newer;
   logic [LISTED_W-1:0] pick_listed;
 
   thr_rx_scan #(
-    .ENTRIES(NUM_ENDPOINTS),
-    .GROUP  (8)
+      .ENTRIES(NUM_ENDPOINTS),
+      .GROUP  (8)
   ) u_pick (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .pending_i   (pend_valid_q),
-    .cand_valid_o(pick_valid),
-    .cand_o      (pick_peer),
-    .take_i      (pick)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pending_i   (pend_valid_q),
+      .cand_valid_o(pick_valid),
+      .cand_o      (pick_peer),
+      .take_i      (pick)
   );
 
   assign pick = state_q == TRACK_IDLE && pick_valid;
-  assign pick_newer = !applied_valid_q[pick_peer] ||
-      tick_before(applied_tick_q[pick_peer], pend_tick_q[pick_peer]);
+  assign pick_newer = !applied_valid_q[pick_peer] || tick_before(
+      applied_tick_q[pick_peer], pend_tick_q[pick_peer]
+  );
   assign pick_listed = LISTED_W'($countones(pend_mask_q[pick_peer]));
 
   // row RAM
   logic                 ram_rd_req;
   logic [TC_ADDR_W-1:0] ram_rd_addr;
-  logic [FLIT_W-1:0]    ram_rd_data;
+  logic [   FLIT_W-1:0] ram_rd_data;
   logic                 ram_wr_req;
   logic [TC_ADDR_W-1:0] ram_wr_addr;
   logic                 ram_cor;
@@ -126,29 +129,29 @@ module thr_tick_tracker
   logic [TC_ADDR_W-1:0] ram_err_addr;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign ram_rd_req = state_q == TRACK_LOAD && read_count_q < work_rows_q;
+  assign ram_rd_req  = state_q == TRACK_LOAD && read_count_q < work_rows_q;
   assign ram_rd_addr = {work_peer_q, TC_ROW_W'(read_count_q)};
-  assign ram_wr_req = tc_row_valid_i && copy_keep_q;
+  assign ram_wr_req  = tc_row_valid_i && copy_keep_q;
   assign ram_wr_addr = {copy_peer_q, tc_row_i.row};
 
   thr_ecc_ram #(
-    .WORDS   (TC_WORDS),
-    .WIDTH   (FLIT_W),
-    .TWO_PORT(1)
+      .WORDS   (TC_WORDS),
+      .WIDTH   (FLIT_W),
+      .TWO_PORT(1)
   ) u_rows (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .init_done_o(init_done_o),
-    .rd_req_i   (ram_rd_req),
-    .rd_addr_i  (ram_rd_addr),
-    .rd_data_o  (ram_rd_data),
-    .wr_req_i   (ram_wr_req),
-    .wr_addr_i  (ram_wr_addr),
-    .wr_data_i  (tc_row_i.data),
-    .err_cor_o  (ram_cor),
-    .err_unc_o  (ram_unc),
-    .err_addr_o (ram_err_addr),
-    .inj_mask_i ('0)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_done_o(init_done_o),
+      .rd_req_i   (ram_rd_req),
+      .rd_addr_i  (ram_rd_addr),
+      .rd_data_o  (ram_rd_data),
+      .wr_req_i   (ram_wr_req),
+      .wr_addr_i  (ram_wr_addr),
+      .wr_data_i  (tc_row_i.data),
+      .err_cor_o  (ram_cor),
+      .err_unc_o  (ram_unc),
+      .err_addr_o (ram_err_addr),
+      .inj_mask_i ('0)
   );
 
   // record store
@@ -171,8 +174,8 @@ module thr_tick_tracker
         copy_peer_q <= hdr_peer;
         if (hdr_keep) begin
           pend_valid_q[hdr_peer] <= tc_hdr_i.last;
-          pend_tick_q[hdr_peer] <= tc_hdr_i.tick;
-          pend_mask_q[hdr_peer] <= tc_hdr_i.mask;
+          pend_tick_q[hdr_peer]  <= tc_hdr_i.tick;
+          pend_mask_q[hdr_peer]  <= tc_hdr_i.mask;
         end
       end
       if (tc_row_valid_i && copy_keep_q && tc_row_i.last) begin
@@ -216,7 +219,7 @@ module thr_tick_tracker
       applied_tick_q <= '0;
     end else begin
       read_back_q <= ram_rd_req;
-      read_row_q <= TC_ROW_W'(read_count_q);
+      read_row_q  <= TC_ROW_W'(read_count_q);
       if (read_back_q) begin
         work_seqs_q[read_row_q] <= ram_rd_data;
         load_count_q <= load_count_q + 1'b1;
@@ -270,8 +273,8 @@ module thr_tick_tracker
   end
 
   // closure of the tick before the one being released
-  logic [NUM_ENDPOINTS-1:0] peer_closed;
-  thr_tick_opt_t            closed_q;
+  logic          [NUM_ENDPOINTS-1:0] peer_closed;
+  thr_tick_opt_t                     closed_q;
 
   always_comb begin
     for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
@@ -285,7 +288,7 @@ module thr_tick_tracker
       closed_q <= '0;
     end else begin
       closed_q.valid <= &(peer_closed | ~cfg_i.peer_mask);
-      closed_q.tick <= blocked_tick_i;
+      closed_q.tick  <= blocked_tick_i;
     end
   end
 
@@ -295,7 +298,7 @@ module thr_tick_tracker
   always_comb begin
     for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
       tc_newest_o[peer].valid = applied_valid_q[peer];
-      tc_newest_o[peer].tick = applied_tick_q[peer];
+      tc_newest_o[peer].tick  = applied_tick_q[peer];
     end
   end
 
@@ -309,15 +312,16 @@ module thr_tick_tracker
 
   // checks
   // verilator lint_off SYNCASYNCNET
-  `THR_ASSERT(closed_only_when_all_closed,
-              closed_o.valid |-> $past(&(peer_closed | ~cfg_i.peer_mask)))
+  `THR_ASSERT(closed_only_when_all_closed, closed_o.valid |-> $past
+                                           (&(peer_closed | ~cfg_i.peer_mask)))
   `THR_ASSERT(inflight_bound, inflight_q <= InflightW'(4))
   `THR_ASSERT(done_only_inflight, req_done_i |-> inflight_q != '0)
-  `THR_ASSERT(rows_only_copying, tc_row_valid_i |-> !(tc_lock_valid_o &&
-              tc_lock_peer_o == copy_peer_q))
-  `THR_ASSERT(applied_only_grows, state_q == TRACK_FINISH && inflight_q == '0 &&
-              applied_valid_q[work_peer_q] |-> tick_before(applied_tick_q[work_peer_q],
-                                                           work_tick_q))
+  `THR_ASSERT(rows_only_copying,
+              tc_row_valid_i |-> !(tc_lock_valid_o && tc_lock_peer_o == copy_peer_q))
+  `THR_ASSERT(
+      applied_only_grows,
+      state_q == TRACK_FINISH && inflight_q == '0 && applied_valid_q[work_peer_q] |-> tick_before(
+      applied_tick_q[work_peer_q], work_tick_q))
   `THR_ASSERT_HANDSHAKE(req_handshake, req_valid_o, req_ready_i, {req_ctx_o, req_seq_o})
   `THR_COVER(replaced_pending, tc_hdr_valid_i && hdr_keep && pend_valid_q[hdr_peer])
   `THR_COVER(stale_record_ignored, tc_hdr_valid_i && !hdr_keep)

@@ -67,6 +67,8 @@ async def rx_window_duplicates_epoch(dut):
     assert pb_word(dut, 7)["valid"] == 0
     # every duplicate asks for a SACK at once
     assert items(bench, 5, 1, PKT_SACK), bench.ctrl_items
+    dut._log.info("cycles from a data packet's last flit to its admission request: %d",
+                  bench.adm_latency[0])
 
 
 @cocotb.test()

@@ -1,8 +1,4 @@
-"""Packet builders, a reference model of the receive contexts and a cycle bench for thr_rx.
-
-Everything here follows the wire format and the receive rules of the interface
-specification; nothing is read back from the design to form an expectation.
-"""
+"""Bench and reference model for thr_rx, written from the interface specification."""
 
 import os
 import zlib
@@ -269,6 +265,7 @@ class Bench:
         self.credit_cycles = []
         self.accept_cycles = []
         self.tc_acked = []
+        self.adm_latency = []
 
     def ctx(self, peer, core):
         return self.contexts.setdefault((peer, core), Context())
@@ -342,6 +339,7 @@ class Bench:
             self.expect_parser_drop.append((ERR[pkt.cause], pkt.info.get("log_src", pkt.src)))
             return
         if pkt.kind == "data":
+            pkt.info["tail_cycle"] = self.cycle
             self.pending_data.append(pkt)
             info = pkt.info
             if info["ack"] and info["epoch"] == self.cfg["epoch"]:
@@ -441,6 +439,7 @@ class Bench:
                     "ahead_max": max(aheads)}
             assert adm == want, f"admission {adm}, expected {want}"
             self.adm_wait = pkt
+            self.adm_latency.append(self.cycle - info["tail_cycle"])
 
         # events
         ev_valid = int(dut.ev_valid_o.value)
