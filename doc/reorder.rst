@@ -197,6 +197,7 @@ random_traffic         random packets with aheads of 1 to 63, ticks wrapping at 
 overload_without_rnr   expected to fail, senders that never pause (see Limitations)
 empty_ticks_and_stalls sparse traffic with most ticks empty, 60% of cycles stalled
 late_events            packets with events for released ticks
+late_at_release        events of tick R arriving every cycle around its release
 window_limit           events 63 and 64 ticks past R, and a packet emitted before R
 reserve_rule           far-future events fill the buffer, a later packet is refused and
                        packets emitted at or before R - 1 are admitted from the reserve

@@ -629,6 +629,29 @@ async def late_events(dut):
 
 
 @cocotb.test()
+async def late_at_release(dut):
+    """Events of tick R keep arriving in the cycles around its release."""
+    tb = await start(dut, 21)
+    tb.tick_running = False
+    await tb.run(10)
+    now = tb.local_tick
+    held = tb.make_packet(emit=now, aheads=[1])
+    tb.adm_queue.remove(held)
+    tb.set_tick(now + 1)
+    for _ in range(20):
+        tb.make_packet(emit=now, aheads=[1] * MAX_EVENTS, gates=False)
+    await tb.run(40)
+    assert tb.last_released is None
+    tb.packet_done(held)
+    await tb.run(150)
+    assert tb.last_released == now + 1
+    dut._log.info("late events %d, delivered %d", len(tb.late_queue) + tb.late_logged, tb.ev_out)
+    await tb.drain()
+    tb.check_idle()
+    assert tb.late_logged > 20 and tb.ev_out > 20
+
+
+@cocotb.test()
 async def window_limit(dut):
     """An event 63 ticks past the release tick is taken, 64 is refused."""
     tb = await start(dut, 14)
