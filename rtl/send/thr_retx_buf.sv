@@ -151,7 +151,8 @@ module thr_retx_buf
     job_in.emit_tick = desc_rd_data.emit_tick;
   end
 
-  assign discard_o = desc_rd_q && !live;
+  // A read that sends no flits (acknowledged, or a descriptor that cannot be corrected) ends here.
+  assign discard_o = desc_rd_q && (!live || desc_unc);
   assign discard_slot_o = desc_slot_q;
 
   thr_fifo #(
@@ -185,7 +186,7 @@ module thr_retx_buf
   ) u_job_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(desc_rd_q && live),
+      .push_valid_i(desc_rd_q && live && !desc_unc),
       .push_ready_o(job_push_ready),
       .push_data_i (job_in),
       .pop_valid_o (job_valid),

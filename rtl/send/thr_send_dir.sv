@@ -232,7 +232,7 @@ module thr_send_dir
       end
 
       if (discard_here) begin
-        dir_d[i].state = SLOT_FREE;
+        dir_d[i].state = (dir_q[i].acked || ack_hit[i]) ? SLOT_FREE : SLOT_IN_FLIGHT;
         dir_d[i].acked = 1'b0;
       end
     end
@@ -287,9 +287,7 @@ module thr_send_dir
   `THR_ASSERT(close_to_assembling,
               close_wr_i.valid |-> dir_q[close_wr_i.slot].state == SLOT_ASSEMBLING)
   `THR_ASSERT(done_while_queued, done_i |-> dir_q[done_slot_i].state == SLOT_QUEUED)
-  `THR_ASSERT(
-      discard_when_acked,
-      discard_i |-> dir_q[discard_slot_i].state == SLOT_QUEUED && dir_q[discard_slot_i].acked)
+  `THR_ASSERT(discard_while_queued, discard_i |-> dir_q[discard_slot_i].state == SLOT_QUEUED)
   `THR_ASSERT(admit_single, $onehot0(admit_hit))
   `THR_ASSERT(admit_take_hit, admit_take_i |-> admit_hit_o)
   `THR_ASSERT(retx_queued_only, retxq_valid_o |-> dir_q[retxq_o.slot].state != SLOT_FREE)
