@@ -1,0 +1,219 @@
+Send side
+=========
+
+The send side (``thr_send``) keeps every packet that has been closed until a peer acknowledges
+it. It assigns stream sequences, decides which packets the window admits, offers them to the
+transmit scheduler, reads them back for the framer and retransmits them on a NAK or a timeout.
+It contains five blocks:
+
+* the directory and free list (``thr_send_dir``), one entry of state, stream, sequence and
+  length per retransmit slot, in flops.
+* the send contexts (``thr_send_ctx``), one word per stream in a one-read one-write RAM behind a
+  read-modify-write pipeline.
+* the new-data queue (``thr_send_admit``), which keeps new packets in close order.
+* the timer wheel (``thr_timer_wheel``).
+* the retransmit buffer (``thr_retx_buf``), the payload rows and descriptors with the read engine
+  for the framer.
+
+Types local to the block are in ``thr_send_pkg``.
+
+Directory and free list
+-----------------------
+
+Each of the 256 slots is in one of five states.
+
+============== =====================================================================
+State          Meaning
+============== =====================================================================
+free           on the free list
+assembling     taken by the assembler, not yet closed
+parked         closed with a sequence at or past U + 32
+queued         on the new-data or retransmit queue, or being read
+in flight      sent, waiting for an acknowledgment or a timeout
+============== =====================================================================
+
+Two flags go with the state. ``acked`` marks a queued slot that an acknowledgment covered. Such a
+slot stays queued until its read ends, and is then freed. ``retx_pending`` marks a slot chosen
+for retransmission that is not yet on ``retxq_*``. An acknowledgment frees such a slot at once,
+because nothing outside the directory points at it.
+
+The free list is the set of free entries. The lowest free slot other than the one on offer is
+loaded into the offer register when the offer is taken, so ``slot_valid_o`` and ``slot_id_o`` hold
+until ``slot_take_i``. ``free_slots_o`` is a population count over two register stages and lags
+the directory by two cycles.
+
+Every cycle the directory answers two matches over all entries:
+
+* the context match compares (stream, sequence - base) with a 33-bit mask, optionally together
+  with every sequence before the base. A cumulative acknowledgment A uses base A with all
+  sequences before it, a SACK adds its bitmap at base A + 1, a NAK uses base F with the mask
+  {bitmap, 1}, and a timer expiry uses base U with a mask of 1. Acknowledgments free or mark the
+  covered slots. NAKs and expiries move covered in-flight slots to queued with
+  ``retx_pending``. A slot already queued is not queued again, so each listed packet goes out
+  once.
+* the release match looks up one parked (stream, sequence) for the new-data queue.
+
+A priority encoder moves one ``retx_pending`` slot per cycle into the ``retxq_*`` output
+register, lowest slot first.
+
+Send contexts
+-------------
+
+A context holds N (next sequence), U (oldest unacknowledged sequence), the retry count, the
+deadline, the on-wheel bit and a failed bit that is not used yet. The release point of parked
+packets is not stored, because it is always min(U + 32, N). The current timeout is not stored
+either. It is ``base_timeout`` shifted left by the retry count (at most 7), saturated at
+2^20 - 1 cycles. Deadlines and the wheel use a 22-bit cycle count.
+
+Close, acknowledgment, sequence read and timer check requests wait in two-entry input queues.
+One operation per cycle is issued, in this priority: acknowledgment, timer check, close or
+marker, sequence read. A sequence read is held while a close is waiting, so it returns N after
+every close accepted before it, and possibly after closes accepted later. An operation is
+issued only while the new-data queue and the wheel's insertion queue have room for it and for
+every operation already in the pipeline, so the pipeline never stalls.
+
+============ =============================================================================
+Stage        Work
+============ =============================================================================
+S0           arbitration, context RAM read
+S1           RAM data returns, forwarding sources are chosen
+S2           context update from the RAM word or a forwarded word
+S3           context write, directory match and close write, pulses and queue pushes
+============ =============================================================================
+
+An operation in S2 takes the newest of the words written by the operations one, two and three
+ahead of it (in S3 and in two delay registers). Their writes are not yet visible to its S0 read,
+because the RAM returns the old word when a read and a write meet on one address. Back-to-back
+operations on one stream therefore see each other's results.
+
+============ =============================================================================
+Operation    Context update in S2
+============ =============================================================================
+close        the packet takes sequence N and N becomes N + 1. It is admitted when N - U is
+             below 32, otherwise it is parked. A stream that was idle (U = N) restarts its
+             timer at ``base_timeout`` with the retry count cleared, and is inserted in the
+             wheel if it is not on it. ``chg_valid_o`` pulses in S3.
+marker       no change. ``mark_valid_o`` pulses in S3, after every close ahead of it has
+             written its context.
+sequence     no change. ``seq_rsp_valid_o`` pulses in S3 with N.
+read
+ACK_CUM      taken when 0 < A - U <= N - U, otherwise ignored. U becomes A, the timer restarts
+             at ``base_timeout`` and the retry count is cleared. Parked sequences from
+             U + 32 up to min(A + 32, N) are released.
+ACK_SACK     as ACK_CUM. The bitmap also frees its slots when A equals U.
+ACK_NAK      no change. The listed in-flight packets are queued for retransmission.
+timer check  a stream with nothing in flight leaves the wheel. A deadline still ahead is
+             inserted again at min(deadline, now + ``base_timeout``). An expired deadline
+             queues the packet with sequence U, counts a retry, sets the deadline to now plus
+             the doubled timeout, inserts the stream at now + ``base_timeout`` and pulses
+             ``timeout_o``.
+============ =============================================================================
+
+New-data queue
+--------------
+
+Admitted closes and released ranges enter one eight-entry queue in pipeline order. A close entry
+goes straight to the ``newq_*`` register. A range entry is taken apart one sequence per cycle
+with the release match, and each parked slot found moves to queued. New data of a stream
+therefore leaves in sequence order. A parked slot freed by an acknowledgment is skipped.
+
+Timer wheel
+-----------
+
+The wheel has 1,024 slot heads and a next pointer per stream, each in a single-port ECC RAM, and
+1,024 head-valid flops. A stream is on the wheel at most once. Its check time T is rounded up to
+the next multiple of 8 cycles, so the stream is never checked before T. An insertion into a slot
+whose head is known empty writes the head in one cycle. Otherwise the head is read and written
+back with the new stream in front, and the old head goes into the stream's next pointer.
+
+The cursor is the cycle count divided by 8. The walk reads the head of each slot the cursor has
+reached and walks its list at one stream per cycle into a four-entry due queue. The head of the
+following slot is read while a list is walked. An insertion into a slot that the walk has
+already read goes to the next slot to be read. Insertions are clamped to 7,168 cycles ahead, and
+a stream whose deadline is further away is checked and inserted again.
+
+Retransmit buffer
+-----------------
+
+============== =============== ================ ===========================================
+Memory         Words x bits    Kind             Access
+============== =============== ================ ===========================================
+payload rows   1,024 x 256     ECC, 1 port      write on even cycles, read on odd cycles
+descriptors    256 x 55        ECC, 1 port      read per request, assembler writes otherwise
+contexts       NUM_STREAMS x   ECC, 1R1W        one read and one write per cycle
+               60
+wheel heads    1,024 x 12      ECC, 1 port      walk and insertion
+next pointers  NUM_STREAMS x   ECC, 1 port      walk and insertion
+               12
+============== =============== ================ ===========================================
+
+A read request is registered, then reads the descriptor and looks up the directory. The result
+enters a two-entry information queue. ``desc.nflits`` in ``rd_info_o`` is the length held in the
+directory, so the flit count never depends on a descriptor that could not be corrected. A live
+slot without an ECC error also enters a two-entry job queue. Rows are read on the odd cycles
+while the four-flit buffer holds at most two flits, so a packet streams one flit per cycle and
+the next packet's information is ready before the current payload ends.
+
+The read ends when the last row has been read. The slot then returns to in flight, or is freed
+if it was acknowledged meanwhile. A slot read as dead (``live`` = 0) and a descriptor with an
+uncorrectable error send no flits and end the read at once. An uncorrectable error in a
+descriptor or a row is logged as ERR_RETX_ECC with the stream as id and the emission tick of the
+descriptor. A row with such an error goes out as read.
+
+Port timing
+-----------
+
+=================== ========================================================================
+Ports               Timing
+=================== ========================================================================
+init_done_o         high once every RAM has finished its sweep. Nothing is accepted before
+                    ``init_done_i``.
+slot_*              offer held until taken, one take per cycle
+row_wr_*            ready on alternate cycles
+desc_wr_*           ready unless a descriptor is read in that cycle
+close_*, ack_*,     two-entry input queues. ``ack_ready_o`` drops only when the new-data
+seq_rd_*            queue or the wheel's insertion queue is nearly full.
+newq_*, retxq_*     registered outputs
+rd_req_*            one request per cycle while the information and job queues have room
+rd_info_*           first information three cycles after the request
+rd_flit_*           first flit two to three cycles after the information, then one per cycle
+chg_*, mark_*,      one-cycle pulses from S3, four cycles after the request is accepted
+seq_rsp_*
+timeout_o           pulse from S3 of the expiring timer check
+ecc_*, err_*        registered, one record per cycle. When several RAMs fail in one cycle the
+                    retransmit buffer's error is logged and the others only pulse
+                    ``ecc_unc_o``.
+stream_fail_o       held low
+=================== ========================================================================
+
+Recovery latencies
+------------------
+
+The figures below were measured by the send unit test (``make test``) with an idle framer.
+
+================================================ ============ ============
+Path                                             Design bound Measured
+================================================ ============ ============
+NAK accepted on ``ack_*`` to ``retxq_valid_o``   6 cycles     6 cycles
+deadline to ``retxq_valid_o``                    17 cycles    11 to 13
+================================================ ============ ============
+
+The timer bound holds for the first stream of a slot list while acknowledgments leave the
+pipeline free. Each stream walked ahead of it in the same walk adds up to two cycles, each
+insertion that takes the head or link port meanwhile adds one, and each acknowledgment issued
+ahead of the timer check adds one. The wheel testbench checks the bound of 12 cycles from
+deadline to ``due_valid_o`` plus these terms.
+
+Known issues
+------------
+
+* The ECC error paths (``ecc_err`` in the packet information, logging, uncorrectable row data)
+  are not tested, because the RAM error injection input is tied to zero.
+* The wheel takes at most one insertion every cycle into empty slots and one every two cycles
+  into occupied ones. A burst of re-insertions faster than that waits in the insertion queue,
+  and a deadline that passes meanwhile fires at the next slot read after the insertion.
+* An acknowledgment that is accepted before the close of the packet it covers reaches the
+  pipeline first and is ignored as stale. A peer cannot acknowledge a packet that was not sent,
+  so this needs a receive side that runs ahead of the transmit side.
+* A change of ``base_timeout`` applies to a stream when it is next inserted in the wheel.
+* The retry limit, stream failure, NAK pacing and RNR pauses are not built.
