@@ -80,11 +80,13 @@ m_axis_tuser_o  out 17    Bit 16 error flag, bits [15:0] tick number
 
 Every tick from the first release on is delivered as one or more beats,
 in tick order, and the last beat of a tick has TLAST. A tick without
-events is one beat with TKEEP clear. TUSER is the same on every beat of
-a tick. The error flag marks a tick that was released although a peer
-failed to close it, or whose stored data had an uncorrectable error. The
-order of events inside a tick is free. TVALID is low in reset and during
-the init sweep.
+events is one beat with TKEEP clear. The tick number in TUSER is the same
+on every beat of a tick. The error flag marks a tick that was released
+although a peer failed to close it, or whose stored data had an
+uncorrectable error. It is valid on the TLAST beat; for a memory error it
+is also set from the beat that carries the damaged word on. The order of
+events inside a tick is free. TVALID is low in reset and during the init
+sweep.
 
 APB4 slave
 ~~~~~~~~~~
@@ -431,8 +433,12 @@ tick number plus one. A packet is refused when one of its events lies more
 than 63 ticks after R, or when the space left would not hold its events
 plus the reserve. The reserve (``ROB_RESERVE`` blocks) may be used only
 by packets whose emit tick is at or before R - 1, because only those can
-hold back the next release. An event whose tick is before R arrives after
-its tick was released; it is dropped, counted and logged. RNR is sent to
+hold back the next release. A released bin is handed to the drain and R
+advances by one in the same cycle, so the next bin can be judged while the
+released one is still being delivered. An event whose tick is before R
+arrives after its tick was released; it is dropped, counted and logged.
+The tick tracker reports a tick closed only after the events of every
+packet accepted before that moment have entered the reorder buffer. RNR is sent to
 the peers that send while fewer than ``RNR_THRESHOLD`` blocks are free.
 
 Ticks
@@ -625,7 +631,7 @@ No. Cause            Logged by              id
 18  RETX_ECC         send contexts, framer  stream
 19  CTX_ECC          receive contexts       context
 20  PEER_TIMEOUT     tick tracker           peer
-21  ROB_ECC          reorder buffer         row
+21  ROB_ECC          reorder buffer         data row, or 0x8000 + block for a link
 22  RESYNC_LOSS      send contexts          peer
 23  STREAM_SKIP      receive contexts       context
 === ================ ====================== ================================

@@ -1,4 +1,5 @@
 import importlib.util
+import xml.etree.ElementTree as ElementTree
 import os
 import random
 from pathlib import Path
@@ -113,7 +114,7 @@ def run(
         always=False,
         timescale=("1ns", "1ps"),
     )
-    runner.test(
+    results = runner.test(
         hdl_toplevel=top,
         test_module=test_module,
         build_dir=build_dir,
@@ -123,3 +124,8 @@ def run(
         extra_env=env,
         plusargs=list(plusargs),
     )
+
+    # a module that fails to import runs no test and must not pass
+    cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+    if not cases:
+        raise RuntimeError(f"{test_module}: no test ran, see {results}")
