@@ -215,23 +215,55 @@ module thr_rx_parser
   end
 
   assign tc_hdr_valid_o = vc1_free && in_header && is_tclose;
-  assign tc_hdr_o.peer = hdr_peer;
-  assign tc_hdr_o.tick = tclose_body.tick;
-  assign tc_hdr_o.mask = tclose_body.mask;
-  assign tc_hdr_o.last = tclose_body.nflits == '0;
+  assign tc_hdr_o.peer  = hdr_peer;
+  assign tc_hdr_o.tick  = tclose_body.tick;
+  assign tc_hdr_o.mask  = tclose_body.mask;
+  assign tc_hdr_o.last  = tclose_body.nflits == '0;
   assign tc_row_valid_o = vc1_free && !in_header;
-  assign tc_row_o.row = row_q;
-  assign tc_row_o.data = vc1_flit;
-  assign tc_row_o.last = rows_left_q == 3'd1;
+  assign tc_row_o.row   = row_q;
+  assign tc_row_o.data  = vc1_flit;
+  assign tc_row_o.last  = rows_left_q == 3'd1;
 
-  assign tc_acked_valid_o = vc1_free && in_header && ctrl_hdr.tc_ack_valid;
-  assign tc_acked_ep_o = hdr_peer;
-  assign tc_acked_tick_o = ctrl_hdr.tc_ack_tick;
+  // Registered, so that nothing the send side returns on ack_ready_i reaches these outputs in
+  // the same cycle.
+  logic              header_taken;
+  logic              tc_acked_valid_q;
+  logic [  EP_W-1:0] tc_acked_ep_q;
+  logic [TICK_W-1:0] tc_acked_tick_q;
+  logic              sack_rcvd_q;
+  logic              nak_rcvd_q;
+  logic              rnr_rcvd_q;
+  logic              tclose_rcvd_q;
 
-  assign sack_rcvd_o = vc1_free && in_header && ctrl_hdr.ptype == PKT_SACK;
-  assign nak_rcvd_o = vc1_free && in_header && ctrl_hdr.ptype == PKT_NAK;
-  assign rnr_rcvd_o = vc1_free && in_header && ctrl_hdr.ptype == PKT_RNR;
-  assign tclose_rcvd_o = tc_hdr_valid_o;
+  assign header_taken = vc1_free && in_header;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tc_acked_valid_q <= 1'b0;
+      tc_acked_ep_q <= '0;
+      tc_acked_tick_q <= '0;
+      sack_rcvd_q <= 1'b0;
+      nak_rcvd_q <= 1'b0;
+      rnr_rcvd_q <= 1'b0;
+      tclose_rcvd_q <= 1'b0;
+    end else begin
+      tc_acked_valid_q <= header_taken && ctrl_hdr.tc_ack_valid;
+      tc_acked_ep_q <= hdr_peer;
+      tc_acked_tick_q <= ctrl_hdr.tc_ack_tick;
+      sack_rcvd_q <= header_taken && ctrl_hdr.ptype == PKT_SACK;
+      nak_rcvd_q <= header_taken && ctrl_hdr.ptype == PKT_NAK;
+      rnr_rcvd_q <= header_taken && ctrl_hdr.ptype == PKT_RNR;
+      tclose_rcvd_q <= tc_hdr_valid_o;
+    end
+  end
+
+  assign tc_acked_valid_o = tc_acked_valid_q;
+  assign tc_acked_ep_o = tc_acked_ep_q;
+  assign tc_acked_tick_o = tc_acked_tick_q;
+  assign sack_rcvd_o = sack_rcvd_q;
+  assign nak_rcvd_o = nak_rcvd_q;
+  assign rnr_rcvd_o = rnr_rcvd_q;
+  assign tclose_rcvd_o = tclose_rcvd_q;
 
   // acknowledgment register
   always_ff @(posedge clk_i or negedge rst_ni) begin

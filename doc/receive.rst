@@ -1,0 +1,240 @@
+Receive path
+============
+
+The receive path (``thr_rx``) takes flits from the router port, checks each packet whole,
+decides for every data packet whether it is new, and hands new events to the reorder buffer.
+It keeps the state that the transmit side turns into SACK, NAK and tick-close acknowledgments,
+and it tells the reorder buffer when every configured peer has closed a tick. The unit contains
+seven modules:
+
+* ``thr_rx_inbuf`` is the input buffer of one virtual channel, with the CRC and the checks.
+* ``thr_rx_parser`` splits the link into the two buffers and drains the control channel.
+* ``thr_rx_data`` reads data headers in place, filters piggybacked acknowledgments and streams
+  the events of accepted packets.
+* ``thr_rx_ctx`` holds the receive contexts and decides every data packet.
+* ``thr_rx_scan`` finds the next set bit in a wide bitmap, two pipeline stages deep.
+* ``thr_tick_tracker`` keeps the tick-close records and the newest applied tick per peer, and
+  computes the closure.
+* ``thr_rx_pkg`` holds the context word, the operation and the check functions.
+
+The ports and the behaviour seen at them are specified in the interface document. This chapter
+describes how the unit meets them.
+
+Input buffers and credits
+-------------------------
+
+Each channel has its own buffer in flops, 32 flits for data and 16 for control, which are the
+credits advertised to the router. A flit is written at the write pointer as it arrives. The
+CRC is advanced 128 bits per cycle over the payload, and the header checks are taken from the
+header flit and held. The cycle after the last flit, the CRC is finished over header bytes 0 to
+11 and the verdict is formed. A good packet moves the commit pointer, so the reader sees it
+whole. A bad packet moves the write pointer back to the packet's first flit, and a header
+arriving in that same cycle is written there. A packet longer than the longest one of its
+channel (8 flits on data, 5 on control) is not stored past that length, and its extra flits
+return their credits at once.
+
+When ``init_done_i`` rises, the full credits are returned one per cycle per channel. After
+that, a counter collects the flits that leave the buffer (read, skipped, rolled back or not
+stored) and returns one credit per cycle per channel while it is non-zero. The sum of pending
+credits, credits held by the router and flits stored is always the buffer depth, which an
+assertion checks.
+
+The verdict takes the first cause that applies in this order: CRC, length, type, field,
+destination, source. A packet longer than its channel allows is a length error whatever its
+type. Tails of the two channels arrive on different cycles, so at most one verdict is given per
+cycle. A dropped packet pulses ``rx_drop_valid_o`` with its cause and ``parser_err_valid_o``
+with the record (cause, id = source field, tick = ``cur_tick_i``).
+
+Control channel
+---------------
+
+The control drain reads one committed flit per cycle. SACK and NAK go to an output register
+towards ``ack_o``. The ``tc_ack`` fields of every control header, and the received-packet
+pulses, leave through registers one cycle after the header is read. A tick-close header and
+its payload rows are passed to the tick tracker. Resync and stream-skip packets are checked
+and counted, and apart from their ``tc_ack`` fields they are not acted on. The drain waits
+only in two cases: the acknowledgment register is still full, or the tracker is loading the
+record of the same peer that the tick-close would overwrite (at most four cycles).
+
+Data front end
+--------------
+
+Data headers are read in place at a header pointer that runs ahead of the event streamer. The
+range of (tick - emit tick) over the packet's events is found by the input buffer while the
+payload arrives and kept in a 16-entry queue beside the buffer. When the header is read, its
+piggybacked acknowledgment is passed on as ``ACK_CUM`` for stream {ack core, source} if the
+header epoch is the pair epoch and the (core, sequence) pair differs from the last one passed
+on from that peer. The header then waits in a register for the context pipeline.
+
+Context pipeline
+----------------
+
+The contexts live in ``thr_ecc_ram`` with one read and one write port, one word per (source
+endpoint, source core), cleared by the RAM's init sweep.
+
+================ ===== ===========================================================
+Field            Bits  Use
+================ ===== ===========================================================
+expected         16    E, the first sequence not yet received
+received         31    R, bit i set when sequence E+1+i has been received
+required         16    Requirement from the newest tick-close applied
+refused_valid    1     The packet at E was refused by the reorder buffer
+refused_tick     16    Its emit tick
+sack_count       4     Packets accepted since the last SACK was built
+nak_valid        1     A NAK was made due for this context
+nak_seq          16    The E it was made due for
+nak_time         16    Cycle count when it was made due
+================ ===== ===========================================================
+
+Four kinds of operation share the pipeline, one issued per cycle: data decisions,
+requirement writes from the tick tracker, control builds and rechecks. Data goes first, but
+when another kind waits it takes every other issue slot. The other three take turns.
+
+======= ======================================================================================
+Stage   Work
+======= ======================================================================================
+S0      Arbitration and RAM read
+S1      Read data returns and picks up the write of the previous cycle that the read missed
+S2      Classification (epoch, window, duplicate, candidate) with the word being written in
+        this cycle forwarded
+S3      Admission request on ``adm_*`` for a candidate, and both outcomes computed
+S4      Admission answer, write back, bitmaps and reports
+======= ======================================================================================
+
+Every operation writes its word back in S4. The registers of S1 and S2 take each S4 write to
+their context as it happens, and S2 also sees the word that S4 is writing in the same cycle.
+An operation in S2 waits while S3 holds the same context, because S3's outcome is not known
+until the answer arrives. Two packets of one stream therefore take two cycles each, which is
+the link rate for the shortest data packet. An operation in S1 that cannot move reads the RAM
+again. An uncorrectable read is logged as ``ERR_CTX_ECC`` with the context as id, and the word
+is used as read.
+
+An accepted packet at d = 0 advances E past every received sequence that follows it and shifts
+R to match. An accepted packet at d >= 1 sets its bit of R and makes a NAK due unless a NAK for
+the same E was made due less than ``nak_holdoff`` cycles ago. A refused packet at d = 0 records
+its emit tick as the refused head, which the next advance of E clears. A refused packet also
+sets the receiver-not-ready flag of its peer, which is kept for the transmit side.
+
+Status bitmaps
+--------------
+
+The unit keeps seven bitmaps with one bit per context in flops, because each is updated for
+every context at once (an aging step or a tick change) as well as bit by bit from S4.
+
+================ ============================================================================
+Bitmap           Meaning
+================ ============================================================================
+sack_due         A SACK should be built: after a duplicate, when ``sack_count`` reaches
+                 ``ack_count``, or from aging
+nak_due          A NAK should be built
+age_new, age_old Two-phase aging: an accepted packet sets age_new. Every ``ack_age``/2 cycles
+                 age_old moves into sack_due and age_new moves into age_old, so a SACK is due
+                 between ``ack_age``/2 and ``ack_age`` cycles after the oldest packet not yet
+                 acknowledged
+blocked          The context holds back the closure of the tick being judged
+guarded          E is behind the requirement but the head was refused, so blocked depends on
+                 the tick
+recheck          A guarded context whose blocked bit must be computed again for a new tick
+================ ============================================================================
+
+A scanner over sack_due | nak_due offers one context at a time to the control builder. The
+build reads the context, forms a NAK (seq E, bitmap of the sequences missing below the highest
+one received) when nak_due is set and a SACK (seq E, bitmap R) otherwise, clears the due bit
+and, for a SACK, the count and the aging bits. Items wait in a two-entry queue on ``ctrl_o``.
+One build is in flight at a time and only with room in the queue, so the pipeline never waits
+on ``ctrl_ready_i``.
+
+Event streamer
+--------------
+
+Every decided data packet enters a queue of verdicts in packet order. The streamer frees the
+flits of a dropped packet in one cycle. For an accepted one it frees the header, then presents
+each payload flit as two events, event 2k on lane 0 and 2k+1 on lane 1. If only lane 0 is
+taken, the second event is presented alone on lane 0 in the next cycle. The reorder buffer
+must not raise ``ev_ready_i[1]`` without ``ev_ready_i[0]``, which an assertion checks.
+
+Tick tracker
+------------
+
+Each peer has a pending record: tick and mask in flops and up to four rows of sequences in a
+256 x 128 ``thr_ecc_ram``. A tick-close header is kept if its tick is after both the newest
+applied tick and the pending tick of its peer. It then replaces the pending record, which
+becomes valid again with the last row. Every tick-close header sets ``tc_ack_due_o`` of its
+peer until ``tc_ack_clear_i`` clears it.
+
+The tracker takes one pending record at a time, chosen by a scanner. It checks the tick again
+against the newest applied one, loads the rows into flops (the control drain waits for the same
+peer during the load), issues one requirement write per listed core in ascending core order,
+and sets the newest applied tick once the last write has left S4.
+
+Closure is judged from the blocked bitmap. The OR over each peer's contexts is registered with
+the tick it was judged for, and ``closed_o`` is valid for tick t = ``rel_tick_i`` - 1 when
+every peer in ``peer_mask`` has a newest applied tick at or after t and no blocked context.
+When ``rel_tick_i`` changes, every guarded context is marked blocked in the same cycle and
+queued for a recheck, so a stale bit can only delay a release. Each context keeps one
+requirement, the newest one applied, which is at least the requirement of any older tick.
+
+Measured figures
+----------------
+
+The figures are measured by ``make test`` (tests ``rx_nak_once_per_gap`` and
+``rx_window_duplicates_epoch``) at the layout size.
+
+=============================================================== ======
+Figure                                                          Cycles
+=============================================================== ======
+Last flit of a NAK on the link to the NAK on ``ack_o``          3
+Last flit of a data packet to its admission request             6
+=============================================================== ======
+
+Tests
+-----
+
+The tests are cocotb modules in ``dv/tests/rx`` with their own reference model of the contexts
+and of the reorder buffer's admission. They run at the layout size, and the two tick-close
+tests also at the full size, where a record has up to four rows.
+
+================================ ===============================================================
+Test                             Checks
+================================ ===============================================================
+parser_every_cause               35 bad packets, each cause several ways, on both channels. Each
+                                 is followed by a good packet with the same sequence, which must
+                                 be accepted. Only the drop report and the log see the bad one,
+                                 and every credit comes back
+parser_vc_interleave_min_credits Data and control flits interleaved with the sender held at zero
+                                 credit, and backpressure on events and acknowledgments
+rx_window_duplicates_epoch       Out-of-order, duplicate, outside-window and wrong-epoch packets
+                                 against the model, piggyback filtering, ``pb_ack_o``
+rx_sack_coalescing               One SACK per ``ack_count`` packets in a burst, the age rule
+                                 within its bounds
+rx_nak_once_per_gap              NAK contents, once per gap per holdoff, a new gap after E moves,
+                                 peer NAKs on ``ack_o``, ``tc_acked_*``
+rx_tick_close_every_core         Requirements of every listed core land in the right context
+rx_tick_close                    Closure per peer, an old tick-close after a newer one, a lost
+                                 tick-close, the refused-head rule before and at its tick, the
+                                 empty peer mask, ``tc_ack_due_o``
+rx_sequence_wrap                 65,530 packets at link rate, then duplicates, a gap and an
+                                 outside-window packet across the wrap at 65,535
+rx_random_with_reset             Random traffic from six streams with resends, stale copies,
+                                 refusals and backpressure everywhere, a reset in mid-traffic,
+                                 and a flit in the first cycle a credit allows
+================================ ===============================================================
+
+Every event, admission request, drop cause, acknowledgment and control item is compared with
+the model as it appears. The SACK and NAK contents must match a state the model's context has
+passed through.
+
+Limitations
+-----------
+
+* Receiver-not-ready is not sent. The per-peer flag is kept and ``rob_low_i`` is not read.
+* Resync, stream-skip, tick timeout and peer failure are not built. ``peer_fail_o`` stays low.
+* The SACK count is cleared when the SACK is built, not when it becomes due, so a burst of one
+  stream sees a SACK about every ``ack_count`` + 5 packets (13 at ``ack_count`` = 8 in
+  ``rx_sack_coalescing``).
+* The piggyback filter keeps the last (core, sequence) per peer. Repeats that alternate between
+  two cores of one peer are not filtered.
+* The NAK holdoff compares 16-bit cycle stamps. A context whose E has not moved for 65,536
+  cycles can have a NAK held back by up to ``nak_holdoff`` cycles.
+* Error-correction reporting is not tested, because the RAM's injection input is tied to zero.
+* A packet whose last flit never comes holds its channel until reset.
