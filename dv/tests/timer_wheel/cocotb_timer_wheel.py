@@ -11,6 +11,8 @@ FIXED_LATENCY = 5
 # one cycle for each stream walked ahead of it, one more where the walk moves to the next slot
 PER_STREAM = 2
 TIME_MASK = (1 << 22) - 1
+# insertions further ahead are clamped, 1,024 - 128 slots of 8 cycles
+MAX_AHEAD = (1024 - 128) * STEP
 
 
 class WheelModel:
@@ -27,6 +29,7 @@ class WheelModel:
         self.base = [rng.randint(*base_range) for _ in range(STREAMS)]
         self.on_wheel = [False] * STREAMS
         self.last_insert = [0] * STREAMS
+        self.pushed_at = [0] * STREAMS
         self.inserts = []
         self.history = []
         self.push_times = []
@@ -63,6 +66,9 @@ class WheelModel:
             self.errors.append(f"stream {stream} came off the wheel at {now} but was not on it")
             return
         self.on_wheel[stream] = False
+        when, pushed = self.last_insert[stream], self.pushed_at[stream]
+        if when - pushed <= MAX_AHEAD and now < when:
+            self.errors.append(f"stream {stream} checked at {now}, before its time {when}")
         # streams walked just before this one, in its slot or in slots the walk ran late for
         if now - self.last_pop <= 6:
             self.burst += 1
@@ -143,6 +149,7 @@ async def drive(dut, model, cycles, rng, arm_p, rearm_p, cancel_p, ready_p, chec
             stream, when = model.inserts.pop(0)
             model.history.append((now, "push", stream, when))
             model.push_times.append(now)
+            model.pushed_at[stream] = now
             if len(model.push_times) > 64:
                 model.push_times.pop(0)
             dut.ins_valid_i.value = 1
