@@ -218,6 +218,8 @@ rx_sequence_wrap                 65,530 packets at link rate, then duplicates, a
 rx_random_with_reset             Random traffic from six streams with resends, stale copies,
                                  refusals and backpressure everywhere, a reset in mid-traffic,
                                  and a flit in the first cycle a credit allows
+rx_context_ecc                   A one-bit error in a stored context is corrected and counted, a
+                                 two-bit error is counted and logged with the context
 ================================ ===============================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with
@@ -236,5 +238,6 @@ Limitations
   two cores of one peer are not filtered.
 * The NAK holdoff compares 16-bit cycle stamps. A context whose E has not moved for 65,536
   cycles can have a NAK held back by up to ``nak_holdoff`` cycles.
-* Error-correction reporting is not tested, because the RAM's injection input is tied to zero.
+* The context error test flips bits in the RAM model's array, so it depends on the hierarchy
+  of the RAM wrapper's macro tiling. The tick-close record RAM's errors are not tested.
 * A packet whose last flit never comes holds its channel until reset.

@@ -39,6 +39,15 @@ def newest(dut, peer):
     return (word >> 16) & 1, word & 0xFFFF
 
 
+def context_word(dut, ctx):
+    """The stored code word of a context, in the first column of the RAM's macro tiling."""
+    macros = dut.u_ctx.u_ram.g_two_port.u_ram.g_macros
+    block = [k for k in macros.g_row[0].g_column[0] if k._name.startswith("g_fake")][0]
+    depth = len(block.u_macro.u_model.mem_q)
+    column = macros.g_row[ctx // depth].g_column[0]
+    return getattr(column, block._name).u_macro.u_model.mem_q[ctx % depth]
+
+
 async def settle(bench, cycles=60):
     await bench.drain()
     await bench.run(cycles)
@@ -427,3 +436,30 @@ async def rx_random_with_reset(dut):
     assert bench.credits_home()
     dut._log.info("before reset: %d accepted, %d events; after: %s", accepted, events,
                   bench.counts)
+
+
+@cocotb.test()
+async def rx_context_ecc(dut):
+    """A single-bit error in a context is corrected, a double one is logged with the context."""
+    bench = Bench(dut, random.Random(28), CFG)
+    bench.cur_tick = 77
+    await bench.start()
+    ctx = 5 * NUM_CORES + 1
+    bench.send(data(5, 1, 0))
+    await settle(bench, 10)
+    cell = context_word(dut, ctx)
+    cell.value = int(cell.value) ^ (1 << 3)
+    bench.send(data(5, 1, 1))
+    await settle(bench, 10)
+    assert bench.counts["ecc_cor"] >= 1 and bench.counts["ecc_unc"] == 0, bench.counts
+    assert bench.ctx(5, 1).expected == 2
+
+    bench.allow_ctx_errors = True
+    cell = context_word(dut, ctx)
+    cell.value = int(cell.value) ^ (1 << 3) ^ (1 << 5)
+    bench.send(data(5, 1, 2))
+    await settle(bench, 10)
+    assert bench.counts["ecc_unc"] >= 1, bench.counts
+    assert len(bench.ctx_errors) == bench.counts["ecc_unc"]
+    for record in bench.ctx_errors:
+        assert record == {"cause": ERR["CTX_ECC"], "id": ctx, "tick": 77}, record

@@ -235,6 +235,7 @@ class Bench:
         self.idle_rate = 0.0
         self.rel_tick = 1
         self.cur_tick = 0
+        self.allow_ctx_errors = False
         self.reset_state()
 
     def reset_state(self):
@@ -255,7 +256,8 @@ class Bench:
         self.adm_wait = None
         self.adm_rsp = None
         self.counts = {"accepted": 0, "events": 0, "drops": {}, "pkt_rcvd": 0, "flits": 0,
-                       "ctrl": 0, "acks": 0, "parser_err": 0, "sent_flits": [0, 0]}
+                       "ctrl": 0, "acks": 0, "parser_err": 0, "sent_flits": [0, 0],
+                       "ecc_cor": 0, "ecc_unc": 0}
         self.ctrl_items = []
         self.acks = []
         self.closed_log = []
@@ -266,6 +268,7 @@ class Bench:
         self.accept_cycles = []
         self.tc_acked = []
         self.adm_latency = []
+        self.ctx_errors = []
 
     def ctx(self, peer, core):
         return self.contexts.setdefault((peer, core), Context())
@@ -505,7 +508,10 @@ class Bench:
                 self.counts["parser_err"] += 1
         else:
             assert not int(dut.parser_err_valid_o.value)
-        assert not int(dut.rx_err_valid_o.value), "context error logged"
+        if int(dut.rx_err_valid_o.value):
+            self.ctx_errors.append(unpack(int(dut.rx_err_rec_o.value), ERR_FIELDS))
+        self.counts["ecc_cor"] += int(dut.ecc_cor_o.value)
+        self.counts["ecc_unc"] += int(dut.ecc_unc_o.value)
         assert not int(dut.peer_fail_o.value)
         if int(dut.tc_acked_valid_o.value):
             self.tc_acked.append((int(dut.tc_acked_ep_o.value), int(dut.tc_acked_tick_o.value)))
@@ -562,6 +568,7 @@ class Bench:
         await self.run(extra)
         self._decide_next()
         assert not self.expect_adm and not self.expect_drop and not self.pending_data
+        assert self.allow_ctx_errors or not self.ctx_errors, self.ctx_errors
 
     def credits_home(self):
         return self.credits[0] + self.new_credits[0] == 32 and \
