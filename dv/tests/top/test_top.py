@@ -1,0 +1,53 @@
+import os
+from pathlib import Path
+
+import pytest
+
+from dv.common.runner import ROOT, run
+
+HERE = Path(__file__).parent
+RTL = ROOT / "rtl"
+BUILD_ARGS = ["-j", "4"]
+LONG = os.environ.get("THR_LONG") == "1"
+
+
+def run_pair(module, layout=True, testcase=None, plusargs=(), extra_env=None):
+    run(
+        "top_pair_layout" if layout else "top_pair_full",
+        "tb_pair",
+        module,
+        sources=[HERE / "tb_pair.sv"],
+        filelists=[RTL / ("thr_layout.f" if layout else "thr_full.f")],
+        defines={"THR_LAYOUT_SIZE": 1} if layout else {},
+        testcase=testcase,
+        plusargs=plusargs,
+        extra_env={"THR_LAYOUT": "1" if layout else "0", **(extra_env or {})},
+        module_dir=HERE,
+        build_args=BUILD_ARGS,
+    )
+
+
+def test_top_basic():
+    run_pair("cocotb_top_basic")
+
+
+def test_top_random_init():
+    run_pair("cocotb_top_basic", testcase="test_unicast_multicast",
+             plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"])
+
+
+def test_top_reset():
+    run_pair("cocotb_top_reset")
+
+
+def test_top_perf():
+    run_pair("cocotb_top_perf")
+
+
+def test_top_full_size():
+    run_pair("cocotb_top_full", layout=False)
+
+
+@pytest.mark.skipif(not LONG, reason="long run, set THR_LONG=1")
+def test_top_long():
+    run_pair("cocotb_top_long", extra_env={"THR_LONG": "1"})
