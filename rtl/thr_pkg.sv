@@ -53,7 +53,6 @@ package thr_pkg;
   parameter int unsigned ROW_IDX_W = $clog2(ROWS_PER_SLOT);
   parameter int unsigned ROW_W = 2 * FLIT_W;
   parameter int unsigned RETX_ROWS = NUM_SLOTS * ROWS_PER_SLOT;
-  parameter int unsigned RETX_ROW_AW = $clog2(RETX_ROWS);
 
   // timer wheel
   parameter int unsigned WHEEL_SLOTS = 1024;

@@ -1,3 +1,4 @@
 `verilator_config
 
-// unit ports kept for statistics that the top does not count yet are waived per file below
+// the retry limit belongs to stream failure handling, which no unit implements yet
+lint_off -rule UNUSEDPARAM -file "*/thr_pkg.sv" -match "*RETRY_LIMIT*"
