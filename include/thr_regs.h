@@ -1,0 +1,334 @@
+#ifndef THR_REGS_H
+#define THR_REGS_H
+
+/* sizes; the layout build defines THR_LAYOUT_SIZE */
+#ifdef THR_LAYOUT_SIZE
+#define THR_NUM_CORES     8u
+#define THR_NUM_ENDPOINTS 32u
+#define THR_TBL_ENTRIES   1024u
+#else
+#define THR_NUM_CORES     32u
+#define THR_NUM_ENDPOINTS 64u
+#define THR_TBL_ENTRIES   4096u
+#endif
+#define THR_NUM_STATS 38u
+#define THR_LOG_DEPTH 16u
+
+/* register offsets */
+#define THR_REG_ID           0x000u
+#define THR_REG_CONFIG       0x004u
+#define THR_REG_CTRL         0x008u
+#define THR_REG_STATUS       0x00cu
+#define THR_REG_LOCAL_EP     0x010u
+#define THR_REG_EPOCH        0x014u
+#define THR_REG_CORE_ENABLE  0x018u
+#define THR_REG_RESET_ID     0x01cu
+#define THR_REG_SUB_MASK_LO  0x020u
+#define THR_REG_SUB_MASK_HI  0x024u
+#define THR_REG_PEER_MASK_LO 0x028u
+#define THR_REG_PEER_MASK_HI 0x02cu
+#define THR_REG_BASE_TIMEOUT 0x030u
+#define THR_REG_ACK_CTRL     0x034u
+#define THR_REG_NAK_HOLDOFF  0x038u
+#define THR_REG_TC_RESEND    0x03cu
+#define THR_REG_TICK_TIMEOUT 0x040u
+#define THR_REG_RNR_CTRL     0x044u
+#define THR_REG_ROB_RESERVE  0x048u
+#define THR_REG_RELEASE_TICK 0x04cu
+#define THR_REG_CREDITS      0x050u
+#define THR_REG_FREE         0x054u
+#define THR_REG_INT_STATUS   0x060u
+#define THR_REG_INT_ENABLE   0x064u
+#define THR_REG_CORE_FLAGS   0x068u
+#define THR_REG_LOG_STATUS   0x070u
+#define THR_REG_LOG_DATA0    0x074u
+#define THR_REG_LOG_DATA1    0x078u
+#define THR_REG_LOG_POP      0x07cu
+#define THR_REG_TBL_ADDR     0x080u
+#define THR_REG_TBL_DATA_LO  0x084u
+#define THR_REG_TBL_DATA_HI  0x088u
+#define THR_REG_TBL_CMD      0x08cu
+#define THR_REG_STREAM_CLEAR 0x090u
+
+/* per-core and per-counter arrays, c below THR_NUM_CORES and i below THR_NUM_STATS */
+#define THR_REG_POLICE_CFG(c)  (0x100u + 16u * (unsigned)(c))
+#define THR_REG_POLICE_PEAK(c) (0x104u + 16u * (unsigned)(c))
+#define THR_REG_POLICE_SUST(c) (0x108u + 16u * (unsigned)(c))
+#define THR_REG_STAT(i)        (0x400u + 4u * (unsigned)(i))
+#define THR_REG_CORE_DROP0(c)  (0x600u + 8u * (unsigned)(c))
+#define THR_REG_CORE_DROP1(c)  (0x604u + 8u * (unsigned)(c))
+
+/* ID */
+#define THR_ID_VALUE_SHIFT 0u
+#define THR_ID_VALUE_MASK  0xffffffffu
+#define THR_ID_RESET       0x54485241u
+
+/* CONFIG */
+#define THR_CONFIG_CORES_SHIFT     0u
+#define THR_CONFIG_CORES_MASK      0x000000ffu
+#define THR_CONFIG_ENDPOINTS_SHIFT 8u
+#define THR_CONFIG_ENDPOINTS_MASK  0x0000ff00u
+#define THR_CONFIG_RESET           (THR_NUM_CORES | (THR_NUM_ENDPOINTS << 8))
+
+/* CTRL */
+#define THR_CTRL_ENABLE_SHIFT 0u
+#define THR_CTRL_ENABLE_MASK  0x00000001u
+#define THR_CTRL_RESET        0x00000000u
+
+/* STATUS */
+#define THR_STATUS_INIT_DONE_SHIFT 0u
+#define THR_STATUS_INIT_DONE_MASK  0x00000001u
+#define THR_STATUS_TICK_SEEN_SHIFT 1u
+#define THR_STATUS_TICK_SEEN_MASK  0x00000002u
+#define THR_STATUS_CUR_TICK_SHIFT  16u
+#define THR_STATUS_CUR_TICK_MASK   0xffff0000u
+#define THR_STATUS_RESET           0x00000000u
+
+/* LOCAL_EP */
+#define THR_LOCAL_EP_EP_SHIFT 0u
+#define THR_LOCAL_EP_EP_MASK  0x0000003fu
+#define THR_LOCAL_EP_RESET    0x00000000u
+
+/* EPOCH */
+#define THR_EPOCH_VALUE_SHIFT 0u
+#define THR_EPOCH_VALUE_MASK  0x0000000fu
+#define THR_EPOCH_RESET       0x00000000u
+
+/* CORE_ENABLE */
+#define THR_CORE_ENABLE_CORES_SHIFT 0u
+#ifdef THR_LAYOUT_SIZE
+#define THR_CORE_ENABLE_CORES_MASK 0x000000ffu
+#else
+#define THR_CORE_ENABLE_CORES_MASK 0xffffffffu
+#endif
+#define THR_CORE_ENABLE_RESET THR_CORE_ENABLE_CORES_MASK
+
+/* RESET_ID */
+#define THR_RESET_ID_VALUE_SHIFT 0u
+#define THR_RESET_ID_VALUE_MASK  0x000000ffu
+#define THR_RESET_ID_RESET       0x00000000u
+
+/* endpoint masks, the high words hold endpoints 63 to 32 */
+#define THR_SUB_MASK_LO_ENDPOINTS_SHIFT  0u
+#define THR_SUB_MASK_LO_ENDPOINTS_MASK   0xffffffffu
+#define THR_SUB_MASK_LO_RESET            0x00000000u
+#define THR_SUB_MASK_HI_ENDPOINTS_SHIFT  0u
+#define THR_PEER_MASK_LO_ENDPOINTS_SHIFT 0u
+#define THR_PEER_MASK_LO_ENDPOINTS_MASK  0xffffffffu
+#define THR_PEER_MASK_LO_RESET           0x00000000u
+#define THR_PEER_MASK_HI_ENDPOINTS_SHIFT 0u
+#define THR_TBL_DATA_LO_ENDPOINTS_SHIFT  0u
+#define THR_TBL_DATA_LO_ENDPOINTS_MASK   0xffffffffu
+#define THR_TBL_DATA_LO_RESET            0x00000000u
+#define THR_TBL_DATA_HI_ENDPOINTS_SHIFT  0u
+#ifdef THR_LAYOUT_SIZE
+#define THR_SUB_MASK_HI_ENDPOINTS_MASK  0x00000000u
+#define THR_PEER_MASK_HI_ENDPOINTS_MASK 0x00000000u
+#define THR_TBL_DATA_HI_ENDPOINTS_MASK  0x00000000u
+#else
+#define THR_SUB_MASK_HI_ENDPOINTS_MASK  0xffffffffu
+#define THR_PEER_MASK_HI_ENDPOINTS_MASK 0xffffffffu
+#define THR_TBL_DATA_HI_ENDPOINTS_MASK  0xffffffffu
+#endif
+#define THR_SUB_MASK_HI_RESET  0x00000000u
+#define THR_PEER_MASK_HI_RESET 0x00000000u
+#define THR_TBL_DATA_HI_RESET  0x00000000u
+
+/* BASE_TIMEOUT */
+#define THR_BASE_TIMEOUT_CYCLES_SHIFT 0u
+#define THR_BASE_TIMEOUT_CYCLES_MASK  0x0000ffffu
+#define THR_BASE_TIMEOUT_RESET        1024u
+
+/* ACK_CTRL */
+#define THR_ACK_CTRL_ACK_COUNT_SHIFT 0u
+#define THR_ACK_CTRL_ACK_COUNT_MASK  0x0000000fu
+#define THR_ACK_CTRL_ACK_AGE_SHIFT   8u
+#define THR_ACK_CTRL_ACK_AGE_MASK    0x0000ff00u
+#define THR_ACK_CTRL_RESET           ((128u << 8) | 8u)
+
+/* NAK_HOLDOFF */
+#define THR_NAK_HOLDOFF_CYCLES_SHIFT 0u
+#define THR_NAK_HOLDOFF_CYCLES_MASK  0x0000ffffu
+#define THR_NAK_HOLDOFF_RESET        600u
+
+/* TC_RESEND */
+#define THR_TC_RESEND_CYCLES_SHIFT 0u
+#define THR_TC_RESEND_CYCLES_MASK  0x0000ffffu
+#define THR_TC_RESEND_RESET        1024u
+
+/* TICK_TIMEOUT */
+#define THR_TICK_TIMEOUT_CYCLES_SHIFT 0u
+#define THR_TICK_TIMEOUT_CYCLES_MASK  0x00ffffffu
+#define THR_TICK_TIMEOUT_RESET        65536u
+
+/* RNR_CTRL */
+#define THR_RNR_CTRL_RNR_THRESHOLD_SHIFT 0u
+#define THR_RNR_CTRL_RNR_THRESHOLD_MASK  0x000003ffu
+#define THR_RNR_CTRL_RNR_PAUSE_SHIFT     16u
+#define THR_RNR_CTRL_RNR_PAUSE_MASK      0xffff0000u
+#define THR_RNR_CTRL_RESET               ((512u << 16) | 160u)
+
+/* ROB_RESERVE */
+#define THR_ROB_RESERVE_BLOCKS_SHIFT 0u
+#define THR_ROB_RESERVE_BLOCKS_MASK  0x000003ffu
+#define THR_ROB_RESERVE_RESET        124u
+
+/* RELEASE_TICK */
+#define THR_RELEASE_TICK_TICK_SHIFT 0u
+#define THR_RELEASE_TICK_TICK_MASK  0x0000ffffu
+#define THR_RELEASE_TICK_RESET      0x00000000u
+
+/* CREDITS */
+#define THR_CREDITS_VC0_SHIFT 0u
+#define THR_CREDITS_VC0_MASK  0x0000007fu
+#define THR_CREDITS_VC1_SHIFT 8u
+#define THR_CREDITS_VC1_MASK  0x00007f00u
+#define THR_CREDITS_RESET     0x00000000u
+
+/* FREE */
+#define THR_FREE_SLOTS_SHIFT  0u
+#define THR_FREE_SLOTS_MASK   0x000001ffu
+#define THR_FREE_BLOCKS_SHIFT 16u
+#define THR_FREE_BLOCKS_MASK  0x03ff0000u
+#define THR_FREE_RESET        0x00000000u
+
+/* INT_STATUS and INT_ENABLE */
+#define THR_INT_STATUS_BITS_SHIFT 0u
+#define THR_INT_STATUS_BITS_MASK  0x000000ffu
+#define THR_INT_STATUS_RESET      0x00000000u
+#define THR_INT_ENABLE_BITS_SHIFT 0u
+#define THR_INT_ENABLE_BITS_MASK  0x000000ffu
+#define THR_INT_ENABLE_RESET      0x00000000u
+
+/* interrupt status bits */
+#define THR_INT_CORE_FLAG    0u
+#define THR_INT_ERROR_LOGGED 1u
+#define THR_INT_STREAM_FAIL  2u
+#define THR_INT_PEER_FAIL    3u
+#define THR_INT_ECC_UNCORR   4u
+#define THR_INT_ECC_CORR     5u
+#define THR_INT_LOG_OVERFLOW 6u
+#define THR_INT_TICK_ERROR   7u
+
+/* CORE_FLAGS */
+#define THR_CORE_FLAGS_CORES_SHIFT 0u
+#define THR_CORE_FLAGS_CORES_MASK  THR_CORE_ENABLE_CORES_MASK
+#define THR_CORE_FLAGS_RESET       0x00000000u
+
+/* LOG_STATUS */
+#define THR_LOG_STATUS_ENTRIES_SHIFT  0u
+#define THR_LOG_STATUS_ENTRIES_MASK   0x0000001fu
+#define THR_LOG_STATUS_OVERFLOW_SHIFT 8u
+#define THR_LOG_STATUS_OVERFLOW_MASK  0x0000ff00u
+#define THR_LOG_STATUS_RESET          0x00000000u
+
+/* LOG_DATA0 and LOG_DATA1 */
+#define THR_LOG_DATA0_CAUSE_SHIFT 0u
+#define THR_LOG_DATA0_CAUSE_MASK  0x0000001fu
+#define THR_LOG_DATA0_ID_SHIFT    16u
+#define THR_LOG_DATA0_ID_MASK     0xffff0000u
+#define THR_LOG_DATA0_RESET       0x00000000u
+#define THR_LOG_DATA1_TICK_SHIFT  0u
+#define THR_LOG_DATA1_TICK_MASK   0x0000ffffu
+#define THR_LOG_DATA1_RESET       0x00000000u
+
+/* logged causes */
+#define THR_CAUSE_EMPTY_MAP    4u
+#define THR_CAUSE_TABLE_ECC    5u
+#define THR_CAUSE_CRC          6u
+#define THR_CAUSE_LENGTH       7u
+#define THR_CAUSE_TYPE         8u
+#define THR_CAUSE_FIELD        9u
+#define THR_CAUSE_DEST         10u
+#define THR_CAUSE_SOURCE       11u
+#define THR_CAUSE_LATE_EVENT   16u
+#define THR_CAUSE_RETRY_LIMIT  17u
+#define THR_CAUSE_RETX_ECC     18u
+#define THR_CAUSE_CTX_ECC      19u
+#define THR_CAUSE_PEER_TIMEOUT 20u
+#define THR_CAUSE_ROB_ECC      21u
+#define THR_CAUSE_RESYNC_LOSS  22u
+#define THR_CAUSE_STREAM_SKIP  23u
+
+/* TBL_ADDR, index {core, neuron bits 13:7} */
+#define THR_TBL_ADDR_INDEX_SHIFT 0u
+#define THR_TBL_ADDR_INDEX_MASK  (THR_TBL_ENTRIES - 1u)
+#define THR_TBL_ADDR_RESET       0x00000000u
+
+/* TBL_CMD, setting both bits is refused */
+#define THR_TBL_CMD_WRITE_SHIFT 0u
+#define THR_TBL_CMD_WRITE_MASK  0x00000001u
+#define THR_TBL_CMD_READ_SHIFT  1u
+#define THR_TBL_CMD_READ_MASK   0x00000002u
+
+/* POLICE_CFG, POLICE_PEAK and POLICE_SUST */
+#define THR_POLICE_CFG_ENABLE_SHIFT          0u
+#define THR_POLICE_CFG_ENABLE_MASK           0x00000001u
+#define THR_POLICE_CFG_PEAK_DEPTH_SHIFT      8u
+#define THR_POLICE_CFG_PEAK_DEPTH_MASK       0x0000ff00u
+#define THR_POLICE_CFG_BURST_SHIFT           16u
+#define THR_POLICE_CFG_BURST_MASK            0x0fff0000u
+#define THR_POLICE_CFG_RESET                 ((16u << 16) | (1u << 8))
+#define THR_POLICE_PEAK_PEAK_RATE_SHIFT      0u
+#define THR_POLICE_PEAK_PEAK_RATE_MASK       0x0000ffffu
+#define THR_POLICE_PEAK_RESET                65535u
+#define THR_POLICE_SUST_SUSTAINED_RATE_SHIFT 0u
+#define THR_POLICE_SUST_SUSTAINED_RATE_MASK  0x0000ffffu
+#define THR_POLICE_SUST_RESET                65535u
+
+/* STAT, wrapping */
+#define THR_STAT_COUNT_SHIFT 0u
+#define THR_STAT_COUNT_MASK  0xffffffffu
+#define THR_STAT_RESET       0x00000000u
+
+/* statistics indices */
+#define THR_STAT_IDX_EV_ACCEPTED    0u
+#define THR_STAT_IDX_EV_DROPPED     1u
+#define THR_STAT_IDX_COPIES         2u
+#define THR_STAT_IDX_EMPTY_MAP      3u
+#define THR_STAT_IDX_PKT_CLOSED     4u
+#define THR_STAT_IDX_DATA_SENT      5u
+#define THR_STAT_IDX_RETX_SENT      6u
+#define THR_STAT_IDX_CTRL_SENT      7u
+#define THR_STAT_IDX_FLITS_SENT     8u
+#define THR_STAT_IDX_PKT_RCVD       9u
+#define THR_STAT_IDX_FLITS_RCVD     10u
+#define THR_STAT_IDX_RX_CRC         11u
+#define THR_STAT_IDX_RX_LENGTH      12u
+#define THR_STAT_IDX_RX_TYPE        13u
+#define THR_STAT_IDX_RX_FIELD       14u
+#define THR_STAT_IDX_RX_DEST        15u
+#define THR_STAT_IDX_RX_SOURCE      16u
+#define THR_STAT_IDX_RX_DUPLICATE   17u
+#define THR_STAT_IDX_RX_EPOCH       18u
+#define THR_STAT_IDX_RX_OUT_WINDOW  19u
+#define THR_STAT_IDX_RX_ROB_FULL    20u
+#define THR_STAT_IDX_RX_ACCEPTED    21u
+#define THR_STAT_IDX_EV_DELIVERED   22u
+#define THR_STAT_IDX_EV_LATE        23u
+#define THR_STAT_IDX_ECC_CORRECTED  24u
+#define THR_STAT_IDX_ECC_UNCORRECT  25u
+#define THR_STAT_IDX_TIMEOUTS       26u
+#define THR_STAT_IDX_NAK_RCVD       27u
+#define THR_STAT_IDX_SACK_RCVD      28u
+#define THR_STAT_IDX_NAK_SENT       29u
+#define THR_STAT_IDX_SACK_SENT      30u
+#define THR_STAT_IDX_TCLOSE_SENT    31u
+#define THR_STAT_IDX_TCLOSE_RCVD    32u
+#define THR_STAT_IDX_TICKS_RELEASED 33u
+#define THR_STAT_IDX_TICK_ERRORS    34u
+#define THR_STAT_IDX_RNR_SENT       35u
+#define THR_STAT_IDX_RNR_RCVD       36u
+#define THR_STAT_IDX_STREAM_FAILS   37u
+
+/* CORE_DROP0 and CORE_DROP1, saturating */
+#define THR_CORE_DROP0_POLICE_SHIFT   0u
+#define THR_CORE_DROP0_POLICE_MASK    0x0000ffffu
+#define THR_CORE_DROP0_RANGE_SHIFT    16u
+#define THR_CORE_DROP0_RANGE_MASK     0xffff0000u
+#define THR_CORE_DROP0_RESET          0x00000000u
+#define THR_CORE_DROP1_DISABLED_SHIFT 0u
+#define THR_CORE_DROP1_DISABLED_MASK  0x0000ffffu
+#define THR_CORE_DROP1_RESET          0x00000000u
+
+#endif
