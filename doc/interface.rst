@@ -110,7 +110,9 @@ Register accesses complete in the access phase's first cycle, from the
 first cycle after reset. Multicast table commands hold PREADY low until
 the table has answered, which is never before the init sweep ends. An
 access to an unmapped address, a write to a read-only register and a
-write with a partial strobe end with PSLVERR and change nothing.
+write with a partial strobe end with PSLVERR and change nothing. A read
+returns the register as it stood at the end of the setup phase. An
+address with bits 1:0 not zero is unmapped.
 
 Tick and interrupt
 ~~~~~~~~~~~~~~~~~~
@@ -581,11 +583,13 @@ Bit Name         Set when
 3   PEER_FAIL    A peer failed to close a tick in time
 4   ECC_UNCORR   An uncorrectable memory error was seen
 5   ECC_CORR     A correctable memory error was corrected
-6   LOG_OVERFLOW An error was lost because the log was full
+6   LOG_OVERFLOW An error was not logged (log full, or a lower source in the cycle)
 7   TICK_ERROR   A tick was delivered with the error flag
 === ============ ==========================================================
 
-``irq_o`` is the OR of ``INT_STATUS`` and ``INT_ENABLE``.
+``irq_o`` is high while a bit is set in both ``INT_STATUS`` and
+``INT_ENABLE``. It is registered and follows a change of either register
+one cycle later.
 
 Statistics counters (``STAT[i]``):
 
@@ -607,13 +611,17 @@ i   Counter                i   Counter                i   Counter
 12  rx length              25  ECC uncorrectable
 === ====================== === ====================== === ======================
 
+A counter read includes every increment up to two cycles before the end
+of the read's setup phase.
+
 Error log
 ---------
 
 The error log is a 16-entry FIFO of (cause, id, tick). When several units
 report in one cycle, the lowest source in the order multicast, parser,
 receive contexts, reorder buffer, send contexts, transmit is logged and
-the others count as overflow, as does any report while the log is full.
+the others count as overflow, as does any report in a cycle in which the
+log is full, even when LOG_POP removes an entry in that cycle.
 
 === ================ ====================== ================================
 No. Cause            Logged by              id
