@@ -24,7 +24,8 @@ Input buffers and credits
 -------------------------
 
 Each channel has its own buffer in flops, 32 flits for data and 16 for control, which are the
-credits advertised to the router. A flit is written at the write pointer as it arrives. The
+credits advertised to the router. The link is registered at the port, because the CRC step takes
+most of a cycle, and a flit is then written at the write pointer of its channel. The
 CRC is advanced 128 bits per cycle over the payload, and the header checks are taken from the
 header flit and held. The cycle after the last flit, the CRC is finished over header bytes 0 to
 11 and the verdict is formed. A good packet moves the commit pointer, so the reader sees it
@@ -42,8 +43,9 @@ assertion checks.
 The verdict takes the first cause that applies in this order: CRC, length, type, field,
 destination, source. A packet longer than its channel allows is a length error whatever its
 type. Tails of the two channels arrive on different cycles, so at most one verdict is given per
-cycle. A dropped packet pulses ``rx_drop_valid_o`` with its cause and ``parser_err_valid_o``
-with the record (cause, id = source field, tick = ``cur_tick_i``).
+cycle. One cycle after the verdict, a dropped packet pulses ``rx_drop_valid_o`` with its cause
+and ``parser_err_valid_o`` with the record (cause, id = source field, tick = ``cur_tick_i``).
+All status outputs of the unit leave through registers.
 
 Control channel
 ---------------
@@ -183,8 +185,8 @@ The figures are measured by ``make test`` (tests ``rx_nak_once_per_gap`` and
 =============================================================== ======
 Figure                                                          Cycles
 =============================================================== ======
-Last flit of a NAK on the link to the NAK on ``ack_o``          3
-Last flit of a data packet to its admission request             6
+Last flit of a NAK on the link to the NAK on ``ack_o``          4
+Last flit of a data packet to its admission request             7
 =============================================================== ======
 
 Tests

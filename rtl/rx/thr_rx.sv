@@ -315,19 +315,19 @@ module thr_rx
   assign rx_drop_cause_o = parser_drop_valid ? parser_drop_cause : ctx_drop_cause;
   assign ctx_drop_ready  = !parser_drop_valid;
 
-  // ecc events from both RAMs, a second one in the same cycle waits a cycle
+  // ecc events from both RAMs, a second one in the same cycle waits a cycle, and the reports
+  // leave through registers
   logic         cor_held_q;
   logic         unc_held_q;
   logic         err_held_q;
   thr_err_rec_t err_held_rec_q;
   logic         tracker_err_pending;
+  logic         ecc_cor_q;
+  logic         ecc_unc_q;
+  logic         err_valid_q;
+  thr_err_rec_t err_rec_q;
 
-  assign ecc_cor_o = ctx_ecc_cor || tracker_ecc_cor || cor_held_q;
-  assign ecc_unc_o = ctx_ecc_unc || tracker_ecc_unc || unc_held_q;
   assign tracker_err_pending = tracker_err_valid || err_held_q;
-  assign rx_err_valid_o = ctx_err_valid || tracker_err_pending;
-  assign rx_err_rec_o = ctx_err_valid ? ctx_err_rec :
-      (err_held_q ? err_held_rec_q : tracker_err_rec);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,6 +335,10 @@ module thr_rx
       unc_held_q <= 1'b0;
       err_held_q <= 1'b0;
       err_held_rec_q <= '0;
+      ecc_cor_q <= 1'b0;
+      ecc_unc_q <= 1'b0;
+      err_valid_q <= 1'b0;
+      err_rec_q <= '0;
     end else begin
       cor_held_q <= 32'(ctx_ecc_cor) + 32'(tracker_ecc_cor) + 32'(cor_held_q) > 32'd1;
       unc_held_q <= 32'(ctx_ecc_unc) + 32'(tracker_ecc_unc) + 32'(unc_held_q) > 32'd1;
@@ -342,8 +346,17 @@ module thr_rx
       if (!err_held_q || !ctx_err_valid) begin
         err_held_rec_q <= tracker_err_rec;
       end
+      ecc_cor_q   <= ctx_ecc_cor || tracker_ecc_cor || cor_held_q;
+      ecc_unc_q   <= ctx_ecc_unc || tracker_ecc_unc || unc_held_q;
+      err_valid_q <= ctx_err_valid || tracker_err_pending;
+      err_rec_q   <= ctx_err_valid ? ctx_err_rec : (err_held_q ? err_held_rec_q : tracker_err_rec);
     end
   end
+
+  assign ecc_cor_o = ecc_cor_q;
+  assign ecc_unc_o = ecc_unc_q;
+  assign rx_err_valid_o = err_valid_q;
+  assign rx_err_rec_o = err_rec_q;
 
   // checks
   // verilator lint_off SYNCASYNCNET

@@ -319,13 +319,15 @@ module thr_rx_ctx
   end
 
   // stage 2: classify, with the word being written this cycle forwarded
-  thr_rx_ctx_t             s2_ctx;
-  logic        [SEQ_W-1:0] s2_dist;
-  thr_rx_dec_e             s2_dec;
+  thr_rx_ctx_t              s2_ctx;
+  logic        [ SEQ_W-1:0] s2_dist;
+  logic        [WINDOW-1:0] s2_window;
+  thr_rx_dec_e              s2_dec;
 
   assign r2_stall = r2_valid_q && (r3_stall || (r3_valid_q && r3_op_q.ctx == r2_op_q.ctx));
-  assign s2_ctx   = s4_hits_r2 ? s4_word : r2_ctx_q;
-  assign s2_dist  = r2_op_q.seq - s2_ctx.expected;
+  assign s2_ctx = s4_hits_r2 ? s4_word : r2_ctx_q;
+  assign s2_dist = r2_op_q.seq - s2_ctx.expected;
+  assign s2_window = {1'b0, s2_ctx.received};
 
   always_comb begin
     s2_dec = DEC_PASS;
@@ -335,7 +337,7 @@ module thr_rx_ctx
       end else if (s2_dist == '0) begin
         s2_dec = DEC_CAND;
       end else if (s2_dist < SEQ_W'(WINDOW)) begin
-        s2_dec = s2_ctx.received[DIST_W'(s2_dist-1'b1)] ? DEC_DUP : DEC_CAND;
+        s2_dec = s2_window[DIST_W'(s2_dist-1'b1)] ? DEC_DUP : DEC_CAND;
       end else if (s2_dist[SEQ_W-1]) begin
         s2_dec = DEC_DUP;
       end else begin
@@ -411,7 +413,7 @@ module thr_rx_ctx
             s3_ok.received = RECEIVED_W'({1'b0, s3_window} >> (s3_advance + 1'b1));
             s3_ok.refused_valid = 1'b0;
           end else begin
-            s3_ok.received[r3_dist_q-1'b1] = 1'b1;
+            s3_ok.received = r3_ctx_q.received | RECEIVED_W'(WINDOW'(1) << (r3_dist_q - 1'b1));
             if (!s3_recent_nak) begin
               s3_nak = 1'b1;
               s3_ok.nak_valid = 1'b1;
@@ -461,6 +463,7 @@ module thr_rx_ctx
   end
 
   // stage 4: admission answer, write back
+  logic                      accepted_q;
   logic                      s4_data;
   logic                      s4_build;
   logic                      s4_item_due;
@@ -500,11 +503,19 @@ module thr_rx_ctx
     end
   end
 
-  assign stream_valid_o = s4_data;
-  assign stream_o.accept = s4_accepted;
-  assign stream_o.nflits = r4_op_q.nflits;
+  assign stream_valid_o   = s4_data;
+  assign stream_o.accept  = s4_accepted;
+  assign stream_o.nflits  = r4_op_q.nflits;
   assign stream_o.nevents = r4_op_q.nevents;
-  assign accepted_o = s4_accepted;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q <= 1'b0;
+    end else begin
+      accepted_q <= s4_accepted;
+    end
+  end
+
+  assign accepted_o = accepted_q;
   assign req_done_o = r4_valid_q && r4_op_q.kind == OP_REQ;
 
   // occupancy of the pipeline per user

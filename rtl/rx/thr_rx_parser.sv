@@ -63,11 +63,30 @@ module thr_rx_parser
   localparam int unsigned Vc1MaxFlits = 1 + MAX_TC_FLITS;
 
   // channel split
-  logic vc0_valid;
-  logic vc1_valid;
+  // The link is registered first, because the crc step takes most of a cycle.
+  logic              link_valid_q;
+  logic              link_vc_q;
+  logic              link_last_q;
+  logic [FLIT_W-1:0] link_flit_q;
+  logic              vc0_valid;
+  logic              vc1_valid;
 
-  assign vc0_valid = link_rx_valid_i && link_rx_vc_i == 1'(VC_DATA);
-  assign vc1_valid = link_rx_valid_i && link_rx_vc_i == 1'(VC_CTRL);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= 1'b0;
+      link_vc_q <= 1'b0;
+      link_last_q <= 1'b0;
+      link_flit_q <= '0;
+    end else begin
+      link_valid_q <= link_rx_valid_i;
+      link_vc_q <= link_rx_vc_i;
+      link_last_q <= link_rx_last_i;
+      link_flit_q <= link_rx_flit_i;
+    end
+  end
+
+  assign vc0_valid = link_valid_q && link_vc_q == 1'(VC_DATA);
+  assign vc1_valid = link_valid_q && link_vc_q == 1'(VC_CTRL);
 
   logic                           vc0_bad;
   thr_err_cause_e                 vc0_cause;
@@ -90,8 +109,8 @@ module thr_rx_parser
       .init_done_i     (init_done_i),
       .cfg_i           (cfg_i),
       .flit_valid_i    (vc0_valid),
-      .flit_last_i     (link_rx_last_i),
-      .flit_i          (link_rx_flit_i),
+      .flit_last_i     (link_last_q),
+      .flit_i          (link_flit_q),
       .credit_o        (link_rx_credit_o[VC_DATA]),
       .good_o          (data_good_o),
       .good_ahead_min_o(data_ahead_min_o),
@@ -119,8 +138,8 @@ module thr_rx_parser
       .init_done_i     (init_done_i),
       .cfg_i           (cfg_i),
       .flit_valid_i    (vc1_valid),
-      .flit_last_i     (link_rx_last_i),
-      .flit_i          (link_rx_flit_i),
+      .flit_last_i     (link_last_q),
+      .flit_i          (link_flit_q),
       .credit_o        (link_rx_credit_o[VC_CTRL]),
       .good_o          (vc1_good),
       // control packets carry no events, and the drain reads one flit at a time
@@ -142,13 +161,40 @@ module thr_rx_parser
   );
 
   // verdicts, at most one per cycle since tails arrive on distinct cycles
-  assign pkt_rcvd_o = data_good_o || vc1_good;
-  assign flit_rcvd_o = link_rx_valid_i && init_done_i;
-  assign drop_valid_o = vc0_bad || vc1_bad;
-  assign drop_cause_o = vc0_bad ? vc0_cause : vc1_cause;
-  assign err_rec_o.cause = drop_cause_o;
-  assign err_rec_o.id = LOG_ID_W'(vc0_bad ? vc0_src : vc1_src);
-  assign err_rec_o.tick = cur_tick_i;
+  logic pkt_rcvd_q;
+  logic flit_rcvd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pkt_rcvd_q  <= 1'b0;
+      flit_rcvd_q <= 1'b0;
+    end else begin
+      pkt_rcvd_q  <= data_good_o || vc1_good;
+      flit_rcvd_q <= link_valid_q && init_done_i;
+    end
+  end
+
+  assign pkt_rcvd_o  = pkt_rcvd_q;
+  assign flit_rcvd_o = flit_rcvd_q;
+  // The verdict is registered once more, because the crc is finished in the check cycle.
+  logic         drop_valid_q;
+  thr_err_rec_t drop_rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_valid_q <= 1'b0;
+      drop_rec_q   <= '0;
+    end else begin
+      drop_valid_q <= vc0_bad || vc1_bad;
+      drop_rec_q.cause <= vc0_bad ? vc0_cause : vc1_cause;
+      drop_rec_q.id <= LOG_ID_W'(vc0_bad ? vc0_src : vc1_src);
+      drop_rec_q.tick <= cur_tick_i;
+    end
+  end
+
+  assign drop_valid_o = drop_valid_q;
+  assign drop_cause_o = drop_rec_q.cause;
+  assign err_rec_o = drop_rec_q;
 
   // control drain, one flit per cycle
   // verilator lint_off UNUSEDSIGNAL
