@@ -4,8 +4,8 @@ Receive path
 The receive path (``thr_rx``) takes flits from the router port, checks each packet whole,
 decides for every data packet whether it is new, and hands new events to the reorder buffer.
 It keeps the state that the transmit side turns into SACK, NAK and tick-close acknowledgments,
-and it tells the reorder buffer when every configured peer has closed a tick. The unit contains
-seven modules:
+and it tells the reorder buffer when every configured peer has closed a tick. Below the wrapper
+the unit is built from these files:
 
 * ``thr_rx_inbuf`` is the input buffer of one virtual channel, with the CRC and the checks.
 * ``thr_rx_parser`` splits the link into the two buffers and drains the control channel.
