@@ -43,12 +43,6 @@ module thr_ingress
   localparam int unsigned PendingDepth = 8;
   localparam int unsigned GenW = $clog2(PendingDepth) + 1;
   localparam int unsigned PendingW = TICK_W + GenW;
-  localparam int unsigned TickAhead = 63;
-
-  typedef struct packed {
-    logic [TICK_W-1:0] tick;
-    logic [GenW-1:0]   gen;
-  } pending_t;
 
   // tick state
   logic [TICK_W-1:0] cur_tick_q;
@@ -57,7 +51,9 @@ module thr_ingress
   logic marker_push;
   logic pending_ready;
   logic pending_valid;
-  pending_t pending_head;
+  logic [PendingW-1:0] pending_head;
+  logic [TICK_W-1:0] pending_tick;
+  logic [GenW-1:0] pending_gen;
   logic marker_issue;
   logic [$clog2(PendingDepth+1)-1:0] pending_count;
 
@@ -126,6 +122,9 @@ module thr_ingress
       .count_o     (pending_count)
   );
 
+  assign pending_tick = pending_head[GenW+:TICK_W];
+  assign pending_gen  = pending_head[GenW-1:0];
+
   // port checks in order: disabled, tick range, policer
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_port
     logic disabled;
@@ -137,7 +136,7 @@ module thr_ingress
 
     assign disabled = !cfg_i.enable || !cfg_i.core_enable[c];
     assign ahead = ev_data_i[c].tick - cur_tick_q;
-    assign in_range = ahead != '0 && ahead <= TICK_W'(TickAhead);
+    assign in_range = ahead != '0 && ahead <= TICK_W'(TICK_AHEAD);
     assign police_check[c] = accept[c] && !disabled && in_range;
     assign store[c] = police_check[c] && conform[c];
 
@@ -173,7 +172,7 @@ module thr_ingress
       end
     end
 
-    assign eligible[c] = occupied_q[c] && (!pending_valid || port_gen_q[c] == pending_head.gen);
+    assign eligible[c] = occupied_q[c] && (!pending_valid || port_gen_q[c] == pending_gen);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -222,7 +221,7 @@ module thr_ingress
     end else begin
       marker_q <= marker_issue;
       if (marker_issue) begin
-        marker_tick_q <= pending_head.tick;
+        marker_tick_q <= pending_tick;
       end
     end
   end

@@ -5,9 +5,10 @@ from cocotb.triggers import RisingEdge, Timer
 
 from ingress_model import knockout_holdback
 
-# Cycles per load, longer at light load where held offers are rare, for a statistical error of
-# about 3% of the figure at p = 0.025 and under 2% above it. THR_HOLDBACK_SCALE multiplies them.
-LOADS = ((0.025, 1_000_000), (0.035, 450_000), (0.045, 300_000), (0.055, 300_000))
+# Cycles per load, for a statistical error of about 3% of the figure at p = 0.025, 2% at 0.035
+# and 0.045, and 1% at 0.055, where the figure lies closest to its limit. THR_HOLDBACK_SCALE
+# multiplies them.
+LOADS = ((0.025, 1_000_000), (0.035, 600_000), (0.045, 300_000), (0.055, 800_000))
 TOLERANCE = 0.10
 FLOOR = 0.001
 

@@ -1,7 +1,7 @@
 import os
 from pathlib import Path
 
-from dv.common.runner import ROOT, RTL, run
+from dv.common.runner import RTL, run
 
 HERE = Path(__file__).parent
 SOURCES = [RTL / "thr_pkg.sv", RTL / "common" / "thr_fifo.sv"] + [
