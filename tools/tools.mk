@@ -11,3 +11,7 @@ ELAB_MODELS =
 
 # the same cocotb tests on the team simulator
 # cocotb tests on the team simulator: dv/common/runner.py loads tools/team_sim.py when THR_SIM=team
+
+# synthesis at the ASAP7 slow corner, reports in build/syn/BUILD
+SYNTH_THREADS ?= 4
+SYNTH_RUN = SYNTH_THREADS=$(SYNTH_THREADS) sh tools/synth.sh
