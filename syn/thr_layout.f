@@ -1,0 +1,2 @@
++define+THR_LAYOUT_SIZE
+-F thr_full.f
