@@ -1,0 +1,234 @@
+Ingress
+=======
+
+The ingress unit (``thr_ingress``) takes events from the 32 core ports,
+checks and polices them, and writes the ones that pass into a queue that
+the multicast unit reads two entries at a time. Each port has a one-event
+register. A 32-to-4 knockout concentrator (``thr_knockout``) takes up to
+four occupied registers per cycle, and a shifter writes them into four
+FIFO banks that act as one queue of 64 entries (``thr_ingress_fifo``). A
+register is the only place where an offer waits, so an offer that loses in
+the concentrator is held back and never lost. Tick markers enter the same
+queue behind the events of the tick that ended.
+
+============================ ================================================
+Block                        Contents
+============================ ================================================
+Port registers               one event, its emit tick and its tick generation
+                             per port
+``thr_policer``              peak and sustained token buckets, one per core
+``thr_knockout``             four sections of 2x2 contention elements, the
+                             priority offset and the winner register
+``thr_ingress_fifo``         shifter, four banks of 16 entries, two-lane read
+Pending markers              eight-entry ``thr_fifo`` of (ended tick,
+                             generation)
+============================ ================================================
+
+Ports
+-----
+
+====================== ===== ================================================
+Port                   Dir   Use
+====================== ===== ================================================
+``init_done_i``        in    init sweep done, ports may accept
+``cfg_i``              in    ``enable``, ``core_enable`` and ``local_ep``
+``police_cfg_i``       in    policer settings per core
+``tick_i``             in    tick pulse
+``tick_num_i``         in    number of the tick that begins
+``cur_tick_o``         out   current tick, ``tick_num_i`` from the cycle after
+                             the pulse
+``tick_seen_o``        out   set after the first pulse
+``ev_valid_i``         in    event valid per core
+``ev_ready_o``         out   event ready per core
+``ev_data_i``          in    event per core
+``out_valid_o``        out   queue output valid, lane 0 oldest, lane 1 only
+                             with lane 0
+``out_ready_i``        in    queue output ready, lane 1 only with lane 0
+``out_entry_o``        out   queue entries
+``core_drop_valid_o``  out   one-cycle drop pulse per core
+``core_drop_cause_o``  out   cause of the drop
+``accepted_o``         out   events stored in the previous cycle
+====================== ===== ================================================
+
+Normal operation
+----------------
+
+Acceptance
+~~~~~~~~~~
+
+``ev_ready_o[c]`` is ``init_done_i`` and ``tick_seen_o`` and an empty
+register c, and it depends on no valid input. An event accepted in cycle n
+is checked in that cycle in this order: disabled (``cfg_i.enable`` or
+``cfg_i.core_enable[c]`` clear), delivery tick out of range ((tick - stamp)
+modulo 2^16 outside 1 to 63, where the stamp is ``cur_tick_o`` in cycle n),
+and policer. A dropped event leaves the register empty, and
+``core_drop_valid_o[c]`` with its cause is asserted in cycle n+1. A passing
+event is written into the register with its source rewritten (``chip`` is
+``local_ep[5:2]`` and ``core`` is ``{local_ep[1:0], c}``), the stamp as its
+emit tick and the current tick generation. ``accepted_o`` counts these
+events in cycle n+1.
+
+Policer
+~~~~~~~
+
+Each core has a peak bucket of ``peak_depth`` tokens filled at
+``peak_rate``/65536 tokens per cycle and a sustained bucket of ``burst``
+tokens filled at ``sustained_rate``/65536 tokens per cycle. These are the
+peak rate, sustained rate and maximum burst size descriptors of "Broadband
+and flexible switching systems", section 5.4. Levels have 16 fractional
+bits. An event conforms when both levels hold at least one whole token.
+Every cycle each level is updated as::
+
+   level = min(level - take + rate, cap)
+
+where take is one token when a conforming event was stored in that cycle.
+Subtracting before the cap means that a level never goes below zero when a
+cap is lowered, and a level above a lowered cap is cut to it in the next
+cycle. Raising a cap does not add tokens. While ``enable`` is clear every
+event conforms and both levels are held at their caps, so settings written
+while the policer is off start with full buckets. Both buckets leave reset
+at their largest value, which the first cycle cuts to the caps.
+
+Concentrator
+~~~~~~~~~~~~
+
+The concentrator is the knockout concentrator of "Broadband and flexible
+switching systems", sections 2.1.2 and 2.1.3, with one section per output.
+Line i of every section carries port (offset + i) modulo 32. A section is
+a tree of 2x2 contention elements in which the left input wins when it is
+active. The winner of section k is the k-th output, and every other active
+line stays active in section k+1, so exactly min(K, L) of K eligible
+registers are taken, where L is four or the free queue entries if fewer.
+Port indices travel through the sections, and the event data is selected
+from the port registers in the next cycle. The register is freed at the end
+of the cycle in which it wins, so it can accept again one cycle later.
+
+After every cycle with a winner the offset moves to the port after the last
+winner, which makes the priority a round robin. A port that stays eligible
+is therefore taken before any other port is taken twice, that is after at
+most 31 other grants. When the read side drains two entries per cycle this
+is at most 16 cycles from the first eligible cycle to the grant.
+
+Queue
+~~~~~
+
+Winners enter the queue in section order, starting at a running bank
+pointer, so bank b holds queue positions b, b+4, b+8 and so on. The read
+side presents the heads of the bank at the read pointer and of the next
+bank. A credit counter of free entries, less the entries promised to
+winners still in the pipeline, limits the concentrator, so a bank never
+overflows. An event reaches ``out_valid_o`` two cycles after it wins.
+
+Tick markers
+~~~~~~~~~~~~
+
+Every tick pulse after the first pushes (ended tick, generation) into the
+pending-marker FIFO and advances the generation. While a marker is pending
+only registers of its generation are eligible. The cycle after the last of
+them has been taken, the marker is issued alone through the winner
+register, so it enters the queue behind them and ahead of any later event.
+The event accepted in the cycle of a pulse belongs to the tick that ends.
+A marker costs one cycle without winners. Up to eight markers can be
+pending, so pulses may come closer together than a snapshot takes to drain.
+A marker entry has ``marker`` set, ``emit_tick`` equal to the ended tick
+and all other fields zero.
+
+Reset
+~~~~~
+
+All control state, including the queue pointers, the credits, the pending
+markers and the buckets, is reset by ``rst_ni``. Ports are not ready until
+``init_done_i`` is high and the first tick pulse has been seen, and an
+event that waits for that cycle is accepted in it.
+
+Holdback
+--------
+
+The holdback per offer is the fraction of eligible register-cycles in
+which the register was not taken. It is measured at the ports: a register
+is occupied while its ready is low, and it was taken in the cycle before
+ready rises again, so the figure is (occupied cycles - registers freed) /
+occupied cycles. It is compared with the knockout figure E[max(K-4, 0)] /
+E[K] for K binomial with 32 inputs and probability p. Each port raises a
+new offer with probability p in every cycle in which it has none waiting,
+and holds it until accepted. The read side drains two entries per cycle,
+the policer is off and there is one tick. The target is a figure within
+10% of the binomial one wherever that is at least 0.001.
+
+The offers and the counts are made by a small SystemVerilog harness around
+the unit (``tb_ingress_holdback``), so that a long run needs no work in
+Python per cycle, and the test reads the counts and computes the binomial
+figure with SciPy. The figures below are measured by the ingress test
+(``make test``, test module ``cocotb_ingress_holdback``) with its default
+run lengths.
+
+====== =========== ========= ========= =======
+p      Cycles      Binomial  Measured  Ratio
+====== =========== ========= ========= =======
+0.025  1,000,000   0.00157   0.00154   0.979
+0.035  600,000     0.00507   0.00487   0.962
+0.045  300,000     0.01162   0.01201   1.034
+0.055  800,000     0.02181   0.02356   1.080
+====== =========== ========= ========= =======
+
+A held offer tries again in the next cycle, which raises the number of
+eligible registers above the binomial load and the measured figure with
+it. This effect grows with p and reaches about 8% at p = 0.055, so that
+load meets the target with a margin of only one to two percent. The
+statistical error of one run is about 3% of the figure at p = 0.025, 2% at
+0.035 and 0.045, and 1% at 0.055. Four times longer runs
+(``THR_HOLDBACK_SCALE=4 make test``) gave the following.
+
+====== =========== ========= ========= =======
+p      Cycles      Binomial  Measured  Ratio
+====== =========== ========= ========= =======
+0.025  4,000,000   0.00157   0.00158   1.002
+0.035  2,400,000   0.00507   0.00513   1.012
+0.045  1,200,000   0.01162   0.01198   1.031
+0.055  3,200,000   0.02181   0.02377   1.090
+====== =========== ========= ========= =======
+
+Tests
+-----
+
+================================ ============================================
+Test                             Checks
+================================ ============================================
+``knockout_against_round_robin`` grants, grant count and winner order of
+                                 ``thr_knockout`` against a round-robin model
+                                 for random requests and queue limits
+``traffic_with_ticks``           every entry against a model of the ports,
+                                 per-port order, no loss or duplicate, marker
+                                 place and tick, drop pulses and causes,
+                                 ``accepted_o``, under random backpressure
+``full_load_starvation``         all ports busy, at most 31 other entries
+                                 between two entries of one port, at most 16
+                                 cycles of waiting
+``close_ticks``                  bursts of tick pulses one to four cycles
+                                 apart with full registers
+``policer_random``               drops against the two-bucket model for
+                                 random settings and arrivals, with settings
+                                 changed during traffic
+``policer_burst``                exactly ``burst`` back-to-back events pass
+                                 from a full sustained bucket
+``reset_in_traffic``             reset under traffic, and an event waiting
+                                 for the first cycle the port accepts
+``holdback_against_binomial``    the holdback figures above
+================================ ============================================
+
+The tests run at the full size. The functional tests were also run once
+at the layout size (eight ports) and passed, but that build is not part of
+``make test``. The concurrent assertions cover the queue handshake and lane order, queue
+and bank overflow, the credit balance, one queue entry per grant, markers
+issued alone and in order, and no event of an ended tick after its marker.
+
+Limitations
+-----------
+
+More than eight tick pulses while the oldest marker cannot enter the queue
+overflow the pending-marker FIFO. An assertion flags it. It can happen only
+when the queue stays full for eight ticks.
+
+At p = 0.055 the holdback lies about 9% above the binomial figure, close to
+the 10% limit, because held offers contend again. A run with another seed
+can miss the target there.
