@@ -147,7 +147,9 @@ link_rx_flit_i    in  128   Flit
 link_rx_credit_o  out 2     Bit v returns one credit of VC v
 ================= === ===== ============================================================
 
-Flow control is by credits, one per flit, per virtual channel. There is
+Flits of the two virtual channels may interleave on the link in either
+direction; the flits of one packet stay in order on their channel. Flow
+control is by credits, one per flit, per virtual channel. There is
 no ready signal: a flit may be sent only against a credit. The block's
 receive buffers hold 32 flits on VC0 and 16 on VC1.
 
@@ -299,19 +301,22 @@ stamped with the tick that ends.
 The policer keeps two token buckets per core, for the peak rate and for
 the sustained rate and maximum burst size of the traffic contract
 ("Broadband and flexible switching systems", section 5.4). Levels have 16
-fractional bits. Each cycle the peak bucket gains ``PEAK_RATE``/65536
-tokens up to ``PEAK_DEPTH`` tokens, and the sustained bucket gains
-``SUSTAINED_RATE``/65536 tokens up to ``BURST`` tokens. An event conforms
-when both buckets hold at least one token and then takes one from each.
-Buckets are full after reset. With the core's ``ENABLE`` clear every
-event conforms and the buckets are held full.
+fractional bits. An event conforms when both buckets hold at least one
+token. Every cycle each level becomes min(level - take + rate, cap), where
+take is one token when a conforming event was stored, rate is
+``PEAK_RATE``/65536 or ``SUSTAINED_RATE``/65536 tokens and cap is
+``PEAK_DEPTH`` or ``BURST`` tokens. A level above a lowered cap is cut to
+it, and raising a cap adds no tokens. Buckets are full after reset. With
+the core's ``ENABLE`` clear every event conforms and the buckets are held
+full.
 
 A 32-to-4 knockout concentrator ("Broadband and flexible switching
 systems", sections 2.1.2 and 2.1.3) takes up to four waiting registers per
 cycle and a shifter writes them into four FIFOs that act as one queue of
 64 events. Offers beyond four wait in their registers and are never lost.
-The priority rotates every cycle, so a waiting port is served within a
-bounded number of cycles while the queue has room.
+The priority is a round robin that starts after the last port served,
+so a waiting port is taken after at most 31 other grants (16 cycles while
+the read side takes two entries per cycle).
 
 Multicast translation
 ~~~~~~~~~~~~~~~~~~~~~
