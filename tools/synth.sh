@@ -35,7 +35,8 @@ for build in "$@"; do
   sed -n '1,/^$/p' "$out/summary.txt"
   grep -E '^(cells|registers|area)' "$out/results.rpt"
 
-  if grep -q '^failing endpoints: [1-9]' "$out/summary.txt"; then
+  # SYNTH_SLACK=report keeps going past negative slack, for a layout trial
+  if grep -q '^failing endpoints: [1-9]' "$out/summary.txt" && [ "${SYNTH_SLACK:-}" != report ]; then
     status=1
   fi
 done

@@ -15,3 +15,11 @@ ELAB_MODELS =
 # synthesis at the ASAP7 slow corner, reports in build/syn/BUILD
 SYNTH_THREADS ?= 4
 SYNTH_RUN = SYNTH_THREADS=$(SYNTH_THREADS) sh tools/synth.sh
+
+# layout-size place and route under the stock flow, outside CI
+PNR_NETLIST = build/syn/layout/thr_top.v
+PNR_SYNTH   = SYNTH_SLACK=report $(SYNTH_RUN) layout
+PNR_RUN     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+              WORK_HOME=$(CURDIR)/build/pnr NUM_CORES=4 \
+              OPENROAD_EXE=$(or $(shell command -v $(PNR_TOOL)),$(error $(PNR_TOOL) not found)) \
+              SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST)
