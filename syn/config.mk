@@ -1,0 +1,30 @@
+export PLATFORM       = asap7
+export DESIGN_NAME    = thr_top
+export DESIGN_NICKNAME = thr_top
+
+syn_dir := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export SDC_FILE       = $(syn_dir)thr_top.sdc
+export VERILOG_FILES  =
+
+# memory macros
+macros = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+         fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 \
+         fakeram7_64x28 fakeram_256x128 fakeram_256x64 fakeram_32x46 \
+         fakeram_512x8 fakeram_64x20 fakeram_64x22 fakeregfile_128x64 \
+         fakeregfile_32x46 fakeregfile_64x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow and fast corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
