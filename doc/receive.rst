@@ -171,7 +171,17 @@ and sets the newest applied tick once the last write has left S4.
 
 Closure is judged from the blocked bitmap. The OR over each peer's contexts is registered with
 the tick it was judged for, and ``closed_o`` is valid for tick t = ``rel_tick_i`` - 1 when
-every peer in ``peer_mask`` has a newest applied tick at or after t and no blocked context.
+every peer in ``peer_mask`` has a newest applied tick at or after t, no blocked context, and no
+packet with events still to hand over.
+
+The reorder buffer releases a bin as soon as ``closed_o`` allows, so every packet the contexts
+have accepted must have its events taken on ``ev_*`` first. The contexts count such packets. A
+candidate is counted when it enters S3 and leaves the count when it is refused or when its last
+events are taken. The count is visible two cycles before the packet's blocked bit can change,
+and ``closed_o`` is registered from the count of the previous cycle, so a closure judged from
+the new state of a context always sees its packet. Under steady traffic the count is seldom
+zero. While the local tick has reached ``rel_tick_i`` and only the count holds back the
+closure, new data headers are therefore kept out of the pipeline until the streamer is empty.
 When ``rel_tick_i`` changes, every guarded context is marked blocked in the same cycle and
 queued for a recheck, so a stale bit can only delay a release. Each context keeps one
 requirement, the newest one applied, which is at least the requirement of any older tick.

@@ -152,6 +152,7 @@ module thr_rx
   logic                              stream_valid;
   thr_rx_stream_t                    stream;
   logic           [StreamCountW-1:0] stream_count;
+  logic                              stream_done;
   logic                              pb_valid;
   logic                              pb_ready;
   thr_ack_in_t                       pb;
@@ -177,6 +178,7 @@ module thr_rx
       .stream_valid_i(stream_valid),
       .stream_i      (stream),
       .stream_count_o(stream_count),
+      .stream_done_o (stream_done),
       .pb_valid_o    (pb_valid),
       .pb_ready_i    (pb_ready),
       .pb_o          (pb),
@@ -194,6 +196,8 @@ module thr_rx
   logic                               req_done;
   logic           [NUM_ENDPOINTS-1:0] peer_blocked;
   logic           [       TICK_W-1:0] blocked_tick;
+  logic                               unstreamed;
+  logic                               drain;
   logic                               ctx_drop_valid;
   logic                               ctx_drop_ready;
   thr_err_cause_e                     ctx_drop_cause;
@@ -218,6 +222,9 @@ module thr_rx
       .stream_valid_o (stream_valid),
       .stream_o       (stream),
       .stream_count_i (stream_count),
+      .stream_done_i  (stream_done),
+      .unstreamed_o   (unstreamed),
+      .drain_i        (drain),
       .req_valid_i    (req_valid),
       .req_ready_o    (req_ready),
       .req_ctx_i      (req_ctx),
@@ -270,6 +277,8 @@ module thr_rx
       .req_done_i     (req_done),
       .peer_blocked_i (peer_blocked),
       .blocked_tick_i (blocked_tick),
+      .unstreamed_i   (unstreamed),
+      .drain_o        (drain),
       .closed_o       (closed_o),
       .tc_newest_o    (tc_newest_o),
       .tc_ack_due_o   (tc_ack_due_o),
@@ -364,6 +373,8 @@ module thr_rx
   `THR_ASSERT_HANDSHAKE(ctrl_handshake, ctrl_valid_o, ctrl_ready_i, ctrl_o)
   `THR_ASSERT(no_credit_before_init, !init_done_i |-> link_rx_credit_o == '0)
   `THR_ASSERT(ev_lane_order, ev_valid_o[1] |-> ev_valid_o[0])
+  `THR_ASSERT(no_close_with_events_out, ev_valid_o[0] |-> !closed_o.valid)
+  `THR_ASSERT(no_close_at_acceptance, adm_rsp_valid_i && adm_rsp_i == ADM_OK |-> !closed_o.valid)
   `THR_ASSERT(error_record_kept, !(ctx_err_valid && err_held_q && tracker_err_valid))
   // verilator lint_on SYNCASYNCNET
 

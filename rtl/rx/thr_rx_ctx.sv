@@ -25,6 +25,9 @@ module thr_rx_ctx
     output logic                              stream_valid_o,
     output thr_rx_stream_t                    stream_o,
     input  logic           [StreamCountW-1:0] stream_count_i,
+    input  logic                              stream_done_i,
+    output logic                              unstreamed_o,
+    input  logic                              drain_i,
 
     // requirement writes from the tick tracker
     input  logic                req_valid_i,
@@ -66,6 +69,7 @@ module thr_rx_ctx
   localparam int unsigned InflightW = 3;
   localparam int unsigned DropCountW = $clog2(DropDepth + 1);
   localparam int unsigned CtrlCountW = $clog2(CtrlDepth + 1);
+  localparam int unsigned UnstreamedW = $clog2(STREAM_DEPTH + 2);
 
   typedef logic [NUM_RX_CTX-1:0] ctx_bits_t;
 
@@ -184,7 +188,7 @@ module thr_rx_ctx
       .take_i      (grant_recheck)
   );
 
-  assign data_ok = data_valid_i &&
+  assign data_ok = data_valid_i && !drain_i &&
       {1'b0, data_inflight_q} + (InflightW + 1)'(stream_count_i) < (InflightW + 1)'(STREAM_DEPTH) &&
       {1'b0, data_inflight_q} + (InflightW + 1)'(drop_count) < (InflightW + 1)'(DropDepth);
   assign build_ok = due_valid && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth);
@@ -518,6 +522,25 @@ module thr_rx_ctx
   assign accepted_o = accepted_q;
   assign req_done_o = r4_valid_q && r4_op_q.kind == OP_REQ;
 
+  // packets that may be accepted and still have events to hand over
+  // A candidate is counted as it enters S3, two cycles before its blocked bit can change, so
+  // the closure never sees its new state without the count.
+  logic [UnstreamedW-1:0] unstreamed_q;
+  logic                   cand_enter;
+
+  assign cand_enter = r2_valid_q && !r2_stall && s2_dec == DEC_CAND;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unstreamed_q <= '0;
+    end else begin
+      unstreamed_q <= unstreamed_q + UnstreamedW'(cand_enter) - UnstreamedW'(s4_refused) -
+          UnstreamedW'(stream_done_i);
+    end
+  end
+
+  assign unstreamed_o = unstreamed_q != '0;
+
   // occupancy of the pipeline per user
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -714,6 +737,10 @@ module thr_rx_ctx
   `THR_ASSERT(no_same_context_behind,
               r2_valid_q && !r2_stall && r3_valid_q |-> r3_op_q.ctx != r2_op_q.ctx)
   `THR_ASSERT(data_inflight_bound, data_inflight_q <= InflightW'(4))
+  `THR_ASSERT(unstreamed_bound, unstreamed_q <= UnstreamedW'(STREAM_DEPTH + 1))
+  `THR_ASSERT(unstreamed_no_underflow,
+              unstreamed_q == '0 |-> !s4_refused && !stream_done_i && !s4_accepted)
+  `THR_ASSERT(answer_counted, r4_valid_q && r4_dec_q == DEC_CAND |-> unstreamed_q != '0)
   `THR_ASSERT(stream_room, stream_valid_o |-> stream_count_i < StreamCountW'(STREAM_DEPTH))
   `THR_COVER(same_context_back_to_back, r2_valid_q && r3_valid_q && r3_op_q.ctx == r2_op_q.ctx)
   `THR_COVER(forward_from_write, r2_valid_q && s4_hits_r2)

@@ -36,6 +36,7 @@ module thr_rx_data
     input  logic                              stream_valid_i,
     input  thr_rx_stream_t                    stream_i,
     output logic           [StreamCountW-1:0] stream_count_o,
+    output logic                              stream_done_o,
 
     // piggybacked acknowledgments
     output logic        pb_valid_o,
@@ -207,6 +208,9 @@ module thr_rx_data
   assign take0 = ev_valid_o[0] && ev_ready_i[0];
   assign take1 = ev_valid_o[1] && ev_ready_i[1] && take0;
   assign flit_done = take0 && (half_q || !ev_valid_o[1] || take1);
+
+  // last events of an accepted packet taken
+  assign stream_done_o = flit_done && flits_left_q == NFLITS_W'(1);
 
   always_comb begin
     free_o = '0;

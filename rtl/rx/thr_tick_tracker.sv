@@ -31,6 +31,8 @@ module thr_tick_tracker
     // closure
     input  logic          [NUM_ENDPOINTS-1:0] peer_blocked_i,
     input  logic          [       TICK_W-1:0] blocked_tick_i,
+    input  logic                              unstreamed_i,
+    output logic                              drain_o,
     output thr_tick_opt_t                     closed_o,
 
     // tick-close acknowledgment state
@@ -274,6 +276,9 @@ module thr_tick_tracker
 
   // closure of the tick before the one being released
   logic          [NUM_ENDPOINTS-1:0] peer_closed;
+  logic                              all_closed;
+  logic                              reached;
+  logic                              drain_q;
   thr_tick_opt_t                     closed_q;
 
   always_comb begin
@@ -283,16 +288,25 @@ module thr_tick_tracker
     end
   end
 
+  assign all_closed = &(peer_closed | ~cfg_i.peer_mask);
+  assign reached = tick_before(blocked_tick_i, cur_tick_i);
+
+  // The reorder buffer may release only after the events of every accepted packet have been
+  // handed over. Under steady traffic that never happens by itself, so new data is held back
+  // while a reached tick waits only for the streamer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       closed_q <= '0;
+      drain_q  <= 1'b0;
     end else begin
-      closed_q.valid <= &(peer_closed | ~cfg_i.peer_mask);
+      closed_q.valid <= all_closed && !unstreamed_i;
       closed_q.tick  <= blocked_tick_i;
+      drain_q        <= all_closed && unstreamed_i && reached;
     end
   end
 
   assign closed_o = closed_q;
+  assign drain_o  = drain_q;
   assign tc_ack_due_o = ack_due_q;
 
   always_comb begin
@@ -312,8 +326,8 @@ module thr_tick_tracker
 
   // checks
   // verilator lint_off SYNCASYNCNET
-  `THR_ASSERT(closed_only_when_all_closed, closed_o.valid |-> $past
-                                           (&(peer_closed | ~cfg_i.peer_mask)))
+  `THR_ASSERT(closed_only_when_all_closed, closed_o.valid |-> $past(all_closed))
+  `THR_ASSERT(closed_only_when_streamed, closed_o.valid |-> $past(!unstreamed_i))
   `THR_ASSERT(inflight_bound, inflight_q <= InflightW'(4))
   `THR_ASSERT(done_only_inflight, req_done_i |-> inflight_q != '0)
   `THR_ASSERT(rows_only_copying,

@@ -70,8 +70,7 @@ async def sequence_wrap(dut):
     env.result()
 
 
-# the tick releases before the events of the packet that closed it reach their bin
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def old_tick_close(dut):
     peers = {1: [0, 1], 9: [3]}
     env = await bring_up(dut, 31, peers=peers, tc_resend=400)
