@@ -113,7 +113,7 @@ is used as read.
 
 An accepted packet at d = 0 advances E past every received sequence that follows it and shifts
 R to match. An accepted packet at d >= 1 sets its bit of R and makes a NAK due unless a NAK for
-the same E was made due less than ``nak_holdoff`` cycles ago. A refused packet at d = 0 records
+the same E was made due or built less than ``nak_holdoff`` cycles ago. A refused packet at d = 0 records
 its emit tick as the refused head, which the next advance of E clears. A refused packet also
 sets the receiver-not-ready flag of its peer, which is kept for the transmit side.
 
@@ -142,7 +142,11 @@ recheck          A guarded context whose blocked bit must be computed again for 
 A scanner over sack_due | nak_due offers one context at a time to the control builder. The
 build reads the context, forms a NAK (seq E, bitmap of the sequences missing below the highest
 one received) when nak_due is set and a SACK (seq E, bitmap R) otherwise, clears the due bit
-and, for a SACK, the count and the aging bits. Items wait in a two-entry queue on ``ctrl_o``.
+and, for a SACK, the count and the aging bits. A NAK is made due for the E of its packet, but E
+can move before the build. The build therefore forms the NAK from the E it reads and stores that
+E and the cycle as the context's holdoff, so the same E is not NAKed again within
+``nak_holdoff`` cycles. When R is empty at the build, E has passed the gap and nothing beyond
+the new E has arrived, so nak_due is cleared without a NAK. Items wait in a two-entry queue on ``ctrl_o``.
 One build is in flight at a time and only with room in the queue, so the pipeline never waits
 on ``ctrl_ready_i``.
 

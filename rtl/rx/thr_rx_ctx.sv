@@ -133,6 +133,7 @@ module thr_rx_ctx
   logic                            r4_sack_q;
   logic                            r4_nak_q;
   logic                            r4_item_nak_q;
+  logic                            r4_nak_stale_q;
   thr_ctrl_item_t                  r4_item_q;
   logic                            wb_valid_q;
   logic           [  RX_CTX_W-1:0] wb_ctx_q;
@@ -373,6 +374,7 @@ module thr_rx_ctx
   logic                            s3_sack;
   logic                            s3_nak;
   logic                            s3_item_nak;
+  logic                            s3_nak_stale;
   thr_ctrl_item_t                  s3_item;
   logic           [    WINDOW-1:0] s3_window;
   logic           [      DIST_W:0] s3_advance;
@@ -390,6 +392,8 @@ module thr_rx_ctx
   assign s3_window = {r3_ctx_q.received, 1'b1};
   assign s3_advance = trailing_ones(s3_window);
   assign s3_count = {1'b0, r3_ctx_q.sack_count} + 1'b1;
+  // a NAK made due for a gap that E has since left, with nothing received beyond the new E
+  assign s3_nak_stale = nak_due_q[r3_op_q.ctx] && r3_ctx_q.received == '0;
   assign s3_recent_nak = r3_ctx_q.nak_valid && r3_ctx_q.nak_seq == r3_ctx_q.expected &&
       (now_q - r3_ctx_q.nak_time) < cfg_i.nak_holdoff;
 
@@ -398,7 +402,7 @@ module thr_rx_ctx
     s3_refused = r3_ctx_q;
     s3_sack = 1'b0;
     s3_nak = 1'b0;
-    s3_item_nak = nak_due_q[r3_op_q.ctx];
+    s3_item_nak = nak_due_q[r3_op_q.ctx] && r3_ctx_q.received != '0;
     s3_item = '0;
     s3_item.ptype = s3_item_nak ? PKT_NAK : PKT_SACK;
     s3_item.peer = r3_op_q.ctx[RX_CTX_W-1:CORE_W];
@@ -436,7 +440,14 @@ module thr_rx_ctx
       end
       OP_REQ:  s3_ok.required = r3_op_q.seq;
       OP_BUILD: begin
-        if (!s3_item_nak) s3_ok.sack_count = '0;
+        // The due bit may be older than E. The holdoff is kept for the E that is sent.
+        if (s3_item_nak) begin
+          s3_ok.nak_valid = 1'b1;
+          s3_ok.nak_seq   = r3_ctx_q.expected;
+          s3_ok.nak_time  = now_q;
+        end else if (sack_due_q[r3_op_q.ctx]) begin
+          s3_ok.sack_count = '0;
+        end
       end
       default: ;
     endcase
@@ -452,6 +463,7 @@ module thr_rx_ctx
       r4_sack_q <= 1'b0;
       r4_nak_q <= 1'b0;
       r4_item_nak_q <= 1'b0;
+      r4_nak_stale_q <= 1'b0;
       r4_item_q <= '0;
     end else begin
       r4_valid_q <= r3_valid_q && !r3_stall;
@@ -462,6 +474,7 @@ module thr_rx_ctx
       r4_sack_q <= s3_sack;
       r4_nak_q <= s3_nak;
       r4_item_nak_q <= s3_item_nak;
+      r4_nak_stale_q <= s3_nak_stale;
       r4_item_q <= s3_item;
     end
   end
@@ -672,7 +685,8 @@ module thr_rx_ctx
   assign age_set = (s4_accepted && !r4_sack_q) ? s4_onehot : '0;
   assign nak_set = (s4_accepted && r4_nak_q) ? s4_onehot : '0;
   assign sack_clear = (s4_build && s4_item_due && !r4_item_nak_q) ? s4_onehot : '0;
-  assign nak_clear = (s4_build && s4_item_due && r4_item_nak_q) ? s4_onehot : '0;
+  assign nak_clear = (s4_build && (s4_item_due && r4_item_nak_q || r4_nak_stale_q)) ?
+      s4_onehot : '0;
   assign s4_blocks = blocks_tick(s4_word, tick_now);
   assign s4_guarded = seq_before(s4_word.expected, s4_word.required) && s4_word.refused_valid;
   assign newly_guarded = tick_changed ? guarded_q : '0;

@@ -33,8 +33,7 @@ async def run_ticks(env, ticks, per_tick, period, **traffic):
         env.next_tick()
 
 
-# the receive contexts NAK the same expected sequence twice within NAK_HOLDOFF
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def exactly_once(dut):
     env = await bring_up(dut, 11, first_tick=65510)
     env.sink.set_pause_generator(pause_random(random.Random(12), 0.3))
@@ -44,8 +43,7 @@ async def exactly_once(dut):
     env.result()
 
 
-# a second NAK within NAK_HOLDOFF, and accepted events dropped as late when their tick closes at once
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def sequence_wrap(dut):
     peers = {1: [0, 4], 9: [2]}
     env = await bring_up(dut, 21, peers=peers)
