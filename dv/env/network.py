@@ -105,8 +105,8 @@ class Router:
     def lossless(self):
         return all(f.lossless for f in self.faults)
 
-    def step(self, inputs):
-        self.cycle += 1
+    def step(self, inputs, cycle=None):
+        self.cycle = self.cycle + 1 if cycle is None else cycle
         outputs = {}
         for ep, port in self.ports.items():
             self._take(port, inputs.get(ep, PortIn()))

@@ -5,7 +5,7 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
@@ -231,7 +231,7 @@ class PairEnv:
         self.b = self.sides[EP_B]
         self.credits = credits
         self.faults = faults
-        self.drain = drain
+        self.drain_rate = drain
         self.watchdog = watchdog
         self.errors = []
         self.cycle = 0
@@ -250,7 +250,7 @@ class PairEnv:
     def new_life(self):
         if not hasattr(self, "router"):
             self.router = Router([EP_A, EP_B], credits=self.credits, faults=self.faults,
-                                 seed=self.seed, drain=self.drain)
+                                 seed=self.seed, drain=self.drain_rate)
         self.scoreboard = Scoreboard({ep: s.model for ep, s in self.sides.items()}, log=self.log)
         self.router.on_sent[:] = [self.scoreboard.packet_sent, self._count_flits]
         self.router.on_arrived[:] = [self.scoreboard.packet_arrived]
@@ -264,14 +264,20 @@ class PairEnv:
 
     # bring-up
     async def start(self, reset_cycles=10):
+        # a definite falling edge of the reset before the first clock edge, so that flops
+        # started from random values are cleared by the asynchronous reset
         self.dut.clk.value = 0
-        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start())
+        for level in (1, 0):
+            for side in self.sides.values():
+                side.sig["rst_n"].value = level
+            await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(self.dut.clk, PERIOD_PS, unit="ps").start(start_high=False))
         for side in self.sides.values():
-            side.sig["rst_n"].value = 0
             for name in ("ev_valid", "ev_data", "tick", "tick_num", "link_tx_credit",
                          "link_rx_valid", "link_rx_vc", "link_rx_last", "link_rx_flit"):
                 side.sig[name].value = 0
         await self.reset(reset_cycles)
+        self.progress = cycles_of(get_sim_time())
         self.loop = cocotb.start_soon(self._run())
         for side in self.sides.values():
             self.collectors.append(cocotb.start_soon(self._collect(side)))
@@ -327,7 +333,7 @@ class PairEnv:
             for inp in inputs.values():
                 if inp.tx_valid:
                     self.progress = cycle
-            outputs = self.router.step(inputs)
+            outputs = self.router.step(inputs, cycle)
             for ep, side in self.sides.items():
                 side.drive_link(outputs[ep])
 
@@ -414,7 +420,19 @@ class PairEnv:
             limit, "delivery of every pending event")
         await self.cycles(3 * period)
         self.scoreboard.finish()
+        if self.errors or self.scoreboard.errors:
+            await self.diagnostics()
         self.check()
+
+    async def diagnostics(self):
+        """Log the receive-side counters that explain a loss."""
+        names = {STAT_EV_LATE: "late events", STAT_RX_ROB_FULL: "rx no room",
+                 STAT_RX_DUPLICATE: "rx duplicate", STAT_RETX_SENT: "retransmissions",
+                 STAT_RX_CRC: "rx crc", STAT_EV_DELIVERED: "events delivered"}
+        for ep, side in self.sides.items():
+            stats = await self.read_stats(side, list(names))
+            text = ", ".join(f"{names[i]} {v}" for i, v in stats.items())
+            self.log.error(f"{ep}: counters {text}, scoreboard delivered {self.scoreboard.delivered[ep]}")
 
     def offer_random(self, side, count, groups, ahead=(1, 3), ports=None):
         ports = list(range(self.sizes.cores)) if ports is None else ports

@@ -66,7 +66,8 @@ class Scoreboard:
         self.delivered = {ep: 0 for ep in models}
         self.pending = {ep: 0 for ep in models}
         self.packets = {"data": 0, "control": 0, "retransmissions": 0, "events on wire": 0}
-        self.last_tc_ack = {}
+        self.wire = {}
+        self.delivered_at = {ep: {} for ep in models}
 
     def fail(self, message):
         self.errors.append(message)
@@ -140,6 +141,8 @@ class Scoreboard:
         st.emit[index] = h["emit_tick"]
         self.packets["events on wire"] += len(events)
         for event in events:
+            self.wire[(h["dst"], event)] = (src, h["core"], index)
+        for event in events:
             if not st.queue:
                 self.fail(f"{src}: {pkt} carries event {event:#018x} that was never accepted")
                 return
@@ -208,6 +211,7 @@ class Scoreboard:
         if want is not None and tick != want:
             self.fail(f"{ep}: tick {tick} delivered, tick {want} expected next")
         done.append(tick)
+        self.delivered_at[ep][tick] = time
         if error_flag:
             self.fail(f"{ep}: tick {tick} delivered with the error flag")
 
@@ -255,16 +259,23 @@ class Scoreboard:
             if not model.peer_mask >> peer & 1:
                 continue
             rec = self.closes.get((peer, ep))
-            newest, required = None, {}
+            newest, required, own, later = None, {}, None, None
             for when, number, seqs in rec.history if rec else []:
                 if when >= time:
                     break
-                if newest is None or tick_after(number, newest):
-                    newest = number
-                    required.update(seqs)
+                if newest is not None and not tick_after(number, newest):
+                    continue
+                newest = number
+                required.update(seqs)
+                if not tick_after(number, before):
+                    own = dict(required)
+                elif later is None:
+                    later = dict(required)
             if newest is None or not tick_at_or_after(newest, before):
                 self.fail(f"{ep}: tick {tick} released without a tick-close for {before} from {peer}")
                 continue
+            # a tick is judged by its own tick-close, or by the first newer one when its own was lost
+            required = later if own is None or later is not None and self._lost_close(rec, before) else own
             for core, need in required.items():
                 st = self.stream(peer, core, ep)
                 upto = unwrap(need, st.next_new)
@@ -284,6 +295,10 @@ class Scoreboard:
                 else:
                     st.release_checked = max(st.release_checked, upto)
 
+    @staticmethod
+    def _lost_close(rec, tick):
+        return all(number != tick for _, number, _ in rec.history)
+
     def finish(self, drained=True):
         """Final checks once traffic has stopped and the last ticks have been delivered."""
         for ep, table in self.expected.items():
@@ -293,12 +308,30 @@ class Scoreboard:
                        and last is not None and not tick_after(event_tick(e), last)]
             if missing:
                 self.fail(f"{ep}: {len(missing)} events never delivered in their tick, "
-                          f"first {missing[0]:#018x} for tick {event_tick(missing[0])}")
+                          f"first {missing[0]:#018x} for tick {event_tick(missing[0])}, "
+                          f"{self.trace(ep, missing[0])}")
             if drained and self.pending[ep] - len(missing):
                 self.fail(f"{ep}: {self.pending[ep] - len(missing)} events still wait for later ticks")
         for (src, core, dst), st in self.streams.items():
             if st.queue:
                 self.fail(f"{src}: {len(st.queue)} accepted copies for ({core}, {dst}) never sent")
+
+    def trace(self, ep, event):
+        """Where an event was last seen, for failure messages."""
+        seen = self.wire.get((ep, event))
+        tick = event_tick(event)
+        released = self.delivered_at[ep].get(tick)
+        if seen is None:
+            return f"never on the wire, tick released at cycle {released}"
+        src, core, index = seen
+        st = self.stream(src, core, ep)
+        rec = self.closes.get((src, ep))
+        closes = [(when, number, seqs.get(core)) for when, number, seqs in (rec.history if rec else [])
+                  if released is None or when < released][-3:]
+        return (f"sent by {src} core {core} in sequence {index % SEQ_MOD} with emit tick "
+                f"{st.emit.get(index)}, arrived at cycle {st.arrived.get(index)}, "
+                f"tick released at cycle {released}, {st.retransmissions} retransmissions "
+                f"on the stream, last tick-closes (arrival, tick, next sequence of the core) {closes}")
 
     def summary(self):
         return {
