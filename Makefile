@@ -2,6 +2,7 @@ TOP     := thr_top
 BUILDS  := full layout
 PYTEST  := python3 -m pytest
 SEED    ?= 1
+JOBS    ?= 4
 
 include tools/tools.mk
 
@@ -19,7 +20,7 @@ $(BUILDS:%=lint-%): lint-%: | build
 
 # unit and top-level tests
 test: | build
-	THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider dv/tests
+	THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider -n $(JOBS) --dist loadfile dv/tests
 
 # the same tests on the team simulator, see tools/README.rst
 test-team: | build
