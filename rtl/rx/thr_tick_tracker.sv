@@ -306,7 +306,7 @@ module thr_tick_tracker
   end
 
   assign closed_o = closed_q;
-  assign drain_o  = drain_q;
+  assign drain_o = drain_q;
   assign tc_ack_due_o = ack_due_q;
 
   always_comb begin
