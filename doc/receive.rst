@@ -114,8 +114,9 @@ is used as read.
 An accepted packet at d = 0 advances E past every received sequence that follows it and shifts
 R to match. An accepted packet at d >= 1 sets its bit of R and makes a NAK due unless a NAK for
 the same E was made due or built less than ``nak_holdoff`` cycles ago. A refused packet at d = 0 records
-its emit tick as the refused head, which the next advance of E clears. A refused packet also
-sets the receiver-not-ready flag of its peer, which is kept for the transmit side.
+its emit tick as the refused head, which the next advance of E clears. A refused packet, and
+any data packet decided while ``rob_low_i`` is high, makes a receiver-not-ready item due for its
+peer.
 
 Status bitmaps
 --------------
@@ -149,6 +150,18 @@ E and the cycle as the context's holdoff, so the same E is not NAKed again withi
 the new E has arrived, so nak_due is cleared without a NAK. Items wait in a two-entry queue on ``ctrl_o``.
 One build is in flight at a time and only with room in the queue, so the pipeline never waits
 on ``ctrl_ready_i``.
+
+Receiver not ready
+------------------
+
+Each peer has a due bit, a hold bit and a stamp of the cycle its last RNR item was queued. A
+second scanner offers the due peers that are not held. The item (type RNR, the peer, pause
+``rnr_pause``) enters the same two-entry queue on ``ctrl_o``, in a cycle with room and no build
+in flight. A build waits while an RNR item is offered. Queuing the item clears the due bit, sets
+the hold bit and stamps the cycle. A sweep visits one peer per cycle and clears its hold bit once
+``rnr_pause`` cycles have passed since its stamp. A peer therefore gets at most one RNR per
+``rnr_pause`` cycles, and a cause seen while it is held is sent when the hold ends, at most one
+sweep (one cycle per endpoint) after the pause.
 
 Event streamer
 --------------
@@ -225,6 +238,8 @@ rx_sack_coalescing               One SACK per ``ack_count`` packets in a burst, 
                                  within its bounds
 rx_nak_once_per_gap              NAK contents, once per gap per holdoff, a new gap after E moves,
                                  peer NAKs on ``ack_o``, ``tc_acked_*``
+rx_receiver_not_ready            RNR after a refusal and while ``rob_low_i`` is high, the pause
+                                 value, a second RNR only after the pause, none without a cause
 rx_tick_close_every_core         Requirements of every listed core land in the right context
 rx_tick_close                    Closure per peer, an old tick-close after a newer one, a lost
                                  tick-close, the refused-head rule before and at its tick, the
@@ -239,13 +254,16 @@ rx_context_ecc                   A one-bit error in a stored context is correcte
 ================================ ===============================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with
-the model as it appears. The SACK and NAK contents must match a state the model's context has
+the model as it appears. An RNR item must name a peer that was refused or sent while
+``rob_low_i`` was high, carry ``rnr_pause`` and come no sooner than ``rnr_pause`` cycles after
+the previous one to that peer, and every refusal must be followed by one. The SACK and NAK contents must match a state the model's context has
 passed through.
 
 Limitations
 -----------
 
-* Receiver-not-ready is not sent. The per-peer flag is kept and ``rob_low_i`` is not read.
+* An RNR cause seen while the peer is held is sent after the hold even when the reorder buffer
+  has room again by then.
 * Resync, stream-skip, tick timeout and peer failure are not built. ``peer_fail_o`` stays low.
 * The SACK count is cleared when the SACK is built, not when it becomes due, so a burst of one
   stream sees a SACK about every ``ack_count`` + 5 packets (13 at ``ack_count`` = 8 in

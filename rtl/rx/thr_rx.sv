@@ -11,7 +11,7 @@ module thr_rx
     input  thr_cfg_t              cfg_i,
     input  logic     [TICK_W-1:0] cur_tick_i,
     // verilator lint_off UNUSEDSIGNAL
-    // the tick is read through rel_tick_i, and receiver-not-ready is not sent yet
+    // the tick is read through rel_tick_i
     input  logic                  tick_seen_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -48,9 +48,7 @@ module thr_rx
     output logic            [       1:0] ev_valid_o,
     input  logic            [       1:0] ev_ready_i,
     output thr_event_t      [       1:0] ev_o,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                         rob_low_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic            [TICK_W-1:0] rel_tick_i,
     output thr_tick_opt_t                closed_o,
 
@@ -225,6 +223,7 @@ module thr_rx
       .stream_done_i  (stream_done),
       .unstreamed_o   (unstreamed),
       .drain_i        (drain),
+      .rob_low_i      (rob_low_i),
       .req_valid_i    (req_valid),
       .req_ready_o    (req_ready),
       .req_ctx_i      (req_ctx),

@@ -28,6 +28,7 @@ module thr_rx_ctx
     input  logic                              stream_done_i,
     output logic                              unstreamed_o,
     input  logic                              drain_i,
+    input  logic                              rob_low_i,
 
     // requirement writes from the tick tracker
     input  logic                req_valid_i,
@@ -159,6 +160,9 @@ module thr_rx_ctx
   logic           [  RX_CTX_W-1:0] recheck_ctx;
   logic                            data_ok;
   logic                            build_ok;
+  logic                            rnr_valid;
+  logic           [      EP_W-1:0] rnr_peer;
+  logic                            rnr_push;
   logic                            recheck_ok;
   logic                            issue;
   logic                            grant_data;
@@ -192,7 +196,7 @@ module thr_rx_ctx
   assign data_ok = data_valid_i && !drain_i &&
       {1'b0, data_inflight_q} + (InflightW + 1)'(stream_count_i) < (InflightW + 1)'(STREAM_DEPTH) &&
       {1'b0, data_inflight_q} + (InflightW + 1)'(drop_count) < (InflightW + 1)'(DropDepth);
-  assign build_ok = due_valid && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth);
+  assign build_ok = due_valid && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth) && !rnr_valid;
   assign recheck_ok = recheck_valid && !recheck_busy_q;
   assign issue = init_done_i && !r1_stall;
 
@@ -599,49 +603,108 @@ module thr_rx_ctx
       .count_o     (drop_count)
   );
 
-  // built control items
+  // built control items, and receiver-not-ready items between builds
+  thr_ctrl_item_t ctrl_push;
+
+  assign rnr_push = rnr_valid && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth);
+
+  always_comb begin
+    ctrl_push = r4_item_q;
+    if (rnr_push) begin
+      ctrl_push       = '0;
+      ctrl_push.ptype = PKT_RNR;
+      ctrl_push.peer  = rnr_peer;
+      ctrl_push.pause = cfg_i.rnr_pause;
+    end
+  end
+
   thr_fifo #(
       .WIDTH($bits(thr_ctrl_item_t)),
       .DEPTH(CtrlDepth)
   ) u_ctrl (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(s4_build && s4_item_due),
-      // a build is issued only with room for its item
+      .push_valid_i(s4_build && s4_item_due || rnr_push),
+      // a build is issued only with room for its item, and an rnr item only with no build out
       // verilator lint_off PINCONNECTEMPTY
       .push_ready_o(),
       // verilator lint_on PINCONNECTEMPTY
-      .push_data_i (r4_item_q),
+      .push_data_i (ctrl_push),
       .pop_valid_o (ctrl_valid_o),
       .pop_ready_i (ctrl_ready_i),
       .pop_data_o  (ctrl_o),
       .count_o     (ctrl_count)
   );
 
-  // piggyback state and receiver-not-ready flags
+  // piggyback state
   thr_pb_ack_t [NUM_ENDPOINTS-1:0] pb_ack_q;
-  // Kept for the receiver-not-ready packet, which the control scanner does not send yet.
-  // verilator lint_off UNUSEDSIGNAL
-  logic [NUM_ENDPOINTS-1:0] rnr_due_q;
-  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pb_ack_q  <= '0;
-      rnr_due_q <= '0;
+      pb_ack_q <= '0;
     end else begin
       if (s4_accepted) begin
         pb_ack_q[s4_peer].valid <= 1'b1;
         pb_ack_q[s4_peer].core  <= WIRE_CORE_W'(r4_op_q.ctx[CORE_W-1:0]);
         pb_ack_q[s4_peer].seq   <= s4_word.expected;
       end
-      if (s4_refused) begin
-        rnr_due_q[s4_peer] <= 1'b1;
-      end
     end
   end
 
   assign pb_ack_o = pb_ack_q;
+
+  // receiver-not-ready per peer
+  // A peer stays held for rnr_pause cycles after its item. The hold bits are swept one peer per
+  // cycle, so a hold can outlast the pause by up to one sweep. The stamps are one bit wider than
+  // the pause so that the sweep delay cannot wrap them.
+  logic [NUM_ENDPOINTS-1:0]            rnr_due_q;
+  logic [NUM_ENDPOINTS-1:0]            rnr_hold_q;
+  logic [NUM_ENDPOINTS-1:0][PAUSE_W:0] rnr_time_q;
+  logic [        PAUSE_W:0]            rnr_now_q;
+  logic [         EP_W-1:0]            sweep_q;
+  logic [        PAUSE_W:0]            sweep_age;
+  logic                                rnr_set;
+  logic                                sweep_free;
+
+  assign rnr_set = s4_refused || (s4_data && rob_low_i);
+  assign sweep_age = rnr_now_q - rnr_time_q[sweep_q];
+  assign sweep_free = sweep_age >= {1'b0, cfg_i.rnr_pause};
+
+  thr_rx_scan #(
+      .ENTRIES(NUM_ENDPOINTS),
+      .GROUP  (8)
+  ) u_rnr_scan (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pending_i   (rnr_due_q & ~rnr_hold_q),
+      .cand_valid_o(rnr_valid),
+      .cand_o      (rnr_peer),
+      .take_i      (rnr_push)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rnr_due_q  <= '0;
+      rnr_hold_q <= '0;
+      rnr_time_q <= '0;
+      rnr_now_q  <= '0;
+      sweep_q    <= '0;
+    end else begin
+      rnr_now_q <= rnr_now_q + 1'b1;
+      sweep_q   <= sweep_q + 1'b1;
+      if (sweep_free) begin
+        rnr_hold_q[sweep_q] <= 1'b0;
+      end
+      if (rnr_set) begin
+        rnr_due_q[s4_peer] <= 1'b1;
+      end
+      if (rnr_push) begin
+        rnr_due_q[rnr_peer]  <= 1'b0;
+        rnr_hold_q[rnr_peer] <= 1'b1;
+        rnr_time_q[rnr_peer] <= rnr_now_q;
+      end
+    end
+  end
 
   // acknowledgment aging in two phases
   logic [7:0] phase_count_q;
@@ -748,6 +811,8 @@ module thr_rx_ctx
               stream_valid_o && stream_o.accept |-> adm_rsp_valid_i && adm_rsp_i == ADM_OK)
   `THR_ASSERT(drop_fifo_room, s4_drop |-> drop_count < DropCountW'(DropDepth))
   `THR_ASSERT(ctrl_fifo_room, s4_build |-> ctrl_count < CtrlCountW'(CtrlDepth))
+  `THR_ASSERT(one_ctrl_push, !(rnr_push && s4_build))
+  `THR_ASSERT(rnr_not_held, rnr_push |-> !rnr_hold_q[rnr_peer])
   `THR_ASSERT(no_same_context_behind,
               r2_valid_q && !r2_stall && r3_valid_q |-> r3_op_q.ctx != r2_op_q.ctx)
   `THR_ASSERT(data_inflight_bound, data_inflight_q <= InflightW'(4))

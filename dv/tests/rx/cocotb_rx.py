@@ -4,7 +4,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from rx_bench import (
-    ADM_OK, ADM_ROOM, CORE_W, EP_W, ERR, NUM_CORES, PKT_NAK, PKT_SACK, SEQ_MOD, Bench,
+    ADM_OK, ADM_ROOM, CORE_W, EP_W, ERR, NUM_CORES, PKT_NAK, PKT_RNR, PKT_SACK, SEQ_MOD,
+    SWEEP_SLACK, Bench,
     data_packet, make_event, sack_packet, seq_add, tclose_packet,
 )
 
@@ -171,6 +172,49 @@ async def never_closed(bench, tick, cycles=40):
     for _ in range(cycles):
         await bench.step()
         assert bench.closed_log[-1] != (1, tick), f"tick {tick} closed early"
+
+
+def rnr_items(bench, peer):
+    return [cycle for cycle, item in bench.ctrl_items
+            if item["ptype"] == PKT_RNR and item["peer"] == peer]
+
+
+@cocotb.test()
+async def rx_receiver_not_ready(dut):
+    """RNR after a refusal and while rob_low_i is high, at most once per pause per peer."""
+    pause = 200
+    bench = Bench(dut, random.Random(71), dict(CFG, rnr_pause=pause))
+    await bench.start()
+
+    # a refusal, then two more within the pause
+    bench.refuse_next.append(ADM_ROOM)
+    bench.send(data(5, 0, 0))
+    await bench.drain()
+    assert len(rnr_items(bench, 5)) == 1
+    for _ in range(2):
+        bench.refuse_next.append(ADM_ROOM)
+        bench.send(data(5, 0, 0))
+    await bench.drain()
+    first, second = rnr_items(bench, 5)
+    assert pause <= second - first <= pause + SWEEP_SLACK + 16, (first, second)
+    await settle(bench, pause)
+    assert len(rnr_items(bench, 5)) == 2
+
+    # accepted packets while the buffer is low
+    bench.rob_low = True
+    for seq in range(4):
+        bench.send(data(6, 1, seq))
+    await bench.drain()
+    bench.rob_low = False
+    await settle(bench, pause)
+    first, second = rnr_items(bench, 6)
+    assert pause <= second - first <= pause + SWEEP_SLACK + 16, (first, second)
+
+    # no cause, no RNR
+    bench.send(data(6, 1, 4))
+    bench.send(data(5, 0, 0, count=2))
+    await settle(bench, pause + SWEEP_SLACK)
+    assert len(rnr_items(bench, 5)) == 2 and len(rnr_items(bench, 6)) == 2
 
 
 @cocotb.test()

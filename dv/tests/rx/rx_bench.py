@@ -20,6 +20,7 @@ SEQ_MOD = 1 << 16
 CFG_W = 1 + 6 + 4 + 8 + NUM_CORES + 2 * NUM_ENDPOINTS + 16 + 4 + 8 + 16 + 16 + 24 + 2 * FREE_W + 16
 
 PKT_NONE, PKT_DATA, PKT_SACK, PKT_NAK, PKT_RNR, PKT_TCLOSE, PKT_TC_ACK = range(7)
+SWEEP_SLACK = 64
 PKT_RS_REQ, PKT_RS_ACK, PKT_RS_CONF, PKT_SKIP, PKT_SKIP_ACK = range(7, 12)
 ACK_CUM, ACK_SACK, ACK_NAK = 0, 1, 2
 ADM_OK, ADM_ROOM, ADM_WINDOW = 0, 1, 2
@@ -148,9 +149,9 @@ def tclose_packet(dst, src, tick, seqs, nflits=None, reserved=0, extra_mask=0, s
 
 
 def cfg_word(local_ep=3, epoch=2, sub_mask=0, peer_mask=0, ack_count=8, ack_age=128,
-             nak_holdoff=540, enable=1):
+             nak_holdoff=540, rnr_pause=512, enable=1):
     fields = [
-        (0, FREE_W), (0, 16), (0, FREE_W), (0, 24), (0, 16), (nak_holdoff, 16), (ack_age, 8),
+        (0, FREE_W), (rnr_pause, 16), (0, FREE_W), (0, 24), (0, 16), (nak_holdoff, 16), (ack_age, 8),
         (ack_count, 4), (0, 16), (peer_mask, NUM_ENDPOINTS), (sub_mask, NUM_ENDPOINTS),
         ((1 << NUM_CORES) - 1, NUM_CORES), (0, 8), (epoch, 4), (local_ep, 6), (enable, 1),
     ]
@@ -269,6 +270,10 @@ class Bench:
         self.tc_acked = []
         self.adm_latency = []
         self.ctx_errors = []
+        self.rob_low = False
+        self.rnr_owed = {}
+        self.rnr_cause = set()
+        self.rnr_last = {}
 
     def ctx(self, peer, core):
         return self.contexts.setdefault((peer, core), Context())
@@ -313,6 +318,7 @@ class Bench:
         dut.adm_rsp_i.value = 0
         dut.ev_ready_i.value = 0
         dut.rob_low_i.value = 0
+        self.rob_low = False
         dut.rel_tick_i.value = self.rel_tick
         dut.cur_tick_i.value = self.cur_tick
         dut.tick_seen_i.value = 0
@@ -373,6 +379,7 @@ class Bench:
         """One cycle: sample at the falling edge, drive, wait for the next falling edge."""
         dut = self.dut
         rng = self.rng
+        dut.rob_low_i.value = int(self.rob_low)
 
         # credits seen now are usable from the next cycle
         credit = int(dut.link_rx_credit_o.value)
@@ -424,6 +431,8 @@ class Bench:
                 self.counts["accepted"] += 1
             else:
                 self.expect_drop.append(ERR["ROB_FULL"])
+            if rsp != ADM_OK or self.rob_low:
+                self.owe_rnr(pkt.src)
         else:
             dut.adm_rsp_valid_i.value = 0
 
@@ -528,8 +537,31 @@ class Bench:
         await FallingEdge(dut.clk_i)
         self.cycle += 1
 
+    def owe_rnr(self, peer):
+        self.rnr_owed.setdefault(peer, self.cycle)
+        self.rnr_cause.add(peer)
+
+    def check_rnr(self, item):
+        """Only to a peer that was refused or sent while rob_low_i was high, with the set pause,
+        and not twice within it."""
+        peer = item["peer"]
+        pause = self.cfg.get("rnr_pause", 512)
+        assert item["pause"] == pause, item
+        assert (item["core"], item["seq"], item["bitmap"]) == (0, 0, 0), item
+        assert peer in self.rnr_cause, f"RNR to peer {peer} that was never refused"
+        last = self.rnr_last.get(peer)
+        assert last is None or self.cycle - last >= pause, \
+            f"RNR to peer {peer} {self.cycle - last} cycles after the last one, pause {pause}"
+        self.rnr_last[peer] = self.cycle
+        owed = self.rnr_owed.get(peer)
+        if owed is not None and owed < self.cycle:
+            del self.rnr_owed[peer]
+
     def check_ctrl_item(self, item):
         peer, core = item["peer"], item["core"]
+        if item["ptype"] == PKT_RNR:
+            self.check_rnr(item)
+            return
         assert item["pause"] == 0
         ctx = self.ctx(peer, core)
         if item["ptype"] == PKT_SACK:
@@ -555,7 +587,7 @@ class Bench:
             if self.idle() and not self.pending_data and not self.expect_adm and \
                     self.adm_wait is None and not self.expect_events and \
                     not self.expect_drop and not self.expect_parser_drop and \
-                    not self.expect_pb and not self.expect_ctrl_ack:
+                    not self.expect_pb and not self.expect_ctrl_ack and not self.rnr_owed:
                 break
             await self.step()
         else:
@@ -564,7 +596,7 @@ class Bench:
                 f"{len(self.pending_data)} adm {len(self.expect_adm)} events "
                 f"{len(self.expect_events)} drops {list(self.expect_drop)} parser "
                 f"{list(self.expect_parser_drop)} pb {list(self.expect_pb)} ctrl acks "
-                f"{list(self.expect_ctrl_ack)}")
+                f"{list(self.expect_ctrl_ack)} rnr {self.rnr_owed}")
         await self.run(extra)
         self._decide_next()
         assert not self.expect_adm and not self.expect_drop and not self.pending_data

@@ -209,8 +209,7 @@ async def full_reorder_retransmission(dut):
     env.result()
 
 
-# no RNR is offered for a packet the reorder buffer refuses
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def rnr_on_refusal(dut):
     peers = {1: [0, 1, 2, 3], 9: [0]}
     env = await bring_up(dut, 71, peers=peers, rnr_pause=300)
