@@ -116,6 +116,8 @@ class Scoreboard:
             self.packets["control"] += 1
             if pkt.ptype == TYPE_TCLOSE:
                 self.close_record(src, h["dst"]).sent_ticks.add(pkt.body["tick"])
+            if pkt.ptype == TYPE_NAK:
+                self._nak_sent(src, h["dst"], pkt.body["core"], pkt.body["seq"])
             if h.get("tc_ack_valid"):
                 self._tc_ack_sent(src, h["dst"], h["tc_ack_tick"])
 
@@ -153,6 +155,13 @@ class Scoreboard:
             if emit != h["emit_tick"]:
                 self.fail(f"{src}: event {event:#018x} of emit tick {emit} in {pkt}")
 
+    def _nak_sent(self, receiver, sender, core, first):
+        """The expected sequence never moves back, so a NAK cannot name a packet already acknowledged."""
+        st = self.stream(sender, core, receiver)
+        if unwrap(first, st.next_new) < st.ack_checked:
+            self.fail(f"{receiver}: NAK for sequence {first} of stream ({sender}, core {core}), "
+                      f"which it had acknowledged")
+
     def _tc_ack_sent(self, src, dst, tick):
         rec = self.closes.get((dst, src))
         seen = [t for _, t, _ in rec.history] if rec else []
@@ -174,12 +183,6 @@ class Scoreboard:
             self.close_record(src, dst).history.append((time, pkt.body["tick"], dict(pkt.next_seqs)))
         elif pkt.ptype == TYPE_SACK:
             self._ack_arrived(dst, src, pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"])
-        elif pkt.ptype == TYPE_NAK:
-            st = self.stream(dst, pkt.body["core"], src)
-            first = unwrap(pkt.body["seq"], st.next_new)
-            if first in st.arrived:
-                self.fail(f"{src}: NAK for sequence {pkt.body['seq']} of core {pkt.body['core']}, "
-                          "which had already arrived")
 
     def _ack_arrived(self, sender, receiver, core, ack, bitmap):
         """An acknowledgment from receiver for the stream (core, receiver) of sender."""

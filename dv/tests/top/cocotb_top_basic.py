@@ -71,3 +71,13 @@ async def test_minimum_credits(dut):
         env.offer_random(side, 30 * env.sizes.cores, ALL_GROUPS, ahead=(1, 6))
     await env.drain()
     await env.check_counters()
+
+
+@cocotb.test()
+async def test_tick_wrap(dut):
+    env = await bring_up(dut, seed=17, layout=LAYOUT, period=200, first_tick=65530)
+    for side in env.sides.values():
+        side.p_valid = 0.3
+        env.offer_random(side, 300, ALL_GROUPS, ahead=(1, 10))
+    await env.drain()
+    await env.check_counters()

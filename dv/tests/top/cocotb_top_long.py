@@ -35,7 +35,8 @@ async def test_goodput_lossy(dut):
     window = Window(env)
     await env.cycles(100000)
     rates, cycles = window.rates()
-    record(table("goodput, round trip 540 cycles, one flit in 1,000 corrupted", rates, cycles))
+    record(table("goodput, round trip 540 cycles, one flit in 1,000 corrupted", rates, cycles),
+           "goodput.txt")
     await env.drain(limit=400000)
     assert rates[EP_B]["delivered"] >= GOODPUT_TARGET, (
         f"goodput {rates[EP_B]['delivered']:.3f} events per cycle into b, target {GOODPUT_TARGET}")

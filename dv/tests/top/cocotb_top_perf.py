@@ -52,12 +52,15 @@ def table(title, rates, cycles):
     return "\n".join(lines)
 
 
-def record(text):
+_written = []
+
+
+def record(text, name="throughput.txt"):
+    """Write the table to a results file, which starts afresh with each simulation."""
     RESULTS.mkdir(parents=True, exist_ok=True)
-    path = RESULTS / "throughput.txt"
-    mode = "a" if path.exists() and path.stat().st_size else "w"
-    with path.open(mode) as handle:
+    with (RESULTS / name).open("a" if name in _written else "w") as handle:
         handle.write(text + "\n\n")
+    _written.append(name)
     print(text)
 
 
