@@ -25,7 +25,7 @@ run that covers it.
      - Each open packet stages its current row of up to three events in
        flops, and only whole rows or the last partial row are written,
        through a four-row write queue.
-     - no test yet
+     - dv/tests/assembler: row_port_rate, link_rate_two_streams (1.753 copies per cycle), link_rate_six_streams and link_rate_many_streams (expected failures, see the README known issues); dv/tests/top: test_r1_multicast_full_rate
    * - R2
      - The tick marker leaves the assembler while closes still wait for
        their sequences, a tick-close reads a stream before its close, and
@@ -34,7 +34,7 @@ run that covers it.
      - The marker travels through the close queue and the send-context
        pipeline behind the closes it caused; tick-close reads start only
        after it.
-     - no test yet
+     - dv/tests/assembler: marker_with_all_open; dv/tests/send: marker_order; dv/tests/top: test_r2_tick_with_64_open_packets; make model (cycle-level model)
    * - R3
      - Receive-side control messages queue into a FIFO; when it is full the
        receive pipeline stalls and two instances stall on each other's
@@ -43,7 +43,7 @@ run that covers it.
      - Everything the receive side asks the transmit side to send is state
        (due bits per context, flags per peer), scanned by the control
        generator.
-     - no test yet
+     - dv/tests/rx: rx_sack_coalescing, rx_nak_once_per_gap (due bits built by the scanner); the two-instance load test is not written yet
    * - R4
      - A NAK waits behind tick-close work in the control input, and control
        packets pass a waiting retransmission at every boundary, so recovery
@@ -52,7 +52,7 @@ run that covers it.
      - The control input drains one flit per cycle and tick-closes go to a
        pending record per peer; while a retransmission waits, at most one
        one-flit control packet goes first and tick-closes wait.
-     - no test yet
+     - dv/tests/tx: ctrl_priority, retx_worst_case; dv/tests/send: nak_latency; dv/tests/rx: NAK 4 cycles from last flit to ack_o
    * - R5
      - A reserve that admits only packets with an event for the next bin
        refuses for ever the packet that gates the release when it carries
@@ -60,7 +60,7 @@ run that covers it.
      - hang, false peer failure
      - Reserve admission by the packet's emit tick, carried in the data
        header.
-     - no test yet
+     - dv/tests/reorder: reserve_rule, full_while_arriving; dv/tests/rxpath: full_reorder_retransmission
    * - R6
      - Tick-close work read every context on both sides each tick, forcing
        long tick periods and low goodput.
@@ -68,14 +68,14 @@ run that covers it.
      - Tick-closes list only the cores changed since the newest
        acknowledged tick-close; one-read one-write context RAMs; repeated
        piggybacked acknowledgments filtered.
-     - no test yet
+     - dv/tests/tx: tclose_masks, tclose_hazard
    * - R7
      - An old tick-close arriving after a newer one lowers the requirements,
        and a tick releases early.
      - data loss
      - Newest-tick register per peer; only strictly newer tick-closes are
        applied.
-     - no test yet
+     - dv/tests/rx: rx_tick_close; dv/tests/rxpath: old_tick_close; make model (message-level model)
    * - R8
      - Epoch resync with crossing requests, equal reset epochs or a lost
        acknowledgment leaves the pair on different epochs or restarts it
@@ -105,18 +105,18 @@ run that covers it.
      - check that cannot fail
      - Holdback is measured at the event ports with real holding and the
        queue drained at two per cycle, at four loads.
-     - no test yet
+     - dv/tests/ingress: holdback_against_binomial
    * - R12
      - The descriptor needed 82 bits for a 64-bit ECC word.
      - lesser
      - Stream and sequence stay in the directory.
-     - no test yet
+     - dv/tests/send: every test checks the descriptor read back
    * - R13
      - Flop arrays above the 4,096-bit rule.
      - lesser
      - Block links in a one-read one-write RAM; the two staging arrays stay
        flops because they take two writes per cycle to different entries.
-     - no test yet
+     - make lint, make elab; the reasons are written in thr_reorder and thr_assembler
    * - S1
      - A second reset of a peer sends a resync request that cannot be told
        from a late copy of the first, so the pair is not restarted and new
@@ -133,7 +133,7 @@ run that covers it.
      - data loss
      - An acknowledged slot that is queued or being read is only marked; it
        is freed when its transmission ends or is discarded.
-     - no test yet
+     - dv/tests/send: ack_while_queued
    * - S3
      - A reset in mid-traffic loses or duplicates link credits, and the
        resync handshake cannot repair it.
@@ -141,14 +141,14 @@ run that covers it.
      - Link restart: link_down_o holds the router off during reset and the
        init sweep, the router discards the partial packet, and both sides
        advertise their whole buffers afresh.
-     - no test yet
+     - dv/tests/tx: reset_mid_traffic; dv/tests/rxpath: reset_in_traffic; dv/tests/top: test_reset_mid_traffic
    * - S4
      - With requirements kept only for two ticks, a tick can wait for a
        packet that the reorder window refuses, which waits for that tick.
      - hang, false peer failure
      - A core has reached tick t when the packet at its expected sequence
        was refused with an emit tick after t.
-     - no test yet
+     - dv/tests/rx: rx_tick_close (refused-head rule)
    * - S5
      - A reserve of one round trip cannot hold all the data that the oldest
        tick still needs when another peer has filled the buffer with later
@@ -157,7 +157,7 @@ run that covers it.
      - The reserve is a register, which software sizes for all the events
        one emission tick can send to the endpoint under the policer
        settings and tick period.
-     - no test yet
+     - dv/tests/reorder: reserve_rule (the reserve is the ROB_RESERVE register)
    * - S6
      - A late stream-skip moves the receiver back over packets it has
        already accepted.
