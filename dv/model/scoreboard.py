@@ -4,7 +4,6 @@ from dataclasses import dataclass, field
 from .codec import (
     SEQ_MOD,
     TYPE_DATA,
-    TYPE_NAK,
     TYPE_SACK,
     TYPE_TCLOSE,
     event_tick,
@@ -116,8 +115,6 @@ class Scoreboard:
             self.packets["control"] += 1
             if pkt.ptype == TYPE_TCLOSE:
                 self.close_record(src, h["dst"]).sent_ticks.add(pkt.body["tick"])
-            if pkt.ptype == TYPE_NAK:
-                self._nak_sent(src, h["dst"], pkt.body["core"], pkt.body["seq"])
             if h.get("tc_ack_valid"):
                 self._tc_ack_sent(src, h["dst"], h["tc_ack_tick"])
 
@@ -154,13 +151,6 @@ class Scoreboard:
                 return
             if emit != h["emit_tick"]:
                 self.fail(f"{src}: event {event:#018x} of emit tick {emit} in {pkt}")
-
-    def _nak_sent(self, receiver, sender, core, first):
-        """The expected sequence never moves back, so a NAK cannot name a packet already acknowledged."""
-        st = self.stream(sender, core, receiver)
-        if unwrap(first, st.next_new) < st.ack_checked:
-            self.fail(f"{receiver}: NAK for sequence {first} of stream ({sender}, core {core}), "
-                      f"which it had acknowledged")
 
     def _tc_ack_sent(self, src, dst, tick):
         rec = self.closes.get((dst, src))

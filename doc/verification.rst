@@ -1,0 +1,204 @@
+Top-level verification
+======================
+
+The top-level testbench runs two instances of ``thr_top`` (``u_a`` at endpoint 4 and ``u_b``
+at endpoint 9) on one clock, joined by a network model written in Python. Every expected value
+comes from a transaction-level reference model written from the interface specification. The
+testbench reads the design only at its ports and through its registers.
+
+Testbench
+---------
+
+The SystemVerilog wrapper ``tb_pair`` brings the ports of both instances out under the prefixes
+``a_`` and ``b_``, with the APB and AXI4-Stream names that cocotbext-apb and cocotbext-axi
+expect. It also carries three port assertions per instance: a delivery beat is held until it is
+accepted, every output is quiet while ``rst_ni`` is low, and no flit or credit leaves while
+``link_down_o`` is high.
+
+The Python side is built from these parts.
+
+=================== ===================================================================
+Part                Function
+=================== ===================================================================
+Packet codec        Event, header and control body layouts, CRC with ``zlib.crc32``,
+                    decoding with length, type, reserved-bit and tick checks
+Reference model     Ingress checks in order (disabled, tick range, policer buckets),
+                    translation through the multicast table and ``SUB_MASK`` with one
+                    copy per endpoint, lowest first, source chip and core rewrite,
+                    send-stream window and acknowledgment rules, receive-context
+                    classes, tick-close and release rules, delivery bins
+Scoreboard          End-to-end and wire checks listed below
+Network model       One router port per instance, routing by ``dst`` (so a packet to the
+                    own endpoint comes back), per-VC credits both ways, delay, drop,
+                    corruption and reordering per VC on fixed seeds
+Event drivers       One queue per event port, valid raised at random with a set
+                    probability and held with stable data until ready
+Delivery sinks      ``AxiStreamSink`` per instance with TREADY paused in random runs
+Configuration       ``ApbMaster`` per instance
+Tick driver         One pulse to both instances, at least 64 cycles apart
+=================== ===================================================================
+
+The router keeps its own receive buffer per port and VC and returns a credit to the instance
+for every flit it moves out of that buffer. It advertises 32 credits on VC0 and 16 on VC1, or
+8 and 5 in the minimum mode. Toward each instance it counts the credit pulses of that instance
+from the fall of ``link_down_o``, and it sends a flit only against one of them. While
+``link_down_o`` is high it sends nothing, forgets its credits, discards the partly sent packet
+of that instance and drops what it still holds to or from it. Every packet taken from an
+instance is decoded and its CRC is checked. On a lossless link a bad CRC, a malformed packet, a
+flit without a credit, a credit beyond the instance buffer or any traffic while the link is down
+fails the test.
+
+Every instance is configured the same way: ``LOCAL_EP``, ``EPOCH`` (the same on both),
+``SUB_MASK`` and ``PEER_MASK`` holding both endpoints, and four multicast groups per core
+(to b, to a, to both, and one empty entry), then ``CTRL.ENABLE``.
+
+Checks
+------
+
+================================ ==============================================================
+Check                            Rule
+================================ ==============================================================
+Exactly once                     Each accepted copy is delivered once to its endpoint, in the
+                                 beats of its delivery tick. A delivered event that was never
+                                 sent to that endpoint, or a second delivery, fails.
+Release order                    The first tick delivered is the first tick number plus one.
+                                 Ticks follow in order without a gap.
+Release rule                     A tick T is delivered only after the local tick reached T and
+                                 a tick-close for T-1 or later arrived from every peer, and
+                                 after every packet below the requirement of T-1 arrived
+                                 (unless a packet of that stream with a later emit tick arrived
+                                 first, which is the refused-packet case).
+Beats                            TKEEP is ``ffff``, ``00ff`` or ``0000``, an empty tick is one
+                                 beat with TKEEP clear, TUSER is the same on every beat, the
+                                 last beat has TLAST and the error flag is clear.
+Stream order                     The events of new packets on a stream are exactly the
+                                 accepted copies in acceptance order, with the emit tick of
+                                 their acceptance. Sequences are consecutive from zero.
+Window                           A new sequence lies less than 32 after the oldest sequence
+                                 not yet acknowledged on the wire.
+Retransmission                   A repeated sequence carries the same events and emit tick.
+Acknowledgments                  A cumulative acknowledgment or SACK bit never covers a
+                                 packet that did not arrive, a NAK never names one that did,
+                                 and a tick-close acknowledgment names a tick-close that
+                                 arrived.
+Counters                         ``STAT`` 0 to 3, 11, 22, 23 and 34 and ``CORE_DROP`` of
+                                 every core match the model after the test.
+Progress                         A test fails when no event transfer, flit or delivery
+                                 happens for 20,000 cycles.
+================================ ==============================================================
+
+Tests
+-----
+
+The tests run in ``make test`` through pytest. Each cocotb module is built once and its tests
+run in one simulation with a reset between them. All but one run at the layout size (8 cores,
+32 endpoints). Seeds are fixed in each test.
+
+================================== ========================================== ==================
+Test                               Stimulus                                   Covers
+================================== ========================================== ==================
+test_unicast_multicast             Random valid at 0.3, 60 events per         Exactly once,
+                                   group per instance: to the peer, to the    multicast, own
+                                   own endpoint and to both                   endpoint
+test_all_cores                     Every core offers 30 events to both        Concentrator and
+                                   endpoints at once                          translation at load
+test_many_streams                  Every core, every group, 1 to 8 ticks      Many streams
+                                   ahead
+test_ticks_ahead                   Events 1 to 63 ticks ahead, ticks every    Reorder window
+                                   150 cycles
+test_delivery_backpressure         TREADY low for 60% of the cycles in        Backpressure
+                                   runs of 1 to 40
+test_minimum_credits               Router advertises 8 and 5 credits and      Credits at their
+                                   drains at half rate                        minimum
+test_top_random_init               test_unicast_multicast with flops          Reset from random
+                                   started from random values                 state
+test_reset_mid_traffic             Both instances reset under traffic, an     Reset in
+                                   APB access on both and an event offer in   mid-traffic, first
+                                   the first cycle after reset, new epoch     cycle after reset
+test_r2_tick_with_64_open_packets  Full size. All 32 cores of both            Review finding R2
+                                   instances offer one event to both
+                                   endpoints for the next tick, 6 to 40
+                                   cycles before the pulse (64 open packets)
+test_r1_multicast_full_rate        Every core of a offers to both endpoints   Review finding R1
+                                   every cycle, link of a must carry at
+                                   least 0.9 flits per cycle
+test_throughput                    Every core of both instances offers to     Link and delivery
+                                   the peer every cycle; table of rates       rates
+test_slow_ticks_far_ahead          ``THR_LONG=1``. Ticks every 3,000 cycles,  Ticks every few
+                                   events up to 63 ticks ahead                thousand cycles
+test_goodput_lossy                 ``THR_LONG=1``. Round trip 540 cycles,     Goodput target
+                                   one flit in 1,000 corrupted, 100,000
+                                   cycles, target 1.4 events per cycle
+================================== ========================================== ==================
+
+The network model and the reference model have tests of their own in the network test
+directory that run without a simulator.
+
+The throughput tests append their tables to ``build/results/throughput.txt``.
+
+Results
+-------
+
+The table gives the status of the last run of each test on the current design.
+
+================================== ========== =========================================================
+Test                               Status     Note
+================================== ========== =========================================================
+network and model tests            pass       21 tests, no simulator
+test_unicast_multicast             pass
+test_all_cores                     pass
+test_many_streams                  pass       failed on an earlier receive side, see below
+test_ticks_ahead                   pass
+test_delivery_backpressure         pass       failed on an earlier receive side, see below
+test_minimum_credits               pass
+test_tick_wrap                     pass       ticks from 65,530 through zero
+test_top_random_init               pass
+test_reset_mid_traffic             pass
+test_r2_tick_with_64_open_packets  pass       full size
+test_r1_multicast_full_rate        fails,     link of a at 0.83 flits per cycle, 1.05 copies per cycle
+                                   expected
+test_throughput                    pass       measurement only
+test_slow_ticks_far_ahead          pass       ``THR_LONG=1``
+test_goodput_lossy                 fails      ``THR_LONG=1``, ingress assertion, see below
+================================== ========== =========================================================
+
+Earlier receive-side versions released the first tick of a run (the first tick number plus
+one) while a packet below the tick-close requirement had arrived but had not yet written its
+events, so the events were counted as late (``STAT[23]``) and never delivered. The receive side
+now reports a tick closed only after accepted packets have streamed their events, and the tests
+that showed the loss pass.
+
+Measured rates at the layout size, from ``test_r1_multicast_full_rate`` and
+``test_throughput`` (``make test``), over 2,400 cycles after 600 cycles of warm-up:
+
+================================== ================ ================ ==============
+Traffic                            Link flits/cycle Events in/cycle  Copies/cycle
+================================== ================ ================ ==============
+Multicast to both, all cores of a  0.828            0.526            1.052
+Unicast both ways, all cores       0.488 and 0.491  0.629 each       0.629 each
+================================== ================ ================ ==============
+
+The link bound is 1 flit per cycle and the ingress to assembler budget is 1.75 events per
+cycle, so the copy rate, not the link, limits both cases.
+
+Known issues
+------------
+
+* ``test_goodput_lossy`` stops about 52,000 cycles into its measurement window when the
+  ``pending_room`` assertion of the ingress of b fails. Every core of b offers unicast traffic
+  to a without pause over a link with a round trip of 540 cycles and corruption, so the
+  ingress is held back for long stretches. No goodput figure has been measured.
+* ``test_r1_multicast_full_rate`` fails and is marked as an expected failure. About one copy
+  per cycle reaches the packets instead of two, so the link of a is not saturated.
+* The full-size build takes several minutes on a shared machine, so the top-level tests take
+  longer than four minutes in all when that build is not cached.
+* Packet closing by age (64 cycles) and by the 64-open limit is not checked from the wire.
+* The policer is tested only in the reference model. The top-level tests run with it disabled.
+* Sequence wrap at 65,535 is not reached by the top-level tests.
+* The release check uses the arrival of a packet at the port, not its acceptance, so a tick
+  released between the two is caught only through the bin check.
+* A NAK is not checked against acknowledgments already sent, because a NAK may be queued
+  behind a newer piggybacked acknowledgment.
+* At a reset the network model drops every packet still held to or from the instance. The
+  specification does not say whether a control packet with another epoch is dropped, so a
+  stale SACK after a reset could free a slot of the new run.
