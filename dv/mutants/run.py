@@ -23,7 +23,7 @@ WORK = ROOT / "build" / "mutants"
 MAX_WAIVERS = 2
 DOC_MARKER = ".. results table, written by dv/mutants/run.py --doc"
 
-# the longest tests start first
+# rows with a proof and the longest tests start first
 WEIGHT = {"test_send": 5, "test_assembler": 2, "test_mcast": 2, "test_reorder": 2,
           "test_ecc_ram": 2}
 
@@ -69,6 +69,9 @@ def apply(row, copy):
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
         return False
+    gold = copy / "build" / "gold" / row["file"]
+    gold.parent.mkdir(parents=True, exist_ok=True)
+    shutil.copyfile(path, gold)
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
@@ -96,14 +99,14 @@ def outcome(returncode, report, output):
 
 
 def prove(row, copy, timeout):
-    """Run the row's eqy script inside the mutated copy."""
+    """Run the row's eqy script in the mutated copy, where build/gold/ holds the old file."""
     script = copy / row["proof"]
     if not script.exists():
         return "error"
     workdir = copy / "build" / "eqy"
     try:
-        result = subprocess.run(["eqy", "-f", "-d", str(workdir), str(script)], cwd=copy,
-                                capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(workdir), str(script)],
+                                cwd=copy, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"
     (copy / "build" / "eqy.log").write_text(result.stdout + result.stderr)
@@ -116,11 +119,11 @@ def run_one(row, args):
     copy = WORK / row["id"]
     started = time.monotonic()
     copy_tree(copy)
+    (copy / "build").mkdir()
     if not apply(row, copy):
         return "line gone", 0.0
 
     build = copy / "build"
-    build.mkdir()
     env = dict(os.environ, THR_BUILD=str(build), PYTHONDONTWRITEBYTECODE="1")
     env.pop("COCOTB_TEST_FILTER", None)
     if row.get("cases"):
@@ -158,23 +161,24 @@ def verdict(row, status):
 def rst_table(rows):
     header = ["Id", "Unit", "Class", "Operator", "Test", "Result"]
     body = []
+    notes = []
     for row in rows:
-        unit = row["file"].split("/")[1] if row["file"].count("/") > 1 else row["file"]
-        if "timer_wheel" in row["file"]:
-            unit = "timer_wheel"
+        unit = "timer_wheel" if "timer_wheel" in row["file"] else row["file"].split("/")[1]
         result = row["status"]
         if result == "survived" and row.get("waiver"):
-            result = "waived: " + row["waiver"]
-        test = row["test"].split("/")[-1]
+            result = "waived"
+            notes.append(f"* {row['id']} is waived. {row['waiver']}")
+        test = "``" + row["test"].split("/")[-1] + "``"
         if row.get("cases"):
-            test += " (cases " + row["cases"] + ")"
-        body.append([row["id"], unit, row["class"], row["operator"], "``" + test + "``",
-                     result])
+            test += " (filtered)"
+        body.append([row["id"], unit, row["class"], row["operator"], test, result])
     widths = [max(len(line[i]) for line in body + [header]) for i in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
     lines = [rule, "  ".join(h.ljust(w) for h, w in zip(header, widths)).rstrip(), rule]
     lines += ["  ".join(c.ljust(w) for c, w in zip(line, widths)).rstrip() for line in body]
     lines.append(rule)
+    if notes:
+        lines += [""] + notes
     return "\n".join(lines) + "\n"
 
 
@@ -211,7 +215,8 @@ def main():
     missing = set(args.ids) - {row["id"] for row in rows}
     if missing:
         raise SystemExit("no such rows: " + " ".join(sorted(missing)))
-    chosen.sort(key=lambda row: -max([w for k, w in WEIGHT.items() if k in row["test"]] or [1]))
+    chosen.sort(key=lambda row: (not row.get("proof"),
+                                 -max([w for k, w in WEIGHT.items() if k in row["test"]] or [1])))
 
     WORK.mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
