@@ -1,0 +1,175 @@
+Mutation testing
+================
+
+A mutant is a deliberate test bug: one line of the RTL is changed on a copy of the repository,
+and the unit test named for that line must fail on the copy. The product RTL never carries a
+switch for a mutant, and every change is made under ``build/mutants/<id>/``, which is removed by
+``make clean``.
+
+The table ``dv/mutants/mutants.csv`` holds every mutant: its id, file and line, its class
+(control or data), the operator, the old and new text, the pytest node id of the test that must
+catch it, an optional cocotb case filter, the name of its draw, its status, and a waiver reason
+or equivalence proof where it has one. Rows are appended by the draw script and never edited
+by hand except to add a waiver or a proof. The run script changes only the status column.
+
+Operators
+---------
+
+Each drawn line gets one fault from this fixed list. The draw tries the operators that apply to
+the line in an order seeded by the draw name and the line, and keeps the first whose result
+differs from the old text and still parses (``verible-verilog-syntax``).
+
+======================  =====================================================================
+Operator                Change
+======================  =====================================================================
+invert_condition        An ``if`` condition or a ternary select is negated, or a ``!`` removed
+swap_and_or             The first ``&&`` and ``||`` are swapped (``&`` and ``|`` where no
+                        logical operator appears)
+swap_eq_ne              The first ``==`` and ``!=`` are swapped
+off_by_one_compare      ``<`` becomes ``<=``, ``>`` becomes ``>=``, and the reverse
+off_by_one_constant     The first constant outside a bit select is raised by one (lowered
+                        where it would overflow), or ``'0`` and ``'1`` are swapped
+swap_add_sub            The first binary ``+`` and ``-`` are swapped
+drop_term               The last operand of the outermost AND, OR or XOR is removed
+change_bit_index        The first constant bit index is moved by one
+hold_register           A ``_q`` register keeps its value, or a ``_d`` next state takes the
+                        ``_q`` value
+======================  =====================================================================
+
+Drawing
+-------
+
+The eligible lines of a file are its assignments, ``if`` conditions, case items and the
+continuation lines of their expressions. Declarations, module headers and port lists, instance
+connections, comments, macro calls (the assertions), ``ifndef SYNTHESIS`` blocks, generate case
+items, loop headers and blank lines are not eligible. Reset branches are left out as well,
+because a changed reset value of a data register is rarely visible at a port and such rows
+would mostly end as equivalents.
+
+A line is marked control when it is a condition or case item, when its right side is itself a
+condition (a logical, comparison or ternary operator, or a one-bit constant), or when its target
+names a valid, ready, enable, state, count, pointer or similar control signal. Every other line
+is data. The rule is a name and operator match in ``draw.py``, not an analysis of the netlist.
+
+The eligible lines of all named files are listed in a fixed order and shuffled by GNU ``shuf``
+with ``--random-source`` fed from a SHA-256 stream of the draw name, so a draw can be repeated
+exactly. Each unit gets a share of the draw in proportion to its eligible lines, at least one.
+The draw walks the shuffled list and takes a line while its unit's share and its class's half
+are still open, so half of each draw is control logic. Lines already in the table are skipped.
+
+The first draw took 20 mutants from the units whose tests passed:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py -n 20 --seed thrips-aer-1 rtl/common/*.sv rtl/mcast/*.sv \
+       rtl/assembler/*.sv rtl/send/*.sv rtl/tx/*.sv rtl/reorder/*.sv
+
+The remaining 10 are drawn from the ingress, receive and register units in the landing where
+their own tests first pass:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py -n 10 --seed thrips-aer-2 rtl/ingress/*.sv rtl/rx/*.sv \
+       rtl/regs/*.sv
+
+A new draw is committed on its own, with every status ``not run``, before any of its rows is
+run. A row leaves the table only if it does not build or its line is gone.
+
+Running
+-------
+
+.. code-block:: sh
+
+   python3 dv/mutants/run.py -j 4            # every row
+   python3 dv/mutants/run.py m03 m17         # chosen rows
+
+For each row the script copies the repository without ``build/`` and ``.git`` to
+``build/mutants/<id>/``, checks that the old text is still on the line, writes the new text, and
+runs the row's pytest node id in the copy with ``THR_BUILD`` pointing into the copy's own build
+folder. The unmutated file is kept under the copy's ``build/gold/`` for the equivalence proofs.
+Four mutants run at once by default. One line is printed per mutant and the run closes with
+``N passed, N failed``. The exit code is non-zero when any row failed.
+
+===========  ============================================================  ======
+Status       Meaning                                                       Counts
+===========  ============================================================  ======
+killed       The test failed (a check, an assertion or the cycle           passed
+             watchdog of the testbench)
+equivalent   The test passed and the row's eqy script proved the mutated   passed
+             unit equal to the original
+survived     The test passed. With a waiver reason the row counts as       failed
+             passed
+no-build     The copy did not compile, which is no kill                    failed
+time-out     The wall-clock limit (``--timeout``, 1,200 s) ran out, which  failed
+             is no kill
+line gone    The old text is no longer on its line                         failed
+error        The test did not run (for example an import error)            failed
+===========  ============================================================  ======
+
+A survivor gets a new test case in its unit's test module, or an eqy script in
+``dv/mutants/eqy/`` named after the row that proves it equivalent. At most two rows may carry
+a waiver, and each gives its reason. The eqy scripts read the RTL with ``SYNTHESIS`` defined,
+so logic that only feeds assertions drops out of both sides.
+
+The send mutants run every case of the send testbench except ``sequence_wrap`` (the ``cases``
+column, shown as "filtered" in the results), which alone takes about three minutes of
+simulation.
+
+The whole table of 20 rows ran in 4.4 minutes with ``-j 4`` on an eight-core machine shared
+with other jobs.
+
+Known issues
+------------
+
+* The draw recognises assertion logic by its macros and by ``ifndef SYNTHESIS`` blocks only. A
+  register that feeds only assertions outside such a block (``in_packet_q`` in the framer) is
+  drawn like design logic. Mutant m04 lies on that register. It weakens the framer's
+  ``packet_contiguous`` and ``grant_outside_packet`` assertions and changes no port, so it is
+  closed by an equivalence proof rather than a test.
+* The eqy ``sat`` strategy passed a deliberately non-equivalent change of the framer
+  (``sack_sent_o`` without its packet type term) when tried on these scripts, while the ``sby``
+  strategy (k-induction, depth 10) found the difference. The proofs therefore use ``sby``.
+* Mutant m17 is waived on a reading of the assembler, not on a proof. The eqy run of the whole
+  assembler was stopped after 72 of its 6,069 partitions.
+* The control and data marking is a name and operator rule, so a few lines are marked by their
+  signal names rather than by their role (``dir_q``, the send directory, is marked data).
+* The send mutants leave out the ``sequence_wrap`` case, so a fault that only that case would
+  see survives there.
+* The second draw names the whole test files of the ingress, receive and register units. Their
+  run time as mutant tests has not been measured.
+
+Results
+-------
+
+Every row below is a deliberate test bug, applied only to a copy of the repository. The table
+is written from ``dv/mutants/mutants.csv`` by ``python3 dv/mutants/run.py --doc``, so the CSV
+is edited and the table regenerated, never the reverse.
+
+.. results table, written by dv/mutants/run.py --doc
+
+===  ===========  =======  ===================  =========================================  ==========
+Id   Unit         Class    Operator             Test                                       Result
+===  ===========  =======  ===================  =========================================  ==========
+m01  reorder      control  swap_and_or          ``test_reorder.py::test_reorder``          killed
+m02  send         data     hold_register        ``test_send.py::test_send`` (filtered)     killed
+m03  common       data     drop_term            ``test_common.py::test_secded``            killed
+m04  tx           control  hold_register        ``test_tx.py::test_tx``                    equivalent
+m05  tx           control  swap_eq_ne           ``test_tx.py::test_tx``                    killed
+m06  common       control  hold_register        ``test_common.py::test_ram_1p``            killed
+m07  timer_wheel  control  swap_and_or          ``test_timer_wheel.py::test_timer_wheel``  killed
+m08  reorder      control  off_by_one_compare   ``test_reorder.py::test_reorder``          killed
+m09  timer_wheel  control  swap_and_or          ``test_timer_wheel.py::test_timer_wheel``  killed
+m10  mcast        control  drop_term            ``test_mcast.py::test_mcast``              killed
+m11  mcast        control  change_bit_index     ``test_mcast.py::test_mcast``              killed
+m12  reorder      control  swap_add_sub         ``test_reorder.py::test_reorder``          killed
+m13  send         data     off_by_one_constant  ``test_send.py::test_send`` (filtered)     killed
+m14  send         data     hold_register        ``test_send.py::test_send`` (filtered)     killed
+m15  assembler    data     hold_register        ``test_assembler.py::test_assembler``      killed
+m16  tx           data     off_by_one_constant  ``test_tx.py::test_tx``                    killed
+m17  assembler    data     off_by_one_constant  ``test_assembler.py::test_assembler``      waived
+m18  send         data     hold_register        ``test_send.py::test_send`` (filtered)     killed
+m19  tx           data     hold_register        ``test_tx.py::test_tx``                    killed
+m20  assembler    data     off_by_one_constant  ``test_assembler.py::test_assembler``      killed
+===  ===========  =======  ===================  =========================================  ==========
+
+* m17 is waived. Equivalent at the ports. Every read of append_entry[lane] is qualified by append[lane], so the all-ones default reaches only registers that are read under the same qualifier. The eqy run of the assembler (6069 partitions) was stopped as too long for the run.
