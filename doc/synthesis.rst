@@ -45,8 +45,8 @@ port delays with them, are timed by the layout flow.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the RTL of this
-revision. Slacks come from the synthesis timer with ideal clocks and wire
+The figures below were measured by ``make synth`` on the RTL as it stood
+when this chapter was last changed. Slacks come from the synthesis timer with ideal clocks and wire
 loads estimated from fan-out, before any buffering or repair by layout.
 
 ========================= =============== ===============
