@@ -6,7 +6,7 @@ JOBS    ?= 4
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team elab model clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-team elab model synth pnr clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -31,6 +31,15 @@ elab: $(BUILDS:%=elab-%)
 
 $(BUILDS:%=elab-%): elab-%: | build
 	$(ELAB_CHECK) $(ELAB_MODELS) -F rtl/thr_$*.f
+
+# full-size and layout-size synthesis at the slow corner, reports in build/syn
+synth: | build
+	$(SYNTH_RUN) full layout
+
+# layout-size place and route to global route, outside CI
+pnr: | build
+	$(PNR_SYNTH)
+	$(PNR_RUN) grt
 
 # protocol models, outside CI
 model:
