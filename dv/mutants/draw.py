@@ -151,13 +151,10 @@ class Line:
         self.target = target
         self.toks = tokens(code)
         self.depth = depths(self.toks)
-        self.start, self.stop = span(self.toks) if callable(span) else span
+        self.start, self.stop = span
 
     def region(self):
         return range(self.start, self.stop)
-
-    def text(self, toks):
-        return "".join(toks)
 
 
 def find_close(toks, open_index):
@@ -296,13 +293,13 @@ def cast_widths(toks):
 def mutate(line, operator, file_text):
     """Return the mutated code of a line, or None where the operator does not apply."""
     toks = list(line.toks)
-    region = [i for i in line.region()]
+    region = list(line.region())
     if not region:
         return None
     base = line.depth[region[0]][0]
     casts = cast_widths(toks)
     region = [i for i in region if i not in casts]
-    outside_index = [i for i in region if line.depth[i][1] == 0]
+    unselected = [i for i in region if line.depth[i][1] == 0]
 
     if operator == "invert_condition":
         if line.kind == "condition":
@@ -347,10 +344,8 @@ def mutate(line, operator, file_text):
         return None
 
     if operator == "off_by_one_constant":
-        for i in outside_index:
+        for i in unselected:
             tok = toks[i]
-            if line.depth[i][1] != 0:
-                continue
             if tok in ("'0", "'1"):
                 toks[i] = "'1" if tok == "'0" else "'0"
                 return "".join(toks)
