@@ -179,7 +179,9 @@ Unicast both ways, all cores       0.488 and 0.491  0.629 each       0.629 each
 ================================== ================ ================ ==============
 
 The link bound is 1 flit per cycle and the ingress to assembler budget is 1.75 events per
-cycle, so the copy rate, not the link, limits both cases.
+cycle. At the end of each window at least 169 retransmit slots were free and the transmit
+credits were within two of their maximum, so neither the slots nor the link limit these
+rates. The limit lies before the send contexts.
 
 Known issues
 ------------

@@ -4,7 +4,16 @@ from pathlib import Path
 import cocotb
 
 from dv.common.runner import BUILD
-from dv.env.pair_env import EP_A, EP_B, GROUP_TO_A, GROUP_TO_B, GROUP_TO_BOTH, bring_up
+from dv.env.pair_env import (
+    EP_A,
+    EP_B,
+    GROUP_TO_A,
+    GROUP_TO_B,
+    GROUP_TO_BOTH,
+    REG_CREDITS,
+    REG_FREE,
+    bring_up,
+)
 
 LAYOUT = os.environ.get("THR_LAYOUT", "1") == "1"
 LINK_SATURATED = 0.9
@@ -55,6 +64,17 @@ def table(title, rates, cycles):
 _written = []
 
 
+async def occupancy(env):
+    """Free retransmit slots, free reorder blocks and transmit credits, read once per side."""
+    lines = []
+    for ep, side in env.sides.items():
+        free = await side.read(REG_FREE)
+        credits = await side.read(REG_CREDITS)
+        lines.append(f"{ep:>8} free slots {free & 0x1FF}, free reorder blocks {free >> 16 & 0x3FF}, "
+                     f"credits VC0 {credits & 0x7F} VC1 {credits >> 8 & 0x7F}")
+    return "\n".join(lines)
+
+
 def record(text, name="throughput.txt"):
     """Write the table to a results file, which starts afresh with each simulation."""
     RESULTS.mkdir(parents=True, exist_ok=True)
@@ -75,7 +95,8 @@ async def test_r1_multicast_full_rate(dut):
     window = Window(env)
     await env.cycles(2400)
     rates, cycles = window.rates()
-    record(table("multicast to two endpoints from every core of a", rates, cycles))
+    record(table("multicast to two endpoints from every core of a", rates, cycles) + "\n"
+           + await occupancy(env))
     a = rates[EP_A]
     assert a["flits"] >= LINK_SATURATED, (
         f"link of a carries {a['flits']:.3f} flits per cycle under full-rate multicast, "
@@ -94,5 +115,6 @@ async def test_throughput(dut):
     window = Window(env)
     await env.cycles(2400)
     rates, cycles = window.rates()
-    record(table("unicast both ways, every core offering each cycle", rates, cycles))
+    record(table("unicast both ways, every core offering each cycle", rates, cycles) + "\n"
+           + await occupancy(env))
     await env.drain(limit=120000)
