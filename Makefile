@@ -6,7 +6,7 @@ JOBS    ?= 4
 
 include tools/tools.mk
 
-.PHONY: all lint test test-team elab model synth pnr clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-long test-team elab model synth pnr clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -21,6 +21,10 @@ $(BUILDS:%=lint-%): lint-%: | build
 # unit and top-level tests
 test: | build
 	THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider -n $(JOBS) --dist loadfile dv/tests
+
+# long top-level runs (goodput under loss, slow ticks), outside CI
+test-long: | build
+	THR_LONG=1 THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider dv/tests/top/test_top.py::test_top_long
 
 # the same tests on the team simulator, see tools/README.rst
 test-team: | build

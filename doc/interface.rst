@@ -400,6 +400,10 @@ Source       src not an endpoint of the system; data or TCLOSE from an endpoint
              in ``SUB_MASK``
 ============ ==================================================================
 
+A control packet other than RS_REQ, RS_ACK and RS_CONF whose epoch
+differs from the pair epoch is dropped and counted as an epoch error, so
+that a stale acknowledgment from before a reset can never free a slot.
+
 Credits are returned as the flits leave the receive buffer, also for a
 dropped packet.
 
@@ -465,11 +469,14 @@ with the same tick and sent again.
 A receiver keeps, per peer, the newest tick-close tick applied. A
 tick-close that is not newer is acknowledged and otherwise ignored, so a
 late copy can never lower a requirement. A newer one sets the listed
-cores' requirements. Peer p has closed tick t when its newest applied
-tick-close is for t or later and, for every core of p, either every
-packet before that core's requirement has been accepted, or the packet at
-the core's expected sequence has arrived and been refused with an emit
-tick after t. Sequence order guarantees that in the second case nothing
+cores' requirements, so a context always holds the requirement of the
+newest tick-close applied. Peer p has closed tick t when its newest
+applied tick-close is for t or later and, for every core of p, either
+every packet before that core's requirement has been accepted, or the
+packet at the core's expected sequence has arrived and been refused with
+an emit tick after t. The requirement of a newer tick-close can only be
+higher than that of the tick-close for t, so the rule never closes a tick
+before the packets that the tick-close for t lists have been accepted. Sequence order guarantees that in the second case nothing
 of tick t or earlier is missing, and it prevents a deadlock when the
 requirement of a newer tick-close includes a packet whose events lie
 beyond the reorder window.
