@@ -115,8 +115,9 @@ The send mutants run every case of the send testbench except ``sequence_wrap`` (
 column, shown as "filtered" in the results), which alone takes about three minutes of
 simulation.
 
-The whole table of 20 rows ran in 4.4 minutes with ``-j 4`` on an eight-core machine shared
-with other jobs.
+The whole table of 20 rows ran in 8.8 minutes with ``python3 dv/mutants/run.py -j 4`` on an
+eight-core machine shared with other jobs. The tests were done after four minutes, and the
+equivalence proof of m04 (804 partitions) took the rest.
 
 Known issues
 ------------
@@ -129,8 +130,8 @@ Known issues
 * The eqy ``sat`` strategy passed a deliberately non-equivalent change of the framer
   (``sack_sent_o`` without its packet type term) when tried on these scripts, while the ``sby``
   strategy (k-induction, depth 10) found the difference. The proofs therefore use ``sby``.
-* Mutant m17 is waived on a reading of the assembler, not on a proof. The eqy run of the whole
-  assembler was stopped after 72 of its 6,069 partitions.
+* Mutant m17 is waived on a reading of the assembler, not on a proof. The eqy run of the
+  whole assembler (``dv/mutants/eqy/m17.eqy``) was stopped after 72 of its 6,069 partitions.
 * The control and data marking is a name and operator rule, so a few lines are marked by their
   signal names rather than by their role (``dir_q``, the send directory, is marked data).
 * The send mutants leave out the ``sequence_wrap`` case, so a fault that only that case would
