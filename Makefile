@@ -6,7 +6,7 @@ JOBS    ?= 4
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-team elab model synth pnr clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-long test-team elab mutants model synth pnr clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -44,6 +44,10 @@ synth: | build
 pnr: | build
 	$(PNR_SYNTH)
 	$(PNR_RUN) grt
+
+# deliberate one-line RTL faults, each on its own copy (doc/mutants.rst)
+mutants: | build
+	python3 dv/mutants/run.py -j 4
 
 # protocol models, outside CI
 model:

@@ -67,8 +67,13 @@ def apply(row, copy):
         return False
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
+
+    # a line moved by later edits is still the drawn line when its text is unique
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return False
+        places = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(places) != 1:
+            return False
+        number = places[0]
     gold = copy / "build" / "gold" / row["file"]
     gold.parent.mkdir(parents=True, exist_ok=True)
     shutil.copyfile(path, gold)
