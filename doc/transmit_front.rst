@@ -84,12 +84,22 @@ Stages
 ============= ================================================================
 Stage         Work
 ============= ================================================================
+window        holds up to four copies, the two oldest are the lanes of decide
 decide        CAM search, lane decisions, opens, counts and close decisions
 append        staging writes, one 128-bit CRC step per completed flit, row writes, close queue writes
 close 1       reads the closed entry and frees it
 close 2       last CRC step for an odd count, descriptor write
 done queue    holds each close until its rows and descriptor are accepted
 ============= ================================================================
+
+Copies enter a four-copy input window, and ``in_ready_o`` depends only on
+its fill level and ``in_valid_i``. A copy reaches the decide stage one cycle
+after it was accepted, so a sustained two copies per cycle leave two copies
+in the window.
+
+The two lowest free entries are found one cycle ahead of the decision. An
+entry freed by close stage one can therefore be opened one cycle later than
+it becomes free.
 
 Lane 0 appends to its stream's assembler, opens a new one when a free entry
 and a slot are available, or waits. Lane 1 moves only with lane 0. It waits
@@ -129,6 +139,10 @@ tick marker  every open assembler closes, one per cycle, then the marker enters 
 eviction     a copy for a new stream finds no free and no closing assembler and none past its age; the oldest closes
 ============ =================================================================
 
+The oldest open entry is found by pairwise age compares in two registered
+halves, so the eviction candidate is two cycles old. It is used only while
+it is still open.
+
 Opens take at most one per cycle, so when 64 assemblers are open the oldest
 has already reached its age limit and the age close comes first. Eviction
 therefore does not occur at the package sizes. All events of a packet carry
@@ -144,8 +158,9 @@ tick.
 Stalls
 ~~~~~~
 
-While no slot is offered, a copy that needs a new assembler waits with
-``in_ready_o`` low and the pipeline behind it backs up. Nothing is accepted
+While no slot is offered, a copy that needs a new assembler waits. The
+window fills with up to four copies, ``in_ready_o`` then stays low and the
+pipeline behind it backs up. Nothing is accepted
 in the first cycle after reset.
 
 Measured rates
@@ -162,7 +177,7 @@ multicast, one copy per event                    2.000     2
 multicast, five copies per event                 2.000     2
 assembler, one stream, rows every cycle          2.000     2
 assembler, two streams, rows every cycle         2.000     2
-assembler, two streams, rows every other cycle   1.753     1.75
+assembler, two streams, rows every other cycle   1.756     1.75
 assembler, six streams, rows every other cycle   1.508     1.75
 assembler, 24 streams, rows every other cycle    1.110     1.75
 ================================================ ========= ========

@@ -54,6 +54,8 @@ module thr_assembler
   // bits do not wrap.
   localparam int unsigned TagWidth = 10;
   localparam logic [CRC_W-1:0] CrcInit = '1;
+  localparam int unsigned WindowSlots = 4;
+  localparam int unsigned WindowCountWidth = $clog2(WindowSlots + 1);
 
   // close queue item, an entry index or a tick marker
   typedef struct packed {
@@ -73,8 +75,15 @@ module thr_assembler
   localparam int unsigned RowWriteWidth = $bits(thr_row_wr_t);
   localparam int unsigned DescWriteWidth = $bits(thr_desc_wr_t);
 
+  // The prefix is built by doubling spans of ORs, because the usual x & -x
+  // becomes a carry chain of 64 cells in synthesis.
   function automatic logic [OPEN_ASM-1:0] lowest_entry(input logic [OPEN_ASM-1:0] entries);
-    return entries & (~entries + 1'b1);
+    logic [OPEN_ASM-1:0] below;
+    below = entries << 1;
+    for (int unsigned span = 1; span < OPEN_ASM; span *= 2) begin
+      below |= below << span;
+    end
+    return entries & ~below;
   endfunction
 
   function automatic logic [EntryWidth-1:0] entry_index(input logic [OPEN_ASM-1:0] onehot);
@@ -116,6 +125,65 @@ module thr_assembler
     end
   end
 
+  // input window
+  // The lanes decide on the two oldest copies held here, so that the search
+  // starts from flops. Ready depends on the fill level only.
+  thr_copy_t [     WindowSlots-1:0] window_q;
+  logic      [WindowCountWidth-1:0] window_count_q;
+  logic      [                 1:0] head_valid;
+  logic      [                 1:0] accept;
+  logic      [                 1:0] consumed;
+
+  assign head_valid[0] = window_count_q != '0;
+  assign head_valid[1] = window_count_q > WindowCountWidth'(1);
+  assign in_ready_o[0] = run_q && in_valid_i[0] &&
+                         window_count_q < WindowCountWidth'(WindowSlots);
+  assign in_ready_o[1] = run_q && in_valid_i[1] &&
+                         window_count_q < WindowCountWidth'(WindowSlots - 1);
+  assign accept = in_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_count_q <= '0;
+    end else begin
+      window_count_q <= window_count_q - WindowCountWidth'(consumed[0]) -
+                        WindowCountWidth'(consumed[1]) + WindowCountWidth'(accept[0]) +
+                        WindowCountWidth'(accept[1]);
+    end
+  end
+
+  // The next window is formed for each possible number of copies consumed,
+  // so that the late lane decisions only drive the last mux.
+  thr_copy_t [2:0][WindowSlots-1:0] window_next;
+
+  always_comb begin
+    for (int unsigned used = 0; used < 3; used++) begin
+      for (int unsigned slot = 0; slot < WindowSlots; slot++) begin
+        logic [WindowCountWidth:0] source;
+        logic [WindowCountWidth:0] arrival;
+        source = (WindowCountWidth + 1)'(slot + used);
+        arrival = source - (WindowCountWidth + 1)'(window_count_q);
+        if (source < (WindowCountWidth + 1)'(window_count_q)) begin
+          window_next[used][slot] = window_q[source[1:0]];
+        end else if (arrival < (WindowCountWidth + 1)'(2)) begin
+          window_next[used][slot] = in_copy_i[arrival[0]];
+        end else begin
+          window_next[used][slot] = window_q[slot];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (consumed[1]) begin
+      window_q <= window_next[2];
+    end else if (consumed[0]) begin
+      window_q <= window_next[1];
+    end else begin
+      window_q <= window_next[0];
+    end
+  end
+
   // search
   thr_copy_t                               copy_a;
   thr_copy_t                               copy_b;
@@ -128,14 +196,14 @@ module thr_assembler
   logic      [OPEN_ASM-1:0]                sweep_pick;
   logic      [OPEN_ASM-1:0]                oldest_q;
 
-  assign copy_a = in_copy_i[0];
-  assign copy_b = in_copy_i[1];
+  assign copy_a = window_q[0];
+  assign copy_b = window_q[1];
 
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
       match_count[lane] = '0;
       for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-        match[lane][entry] = open_q[entry] && stream_q[entry] == in_copy_i[lane].stream;
+        match[lane][entry] = open_q[entry] && stream_q[entry] == window_q[lane].stream;
         match_count[lane] |= match[lane][entry] ? count_q[entry] : '0;
       end
     end
@@ -145,31 +213,117 @@ module thr_assembler
   end
 
   assign free_entries = ~open_q & ~closing_q;
-  assign free_pick = lowest_entry(free_entries);
+
+  // free entry candidates
+  // The two lowest free entries are found a cycle ahead. An entry freed in
+  // that cycle is offered one cycle later, and the one taken in it is
+  // skipped, which keeps the priority search out of the lane decisions.
+  logic [OPEN_ASM-1:0]   candidate_first;
+  logic [OPEN_ASM-1:0]   candidate_second;
+  logic [OPEN_ASM-1:0]   candidate_first_q;
+  logic [OPEN_ASM-1:0]   candidate_second_q;
+  logic [EntryWidth-1:0] candidate_first_index_q;
+  logic [EntryWidth-1:0] candidate_second_index_q;
+  logic                  first_taken_q;
+  logic                  second_taken_q;
+  logic                  first_usable;
+  logic                  second_usable;
+  logic                  free_ready;
+  logic [EntryWidth-1:0] free_index;
+
+  assign candidate_first = lowest_entry(free_entries);
+  assign candidate_second = lowest_entry(free_entries & ~candidate_first);
+
+  assign first_usable = (|candidate_first_q) && !first_taken_q;
+  assign second_usable = (|candidate_second_q) && !second_taken_q;
+  assign free_ready = first_usable || second_usable;
+  assign free_pick = first_usable ? candidate_first_q : second_usable ? candidate_second_q : '0;
+  assign free_index = first_usable ? candidate_first_index_q : candidate_second_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_first_q <= '0;
+      candidate_second_q <= '0;
+      candidate_first_index_q <= '0;
+      candidate_second_index_q <= '0;
+      first_taken_q <= 1'b0;
+      second_taken_q <= 1'b0;
+    end else begin
+      candidate_first_q <= candidate_first;
+      candidate_second_q <= candidate_second;
+      candidate_first_index_q <= entry_index(candidate_first);
+      candidate_second_index_q <= entry_index(candidate_second);
+      first_taken_q <= slot_take_o && (|(candidate_first & free_pick));
+      second_taken_q <= slot_take_o && (|(candidate_second & free_pick));
+    end
+  end
   assign age_pick = lowest_entry(expired);
   assign sweep_pick = lowest_entry(open_q);
 
-  // oldest open entry for eviction, one cycle behind; entries opened since are younger
-  logic [ASM_AGE_LIMIT+1:0] age_reached;
-  logic [OPEN_ASM-1:0]    oldest_d;
+  // oldest open entry for eviction
+  // Pairwise compares in two registered halves, the lower entry winning a
+  // tie, so the pick is two cycles behind. Entries opened since are younger.
+  localparam int unsigned Finalists = 8;
+  localparam int unsigned FirstRounds = $clog2(OPEN_ASM / Finalists);
+
+  logic [Finalists-1:0][  AgeWidth:0] finalist_key_q;
+  logic [Finalists-1:0][EntryWidth-1:0] finalist_index_q;
+  logic [Finalists-1:0][  AgeWidth:0] finalist_key;
+  logic [Finalists-1:0][EntryWidth-1:0] finalist_index;
+  logic [OPEN_ASM-1:0]                  oldest_d;
 
   always_comb begin
-    age_reached = '0;
+    logic [OPEN_ASM-1:0][  AgeWidth:0] key;
+    logic [OPEN_ASM-1:0][EntryWidth-1:0] index;
     for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-      for (int unsigned age = 0; age <= ASM_AGE_LIMIT; age++) begin
-        age_reached[age] |= open_q[entry] && age_q[entry] >= AgeWidth'(age);
+      key[entry]   = {open_q[entry], open_q[entry] ? age_q[entry] : AgeWidth'(0)};
+      index[entry] = EntryWidth'(entry);
+    end
+    for (int unsigned round = 0; round < FirstRounds; round++) begin
+      for (int unsigned pair = 0; pair < (OPEN_ASM >> (round + 1)); pair++) begin
+        if (key[2*pair+1] > key[2*pair]) begin
+          key[pair]   = key[2*pair+1];
+          index[pair] = index[2*pair+1];
+        end else begin
+          key[pair]   = key[2*pair];
+          index[pair] = index[2*pair];
+        end
       end
     end
-    for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-      oldest_d[entry] = open_q[entry] && !age_reached[age_q[entry]+1'b1];
+    for (int unsigned finalist = 0; finalist < Finalists; finalist++) begin
+      finalist_key[finalist]   = key[finalist];
+      finalist_index[finalist] = index[finalist];
     end
-    oldest_d = lowest_entry(oldest_d);
+  end
+
+  always_comb begin
+    logic [Finalists-1:0][  AgeWidth:0] key;
+    logic [Finalists-1:0][EntryWidth-1:0] index;
+    key   = finalist_key_q;
+    index = finalist_index_q;
+    for (int unsigned round = 0; round < EntryWidth - FirstRounds; round++) begin
+      for (int unsigned pair = 0; pair < (Finalists >> (round + 1)); pair++) begin
+        if (key[2*pair+1] > key[2*pair]) begin
+          key[pair]   = key[2*pair+1];
+          index[pair] = index[2*pair+1];
+        end else begin
+          key[pair]   = key[2*pair];
+          index[pair] = index[2*pair];
+        end
+      end
+    end
+    oldest_d = '0;
+    oldest_d[index[0]] = key[0][AgeWidth];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      finalist_key_q <= '0;
+      finalist_index_q <= '0;
       oldest_q <= '0;
     end else begin
+      finalist_key_q <= finalist_key;
+      finalist_index_q <= finalist_index;
       oldest_q <= oldest_d;
     end
   end
@@ -223,6 +377,12 @@ module thr_assembler
   logic                                       close_row;
   logic        [          1:0]                append;
   logic        [          1:0][ OPEN_ASM-1:0] append_entry;
+  logic        [          1:0][EntryWidth-1:0] append_index;
+  logic        [          1:0][EntryWidth-1:0] match_index;
+  logic        [EntryWidth-1:0]                age_index;
+  logic        [EntryWidth-1:0]                sweep_index;
+  logic        [EntryWidth-1:0]                oldest_index;
+  logic        [EntryWidth-1:0]                close_first_index;
   logic        [          1:0][ PosWidth-1:0] append_pos;
   logic        [          1:0][ROW_IDX_W-1:0] append_row;
   logic        [NEVENTS_W-1:0]                count_after_a;
@@ -236,6 +396,11 @@ module thr_assembler
   logic                                       evict_row;
 
   assign hit_a = |match[0];
+  assign match_index[0] = entry_index(match[0]);
+  assign match_index[1] = entry_index(match[1]);
+  assign age_index = entry_index(age_pick);
+  assign sweep_index = entry_index(sweep_pick);
+  assign oldest_index = entry_index(oldest_q);
   assign hit_b = |match[1];
   assign same_stream = copy_a.stream == copy_b.stream;
   assign count_after_a = match_count[0] + 1'b1;
@@ -261,18 +426,19 @@ module thr_assembler
     marker_done = 1'b0;
     append = '0;
     append_entry = '0;
+    append_index = '0;
     append_pos = '0;
     append_row = '0;
     count_after_b = '0;
 
     // an entry about to be appended to is closed a cycle later instead
-    age_wanted = decide && (|expired) && !(in_valid_i[0] && copy_a.marker) &&
-                 !(in_valid_i[0] && (|(match[0] & age_pick)));
+    age_wanted = decide && (|expired) && !(head_valid[0] && copy_a.marker) &&
+                 !(head_valid[0] && (|(match[0] & age_pick)));
     age_close = age_wanted && (!age_row || row_budget != '0);
     rows_taken = (RowCountWidth + 1)'(age_close && age_row);
 
     // lane 0
-    if (decide && in_valid_i[0] && !(age_wanted && !age_close)) begin
+    if (decide && head_valid[0] && !(age_wanted && !age_close)) begin
       if (copy_a.marker) begin
         if (|open_q) begin
           sweep_close = !sweep_row || row_budget != '0;
@@ -289,16 +455,18 @@ module thr_assembler
           row_a = wants_row;
           append[0] = 1'b1;
           append_entry[0] = match[0];
+          append_index[0] = match_index[0];
           append_pos[0] = match_count[0][PosWidth-1:0];
           append_row[0] = match_count[0][NEVENTS_W-1:PosWidth];
           full_a = count_after_a == NEVENTS_W'(MAX_EVENTS);
           rows_taken = rows_taken + (RowCountWidth + 1)'(wants_row);
         end
-      end else if ((|free_entries) && slot_valid_i) begin
+      end else if (free_ready && slot_valid_i) begin
         go_a = 1'b1;
         open_a = 1'b1;
         append[0] = 1'b1;
         append_entry[0] = free_pick;
+        append_index[0] = free_index;
       end else if (!(|free_entries) && !(|closing_q) && !(|expired) &&
                    (|(oldest_q & open_q)) && (!evict_row || row_budget != '0)) begin
         evict = 1'b1;
@@ -306,11 +474,12 @@ module thr_assembler
     end
 
     // lane 1 follows lane 0 and never opens a second assembler in one cycle
-    if (go_a && in_valid_i[1] && !copy_a.marker && !copy_b.marker && !age_close) begin
+    if (go_a && head_valid[1] && !copy_a.marker && !copy_b.marker && !age_close) begin
       if (same_stream && open_a) begin
         go_b = 1'b1;
         append[1] = 1'b1;
         append_entry[1] = free_pick;
+        append_index[1] = free_index;
         append_pos[1] = PosWidth'(1);
       end else if (same_stream && !full_a) begin
         count_after_b = count_after_a + 1'b1;
@@ -321,6 +490,7 @@ module thr_assembler
           row_b = wants_row;
           append[1] = 1'b1;
           append_entry[1] = match[0];
+          append_index[1] = match_index[0];
           append_pos[1] = count_after_a[PosWidth-1:0];
           append_row[1] = count_after_a[NEVENTS_W-1:PosWidth];
           full_b = count_after_b == NEVENTS_W'(MAX_EVENTS);
@@ -334,68 +504,82 @@ module thr_assembler
           row_b = wants_row;
           append[1] = 1'b1;
           append_entry[1] = match[1];
+          append_index[1] = match_index[1];
           append_pos[1] = match_count[1][PosWidth-1:0];
           append_row[1] = match_count[1][NEVENTS_W-1:PosWidth];
           full_b = count_after_b == NEVENTS_W'(MAX_EVENTS);
         end
-      end else if (!same_stream && !open_a && (|free_entries) && slot_valid_i) begin
+      end else if (!same_stream && !open_a && free_ready && slot_valid_i) begin
         go_b = 1'b1;
         open_b = 1'b1;
         append[1] = 1'b1;
         append_entry[1] = free_pick;
+        append_index[1] = free_index;
       end
     end
   end
 
-  assign in_ready_o  = {go_b, go_a};
+  assign consumed    = {go_b, go_a};
   assign slot_take_o = open_a || open_b;
   assign close_row   = (age_close && age_row) || (sweep_close && sweep_row) || (evict && evict_row);
 
   // close decisions, in the order age, lane 0, lane 1
   always_comb begin
-    logic [OPEN_ASM-1:0] second;
-    logic                first_valid;
-    logic                second_valid;
+    logic [OPEN_ASM-1:0]   second;
+    logic [EntryWidth-1:0] second_index;
+    logic                  first_valid;
+    logic                  second_valid;
     close_first = '0;
+    close_first_index = '0;
     second = '0;
+    second_index = '0;
     first_valid = 1'b0;
     second_valid = 1'b0;
     push_item = '0;
     if (age_close) begin
       first_valid = 1'b1;
       close_first = age_pick;
+      close_first_index = age_index;
       second_valid = full_a;
       second = append_entry[0];
+      second_index = append_index[0];
     end else if (evict) begin
       first_valid = 1'b1;
       close_first = oldest_q;
+      close_first_index = oldest_index;
     end else if (sweep_close) begin
       first_valid = 1'b1;
       close_first = sweep_pick;
+      close_first_index = sweep_index;
     end else if (full_a) begin
       first_valid = 1'b1;
       close_first = append_entry[0];
+      close_first_index = append_index[0];
       second_valid = full_b;
       second = append_entry[1];
+      second_index = append_index[1];
     end else if (full_b) begin
       first_valid = 1'b1;
       close_first = append_entry[1];
+      close_first_index = append_index[1];
     end
     push_valid = {second_valid, first_valid || marker_done};
     push_item[0].marker = marker_done;
-    push_item[0].value = marker_done ? copy_a.emit_tick : TICK_W'(entry_index(close_first));
-    push_item[1].value = TICK_W'(entry_index(second));
+    push_item[0].value = marker_done ? copy_a.emit_tick : TICK_W'(close_first_index);
+    push_item[1].value = TICK_W'(second_index);
     close_set = (first_valid ? close_first : '0) | (second_valid ? second : '0);
   end
 
   // row writes, in the order close, lane 0, lane 1
   logic [1:0]                port_valid;
   logic [1:0][ OPEN_ASM-1:0] port_entry;
+  logic [1:0][EntryWidth-1:0] port_index;
   logic [1:0][ROW_IDX_W-1:0] port_row;
   logic [1:0][   PosWidth:0] port_fill;
 
   always_comb begin
     logic [ OPEN_ASM-1:0] entry_sel       [3];
+    logic [EntryWidth-1:0] index_sel      [3];
     logic [ROW_IDX_W-1:0] row_sel         [3];
     logic [   PosWidth:0] fill_sel        [3];
     logic [          2:0] wanted;
@@ -406,27 +590,33 @@ module thr_assembler
     end
     wanted = {row_b, row_a, close_row};
     entry_sel[0] = close_first;
+    index_sel[0] = close_first_index;
     row_sel[0] = close_count_sel[NEVENTS_W-1:PosWidth];
     fill_sel[0] = {1'b0, close_count_sel[PosWidth-1:0]};
     entry_sel[1] = append_entry[0];
+    index_sel[1] = append_index[0];
     row_sel[1] = append_row[0];
     fill_sel[1] = full_a ? (PosWidth + 1)'(MAX_EVENTS % RowEvents) : (PosWidth + 1)'(RowEvents);
     entry_sel[2] = append_entry[1];
+    index_sel[2] = append_index[1];
     row_sel[2] = append_row[1];
     fill_sel[2] = full_b ? (PosWidth + 1)'(MAX_EVENTS % RowEvents) : (PosWidth + 1)'(RowEvents);
     port_valid = '0;
     port_entry = '0;
+    port_index = '0;
     port_row = '0;
     port_fill = '0;
     for (int unsigned source = 0; source < 3; source++) begin
       if (wanted[source] && !port_valid[0]) begin
         port_valid[0] = 1'b1;
         port_entry[0] = entry_sel[source];
+        port_index[0] = index_sel[source];
         port_row[0]   = row_sel[source];
         port_fill[0]  = fill_sel[source];
       end else if (wanted[source]) begin
         port_valid[1] = 1'b1;
         port_entry[1] = entry_sel[source];
+        port_index[1] = index_sel[source];
         port_row[1]   = row_sel[source];
         port_fill[1]  = fill_sel[source];
       end
@@ -469,10 +659,8 @@ module thr_assembler
     y_port_row_q <= port_row;
     y_port_fill_q <= port_fill;
     y_push_item_q <= push_item;
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      y_index_q[lane] <= entry_index(append_entry[lane]);
-      y_port_index_q[lane] <= entry_index(port_entry[lane]);
-    end
+    y_index_q <= append_index;
+    y_port_index_q <= port_index;
   end
 
   // append stage: staging writes, flit CRC and rows
@@ -810,6 +998,9 @@ module thr_assembler
   `THR_ASSERT(in_lanes_ordered, in_valid_i[1] |-> in_valid_i[0])
   `THR_ASSERT(in_ready_ordered, in_ready_o[1] |-> in_ready_o[0])
   `THR_ASSERT(ready_only_when_valid, (in_ready_o & ~in_valid_i) == '0)
+  `THR_ASSERT(window_within_slots, window_count_q <= WindowCountWidth'(WindowSlots))
+  `THR_ASSERT(consume_only_held, 32'(consumed[0]) + 32'(consumed[1]) <= 32'(window_count_q))
+  `THR_ASSERT(consume_lanes_ordered, consumed[1] |-> consumed[0])
   `THR_ASSERT(slot_take_needs_slot, slot_take_o |-> slot_valid_i)
   `THR_ASSERT(one_entry_per_stream_a, $onehot0(match[0]))
   `THR_ASSERT(one_entry_per_stream_b, $onehot0(match[1]))
@@ -840,7 +1031,7 @@ module thr_assembler
   `THR_COVER(pair_to_one_stream, go_b && same_stream)
   `THR_COVER(evicted, evict)
   `THR_COVER(aged_out, age_close)
-  `THR_COVER(stalled_on_slots, in_valid_i[0] && !hit_a && !copy_a.marker && !slot_valid_i)
+  `THR_COVER(stalled_on_slots, head_valid[0] && !hit_a && !copy_a.marker && !slot_valid_i)
 
 `ifndef SYNTHESIS
   // Bookkeeping for the invariants only: a slot is held by one assembler at a

@@ -65,8 +65,15 @@ module thr_mcast
     return {core, group};
   endfunction
 
+  // The prefix is built by doubling spans of ORs, because the usual x & -x
+  // becomes a carry chain across the whole map in synthesis.
   function automatic logic [NUM_ENDPOINTS-1:0] lowest_bit(input logic [NUM_ENDPOINTS-1:0] bits);
-    return bits & (~bits + 1'b1);
+    logic [NUM_ENDPOINTS-1:0] below;
+    below = bits << 1;
+    for (int unsigned span = 1; span < NUM_ENDPOINTS; span *= 2) begin
+      below |= below << span;
+    end
+    return bits & ~below;
   endfunction
 
   function automatic logic [EP_W-1:0] endpoint_of(input logic [NUM_ENDPOINTS-1:0] onehot);

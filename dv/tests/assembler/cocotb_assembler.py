@@ -13,6 +13,7 @@ from asm_model import (
 )
 
 WATCHDOG = 200_000
+WINDOW_SLOTS = 4
 
 
 class Bench:
@@ -323,8 +324,10 @@ async def free_list_empty(dut):
     for s in streams:
         bench.send(s, 0x70, 6)
     await bench.run(50)
-    assert bench.check.copies_in == 0, "copies accepted without a slot"
-    assert bench.stall_cycles >= 49
+    # the input window takes four copies, then ready stays low
+    assert bench.check.copies_in == WINDOW_SLOTS, f"{bench.check.copies_in} copies accepted"
+    assert int(dut.slot_take_o.value) == 0 and not bench.check.taken, "slot taken while none offered"
+    assert bench.stall_cycles >= 50 - WINDOW_SLOTS // 2
     bench.slots_enabled = True
     await bench.drain(0x70)
     packets = [p for p in bench.check.packets if not p["marker"]]
