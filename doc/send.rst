@@ -37,10 +37,18 @@ slot stays queued until its read ends, and is then freed. ``retx_pending`` marks
 for retransmission that is not yet on ``retxq_*``. An acknowledgment frees such a slot at once,
 because nothing outside the directory points at it.
 
-The free list is the set of free entries. The lowest free slot other than the one on offer is
-loaded into the offer register when the offer is taken, so ``slot_valid_o`` and ``slot_id_o`` hold
-until ``slot_take_i``. ``free_slots_o`` is a population count over two register stages and lags
-the directory by two cycles.
+The free list is the set of free entries. The slots are searched in eight groups of 32. Each
+group registers its lowest free slot that is not already held, and every cycle the lowest group
+with a candidate pushes it into a four-entry offer queue and marks it held. The group that pushes
+leaves its own candidate out of the next search, so a group can push in consecutive cycles. The
+head of the queue is offered on ``slot_valid_o`` and ``slot_id_o`` and holds until
+``slot_take_i``. One slot can be taken every cycle.
+
+A take is registered before it reaches the directory. The entry becomes assembling and loses its
+held mark one cycle after the take, which is long before the close of that slot can reach the
+directory. A slot freed by an acknowledgment can be offered two cycles later at the earliest.
+``free_slots_o`` is a population count over two register stages. It counts held slots as free,
+lags an acknowledgment by two cycles and a take by three.
 
 Every cycle the directory answers two matches over all entries:
 
@@ -82,9 +90,15 @@ S3           context write, directory match and close write, pulses and queue pu
 ============ =============================================================================
 
 An operation in S2 takes the newest of the words written by the operations one, two and three
-ahead of it (in S3 and in two delay registers). Their writes are not yet visible to its S0 read,
-because the RAM returns the old word when a read and a write meet on one address. Back-to-back
-operations on one stream therefore see each other's results.
+ahead of it. Their writes are not yet visible to its S0 read, because the RAM returns the old
+word when a read and a write meet on one address. The words of the operations two and three
+ahead are merged with the RAM word in S1, so S2 only chooses between that word and the word in
+S3. Back-to-back operations on one stream therefore see each other's results.
+
+The timer values that do not depend on the context are formed beside the context update: the
+restart time now + ``base_timeout`` and, for each retry count, the deadline and insertion time
+after an expiry. The seven backed-off timeouts are registered from ``base_timeout``, so a new
+value takes effect one cycle later.
 
 ============ =============================================================================
 Operation    Context update in S2

@@ -117,7 +117,9 @@ starts, reads their sequences in ascending core order through ``seq_rd_*`` (at m
 cycle and ``READ_DEPTH`` outstanding) and places them in the payload. The CRC runs over each
 payload flit as it completes and then over the header. Two packet buffers let one tick-close
 wait for the link while the next is read. When a second mark arrives before an endpoint's
-build starts, only the newer tick is built for it.
+build starts, only the newer tick is built for it. The flit count of a build is taken from a
+registered copy of its mask in the cycle after the build starts. A build with listed cores
+cannot finish before that, and a build with an empty mask has no flits.
 
 An acknowledgment (``tc_acked_*``) from e whose tick equals T[e] copies B[e] into A[e] and stops
 the resend timer. An acknowledgment of any other tick changes nothing. While T[e] is

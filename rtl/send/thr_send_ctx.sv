@@ -186,10 +186,10 @@ module thr_send_ctx
   endfunction
 
   // pipeline registers
-  op_t                 s1_q;
-  op_t                 s2_q;
-  thr_send_ctx_t       s2_ram_q;
-  logic          [2:0] s2_fwd_q;
+  op_t           s1_q;
+  op_t           s2_q;
+  thr_send_ctx_t s2_ctx_q;
+  logic          s2_fwd_q;
 
   typedef struct packed {
     op_t               op;
@@ -209,7 +209,6 @@ module thr_send_ctx
   logic                         s4_write_q;
   logic          [STREAM_W-1:0] s4_stream_q;
   thr_send_ctx_t                s4_ctx_q;
-  thr_send_ctx_t                s5_ctx_q;
 
   // context ram
   thr_send_ctx_t                ram_rd_data;
@@ -244,34 +243,82 @@ module thr_send_ctx
   assign ecc_stream_o = s1_q.stream;
 
   // Forwarding is decided a cycle early. An op in the second stage reads what the three ops
-  // ahead of it write (third stage) or wrote in the two cycles after its own read.
+  // ahead of it write (third stage) or wrote in the two cycles after its own read. The two older
+  // words are merged with the RAM word on the way into the second stage, so only the newest one
+  // is left on the update loop.
   logic [2:0] fwd;
+  thr_send_ctx_t s1_ctx;
 
   assign fwd[0] = writes(s2_q.op) && (s2_q.stream == s1_q.stream);
   assign fwd[1] = s3_q.write && (s3_q.op.stream == s1_q.stream);
   assign fwd[2] = s4_write_q && (s4_stream_q == s1_q.stream);
 
+  always_comb begin
+    if (fwd[1]) begin
+      s1_ctx = s3_q.ctx;
+    end else if (fwd[2]) begin
+      s1_ctx = s4_ctx_q;
+    end else begin
+      s1_ctx = ram_rd_data;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
       s2_q <= '0;
-      s2_ram_q <= '0;
-      s2_fwd_q <= '0;
+      s2_ctx_q <= '0;
+      s2_fwd_q <= 1'b0;
       s3_q <= '0;
       s4_write_q <= 1'b0;
       s4_stream_q <= '0;
       s4_ctx_q <= '0;
-      s5_ctx_q <= '0;
     end else begin
       s1_q <= issue;
       s2_q <= s1_q;
-      s2_ram_q <= ram_rd_data;
-      s2_fwd_q <= (s1_q.op == OP_NONE) ? 3'b000 : fwd;
+      s2_ctx_q <= s1_ctx;
+      s2_fwd_q <= (s1_q.op != OP_NONE) && fwd[0];
       s3_q <= s2_result;
       s4_write_q <= s3_q.write;
       s4_stream_q <= s3_q.op.stream;
       s4_ctx_q <= s3_q.ctx;
-      s5_ctx_q <= s4_ctx_q;
+    end
+  end
+
+  // timeouts after a retry, base << min(retry + 1, 7) saturated, one per retry count
+  logic [TIME_W-1:0] base_q;
+  logic [MAX_BACKOFF-1:0][TIME_W-1:0] backoff_q;
+  logic [MAX_BACKOFF-1:0] backoff_short_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+      backoff_q <= '0;
+      backoff_short_q <= '0;
+    end else begin
+      base_q <= TIME_W'(cfg_i.base_timeout);
+      for (int unsigned k = 0; k < MAX_BACKOFF; k++) begin
+        logic [TIME_W+MAX_BACKOFF-1:0] wide;
+        logic [TIME_W-1:0] value;
+        wide  = (TIME_W + MAX_BACKOFF)'(cfg_i.base_timeout) << (k + 1);
+        value = (wide > (TIME_W + MAX_BACKOFF)'(TIMEOUT_MAX)) ? TIMEOUT_MAX : wide[TIME_W-1:0];
+        backoff_q[k] <= value;
+        backoff_short_q[k] <= value < TIME_W'(cfg_i.base_timeout);
+      end
+    end
+  end
+
+  // timer values that do not depend on the context
+  logic [TIME_W-1:0] restart;
+  logic [MAX_BACKOFF-1:0][TIME_W-1:0] retry_deadline;
+  logic [MAX_BACKOFF-1:0][TIME_W-1:0] retry_ins_time;
+
+  assign restart = now_i + base_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < MAX_BACKOFF; k++) begin
+      retry_deadline[k] = now_i + backoff_q[k];
+      retry_ins_time[k] = backoff_short_q[k] ? retry_deadline[k] : restart;
     end
   end
 
@@ -279,46 +326,47 @@ module thr_send_ctx
   thr_send_ctx_t               ctx;
   logic          [  SEQ_W-1:0] next_off;
   logic          [  SEQ_W-1:0] ack_off;
+  logic          [  SEQ_W-1:0] ack_ahead;
+  logic                        ack_at_unacked;
   logic                        cum_ok;
   logic                        idle;
-  logic          [ TIME_W-1:0] base;
-  logic          [ TIME_W-1:0] restart;
   logic          [ TIME_W-1:0] left;
+  logic          [ TIME_W-1:0] past_restart;
   logic                        expired;
   logic          [RETRY_W-1:0] retry_up;
-  logic          [ TIME_W-1:0] backoff;
   logic          [  SEQ_W-1:0] beyond;
+  logic          [ TIME_W-1:0] backoff_deadline;
+  logic          [ TIME_W-1:0] backoff_ins_time;
 
-  always_comb begin
-    if (s2_fwd_q[0]) begin
-      ctx = s3_q.ctx;
-    end else if (s2_fwd_q[1]) begin
-      ctx = s4_ctx_q;
-    end else if (s2_fwd_q[2]) begin
-      ctx = s5_ctx_q;
-    end else begin
-      ctx = s2_ram_q;
-    end
-  end
+  assign ctx = s2_fwd_q ? s3_q.ctx : s2_ctx_q;
 
+  // U < N stays within half the sequence space, so an acknowledgment A is in (U, N] exactly
+  // when A - U and N - A are both positive as signed numbers, with no compare after the
+  // subtractions.
   assign next_off = ctx.next - ctx.unacked;
   assign ack_off = s2_q.ack.seq - ctx.unacked;
-  assign cum_ok = (ack_off != '0) && (ack_off <= next_off);
-  assign idle = next_off == '0;
-  assign base = TIME_W'(cfg_i.base_timeout);
-  assign restart = now_i + base;
-  assign left = ctx.deadline - now_i;
-  assign expired = (left == '0) || left[TIME_W-1];
-  assign retry_up = (ctx.retry == '1) ? ctx.retry : ctx.retry + 1'b1;
+  assign ack_ahead = ctx.next - s2_q.ack.seq;
+  assign ack_at_unacked = s2_q.ack.seq == ctx.unacked;
+  assign cum_ok = !ack_at_unacked && !ack_off[SEQ_W-1] && !ack_ahead[SEQ_W-1];
+  assign idle = ctx.next == ctx.unacked;
   assign beyond = next_off - Window;
 
-  // timeout after a retry, base << min(retry, 7), saturating
+  // A deadline that has not passed is less than 2^21 cycles ahead and the base timeout is below
+  // 2^16, so the sign of deadline - restart tells whether the deadline comes first.
+  assign left = ctx.deadline - now_i;
+  assign past_restart = ctx.deadline - restart;
+  assign expired = (left == '0) || left[TIME_W-1];
+  assign retry_up = (ctx.retry == '1) ? ctx.retry : ctx.retry + 1'b1;
+
   always_comb begin
-    logic [TIME_W+MAX_BACKOFF-1:0] wide;
-    int unsigned shift;
-    shift = (retry_up > RETRY_W'(MAX_BACKOFF)) ? MAX_BACKOFF : int'(retry_up);
-    wide = (TIME_W + MAX_BACKOFF)'(cfg_i.base_timeout) << shift;
-    backoff = (wide > (TIME_W + MAX_BACKOFF)'(TIMEOUT_MAX)) ? TIMEOUT_MAX : wide[TIME_W-1:0];
+    backoff_deadline = retry_deadline[MAX_BACKOFF-1];
+    backoff_ins_time = retry_ins_time[MAX_BACKOFF-1];
+    for (int unsigned k = 0; k < MAX_BACKOFF - 1; k++) begin
+      if (ctx.retry == RETRY_W'(k)) begin
+        backoff_deadline = retry_deadline[k];
+        backoff_ins_time = retry_ins_time[k];
+      end
+    end
   end
 
   always_comb begin
@@ -367,7 +415,7 @@ module thr_send_ctx
             s2_result.match.mask   = {s2_q.ack.bitmap, 1'b1};
           end
           ACK_SACK: begin
-            s2_result.match.valid  = cum_ok || (ack_off == '0);
+            s2_result.match.valid  = cum_ok || ack_at_unacked;
             s2_result.match.action = MATCH_FREE;
             s2_result.match.mask   = {s2_q.ack.bitmap, 1'b0};
           end
@@ -387,7 +435,7 @@ module thr_send_ctx
             s2_result.admit = 1'b1;
             s2_result.admit_entry.range = 1'b1;
             s2_result.admit_entry.seq = ctx.unacked + Window;
-            s2_result.admit_entry.count = (ack_off < beyond) ? ack_off : beyond;
+            s2_result.admit_entry.count = (ack_ahead > Window) ? ack_off : beyond;
           end
         end
       end
@@ -397,7 +445,7 @@ module thr_send_ctx
           s2_result.ctx.on_wheel = 1'b0;
         end else if (!expired) begin
           s2_result.ins = 1'b1;
-          s2_result.ins_time = (left < base) ? ctx.deadline : restart;
+          s2_result.ins_time = past_restart[TIME_W-1] ? ctx.deadline : restart;
         end else begin
           s2_result.expired = 1'b1;
           s2_result.match.valid = 1'b1;
@@ -405,9 +453,9 @@ module thr_send_ctx
           s2_result.match.base = ctx.unacked;
           s2_result.match.mask = MATCH_W'(1);
           s2_result.ctx.retry = retry_up;
-          s2_result.ctx.deadline = now_i + backoff;
+          s2_result.ctx.deadline = backoff_deadline;
           s2_result.ins = 1'b1;
-          s2_result.ins_time = (backoff < base) ? now_i + backoff : restart;
+          s2_result.ins_time = backoff_ins_time;
         end
       end
 

@@ -44,6 +44,9 @@ module thr_send_dir
   localparam int unsigned GROUP = 32;
   localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP;
   localparam int unsigned GROUP_CNT_W = $clog2(GROUP + 1);
+  localparam int unsigned GROUP_SEL_W = $clog2(NUM_GROUPS);
+  localparam int unsigned GROUP_INDEX_W = $clog2(GROUP);
+  localparam int unsigned OFFER_DEPTH = 4;
 
   // The directory stays in flops (256 x 35 bits) because every entry is compared with the match
   // ports in every cycle, which no RAM macro allows.
@@ -90,41 +93,124 @@ module thr_send_dir
   end
 
   // free slot offer
-  logic              slot_valid_q;
-  logic [SLOT_W-1:0] slot_id_q;
-  logic              candidate_valid;
-  logic [SLOT_W-1:0] candidate;
-  logic              take;
+  // Free slots are found by a registered search per group of 32 and queued ahead of the offer.
+  // A queued slot stays free in the directory and is held out of the search until its take has
+  // been written.
+  logic [  NUM_SLOTS-1:0]                    held_q;
+  logic [  NUM_SLOTS-1:0]                    held_d;
+  logic [  NUM_SLOTS-1:0]                    avail;
 
+  logic [ NUM_GROUPS-1:0]                    pick_valid_q;
+  logic [ NUM_GROUPS-1:0][GROUP_INDEX_W-1:0] pick_index_q;
+  logic [ NUM_GROUPS-1:0]                    pick_valid_d;
+  logic [ NUM_GROUPS-1:0][GROUP_INDEX_W-1:0] pick_index_d;
+  logic                                      push;
+  logic                                      push_ready;
+  logic [GROUP_SEL_W-1:0]                    push_group;
+  logic [     SLOT_W-1:0]                    push_slot;
+  logic                                      offer_valid;
+  logic [     SLOT_W-1:0]                    offer_slot;
+  logic                                      take;
+  logic                                      take_q;
+  logic [     SLOT_W-1:0]                    take_slot_q;
+
+  assign avail = is_free & ~held_q;
+
+  // queue the lowest group that has a candidate
   always_comb begin
-    logic [NUM_SLOTS-1:0] open;
-    open = is_free;
-    if (slot_valid_q) begin
-      open[slot_id_q] = 1'b0;
-    end
-    candidate_valid = |open;
-    candidate = '0;
-    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
-      if (open[i]) begin
-        candidate = SLOT_W'(i);
+    push_group = '0;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (pick_valid_q[g]) begin
+        push_group = GROUP_SEL_W'(g);
       end
     end
   end
 
-  assign take = slot_valid_q && slot_take_i;
+  assign push = enable_i && push_ready && (|pick_valid_q);
+  assign push_slot = {push_group, pick_index_q[push_group]};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_valid_q <= 1'b0;
-      slot_id_q <= '0;
-    end else if (enable_i && (!slot_valid_q || take)) begin
-      slot_valid_q <= candidate_valid;
-      slot_id_q <= candidate;
+  // The group that is queuing masks its own candidate, since the held bit is set only at the
+  // end of this cycle.
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      logic [GROUP-1:0] open;
+      open = avail[g*GROUP+:GROUP];
+      if (push && (push_group == GROUP_SEL_W'(g))) begin
+        open[pick_index_q[g]] = 1'b0;
+      end
+      pick_valid_d[g] = |open;
+      pick_index_d[g] = '0;
+      for (int i = GROUP - 1; i >= 0; i--) begin
+        if (open[i]) begin
+          pick_index_d[g] = GROUP_INDEX_W'(i);
+        end
+      end
     end
   end
 
-  assign slot_valid_o = slot_valid_q && enable_i;
-  assign slot_id_o = slot_id_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= '0;
+      pick_index_q <= '0;
+    end else begin
+      pick_valid_q <= pick_valid_d;
+      pick_index_q <= pick_index_d;
+    end
+  end
+
+  thr_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(OFFER_DEPTH)
+  ) u_offer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(push),
+      .push_ready_o(push_ready),
+      .push_data_i (push_slot),
+      .pop_valid_o (offer_valid),
+      .pop_ready_i (take),
+      .pop_data_o  (offer_slot),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign take = offer_valid && enable_i && slot_take_i;
+
+  // The take reaches the directory one cycle late, so that the entry update starts from flops
+  // and not from the assembler's handshake.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= 1'b0;
+      take_slot_q <= '0;
+    end else begin
+      take_q <= take;
+      if (take) begin
+        take_slot_q <= offer_slot;
+      end
+    end
+  end
+
+  always_comb begin
+    held_d = held_q;
+    if (take_q) begin
+      held_d[take_slot_q] = 1'b0;
+    end
+    if (push) begin
+      held_d[push_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
+
+  assign slot_valid_o = offer_valid && enable_i;
+  assign slot_id_o = offer_slot;
 
   // retransmit queue head
   logic                        retxq_valid_q;
@@ -173,7 +259,7 @@ module thr_send_dir
       done_here = done_i && (done_slot_i == SLOT_W'(i));
       discard_here = discard_i && (discard_slot_i == SLOT_W'(i));
 
-      if (take && (slot_id_q == SLOT_W'(i))) begin
+      if (take_q && (take_slot_q == SLOT_W'(i))) begin
         dir_d[i].state = SLOT_ASSEMBLING;
         dir_d[i].acked = 1'b0;
         dir_d[i].retx_pending = 1'b0;
@@ -282,7 +368,10 @@ module thr_send_dir
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_HANDSHAKE(retxq_handshake, retxq_valid_o, retxq_ready_i, retxq_o)
   `THR_ASSERT_HANDSHAKE(slot_offer, slot_valid_o, slot_take_i, slot_id_o)
-  `THR_ASSERT(offer_is_free, slot_valid_q |-> dir_q[slot_id_q].state == SLOT_FREE)
+  `THR_ASSERT(offer_is_free,
+              offer_valid |-> dir_q[offer_slot].state == SLOT_FREE && held_q[offer_slot])
+  `THR_ASSERT(push_not_held, push |-> dir_q[push_slot].state == SLOT_FREE && !held_q[push_slot])
+  `THR_ASSERT(held_is_free, (held_q & ~is_free) == '0)
   `THR_ASSERT(take_needs_offer, slot_take_i |-> slot_valid_o)
   `THR_ASSERT(close_to_assembling,
               close_wr_i.valid |-> dir_q[close_wr_i.slot].state == SLOT_ASSEMBLING)

@@ -134,10 +134,34 @@ module thr_tclose_build
   assign pick_first = new_due_q[pick_ep];
   assign pick_mask  = changed_acked_q[pick_ep];
 
+  // Tick, flit count and the done flag of an empty build are written a cycle after the pick
+  // from registered copies, so they are not chained behind the endpoint pick. A first build has
+  // copied its tick into the endpoint's built tick by then.
+  logic                 start_valid_q;
+  logic                 start_buffer_q;
+  logic [     EP_W-1:0] start_ep_q;
+  logic [NUM_CORES-1:0] start_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_valid_q  <= 1'b0;
+      start_buffer_q <= 1'b0;
+      start_ep_q     <= '0;
+      start_mask_q   <= '0;
+    end else begin
+      start_valid_q <= pick;
+      if (pick) begin
+        start_buffer_q <= wr_ptr_q;
+        start_ep_q     <= pick_ep;
+        start_mask_q   <= pick_mask;
+      end
+    end
+  end
+
   always_comb begin
     pick_count = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
-      pick_count = pick_count + CountW'(pick_mask[c]);
+      pick_count = pick_count + CountW'(start_mask_q[c]);
     end
   end
 
@@ -363,13 +387,17 @@ module thr_tclose_build
     end else begin
       if (pick) begin
         buf_state_q[wr_ptr_q]  <= BUF_FILL;
-        buf_done_q[wr_ptr_q]   <= pick_mask == '0;
+        buf_done_q[wr_ptr_q]   <= 1'b0;
         buf_ep_q[wr_ptr_q]     <= pick_ep;
-        buf_tick_q[wr_ptr_q]   <= pick_first ? mark_tick_q : built_tick_q[pick_ep];
         buf_mask_q[wr_ptr_q]   <= pick_mask;
-        buf_nflits_q[wr_ptr_q] <= pick_nflits;
+        buf_nflits_q[wr_ptr_q] <= '0;
         buf_crc_q[wr_ptr_q]    <= '1;
         wr_ptr_q               <= !wr_ptr_q;
+      end
+      if (start_valid_q) begin
+        buf_tick_q[start_buffer_q]   <= built_tick_q[start_ep_q];
+        buf_nflits_q[start_buffer_q] <= pick_nflits;
+        buf_done_q[start_buffer_q]   <= start_mask_q == '0;
       end
       if (closed_valid_q && closed_last_q) begin
         buf_crc_q[closed_buffer_q]  <= flit_crc;
@@ -538,6 +566,9 @@ module thr_tclose_build
   `THR_ASSERT(done_when_ready, done_i |-> valid_o)
   `THR_ASSERT(chg_core_range, chg_valid_i |-> 32'(chg_core) < NUM_CORES)
   `THR_ASSERT(built_within_acked, masks_nested)
+  `THR_ASSERT(started_before_finish, start_valid_q |-> !(finish && start_buffer_q == fin_ptr_q))
+  `THR_ASSERT(start_before_last_flit,
+              start_valid_q && closed_valid_q |-> closed_buffer_q != start_buffer_q)
   `THR_COVER(both_buffers_busy, buf_state_q[0] != BUF_FREE && buf_state_q[1] != BUF_FREE)
   `THR_COVER(read_tags_full, tag_count == ReadCountW'(READ_DEPTH))
   `THR_COVER(rebuild_started, pick && !pick_first)

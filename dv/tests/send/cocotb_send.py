@@ -339,6 +339,8 @@ async def random_traffic(dut):
                     tb.ack(s, a, ACK_SACK if rng.random() < 0.3 else ACK_CUM, 0)
         tb.newq_ready = 1 if rng.random() < 0.8 else 0
         await tb.step()
+    # the last draw may have left the new-data queue stalled
+    tb.newq_ready = 1
     await ack_all(tb, streams)
     tb.check()
     assert int(dut.free_slots_o.value) == NUM_SLOTS
