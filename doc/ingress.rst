@@ -5,7 +5,8 @@ The ingress unit (``thr_ingress``) takes events from the 32 core ports,
 checks and polices them, and writes the ones that pass into a queue that
 the multicast unit reads two entries at a time. Each port has a one-event
 register. A 32-to-4 knockout concentrator (``thr_knockout``) takes up to
-four occupied registers per cycle, and a shifter writes them into four
+four eligible registers per cycle in two pipeline stages, and a shifter
+writes them into four
 FIFO banks that act as one queue of 64 entries (``thr_ingress_fifo``). A
 register is the only place where an offer waits, so an offer that loses in
 the concentrator is held back and never lost. Tick markers enter the same
@@ -14,10 +15,12 @@ queue behind the events of the tick that ended.
 ============================ ================================================
 Block                        Contents
 ============================ ================================================
-Port registers               one event, its emit tick and its tick generation
-                             per port
+Port registers               one event, its emit tick, its tick generation
+                             and whether that generation is the oldest open
+                             one, per port
 ``thr_policer``              peak and sustained token buckets, one per core
-``thr_knockout``             four sections of 2x2 contention elements, the
+``thr_knockout``             four sections of 2x2 contention elements in two
+                             stages, the loser register between them, the
                              priority offset and the winner register
 ``thr_ingress_fifo``         shifter, four banks of 16 entries, two-lane read
 Pending markers              eight-entry ``thr_fifo`` of (ended tick,
@@ -84,7 +87,11 @@ Every cycle each level is updated as::
 where take is one token when a conforming event was stored in that cycle.
 Subtracting before the cap means that a level never goes below zero when a
 cap is lowered, and a level above a lowered cap is cut to it in the next
-cycle. Raising a cap does not add tokens. While ``enable`` is clear every
+cycle. Raising a cap does not add tokens. Both next levels, with and without
+the take, are registered, and the take of the cycle selects one of them in
+the next cycle, so the result of the port checks does not pass through the
+adders. The rates are registered as well, so a rate that is written counts
+from the following cycle. While ``enable`` is clear every
 event conforms and both levels are held at their caps, so settings written
 while the policer is off start with full buckets. Both buckets leave reset
 at their largest value, which the first cycle cuts to the caps.
@@ -94,20 +101,32 @@ Concentrator
 
 The concentrator is the knockout concentrator of "Broadband and flexible
 switching systems", sections 2.1.2 and 2.1.3, with one section per output.
-Line i of every section carries port (offset + i) modulo 32. A section is
-a tree of 2x2 contention elements in which the left input wins when it is
-active. The winner of section k is the k-th output, and every other active
-line stays active in section k+1, so exactly min(K, L) of K eligible
-registers are taken, where L is four or the free queue entries if fewer.
-Port indices travel through the sections, and the event data is selected
-from the port registers in the next cycle. The register is freed at the end
-of the cycle in which it wins, so it can accept again one cycle later.
+The eligible registers of a cycle form a set. Line i of every section
+carries port (offset + i) modulo 32, where the offset is that of the set.
+A section is a tree of 2x2 contention elements in which the left input
+wins when it is active. The winner of section k is the k-th output, and
+every other active line stays active in section k+1, so exactly min(K, L)
+of the K registers of a set are taken, where L is four or the free queue
+entries if fewer. The grant count of a set is known in the cycle it enters,
+from the count of its registers, and is taken from the credits then.
 
-After every cycle with a winner the offset moves to the port after the last
-winner, which makes the priority a round robin. A port that stays eligible
-is therefore taken before any other port is taken twice, that is after at
-most 31 other grants. When the read side drains two entries per cycle this
-is at most 16 cycles from the first eligible cycle to the grant.
+Sections 0 and 1 decide a set in the cycle it enters. Their losers are
+registered, in line order with the offset of the set, and sections 2 and 3
+decide on them in the next cycle, as the delay elements between the
+sections of the reference do. A register is freed at the end of the cycle
+in which it wins, so it can accept again one cycle later. A register that
+was offered in a set and not taken in its first stage sits out the next
+set, and a register that loses in both stages is offered again two cycles
+after its first offer.
+
+The last winner of a set gives the offset of the set two cycles later, so
+the even and the odd sets each keep their own round robin. A register that
+stays eligible is offered in every other set, and in those sets it is
+taken before any other register is taken twice in them, that is after at
+most 31 other grants there. While the read side drains two entries per
+cycle, each of its sets takes two registers, so it is taken at most 32
+cycles after it is first eligible, and the register is not ready for at
+most 32 cycles.
 
 Queue
 ~~~~~
@@ -117,16 +136,22 @@ pointer, so bank b holds queue positions b, b+4, b+8 and so on. The read
 side presents the heads of the bank at the read pointer and of the next
 bank. A credit counter of free entries, less the entries promised to
 winners still in the pipeline, limits the concentrator, so a bank never
-overflows. An event reaches ``out_valid_o`` two cycles after it wins.
+overflows. The winners of a set enter the queue in the cycle after each
+stage decides them, and a winner of the second stage enters together with
+the winners of the first stage of the next set, ahead of them. An event
+reaches ``out_valid_o`` two cycles after the cycle in which it wins, which
+is two cycles after its set enters for the first two winners and three for
+the others.
 
 Tick markers
 ~~~~~~~~~~~~
 
 Every tick pulse after the first pushes (ended tick, generation) into the
 pending-marker FIFO and advances the generation. While a marker is pending
-only registers of its generation are eligible. The cycle after the last of
-them has been taken, the marker is issued alone through the winner
-register, so it enters the queue behind them and ahead of any later event.
+only registers of its generation are eligible. The oldest open generation
+is counted in a register beside the FIFO, so that eligibility does not
+wait for the FIFO read. The cycle after the last of them has been taken,
+in either stage, the marker is issued alone through the winner register, so it enters the queue behind them and ahead of any later event.
 The event accepted in the cycle of a pulse belongs to the tick that ends.
 A marker costs one cycle without winners. Up to eight markers can be
 pending, so pulses may come closer together than a snapshot takes to drain.
@@ -145,11 +170,12 @@ Holdback
 --------
 
 The holdback per offer is the fraction of eligible register-cycles in
-which the register was not taken. It is measured at the ports: a register
-is occupied while its ready is low, and it was taken in the cycle before
-ready rises again, so the figure is (occupied cycles - registers freed) /
-occupied cycles. It is compared with the knockout figure E[max(K-4, 0)] /
-E[K] for K binomial with 32 inputs and probability p. Each port raises a
+which the register was not taken. It is counted where the registers enter
+the concentrator, as the registers offered in each set and the grant count
+of the set, so the figure is (offered - taken) / offered. A register that
+sits out a set is occupied but not offered, which is why the ready of the
+ports cannot give the figure. It is compared with the knockout figure
+E[max(K-4, 0)] / E[K] for K binomial with 32 inputs and probability p. Each port raises a
 new offer with probability p in every cycle in which it has none waiting,
 and holds it until accepted. The read side drains two entries per cycle,
 the policer is off and there is one tick. The target is a figure within
@@ -166,18 +192,21 @@ run lengths.
 p      Cycles      Binomial  Measured  Ratio
 ====== =========== ========= ========= =======
 0.025  1,000,000   0.00157   0.00154   0.979
-0.035  600,000     0.00507   0.00487   0.962
-0.045  300,000     0.01162   0.01201   1.034
-0.055  800,000     0.02181   0.02356   1.080
+0.035  600,000     0.00507   0.00491   0.969
+0.045  300,000     0.01162   0.01210   1.041
+0.055  800,000     0.02181   0.02369   1.086
 ====== =========== ========= ========= =======
 
 A held offer tries again in the next cycle, which raises the number of
 eligible registers above the binomial load and the measured figure with
 it. This effect grows with p and reaches about 8% at p = 0.055, so that
-load meets the target with a margin of only one to two percent. The
-statistical error of one run is about 3% of the figure at p = 0.025, 2% at
-0.035 and 0.045, and 1% at 0.055. Four times longer runs
-(``THR_HOLDBACK_SCALE=4 make test``) gave the following.
+load meets the target with a margin of only one to two percent. With the
+concentrator in one stage the same runs gave 0.979, 0.962, 1.034 and
+1.080, and every difference lies within the statistical error of one run,
+which is about 3% of the figure at p = 0.025, 2% at 0.035 and 0.045, and
+1% at 0.055. Four times longer runs (``THR_HOLDBACK_SCALE=4 make test``)
+gave the following with the concentrator in one stage. They have not been
+repeated with two stages.
 
 ====== =========== ========= ========= =======
 p      Cycles      Binomial  Measured  Ratio
@@ -195,15 +224,16 @@ Tests
 Test                             Checks
 ================================ ============================================
 ``knockout_against_round_robin`` grants, grant count and winner order of
-                                 ``thr_knockout`` against a round-robin model
-                                 for random requests and queue limits
+                                 ``thr_knockout`` against a model of the two
+                                 stages and the two round robins, for held
+                                 and random requests and queue limits
 ``traffic_with_ticks``           every entry against a model of the ports,
                                  per-port order, no loss or duplicate, marker
                                  place and tick, drop pulses and causes,
                                  ``accepted_o``, under random backpressure
-``full_load_starvation``         all ports busy, at most 31 other entries
-                                 between two entries of one port, at most 16
-                                 cycles of waiting
+``full_load_starvation``         all ports busy, at most 64 other entries
+                                 between two entries of one port, at most 32
+                                 cycles without ready
 ``close_ticks``                  bursts of tick pulses one to four cycles
                                  apart with full registers
 ``policer_random``               drops against the two-bucket model for
@@ -219,8 +249,10 @@ Test                             Checks
 The tests run at the full size. The functional tests were also run once
 at the layout size (eight ports) and passed, but that build is not part of
 ``make test``. The concurrent assertions cover the queue handshake and lane order, queue
-and bank overflow, the credit balance, one queue entry per grant, markers
-issued alone and in order, and no event of an ended tick after its marker.
+and bank overflow, the credit balance including the grants owed by the
+second stage, one queue entry per grant, the second-stage grants against
+the count owed, the registered generation match, markers issued alone and
+in order, and no event of an ended tick after its marker.
 
 Limitations
 -----------
@@ -228,6 +260,18 @@ Limitations
 More than eight tick pulses while the oldest marker cannot enter the queue
 overflow the pending-marker FIFO. An assertion flags it. It can happen only
 when the queue stays full for eight ticks.
+
+The even and the odd sets keep separate round robins. Under overload with
+the queue full, a set takes two registers and its first stage decides both,
+so a register taken goes on in the sets of its own parity. The two groups
+of ports then share the queue about equally whatever their sizes, and a
+port in the larger group gets the smaller share. The wait of every port
+stays within the bound above.
+
+The 64 entries checked by ``full_load_starvation`` are two per cycle over
+the 32 cycles of the wait bound. That is not a strict bound, since credits
+saved earlier can let a set take up to four registers. The test measured
+63.
 
 At p = 0.055 the holdback lies about 9% above the binomial figure, close to
 the 10% limit, because held offers contend again. A run with another seed

@@ -48,6 +48,9 @@ module thr_ingress
   logic [TICK_W-1:0] cur_tick_q;
   logic tick_seen_q;
   logic [GenW-1:0] gen_q;
+  logic [GenW-1:0] gen_d;
+  logic [GenW-1:0] open_gen_d, open_gen_q;
+  logic marker_open;
   logic marker_push;
   logic pending_ready;
   logic pending_valid;
@@ -62,17 +65,19 @@ module thr_ingress
   thr_event_t [NUM_CORES-1:0] port_event_q;
   logic [NUM_CORES-1:0][TICK_W-1:0] port_stamp_q;
   logic [NUM_CORES-1:0][GenW-1:0] port_gen_q;
+  logic [NUM_CORES-1:0] current_d, current_q;
   logic [NUM_CORES-1:0] accept, store;
   logic [NUM_CORES-1:0] police_check, conform;
   logic [NUM_CORES-1:0] drop_valid_d, drop_valid_q;
   thr_drop_cause_e [NUM_CORES-1:0] drop_cause_d, drop_cause_q;
-  logic [STAT_INC_W-1:0] accepted_q;
+  logic [NUM_CORES-1:0] stored_q;
 
   // concentrator and queue
   logic [NUM_CORES-1:0] eligible;
   logic [NUM_CORES-1:0] grant;
   logic [LimitW-1:0] limit;
   logic [LimitW-1:0] grant_count;
+  logic [LimitW-1:0] owed;
   logic [NumSections-1:0] win_valid_q;
   logic [NumSections-1:0][CORE_W-1:0] win_index_q;
   logic marker_q;
@@ -89,18 +94,21 @@ module thr_ingress
       cur_tick_q <= '0;
       tick_seen_q <= 1'b0;
       gen_q <= '0;
+      open_gen_q <= '0;
     end else begin
       if (tick_i) begin
         cur_tick_q  <= tick_num_i;
         tick_seen_q <= 1'b1;
       end
-      if (marker_push) begin
-        gen_q <= gen_q + 1'b1;
-      end
+      gen_q <= gen_d;
+      open_gen_q <= open_gen_d;
     end
   end
 
-  assign cur_tick_o  = cur_tick_q;
+  assign gen_d = gen_q + GenW'(marker_push);
+  assign open_gen_d = open_gen_q + GenW'(marker_issue);
+
+  assign cur_tick_o = cur_tick_q;
   assign tick_seen_o = tick_seen_q;
 
   // Each pulse after the first owes a marker for the tick that ends. The registers stamped with
@@ -124,6 +132,10 @@ module thr_ingress
 
   assign pending_tick = pending_head[GenW+:TICK_W];
   assign pending_gen  = pending_head[GenW-1:0];
+
+  // The oldest open generation is counted beside the FIFO, and each port registers whether its
+  // event belongs to it, so that eligibility is a register and waits for no compare.
+  assign marker_open  = open_gen_q != gen_q;
 
   // port checks in order: disabled, tick range, policer
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_port
@@ -172,26 +184,33 @@ module thr_ingress
       end
     end
 
-    assign eligible[c] = occupied_q[c] && (!pending_valid || port_gen_q[c] == pending_gen);
+    assign current_d[c] = open_gen_d == gen_d || (store[c] ? gen_q : port_gen_q[c]) == open_gen_d;
+    assign eligible[c]  = occupied_q[c] && current_q[c];
+
+    `THR_ASSERT(current_gen,
+                occupied_q[c] |-> current_q[c] == (!marker_open || port_gen_q[c] == open_gen_q))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occupied_q   <= '0;
+      current_q    <= '1;
       drop_valid_q <= '0;
       drop_cause_q <= {NUM_CORES{DROP_POLICE}};
-      accepted_q   <= '0;
+      stored_q     <= '0;
     end else begin
       occupied_q   <= occupied_d;
+      current_q    <= current_d;
       drop_valid_q <= drop_valid_d;
       drop_cause_q <= drop_cause_d;
-      accepted_q   <= STAT_INC_W'($countones(store));
+      stored_q     <= store;
     end
   end
 
   assign core_drop_valid_o = drop_valid_q;
   assign core_drop_cause_o = drop_cause_q;
-  assign accepted_o = accepted_q;
+  // counted after the register, so the count does not follow the port checks
+  assign accepted_o = STAT_INC_W'($countones(stored_q));
 
   // concentrator, limited by the free queue entries
   assign limit = (credits_q >= CreditW'(NumSections)) ? LimitW'(NumSections) : LimitW'(credits_q);
@@ -206,12 +225,13 @@ module thr_ingress
       .limit_i      (limit),
       .grant_o      (grant),
       .grant_count_o(grant_count),
+      .owed_o       (owed),
       .win_valid_o  (win_valid_q),
       .win_index_o  (win_index_q)
   );
 
-  // The marker leaves once no register of its tick is left, in a cycle with no winners, and
-  // follows the last of them down the pipeline.
+  // The marker leaves once no register of its tick is left, which includes those still in the
+  // second stage, and follows the last of them down the pipeline.
   assign marker_issue = pending_valid && !(|eligible) && credits_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,14 +314,16 @@ module thr_ingress
 `endif
 
   `THR_ASSERT(pending_room, marker_push |-> pending_ready)
+  `THR_ASSERT(open_gen_head,
+              marker_open == pending_valid && (!pending_valid || open_gen_q == pending_gen))
   `THR_ASSERT(marker_alone, marker_issue |-> grant == '0)
   `THR_ASSERT(marker_no_winners, marker_q |-> win_valid_q == '0)
   `THR_ASSERT(marker_in_order, marker_q && marker_seen_q |-> marker_tick_q != last_marker_q)
   `THR_ASSERT(store_into_empty, (store & occupied_q) == '0)
   `THR_ASSERT(grant_only_eligible, (grant & ~eligible) == '0)
-  `THR_ASSERT(one_entry_per_grant, $countones(win_valid_q) == 32'($past(grant_count)))
+  `THR_ASSERT(one_entry_per_grant, $countones(win_valid_q) == $past($countones(grant)))
   `THR_ASSERT(credits_balance, 32'(credits_q) + 32'(queue_count) + $countones(win_valid_q)
-              + 32'(marker_q) == QueueDepth)
+              + 32'(marker_q) + 32'(owed) == QueueDepth)
   `THR_ASSERT(out_lane_order, out_valid_o[1] |-> out_valid_o[0])
   `THR_ASSERT(out_ready_order, out_ready_i[1] |-> out_ready_i[0])
   `THR_ASSERT(ready_needs_tick, ev_ready_o != '0 |-> init_done_i && tick_seen_q)

@@ -16,8 +16,12 @@ module thr_policer
   localparam logic [FracWidth-1:0] NoFraction = '0;
   localparam int unsigned OneToken = 1 << FracWidth;
 
-  logic [PeakWidth-1:0] peak_level_d, peak_level_q;
-  logic [SustainedWidth-1:0] sustained_level_d, sustained_level_q;
+  logic [PeakWidth-1:0] peak_level, peak_keep_d, peak_keep_q, peak_take_d, peak_take_q;
+  logic [SustainedWidth-1:0] sustained_level;
+  logic [SustainedWidth-1:0] sustained_keep_d, sustained_keep_q, sustained_take_d, sustained_take_q;
+  logic took_q;
+  logic [$bits(cfg_i.peak_rate)-1:0] peak_rate_q;
+  logic [$bits(cfg_i.sustained_rate)-1:0] sustained_rate_q;
   logic [PeakWidth-1:0] peak_cap;
   logic [SustainedWidth-1:0] sustained_cap;
   logic peak_conform, sustained_conform;
@@ -25,36 +29,41 @@ module thr_policer
   assign peak_cap = {cfg_i.peak_depth, NoFraction};
   assign sustained_cap = {cfg_i.burst, NoFraction};
 
+  // Both next levels, with and without the take, are registered, and the take picks one in the
+  // next cycle. This keeps take_i, which comes from the event ports, off the adders.
+  assign peak_level = took_q ? peak_take_q : peak_keep_q;
+  assign sustained_level = took_q ? sustained_take_q : sustained_keep_q;
+
   // one whole token in each bucket
-  assign peak_conform = peak_level_q[PeakWidth-1:FracWidth] != '0;
-  assign sustained_conform = sustained_level_q[SustainedWidth-1:FracWidth] != '0;
+  assign peak_conform = peak_level[PeakWidth-1:FracWidth] != '0;
+  assign sustained_conform = sustained_level[SustainedWidth-1:FracWidth] != '0;
   assign conform_o = !cfg_i.enable || (peak_conform && sustained_conform);
 
   // take, refill, then cap
-  // Both sums are formed before take_i settles, which arrives late from the port checks.
+  // The rates are registered, so a new rate counts from the cycle after it is written. This keeps
+  // the settings port, which arrives late, off the adders.
   always_comb begin
     logic [PeakWidth:0] peak_keep, peak_take;
     logic [SustainedWidth:0] sustained_keep, sustained_take;
 
-    peak_keep = {1'b0, peak_level_q} + (PeakWidth + 1)'(cfg_i.peak_rate);
-    peak_take = {1'b0, peak_level_q - PeakWidth'(OneToken)} + (PeakWidth + 1)'(cfg_i.peak_rate);
-    sustained_keep = {1'b0, sustained_level_q} + (SustainedWidth + 1)'(cfg_i.sustained_rate);
-    sustained_take = {1'b0, sustained_level_q - SustainedWidth'(OneToken)}
-        + (SustainedWidth + 1)'(cfg_i.sustained_rate);
+    peak_keep = {1'b0, peak_level} + (PeakWidth + 1)'(peak_rate_q);
+    peak_take = {1'b0, peak_level - PeakWidth'(OneToken)} + (PeakWidth + 1)'(peak_rate_q);
+    sustained_keep = {1'b0, sustained_level} + (SustainedWidth + 1)'(sustained_rate_q);
+    sustained_take = {1'b0, sustained_level - SustainedWidth'(OneToken)}
+        + (SustainedWidth + 1)'(sustained_rate_q);
 
-    if (take_i) begin
-      peak_level_d = (peak_take > {1'b0, peak_cap}) ? peak_cap : peak_take[PeakWidth-1:0];
-      sustained_level_d = (sustained_take > {1'b0, sustained_cap}) ? sustained_cap
-          : sustained_take[SustainedWidth-1:0];
-    end else begin
-      peak_level_d = (peak_keep > {1'b0, peak_cap}) ? peak_cap : peak_keep[PeakWidth-1:0];
-      sustained_level_d = (sustained_keep > {1'b0, sustained_cap}) ? sustained_cap
-          : sustained_keep[SustainedWidth-1:0];
-    end
+    peak_keep_d = (peak_keep > {1'b0, peak_cap}) ? peak_cap : peak_keep[PeakWidth-1:0];
+    peak_take_d = (peak_take > {1'b0, peak_cap}) ? peak_cap : peak_take[PeakWidth-1:0];
+    sustained_keep_d = (sustained_keep > {1'b0, sustained_cap}) ? sustained_cap
+        : sustained_keep[SustainedWidth-1:0];
+    sustained_take_d = (sustained_take > {1'b0, sustained_cap}) ? sustained_cap
+        : sustained_take[SustainedWidth-1:0];
 
     if (!cfg_i.enable) begin
-      peak_level_d = peak_cap;
-      sustained_level_d = sustained_cap;
+      peak_keep_d = peak_cap;
+      peak_take_d = peak_cap;
+      sustained_keep_d = sustained_cap;
+      sustained_take_d = sustained_cap;
     end
   end
 
@@ -62,19 +71,29 @@ module thr_policer
   // so they start full whatever the settings.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      peak_level_q <= '1;
-      sustained_level_q <= '1;
+      peak_keep_q <= '1;
+      peak_take_q <= '1;
+      sustained_keep_q <= '1;
+      sustained_take_q <= '1;
+      took_q <= 1'b0;
+      peak_rate_q <= '0;
+      sustained_rate_q <= '0;
     end else begin
-      peak_level_q <= peak_level_d;
-      sustained_level_q <= sustained_level_d;
+      peak_keep_q <= peak_keep_d;
+      peak_take_q <= peak_take_d;
+      sustained_keep_q <= sustained_keep_d;
+      sustained_take_q <= sustained_take_d;
+      took_q <= take_i;
+      peak_rate_q <= cfg_i.peak_rate;
+      sustained_rate_q <= cfg_i.sustained_rate;
     end
   end
 
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(take_conforming, take_i |-> conform_o)
-  `THR_ASSERT(peak_capped, $past(rst_ni) |-> peak_level_q <= {$past(cfg_i.peak_depth), NoFraction})
-  `THR_ASSERT(sustained_capped, $past(rst_ni) |-> sustained_level_q <= {$past(cfg_i.burst)
+  `THR_ASSERT(peak_capped, $past(rst_ni) |-> peak_level <= {$past(cfg_i.peak_depth), NoFraction})
+  `THR_ASSERT(sustained_capped, $past(rst_ni) |-> sustained_level <= {$past(cfg_i.burst)
                                 , NoFraction})
   `THR_ASSERT_KNOWN(take_known, take_i)
   `THR_COVER(peak_empty, cfg_i.enable && !peak_conform)

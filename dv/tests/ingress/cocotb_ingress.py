@@ -331,8 +331,9 @@ async def full_load_starvation(dut):
     env.offer = bernoulli_offers(1.0)
     await env.run(3000)
     await env.drain()
-    # Each port is taken before any other port is taken twice: at most n - 1 other entries lie
-    # between two entries of one port, which at two grants per cycle is n / 2 cycles of waiting.
+    # A waiting register is offered in every other set, and in those sets it is taken before any
+    # other register is taken twice. At two grants per set that is at most n cycles without
+    # ready, over which the read side takes at most 2n other entries while the queue stays full.
     last = {}
     worst = 0
     for index, core in enumerate(env.port_out):
@@ -340,8 +341,8 @@ async def full_load_starvation(dut):
             worst = max(worst, index - last[core] - 1)
         last[core] = index
     dut._log.info("most other entries between two of one port %d, longest wait %d cycles", worst, env.max_ready_low)
-    assert worst <= env.n - 1, worst
-    assert env.max_ready_low <= env.n // 2, env.max_ready_low
+    assert worst <= 2 * env.n, worst
+    assert env.max_ready_low <= env.n, env.max_ready_low
     # the read side is the limit, so nearly two entries leave per cycle
     assert env.entries_out >= 2 * 3000 - 200, env.entries_out
 

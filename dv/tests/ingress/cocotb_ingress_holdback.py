@@ -35,12 +35,12 @@ async def holdback_against_binomial(dut):
         await RisingEdge(dut.done_o)
 
         offers = int(dut.offers_o.value)
-        occupied = int(dut.occupied_o.value)
-        freed = int(dut.freed_o.value)
+        offered = int(dut.offered_o.value)
+        taken = int(dut.taken_o.value)
         popped = int(dut.popped_o.value)
-        measured = (occupied - freed) / occupied
+        measured = (offered - taken) / offered
         expected = knockout_holdback(p, inputs)
-        rows.append((p, expected, measured, offers / (inputs * cycles), popped, freed, cycles))
+        rows.append((p, expected, measured, offers / (inputs * cycles), popped, taken, cycles))
 
     dut._log.info("holdback per offer at %d ports", inputs)
     dut._log.info("%8s %10s %12s %12s %8s %10s", "p", "cycles", "binomial", "measured", "ratio", "offer rate")
@@ -50,9 +50,9 @@ async def holdback_against_binomial(dut):
         )
 
     failures = []
-    for p, expected, measured, _, popped, freed, _ in rows:
-        # every register taken must come out of the queue, two cycles later at most
-        assert abs(popped - freed) <= 2 * inputs, (p, popped, freed)
+    for p, expected, measured, _, popped, taken, _ in rows:
+        # every register taken must come out of the queue, a few cycles later at most
+        assert abs(popped - taken) <= 2 * inputs, (p, popped, taken)
         if expected >= FLOOR and abs(measured / expected - 1.0) > TOLERANCE:
             failures.append(f"p={p}: binomial {expected:.5f} measured {measured:.5f}")
     assert not failures, "; ".join(failures)

@@ -5,24 +5,36 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
 
-class RoundRobin:
-    """Grants the first `limit` requests in circular order from the input after the last grant."""
+class TwoStageKnockout:
+    """Round robin from the offset of each set, decided half in the cycle the set enters and half
+    in the next. A request offered in one set sits out the next, and the last winner of a set
+    gives the offset of the set two cycles later."""
 
-    def __init__(self, inputs):
+    def __init__(self, inputs, outputs):
         self.inputs = inputs
-        self.next = 0
+        self.first = outputs // 2
+        self.offset = 0
+        self.busy = 0
+        self.carry = ([], 0, 0)
 
-    def grant(self, request, limit):
-        order = [(self.next + i) % self.inputs for i in range(self.inputs)]
-        winners = [i for i in order if (request >> i) & 1][:limit]
-        if winners:
-            self.next = (winners[-1] + 1) % self.inputs
-        return winners
+    def cycle(self, request, limit):
+        order, set_limit, carry_next = self.carry
+        late = order[self.first :][: max(0, set_limit - self.first)]
+        offset_next = (late[-1] + 1) % self.inputs if late else carry_next
+
+        offer = request & ~self.busy
+        order = [(self.offset + i) % self.inputs for i in range(self.inputs)]
+        order = [i for i in order if (offer >> i) & 1]
+        early = order[: min(limit, self.first)]
+        self.busy = offer & ~sum(1 << i for i in early)
+        self.carry = (order, limit, (early[-1] + 1) % self.inputs if early else self.offset)
+        self.offset = offset_next
+        return late + early, min(len(order), limit), offer
 
 
 @cocotb.test()
 async def knockout_against_round_robin(dut):
-    """Exactly min(K, limit) grants per cycle, in section order, against a round-robin model."""
+    """Exactly min(K, limit) grants per set, in section order, against a two-stage model."""
     inputs = len(dut.request_i)
     outputs = len(dut.win_valid_o)
     index_w = (inputs - 1).bit_length()
@@ -35,13 +47,15 @@ async def knockout_against_round_robin(dut):
     await FallingEdge(dut.clk_i)
     dut.rst_ni.value = 1
 
-    model = RoundRobin(inputs)
+    model = TwoStageKnockout(inputs, outputs)
     last = None
     served = [0] * inputs
+    held = 0
     for cycle in range(20000):
         await FallingEdge(dut.clk_i)
+        # requests stay up until granted, as port registers do, with some fresh ones
         load = rng.choice((0.02, 0.1, 0.3, 0.7, 1.0))
-        request = sum(1 << i for i in range(inputs) if rng.random() < load)
+        request = held | sum(1 << i for i in range(inputs) if rng.random() < load)
         limit = rng.choice((outputs,) * 4 + tuple(range(outputs)))
         dut.request_i.value = request
         dut.limit_i.value = limit
@@ -55,11 +69,12 @@ async def knockout_against_round_robin(dut):
             assert valid == (1 << len(got)) - 1, f"sections out of order {valid:b}"
             assert got == last, f"cycle {cycle}: winners {got} expected {last}"
 
-        winners = model.grant(request, limit)
+        winners, count, _ = model.cycle(request, limit)
         grant = int(dut.grant_o.value)
         assert grant == sum(1 << i for i in winners), f"cycle {cycle}: grant {grant:x} winners {winners}"
-        assert int(dut.grant_count_o.value) == min(bin(request).count("1"), limit)
+        assert int(dut.grant_count_o.value) == count, f"cycle {cycle}: grant count"
         for i in winners:
             served[i] += 1
+        held = request & ~grant
         last = winners
     assert min(served) > 0

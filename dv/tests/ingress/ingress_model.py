@@ -37,16 +37,21 @@ class Bucket:
 
 
 class Policer:
+    """Both buckets of one core. A rate counts from the cycle after it is written."""
+
     def __init__(self):
         self.peak = Bucket(8 + 16)
         self.sustained = Bucket(12 + 16)
+        self.rates = (0, 0)
 
     def conforms(self, cfg):
         return (not cfg["enable"]) or (self.peak.conforms() and self.sustained.conforms())
 
     def step(self, cfg, take):
-        self.peak.step(cfg["enable"], cfg["peak_rate"], cfg["peak_depth"], take)
-        self.sustained.step(cfg["enable"], cfg["sustained_rate"], cfg["burst"], take)
+        peak_rate, sustained_rate = self.rates
+        self.peak.step(cfg["enable"], peak_rate, cfg["peak_depth"], take)
+        self.sustained.step(cfg["enable"], sustained_rate, cfg["burst"], take)
+        self.rates = (cfg["peak_rate"], cfg["sustained_rate"])
 
 
 def check_event(enabled, ev_tick, stamp, conform):

@@ -11,8 +11,8 @@ module tb_ingress_holdback
     input  logic [31:0] cycles_i,
     output logic        done_o,
     output logic [63:0] offers_o,
-    output logic [63:0] occupied_o,
-    output logic [63:0] freed_o,
+    output logic [63:0] offered_o,
+    output logic [63:0] taken_o,
     output logic [63:0] popped_o,
     output logic [63:0] cycle_count_o
 );
@@ -23,7 +23,7 @@ module tb_ingress_holdback
   thr_cfg_t cfg;
   thr_police_cfg_t [NUM_CORES-1:0] police_cfg;
   logic tick;
-  logic [NUM_CORES-1:0] ev_valid, ev_ready, ready_last;
+  logic [NUM_CORES-1:0] ev_valid, ev_ready;
   logic [NUM_CORES-1:0] held_q, fresh;
   thr_event_t [NUM_CORES-1:0] ev_data;
   logic [1:0] out_valid;
@@ -71,10 +71,9 @@ module tb_ingress_holdback
       cycle_q <= '0;
       done_o <= 1'b0;
       held_q <= '0;
-      ready_last <= '0;
       offers_o <= '0;
-      occupied_o <= '0;
-      freed_o <= '0;
+      offered_o <= '0;
+      taken_o <= '0;
       popped_o <= '0;
       cycle_count_o <= '0;
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -87,7 +86,6 @@ module tb_ingress_holdback
         cycle_q <= cycle_q + 1;
       end
       done_o <= cycle_q >= warmup_i + cycles_i;
-      ready_last <= ev_ready;
       held_q <= ev_valid & ~ev_ready;
 
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -99,13 +97,13 @@ module tb_ingress_holdback
         random_q[c] <= x;
       end
 
-      // A register is occupied while its ready is low, and it was taken in the cycle before
-      // ready rises again.
+      // Registers are counted where they enter the concentrator, since a register that sits out
+      // a set while the second stage decides it is occupied but not offered.
       if (measuring) begin
         cycle_count_o <= cycle_count_o + 1;
         offers_o <= offers_o + 64'($countones(ev_valid & ev_ready));
-        occupied_o <= occupied_o + 64'($countones(~ev_ready));
-        freed_o <= freed_o + 64'($countones(ev_ready & ~ready_last));
+        offered_o <= offered_o + 64'($countones(u_dut.u_knockout.offer));
+        taken_o <= taken_o + 64'(u_dut.u_knockout.grant_count_o);
         popped_o <= popped_o + 64'(out_valid[0]) + 64'(out_valid[1]);
       end
     end
