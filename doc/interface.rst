@@ -306,7 +306,8 @@ token. Every cycle each level becomes min(level - take + rate, cap), where
 take is one token when a conforming event was stored, rate is
 ``PEAK_RATE``/65536 or ``SUSTAINED_RATE``/65536 tokens and cap is
 ``PEAK_DEPTH`` or ``BURST`` tokens. A level above a lowered cap is cut to
-it, and raising a cap adds no tokens. Buckets are full after reset. With
+it, and raising a cap adds no tokens. A rate counts from the cycle after
+it is written. Buckets are full after reset. With
 the core's ``ENABLE`` clear every event conforms and the buckets are held
 full.
 
@@ -314,9 +315,10 @@ A 32-to-4 knockout concentrator ("Broadband and flexible switching
 systems", sections 2.1.2 and 2.1.3) takes up to four waiting registers per
 cycle and a shifter writes them into four FIFOs that act as one queue of
 64 events. Offers beyond four wait in their registers and are never lost.
-The priority is a round robin that starts after the last port served,
-so a waiting port is taken after at most 31 other grants (16 cycles while
-the read side takes two entries per cycle).
+The even and odd cycles each keep their own round robin. A waiting port
+is offered every other cycle and is taken after at most 31 other grants
+in those cycles (32 cycles while the read side takes two entries per
+cycle).
 
 Multicast translation
 ~~~~~~~~~~~~~~~~~~~~~
