@@ -113,7 +113,7 @@ Rows
 ~~~~
 
 Whole rows (four events) and the partial last row of a closed packet are
-written from the append stage, up to two per cycle, into a four-row queue
+written from the append stage, up to two per cycle, into an eight-row queue
 that drains through ``row_wr_*``. A row is decided only when the queue will
 have room for it. Positions beyond the packet's last event are zero.
 
@@ -177,15 +177,15 @@ multicast, one copy per event                    2.000     2
 multicast, five copies per event                 2.000     2
 assembler, one stream, rows every cycle          2.000     2
 assembler, two streams, rows every cycle         2.000     2
-assembler, two streams, rows every other cycle   1.756     1.75
-assembler, six streams, rows every other cycle   1.508     1.75
-assembler, 24 streams, rows every other cycle    1.110     1.75
+assembler, two streams, rows every other cycle   1.779     1.75
+assembler, six streams, rows every other cycle   1.766     1.75
+assembler, 24 streams, rows every other cycle    1.190     1.75
 ================================================ ========= ========
 
 Known issues
 ------------
 
 * Copies of one event reach many streams in lockstep, so their rows
-  complete together. With six or more such streams the four-row write queue
-  fills, the lanes stall, and the row port then idles while the next rows
-  are assembled. The two cases above are kept as expected failures.
+  complete together. With 24 such streams the eight-row write queue fills,
+  the lanes stall, and the row port then idles while the next rows are
+  assembled. The 24-stream case is kept as an expected failure.

@@ -43,7 +43,7 @@ module thr_assembler
   localparam int unsigned CloseBankDepth = OPEN_ASM / 2 + 2;
   localparam int unsigned CloseSlots = 2 * CloseBankDepth;
   localparam int unsigned CloseCountWidth = $clog2(CloseSlots + 1);
-  localparam int unsigned RowQueueDepth = 4;
+  localparam int unsigned RowQueueDepth = 8;
   localparam int unsigned RowCountWidth = $clog2(RowQueueDepth + 1);
   localparam int unsigned DescQueueDepth = 4;
   localparam int unsigned DescCountWidth = $clog2(DescQueueDepth + 1);

@@ -4,7 +4,7 @@ module thr_tx_sched
   import thr_pkg::*;
 #(
     parameter int unsigned QUEUE_DEPTH    = NUM_SLOTS,
-    parameter int unsigned PREFETCH_FLITS = 4,
+    parameter int unsigned PREFETCH_FLITS = 6,
     parameter int unsigned TAG_DEPTH      = 4
 ) (
     input logic clk_i,

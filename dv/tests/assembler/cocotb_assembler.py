@@ -239,15 +239,14 @@ async def link_rate_two_streams(dut):
     assert rate >= LINK_BOUND * MARGIN, f"{rate:.3f} copies per cycle"
 
 
-# known issue: lockstep rows from six streams overrun the four-row write queue
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def link_rate_six_streams(dut):
     """Copies of each event to six streams, a row accepted every other cycle."""
     rate = await row_port_rate(dut, 3, 6, 15)
     assert rate >= LINK_BOUND * MARGIN, f"{rate:.3f} copies per cycle"
 
 
-# known issue: lockstep rows from 24 streams overrun the four-row write queue
+# known issue: lockstep rows from 24 streams overrun the eight-row write queue
 @cocotb.test(expect_fail=True)
 async def link_rate_many_streams(dut):
     """Copies of each event to 24 streams, a row accepted every other cycle."""

@@ -89,7 +89,7 @@ def record(text, name="throughput.txt"):
 async def test_r1_multicast_full_rate(dut):
     env = await bring_up(dut, seed=31, layout=LAYOUT, period=600)
     for port in range(env.sizes.cores):
-        for _ in range(400):
+        for _ in range(1200):
             env.a.offer(port, GROUP_TO_BOTH, env.rng.randint(2, 3), env.rng)
     await env.cycles(600)
     window = Window(env)
@@ -108,7 +108,7 @@ async def test_r1_multicast_full_rate(dut):
 async def test_throughput(dut):
     env = await bring_up(dut, seed=32, layout=LAYOUT, period=600)
     for port in range(env.sizes.cores):
-        for _ in range(300):
+        for _ in range(1200):
             env.a.offer(port, GROUP_TO_B, env.rng.randint(2, 3), env.rng)
             env.b.offer(port, GROUP_TO_A, env.rng.randint(2, 3), env.rng)
     await env.cycles(600)

@@ -87,6 +87,7 @@ class Bench:
         self.info_cycle = {}
         self.info_q = deque()
         self.flit_q = deque()
+        self.flit_held = False
         self.last_flit_time = -1
         self.ctrl_pending = deque()
         self.ctrl_log = []
@@ -283,7 +284,9 @@ class Bench:
         else:
             d.rd_info_valid_i.value = 0
         flit_offer = self.flit_q and self.flit_q[0][0] <= now
-        if flit_offer and self.flit_gap_prob and rng.random() < self.flit_gap_prob:
+        # a gap may only delay an offer; an offer not yet taken is held
+        offered = self.flit_held
+        if flit_offer and not offered and self.flit_gap_prob and rng.random() < self.flit_gap_prob:
             flit_offer = False
         if flit_offer:
             d.rd_flit_valid_i.value = 1
@@ -384,6 +387,7 @@ class Bench:
                     t += 1
         if int(d.rd_info_valid_i.value) and int(d.rd_info_ready_o.value):
             self.info_cycle[self.info_q.popleft()[1]] = now
+        self.flit_held = bool(int(d.rd_flit_valid_i.value)) and not int(d.rd_flit_ready_o.value)
         if int(d.rd_flit_valid_i.value) and int(d.rd_flit_ready_o.value):
             self.flit_q.popleft()
 
