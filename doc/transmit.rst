@@ -137,7 +137,7 @@ Parameters
 parameter          default meaning
 ================== ======= ============================================================
 ``QUEUE_DEPTH``    256     entries of each data queue
-``PREFETCH_FLITS`` 4       a data packet is chosen while at most this many flits wait
+``PREFETCH_FLITS`` 6       a data packet is chosen while at most this many flits wait
 ``TAG_DEPTH``      4       data packets chosen but not yet framed
 ``FLIT_DEPTH``     4       payload flits buffered in the framer
 ``ITEM_DEPTH``     4       queued control requests
@@ -145,7 +145,10 @@ parameter          default meaning
 ================== ======= ============================================================
 
 ``PREFETCH_FLITS`` must be at least the send side's information latency plus two, or the link
-idles between back-to-back packets.
+idles between back-to-back packets. Each flit of prefetch is also a cycle that a retransmission
+may wait, so the value trades link use against NAK recovery. At 8 the worst wait of a
+retransmission in the unit test rose to 24 cycles, over this unit's share of the 32-cycle
+recovery target, so the default is 6.
 
 Measured results
 ----------------
