@@ -53,18 +53,20 @@ Control channel
 The control drain reads one committed flit per cycle. SACK and NAK go to an output register
 towards ``ack_o``. The ``tc_ack`` fields of every control header, and the received-packet
 pulses, leave through registers one cycle after the header is read. A tick-close header and
-its payload rows are passed to the tick tracker. Resync and stream-skip packets are checked
+its payload rows are passed to the tick tracker, which registers them before it decides whether
+to keep the record. Resync and stream-skip packets are checked
 and counted, and apart from their ``tc_ack`` fields they are not acted on. The drain waits
-only in two cases: the acknowledgment register is still full, or the tracker is loading the
-record of the same peer that the tick-close would overwrite (at most four cycles).
+only in two cases: the acknowledgment register is still full, or the tracker is selecting or
+loading the record of the same peer that the tick-close would overwrite (at most six cycles for
+a record of four rows).
 
 Data front end
 --------------
 
-Data headers are read in place at a header pointer that runs ahead of the event streamer. The
-range of (tick - emit tick) over the packet's events is found by the input buffer while the
-payload arrives and kept in a 16-entry queue beside the buffer. When the header is read, its
-piggybacked acknowledgment is passed on as ``ACK_CUM`` for stream {ack core, source} if the
+Data headers are read in place at a header pointer that runs ahead of the event streamer, and
+each header is registered as it is read. The range of (tick - emit tick) over the packet's events is found by the input buffer while the
+payload arrives and kept in a 16-entry queue beside the buffer and taken with the header. When the registered header
+moves on, its piggybacked acknowledgment is passed on as ``ACK_CUM`` for stream {ack core, source} if the
 header epoch is the pair epoch and the (core, sequence) pair differs from the last one passed
 on from that peer. The header then waits in a register for the context pipeline.
 
@@ -90,12 +92,15 @@ nak_time         16    Cycle count when it was made due
 
 Four kinds of operation share the pipeline, one issued per cycle: data decisions,
 requirement writes from the tick tracker, control builds and rechecks. Data goes first, but
-when another kind waits it takes every other issue slot. The other three take turns.
+when another kind waits it takes every other issue slot. The other three take turns. The
+granted operation is registered before the RAM read, so the read address of every macro is
+driven by a flop.
 
 ======= ======================================================================================
 Stage   Work
 ======= ======================================================================================
-S0      Arbitration and RAM read
+Issue   Arbitration, the granted operation is registered
+S0      RAM read at the registered context
 S1      Read data returns and picks up the write of the previous cycle that the read missed
 S2      Classification (epoch, window, duplicate, candidate) with the word being written in
         this cycle forwarded
@@ -107,8 +112,11 @@ Every operation writes its word back in S4. The registers of S1 and S2 take each
 their context as it happens, and S2 also sees the word that S4 is writing in the same cycle.
 An operation in S2 waits while S3 holds the same context, because S3's outcome is not known
 until the answer arrives. Two packets of one stream therefore take two cycles each, which is
-the link rate for the shortest data packet. An operation in S1 that cannot move reads the RAM
-again. An uncorrectable read is logged as ``ERR_CTX_ECC`` with the context as id, and the word
+the link rate for the shortest data packet. An operation in S0 that cannot move reads the RAM
+again. An operation in S1 that cannot move keeps its word in a register, which takes the S4
+writes to its context like the S2 register. S2 classifies the word three ways (as held, as
+written by an admitted packet and as written by a refused one), and the admission answer picks
+one, because it arrives late in the cycle. An uncorrectable read is logged as ``ERR_CTX_ECC`` with the context as id, and the word
 is used as read.
 
 An accepted packet at d = 0 advances E past every received sequence that follows it and shifts
@@ -154,14 +162,14 @@ on ``ctrl_ready_i``.
 Receiver not ready
 ------------------
 
-Each peer has a due bit, a hold bit and a stamp of the cycle its last RNR item was queued. A
-second scanner offers the due peers that are not held. The item (type RNR, the peer, pause
-``rnr_pause``) enters the same two-entry queue on ``ctrl_o``, in a cycle with room and no build
-in flight. A build waits while an RNR item is offered. Queuing the item clears the due bit, sets
-the hold bit and stamps the cycle. A sweep visits one peer per cycle and clears its hold bit once
-``rnr_pause`` cycles have passed since its stamp. A peer therefore gets at most one RNR per
-``rnr_pause`` cycles, and a cause seen while it is held is sent when the hold ends, at most one
-sweep (one cycle per endpoint) after the pause.
+Each peer has a due bit and a hold bit. A second scanner offers the due peers that are not
+held. The item (type RNR, the peer, pause ``rnr_pause``) enters the same two-entry queue on
+``ctrl_o``, in a cycle with room and no build in flight. A build waits while an RNR item is
+offered. Queuing the item clears the due bit and sets the hold bit. When the item leaves on
+``ctrl_o``, the peer and the cycle count enter a queue of held peers. Holds end in the order
+they began, so only the head of that queue is compared, and its hold bit is cleared once
+``rnr_pause`` cycles have passed. A peer therefore gets at most one RNR per ``rnr_pause`` cycles
+on ``ctrl_o``, and a cause seen while it is held is sent when the hold ends.
 
 Event streamer
 --------------
@@ -181,7 +189,9 @@ applied tick and the pending tick of its peer. It then replaces the pending reco
 becomes valid again with the last row. Every tick-close header sets ``tc_ack_due_o`` of its
 peer until ``tc_ack_clear_i`` clears it.
 
-The tracker takes one pending record at a time, chosen by a scanner. It checks the tick again
+The tracker takes one pending record at a time, chosen by a scanner. The chosen peer is
+registered, and its record is read in the next cycle. A record that a tick-close replaced in the
+cycle of the choice is left pending for a later choice. The tracker checks the tick again
 against the newest applied one, loads the rows into flops (the control drain waits for the same
 peer during the load), issues one requirement write per listed core in ascending core order,
 and sets the newest applied tick once the last write has left S4.
@@ -198,7 +208,8 @@ events are taken. The count is visible two cycles before the packet's blocked bi
 and ``closed_o`` is registered from the count of the previous cycle, so a closure judged from
 the new state of a context always sees its packet. Under steady traffic the count is seldom
 zero. While the local tick has reached ``rel_tick_i`` and only the count holds back the
-closure, new data headers are therefore kept out of the pipeline until the streamer is empty.
+closure, data operations therefore wait in S2, where they are not yet counted, until the
+streamer is empty.
 When ``rel_tick_i`` changes, every guarded context is marked blocked in the same cycle and
 queued for a recheck, so a stale bit can only delay a release. Each context keeps one
 requirement, the newest one applied, which is at least the requirement of any older tick.
@@ -213,7 +224,7 @@ The figures are measured by ``make test`` (tests ``rx_nak_once_per_gap`` and
 Figure                                                          Cycles
 =============================================================== ======
 Last flit of a NAK on the link to the NAK on ``ack_o``          4
-Last flit of a data packet to its admission request             7
+Last flit of a data packet to its admission request             9
 =============================================================== ======
 
 Tests

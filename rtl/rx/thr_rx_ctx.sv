@@ -113,8 +113,12 @@ module thr_rx_ctx
   ctx_bits_t                       recheck_q;
 
   // pipeline registers
+  logic                            r0_valid_q;
+  thr_rx_op_t                      r0_op_q;
   logic                            r1_valid_q;
   thr_rx_op_t                      r1_op_q;
+  logic                            r1_held_q;
+  thr_rx_ctx_t                     r1_hold_q;
   logic                            r2_valid_q;
   thr_rx_op_t                      r2_op_q;
   thr_rx_ctx_t                     r2_ctx_q;
@@ -140,6 +144,7 @@ module thr_rx_ctx
   logic           [  RX_CTX_W-1:0] wb_ctx_q;
   thr_rx_ctx_t                     wb_word_q;
 
+  logic                            r0_stall;
   logic                            r1_stall;
   logic                            r2_stall;
   logic                            r3_stall;
@@ -193,12 +198,12 @@ module thr_rx_ctx
       .take_i      (grant_recheck)
   );
 
-  assign data_ok = data_valid_i && !drain_i &&
+  assign data_ok = data_valid_i &&
       {1'b0, data_inflight_q} + (InflightW + 1)'(stream_count_i) < (InflightW + 1)'(STREAM_DEPTH) &&
       {1'b0, data_inflight_q} + (InflightW + 1)'(drop_count) < (InflightW + 1)'(DropDepth);
   assign build_ok = due_valid && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth) && !rnr_valid;
   assign recheck_ok = recheck_valid && !recheck_busy_q;
-  assign issue = init_done_i && !r1_stall;
+  assign issue = init_done_i && !r0_stall;
 
   // Data goes first, but a waiting user of another kind gets every other slot, because a burst
   // of one stream leaves only every other cycle free and would starve the control builder.
@@ -255,18 +260,29 @@ module thr_rx_ctx
   end
 
   assign data_ready_o = grant_data;
-  assign req_ready_o  = grant_req;
+  assign req_ready_o = grant_req;
 
-  // context RAM
-  logic                       ram_rd_req;
-  logic        [RX_CTX_W-1:0] ram_rd_addr;
+  // issue register
+  // The granted operation is registered before the read, because the read address fans out to
+  // every macro of the array.
+  assign r0_stall = r0_valid_q && r1_stall;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r0_valid_q <= 1'b0;
+      r0_op_q <= '0;
+    end else if (!r0_stall) begin
+      r0_valid_q <= grant_data || grant_req || grant_build || grant_recheck;
+      r0_op_q <= issue_op;
+    end
+  end
+
+  // stage 0: RAM read
+  // The read repeats while the operation waits here, so the macro pins see only flops.
   thr_rx_ctx_t                ram_rd_data;
   logic                       ram_cor;
   logic                       ram_unc;
   logic        [RX_CTX_W-1:0] ram_err_addr;
-
-  assign ram_rd_req = r1_stall || (issue && (grant_data || grant_req || grant_build || grant_recheck));
-  assign ram_rd_addr = r1_stall ? r1_op_q.ctx : issue_op.ctx;
 
   thr_ecc_ram #(
       .WORDS   (NUM_RX_CTX),
@@ -276,8 +292,8 @@ module thr_rx_ctx
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .init_done_o(init_done_o),
-      .rd_req_i   (ram_rd_req),
-      .rd_addr_i  (ram_rd_addr),
+      .rd_req_i   (r0_valid_q),
+      .rd_addr_i  (r0_op_q.ctx),
       .rd_data_o  (ram_rd_data),
       .wr_req_i   (r4_valid_q),
       .wr_addr_i  (r4_op_q.ctx),
@@ -289,9 +305,12 @@ module thr_rx_ctx
   );
 
   // stage 1: read returns, picks up writes the read missed
+  // A waiting operation keeps its word in r1_hold_q, since the array is already reading for the
+  // operation behind it.
   logic        s4_hits_r1;
   logic        wb_hits_r1;
   logic        s4_hits_r2;
+  thr_rx_ctx_t r1_word;
   thr_rx_ctx_t r2_load;
 
   assign s4_hits_r1 = r4_valid_q && r4_op_q.ctx == r1_op_q.ctx;
@@ -300,22 +319,28 @@ module thr_rx_ctx
   assign r1_stall   = r1_valid_q && r2_valid_q && r2_stall;
 
   always_comb begin
-    if (s4_hits_r1) r2_load = s4_word;
-    else if (wb_hits_r1) r2_load = wb_word_q;
-    else r2_load = ram_rd_data;
+    if (r1_held_q) r1_word = r1_hold_q;
+    else if (wb_hits_r1) r1_word = wb_word_q;
+    else r1_word = ram_rd_data;
   end
+
+  assign r2_load = s4_hits_r1 ? s4_word : r1_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r1_valid_q <= 1'b0;
       r1_op_q <= '0;
+      r1_held_q <= 1'b0;
+      r1_hold_q <= '0;
       r2_valid_q <= 1'b0;
       r2_op_q <= '0;
       r2_ctx_q <= '0;
     end else begin
+      r1_held_q <= r1_stall;
+      if (r1_stall) r1_hold_q <= r2_load;
       if (!r1_stall) begin
-        r1_valid_q <= issue && ram_rd_req;
-        r1_op_q <= issue_op;
+        r1_valid_q <= r0_valid_q;
+        r1_op_q <= r0_op_q;
       end
       if (r2_stall) begin
         if (s4_hits_r2) r2_ctx_q <= s4_word;
@@ -328,30 +353,77 @@ module thr_rx_ctx
   end
 
   // stage 2: classify, with the word being written this cycle forwarded
-  thr_rx_ctx_t              s2_ctx;
-  logic        [ SEQ_W-1:0] s2_dist;
-  logic        [WINDOW-1:0] s2_window;
-  thr_rx_dec_e              s2_dec;
+  // The word is classified as held, as written if admitted and as written if refused, and the
+  // admission answer picks one at the end, because it arrives late in the cycle.
+  function automatic thr_rx_dec_e classify(
+      input thr_rx_op_e kind, input logic [SEQ_W-1:0] seq, input logic [EPOCH_W-1:0] op_epoch,
+      input logic [SEQ_W-1:0] expected, input logic [RECEIVED_W-1:0] received,
+      input logic [EPOCH_W-1:0] epoch);
+    logic        [ SEQ_W-1:0] distance;
+    logic        [WINDOW-1:0] window;
+    thr_rx_dec_e              dec;
+    distance = seq - expected;
+    window = {1'b0, received};
+    dec = DEC_PASS;
+    if (kind == OP_DATA) begin
+      if (op_epoch != epoch) begin
+        dec = DEC_EPOCH;
+      end else if (distance == '0) begin
+        dec = DEC_CAND;
+      end else if (distance < SEQ_W'(WINDOW)) begin
+        dec = window[DIST_W'(distance-1'b1)] ? DEC_DUP : DEC_CAND;
+      end else if (distance[SEQ_W-1]) begin
+        dec = DEC_DUP;
+      end else begin
+        dec = DEC_WINDOW;
+      end
+    end
+    return dec;
+  endfunction
 
-  assign r2_stall = r2_valid_q && (r3_stall || (r3_valid_q && r3_op_q.ctx == r2_op_q.ctx));
+  thr_rx_ctx_t              s2_ctx;
+  thr_rx_dec_e              s2_dec;
+  thr_rx_dec_e              held_dec;
+  thr_rx_dec_e              ok_dec;
+  thr_rx_dec_e              refused_dec;
+  logic        [DIST_W-1:0] s2_dist;
+  logic        [DIST_W-1:0] held_dist;
+  logic        [DIST_W-1:0] ok_dist;
+  logic        [DIST_W-1:0] refused_dist;
+
+  // While the closure waits only for the streamer, data stays here, where it is not yet counted.
+  assign r2_stall = r2_valid_q && (r3_stall || (r3_valid_q && r3_op_q.ctx == r2_op_q.ctx) ||
+      (drain_i && r2_op_q.kind == OP_DATA));
   assign s2_ctx = s4_hits_r2 ? s4_word : r2_ctx_q;
-  assign s2_dist = r2_op_q.seq - s2_ctx.expected;
-  assign s2_window = {1'b0, s2_ctx.received};
+
+  assign held_dec = classify(
+      r2_op_q.kind, r2_op_q.seq, r2_op_q.epoch, r2_ctx_q.expected, r2_ctx_q.received, cfg_i.epoch
+  );
+  assign ok_dec = classify(
+      r2_op_q.kind, r2_op_q.seq, r2_op_q.epoch, r4_ok_q.expected, r4_ok_q.received, cfg_i.epoch
+  );
+  assign refused_dec = classify(
+      r2_op_q.kind,
+      r2_op_q.seq,
+      r2_op_q.epoch,
+      r4_refused_q.expected,
+      r4_refused_q.received,
+      cfg_i.epoch
+  );
+  assign held_dist = DIST_W'(r2_op_q.seq - r2_ctx_q.expected);
+  assign ok_dist = DIST_W'(r2_op_q.seq - r4_ok_q.expected);
+  assign refused_dist = DIST_W'(r2_op_q.seq - r4_refused_q.expected);
 
   always_comb begin
-    s2_dec = DEC_PASS;
-    if (r2_op_q.kind == OP_DATA) begin
-      if (r2_op_q.epoch != cfg_i.epoch) begin
-        s2_dec = DEC_EPOCH;
-      end else if (s2_dist == '0) begin
-        s2_dec = DEC_CAND;
-      end else if (s2_dist < SEQ_W'(WINDOW)) begin
-        s2_dec = s2_window[DIST_W'(s2_dist-1'b1)] ? DEC_DUP : DEC_CAND;
-      end else if (s2_dist[SEQ_W-1]) begin
-        s2_dec = DEC_DUP;
-      end else begin
-        s2_dec = DEC_WINDOW;
-      end
+    if (!s4_hits_r2) begin
+      s2_dec  = held_dec;
+      s2_dist = held_dist;
+    end else if (s4_refused) begin
+      s2_dec  = refused_dec;
+      s2_dist = refused_dist;
+    end else begin
+      s2_dec  = ok_dec;
+      s2_dist = ok_dist;
     end
   end
 
@@ -367,7 +439,7 @@ module thr_rx_ctx
       r3_op_q <= r2_op_q;
       r3_ctx_q <= s2_ctx;
       r3_dec_q <= s2_dec;
-      r3_dist_q <= DIST_W'(s2_dist);
+      r3_dist_q <= s2_dist;
     end
   end
 
@@ -654,21 +726,22 @@ module thr_rx_ctx
   assign pb_ack_o = pb_ack_q;
 
   // receiver-not-ready per peer
-  // A peer stays held for rnr_pause cycles after its item. The hold bits are swept one peer per
-  // cycle, so a hold can outlast the pause by up to one sweep. The stamps are one bit wider than
-  // the pause so that the sweep delay cannot wrap them.
-  logic [NUM_ENDPOINTS-1:0]            rnr_due_q;
-  logic [NUM_ENDPOINTS-1:0]            rnr_hold_q;
-  logic [NUM_ENDPOINTS-1:0][PAUSE_W:0] rnr_time_q;
-  logic [        PAUSE_W:0]            rnr_now_q;
-  logic [         EP_W-1:0]            sweep_q;
-  logic [        PAUSE_W:0]            sweep_age;
-  logic                                rnr_set;
-  logic                                sweep_free;
+  // A hold is timed from the cycle the item leaves on ctrl_o, since it may wait in the queue.
+  // Holds end in the order they began, so a queue of held peers with their stamps releases each
+  // one exactly rnr_pause cycles after its item left. Every peer is in the queue at most once.
+  logic [NUM_ENDPOINTS-1:0] rnr_due_q;
+  logic [NUM_ENDPOINTS-1:0] rnr_hold_q;
+  logic [      PAUSE_W-1:0] rnr_now_q;
+  logic                     rnr_set;
+  logic                     hold_valid;
+  logic [         EP_W-1:0] hold_peer;
+  logic [      PAUSE_W-1:0] hold_stamp;
+  logic                     hold_end;
+  logic                     rnr_sent;
 
-  assign rnr_set = s4_refused || (s4_data && rob_low_i);
-  assign sweep_age = rnr_now_q - rnr_time_q[sweep_q];
-  assign sweep_free = sweep_age >= {1'b0, cfg_i.rnr_pause};
+  assign rnr_set  = s4_refused || (s4_data && rob_low_i);
+  assign rnr_sent = ctrl_valid_o && ctrl_ready_i && ctrl_o.ptype == PKT_RNR;
+  assign hold_end = hold_valid && rnr_now_q - hold_stamp >= cfg_i.rnr_pause;
 
   thr_rx_scan #(
       .ENTRIES(NUM_ENDPOINTS),
@@ -682,18 +755,35 @@ module thr_rx_ctx
       .take_i      (rnr_push)
   );
 
+  thr_fifo #(
+      .WIDTH(EP_W + PAUSE_W),
+      .DEPTH(NUM_ENDPOINTS)
+  ) u_hold (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(rnr_sent),
+      // a held peer is never pushed again
+      // verilator lint_off PINCONNECTEMPTY
+      .push_ready_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .push_data_i ({ctrl_o.peer, rnr_now_q}),
+      .pop_valid_o (hold_valid),
+      .pop_ready_i (hold_end),
+      .pop_data_o  ({hold_peer, hold_stamp}),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rnr_due_q  <= '0;
       rnr_hold_q <= '0;
-      rnr_time_q <= '0;
       rnr_now_q  <= '0;
-      sweep_q    <= '0;
     end else begin
       rnr_now_q <= rnr_now_q + 1'b1;
-      sweep_q   <= sweep_q + 1'b1;
-      if (sweep_free) begin
-        rnr_hold_q[sweep_q] <= 1'b0;
+      if (hold_end) begin
+        rnr_hold_q[hold_peer] <= 1'b0;
       end
       if (rnr_set) begin
         rnr_due_q[s4_peer] <= 1'b1;
@@ -701,7 +791,6 @@ module thr_rx_ctx
       if (rnr_push) begin
         rnr_due_q[rnr_peer]  <= 1'b0;
         rnr_hold_q[rnr_peer] <= 1'b1;
-        rnr_time_q[rnr_peer] <= rnr_now_q;
       end
     end
   end
@@ -813,9 +902,13 @@ module thr_rx_ctx
   `THR_ASSERT(ctrl_fifo_room, s4_build |-> ctrl_count < CtrlCountW'(CtrlDepth))
   `THR_ASSERT(one_ctrl_push, !(rnr_push && s4_build))
   `THR_ASSERT(rnr_not_held, rnr_push |-> !rnr_hold_q[rnr_peer])
+  `THR_ASSERT(hold_queued, hold_end |-> rnr_hold_q[hold_peer])
+  `THR_ASSERT(late_select_classifies, r2_valid_q |-> s2_dec == classify(
+                                      r2_op_q.kind, r2_op_q.seq, r2_op_q.epoch, s2_ctx.expected,
+                                      s2_ctx.received, cfg_i.epoch))
   `THR_ASSERT(no_same_context_behind,
               r2_valid_q && !r2_stall && r3_valid_q |-> r3_op_q.ctx != r2_op_q.ctx)
-  `THR_ASSERT(data_inflight_bound, data_inflight_q <= InflightW'(4))
+  `THR_ASSERT(data_inflight_bound, data_inflight_q <= InflightW'(5))
   `THR_ASSERT(unstreamed_bound, unstreamed_q <= UnstreamedW'(STREAM_DEPTH + 1))
   `THR_ASSERT(unstreamed_no_underflow,
               unstreamed_q == '0 |-> !s4_refused && !stream_done_i && !s4_accepted)
@@ -823,6 +916,8 @@ module thr_rx_ctx
   `THR_ASSERT(stream_room, stream_valid_o |-> stream_count_i < StreamCountW'(STREAM_DEPTH))
   `THR_COVER(same_context_back_to_back, r2_valid_q && r3_valid_q && r3_op_q.ctx == r2_op_q.ctx)
   `THR_COVER(forward_from_write, r2_valid_q && s4_hits_r2)
+  `THR_COVER(held_word_forwarded, r1_held_q && s4_hits_r1)
+  `THR_COVER(issue_waits, r0_stall)
   `THR_COVER(refused_head, s4_refused && r4_refused_q.refused_valid)
   // verilator lint_on SYNCASYNCNET
 

@@ -59,6 +59,7 @@ module thr_rx_data
   logic [2*AHEAD_W-1:0] meta_data;
   logic                 meta_push_ready;
   logic                 header_pop;
+  logic                 hdr_read;
 
   thr_fifo #(
       .WIDTH(2 * AHEAD_W),
@@ -70,7 +71,7 @@ module thr_rx_data
       .push_ready_o(meta_push_ready),
       .push_data_i ({ahead_max_i, ahead_min_i}),
       .pop_valid_o (meta_valid),
-      .pop_ready_i (header_pop),
+      .pop_ready_i (hdr_read),
       .pop_data_o  (meta_data),
       // one entry per committed packet, bounded by the buffer
       // verilator lint_off PINCONNECTEMPTY
@@ -78,34 +79,71 @@ module thr_rx_data
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // header pop and piggyback filter
-  ptr_t                              hdr_ptr_q;
+  // header read
+  // The header is registered before the piggyback filter, because the buffer read and the
+  // per-peer lookup do not fit one cycle together.
+  ptr_t          hdr_ptr_q;
   // verilator lint_off UNUSEDSIGNAL
   // the crc and the checked fields are not needed past the parser
-  thr_data_hdr_t                     hdr;
+  thr_data_hdr_t hdr;
   // verilator lint_on UNUSEDSIGNAL
-  logic          [         EP_W-1:0] src;
-  logic                              hdr_avail;
-  logic                              op_valid_q;
-  thr_rx_op_t                        op_q;
-  thr_pb_ack_t   [NUM_ENDPOINTS-1:0] last_pb_q;
-  thr_pb_ack_t                       seen_pb;
-  logic                              pb_new;
-  logic                              pb_push_ready;
+  logic          hdr_avail;
+  logic          hdr_valid_q;
+  thr_rx_op_t    hdr_op_q;
+  thr_pb_ack_t   hdr_pb_q;
 
   assign hdr = rd_data_a_i;
-  assign src = hdr.src[EP_W-1:0];
   assign rd_addr_a_o = hdr_ptr_q[PtrW-1:0];
   assign hdr_avail = hdr_ptr_q != commit_ptr_i;
-  assign seen_pb.valid = 1'b1;
-  assign seen_pb.core = hdr.ack_core;
-  assign seen_pb.seq = hdr.ack_seq;
-  assign pb_new = hdr.ack_valid && hdr.epoch == cfg_i.epoch && last_pb_q[src] != seen_pb;
-  assign header_pop = hdr_avail && (!op_valid_q || op_ready_i) && (!pb_new || pb_push_ready);
+  assign hdr_read = hdr_avail && (!hdr_valid_q || header_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_ptr_q <= '0;
+      hdr_valid_q <= 1'b0;
+      hdr_op_q <= '0;
+      hdr_pb_q <= '0;
+    end else begin
+      if (header_pop) begin
+        hdr_valid_q <= 1'b0;
+      end
+      if (hdr_read) begin
+        hdr_ptr_q <= hdr_ptr_q + ptr_t'(hdr.nflits) + 1'b1;
+        hdr_valid_q <= 1'b1;
+        hdr_op_q.kind <= OP_DATA;
+        hdr_op_q.ctx <= {hdr.src[EP_W-1:0], hdr.core[CORE_W-1:0]};
+        hdr_op_q.seq <= hdr.seq;
+        hdr_op_q.epoch <= hdr.epoch;
+        hdr_op_q.emit_tick <= hdr.emit_tick;
+        hdr_op_q.nflits <= hdr.nflits;
+        hdr_op_q.nevents <= hdr.nevents;
+        hdr_op_q.ahead_min <= meta_data[AHEAD_W-1:0];
+        hdr_op_q.ahead_max <= meta_data[2*AHEAD_W-1:AHEAD_W];
+        hdr_pb_q.valid <= hdr.ack_valid;
+        hdr_pb_q.core <= hdr.ack_core;
+        hdr_pb_q.seq <= hdr.ack_seq;
+      end
+    end
+  end
+
+  // header pop and piggyback filter
+  logic        [         EP_W-1:0] src;
+  logic                            op_valid_q;
+  thr_rx_op_t                      op_q;
+  thr_pb_ack_t [NUM_ENDPOINTS-1:0] last_pb_q;
+  thr_pb_ack_t                     seen_pb;
+  logic                            pb_new;
+  logic                            pb_push_ready;
+
+  assign src = hdr_op_q.ctx[RX_CTX_W-1:CORE_W];
+  assign seen_pb.valid = 1'b1;
+  assign seen_pb.core = hdr_pb_q.core;
+  assign seen_pb.seq = hdr_pb_q.seq;
+  assign pb_new = hdr_pb_q.valid && hdr_op_q.epoch == cfg_i.epoch && last_pb_q[src] != seen_pb;
+  assign header_pop = hdr_valid_q && (!op_valid_q || op_ready_i) && (!pb_new || pb_push_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       op_valid_q <= 1'b0;
       op_q <= '0;
       last_pb_q <= '0;
@@ -114,17 +152,8 @@ module thr_rx_data
         op_valid_q <= 1'b0;
       end
       if (header_pop) begin
-        hdr_ptr_q <= hdr_ptr_q + ptr_t'(hdr.nflits) + 1'b1;
         op_valid_q <= 1'b1;
-        op_q.kind <= OP_DATA;
-        op_q.ctx <= {src, hdr.core[CORE_W-1:0]};
-        op_q.seq <= hdr.seq;
-        op_q.epoch <= hdr.epoch;
-        op_q.emit_tick <= hdr.emit_tick;
-        op_q.nflits <= hdr.nflits;
-        op_q.nevents <= hdr.nevents;
-        op_q.ahead_min <= meta_data[AHEAD_W-1:0];
-        op_q.ahead_max <= meta_data[2*AHEAD_W-1:AHEAD_W];
+        op_q <= hdr_op_q;
         if (pb_new) begin
           last_pb_q[src] <= seen_pb;
         end
@@ -138,8 +167,8 @@ module thr_rx_data
   thr_ack_in_t pb_entry;
 
   assign pb_entry.kind = ACK_CUM;
-  assign pb_entry.stream = {hdr.ack_core[CORE_W-1:0], src};
-  assign pb_entry.seq = hdr.ack_seq;
+  assign pb_entry.stream = {hdr_pb_q.core[CORE_W-1:0], src};
+  assign pb_entry.seq = hdr_pb_q.seq;
   assign pb_entry.bitmap = '0;
 
   thr_fifo #(
@@ -252,7 +281,7 @@ module thr_rx_data
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(meta_never_full, good_i |-> meta_push_ready)
-  `THR_ASSERT(meta_with_header, header_pop |-> meta_valid)
+  `THR_ASSERT(meta_with_header, hdr_read |-> meta_valid)
   `THR_ASSERT(stream_never_full, stream_valid_i |-> stream_count_o < StreamCountW'(STREAM_DEPTH))
   `THR_ASSERT(lane_order, ev_valid_o[1] |-> ev_valid_o[0])
   `THR_ASSERT(lane_ready_order, ev_valid_o[1] && ev_ready_i[1] |-> ev_ready_i[0])
@@ -261,7 +290,8 @@ module thr_rx_data
   `THR_ASSERT_HANDSHAKE(ev_lane0, ev_valid_o[0], ev_ready_i[0], ev_o[0])
   `THR_ASSERT_HANDSHAKE(op_handshake, op_valid_o, op_ready_i, op_o)
   `THR_COVER(half_flit, active_q && half_q)
-  `THR_COVER(pb_filtered, header_pop && hdr.ack_valid && !pb_new)
+  `THR_COVER(pb_filtered, header_pop && hdr_pb_q.valid && !pb_new)
+  `THR_COVER(header_waits, hdr_valid_q && !header_pop && hdr_avail)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -50,55 +50,82 @@ module thr_tick_tracker
   localparam int unsigned InflightW = 3;
   localparam int unsigned SlotW = $clog2(SLOT_SEQS);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TRACK_IDLE,
+    TRACK_SELECT,
     TRACK_LOAD,
     TRACK_WALK,
     TRACK_FINISH
   } track_state_e;
 
   // newest applied tick per peer
-  logic         [NUM_ENDPOINTS-1:0]                applied_valid_q;
-  logic         [NUM_ENDPOINTS-1:0][   TICK_W-1:0] applied_tick_q;
-  logic         [NUM_ENDPOINTS-1:0]                ack_due_q;
+  logic           [NUM_ENDPOINTS-1:0]                applied_valid_q;
+  logic           [NUM_ENDPOINTS-1:0][   TICK_W-1:0] applied_tick_q;
+  logic           [NUM_ENDPOINTS-1:0]                ack_due_q;
 
   // pending records, the sequences sit in the row RAM
-  logic         [NUM_ENDPOINTS-1:0]                pend_valid_q;
-  logic         [NUM_ENDPOINTS-1:0][   TICK_W-1:0] pend_tick_q;
-  logic         [NUM_ENDPOINTS-1:0][MAX_CORES-1:0] pend_mask_q;
-  logic                                            copy_keep_q;
-  logic         [         EP_W-1:0]                copy_peer_q;
+  logic           [NUM_ENDPOINTS-1:0]                pend_valid_q;
+  logic           [NUM_ENDPOINTS-1:0][   TICK_W-1:0] pend_tick_q;
+  logic           [NUM_ENDPOINTS-1:0][MAX_CORES-1:0] pend_mask_q;
+  logic                                              copy_keep_q;
+  logic           [         EP_W-1:0]                copy_peer_q;
 
-  track_state_e                                    state_q;
-  logic         [         EP_W-1:0]                work_peer_q;
-  logic         [       TICK_W-1:0]                work_tick_q;
-  logic         [    MAX_CORES-1:0]                work_mask_q;
-  logic         [       TC_ROW_W:0]                work_rows_q;
-  logic         [       TC_ROW_W:0]                read_count_q;
-  logic         [       TC_ROW_W:0]                load_count_q;
-  logic                                            read_back_q;
-  logic         [     TC_ROW_W-1:0]                read_row_q;
-  logic         [ MAX_TC_FLITS-1:0][   FLIT_W-1:0] work_seqs_q;
-  logic         [          SlotW:0]                slot_q;
-  logic         [    InflightW-1:0]                inflight_q;
+  track_state_e                                      state_q;
+  logic           [         EP_W-1:0]                work_peer_q;
+  logic           [       TICK_W-1:0]                work_tick_q;
+  logic           [    MAX_CORES-1:0]                work_mask_q;
+  logic           [       TC_ROW_W:0]                work_rows_q;
+  logic           [       TC_ROW_W:0]                read_count_q;
+  logic           [       TC_ROW_W:0]                load_count_q;
+  logic                                              read_back_q;
+  logic           [     TC_ROW_W-1:0]                read_row_q;
+  logic           [ MAX_TC_FLITS-1:0][   FLIT_W-1:0] work_seqs_q;
+  logic           [          SlotW:0]                slot_q;
+  logic           [    InflightW-1:0]                inflight_q;
+  logic                                              select_stale_q;
+
+  // incoming records, registered
+  // The drain's buffer read and the keep decision do not fit one cycle together. The lock
+  // covers the select cycle as well, so a row registered here never lands in a record being
+  // loaded.
+  logic                                              hdr_valid_q;
+  thr_rx_tc_hdr_t                                    hdr_q;
+  logic                                              row_valid_q;
+  thr_rx_tc_row_t                                    row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_valid_q <= 1'b0;
+      hdr_q <= '0;
+      row_valid_q <= 1'b0;
+      row_q <= '0;
+    end else begin
+      hdr_valid_q <= tc_hdr_valid_i;
+      row_valid_q <= tc_row_valid_i;
+      if (tc_hdr_valid_i) hdr_q <= tc_hdr_i;
+      if (tc_row_valid_i) row_q <= tc_row_i;
+    end
+  end
 
   // incoming record, kept only if newer than both the applied and the pending one
-  logic         [         EP_W-1:0]                hdr_peer;
-  logic                                            hdr_keep;
+  logic [EP_W-1:0] hdr_peer;
+  logic            hdr_keep;
 
-  assign hdr_peer = tc_hdr_i.peer;
+  assign hdr_peer = hdr_q.peer;
   assign hdr_keep = (!applied_valid_q[hdr_peer] || tick_before(
-      applied_tick_q[hdr_peer], tc_hdr_i.tick
+      applied_tick_q[hdr_peer], hdr_q.tick
   )) && (!pend_valid_q[hdr_peer] || tick_before(
-      pend_tick_q[hdr_peer], tc_hdr_i.tick
+      pend_tick_q[hdr_peer], hdr_q.tick
   ));
 
   // pick among pending peers
+  // The picked peer is registered, and its record is read in the select cycle. A record that
+  // was replaced in the pick cycle is left for the next pick.
   logic                pick_valid;
   logic [    EP_W-1:0] pick_peer;
   logic                pick;
-  logic                pick_newer;
-  logic [LISTED_W-1:0] pick_listed;
+  logic                select_newer;
+  logic [LISTED_W-1:0] select_listed;
 
   thr_rx_scan #(
       .ENTRIES(NUM_ENDPOINTS),
@@ -113,10 +140,10 @@ module thr_tick_tracker
   );
 
   assign pick = state_q == TRACK_IDLE && pick_valid;
-  assign pick_newer = !applied_valid_q[pick_peer] || tick_before(
-      applied_tick_q[pick_peer], pend_tick_q[pick_peer]
+  assign select_newer = !applied_valid_q[work_peer_q] || tick_before(
+      applied_tick_q[work_peer_q], pend_tick_q[work_peer_q]
   );
-  assign pick_listed = LISTED_W'($countones(pend_mask_q[pick_peer]));
+  assign select_listed = LISTED_W'($countones(pend_mask_q[work_peer_q]));
 
   // row RAM
   logic                 ram_rd_req;
@@ -133,8 +160,8 @@ module thr_tick_tracker
 
   assign ram_rd_req  = state_q == TRACK_LOAD && read_count_q < work_rows_q;
   assign ram_rd_addr = {work_peer_q, TC_ROW_W'(read_count_q)};
-  assign ram_wr_req  = tc_row_valid_i && copy_keep_q;
-  assign ram_wr_addr = {copy_peer_q, tc_row_i.row};
+  assign ram_wr_req  = row_valid_q && copy_keep_q;
+  assign ram_wr_addr = {copy_peer_q, row_q.row};
 
   thr_ecc_ram #(
       .WORDS   (TC_WORDS),
@@ -149,7 +176,7 @@ module thr_tick_tracker
       .rd_data_o  (ram_rd_data),
       .wr_req_i   (ram_wr_req),
       .wr_addr_i  (ram_wr_addr),
-      .wr_data_i  (tc_row_i.data),
+      .wr_data_i  (row_q.data),
       .err_cor_o  (ram_cor),
       .err_unc_o  (ram_unc),
       .err_addr_o (ram_err_addr),
@@ -170,17 +197,17 @@ module thr_tick_tracker
       if (pick) begin
         pend_valid_q[pick_peer] <= 1'b0;
       end
-      if (tc_hdr_valid_i) begin
+      if (hdr_valid_q) begin
         ack_due_q[hdr_peer] <= 1'b1;
         copy_keep_q <= hdr_keep;
         copy_peer_q <= hdr_peer;
         if (hdr_keep) begin
-          pend_valid_q[hdr_peer] <= tc_hdr_i.last;
-          pend_tick_q[hdr_peer]  <= tc_hdr_i.tick;
-          pend_mask_q[hdr_peer]  <= tc_hdr_i.mask;
+          pend_valid_q[hdr_peer] <= hdr_q.last;
+          pend_tick_q[hdr_peer]  <= hdr_q.tick;
+          pend_mask_q[hdr_peer]  <= hdr_q.mask;
         end
       end
-      if (tc_row_valid_i && copy_keep_q && tc_row_i.last) begin
+      if (row_valid_q && copy_keep_q && row_q.last) begin
         pend_valid_q[copy_peer_q] <= 1'b1;
       end
     end
@@ -201,13 +228,14 @@ module thr_tick_tracker
   assign req_valid_o = state_q == TRACK_WALK && work_mask_q != '0;
   assign req_ctx_o = {work_peer_q, low_core};
   assign req_seq_o = work_seqs_q[slot_q[SlotW-1:3]][slot_q[2:0]*SEQ_W+:SEQ_W];
-  assign tc_lock_valid_o = state_q == TRACK_LOAD;
+  assign tc_lock_valid_o = state_q inside {TRACK_SELECT, TRACK_LOAD};
   assign tc_lock_peer_o = work_peer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= TRACK_IDLE;
       work_peer_q <= '0;
+      select_stale_q <= 1'b0;
       work_tick_q <= '0;
       work_mask_q <= '0;
       work_rows_q <= '0;
@@ -228,15 +256,26 @@ module thr_tick_tracker
       end
       unique case (state_q)
         TRACK_IDLE: begin
-          if (pick && pick_newer) begin
+          if (pick) begin
             work_peer_q <= pick_peer;
-            work_tick_q <= pend_tick_q[pick_peer];
-            work_mask_q <= pend_mask_q[pick_peer];
-            work_rows_q <= (TC_ROW_W + 1)'((pick_listed + LISTED_W'(7)) >> 3);
-            read_count_q <= '0;
-            load_count_q <= '0;
-            slot_q <= '0;
-            state_q <= pend_mask_q[pick_peer] == '0 ? TRACK_FINISH : TRACK_LOAD;
+            select_stale_q <= hdr_valid_q && hdr_keep && hdr_peer == pick_peer;
+            state_q <= TRACK_SELECT;
+          end
+        end
+        TRACK_SELECT: begin
+          // the record is taken whatever the check, so only the state waits for the compare
+          work_tick_q <= pend_tick_q[work_peer_q];
+          work_mask_q <= pend_mask_q[work_peer_q];
+          work_rows_q <= (TC_ROW_W + 1)'((select_listed + LISTED_W'(7)) >> 3);
+          read_count_q <= '0;
+          load_count_q <= '0;
+          slot_q <= '0;
+          if (select_stale_q || !select_newer) begin
+            state_q <= TRACK_IDLE;
+          end else if (pend_mask_q[work_peer_q] == '0) begin
+            state_q <= TRACK_FINISH;
+          end else begin
+            state_q <= TRACK_LOAD;
           end
         end
         TRACK_LOAD: begin
@@ -331,14 +370,15 @@ module thr_tick_tracker
   `THR_ASSERT(inflight_bound, inflight_q <= InflightW'(4))
   `THR_ASSERT(done_only_inflight, req_done_i |-> inflight_q != '0)
   `THR_ASSERT(rows_only_copying,
-              tc_row_valid_i |-> !(tc_lock_valid_o && tc_lock_peer_o == copy_peer_q))
+              row_valid_q && copy_keep_q |-> !(state_q == TRACK_LOAD && work_peer_q == copy_peer_q))
   `THR_ASSERT(
       applied_only_grows,
       state_q == TRACK_FINISH && inflight_q == '0 && applied_valid_q[work_peer_q] |-> tick_before(
       applied_tick_q[work_peer_q], work_tick_q))
   `THR_ASSERT_HANDSHAKE(req_handshake, req_valid_o, req_ready_i, {req_ctx_o, req_seq_o})
-  `THR_COVER(replaced_pending, tc_hdr_valid_i && hdr_keep && pend_valid_q[hdr_peer])
-  `THR_COVER(stale_record_ignored, tc_hdr_valid_i && !hdr_keep)
+  `THR_COVER(replaced_pending, hdr_valid_q && hdr_keep && pend_valid_q[hdr_peer])
+  `THR_COVER(stale_record_ignored, hdr_valid_q && !hdr_keep)
+  `THR_COVER(replaced_while_picked, state_q == TRACK_SELECT && select_stale_q)
   // verilator lint_on SYNCASYNCNET
 
 endmodule
