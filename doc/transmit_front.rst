@@ -31,9 +31,11 @@ entries and writes up to two copies per cycle into a four-entry output
 queue, so the first copy of an event leaves four cycles after the event was
 accepted.
 
-The duplicator keeps a mask of the endpoints already copied for the oldest
-entry. It emits the lowest remaining endpoint on lane 0 and the next one on
-lane 1. When the oldest entry has a single copy left, lane 1 carries the
+The two lowest endpoints of the masked bitmap are found in cycle 2 and
+queued with the entry, together with the rest of the bitmap. The duplicator
+emits the lowest remaining endpoint on lane 0 and the next one on lane 1.
+Once an entry has been partly copied, the endpoints it has left are held in a
+register of the duplicator, and the next two are found from that register. When the oldest entry has a single copy left, lane 1 carries the
 first copy of the next entry. A marker is one copy with ``marker`` set,
 ``stream`` zero and the ended tick in ``emit_tick``. An entry that is
 dropped (empty map or uncorrectable word) takes one duplicator cycle with no

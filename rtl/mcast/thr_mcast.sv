@@ -50,10 +50,15 @@ module thr_mcast
     ITEM_ECC    = 2'd3
   } item_kind_e;
 
-  // translated entry waiting for the duplicator
+  // Translated entry waiting for the duplicator. The two lowest endpoints are
+  // found before the queue, so that a fresh entry needs no search after it.
   typedef struct packed {
     item_kind_e               kind;
-    logic [NUM_ENDPOINTS-1:0] bitmap;
+    logic [EP_W-1:0]          first;
+    logic [EP_W-1:0]          second;
+    logic                     single;
+    logic                     pair;
+    logic [NUM_ENDPOINTS-1:0] rest;
     thr_ing_entry_t           entry;
   } lookup_item_t;
 
@@ -65,15 +70,23 @@ module thr_mcast
     return {core, group};
   endfunction
 
-  // The prefix is built by doubling spans of ORs, because the usual x & -x
-  // becomes a carry chain across the whole map in synthesis.
-  function automatic logic [NUM_ENDPOINTS-1:0] lowest_bit(input logic [NUM_ENDPOINTS-1:0] bits);
-    logic [NUM_ENDPOINTS-1:0] below;
-    below = bits << 1;
+  // The prefixes are built by doubling spans, because the usual x & -x
+  // becomes a carry chain across the whole map in synthesis. Both lowest bits
+  // come from one prefix of (any below, two or more below).
+  function automatic logic [1:0][NUM_ENDPOINTS-1:0] lowest_two(
+      input logic [NUM_ENDPOINTS-1:0] bits);
+    logic [NUM_ENDPOINTS-1:0] any_below;
+    logic [NUM_ENDPOINTS-1:0] two_below;
+    logic [1:0][NUM_ENDPOINTS-1:0] lowest;
+    any_below = bits << 1;
+    two_below = '0;
     for (int unsigned span = 1; span < NUM_ENDPOINTS; span *= 2) begin
-      below |= below << span;
+      two_below = two_below | (two_below << span) | (any_below & (any_below << span));
+      any_below = any_below | (any_below << span);
     end
-    return bits & ~below;
+    lowest[0] = bits & ~any_below;
+    lowest[1] = bits & any_below & ~two_below;
+    return lowest;
   endfunction
 
   function automatic logic [EP_W-1:0] endpoint_of(input logic [NUM_ENDPOINTS-1:0] onehot);
@@ -86,11 +99,11 @@ module thr_mcast
   endfunction
 
   function automatic thr_copy_t make_copy(input thr_ing_entry_t entry,
-                                          input logic [NUM_ENDPOINTS-1:0] endpoint);
+                                          input logic [EP_W-1:0] endpoint);
     thr_copy_t   copy;
     thr_stream_t stream;
     stream.core = entry.core;
-    stream.ep = endpoint_of(endpoint);
+    stream.ep = endpoint;
     copy.marker = entry.marker;
     copy.stream = copy.marker ? '0 : stream;
     copy.emit_tick = entry.emit_tick;
@@ -222,14 +235,21 @@ module thr_mcast
 
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      push_item[lane].entry  = result_entry_q[lane];
-      push_item[lane].bitmap = result_bitmap_q[lane] & cfg_i.sub_mask;
+      logic [NUM_ENDPOINTS-1:0] bitmap;
+      logic [1:0][NUM_ENDPOINTS-1:0] lowest;
+      bitmap = result_entry_q[lane].marker ? '0 : result_bitmap_q[lane] & cfg_i.sub_mask;
+      lowest = lowest_two(bitmap);
+      push_item[lane].entry = result_entry_q[lane];
+      push_item[lane].first = endpoint_of(lowest[0]);
+      push_item[lane].second = endpoint_of(lowest[1]);
+      push_item[lane].rest = bitmap & ~lowest[0] & ~lowest[1];
+      push_item[lane].single = lowest[1] == '0;
+      push_item[lane].pair = push_item[lane].rest == '0;
       if (result_entry_q[lane].marker) begin
-        push_item[lane].kind   = ITEM_MARKER;
-        push_item[lane].bitmap = '0;
+        push_item[lane].kind = ITEM_MARKER;
       end else if (result_unc_q[lane]) begin
         push_item[lane].kind = ITEM_ECC;
-      end else if (push_item[lane].bitmap == '0) begin
+      end else if (bitmap == '0) begin
         push_item[lane].kind = ITEM_EMPTY;
       end else begin
         push_item[lane].kind = ITEM_EVENT;
@@ -268,45 +288,53 @@ module thr_mcast
   end
 
   // duplicator
-  lookup_item_t                     head;
-  lookup_item_t                     next;
-  logic         [NUM_ENDPOINTS-1:0] sent_q;
-  logic         [NUM_ENDPOINTS-1:0] sent_d;
-  logic         [NUM_ENDPOINTS-1:0] head_left;
-  logic         [NUM_ENDPOINTS-1:0] head_first;
-  logic         [NUM_ENDPOINTS-1:0] head_others;
-  logic         [NUM_ENDPOINTS-1:0] head_second;
-  logic         [NUM_ENDPOINTS-1:0] next_first;
-  logic                             head_single;
-  logic                             head_pair_ends;
-  logic                             next_single;
-  logic                             head_drop;
-  logic         [              1:0] dup_valid;
-  thr_copy_t    [              1:0] dup_copy;
-  logic         [              1:0] out_push_ready;
-  logic         [              1:0] dup_move;
+  lookup_item_t                                        head;
+  // verilator lint_off UNUSEDSIGNAL
+  // the pair flag of the second entry is read only once it is the head
+  lookup_item_t                                        next;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                resume_q;
+  logic                                                resume_d;
+  logic         [NUM_ENDPOINTS-1:0]                    left_q;
+  logic         [NUM_ENDPOINTS-1:0]                    left_d;
+  logic         [              1:0][NUM_ENDPOINTS-1:0] left_lowest;
+  logic         [NUM_ENDPOINTS-1:0]                    left_rest;
+  logic         [NUM_ENDPOINTS-1:0]                    head_others;
+  logic         [NUM_ENDPOINTS-1:0]                    next_others;
+  logic         [         EP_W-1:0]                    head_first;
+  logic         [         EP_W-1:0]                    head_second;
+  logic                                                head_single;
+  logic                                                head_pair_ends;
+  logic                                                head_drop;
+  logic         [              1:0]                    dup_valid;
+  thr_copy_t    [              1:0]                    dup_copy;
+  logic         [              1:0]                    out_push_ready;
+  logic         [              1:0]                    dup_move;
   // verilator lint_off UNUSEDSIGNAL
   // the duplicator reads the queue's ready lanes rather than its fill level
-  logic         [OutCountWidth-1:0] out_count;
+  logic         [OutCountWidth-1:0]                    out_count;
   // verilator lint_on UNUSEDSIGNAL
 
   assign head = lookup_head[0];
   assign next = lookup_head[1];
 
-  assign head_left = head.bitmap & ~sent_q;
-  assign head_first = lowest_bit(head_left);
-  assign head_others = head_left & ~head_first;
-  assign head_second = lowest_bit(head_others);
-  assign head_single = (head_others == '0) || (head.kind == ITEM_MARKER);
-  assign head_pair_ends = (head_others & ~head_second) == '0;
-  assign next_first = lowest_bit(next.bitmap);
-  assign next_single = ((next.bitmap & ~next_first) == '0) || (next.kind == ITEM_MARKER);
+  // A partly copied entry continues from its own register of the endpoints
+  // left, so the search runs from a flop and not from the queue read.
+  assign left_lowest = lowest_two(left_q);
+  assign left_rest = left_q & ~left_lowest[0] & ~left_lowest[1];
+  assign head_others = head.rest | (NUM_ENDPOINTS'(1) << head.second);
+  assign next_others = next.rest | (NUM_ENDPOINTS'(1) << next.second);
+
+  assign head_first = resume_q ? endpoint_of(left_lowest[0]) : head.first;
+  assign head_second = resume_q ? endpoint_of(left_lowest[1]) : head.second;
+  assign head_single = resume_q ? left_lowest[1] == '0 : head.single;
+  assign head_pair_ends = resume_q ? left_rest == '0 : head.pair;
   assign head_drop = lookup_pop_valid[0] && (head.kind inside {ITEM_EMPTY, ITEM_ECC});
 
   always_comb begin
     dup_valid = '0;
     dup_copy[0] = make_copy(head.entry, head_first);
-    dup_copy[1] = head_single ? make_copy(next.entry, next_first) :
+    dup_copy[1] = head_single ? make_copy(next.entry, next.first) :
         make_copy(head.entry, head_second);
     if (lookup_pop_valid[0] && !head_drop) begin
       dup_valid[0] = 1'b1;
@@ -318,35 +346,47 @@ module thr_mcast
   assign dup_move[0] = dup_valid[0] && out_push_ready[0];
   assign dup_move[1] = dup_valid[1] && out_push_ready[1] && dup_move[0];
 
-  // pops and the endpoints already copied
+  // pops and the endpoints left
   always_comb begin
     lookup_pop_ready = '0;
-    sent_d = sent_q;
+    resume_d = resume_q;
+    left_d = left_q;
     if (head_drop) begin
       lookup_pop_ready[0] = 1'b1;
-      sent_d = '0;
+      resume_d = 1'b0;
+      left_d = '0;
     end else if (dup_move[0] && head_single) begin
       lookup_pop_ready[0] = 1'b1;
-      sent_d = '0;
+      resume_d = 1'b0;
+      left_d = '0;
       if (dup_move[1]) begin
-        lookup_pop_ready[1] = next_single;
-        sent_d = next_single ? '0 : next_first;
+        lookup_pop_ready[1] = next.single;
+        resume_d = !next.single;
+        left_d = next.single ? '0 : next_others;
       end
     end else if (dup_move[0]) begin
       if (dup_move[1] && head_pair_ends) begin
         lookup_pop_ready[0] = 1'b1;
-        sent_d = '0;
+        resume_d = 1'b0;
+        left_d = '0;
       end else begin
-        sent_d = sent_q | head_first | (dup_move[1] ? head_second : '0);
+        resume_d = 1'b1;
+        if (dup_move[1]) begin
+          left_d = resume_q ? left_rest : head.rest;
+        end else begin
+          left_d = resume_q ? left_q & ~left_lowest[0] : head_others;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_q <= '0;
+      resume_q <= 1'b0;
+      left_q   <= '0;
     end else begin
-      sent_q <= sent_d;
+      resume_q <= resume_d;
+      left_q   <= left_d;
     end
   end
 
@@ -410,9 +450,11 @@ module thr_mcast
   `THR_ASSERT(table_after_init, tbl_req_valid_i && tbl_req_ready_o |-> init_done_i && init_done_o)
   `THR_ASSERT(lookup_room, result_valid_q[1] |-> lookup_push_ready[1])
   `THR_ASSERT(lookup_room_single, result_valid_q[0] |-> lookup_push_ready[0])
-  `THR_ASSERT(sent_within_map, lookup_pop_valid[0] |-> (sent_q & ~head.bitmap) == '0)
-  `THR_ASSERT(sent_clear_when_idle, !lookup_pop_valid[0] |-> sent_q == '0)
-  `THR_ASSERT(copy_never_empty, dup_valid[0] && !dup_copy[0].marker |-> head_first != '0)
+  `THR_ASSERT(left_within_map,
+              resume_q |-> head.kind == ITEM_EVENT && (left_q & ~head_others) == '0)
+  `THR_ASSERT(left_clear_when_idle, !lookup_pop_valid[0] |-> !resume_q)
+  `THR_ASSERT(left_when_resuming, resume_q == (left_q != '0))
+  `THR_ASSERT(copy_never_empty, dup_valid[0] && !dup_copy[0].marker |-> head.kind == ITEM_EVENT)
   `THR_ASSERT(out_lane0_hold, out_valid_o[0] && !out_ready_i[0] |=> out_valid_o[0])
   `THR_ASSERT(out_lane0_stable, out_valid_o[0] && !out_ready_i[0] |=> $stable(out_copy_o[0]))
   `THR_ASSERT(out_lane1_hold, out_valid_o[1] && !out_ready_i[0] |=> out_valid_o[1])
