@@ -73,7 +73,16 @@ their own tests first pass:
        rtl/regs/*.sv
 
 A new draw is committed on its own, with every status ``not run``, before any of its rows is
-run. A row leaves the table only if it does not build or its line is gone.
+run. A row leaves the table only if it does not build or its line is gone. Row m30 of the second
+draw (a swap of ``-`` and ``+`` on a bank index in ``thr_ingress_fifo``) did not build and left
+the table, and m31 was drawn in its place from the receive unit:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py -n 1 --seed thrips-aer-3 rtl/rx/*.sv
+
+The script checks that the old text is still on the drawn line. When later edits have moved the
+line, the row still applies where the old text stands exactly once in the file.
 
 Running
 -------
@@ -84,7 +93,7 @@ Running
    python3 dv/mutants/run.py m03 m17         # chosen rows
 
 For each row the script copies the repository without ``build/`` and ``.git`` to
-``build/mutants/<id>/``, checks that the old text is still on the line, writes the new text, and
+``build/mutants/<id>/``, finds the old text (on its line, or where it stands once in the file), writes the new text, and
 runs the row's pytest node id in the copy with ``THR_BUILD`` pointing into the copy's own build
 folder. The unmutated file is kept under the copy's ``build/gold/`` for the equivalence proofs.
 Four mutants run at once by default. One line is printed per mutant and the run closes with
@@ -171,6 +180,17 @@ m17  assembler    data     off_by_one_constant  ``test_assembler.py::test_assemb
 m18  send         data     hold_register        ``test_send.py::test_send`` (filtered)     killed
 m19  tx           data     hold_register        ``test_tx.py::test_tx``                    killed
 m20  assembler    data     off_by_one_constant  ``test_assembler.py::test_assembler``      killed
+m21  rx           control  off_by_one_constant  ``test_rx.py::test_rx_parser``             killed
+m22  regs         data     hold_register        ``test_regs.py``                           killed
+m23  rx           control  swap_and_or          ``test_rx.py::test_rx_contexts``           killed
+m24  rx           control  off_by_one_constant  ``test_rx.py::test_rx_contexts``           killed
+m25  rx           control  off_by_one_constant  ``test_rx.py``                             killed
+m26  rx           control  invert_condition     ``test_rx.py::test_rx_contexts``           killed
+m27  ingress      data     change_bit_index     ``test_ingress.py::test_ingress``          killed
+m28  regs         data     hold_register        ``test_regs.py``                           killed
+m29  regs         data     swap_add_sub         ``test_regs.py``                           waived
+m31  rx           control  invert_condition     ``test_rx.py::test_rx_parser``             killed
 ===  ===========  =======  ===================  =========================================  ==========
 
 * m17 is waived. Equivalent at the ports. Every read of append_entry[lane] is qualified by append[lane], so the all-ones default reaches only registers that are read under the same qualifier. The eqy run of the assembler (6069 partitions) was stopped as too long for the run.
+* m29 is waived. Equivalent at the ports. The statistics index is bits 7:2 of the offset, and the base (0x400) is a multiple of 0x100, so adding or subtracting it changes only bit 11, which neither the index nor the alignment test reads; the range test uses the address itself. Reasoning only, no proof was run.
