@@ -14,7 +14,6 @@ module thr_policer
   localparam int unsigned PeakWidth = $bits(cfg_i.peak_depth) + FracWidth;
   localparam int unsigned SustainedWidth = $bits(cfg_i.burst) + FracWidth;
   localparam logic [FracWidth-1:0] NoFraction = '0;
-  localparam int unsigned OneToken = 1 << FracWidth;
 
   logic [PeakWidth-1:0] peak_level, peak_keep_d, peak_keep_q, peak_take_d, peak_take_q;
   logic [SustainedWidth-1:0] sustained_level;
@@ -40,24 +39,47 @@ module thr_policer
   assign conform_o = !cfg_i.enable || (peak_conform && sustained_conform);
 
   // take, refill, then cap
-  // The rates are registered, so a new rate counts from the cycle after it is written. This keeps
-  // the settings port, which arrives late, off the adders.
+  // The next levels are formed from both registered levels and chosen by the registered take
+  // only at the end, so the take's fan-out is not ahead of the adders. A take subtracts one
+  // token by adding the rate with ones above the fraction, and its result is used only when
+  // the bucket held a token. The rates are registered, so a new rate counts from the cycle
+  // after it is written, which keeps the settings port off the adders.
+  function automatic logic [PeakWidth-1:0] peak_next(input logic [PeakWidth-1:0] level,
+                                                     input logic [PeakWidth:0] rate,
+                                                     input logic [PeakWidth-1:0] cap);
+    logic [PeakWidth:0] sum;
+    sum = {1'b0, level} + rate;
+    return (sum > {1'b0, cap}) ? cap : sum[PeakWidth-1:0];
+  endfunction
+
+  function automatic logic [SustainedWidth-1:0] sustained_next(
+      input logic [SustainedWidth-1:0] level, input logic [SustainedWidth:0] rate,
+      input logic [SustainedWidth-1:0] cap);
+    logic [SustainedWidth:0] sum;
+    sum = {1'b0, level} + rate;
+    return (sum > {1'b0, cap}) ? cap : sum[SustainedWidth-1:0];
+  endfunction
+
   always_comb begin
-    logic [PeakWidth:0] peak_keep, peak_take;
-    logic [SustainedWidth:0] sustained_keep, sustained_take;
+    logic [PeakWidth:0] peak_keep_rate, peak_take_rate;
+    logic [SustainedWidth:0] sustained_keep_rate, sustained_take_rate;
 
-    peak_keep = {1'b0, peak_level} + (PeakWidth + 1)'(peak_rate_q);
-    peak_take = {1'b0, peak_level - PeakWidth'(OneToken)} + (PeakWidth + 1)'(peak_rate_q);
-    sustained_keep = {1'b0, sustained_level} + (SustainedWidth + 1)'(sustained_rate_q);
-    sustained_take = {1'b0, sustained_level - SustainedWidth'(OneToken)}
-        + (SustainedWidth + 1)'(sustained_rate_q);
+    peak_keep_rate = (PeakWidth + 1)'(peak_rate_q);
+    peak_take_rate = {{(PeakWidth + 1 - FracWidth) {1'b1}}, FracWidth'(peak_rate_q)};
+    sustained_keep_rate = (SustainedWidth + 1)'(sustained_rate_q);
+    sustained_take_rate = {{(SustainedWidth + 1 - FracWidth) {1'b1}}, FracWidth'(sustained_rate_q)};
 
-    peak_keep_d = (peak_keep > {1'b0, peak_cap}) ? peak_cap : peak_keep[PeakWidth-1:0];
-    peak_take_d = (peak_take > {1'b0, peak_cap}) ? peak_cap : peak_take[PeakWidth-1:0];
-    sustained_keep_d = (sustained_keep > {1'b0, sustained_cap}) ? sustained_cap
-        : sustained_keep[SustainedWidth-1:0];
-    sustained_take_d = (sustained_take > {1'b0, sustained_cap}) ? sustained_cap
-        : sustained_take[SustainedWidth-1:0];
+    if (took_q) begin
+      peak_keep_d = peak_next(peak_take_q, peak_keep_rate, peak_cap);
+      peak_take_d = peak_next(peak_take_q, peak_take_rate, peak_cap);
+      sustained_keep_d = sustained_next(sustained_take_q, sustained_keep_rate, sustained_cap);
+      sustained_take_d = sustained_next(sustained_take_q, sustained_take_rate, sustained_cap);
+    end else begin
+      peak_keep_d = peak_next(peak_keep_q, peak_keep_rate, peak_cap);
+      peak_take_d = peak_next(peak_keep_q, peak_take_rate, peak_cap);
+      sustained_keep_d = sustained_next(sustained_keep_q, sustained_keep_rate, sustained_cap);
+      sustained_take_d = sustained_next(sustained_keep_q, sustained_take_rate, sustained_cap);
+    end
 
     if (!cfg_i.enable) begin
       peak_keep_d = peak_cap;

@@ -107,6 +107,7 @@ module thr_tclose_build
   logic          [         EP_W-1:0] next_ep_q;
   logic                              pick;
   logic          [         EP_W-1:0] pick_ep;
+  logic          [NUM_ENDPOINTS-1:0] pick_onehot;
   logic                              pick_first;
   logic          [    NUM_CORES-1:0] pick_mask;
   logic          [       CountW-1:0] pick_count;
@@ -117,21 +118,26 @@ module thr_tclose_build
   assign due_upper = due & ({NUM_ENDPOINTS{1'b1}} << next_ep_q);
   assign pick = init_done_i && !req_busy_q && (buf_state_q[wr_ptr_q] == BUF_FREE) && (|due);
 
+  // The pick is one-hot from a prefix of ORs over the upper part followed by the whole mask, so
+  // the per-endpoint updates and the first-build flag need no decode or mux of the index.
   always_comb begin
-    pick_ep = '0;
-    for (int e = NUM_ENDPOINTS - 1; e >= 0; e--) begin
-      if (due[e]) begin
-        pick_ep = EP_W'(e);
-      end
+    logic [2*NUM_ENDPOINTS-1:0] order;
+    logic [2*NUM_ENDPOINTS-1:0] below;
+    logic [2*NUM_ENDPOINTS-1:0] lowest;
+    order = {due, due_upper};
+    below = order << 1;
+    for (int unsigned span = 1; span < 2 * NUM_ENDPOINTS; span *= 2) begin
+      below |= below << span;
     end
-    for (int e = NUM_ENDPOINTS - 1; e >= 0; e--) begin
-      if (due_upper[e]) begin
-        pick_ep = EP_W'(e);
-      end
+    lowest = order & ~below;
+    pick_onehot = lowest[NUM_ENDPOINTS-1:0] | lowest[2*NUM_ENDPOINTS-1:NUM_ENDPOINTS];
+    pick_ep = '0;
+    for (int e = 0; e < NUM_ENDPOINTS; e++) begin
+      pick_ep |= pick_onehot[e] ? EP_W'(e) : '0;
     end
   end
 
-  assign pick_first = new_due_q[pick_ep];
+  assign pick_first = (new_due_q & pick_onehot) != '0;
   assign pick_mask  = changed_acked_q[pick_ep];
 
   // Tick, flit count and the done flag of an empty build are written a cycle after the pick
@@ -492,7 +498,7 @@ module thr_tclose_build
       end
 
       // build started
-      if (pick && (pick_ep == EP_W'(e))) begin
+      if (pick && pick_onehot[e]) begin
         resend_due_d[e] = 1'b0;
         if (pick_first) begin
           new_due_d[e]       = 1'b0;
