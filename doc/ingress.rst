@@ -90,8 +90,10 @@ cap is lowered, and a level above a lowered cap is cut to it in the next
 cycle. Raising a cap does not add tokens. Both next levels, with and without
 the take, are registered, and the take of the cycle selects one of them in
 the next cycle, so the result of the port checks does not pass through the
-adders. The rates are registered as well, so a rate that is written counts
-from the following cycle. While ``enable`` is clear every
+adders. The next levels are computed from both registered levels in
+parallel, and the registered take chooses among the capped results, so the
+take does not pass through the adders either. The rates are registered as
+well, so a rate that is written counts from the following cycle. While ``enable`` is clear every
 event conforms and both levels are held at their caps, so settings written
 while the policer is off start with full buckets. Both buckets leave reset
 at their largest value, which the first cycle cuts to the caps.
