@@ -136,8 +136,7 @@ module thr_assembler
 
   assign head_valid[0] = window_count_q != '0;
   assign head_valid[1] = window_count_q > WindowCountWidth'(1);
-  assign in_ready_o[0] = run_q && in_valid_i[0] &&
-                         window_count_q < WindowCountWidth'(WindowSlots);
+  assign in_ready_o[0] = run_q && in_valid_i[0] && window_count_q < WindowCountWidth'(WindowSlots);
   assign in_ready_o[1] = run_q && in_valid_i[1] &&
                          window_count_q < WindowCountWidth'(WindowSlots - 1);
   assign accept = in_ready_o;
@@ -161,7 +160,7 @@ module thr_assembler
       for (int unsigned slot = 0; slot < WindowSlots; slot++) begin
         logic [WindowCountWidth:0] source;
         logic [WindowCountWidth:0] arrival;
-        source = (WindowCountWidth + 1)'(slot + used);
+        source  = (WindowCountWidth + 1)'(slot + used);
         arrival = source - (WindowCountWidth + 1)'(window_count_q);
         if (source < (WindowCountWidth + 1)'(window_count_q)) begin
           window_next[used][slot] = window_q[source[1:0]];
@@ -189,6 +188,15 @@ module thr_assembler
   thr_copy_t                               copy_b;
   logic      [         1:0][ OPEN_ASM-1:0] match;
   logic      [         1:0][NEVENTS_W-1:0] match_count;
+  logic      [         1:0][NEVENTS_W-1:0] match_count_next;
+  logic      [         1:0]                match_row_one;
+  logic      [         1:0]                match_full_one;
+  logic                                    match_row_two;
+  logic                                    match_full_two;
+  logic      [OPEN_ASM-1:0]                row_one;
+  logic      [OPEN_ASM-1:0]                row_two;
+  logic      [OPEN_ASM-1:0]                full_one;
+  logic      [OPEN_ASM-1:0]                full_two;
   logic      [OPEN_ASM-1:0]                free_entries;
   logic      [OPEN_ASM-1:0]                free_pick;
   logic      [OPEN_ASM-1:0]                expired;
@@ -199,14 +207,30 @@ module thr_assembler
   assign copy_a = window_q[0];
   assign copy_b = window_q[1];
 
+  // Whether one or two more appends write a row or fill the packet is known per entry
+  // from its count, so the lane decisions select flags instead of comparing a selected count.
   always_comb begin
+    for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+      full_one[entry] = count_q[entry] == NEVENTS_W'(MAX_EVENTS - 1);
+      full_two[entry] = count_q[entry] == NEVENTS_W'(MAX_EVENTS - 2);
+      row_one[entry]  = count_q[entry][PosWidth-1:0] == PosWidth'(RowEvents - 1) || full_one[entry];
+      row_two[entry]  = count_q[entry][PosWidth-1:0] == PosWidth'(RowEvents - 2) || full_two[entry];
+    end
     for (int unsigned lane = 0; lane < 2; lane++) begin
       match_count[lane] = '0;
+      match_count_next[lane] = '0;
+      match_row_one[lane] = 1'b0;
+      match_full_one[lane] = 1'b0;
       for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
         match[lane][entry] = open_q[entry] && stream_q[entry] == window_q[lane].stream;
         match_count[lane] |= match[lane][entry] ? count_q[entry] : '0;
+        match_count_next[lane] |= match[lane][entry] ? count_q[entry] + 1'b1 : '0;
+        match_row_one[lane] |= match[lane][entry] && row_one[entry];
+        match_full_one[lane] |= match[lane][entry] && full_one[entry];
       end
     end
+    match_row_two  = |(match[0] & row_two);
+    match_full_two = |(match[0] & full_two);
     for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
       expired[entry] = open_q[entry] && age_q[entry] >= AgeWidth'(ASM_AGE_LIMIT);
     end
@@ -218,10 +242,10 @@ module thr_assembler
   // The two lowest free entries are found a cycle ahead. An entry freed in
   // that cycle is offered one cycle later, and the one taken in it is
   // skipped, which keeps the priority search out of the lane decisions.
-  logic [OPEN_ASM-1:0]   candidate_first;
-  logic [OPEN_ASM-1:0]   candidate_second;
-  logic [OPEN_ASM-1:0]   candidate_first_q;
-  logic [OPEN_ASM-1:0]   candidate_second_q;
+  logic [  OPEN_ASM-1:0] candidate_first;
+  logic [  OPEN_ASM-1:0] candidate_second;
+  logic [  OPEN_ASM-1:0] candidate_first_q;
+  logic [  OPEN_ASM-1:0] candidate_second_q;
   logic [EntryWidth-1:0] candidate_first_index_q;
   logic [EntryWidth-1:0] candidate_second_index_q;
   logic                  first_taken_q;
@@ -257,7 +281,7 @@ module thr_assembler
       second_taken_q <= slot_take_o && (|(candidate_second & free_pick));
     end
   end
-  assign age_pick = lowest_entry(expired);
+  assign age_pick   = lowest_entry(expired);
   assign sweep_pick = lowest_entry(open_q);
 
   // oldest open entry for eviction
@@ -266,14 +290,14 @@ module thr_assembler
   localparam int unsigned Finalists = 8;
   localparam int unsigned FirstRounds = $clog2(OPEN_ASM / Finalists);
 
-  logic [Finalists-1:0][  AgeWidth:0] finalist_key_q;
+  logic [Finalists-1:0][    AgeWidth:0] finalist_key_q;
   logic [Finalists-1:0][EntryWidth-1:0] finalist_index_q;
-  logic [Finalists-1:0][  AgeWidth:0] finalist_key;
+  logic [Finalists-1:0][    AgeWidth:0] finalist_key;
   logic [Finalists-1:0][EntryWidth-1:0] finalist_index;
-  logic [OPEN_ASM-1:0]                  oldest_d;
+  logic [ OPEN_ASM-1:0]                 oldest_d;
 
   always_comb begin
-    logic [OPEN_ASM-1:0][  AgeWidth:0] key;
+    logic [OPEN_ASM-1:0][AgeWidth:0] key;
     logic [OPEN_ASM-1:0][EntryWidth-1:0] index;
     for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
       key[entry]   = {open_q[entry], open_q[entry] ? age_q[entry] : AgeWidth'(0)};
@@ -297,7 +321,7 @@ module thr_assembler
   end
 
   always_comb begin
-    logic [Finalists-1:0][  AgeWidth:0] key;
+    logic [Finalists-1:0][AgeWidth:0] key;
     logic [Finalists-1:0][EntryWidth-1:0] index;
     key   = finalist_key_q;
     index = finalist_index_q;
@@ -359,41 +383,40 @@ module thr_assembler
   end
 
   // lane decisions
-  logic                                       go_a;
-  logic                                       go_b;
-  logic                                       hit_a;
-  logic                                       hit_b;
-  logic                                       same_stream;
-  logic                                       open_a;
-  logic                                       open_b;
-  logic                                       row_a;
-  logic                                       row_b;
-  logic                                       full_a;
-  logic                                       full_b;
-  logic                                       age_close;
-  logic                                       evict;
-  logic                                       sweep_close;
-  logic                                       marker_done;
-  logic                                       close_row;
-  logic        [          1:0]                append;
-  logic        [          1:0][ OPEN_ASM-1:0] append_entry;
-  logic        [          1:0][EntryWidth-1:0] append_index;
-  logic        [          1:0][EntryWidth-1:0] match_index;
-  logic        [EntryWidth-1:0]                age_index;
-  logic        [EntryWidth-1:0]                sweep_index;
-  logic        [EntryWidth-1:0]                oldest_index;
-  logic        [EntryWidth-1:0]                close_first_index;
-  logic        [          1:0][ PosWidth-1:0] append_pos;
-  logic        [          1:0][ROW_IDX_W-1:0] append_row;
-  logic        [NEVENTS_W-1:0]                count_after_a;
-  logic        [NEVENTS_W-1:0]                count_after_b;
-  logic        [          1:0]                push_valid;
-  close_item_t [          1:0]                push_item;
-  logic        [ OPEN_ASM-1:0]                close_set;
-  logic        [ OPEN_ASM-1:0]                close_first;
-  logic                                       age_row;
-  logic                                       sweep_row;
-  logic                                       evict_row;
+  logic                                         go_a;
+  logic                                         go_b;
+  logic                                         hit_a;
+  logic                                         hit_b;
+  logic                                         same_stream;
+  logic                                         open_a;
+  logic                                         open_b;
+  logic                                         row_a;
+  logic                                         row_b;
+  logic                                         full_a;
+  logic                                         full_b;
+  logic                                         age_close;
+  logic                                         evict;
+  logic                                         sweep_close;
+  logic                                         marker_done;
+  logic                                         close_row;
+  logic        [           1:0]                 append;
+  logic        [           1:0][  OPEN_ASM-1:0] append_entry;
+  logic        [           1:0][EntryWidth-1:0] append_index;
+  logic        [           1:0][EntryWidth-1:0] match_index;
+  logic        [EntryWidth-1:0]                 age_index;
+  logic        [EntryWidth-1:0]                 sweep_index;
+  logic        [EntryWidth-1:0]                 oldest_index;
+  logic        [EntryWidth-1:0]                 close_first_index;
+  logic        [           1:0][  PosWidth-1:0] append_pos;
+  logic        [           1:0][ ROW_IDX_W-1:0] append_row;
+  logic        [ NEVENTS_W-1:0]                 count_after_a;
+  logic        [           1:0]                 push_valid;
+  close_item_t [           1:0]                 push_item;
+  logic        [  OPEN_ASM-1:0]                 close_set;
+  logic        [  OPEN_ASM-1:0]                 close_first;
+  logic                                         age_row;
+  logic                                         sweep_row;
+  logic                                         evict_row;
 
   assign hit_a = |match[0];
   assign match_index[0] = entry_index(match[0]);
@@ -403,7 +426,7 @@ module thr_assembler
   assign oldest_index = entry_index(oldest_q);
   assign hit_b = |match[1];
   assign same_stream = copy_a.stream == copy_b.stream;
-  assign count_after_a = match_count[0] + 1'b1;
+  assign count_after_a = match_count_next[0];
   assign age_row = |(age_pick & partial);
   assign sweep_row = |(sweep_pick & partial);
   assign evict_row = |(oldest_q & partial);
@@ -429,7 +452,6 @@ module thr_assembler
     append_index = '0;
     append_pos = '0;
     append_row = '0;
-    count_after_b = '0;
 
     // an entry about to be appended to is closed a cycle later instead
     age_wanted = decide && (|expired) && !(head_valid[0] && copy_a.marker) &&
@@ -448,8 +470,7 @@ module thr_assembler
           go_a = 1'b1;
         end
       end else if (hit_a) begin
-        wants_row = match_count[0][PosWidth-1:0] == PosWidth'(RowEvents - 1) ||
-                    count_after_a == NEVENTS_W'(MAX_EVENTS);
+        wants_row = match_row_one[0];
         if (!wants_row || rows_taken < row_budget) begin
           go_a = 1'b1;
           row_a = wants_row;
@@ -458,7 +479,7 @@ module thr_assembler
           append_index[0] = match_index[0];
           append_pos[0] = match_count[0][PosWidth-1:0];
           append_row[0] = match_count[0][NEVENTS_W-1:PosWidth];
-          full_a = count_after_a == NEVENTS_W'(MAX_EVENTS);
+          full_a = match_full_one[0];
           rows_taken = rows_taken + (RowCountWidth + 1)'(wants_row);
         end
       end else if (free_ready && slot_valid_i) begin
@@ -482,9 +503,7 @@ module thr_assembler
         append_index[1] = free_index;
         append_pos[1] = PosWidth'(1);
       end else if (same_stream && !full_a) begin
-        count_after_b = count_after_a + 1'b1;
-        wants_row = match_count[0][PosWidth-1:0] == PosWidth'(RowEvents - 2) ||
-                    count_after_b == NEVENTS_W'(MAX_EVENTS);
+        wants_row = match_row_two;
         if (!wants_row || rows_taken < row_budget) begin
           go_b = 1'b1;
           row_b = wants_row;
@@ -493,12 +512,10 @@ module thr_assembler
           append_index[1] = match_index[0];
           append_pos[1] = count_after_a[PosWidth-1:0];
           append_row[1] = count_after_a[NEVENTS_W-1:PosWidth];
-          full_b = count_after_b == NEVENTS_W'(MAX_EVENTS);
+          full_b = match_full_two;
         end
       end else if (!same_stream && hit_b) begin
-        count_after_b = match_count[1] + 1'b1;
-        wants_row = match_count[1][PosWidth-1:0] == PosWidth'(RowEvents - 1) ||
-                    count_after_b == NEVENTS_W'(MAX_EVENTS);
+        wants_row = match_row_one[1];
         if (!wants_row || rows_taken < row_budget) begin
           go_b = 1'b1;
           row_b = wants_row;
@@ -507,7 +524,7 @@ module thr_assembler
           append_index[1] = match_index[1];
           append_pos[1] = match_count[1][PosWidth-1:0];
           append_row[1] = match_count[1][NEVENTS_W-1:PosWidth];
-          full_b = count_after_b == NEVENTS_W'(MAX_EVENTS);
+          full_b = match_full_one[1];
         end
       end else if (!same_stream && !open_a && free_ready && slot_valid_i) begin
         go_b = 1'b1;
@@ -525,7 +542,7 @@ module thr_assembler
 
   // close decisions, in the order age, lane 0, lane 1
   always_comb begin
-    logic [OPEN_ASM-1:0]   second;
+    logic [  OPEN_ASM-1:0] second;
     logic [EntryWidth-1:0] second_index;
     logic                  first_valid;
     logic                  second_valid;
@@ -571,26 +588,46 @@ module thr_assembler
   end
 
   // row writes, in the order close, lane 0, lane 1
-  logic [1:0]                port_valid;
-  logic [1:0][ OPEN_ASM-1:0] port_entry;
+  logic [1:0]                 port_valid;
+  logic [1:0][  OPEN_ASM-1:0] port_entry;
   logic [1:0][EntryWidth-1:0] port_index;
-  logic [1:0][ROW_IDX_W-1:0] port_row;
-  logic [1:0][   PosWidth:0] port_fill;
+  logic [1:0][ ROW_IDX_W-1:0] port_row;
+  logic [1:0][    PosWidth:0] port_fill;
 
   always_comb begin
-    logic [ OPEN_ASM-1:0] entry_sel       [3];
-    logic [EntryWidth-1:0] index_sel      [3];
-    logic [ROW_IDX_W-1:0] row_sel         [3];
-    logic [   PosWidth:0] fill_sel        [3];
-    logic [          2:0] wanted;
-    logic [NEVENTS_W-1:0] close_count_sel;
-    close_count_sel = '0;
+    logic [  OPEN_ASM-1:0] entry_sel       [3];
+    logic [EntryWidth-1:0] index_sel       [3];
+    logic [ ROW_IDX_W-1:0] row_sel         [3];
+    logic [    PosWidth:0] fill_sel        [3];
+    logic [           2:0] wanted;
+    logic [ NEVENTS_W-1:0] close_count_sel;
+    logic [ NEVENTS_W-1:0] age_count;
+    logic [ NEVENTS_W-1:0] oldest_count;
+    logic [ NEVENTS_W-1:0] sweep_count;
+    age_count = '0;
+    oldest_count = '0;
+    sweep_count = '0;
     for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-      close_count_sel |= close_first[entry] ? count_q[entry] : '0;
+      age_count |= age_pick[entry] ? count_q[entry] : '0;
+      oldest_count |= oldest_q[entry] ? count_q[entry] : '0;
+      sweep_count |= sweep_pick[entry] ? count_q[entry] : '0;
     end
     wanted = {row_b, row_a, close_row};
-    entry_sel[0] = close_first;
-    index_sel[0] = close_first_index;
+    // Only an age, eviction or sweep close writes a row, so the close source is chosen from
+    // those three alone and not behind the lane decisions.
+    if (age_close) begin
+      entry_sel[0] = age_pick;
+      index_sel[0] = age_index;
+      close_count_sel = age_count;
+    end else if (evict) begin
+      entry_sel[0] = oldest_q;
+      index_sel[0] = oldest_index;
+      close_count_sel = oldest_count;
+    end else begin
+      entry_sel[0] = sweep_pick;
+      index_sel[0] = sweep_index;
+      close_count_sel = sweep_count;
+    end
     row_sel[0] = close_count_sel[NEVENTS_W-1:PosWidth];
     fill_sel[0] = {1'b0, close_count_sel[PosWidth-1:0]};
     entry_sel[1] = append_entry[0];
