@@ -41,24 +41,40 @@ module thr_ingress
   localparam int unsigned CreditW = $clog2(QueueDepth + 1);
   localparam int unsigned LimitW = $clog2(NumSections + 1);
   localparam int unsigned PendingDepth = 8;
+  localparam int unsigned PendingPtrW = $clog2(PendingDepth);
+  localparam int unsigned PendingCountW = $clog2(PendingDepth + 1);
+  localparam int unsigned HoldLevel = PendingDepth - 1;
   localparam int unsigned GenW = $clog2(PendingDepth) + 1;
-  localparam int unsigned PendingW = TICK_W + GenW;
+
+  if (PendingDepth != 2 ** PendingPtrW) begin : g_bad_pending_depth
+    $error("the pending markers need a power-of-two depth");
+  end
 
   // tick state
   logic [TICK_W-1:0] cur_tick_q;
   logic tick_seen_q;
   logic [GenW-1:0] gen_q;
   logic [GenW-1:0] gen_d;
+  logic [GenW-1:0] tail_gen;
+  logic [GenW-1:0] store_gen;
   logic [GenW-1:0] open_gen_d, open_gen_q;
   logic marker_open;
+  logic tick_end;
+  logic merge_allowed;
+  logic marker_merge;
   logic marker_push;
-  logic pending_ready;
-  logic pending_valid;
-  logic [PendingW-1:0] pending_head;
-  logic [TICK_W-1:0] pending_tick;
-  logic [GenW-1:0] pending_gen;
   logic marker_issue;
-  logic [$clog2(PendingDepth+1)-1:0] pending_count;
+  logic hold;
+
+  // pending markers
+  logic [PendingDepth-1:0][TICK_W-1:0] pending_tick_q;
+  logic [PendingPtrW-1:0] pending_write_d, pending_write_q;
+  logic [PendingPtrW-1:0] pending_read_d, pending_read_q;
+  logic [PendingPtrW-1:0] pending_tail;
+  logic [PendingPtrW-1:0] pending_slot;
+  logic [PendingCountW-1:0] pending_count_d, pending_count_q;
+  logic pending_valid;
+  logic [TICK_W-1:0] pending_tick;
 
   // port registers
   logic [NUM_CORES-1:0] occupied_d, occupied_q;
@@ -66,6 +82,7 @@ module thr_ingress
   logic [NUM_CORES-1:0][TICK_W-1:0] port_stamp_q;
   logic [NUM_CORES-1:0][GenW-1:0] port_gen_q;
   logic [NUM_CORES-1:0] current_d, current_q;
+  logic [NUM_CORES-1:0] tail_event;
   logic [NUM_CORES-1:0] accept, store;
   logic [NUM_CORES-1:0] police_check, conform;
   logic [NUM_CORES-1:0] drop_valid_d, drop_valid_q;
@@ -107,35 +124,62 @@ module thr_ingress
 
   assign gen_d = gen_q + GenW'(marker_push);
   assign open_gen_d = open_gen_q + GenW'(marker_issue);
+  assign tail_gen = gen_q - 1'b1;
 
   assign cur_tick_o = cur_tick_q;
   assign tick_seen_o = tick_seen_q;
 
   // Each pulse after the first owes a marker for the tick that ends. The registers stamped with
   // that tick carry its generation, and only they are eligible until the marker has gone out.
-  assign marker_push = tick_i && tick_seen_q;
+  assign tick_end = tick_i && tick_seen_q;
 
-  thr_fifo #(
-      .WIDTH(PendingW),
-      .DEPTH(PendingDepth)
-  ) u_pending (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(marker_push),
-      .push_ready_o(pending_ready),
-      .push_data_i ({cur_tick_q, gen_q}),
-      .pop_valid_o (pending_valid),
-      .pop_ready_i (marker_issue),
-      .pop_data_o  (pending_head),
-      .count_o     (pending_count)
-  );
+  // The newest pending marker takes the ending tick, instead of a new marker being pushed, when it
+  // is not the oldest and no register holds an event of its generation or of the ending tick.
+  // Nothing was then stamped in the tick it skips, which the cumulative tick-close of the newer
+  // tick closes as well. The decision reads registers only.
+  assign merge_allowed = pending_count_q > PendingCountW'(1) && !(|tail_event);
+  assign marker_merge = tick_end && merge_allowed;
+  assign marker_push = tick_end && !merge_allowed;
 
-  assign pending_tick = pending_head[GenW+:TICK_W];
-  assign pending_gen  = pending_head[GenW-1:0];
+  // An event stored in the cycle of a merge belongs to the ending tick, so it joins the marker
+  // that now carries that tick.
+  assign store_gen = marker_merge ? tail_gen : gen_q;
 
-  // The oldest open generation is counted beside the FIFO, and each port registers whether its
-  // event belongs to it, so that eligibility is a register and waits for no compare.
-  assign marker_open  = open_gen_q != gen_q;
+  // Ports stop accepting while the pending markers are nearly full. The next marker then has no
+  // events, so every later pulse merges and the pending markers never overflow.
+  assign hold = pending_count_q >= PendingCountW'(HoldLevel);
+
+  // pending markers, the ticks only, as the generations follow the oldest open one
+  assign pending_tail = pending_write_q - 1'b1;
+  assign pending_slot = marker_merge ? pending_tail : pending_write_q;
+  assign pending_write_d = pending_write_q + PendingPtrW'(marker_push);
+  assign pending_read_d = pending_read_q + PendingPtrW'(marker_issue);
+  assign pending_count_d = pending_count_q + PendingCountW'(marker_push)
+      - PendingCountW'(marker_issue);
+  assign pending_valid = pending_count_q != '0;
+  assign pending_tick = pending_tick_q[pending_read_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_write_q <= '0;
+      pending_read_q  <= '0;
+      pending_count_q <= '0;
+    end else begin
+      pending_write_q <= pending_write_d;
+      pending_read_q  <= pending_read_d;
+      pending_count_q <= pending_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tick_end) begin
+      pending_tick_q[pending_slot] <= cur_tick_q;
+    end
+  end
+
+  // The oldest open generation is counted beside the pending markers, and each port registers
+  // whether its event belongs to it, so that eligibility is a register and waits for no compare.
+  assign marker_open = open_gen_q != gen_q;
 
   // port checks in order: disabled, tick range, policer
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_port
@@ -143,7 +187,7 @@ module thr_ingress
     logic [TICK_W-1:0] ahead;
     logic in_range;
 
-    assign ev_ready_o[c] = init_done_i && tick_seen_q && !occupied_q[c];
+    assign ev_ready_o[c] = init_done_i && tick_seen_q && !occupied_q[c] && !hold;
     assign accept[c] = ev_valid_i[c] && ev_ready_o[c];
 
     assign disabled = !cfg_i.enable || !cfg_i.core_enable[c];
@@ -180,12 +224,13 @@ module thr_ingress
         port_event_q[c].chip <= cfg_i.local_ep[WIRE_EP_W-1:2];
         port_event_q[c].core <= {cfg_i.local_ep[1:0], WIRE_CORE_W'(c)};
         port_stamp_q[c] <= cur_tick_q;
-        port_gen_q[c] <= gen_q;
+        port_gen_q[c] <= store_gen;
       end
     end
 
-    assign current_d[c] = open_gen_d == gen_d || (store[c] ? gen_q : port_gen_q[c]) == open_gen_d;
-    assign eligible[c]  = occupied_q[c] && current_q[c];
+    assign current_d[c] = open_gen_d == gen_d || (store[c] ? store_gen : port_gen_q[c]) == open_gen_d;
+    assign eligible[c] = occupied_q[c] && current_q[c];
+    assign tail_event[c] = occupied_q[c] && (port_gen_q[c] == tail_gen || port_gen_q[c] == gen_q);
 
     `THR_ASSERT(current_gen,
                 occupied_q[c] |-> current_q[c] == (!marker_open || port_gen_q[c] == open_gen_q))
@@ -296,6 +341,18 @@ module thr_ingress
 `ifndef SYNTHESIS
   logic marker_seen_q;
   logic [TICK_W-1:0] last_marker_q;
+  logic [TICK_W-1:0] tail_tick;
+  logic marker_newer;
+
+  // tick a lies after tick b, modulo 2^16
+  function automatic logic tick_after(logic [TICK_W-1:0] a, logic [TICK_W-1:0] b);
+    logic [TICK_W-1:0] distance;
+    distance = a - b;
+    return distance != '0 && !distance[TICK_W-1];
+  endfunction
+
+  assign tail_tick = pending_tick_q[pending_tail];
+  assign marker_newer = tick_after(marker_tick_q, last_marker_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,18 +364,31 @@ module thr_ingress
     end
   end
 
+  // Order of the queue: every event enters after the markers of older ticks and ahead of the
+  // marker of its own tick, and a marker is skipped only for a tick in which nothing waits.
   for (genvar j = 0; j < NumSections; j++) begin : gen_order_check
-    `THR_ASSERT(event_after_marker,
-                win_valid_q[j] && marker_seen_q |-> port_stamp_q[win_index_q[j]] != last_marker_q)
+    `THR_ASSERT(
+        event_after_marker,
+        win_valid_q[j] && marker_seen_q |-> tick_after(port_stamp_q[win_index_q[j]], last_marker_q))
   end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_marker_check
+    `THR_ASSERT(marker_after_events,
+                marker_q && occupied_q[c] |-> tick_after(port_stamp_q[c], marker_tick_q))
+    `THR_ASSERT(merge_skips_empty_tick,
+                marker_merge && occupied_q[c] |-> tick_after(tail_tick, port_stamp_q[c]))
+  end
+
+  `THR_ASSERT(marker_in_order, marker_q && marker_seen_q |-> marker_newer)
 `endif
 
-  `THR_ASSERT(pending_room, marker_push |-> pending_ready)
+  `THR_ASSERT(pending_room, marker_push |-> pending_count_q != PendingCountW'(PendingDepth))
   `THR_ASSERT(open_gen_head,
-              marker_open == pending_valid && (!pending_valid || open_gen_q == pending_gen))
+              marker_open == pending_valid && gen_q - open_gen_q == GenW'(pending_count_q))
+  `THR_ASSERT(merge_behind_oldest, marker_merge |-> pending_count_q > PendingCountW'(1))
+  `THR_ASSERT(hold_no_store, hold |-> store == '0)
   `THR_ASSERT(marker_alone, marker_issue |-> grant == '0)
   `THR_ASSERT(marker_no_winners, marker_q |-> win_valid_q == '0)
-  `THR_ASSERT(marker_in_order, marker_q && marker_seen_q |-> marker_tick_q != last_marker_q)
   `THR_ASSERT(store_into_empty, (store & occupied_q) == '0)
   `THR_ASSERT(grant_only_eligible, (grant & ~eligible) == '0)
   `THR_ASSERT(one_entry_per_grant, $countones(win_valid_q) == $past($countones(grant)))
@@ -332,7 +402,9 @@ module thr_ingress
   `THR_ASSERT_KNOWN(out_ready_known, out_ready_i)
   `THR_ASSERT_KNOWN(tick_known, tick_i)
   `THR_COVER(marker_waits, pending_valid && |eligible)
-  `THR_COVER(two_markers_waiting, pending_count > 1)
+  `THR_COVER(two_markers_waiting, pending_count_q > PendingCountW'(1))
+  `THR_COVER(marker_merged, marker_merge)
+  `THR_COVER(ports_held, hold && tick_end)
   `THR_COVER(police_drop, |(drop_valid_d & police_check))
   // verilator lint_on SYNCASYNCNET
 

@@ -9,6 +9,7 @@ from ingress_model import (
     DROP_DISABLED,
     DROP_POLICE,
     DROP_RANGE,
+    MarkerOrder,
     Policer,
     check_event,
     pack_event,
@@ -56,9 +57,7 @@ class Env:
         self.tick_seen = False
         self.policers = [Policer() for _ in range(self.n)]
         self.expected = [deque() for _ in range(self.n)]
-        self.markers = []
-        self.markers_out = 0
-        self.outstanding = {}
+        self.order = MarkerOrder()
         self.drops_due = None
         self.accepted_due = 0
         self.undropped = 0
@@ -192,8 +191,7 @@ class Env:
                 entry = dict(ev)
                 entry["chip"] = self.local_ep >> 2
                 entry["core"] = ((self.local_ep & 3) << 5) | c
-                self.expected[c].append((pack_event(entry), self.cur_tick, len(self.markers)))
-                self.outstanding[len(self.markers)] = self.outstanding.get(len(self.markers), 0) + 1
+                self.expected[c].append((pack_event(entry), self.cur_tick, self.order.store(self.cycle)))
             else:
                 drops[c] = cause
                 self.dropped[cause] += 1
@@ -209,26 +207,21 @@ class Env:
         # tick pulse, the first one owes no marker
         if self.tick:
             if self.tick_seen:
-                self.markers.append(self.cur_tick)
+                self.order.pulse(self.cycle, self.cur_tick)
             self.cur_tick = self.tick_num
             self.tick_seen = True
         return accepted, drops
 
     def check_entry(self, marker, core, emit_tick, event):
         if marker:
-            assert self.markers_out < len(self.markers), f"marker without a tick at {self.cycle}"
-            assert emit_tick == self.markers[self.markers_out], (emit_tick, self.markers[self.markers_out])
             assert core == 0 and event == 0
-            left = self.outstanding.get(self.markers_out, 0)
-            assert left == 0, f"marker {emit_tick} ahead of {left} events of its tick at {self.cycle}"
-            self.markers_out += 1
+            self.order.marker_out(emit_tick, self.cycle)
             return
         assert self.expected[core], f"unexpected entry from port {core} at {self.cycle}: {unpack_event(event)}"
         want, stamp, epoch = self.expected[core].popleft()
         assert event == want, f"port {core}: got {unpack_event(event)} expected {unpack_event(want)}"
         assert emit_tick == stamp, (core, emit_tick, stamp)
-        assert epoch == self.markers_out, f"event of tick {stamp} on the wrong side of a marker"
-        self.outstanding[epoch] -= 1
+        self.order.event_out(epoch, self.cycle)
         self.entries_out += 1
         self.port_out.append(core)
 
@@ -242,7 +235,7 @@ class Env:
         self.ready_policy = lambda: 3
         for _ in range(limit):
             await self.step()
-            if not any(self.expected) and self.markers_out == len(self.markers):
+            if not any(self.expected) and self.order.done():
                 return
         raise AssertionError("queue did not drain: " + str([len(q) for q in self.expected]))
 
@@ -314,13 +307,13 @@ async def traffic_with_ticks(dut):
         await env.pulse(tick)
     await env.drain()
     assert env.dropped[DROP_RANGE] > 20 and env.dropped[DROP_DISABLED] > 20, env.dropped
-    assert env.markers_out == len(env.markers) == 24
+    assert len(env.order.out) == len(env.order.ticks) == 24
     dut._log.info(
         "stored %d, dropped range %d disabled %d, markers %d",
         env.stored,
         env.dropped[DROP_RANGE],
         env.dropped[DROP_DISABLED],
-        env.markers_out,
+        len(env.order.out),
     )
 
 
@@ -364,8 +357,10 @@ async def close_ticks(dut):
     tick += 1
     await env.pulse(tick)
     await env.drain()
-    assert env.markers_out == len(env.markers)
-    dut._log.info("markers %d, stored %d", env.markers_out, env.stored)
+    assert env.order.done()
+    dut._log.info(
+        "markers %d, merged %d, stored %d", len(env.order.out), len(env.order.merged), env.stored
+    )
 
 
 @cocotb.test()
@@ -479,3 +474,84 @@ async def reset_in_traffic(dut):
     assert accepted == 1 << 5 and not drops, (accepted, drops)
     await env.drain()
     assert env.entries_out == 1
+
+
+@cocotb.test()
+async def stall_merges_markers(dut):
+    """The queue stays full across 24 tick pulses, then drains, and the empty ticks merge."""
+    env = await setup(dut, 17)
+    env.offer = bernoulli_offers(1.0)
+    env.ready_policy = lambda: 0
+    await env.run(200)
+    assert int(dut.ev_ready_o.value) == 0
+    first_ended = env.cur_tick
+
+    # Every register is full before the first pulse and nothing leaves, so no later tick has an
+    # event. The marker of the second ended tick waits behind the first and takes every later one.
+    tick = first_ended
+    for _ in range(24):
+        tick += 1
+        await env.pulse(tick)
+        await env.run(70)
+        assert int(dut.ev_ready_o.value) == 0
+    stall_ended = tick - 1
+    stored_in_stall = env.stored
+
+    env.ready_policy = lambda: 3
+    for _ in range(2):
+        await env.run(200)
+        tick += 1
+        await env.pulse(tick)
+    await env.drain()
+
+    ticks = env.order.ticks
+    assert ticks[:24] == list(range(first_ended, stall_ended + 1)), [hex(t) for t in ticks]
+    want = [first_ended, stall_ended, stall_ended + 1, stall_ended + 2]
+    assert env.order.out_ticks() == want, [hex(t) for t in env.order.out_ticks()]
+    assert env.order.merged == list(range(1, 23)), env.order.merged
+    assert env.order.stamped[0] == stored_in_stall and not any(env.order.stamped[1:24])
+    dut._log.info(
+        "markers out %s, merged %d, stored %d",
+        [hex(t) for t in env.order.out_ticks()],
+        len(env.order.merged),
+        env.stored,
+    )
+
+
+@cocotb.test()
+async def slow_drain_holds_ports(dut):
+    """The queue stays full and gives up an entry every 29 cycles across 30 tick pulses."""
+    env = await setup(dut, 18)
+    env.offer = bernoulli_offers(1.0)
+    env.ready_policy = lambda: 1 if env.cycle % 29 == 0 else 0
+
+    # Each entry read frees a register of the oldest tick, which refills in the current tick, so
+    # every tick has events until the ports are held. The hold is internal and read through the
+    # hierarchy only to show that the run reached it.
+    held = 0
+    tick = env.cur_tick
+    for _ in range(30):
+        for _ in range(81):
+            await env.step()
+            held += int(dut.u_dut.hold.value)
+        tick += 1
+        await env.pulse(tick)
+
+    env.ready_policy = lambda: 3
+    for _ in range(2):
+        await env.run(300)
+        tick += 1
+        await env.pulse(tick)
+    await env.drain(limit=5000)
+
+    order = env.order
+    assert len(order.out) + len(order.merged) == len(order.ticks) == 32
+    assert held > 0 and order.merged, (held, order.merged)
+    assert all(order.stamped[k] == 0 for k in order.merged)
+    dut._log.info(
+        "markers out %d, merged %d, cycles held %d, stored %d",
+        len(order.out),
+        len(order.merged),
+        held,
+        env.stored,
+    )
