@@ -23,8 +23,8 @@ Port registers               one event, its emit tick, its tick generation
                              stages, the loser register between them, the
                              priority offset and the winner register
 ``thr_ingress_fifo``         shifter, four banks of 16 entries, two-lane read
-Pending markers              eight-entry ``thr_fifo`` of (ended tick,
-                             generation)
+Pending markers              ring of eight ended ticks, the newest of
+                             which can take a later tick
 ============================ ================================================
 
 Ports
@@ -60,7 +60,8 @@ Acceptance
 ~~~~~~~~~~
 
 ``ev_ready_o[c]`` is ``init_done_i`` and ``tick_seen_o`` and an empty
-register c, and it depends on no valid input. An event accepted in cycle n
+register c, while fewer than seven markers are pending (see Markers during
+a stall), and it depends on no valid input. An event accepted in cycle n
 is checked in that cycle in this order: disabled (``cfg_i.enable`` or
 ``cfg_i.core_enable[c]`` clear), delivery tick out of range ((tick - stamp)
 modulo 2^16 outside 1 to 63, where the stamp is ``cur_tick_o`` in cycle n),
@@ -148,17 +149,56 @@ the others.
 Tick markers
 ~~~~~~~~~~~~
 
-Every tick pulse after the first pushes (ended tick, generation) into the
-pending-marker FIFO and advances the generation. While a marker is pending
-only registers of its generation are eligible. The oldest open generation
-is counted in a register beside the FIFO, so that eligibility does not
-wait for the FIFO read. The cycle after the last of them has been taken,
-in either stage, the marker is issued alone through the winner register, so it enters the queue behind them and ahead of any later event.
-The event accepted in the cycle of a pulse belongs to the tick that ends.
-A marker costs one cycle without winners. Up to eight markers can be
-pending, so pulses may come closer together than a snapshot takes to drain.
-A marker entry has ``marker`` set, ``emit_tick`` equal to the ended tick
-and all other fields zero.
+Every tick pulse after the first owes a marker for the tick that ends.
+The pulse pushes the ended tick into the pending markers and advances the
+generation. The pending markers hold ticks only, because their generations
+follow on from the oldest open one. While a marker is pending only
+registers of its generation are eligible. The oldest open generation is
+counted in a register beside the pending markers, so that eligibility does
+not wait for their read. The cycle after the last of them has been taken,
+in either stage, the marker is issued alone through the winner register,
+so it enters the queue behind them and ahead of any later event. The event
+accepted in the cycle of a pulse belongs to the tick that ends. A marker
+costs one cycle without winners. Up to eight markers can be pending, so
+pulses may come closer together than a snapshot takes to drain. A marker
+entry has ``marker`` set, ``emit_tick`` equal to the ended tick and all
+other fields zero.
+
+Markers during a stall
+~~~~~~~~~~~~~~~~~~~~~~
+
+While the queue stays full, markers wait. At a pulse the newest pending
+marker takes the ending tick, and no marker is pushed, when all of the
+following hold:
+
+* it is not the oldest pending marker, so none of its events has entered
+  the queue,
+* no register holds an event of its generation, so nothing was stamped in
+  its tick,
+* no register holds an event of the ending tick.
+
+The generation does not advance then. An event accepted in the cycle of
+that pulse is stamped with the ending tick and joins the generation of the
+merged marker, so it enters the queue ahead of it. The skipped tick gets no
+marker and no tick-close of its own. Tick-closes are cumulative, so the
+tick-close of the newer tick closes it at the receiver. The decision reads
+only registers (the pending count and the occupancy and generation of each
+port register), so it adds no path from the ports.
+
+A queue that drains a few entries per tick frees registers of the oldest
+tick, and each refill stamps an event in the current tick, so every tick of
+such a stall could owe a marker of its own. To bound this, every port is
+held not ready while seven or more markers are pending. The marker pushed
+next then has no events, and every later pulse merges into it, so at most
+eight markers are pending for any number of pulses. The hold ends when the
+oldest markers have been issued and fewer than seven are pending.
+
+For example, with every register full and the read side stopped, the
+marker of tick t waits for its events, the marker of t+1 is pushed behind
+it, and the marker of every later tick that ends before the read side
+resumes takes the place of the newest. The queue then carries the events
+of t, the marker of t, the marker of the last tick that ended during the
+stall and the events of the ticks after it.
 
 Reset
 ~~~~~
@@ -245,23 +285,45 @@ Test                             Checks
                                  from a full sustained bucket
 ``reset_in_traffic``             reset under traffic, and an event waiting
                                  for the first cycle the port accepts
+``stall_merges_markers``         queue full across 24 pulses, then drained:
+                                 the markers out are the first ended tick,
+                                 the last tick that ended in the stall and
+                                 the two ticks after it, and the 22 ticks
+                                 between are merged
+``slow_drain_holds_ports``       one entry read every 29 cycles across 30
+                                 pulses with every port offering: the ports
+                                 are held, markers merge, and every tick with
+                                 events keeps its marker
 ``holdback_against_binomial``    the holdback figures above
 ================================ ============================================
+
+Every test of ``cocotb_ingress`` checks the markers and the place of every event
+against them with a model of the merge rule (``MarkerOrder``). Whether a
+permitted merge takes place depends on when the marker ahead enters the
+queue, so the model accepts a marker that is merged when the rule allows
+it, and fails a merge that the rule does not allow. The directed tests
+check the exact markers where the stall makes the outcome certain.
 
 The tests run at the full size. The functional tests were also run once
 at the layout size (eight ports) and passed, but that build is not part of
 ``make test``. The concurrent assertions cover the queue handshake and lane order, queue
 and bank overflow, the credit balance including the grants owed by the
 second stage, one queue entry per grant, the second-stage grants against
-the count owed, the registered generation match, markers issued alone and
-in order, and no event of an ended tick after its marker.
+the count owed, the registered generation match, the pending count
+against the generations, no push into full pending markers, merges only
+behind the oldest marker, no event stored while the ports are held and
+markers issued alone. The order of the queue is checked against the ticks:
+every event enters after the markers of older ticks, no waiting event is
+stamped at or before a marker as it enters, markers enter in tick order,
+and a merge skips only a tick in which nothing waits. These checks compare
+ticks modulo 2^16 and rely on consecutive tick numbers.
 
 Limitations
 -----------
 
-More than eight tick pulses while the oldest marker cannot enter the queue
-overflow the pending-marker FIFO. An assertion flags it. It can happen only
-when the queue stays full for eight ticks.
+While seven markers are pending the ports are held, so the bound of 32
+cycles without ready does not apply then. This happens only after the queue has been held
+back for about seven ticks.
 
 The even and the odd sets keep separate round robins. Under overload with
 the queue full, a set takes two registers and its first stage decides both,
