@@ -468,6 +468,15 @@ TC_ACK packet when it has nothing else to send). A tick-close not
 acknowledged within ``TC_RESEND`` cycles is built again from current state
 with the same tick and sent again.
 
+Each endpoint normally gets one tick-close per tick. Because a tick-close
+closes every earlier tick at the receiver, two cases send only the newest
+one. When ticks end while the ingress queue is held back and nothing was
+stamped in them, their tick-closes are left out and the next tick-close,
+for the newest ended tick, closes them as well. While seven tick-closes
+are owed at the ingress, the event ports are not ready. When a tick ends
+before the tick-close of the tick before it was built for an endpoint,
+only the newer one is built.
+
 A receiver keeps, per peer, the newest tick-close tick applied. A
 tick-close that is not newer is acknowledged and otherwise ignored, so a
 late copy can never lower a requirement. A newer one sets the listed
