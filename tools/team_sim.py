@@ -1,6 +1,7 @@
 """Run one cocotb test module on the team simulator (poppy)."""
 
 import os
+import re
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -10,9 +11,49 @@ import cocotb_tools.config
 import find_libpython
 
 
+def cocotb_filter(testcase):
+    """The filter that cocotb's own runner sets for one name, a comma list or a list."""
+    if isinstance(testcase, str):
+        names = [name.strip() for name in testcase.split(",") if name.strip()]
+    else:
+        names = list(testcase)
+    return r"\.(" + "|".join(rf".*{re.escape(name)}" for name in names) + ")$"
+
+
+def translate_plusargs(top, plusargs, seed):
+    """Verilator's start-state plusargs become the simulator's two-state options."""
+    kept, reset, start_seed, notes = [], None, seed, []
+    for arg in plusargs:
+        if arg.startswith("+verilator+rand+reset+"):
+            reset = arg[len("+verilator+rand+reset+"):]
+        elif arg.startswith("+verilator+seed+"):
+            start_seed = int(arg[len("+verilator+seed+"):])
+        elif arg.startswith("+verilator+"):
+            notes.append(f"dropped {arg}: no counterpart")
+        else:
+            kept.append(arg)
+    options = []
+    # verilator under --x-initial unique: 0 zeros, 1 ones, 2 random; the whole design is two-state
+    if reset == "0":
+        options = ["--two-state=0"]
+    elif reset == "1":
+        options = ["--two-state=1"]
+    elif reset == "2":
+        options = [f"--two-state=random:{start_seed}"]
+    elif reset is not None:
+        notes.append(f"dropped +verilator+rand+reset+{reset}: unknown mode")
+    if options:
+        options += ["--two-state-module", top]
+    return options + kept, notes
+
+
 def run(top, sources, includes, defines, parameters, test_module, build_dir, env, seed,
         testcase=None, plusargs=()):
-    build_dir = Path(build_dir)
+    # one folder a test module and filter, so that runs of one build keep their logs
+    build_dir = Path(build_dir) / test_module
+    if testcase:
+        names = [testcase] if isinstance(testcase, str) else list(testcase)
+        build_dir = build_dir.with_name(build_dir.name + "-" + "-".join(names).replace(",", "-"))
     build_dir.mkdir(parents=True, exist_ok=True)
     results = build_dir / "results.xml"
     if results.exists():
@@ -25,7 +66,8 @@ def run(top, sources, includes, defines, parameters, test_module, build_dir, env
     command += [f"-D{name}={value}" for name, value in defines.items()]
     command += [f"-G{name}={value}" for name, value in parameters.items()]
     command += [str(source) for source in sources]
-    command += list(plusargs)
+    start, notes = translate_plusargs(top, plusargs, seed)
+    command = [str(part) for part in command + start]
 
     run_env = dict(os.environ)
     run_env.update(env)
@@ -40,9 +82,13 @@ def run(top, sources, includes, defines, parameters, test_module, build_dir, env
                                cocotb_tools.config.pygpi_entry_point()]),
     })
     if testcase:
-        run_env["COCOTB_TEST_FILTER"] = testcase
+        run_env["COCOTB_TEST_FILTER"] = cocotb_filter(testcase)
     log = build_dir / "sim.log"
     with open(log, "w") as handle:
+        for note in notes:
+            handle.write(f"team_sim: {note}\n")
+        handle.write("team_sim: " + " ".join(command) + "\n")
+        handle.flush()
         code = subprocess.call(command, cwd=build_dir, env=run_env, stdout=handle,
                                stderr=subprocess.STDOUT)
 
