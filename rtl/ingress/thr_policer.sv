@@ -69,17 +69,19 @@ module thr_policer
     sustained_keep_rate = (SustainedWidth + 1)'(sustained_rate_q);
     sustained_take_rate = {{(SustainedWidth + 1 - FracWidth) {1'b1}}, FracWidth'(sustained_rate_q)};
 
-    if (took_q) begin
-      peak_keep_d = peak_next(peak_take_q, peak_keep_rate, peak_cap);
-      peak_take_d = peak_next(peak_take_q, peak_take_rate, peak_cap);
-      sustained_keep_d = sustained_next(sustained_take_q, sustained_keep_rate, sustained_cap);
-      sustained_take_d = sustained_next(sustained_take_q, sustained_take_rate, sustained_cap);
-    end else begin
-      peak_keep_d = peak_next(peak_keep_q, peak_keep_rate, peak_cap);
-      peak_take_d = peak_next(peak_keep_q, peak_take_rate, peak_cap);
-      sustained_keep_d = sustained_next(sustained_keep_q, sustained_keep_rate, sustained_cap);
-      sustained_take_d = sustained_next(sustained_keep_q, sustained_take_rate, sustained_cap);
-    end
+    // written as and-or so that synthesis does not share the adders behind a mux
+    peak_keep_d = ({PeakWidth{took_q}} & peak_next(peak_take_q, peak_keep_rate, peak_cap)) |
+        ({PeakWidth{!took_q}} & peak_next(peak_keep_q, peak_keep_rate, peak_cap));
+    peak_take_d = ({PeakWidth{took_q}} & peak_next(peak_take_q, peak_take_rate, peak_cap)) |
+        ({PeakWidth{!took_q}} & peak_next(peak_keep_q, peak_take_rate, peak_cap));
+    sustained_keep_d = ({SustainedWidth{took_q}} &
+                        sustained_next(sustained_take_q, sustained_keep_rate, sustained_cap)) |
+        ({SustainedWidth{!took_q}} &
+         sustained_next(sustained_keep_q, sustained_keep_rate, sustained_cap));
+    sustained_take_d = ({SustainedWidth{took_q}} &
+                        sustained_next(sustained_take_q, sustained_take_rate, sustained_cap)) |
+        ({SustainedWidth{!took_q}} &
+         sustained_next(sustained_keep_q, sustained_take_rate, sustained_cap));
 
     if (!cfg_i.enable) begin
       peak_keep_d = peak_cap;
