@@ -497,6 +497,30 @@ Bin t+1 is released when the local tick has reached t+1 and every peer in
 when the local tick reaches it. No event is delivered before its tick is
 released.
 
+Protocol rules settled by the model check
+-----------------------------------------
+
+The message and pipeline models of the link protocol (the protocol model
+chapter) fixed these rules, which the design follows:
+
+* A SACK bitmap is applied to the sequences from U to N-1 even when its
+  cumulative value is stale. A cumulative value beyond N is ignored.
+* A NAK sends again each listed packet that has been sent and is not
+  already queued. A NAK lists E and only the holes below the highest
+  sequence received, so it never names a parked packet.
+* A timer expiry sends again the packet at U only if it has been sent and
+  is not already queued.
+* A parked packet is queued as soon as U moves within the window of its
+  sequence.
+* A refused packet changes neither E nor the bitmap and is not
+  acknowledged. If it is the packet at E, its emit tick is kept until E
+  advances.
+* Every tick-close received, newer or not, makes a tick-close
+  acknowledgment due.
+* Only the newest tick-close built for an endpoint is sent again.
+* The receive pipeline reads a context word from the stage ahead first,
+  then the stage after it, then the memory.
+
 Resync and stream failure
 -------------------------
 
