@@ -99,7 +99,7 @@ end between two instances over a lossless network model:
 | Timer deadline to retransmission queued | part of 64 | 11 to 13 cycles | `make test` (send) |
 | Two instances, unicast both ways, link flits per cycle | 1 | see doc/verification.rst | `make test` (top) |
 | Goodput, 540-cycle round trip, 1 flit in 1,000 corrupted | 1.4 events per cycle | not measured | `make test-long` |
-| Setup slack at 2,778 ps, full / layout size, slow corner | 0 ps or more | -87 ps / -96 ps | `make synth` |
+| Setup slack at 2,778 ps, full / layout size, slow corner | 0 ps or more | -0.2 ps (4 endpoints) / -30 ps (10 endpoints) | `make synth` |
 | Mutants killed, equivalent or waived | 30 of 30 | see doc/mutants.rst | `make mutants` |
 | Protocol model states, window / tick-close / pipelines | no error | 1,448,744 / 3,707,844 / 269,331, no error | `make model` |
 
@@ -110,9 +110,10 @@ end between two instances over a lossless network model:
   peer failure. Their rules are in the specification. Until resync is
   built, the peers of a reset instance must be reset or reconfigured with
   it, and an RNR is sent but not obeyed.
-- Timing is not met at 2,778 ps in synthesis: worst -87 ps at full size and
-  -96 ps at layout size after two rounds of retiming (`make synth`,
-  doc/synthesis.rst lists the paths).
+- Timing is not met at 2,778 ps in synthesis after two rounds of
+  retiming: worst -0.2 ps at full size (assembler close decision) and
+  -30 ps at layout size (control header driven to `link_tx_flit_o` without
+  a register), measured by `make synth` (doc/synthesis.rst).
 - Place and route, equivalence of the routed netlist and the gate-level
   test have not been run on the current RTL.
 - Goodput, NAK recovery and timeout recovery are measured per unit only;
@@ -133,6 +134,8 @@ end between two instances over a lossless network model:
 - A tick-close read for the tick-close builder can wait behind a stream of
   closes; the protocol model found no bound on that wait (found by the
   model, no test).
+- While seven tick-closes are owed at the ingress (a backlog of about
+  seven ticks), the event ports are held not ready.
 - The ingress keeps separate round robins for even and odd cycles, so under
   overload the two groups of ports share the queue about equally whatever
   their sizes (found by reasoning, no test).
