@@ -3,7 +3,7 @@ import random
 from collections import deque
 from dataclasses import dataclass, field
 
-from dv.model.codec import VC_CTRL, VC_DATA, decode, get_bits
+from dv.model.codec import TYPE_DATA, VC_CTRL, VC_DATA, decode, get_bits
 
 BLOCK_BUFFER = (32, 16)
 NORMAL_CREDITS = (32, 16)
@@ -24,6 +24,18 @@ class ChannelFaults:
     @property
     def lossless(self):
         return self.drop == 0 and self.corrupt == 0
+
+
+@dataclass
+class ChosenDrop:
+    """Drop the data packets of one stream with one sequence, count times."""
+
+    src: int
+    dst: int
+    core: int
+    seq: int
+    count: int = 1
+    cycles: list = field(default_factory=list)  # cycles at which a copy was dropped
 
 
 @dataclass
@@ -97,6 +109,7 @@ class Router:
         self.dropped = [0, 0]
         self.corrupted = [0, 0]
         self.discarded = 0
+        self.chosen = []
 
     def error(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -116,6 +129,23 @@ class Router:
         for ep, port in self.ports.items():
             outputs[ep] = self._give(port)
         return outputs
+
+    def drop_data(self, src, dst, core, seq, count=1):
+        """Drop the next count copies of data packet seq of stream (src, core, dst)."""
+        rule = ChosenDrop(src, dst, core, seq % 65536, count)
+        self.chosen.append(rule)
+        return rule
+
+    def _drop_chosen(self, src, dst, pkt):
+        if pkt.ptype != TYPE_DATA or pkt.errors:
+            return False
+        h = pkt.header
+        for rule in self.chosen:
+            if len(rule.cycles) < rule.count and (rule.src, rule.dst, rule.core, rule.seq) == (
+                    src, dst, h["core"], h["seq"]):
+                rule.cycles.append(self.cycle)
+                return True
+        return False
 
     def idle(self):
         for port in self.ports.values():
@@ -197,6 +227,8 @@ class Router:
         dst = get_bits(flits[0], 4, 6)
         if dst not in self.ports:
             self.error(f"{src}: {pkt} to endpoint {dst}, which has no port")
+            return
+        if self._drop_chosen(src, dst, pkt):
             return
         faults = self.faults[vc]
         if faults.drop and self.rng.random() < faults.drop:

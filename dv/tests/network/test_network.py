@@ -236,3 +236,22 @@ def test_minimum_credits_still_move_full_packets():
     run(router, [a, b], 3000)
     assert len(b.received) == 60
     assert not router.errors
+
+
+def test_chosen_drop_takes_one_copy_of_one_sequence():
+    router, (a, b) = pair()
+    rule = router.drop_data(A, B, core=0, seq=2)
+    other = router.drop_data(A, A, core=0, seq=3)
+    for seq in range(5):
+        a.queue.append((VC_DATA, data(B, A, seq, core=0)))
+        a.queue.append((VC_DATA, data(B, A, seq, core=1)))
+    a.queue.append((VC_DATA, data(B, A, 2, core=0)))
+    sent = []
+    router.on_sent.append(lambda ep, pkt, cyc: sent.append(cyc))
+    run(router, [a, b], 600)
+    assert not router.errors
+    got = [((f[0] >> 20) & 0x1F, (f[0] >> 25) & 0xFFFF) for _, f in b.received]
+    assert got.count((0, 2)) == 1 and got.index((0, 2)) == len(got) - 1
+    assert sorted(got) == sorted([(c, s) for c in (0, 1) for s in range(5)])
+    assert len(rule.cycles) == 1 and rule.cycles[0] in sent
+    assert not other.cycles and router.dropped == [0, 0]

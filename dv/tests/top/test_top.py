@@ -44,6 +44,10 @@ def test_top_perf():
     run_pair("cocotb_top_perf")
 
 
+def test_top_recovery():
+    run_pair("cocotb_top_recovery")
+
+
 def test_top_full_size():
     run_pair("cocotb_top_full", layout=False)
 
