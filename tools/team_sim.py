@@ -49,6 +49,7 @@ def translate_plusargs(top, plusargs, seed):
 
 def run(top, sources, includes, defines, parameters, test_module, build_dir, env, seed,
         testcase=None, plusargs=()):
+    """Run one test module; returns the path of its results file."""
     # one folder a test module and filter, so that runs of one build keep their logs
     build_dir = Path(build_dir) / test_module
     if testcase:
@@ -103,3 +104,4 @@ def run(top, sources, includes, defines, parameters, test_module, build_dir, env
             failed += 1
     if code != 0 or total == 0 or failed:
         raise RuntimeError(f"{failed} of {total} failed (exit {code}), see {log}")
+    return results
