@@ -367,7 +367,8 @@ module thr_tick_tracker
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(closed_only_when_all_closed, closed_o.valid |-> $past(all_closed))
   `THR_ASSERT(closed_only_when_streamed, closed_o.valid |-> $past(!unstreamed_i))
-  `THR_ASSERT(inflight_bound, inflight_q <= InflightW'(4))
+  // five operations fit in the context pipeline, issue through write back
+  `THR_ASSERT(inflight_bound, inflight_q <= InflightW'(5))
   `THR_ASSERT(done_only_inflight, req_done_i |-> inflight_q != '0)
   `THR_ASSERT(rows_only_copying,
               row_valid_q && copy_keep_q |-> !(state_q == TRACK_LOAD && work_peer_q == copy_peer_q))
