@@ -157,7 +157,7 @@ class Bench:
 
 
 async def start(dut, seed):
-    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
     bench = Bench(dut, seed)
     await bench.reset()
     return bench

@@ -91,7 +91,7 @@ class Bench:
 
 @cocotb.test()
 async def ecc_ram_all(dut):
-    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
     bench = Bench(dut)
     rng = random.Random(31 + bench.words + bench.width)
     assert len(dut.inj_mask_i) == bench.code_w, f"code width {len(dut.inj_mask_i)}"

@@ -53,7 +53,7 @@ async def run_traffic(dut, rng, cycles, push_rate, pop_rate, model, stats):
 
 @cocotb.test()
 async def fifo_random(dut):
-    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
     depth = int(dut.DEPTH.value)
     rng = random.Random(17 + depth)
     await reset(dut)
@@ -68,7 +68,7 @@ async def fifo_random(dut):
 
 @cocotb.test()
 async def fifo_fill_drain(dut):
-    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
     depth = int(dut.DEPTH.value)
     await reset(dut)
     # fill to full, one refused push, then drain

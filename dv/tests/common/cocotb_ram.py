@@ -24,7 +24,7 @@ def check_read(dut, expected, stats):
 
 @cocotb.test()
 async def ram_1p_random(dut):
-    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
     words = int(dut.WORDS.value)
     width = len(dut.wdata_i)
     rng = random.Random(23 + words + width)
@@ -60,7 +60,7 @@ async def ram_1p_random(dut):
 
 @cocotb.test()
 async def ram_1r1w_random(dut):
-    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
     words = int(dut.WORDS.value)
     width = len(dut.wdata_i)
     rng = random.Random(29 + words + width)

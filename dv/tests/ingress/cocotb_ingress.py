@@ -267,7 +267,7 @@ def bernoulli_offers(p, ahead=None):
 
 
 async def setup(dut, seed):
-    Clock(dut.clk_i, 2, unit="ns").start()
+    Clock(dut.clk_i, 2, unit="ns").start(start_high=False)
     env = Env(dut, seed)
     await env.start()
     return env

@@ -39,7 +39,7 @@ async def knockout_against_round_robin(dut):
     outputs = len(dut.win_valid_o)
     index_w = (inputs - 1).bit_length()
     rng = random.Random(21)
-    Clock(dut.clk_i, 2, unit="ns").start()
+    Clock(dut.clk_i, 2, unit="ns").start(start_high=False)
     dut.rst_ni.value = 0
     dut.request_i.value = 0
     dut.limit_i.value = 0

@@ -172,11 +172,12 @@ class Bench:
             got = int(dut.tbl_rsp_data_o.value)
             assert got == want, f"table read {got:#x}, expected {want:#x}"
         out_valid = int(dut.out_valid_o.value)
-        copies = int(dut.out_copy_o.value)
+        # lanes that are not valid may hold unknown bits, so only taken lanes are converted
+        copies = str(dut.out_copy_o.value)
         taken = 0
         for lane in range(2):
             if (out_valid >> lane) & 1 and (ready_out >> lane) & 1:
-                copy = unpack_copy((copies >> (COPY_W * lane)) & ((1 << COPY_W) - 1))
+                copy = unpack_copy(int(copies[len(copies) - COPY_W * (lane + 1):len(copies) - COPY_W * lane], 2))
                 assert self.expected, f"unexpected copy {copy}"
                 want = self.expected.popleft()
                 assert copy == want, f"copy {copy}, expected {want}"
@@ -237,7 +238,7 @@ class Bench:
 
 
 async def start(dut, seed):
-    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
     bench = Bench(dut, seed)
     await bench.reset()
     return bench

@@ -131,7 +131,7 @@ class Env:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
         assert len(dut.cfg_core_enable_o) == self.cores
         assert len(dut.cfg_sub_mask_o) == self.endpoints
         self.idle_inputs()

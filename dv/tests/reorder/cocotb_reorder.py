@@ -104,7 +104,7 @@ class Tb:
         self.sink = AxiStreamSink(DeliveryBus(dut, "m_axis"), dut.clk_i, dut.rst_ni, reset_active_level=False)
         self.stall_plan = None
         self.sink.set_pause_generator(self.pause_source())
-        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
 
         # traffic knobs
         self.packet_rate = 0.0

@@ -284,7 +284,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
         await self.reset()
 
     async def reset(self, cycles=4):

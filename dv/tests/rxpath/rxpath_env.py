@@ -178,7 +178,7 @@ class RxPathEnv:
 
     async def start(self):
         import cocotb
-        cocotb.start_soon(Clock(self.dut.clk_i, PERIOD_PS, unit="ps").start())
+        cocotb.start_soon(Clock(self.dut.clk_i, PERIOD_PS, unit="ps").start(start_high=False))
         self.drive_settings()
         self.drive_idle()
         self.dut.walk_i.value = 0

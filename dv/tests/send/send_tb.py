@@ -122,7 +122,7 @@ class SendTb:
     # setup
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, 1, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk_i, 1, unit="ns").start(start_high=False))
         self.idle_inputs()
         dut.rst_ni.value = 0
         await RisingEdge(dut.clk_i)

@@ -106,7 +106,7 @@ class WheelModel:
 
 
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk_i, 1, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk_i, 1, unit="ns").start(start_high=False))
     dut.rst_ni.value = 0
     dut.enable_i.value = 0
     dut.ins_valid_i.value = 0
