@@ -210,11 +210,11 @@ test_r1_multicast_full_rate        fails,     link of a at 0.83 flits per cycle,
                                    expected
 test_throughput                    pass       measurement only
 test_slow_ticks_far_ahead          pass       ``THR_LONG=1``
-test_goodput_lossy                 fails      ``THR_LONG=1``, ingress assertion, see below
-test_nak_recovery_light            fails      stops at cycle 2,540 on a tick tracker assertion, see below
-test_nak_recovery_control          fails      as test_nak_recovery_light
-test_nak_recovery_new_data         fails      as test_nak_recovery_light
-test_timeout_recovery              fails      as test_nak_recovery_light
+test_goodput_lossy                 not run    ``THR_LONG=1``, not run since the ingress change, see below
+test_nak_recovery_light            pass       worst 20 cycles
+test_nak_recovery_control          pass       worst 19 cycles
+test_nak_recovery_new_data         pass       worst 27 cycles
+test_timeout_recovery              pass       worst 31 cycles
 ================================== ========== =========================================================
 
 Earlier receive-side versions released the first tick of a run (the first tick number plus
@@ -238,22 +238,17 @@ cycle. At the end of each window at least 169 retransmit slots were free and the
 credits were within two of their maximum, so neither the slots nor the link limit these
 rates. The limit lies before the send contexts.
 
-On the current design the recovery tests do not reach their measurements. The simulation
-stops at about cycle 2,540 of the first test when the ``inflight_bound`` assertion of the
-tick tracker fails; ``test_top_random_init``, which drops no packet, stops in the same way at
-about cycle 2,620. The design at commit b4d671f, where the receive path was retimed, stops
-there too. On the design before it (commit 861b776) all four recovery tests pass, with these
-figures from ``test_top_recovery`` (``make test``), in cycles:
+The recovery tests give these figures (``test_top_recovery``, ``make test``), in cycles:
 
 ================================== ==== ===== ===== ========= ==========================
 Measurement                        Reps Worst Mean  Limit     Conditions met
 ================================== ==== ===== ===== ========= ==========================
-NAK, light traffic                 8    21    18.8  32
-NAK, tick-closes and SACKs         12   19    18.8  32        tick pulse near the NAK in
+NAK, light traffic                 8    20    18.5  32
+NAK, tick-closes and SACKs         12   19    18.5  32        tick pulse near the NAK in
                                                               all 12
-NAK, new data waiting              8    27    22.9  32        tick pulse near the NAK in
+NAK, new data waiting              8    27    22.8  32        tick pulse near the NAK in
                                                               all 8
-Timeout, lost final packet         8    29    26.5  64 + 8    acknowledgment 13 to 83
+Timeout, lost final packet         8    31    27.5  64 + 8    acknowledgment 13 to 83
                                                               cycles after the first
                                                               transmission
 ================================== ==== ===== ===== ========= ==========================
@@ -266,17 +261,17 @@ traffic.
 Known issues
 ------------
 
-* ``test_goodput_lossy`` stops about 52,000 cycles into its measurement window when the
-  ``pending_room`` assertion of the ingress of b fails. Every core of b offers unicast traffic
-  to a without pause over a link with a round trip of 540 cycles and corruption, so the
-  ingress is held back for long stretches. No goodput figure has been measured.
+* ``test_goodput_lossy`` stopped about 52,000 cycles into its measurement window when the
+  ``pending_room`` assertion of the ingress of b failed, because tick markers piled up while
+  the ingress was held back. The ingress now merges markers of ticks without events and holds
+  its ports while seven are owed; the test has not been run since, so no goodput figure has
+  been measured.
 * ``test_r1_multicast_full_rate`` fails and is marked as an expected failure. About one copy
   per cycle reaches the packets instead of two, so the link of a is not saturated.
 * The full-size build takes several minutes on a shared machine, so the top-level tests take
   longer than four minutes in all when that build is not cached.
 * Packet closing by age (64 cycles) and by the 64-open limit is not checked from the wire.
-* On the design at commit 861b776, early versions of the recovery tests, which compared the
-  counters, read ``STAT[0]`` 1 to 69 below the number of events accepted at the ports,
+* Early versions of the recovery tests, which compared the counters, read ``STAT[0]`` 1 to 69 below the number of events accepted at the ports,
   although every event was delivered. The shortfall was largest with offers of 0.3 per
   cycle or more on every port for several thousand cycles. No test covers it now.
 * The policer is tested only in the reference model. The top-level tests run with it disabled.
@@ -286,5 +281,5 @@ Known issues
 * A NAK is not checked against acknowledgments already sent, because a NAK may be queued
   behind a newer piggybacked acknowledgment.
 * At a reset the network model drops every packet still held to or from the instance. The
-  specification does not say whether a control packet with another epoch is dropped, so a
-  stale SACK after a reset could free a slot of the new run.
+  specification now says that a control packet with another epoch is dropped; the parser
+  does not do this yet, so a stale SACK after a reset could free a slot of the new run.
