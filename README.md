@@ -94,9 +94,8 @@ end between two instances over a lossless network model:
 | Assembler copies per cycle, two / six / 24 streams, rows every other cycle | 1.75 | 1.779 / 1.766 / 1.190 | `make test` (assembler) |
 | Transmit link use with data waiting, unit | 1 flit per cycle | 597 flits in 597 cycles | `make test` (tx) |
 | Reorder buffer events per cycle in / out | 2 | 2.000 / 1.984 | `make test` (reorder) |
-| NAK: last flit on the link to retransmission queued (receive 4 + send 6 cycles) | part of 32 | 10 cycles | `make test` (rx, send) |
-| Retransmission queued to header on the link, worst case in the unit test | part of 32 | 22 cycles | `make test` (tx) |
-| Timer deadline to retransmission queued | part of 64 | 11 to 13 cycles | `make test` (send) |
+| NAK recovery, two instances: NAK in to retransmission out, worst of 28 | 32 cycles | 27 cycles | `make test` (top, recovery) |
+| Timeout recovery, two instances: expiry to retransmission out, worst of 8 | 64 cycles | 31 cycles | `make test` (top, recovery) |
 | Two instances, unicast both ways, link flits per cycle | 1 | see doc/verification.rst | `make test` (top) |
 | Goodput, 540-cycle round trip, 1 flit in 1,000 corrupted | 1.4 events per cycle | not measured | `make test-long` |
 | Setup slack at 2,778 ps, full / layout size, slow corner | 0 ps or more | -0.2 ps (4 endpoints) / -30 ps (10 endpoints) | `make synth` |
@@ -116,8 +115,12 @@ end between two instances over a lossless network model:
   a register), measured by `make synth` (doc/synthesis.rst).
 - Place and route, equivalence of the routed netlist and the gate-level
   test have not been run on the current RTL.
-- Goodput, NAK recovery and timeout recovery are measured per unit only;
-  the two-instance measurements under loss have not been completed.
+- Goodput under loss has not been measured: the long test stopped on an
+  ingress assertion that the marker merge now addresses, and it has not
+  been run since (`make test-long`).
+- `STAT[0]` (events accepted) was seen to read up to 69 below the events
+  accepted at the ports under heavy offers, although every event was
+  delivered (top-level recovery tests, early version; no test covers it).
 - Assembler: with copies of each event to 24 streams the eight-row write
   queue overruns and 1.19 copies per cycle reach the packets
   (`link_rate_many_streams`, expected failure).
@@ -131,6 +134,11 @@ end between two instances over a lossless network model:
   injection is tied to zero there.
 - Control packets with a stale epoch are not yet dropped by the parser, as
   the specification now requires.
+- The unit testbenches now start their clocks low, so that the team
+  simulator sees no clock edge before reset; `make test-team` passed in 3
+  of 13 test folders before that change and has not been re-run since
+  (tools/README.rst). The transmit and top-level testbenches still need
+  changes for it.
 - A tick-close read for the tick-close builder can wait behind a stream of
   closes; the protocol model found no bound on that wait (found by the
   model, no test).
