@@ -142,6 +142,13 @@ test_nak_recovery_new_data         As test_nak_recovery_control, with every   NA
 test_timeout_recovery              ``BASE_TIMEOUT`` 400; three full packets   Timeout recovery
                                    on a fresh stream, the last one dropped;   target
                                    once per core of a
+test_tick_close_behind_closes      Bursts of 4 to 100 events per core of a    Protocol model
+                                   to both endpoints, tick pulse 8 to 60      rule, tick-close
+                                   cycles into the burst; eight times         reads behind closes
+test_stale_tick_close              Control packets from b to a dropped for    Protocol model
+                                   60 ticks from tick 65,530 through the      rule, newest
+                                   wrap, tick periods 64 and 500 cycles,      tick-close re-sent
+                                   ``TC_RESEND`` 200, then recovery
 ================================== ========================================== ==================
 
 The network model and the reference model have tests of their own in the network test
@@ -187,6 +194,48 @@ this slot, 72 cycles.
 The recovery tests check delivery through the scoreboard at the end of each test. They do
 not compare the statistics counters.
 
+Protocol model cases
+~~~~~~~~~~~~~~~~~~~~
+
+The two model-case tests form ``test_top_model_cases`` in ``make test`` and write their tables
+to ``build/results/tick_close_latency.txt`` and ``build/results/stale_tick_close.txt``. They turn
+the two tick-close rules that the protocol model settled into directed cases, and they time
+tick-close headers at the link ports in the same way as the recovery tests. The ended tick of
+an instance at an edge is the number of its last tick pulse before that edge, minus one.
+
+``test_tick_close_behind_closes`` offers a burst from every core of a to both endpoints, so
+that every send stream of a has an open packet and the ingress queue fills, and moves the tick
+pulse into the burst. The figure is the number of cycles from the pulse to the header of the
+first tick-close for the ended tick to each endpoint. The bound is the sum of these terms:
+
+==================== ================================================================ ======
+Term                 Reason                                                           Layout
+==================== ================================================================ ======
+Copies ahead         The marker follows at most the 64 queue entries and one event    72
+                     per port register, each copied once per subscribed endpoint,
+                     two copies per cycle.
+Closes ahead         Every open packet closes (one per stream), and the copies ahead  27
+                     fill at most one packet per 14 of them, one close per cycle.
+Next-sequence reads  One read per local core and subscribed endpoint.                 16
+Flits ahead          A data packet of 8 flits in progress and the tick-close to the   10
+                     other endpoint.
+Pipeline allowance   Register stages between the units and control packets ahead,     16
+                     which the specification does not fix.
+Total                                                                                 141
+==================== ================================================================ ======
+
+``test_stale_tick_close`` sets ``TC_RESEND`` of both instances to 200 and ``BASE_TIMEOUT`` of a
+to 30,000, so that no retransmission holds a tick-close back. The network model drops every
+control packet from b to a while 60 ticks pass, in rounds of eight ticks 64 cycles apart and
+two ticks 500 cycles apart, from tick 65,530 through the wrap. In each tick two cores of a
+offer three events each to b. No acknowledgment from b reaches a, and no tick-close from b
+reaches a. Every tick-close on the wire, first or re-sent, must name a tick no older than any
+tick-close sent before it to the same endpoint, no newer than the newest ended tick, and no
+older than the tick that had ended 141 cycles before it (the bound above). In every 500-cycle
+tick each instance must re-send a tick-close to the other. The control link then recovers, a
+offers four more events per core to b, and the scoreboard and the counters must show every
+event delivered exactly once.
+
 Results
 -------
 
@@ -215,6 +264,9 @@ test_nak_recovery_light            pass       worst 20 cycles
 test_nak_recovery_control          pass       worst 19 cycles
 test_nak_recovery_new_data         pass       worst 27 cycles
 test_timeout_recovery              pass       worst 31 cycles
+test_tick_close_behind_closes      fails,     worst 187 cycles against a bound of 141, see below
+                                   expected
+test_stale_tick_close              pass       no stale tick-close, 24 re-sends each way
 ================================== ========== =========================================================
 
 Earlier receive-side versions released the first tick of a run (the first tick number plus
@@ -258,6 +310,30 @@ and the retransmission. Between the NAK and the retransmission up to four contro
 and up to seven data packets left a; a tick-close did so in one repetition, with light
 traffic.
 
+Tick-close latency from ``test_tick_close_behind_closes`` (``make test``), in cycles from the
+tick pulse to the first tick-close header out of a. Packets of the tick counts the data packets
+from a with the ended tick as emit tick, and after pulse those of them whose header left a
+after the pulse.
+
+========== ===== ===== ===== ========== ===========
+Burst/core Lead  To a  To b  Packets of After pulse
+                             the tick
+========== ===== ===== ===== ========== ===========
+4          8     93    104   12         12
+4          30    84    92    18         10
+13         8     94    105   12         12
+13         30    175   181   58         26
+40         10    104   113   25         9
+40         40    170   179   116        28
+100        20    145   155   98         18
+100        60    173   187   228        32
+========== ===== ===== ===== ========== ===========
+
+In ``test_stale_tick_close`` (``make test``) the control link from b to a was cut for 9,572
+cycles and 289 control packets were dropped. Each instance sent 60 tick-closes to the other for
+the first time and re-sent 24, for ticks 65,530 to 53, and no tick-close left later than the
+end of a newer tick.
+
 Known issues
 ------------
 
@@ -268,6 +344,11 @@ Known issues
   been measured.
 * ``test_r1_multicast_full_rate`` fails and is marked as an expected failure. About one copy
   per cycle reaches the packets instead of two, so the link of a is not saturated.
+* ``test_tick_close_behind_closes`` fails and is marked as an expected failure. With the
+  tick pulse 30 to 60 cycles into a burst, the first tick-close leaves a up to 187 cycles after
+  the pulse, against a bound of 141.
+* ``test_stale_tick_close`` starts the tick numbers near the wrap but runs 60 ticks, so a
+  re-sent tick-close that lags by half the tick space is not reached.
 * The full-size build takes several minutes on a shared machine, so the top-level tests take
   longer than four minutes in all when that build is not cached.
 * Packet closing by age (64 cycles) and by the 64-open limit is not checked from the wire.
