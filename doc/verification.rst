@@ -255,8 +255,7 @@ test_tick_wrap                     pass       ticks from 65,530 through zero
 test_top_random_init               pass
 test_reset_mid_traffic             pass
 test_r2_tick_with_64_open_packets  pass       full size
-test_r1_multicast_full_rate        fails,     link of a at 0.83 flits per cycle, 1.05 copies per cycle
-                                   expected
+test_r1_multicast_full_rate        pass       link of a at 0.975 flits per cycle, 1.393 copies per cycle
 test_throughput                    pass       measurement only
 test_slow_ticks_far_ahead          pass       ``THR_LONG=1``
 test_goodput_lossy                 not run    ``THR_LONG=1``, not run since the ingress change, see below
@@ -276,19 +275,20 @@ now reports a tick closed only after accepted packets have streamed their events
 that showed the loss pass.
 
 Measured rates at the layout size, from ``test_r1_multicast_full_rate`` and
-``test_throughput`` (``make test``), over 2,400 cycles after 600 cycles of warm-up:
+``test_throughput`` (``make test``), over 2,400 cycles after 600 cycles of warm-up, with
+1,200 offers per port:
 
 ================================== ================ ================ ==============
 Traffic                            Link flits/cycle Events in/cycle  Copies/cycle
 ================================== ================ ================ ==============
-Multicast to both, all cores of a  0.828            0.526            1.052
-Unicast both ways, all cores       0.488 and 0.491  0.629 each       0.629 each
+Multicast to both, all cores of a  0.975            0.697            1.393
+Unicast both ways, all cores       0.972 each       1.743 each       1.743 each
 ================================== ================ ================ ==============
 
 The link bound is 1 flit per cycle and the ingress to assembler budget is 1.75 events per
-cycle. At the end of each window at least 169 retransmit slots were free and the transmit
-credits were within two of their maximum, so neither the slots nor the link limit these
-rates. The limit lies before the send contexts.
+cycle. With multicast to both endpoints, 16 streams are open and packets close by age (64
+cycles) before they are full, so headers take a larger share of the link and fewer copies
+fit.
 
 The recovery tests give these figures (``test_top_recovery``, ``make test``), in cycles:
 
@@ -342,8 +342,6 @@ Known issues
   the ingress was held back. The ingress now merges markers of ticks without events and holds
   its ports while seven are owed; the test has not been run since, so no goodput figure has
   been measured.
-* ``test_r1_multicast_full_rate`` fails and is marked as an expected failure. About one copy
-  per cycle reaches the packets instead of two, so the link of a is not saturated.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. With the
   tick pulse 30 to 60 cycles into a burst, the first tick-close leaves a up to 187 cycles after
   the pulse, against a bound of 141.

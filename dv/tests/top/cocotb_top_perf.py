@@ -84,8 +84,7 @@ def record(text, name="throughput.txt"):
     print(text)
 
 
-# known issue: about one copy per cycle reaches the packets and the link of a stays near 0.83
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_r1_multicast_full_rate(dut):
     env = await bring_up(dut, seed=31, layout=LAYOUT, period=600)
     for port in range(env.sizes.cores):

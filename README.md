@@ -96,7 +96,8 @@ end between two instances over a lossless network model:
 | Reorder buffer events per cycle in / out | 2 | 2.000 / 1.984 | `make test` (reorder) |
 | NAK recovery, two instances: NAK in to retransmission out, worst of 28 | 32 cycles | 27 cycles | `make test` (top, recovery) |
 | Timeout recovery, two instances: expiry to retransmission out, worst of 8 | 64 cycles | 31 cycles | `make test` (top, recovery) |
-| Two instances, unicast both ways, link flits per cycle | 1 | see doc/verification.rst | `make test` (top) |
+| Two instances, unicast both ways from every core: link flits / events accepted per cycle | 1 / 1.75 | 0.972 / 1.743 | `make test` (top, perf) |
+| Two instances, multicast to both from every core: link flits per cycle | saturated (0.9 or more) | 0.975 | `make test` (top, perf) |
 | Goodput, 540-cycle round trip, 1 flit in 1,000 corrupted | 1.4 events per cycle | not measured | `make test-long` |
 | Setup slack at 2,778 ps, full / layout size, slow corner | 0 ps or more | -0.2 ps (4 endpoints) / -30 ps (10 endpoints) | `make synth` |
 | Mutants killed, equivalent or waived | 30 of 30 | see doc/mutants.rst | `make mutants` |
@@ -124,9 +125,12 @@ end between two instances over a lossless network model:
 - Assembler: with copies of each event to 24 streams the eight-row write
   queue overruns and 1.19 copies per cycle reach the packets
   (`link_rate_many_streams`, expected failure).
-- Multicast to two endpoints from every core: the link of the sender is not
-  saturated, because packets close by age with 16 streams open
-  (`test_r1_multicast_full_rate`, expected failure).
+- Multicast to two endpoints from every core carries 1.39 copies per cycle,
+  because with 16 streams open packets close by age (64 cycles) before
+  they are full; the link is saturated (`test_r1_multicast_full_rate`).
+- The tick-close after a tick pulse can wait behind a burst of closes:
+  worst 187 cycles against a stated bound of 141
+  (`test_tick_close_behind_closes`, expected failure).
 - The retransmit-buffer write port takes a row only in write cycles; also
   writing in idle read cycles was tried and broke a send-context test, so
   it was not kept.
@@ -139,9 +143,6 @@ end between two instances over a lossless network model:
   of 13 test folders before that change and has not been re-run since
   (tools/README.rst). The transmit and top-level testbenches still need
   changes for it.
-- A tick-close read for the tick-close builder can wait behind a stream of
-  closes; the protocol model found no bound on that wait (found by the
-  model, no test).
 - While seven tick-closes are owed at the ingress (a backlog of about
   seven ticks), the event ports are held not ready.
 - The ingress keeps separate round robins for even and odd cycles, so under
