@@ -334,6 +334,35 @@ cycles and 289 control packets were dropped. Each instance sent 60 tick-closes t
 the first time and re-sent 24, for ticks 65,530 to 53, and no tick-close left later than the
 end of a newer tick.
 
+Planned tests
+-------------
+
+These tests belong to features that are specified but not built. They
+are written when the features land.
+
+============================== ==============================================================
+Case                           Test
+============================== ==============================================================
+Second reset of a peer (S1)    Reset a twice with a new reset id each time, with packets of
+                               one stream accepted by b in between; b must restart the pair
+                               on the second request and deliver the new packets
+Resync crossings (R8)          Crossing, lost and repeated resync requests, with both sides
+                               reset and with one side reset; the pair ends on one epoch
+Stream failure (R9)            Force a stream to the retry limit; the peer's next tick
+                               releases with the error flag without waiting for the tick
+                               timeout, and other cores' events are delivered
+Late stream-skip (S6)          A stream-skip that arrives after new packets of its stream;
+                               the receiver must not move back, and nothing is lost or
+                               delivered twice
+RNR pauses (R10)               Hold the receiver back by delivery backpressure until packets
+                               are refused; no stream fails and no expiry counts as a retry
+Peer timeout                   Stop a peer's tick-closes; the tick releases with the error
+                               flag after the tick timeout, and the failure is logged
+Goodput under loss             ``test_goodput_lossy`` (``make test-long``), 1.4 events per
+                               cycle delivered with a 540-cycle round trip and one flit in
+                               1,000 corrupted
+============================== ==============================================================
+
 Known issues
 ------------
 
@@ -362,3 +391,6 @@ Known issues
 * At a reset the network model drops every packet still held to or from the instance. The
   specification now says that a control packet with another epoch is dropped; the parser
   does not do this yet, so a stale SACK after a reset could free a slot of the new run.
+* The packet codec is written twice, in the top-level model and in the receive-path model,
+  because each was written independently from the specification; they are to be merged into
+  one module.
