@@ -43,7 +43,7 @@ run that covers it.
      - Everything the receive side asks the transmit side to send is state
        (due bits per context, flags per peer), scanned by the control
        generator.
-     - dv/tests/rx: rx_sack_coalescing, rx_nak_once_per_gap (due bits built by the scanner); the two-instance load test is not written yet
+     - dv/tests/rx: rx_sack_coalescing, rx_nak_once_per_gap (due bits built by the scanner); dv/tests/top: test_throughput (full load both ways under the cycle watchdog), test_minimum_credits
    * - R4
      - A NAK waits behind tick-close work in the control input, and control
        packets pass a waiting retransmission at every boundary, so recovery
@@ -52,7 +52,7 @@ run that covers it.
      - The control input drains one flit per cycle and tick-closes go to a
        pending record per peer; while a retransmission waits, at most one
        one-flit control packet goes first and tick-closes wait.
-     - dv/tests/tx: ctrl_priority, retx_worst_case; dv/tests/send: nak_latency; dv/tests/rx: NAK 4 cycles from last flit to ack_o
+     - dv/tests/top: test_nak_recovery_control and test_nak_recovery_new_data (worst 27 cycles); dv/tests/tx: ctrl_priority, retx_worst_case; dv/tests/send: nak_latency
    * - R5
      - A reserve that admits only packets with an event for the next bin
        refuses for ever the packet that gates the release when it carries
@@ -84,21 +84,21 @@ run that covers it.
      - Three-way handshake; the side that kept state picks the new epoch;
        the reset side sends and accepts no data until done; repeats are
        answered without a restart.
-     - not built yet
+     - not built yet; the test is planned in the verification chapter
    * - R9
      - A failed stream is never reported to its receiver, so every later
        tick waits for the tick timeout and healthy cores are failed too.
      - hang
      - Stream-skip packet on failure and on software clear, re-sent until
        acknowledged.
-     - not built yet
+     - not built yet; the test is planned in the verification chapter
    * - R10
      - A packet refused because an event lies beyond the window raises no
        RNR, so its refusals count as retries and a healthy stream fails.
      - false stream failure
      - Every refused packet raises RNR to its sender; expiries while paused
        do not count.
-     - not built yet
+     - not built yet; the test is planned in the verification chapter
    * - R11
      - A concentrator check at its own boundary with fresh offers matches
        the binomial figure by construction.
@@ -125,7 +125,7 @@ run that covers it.
      - Every resync request carries a reset id that software sets afresh
        with the epoch after each reset; a request with a new reset id
        restarts the pair.
-     - not built yet
+     - not built yet; the test is planned in the verification chapter
    * - S2
      - A slot acknowledged while it waits in the retransmit queue is freed
        and reopened for another stream; the old queue entry then sends the
@@ -165,4 +165,4 @@ run that covers it.
      - New data on the stream waits until the stream-skip is acknowledged,
        and a receiver applies a stream-skip only if it moves the expected
        sequence forward.
-     - not built yet
+     - not built yet; the test is planned in the verification chapter
