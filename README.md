@@ -115,7 +115,10 @@ end between two instances over a lossless network model:
   -30 ps at layout size (control header driven to `link_tx_flit_o` without
   a register), measured by `make synth` (doc/synthesis.rst).
 - Place and route, equivalence of the routed netlist and the gate-level
-  test have not been run on the current RTL.
+  test have not been run on the current RTL. The layout-size build is
+  about 459,000 cells, far over the 40,000 cells that are laid out whole,
+  so the release layout must go unit by unit or at reduced sizes; which
+  one is not decided yet.
 - Goodput under loss has not been measured: the long test stopped on an
   ingress assertion that the marker merge now addresses, and it has not
   been run since (`make test-long`).
@@ -134,6 +137,15 @@ end between two instances over a lossless network model:
 - The retransmit-buffer write port takes a row only in write cycles; also
   writing in idle read cycles was tried and broke a send-context test, so
   it was not kept.
+- Reorder buffer: if senders ignore RNR and offer more than it drains, it
+  fills with later ticks admitted from the reserve and stops
+  (`overload_without_rnr`, expected failure); RNR pauses are not built on
+  the send side. An uncorrectable error in its link memory is logged but
+  not repaired.
+- Assembler eviction (a new stream with 64 packets open) is not reached at
+  these sizes, because the oldest packet always closes by age first.
+- The packet codec of the tests is written twice (top-level and
+  receive-path models) and is to be merged.
 - The ECC error paths of the send side are not tested, because error
   injection is tied to zero there.
 - Control packets with a stale epoch are not yet dropped by the parser, as
