@@ -258,7 +258,7 @@ test_r2_tick_with_64_open_packets  pass       full size
 test_r1_multicast_full_rate        pass       link of a at 0.975 flits per cycle, 1.393 copies per cycle
 test_throughput                    pass       measurement only
 test_slow_ticks_far_ahead          pass       ``THR_LONG=1``
-test_goodput_lossy                 not run    ``THR_LONG=1``, not run since the ingress change, see below
+test_goodput_lossy                 fails      ``THR_LONG=1``, 0.333 and 0.401 events per cycle delivered, no drain
 test_nak_recovery_light            pass       worst 20 cycles
 test_nak_recovery_control          pass       worst 19 cycles
 test_nak_recovery_new_data         pass       worst 27 cycles
@@ -366,11 +366,12 @@ Goodput under loss             ``test_goodput_lossy`` (``make test-long``), 1.4 
 Known issues
 ------------
 
-* ``test_goodput_lossy`` stopped about 52,000 cycles into its measurement window when the
-  ``pending_room`` assertion of the ingress of b failed, because tick markers piled up while
-  the ingress was held back. The ingress now merges markers of ticks without events and holds
-  its ports while seven are owed; the test has not been run since, so no goodput figure has
-  been measured.
+* ``test_goodput_lossy`` first stopped on the ``pending_room`` assertion of the ingress,
+  because tick markers piled up while the ingress was held back; the ingress now merges
+  markers of ticks without events. The test then runs its 100,000-cycle window, in which a
+  delivers 0.333 and b 0.401 events per cycle against the target of 1.4 (``make test-long``),
+  and afterwards the offers are not all taken within 50,000 cycles, which points to a stall
+  under loss. The cause has not been analysed.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. With the
   tick pulse 30 to 60 cycles into a burst, the first tick-close leaves a up to 187 cycles after
   the pulse, against a bound of 141.

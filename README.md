@@ -98,7 +98,7 @@ end between two instances over a lossless network model:
 | Timeout recovery, two instances: expiry to retransmission out, worst of 8 | 64 cycles | 31 cycles | `make test` (top, recovery) |
 | Two instances, unicast both ways from every core: link flits / events accepted per cycle | 1 / 1.75 | 0.972 / 1.743 | `make test` (top, perf) |
 | Two instances, multicast to both from every core: link flits per cycle | saturated (0.9 or more) | 0.975 | `make test` (top, perf) |
-| Goodput, 540-cycle round trip, 1 flit in 1,000 corrupted | 1.4 events per cycle | not measured | `make test-long` |
+| Goodput, 540-cycle round trip, 1 flit in 1,000 corrupted, delivered at a / b | 1.4 events per cycle | 0.333 / 0.401, then no drain | `make test-long` |
 | Setup slack at 2,778 ps, full / layout size, slow corner | 0 ps or more | -0.2 ps (4 endpoints) / -30 ps (10 endpoints) | `make synth` |
 | Mutants killed, equivalent or waived | 30 of 30 | see doc/mutants.rst | `make mutants` |
 | Protocol model states, window / tick-close / pipelines | no error | 1,448,744 / 3,707,844 / 269,331, no error | `make model` |
@@ -119,9 +119,12 @@ end between two instances over a lossless network model:
   about 459,000 cells, far over the 40,000 cells that are laid out whole,
   so the release layout must go unit by unit or at reduced sizes; which
   one is not decided yet.
-- Goodput under loss has not been measured: the long test stopped on an
-  ingress assertion that the marker merge now addresses, and it has not
-  been run since (`make test-long`).
+- Goodput under loss misses its target by far: over 100,000 cycles with a
+  540-cycle round trip and corruption, 0.333 and 0.401 events per cycle
+  were delivered against 1.4, and afterwards the offers did not drain
+  within 50,000 cycles, which points to a stall under loss
+  (`test_goodput_lossy`, `make test-long`). The cause has not been
+  analysed yet.
 - `STAT[0]` (events accepted) was seen to read up to 69 below the events
   accepted at the ports under heavy offers, although every event was
   delivered (top-level recovery tests, early version; no test covers it).
