@@ -370,8 +370,12 @@ Known issues
   because tick markers piled up while the ingress was held back; the ingress now merges
   markers of ticks without events. The test then runs its 100,000-cycle window, in which a
   delivers 0.333 and b 0.401 events per cycle against the target of 1.4 (``make test-long``),
-  and afterwards the offers are not all taken within 50,000 cycles, which points to a stall
-  under loss. The cause has not been analysed.
+  and afterwards the offers are not all taken within 50,000 cycles. The same collapse occurs
+  without corruption. Probes in a copy of the testbench showed the link saturated from the
+  start, the retransmit slots all in use by about 14,000 cycles, the release tick of the peer
+  falling 21 to 31 ticks behind, the reorder buffer at its limit for later ticks and refusing
+  packets, and the refused packets sent again only on timer expiries whose timeout keeps
+  doubling. RNR is sent but not obeyed, because the send-side pause is not built.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. With the
   tick pulse 30 to 60 cycles into a burst, the first tick-close leaves a up to 187 cycles after
   the pulse, against a bound of 141.

@@ -122,9 +122,14 @@ end between two instances over a lossless network model:
 - Goodput under loss misses its target by far: over 100,000 cycles with a
   540-cycle round trip and corruption, 0.333 and 0.401 events per cycle
   were delivered against 1.4, and afterwards the offers did not drain
-  within 50,000 cycles, which points to a stall under loss
-  (`test_goodput_lossy`, `make test-long`). The cause has not been
-  analysed yet.
+  within 50,000 cycles (`test_goodput_lossy`, `make test-long`). The same
+  collapse happens without corruption. The sender queues more packets than
+  the link carries, tick-closes list that backlog, the peer's releases fall
+  behind until its reorder buffer refuses later-tick packets, and refused
+  packets are recovered only by a timer that keeps doubling, because RNR
+  pauses are not built and a refusal counts as a retry. The fixes are to
+  build the RNR pause with a timer restart at its end, to keep refusals
+  out of the backoff, and to bound the unsent backlog per peer.
 - `STAT[0]` (events accepted) was seen to read up to 69 below the events
   accepted at the ports under heavy offers, although every event was
   delivered (top-level recovery tests, early version; no test covers it).
