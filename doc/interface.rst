@@ -607,6 +607,7 @@ Offset     Name             Type Fields (reset value)
 0x088      TBL_DATA_HI      RW   31:0 endpoints 63 to 32 (0)
 0x08c      TBL_CMD          WO   0 write entry TBL_ADDR from TBL_DATA, 1 read it into TBL_DATA
 0x090      STREAM_CLEAR     WO   stream number of a failed stream to clear
+0x094      ECC_INJECT       RW   3:0 MEM, 4 TWO_BITS, 8 ARMED (0), see below
 0x100+16c  POLICE_CFG[c]    RW   0 ENABLE (0), 15:8 PEAK_DEPTH (1), 27:16 BURST (16)
 0x104+16c  POLICE_PEAK[c]   RW   15:0 PEAK_RATE (65,535)
 0x108+16c  POLICE_SUST[c]   RW   15:0 SUSTAINED_RATE (65,535)
@@ -640,23 +641,25 @@ one cycle later.
 
 Statistics counters (``STAT[i]``):
 
-=== ====================== === ====================== === ======================
+=== ====================== === ====================== === ==============================
 i   Counter                i   Counter                i   Counter
-=== ====================== === ====================== === ======================
-0   events accepted        13  rx type                26  timeouts
-1   events dropped         14  rx field               27  NAKs received
-2   copies                 15  rx destination         28  SACKs received
-3   empty bitmaps          16  rx source              29  NAKs sent
-4   packets closed         17  rx duplicate           30  SACKs sent
-5   data sent              18  rx epoch               31  tick-closes sent
-6   retransmissions        19  rx outside window      32  tick-closes received
-7   control sent           20  rx no room             33  ticks released
-8   flits sent             21  packets accepted       34  ticks with error
-9   packets received       22  events delivered       35  RNRs sent
-10  flits received         23  late events            36  RNRs received
-11  rx CRC                 24  ECC corrected          37  stream failures
-12  rx length              25  ECC uncorrectable
-=== ====================== === ====================== === ======================
+=== ====================== === ====================== === ==============================
+0   events accepted        15  rx destination         30  SACKs sent
+1   events dropped         16  rx source              31  tick-closes sent
+2   copies                 17  rx duplicate           32  tick-closes received
+3   empty bitmaps          18  rx epoch               33  ticks released
+4   packets closed         19  rx outside window      34  ticks with error
+5   data sent              20  rx no room             35  RNRs sent
+6   retransmissions        21  packets accepted       36  RNRs received
+7   control sent           22  events delivered       37  stream failures
+8   flits sent             23  late events            38  events dropped on failed streams
+9   packets received       24  ECC corrected          39  SKIPs sent
+10  flits received         25  ECC uncorrectable      40  SKIPs received
+11  rx CRC                 26  timeouts               41  pair restarts by resync
+12  rx length              27  NAKs received          42  packets from failed peers
+13  rx type                28  SACKs received         43  expiries while paused
+14  rx field               29  NAKs sent
+=== ====================== === ====================== === ==============================
 
 A counter read includes every increment up to two cycles before the end
 of the read's setup phase.

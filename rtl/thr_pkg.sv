@@ -251,7 +251,8 @@ package thr_pkg;
   typedef enum logic [1:0] {
     ACK_CUM  = 2'd0,
     ACK_SACK = 2'd1,
-    ACK_NAK  = 2'd2
+    ACK_NAK  = 2'd2,
+    ACK_SKIP = 2'd3
   } thr_ack_kind_e;
 
   // acknowledgment for a local send stream
@@ -283,6 +284,56 @@ package thr_pkg;
     logic              valid;
     logic [TICK_W-1:0] tick;
   } thr_tick_opt_t;
+
+  // receiver-not-ready from a peer, for the send side
+  typedef struct packed {
+    logic [EP_W-1:0]    peer;
+    logic [PAUSE_W-1:0] pause;
+  } thr_rnr_in_t;
+
+  // stream-skip request of a failed or cleared stream, for the control generator
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [SEQ_W-1:0]    seq;
+  } thr_skip_req_t;
+
+  // resync message, received from a peer or to be sent to it
+  typedef struct packed {
+    thr_pkt_type_e         ptype;
+    logic [EP_W-1:0]       peer;
+    logic [RESET_ID_W-1:0] reset_id;
+    logic [EPOCH_W-1:0]    epoch;
+    logic                  kept;
+  } thr_rs_msg_t;
+
+  // per-peer pair state from the resync unit
+  typedef struct packed {
+    logic               up;
+    logic [EPOCH_W-1:0] epoch;
+  } thr_pair_t;
+
+  // memories with error injection, in ECC_INJECT.MEM order
+  typedef enum logic [3:0] {
+    MEM_MCAST     = 4'd0,
+    MEM_RETX_DATA = 4'd1,
+    MEM_RETX_DESC = 4'd2,
+    MEM_SEND_CTX  = 4'd3,
+    MEM_WHEEL_HD  = 4'd4,
+    MEM_WHEEL_NX  = 4'd5,
+    MEM_RX_CTX    = 4'd6,
+    MEM_TICK_REQ  = 4'd7,
+    MEM_ROB_DATA  = 4'd8,
+    MEM_ROB_LINK  = 4'd9
+  } thr_mem_e;
+
+  parameter int unsigned NUM_MEMS = 10;
+
+  // armed error injection, applied to the next write of the chosen memory
+  typedef struct packed {
+    logic     armed;
+    thr_mem_e mem;
+    logic     two_bits;
+  } thr_inject_t;
 
   // reorder admission request for one data packet
   typedef struct packed {
@@ -390,10 +441,16 @@ package thr_pkg;
     STAT_TICK_ERRORS    = 6'd34,
     STAT_RNR_SENT       = 6'd35,
     STAT_RNR_RCVD       = 6'd36,
-    STAT_STREAM_FAILS   = 6'd37
+    STAT_STREAM_FAILS   = 6'd37,
+    STAT_FAIL_DROPS     = 6'd38,
+    STAT_SKIP_SENT      = 6'd39,
+    STAT_SKIP_RCVD      = 6'd40,
+    STAT_RESYNCS        = 6'd41,
+    STAT_RX_PEER_FAILED = 6'd42,
+    STAT_PAUSED_EXPIRY  = 6'd43
   } thr_stat_e;
 
-  parameter int unsigned NUM_STATS = 38;
+  parameter int unsigned NUM_STATS = 44;
 
   typedef logic [NUM_STATS-1:0][STAT_INC_W-1:0] thr_stat_inc_t;
 
