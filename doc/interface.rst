@@ -620,6 +620,36 @@ Writing TBL_CMD with both bits set is refused with PSLVERR. The table
 index is {core, neuron bits 13:7}. The endpoint masks and table words use
 only the bits of existing endpoints; the rest read as zero.
 
+Error injection
+~~~~~~~~~~~~~~~
+
+A write to ``ECC_INJECT`` arms a request that flips one data bit
+(``TWO_BITS`` = 0) or two data bits (``TWO_BITS`` = 1) of the next word
+written to the memory ``MEM``. ``ARMED`` reads as 1 until that write has
+happened and clears by itself. A write while ``ARMED`` is 1 is ignored, and
+a write with ``MEM`` above 9 is refused with PSLVERR. Bit 8 of the written
+value is ignored. A request stays armed until the memory is written or the
+block is reset.
+
+=== ========= ==================================================
+MEM Memory    Contents
+=== ========= ==================================================
+0   MCAST     Multicast table (both copies)
+1   RETX_DATA Retransmit buffer rows
+2   RETX_DESC Packet descriptors
+3   SEND_CTX  Send stream contexts
+4   WHEEL_HD  Timer wheel slot heads
+5   WHEEL_NX  Timer wheel stream links
+6   RX_CTX    Receive contexts
+7   TICK_REQ  Tick-close requirement rows
+8   ROB_DATA  Reorder buffer event rows
+9   ROB_LINK  Reorder buffer block links
+=== ========= ==================================================
+
+A single flip is corrected on every read of the word and counted in
+``STAT[24]``. A double flip is detected on every read and has the outcome
+given for that memory in its unit's chapter.
+
 Interrupt status bits:
 
 === ============ ==========================================================

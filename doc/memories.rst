@@ -244,7 +244,9 @@ wr_data_i   in     WIDTH             Write data
 err_cor_o   out    1                 The read word had a corrected error
 err_unc_o   out    1                 The read word had an uncorrectable error
 err_addr_o  out    $clog2(WORDS)     Address of the read word
-inj_mask_i  in     CODE_W            XORed into the code word of every write
+inj_arm_i   in     1                 An error injection request is armed
+inj_two_i   in     1                 Flip two bits instead of one
+inj_done_o  out    1                 Pulse, the armed request was applied
 =========== ====== ================= ==============================================
 
 A read in cycle *n* gives the corrected data on ``rd_data_o`` in cycle
@@ -253,9 +255,19 @@ A read in cycle *n* gives the corrected data on ``rd_data_o`` in cycle
 high when one slice was corrected and another was not. The decoders sit
 between the array output and ``rd_data_o`` with no register in between.
 
-``inj_mask_i`` is tied to zero in the product. Tests drive it to plant
-errors: a single set bit gives a corrected error on the next read of that
-word, and two set bits in one slice give an uncorrectable error.
+Error injection
+~~~~~~~~~~~~~~~
+
+While ``inj_arm_i`` is high, the first write flips data bit 0 of slice 0
+in its code word, or data bits 0 and 1 when ``inj_two_i`` is high.
+``inj_done_o`` pulses in the cycle after that write. A single flip gives
+a corrected error on every later read of the word until it is written
+again, and a double flip gives an uncorrectable error. Later writes are
+left alone until ``inj_arm_i`` has been low for at least one cycle,
+because the arm input usually stays high for a few cycles while the done
+pulse travels back to the registers. The init sweep is never hit. In the
+product the arm input comes from the ``ECC_INJECT`` register (Registers,
+Error injection, in the interface specification).
 
 After reset the wrapper runs an init sweep that writes the all-zero code
 word to addresses 0 to ``WORDS - 1``, one per cycle. ``init_done_o``
@@ -294,7 +306,9 @@ thr_ram_1r1w     As above with same-address read and write, at 64 x 32 (flops),
                  512 x 16 and 2048 x 144
 thr_ecc_ram      Sweep length, zero reads, every single-bit flip corrected and
                  counted, double flips detected, error address, back-to-back
-                 reads, reset in mid-traffic and a write right after the sweep,
-                 at 64 x 64 and 1024 x 39 single-port, 32 x 100 and 512 x 72
-                 two-port
+                 reads, armed injection of one and two bits on exactly one
+                 write with its done pulse, reset in mid-traffic and a write
+                 right after the sweep, at 64 x 64 and 1024 x 39 single-port,
+                 32 x 100 and 512 x 72 two-port. The testbench forces the
+                 internal flip mask to reach every code bit.
 ================ ==============================================================

@@ -75,6 +75,16 @@ module thr_top
 
   assign link_down_o = !init_done_q;
 
+  // error injection
+  thr_inject_t inject;
+  logic        mcast_inject_done;
+  logic        send_inject_done;
+  logic        rx_inject_done;
+  logic        rob_inject_done;
+  logic        inject_done;
+
+  assign inject_done = mcast_inject_done || send_inject_done || rx_inject_done || rob_inject_done;
+
   // tick
   logic [TICK_W-1:0] cur_tick;
   logic              tick_seen;
@@ -271,7 +281,9 @@ module thr_top
     .ecc_cor_o      (mcast_ecc_cor),
     .ecc_unc_o      (mcast_ecc_unc),
     .err_valid_o    (mcast_err_valid),
-    .err_rec_o      (mcast_err_rec)
+    .err_rec_o      (mcast_err_rec),
+    .inject_i       (inject),
+    .inject_done_o  (mcast_inject_done)
   );
 
   // packet assembler
@@ -349,7 +361,9 @@ module thr_top
     .ecc_cor_o      (send_ecc_cor),
     .ecc_unc_o      (send_ecc_unc),
     .err_valid_o    (send_err_valid),
-    .err_rec_o      (send_err_rec)
+    .err_rec_o      (send_err_rec),
+    .inject_i       (inject),
+    .inject_done_o  (send_inject_done)
   );
 
   // scheduler, framer and control packets
@@ -464,7 +478,9 @@ module thr_top
     .parser_err_valid_o(parser_err_valid),
     .parser_err_rec_o  (parser_err_rec),
     .rx_err_valid_o    (rx_err_valid),
-    .rx_err_rec_o      (rx_err_rec)
+    .rx_err_rec_o      (rx_err_rec),
+    .inject_i          (inject),
+    .inject_done_o     (rx_inject_done)
   );
 
   // event-time reorder buffer and delivery
@@ -501,7 +517,9 @@ module thr_top
     .ecc_cor_o      (rob_ecc_cor),
     .ecc_unc_o      (rob_ecc_unc),
     .err_valid_o    (rob_err_valid),
-    .err_rec_o      (rob_err_rec)
+    .err_rec_o      (rob_err_rec),
+    .inject_i       (inject),
+    .inject_done_o  (rob_inject_done)
   );
 
   // status
@@ -635,7 +653,9 @@ module thr_top
     .err_rec_i        (err_rec),
     .stat_inc_i       (stat_inc),
     .core_drop_valid_i(core_drop_valid),
-    .core_drop_cause_i(core_drop_cause)
+    .core_drop_cause_i(core_drop_cause),
+    .inject_o         (inject),
+    .inject_done_i    (inject_done)
   );
 
 endmodule

@@ -19,7 +19,9 @@ module thr_ecc_ram #(
     output logic                     err_cor_o,
     output logic                     err_unc_o,
     output logic [$clog2(WORDS)-1:0] err_addr_o,
-    input  logic [       CODE_W-1:0] inj_mask_i
+    input  logic                     inj_arm_i,
+    input  logic                     inj_two_i,
+    output logic                     inj_done_o
 );
 
   localparam int unsigned AddrWidth = unsigned'($clog2(WORDS));
@@ -40,6 +42,10 @@ module thr_ecc_ram #(
   logic [Slices-1:0] slice_unc;
   logic read_valid_q;
   logic [AddrWidth-1:0] read_addr_q;
+  logic inject;
+  logic inj_taken_q;
+  logic inj_done_q;
+  logic [CODE_W-1:0] flip_mask;
 
   // init sweep, one zero code word per cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -85,7 +91,25 @@ module thr_ecc_ram #(
     );
   end
 
-  assign ram_wdata = (init_active_q ? '0 : write_code) ^ inj_mask_i;
+  // error injection
+  // A request stays armed until the done pulse has travelled back to the registers, so the
+  // taken flag holds off a second flip until the arm input has dropped.
+  assign inject = write && inj_arm_i && !inj_taken_q;
+  assign flip_mask = inject ? (inj_two_i ? CODE_W'(3) : CODE_W'(1)) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_taken_q <= 1'b0;
+      inj_done_q  <= 1'b0;
+    end else begin
+      inj_taken_q <= inj_arm_i && (inj_taken_q || inject);
+      inj_done_q  <= inject;
+    end
+  end
+
+  assign inj_done_o = inj_done_q;
+
+  assign ram_wdata  = (init_active_q ? '0 : write_code) ^ flip_mask;
 
   // array
   if (TWO_PORT) begin : g_two_port
@@ -142,10 +166,13 @@ module thr_ecc_ram #(
   `THR_ASSERT(init_done_stays, init_done_o |=> init_done_o)
   `THR_ASSERT_KNOWN(rd_req_known, rd_req_i)
   `THR_ASSERT_KNOWN(wr_req_known, wr_req_i)
+  `THR_ASSERT_KNOWN(inj_arm_known, inj_arm_i)
+  `THR_ASSERT(one_flip_per_arm, inject |=> inj_done_o && !inject)
   `THR_ASSERT_KNOWN(read_data_known, read_valid_q ? rd_data_o : '0)
   `THR_COVER(corrected_seen, err_cor_o)
   `THR_COVER(uncorrectable_seen, err_unc_o)
   `THR_COVER(back_to_back_reads, read_valid_q && read)
+  `THR_COVER(injected, inj_done_o)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -34,7 +34,9 @@ module thr_mcast
     output logic               ecc_cor_o,
     output logic               ecc_unc_o,
     output logic               err_valid_o,
-    output thr_err_rec_t       err_rec_o
+    output thr_err_rec_t       err_rec_o,
+    input  thr_inject_t        inject_i,
+    output logic               inject_done_o
 );
 
   localparam int unsigned LookupBankDepth = 4;
@@ -121,6 +123,7 @@ module thr_mcast
   logic [1:0]                    ram_init_done;
   logic [1:0]                    ram_err_cor;
   logic [1:0]                    ram_err_unc;
+  logic [1:0]                    ram_inject_done;
   // verilator lint_off UNUSEDSIGNAL
   // each lane keeps its own lookup address
   logic [1:0][     MCAST_AW-1:0] ram_err_addr;
@@ -163,9 +166,14 @@ module thr_mcast
         .err_cor_o  (ram_err_cor[copy]),
         .err_unc_o  (ram_err_unc[copy]),
         .err_addr_o (ram_err_addr[copy]),
-        .inj_mask_i ('0)
+        .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_MCAST),
+        .inj_two_i  (inject_i.two_bits),
+        .inj_done_o (ram_inject_done[copy])
     );
   end
+
+  // both copies take the same write and flip the same bits
+  assign inject_done_o = |ram_inject_done;
 
   // lookup pipeline
   logic           [              1:0]                    lookup_valid_q;

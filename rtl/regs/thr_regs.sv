@@ -43,7 +43,11 @@ module thr_regs
     input thr_err_rec_t    [NUM_ERR_SRC-1:0] err_rec_i,
     input thr_stat_inc_t                     stat_inc_i,
     input logic            [  NUM_CORES-1:0] core_drop_valid_i,
-    input thr_drop_cause_e [  NUM_CORES-1:0] core_drop_cause_i
+    input thr_drop_cause_e [  NUM_CORES-1:0] core_drop_cause_i,
+
+    // error injection
+    output thr_inject_t inject_o,
+    input  logic        inject_done_i
 );
 
   localparam int unsigned MaskW = 2 * APB_DW;
@@ -89,6 +93,7 @@ module thr_regs
   localparam logic [APB_AW-1:0] AddrTblDataHi = 12'h088;
   localparam logic [APB_AW-1:0] AddrTblCmd = 12'h08c;
   localparam logic [APB_AW-1:0] AddrStreamClear = 12'h090;
+  localparam logic [APB_AW-1:0] AddrEccInject = 12'h094;
   localparam logic [APB_AW-1:0] AddrPoliceBase = 12'h100;
   localparam logic [APB_AW-1:0] AddrStatBase = 12'h400;
   localparam logic [APB_AW-1:0] AddrCoreDropBase = 12'h600;
@@ -160,6 +165,7 @@ module thr_regs
     REG_TBL_DATA_HI,
     REG_TBL_CMD,
     REG_STREAM_CLEAR,
+    REG_ECC_INJECT,
     REG_POLICE_CFG,
     REG_POLICE_PEAK,
     REG_POLICE_SUST,
@@ -228,6 +234,7 @@ module thr_regs
       AddrTblDataHi:   result.name = REG_TBL_DATA_HI;
       AddrTblCmd:      result.name = REG_TBL_CMD;
       AddrStreamClear: result.name = REG_STREAM_CLEAR;
+      AddrEccInject:   result.name = REG_ECC_INJECT;
       default:         result.name = REG_NONE;
     endcase
 
@@ -325,6 +332,8 @@ module thr_regs
   logic            [     STREAM_W-1:0] stream_clear_q;
   logic                                stream_clear_valid_d;
   logic                                stream_clear_valid_q;
+  thr_inject_t                         inject_d;
+  thr_inject_t                         inject_q;
 
   logic                                log_pop;
   thr_err_rec_t                        log_head;
@@ -344,7 +353,9 @@ module thr_regs
   assign setup_tbl_op = (pwrite_i && setup_decode.name == REG_TBL_CMD) ? pwdata_i[1:0] : 2'b00;
   assign setup_error = setup_decode.name == REG_NONE ||
                        (pwrite_i && (setup_decode.read_only || pstrb_i != '1 ||
-                                     setup_tbl_op == 2'b11));
+                                     setup_tbl_op == 2'b11 ||
+                                     (setup_decode.name == REG_ECC_INJECT &&
+                                      pwdata_i[3:0] >= 4'(NUM_MEMS))));
 
   assign stat_index = StatIdxW'(setup_decode.index);
   assign read_core = CoreIdxW'(setup_decode.index);
@@ -408,6 +419,11 @@ module thr_regs
       REG_TBL_ADDR:     read_data[MCAST_AW-1:0] = tbl_addr_q;
       REG_TBL_DATA_LO:  read_data = mask_word(tbl_data_q, 1'b0);
       REG_TBL_DATA_HI:  read_data = mask_word(tbl_data_q, 1'b1);
+      REG_ECC_INJECT: begin
+        read_data[3:0] = inject_q.mem;
+        read_data[4]   = inject_q.two_bits;
+        read_data[8]   = inject_q.armed;
+      end
       REG_POLICE_CFG: begin
         read_data[0]     = police_q[read_core].enable;
         read_data[15:8]  = police_q[read_core].peak_depth;
@@ -457,6 +473,7 @@ module thr_regs
     tbl_data_d = tbl_data_q;
     stream_clear_d = stream_clear_q;
     stream_clear_valid_d = 1'b0;
+    inject_d = inject_q;
     log_pop = 1'b0;
 
     if (write) begin
@@ -494,6 +511,13 @@ module thr_regs
           stream_clear_d       = pwdata_i[STREAM_W-1:0];
           stream_clear_valid_d = 1'b1;
         end
+        REG_ECC_INJECT: begin
+          if (!inject_q.armed) begin
+            inject_d.armed    = 1'b1;
+            inject_d.mem      = thr_mem_e'(pwdata_i[3:0]);
+            inject_d.two_bits = pwdata_i[4];
+          end
+        end
         REG_POLICE_CFG: begin
           police_d[access_core_q].enable     = pwdata_i[0];
           police_d[access_core_q].peak_depth = pwdata_i[15:8];
@@ -503,6 +527,11 @@ module thr_regs
         REG_POLICE_SUST:  police_d[access_core_q].sustained_rate = pwdata_i[15:0];
         default:          ;
       endcase
+    end
+
+    // the memory that took the request clears ARMED
+    if (inject_done_i) begin
+      inject_d.armed = 1'b0;
     end
 
     // a table read answer lands in TBL_DATA
@@ -564,6 +593,7 @@ module thr_regs
       tbl_state_q          <= TBL_IDLE;
       stream_clear_q       <= '0;
       stream_clear_valid_q <= 1'b0;
+      inject_q             <= '{armed: 1'b0, mem: MEM_MCAST, two_bits: 1'b0};
     end else begin
       live_q               <= 1'b1;
       cfg_q                <= cfg_d;
@@ -577,12 +607,14 @@ module thr_regs
       tbl_state_q          <= tbl_state_d;
       stream_clear_q       <= stream_clear_d;
       stream_clear_valid_q <= stream_clear_valid_d;
+      inject_q             <= inject_d;
     end
   end
 
   assign cfg_o = cfg_q;
   assign police_cfg_o = police_q;
   assign irq_o = irq_q;
+  assign inject_o = inject_q;
 
   // STREAM_CLEAR is held with a one-cycle pulse for the stream-failure logic, which does not
   // use it yet.
@@ -645,6 +677,7 @@ module thr_regs
   `THR_ASSERT(tbl_rsp_two_after, tbl_rsp_valid_i |-> $past
                                  (tbl_req_valid_o && tbl_req_ready_i && !tbl_req_write_o, 2))
   `THR_ASSERT(error_never_waits, access && access_error_q |-> pready_o)
+  `THR_ASSERT(inject_done_when_armed, inject_done_i |-> inject_q.armed)
   `THR_COVER(tbl_read_done, tbl_state_q == TBL_RSP && tbl_rsp_valid_i)
   `THR_COVER(int_set_and_clear, |(int_set & int_clear))
   // verilator lint_on SYNCASYNCNET

@@ -46,7 +46,9 @@ module thr_reorder
     output logic               ecc_cor_o,
     output logic               ecc_unc_o,
     output logic               err_valid_o,
-    output thr_err_rec_t       err_rec_o
+    output thr_err_rec_t       err_rec_o,
+    input  thr_inject_t        inject_i,
+    output logic               inject_done_o
 );
 
   localparam int unsigned RowW = ROW_EVENTS * EVENT_W;
@@ -182,7 +184,9 @@ module thr_reorder
       .data_err_addr_o  (data_err_addr),
       .link_cor_o       (link_cor),
       .link_unc_o       (link_unc),
-      .link_err_addr_o  (link_err_addr)
+      .link_err_addr_o  (link_err_addr),
+      .inject_i         (inject_i),
+      .inject_done_o    (inject_done_o)
   );
 
   // release and stream

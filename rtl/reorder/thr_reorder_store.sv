@@ -31,13 +31,15 @@ module thr_reorder_store
     output logic             out_err_o,
 
     // status
-    output logic [    FREE_W-1:0] free_count_o,
-    output logic                  data_cor_o,
-    output logic                  data_unc_o,
-    output logic [ROB_ROW_AW-1:0] data_err_addr_o,
-    output logic                  link_cor_o,
-    output logic                  link_unc_o,
-    output logic [   BLOCK_W-1:0] link_err_addr_o
+    output logic        [    FREE_W-1:0] free_count_o,
+    output logic                         data_cor_o,
+    output logic                         data_unc_o,
+    output logic        [ROB_ROW_AW-1:0] data_err_addr_o,
+    output logic                         link_cor_o,
+    output logic                         link_unc_o,
+    output logic        [   BLOCK_W-1:0] link_err_addr_o,
+    input  thr_inject_t                  inject_i,
+    output logic                         inject_done_o
 );
 
   localparam int unsigned RowIdxW = ROB_ROW_AW - BLOCK_W;
@@ -212,6 +214,9 @@ module thr_reorder_store
   assign data_rd_req  = read_row;
   assign data_rd_addr = {cur_block_q, cur_index_q};
 
+  logic data_inject_done;
+  logic link_inject_done;
+
   thr_ecc_ram #(
       .WORDS   (ROB_ROWS),
       .WIDTH   (RowW),
@@ -229,7 +234,9 @@ module thr_reorder_store
       .err_cor_o  (data_cor_o),
       .err_unc_o  (data_unc_o),
       .err_addr_o (data_err_addr_o),
-      .inj_mask_i ('0)
+      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_ROB_DATA),
+      .inj_two_i  (inject_i.two_bits),
+      .inj_done_o (data_inject_done)
   );
 
   // free list
@@ -287,10 +294,14 @@ module thr_reorder_store
       .err_cor_o  (link_cor_o),
       .err_unc_o  (link_unc_o),
       .err_addr_o (link_err_addr_o),
-      .inj_mask_i ('0)
+      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_ROB_LINK),
+      .inj_two_i  (inject_i.two_bits),
+      .inj_done_o (link_inject_done)
   );
 
-  assign init_done_o = data_init_done && link_init_done;
+  assign inject_done_o = data_inject_done || link_inject_done;
+
+  assign init_done_o   = data_init_done && link_init_done;
 
   // checks
   // verilator lint_off SYNCASYNCNET

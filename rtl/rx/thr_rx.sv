@@ -68,7 +68,9 @@ module thr_rx
     output logic           parser_err_valid_o,
     output thr_err_rec_t   parser_err_rec_o,
     output logic           rx_err_valid_o,
-    output thr_err_rec_t   rx_err_rec_o
+    output thr_err_rec_t   rx_err_rec_o,
+    input  thr_inject_t    inject_i,
+    output logic           inject_done_o
 );
 
   localparam int unsigned StreamDepth = 8;
@@ -200,6 +202,7 @@ module thr_rx
   logic                               ctx_drop_ready;
   thr_err_cause_e                     ctx_drop_cause;
   logic                               ctx_ecc_cor;
+  logic                               ctx_inject_done;
   logic                               ctx_ecc_unc;
   logic                               ctx_err_valid;
   thr_err_rec_t                       ctx_err_rec;
@@ -247,12 +250,15 @@ module thr_rx
       .ecc_cor_o      (ctx_ecc_cor),
       .ecc_unc_o      (ctx_ecc_unc),
       .err_valid_o    (ctx_err_valid),
-      .err_rec_o      (ctx_err_rec)
+      .err_rec_o      (ctx_err_rec),
+      .inject_i       (inject_i),
+      .inject_done_o  (ctx_inject_done)
   );
 
   // tick tracker, receiving side
   logic         tracker_init_done;
   logic         tracker_ecc_cor;
+  logic         tracker_inject_done;
   logic         tracker_ecc_unc;
   logic         tracker_err_valid;
   thr_err_rec_t tracker_err_rec;
@@ -285,11 +291,14 @@ module thr_rx
       .ecc_cor_o      (tracker_ecc_cor),
       .ecc_unc_o      (tracker_ecc_unc),
       .err_valid_o    (tracker_err_valid),
-      .err_rec_o      (tracker_err_rec)
+      .err_rec_o      (tracker_err_rec),
+      .inject_i       (inject_i),
+      .inject_done_o  (tracker_inject_done)
   );
 
-  assign init_done_o = ctx_init_done && tracker_init_done;
-  assign peer_fail_o = 1'b0;
+  assign init_done_o   = ctx_init_done && tracker_init_done;
+  assign peer_fail_o   = 1'b0;
+  assign inject_done_o = ctx_inject_done || tracker_inject_done;
 
   // acknowledgments to the send contexts, the two sources take turns and a choice holds
   // until it is taken

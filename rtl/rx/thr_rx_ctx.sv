@@ -62,7 +62,9 @@ module thr_rx_ctx
     output logic           ecc_cor_o,
     output logic           ecc_unc_o,
     output logic           err_valid_o,
-    output thr_err_rec_t   err_rec_o
+    output thr_err_rec_t   err_rec_o,
+    input  thr_inject_t    inject_i,
+    output logic           inject_done_o
 );
 
   localparam int unsigned DropDepth = 8;
@@ -301,7 +303,9 @@ module thr_rx_ctx
       .err_cor_o  (ram_cor),
       .err_unc_o  (ram_unc),
       .err_addr_o (ram_err_addr),
-      .inj_mask_i ('0)
+      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_RX_CTX),
+      .inj_two_i  (inject_i.two_bits),
+      .inj_done_o (inject_done_o)
   );
 
   // stage 1: read returns, picks up writes the read missed

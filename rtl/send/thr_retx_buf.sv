@@ -43,7 +43,9 @@ module thr_retx_buf
     output logic         ecc_cor_o,
     output logic         ecc_unc_o,
     output logic         err_valid_o,
-    output thr_err_rec_t err_rec_o
+    output thr_err_rec_t err_rec_o,
+    input  thr_inject_t  inject_i,
+    output logic         inject_done_o
 );
 
   localparam int unsigned QUEUE_DEPTH = 2;
@@ -106,6 +108,9 @@ module thr_retx_buf
 
   assign desc_wr_ready_o = running && !issue;
 
+  logic desc_inject_done;
+  logic data_inject_done;
+
   thr_ecc_ram #(
       .WORDS   (NUM_SLOTS),
       .WIDTH   (DESC_W),
@@ -125,7 +130,9 @@ module thr_retx_buf
       // verilator lint_off PINCONNECTEMPTY
       .err_addr_o (),
       // verilator lint_on PINCONNECTEMPTY
-      .inj_mask_i ('0)
+      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_RETX_DESC),
+      .inj_two_i  (inject_i.two_bits),
+      .inj_done_o (desc_inject_done)
   );
 
   // packet info from the descriptor and the directory
@@ -239,8 +246,12 @@ module thr_retx_buf
       // verilator lint_off PINCONNECTEMPTY
       .err_addr_o (),
       // verilator lint_on PINCONNECTEMPTY
-      .inj_mask_i ('0)
+      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_RETX_DATA),
+      .inj_two_i  (inject_i.two_bits),
+      .inj_done_o (data_inject_done)
   );
+
+  assign inject_done_o = desc_inject_done || data_inject_done;
 
   // row in flight
   logic                row_valid_q;

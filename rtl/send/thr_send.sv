@@ -67,7 +67,9 @@ module thr_send
     output logic                    ecc_cor_o,
     output logic                    ecc_unc_o,
     output logic                    err_valid_o,
-    output thr_err_rec_t            err_rec_o
+    output thr_err_rec_t            err_rec_o,
+    input  thr_inject_t             inject_i,
+    output logic                    inject_done_o
 );
   import thr_send_pkg::*;
 
@@ -135,6 +137,7 @@ module thr_send
   logic                      due_ready;
   logic       [STREAM_W-1:0] due_stream;
   logic                      ctx_cor;
+  logic                      ctx_inject_done;
   logic                      ctx_unc;
   logic       [STREAM_W-1:0] ctx_err_stream;
 
@@ -175,7 +178,9 @@ module thr_send
       .timeout_o      (timeout_o),
       .ecc_cor_o      (ctx_cor),
       .ecc_unc_o      (ctx_unc),
-      .ecc_stream_o   (ctx_err_stream)
+      .ecc_stream_o   (ctx_err_stream),
+      .inject_i       (inject_i),
+      .inject_done_o  (ctx_inject_done)
   );
 
   // new data in close order
@@ -199,31 +204,35 @@ module thr_send
 
   // timer wheel
   logic wheel_cor;
+  logic wheel_inject_done;
   logic wheel_unc;
 
   thr_timer_wheel u_wheel (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .enable_i    (init_done_i),
-      .init_done_o (wheel_init_done),
-      .now_o       (now),
-      .ins_valid_i (ins_valid),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (init_done_i),
+      .init_done_o  (wheel_init_done),
+      .now_o        (now),
+      .ins_valid_i  (ins_valid),
       // the contexts reserve room before they insert
       // verilator lint_off PINCONNECTEMPTY
-      .ins_ready_o (),
+      .ins_ready_o  (),
       // verilator lint_on PINCONNECTEMPTY
-      .ins_space_o (ins_space),
-      .ins_stream_i(ins_stream),
-      .ins_time_i  (ins_time),
-      .due_valid_o (due_valid),
-      .due_ready_i (due_ready),
-      .due_stream_o(due_stream),
-      .ecc_cor_o   (wheel_cor),
-      .ecc_unc_o   (wheel_unc)
+      .ins_space_o  (ins_space),
+      .ins_stream_i (ins_stream),
+      .ins_time_i   (ins_time),
+      .due_valid_o  (due_valid),
+      .due_ready_i  (due_ready),
+      .due_stream_o (due_stream),
+      .ecc_cor_o    (wheel_cor),
+      .ecc_unc_o    (wheel_unc),
+      .inject_i     (inject_i),
+      .inject_done_o(wheel_inject_done)
   );
 
   // retransmit data and descriptors
   logic         buf_cor;
+  logic         buf_inject_done;
   logic         buf_unc;
   logic         buf_err_valid;
   thr_err_rec_t buf_err_rec;
@@ -257,8 +266,12 @@ module thr_send
       .ecc_cor_o      (buf_cor),
       .ecc_unc_o      (buf_unc),
       .err_valid_o    (buf_err_valid),
-      .err_rec_o      (buf_err_rec)
+      .err_rec_o      (buf_err_rec),
+      .inject_i       (inject_i),
+      .inject_done_o  (buf_inject_done)
   );
+
+  assign inject_done_o = ctx_inject_done || wheel_inject_done || buf_inject_done;
 
   // status and error log
   // Errors of several memories in one cycle are logged once, retransmit buffer first.

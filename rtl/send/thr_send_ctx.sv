@@ -49,10 +49,12 @@ module thr_send_ctx
     output logic                seq_rsp_valid_o,
     output logic [   SEQ_W-1:0] seq_rsp_seq_o,
 
-    output logic                timeout_o,
-    output logic                ecc_cor_o,
-    output logic                ecc_unc_o,
-    output logic [STREAM_W-1:0] ecc_stream_o
+    output logic                       timeout_o,
+    output logic                       ecc_cor_o,
+    output logic                       ecc_unc_o,
+    output logic        [STREAM_W-1:0] ecc_stream_o,
+    input  thr_inject_t                inject_i,
+    output logic                       inject_done_o
 );
 
   localparam int unsigned IN_DEPTH = 2;
@@ -234,7 +236,9 @@ module thr_send_ctx
       // verilator lint_off PINCONNECTEMPTY
       .err_addr_o (),
       // verilator lint_on PINCONNECTEMPTY
-      .inj_mask_i ('0)
+      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_SEND_CTX),
+      .inj_two_i  (inject_i.two_bits),
+      .inj_done_o (inject_done_o)
   );
 
   assign init_done_o = ram_init_done;

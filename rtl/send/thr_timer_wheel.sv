@@ -26,7 +26,9 @@ module thr_timer_wheel
     output logic [SW-1:0] due_stream_o,
 
     output logic ecc_cor_o,
-    output logic ecc_unc_o
+    output logic ecc_unc_o,
+    input thr_inject_t inject_i,
+    output logic inject_done_o
 );
 
   localparam int unsigned STEP_W = $clog2(WHEEL_STEP);
@@ -268,6 +270,9 @@ module thr_timer_wheel
     end
   end
 
+  logic head_inject_done;
+  logic next_inject_done;
+
   thr_ecc_ram #(
       .WORDS   (WHEEL_SLOTS),
       .WIDTH   (LINK_W),
@@ -287,7 +292,9 @@ module thr_timer_wheel
       // verilator lint_off PINCONNECTEMPTY
       .err_addr_o (),
       // verilator lint_on PINCONNECTEMPTY
-      .inj_mask_i ('0)
+      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_WHEEL_HD),
+      .inj_two_i  (inject_i.two_bits),
+      .inj_done_o (head_inject_done)
   );
 
   thr_ecc_ram #(
@@ -309,8 +316,12 @@ module thr_timer_wheel
       // verilator lint_off PINCONNECTEMPTY
       .err_addr_o (),
       // verilator lint_on PINCONNECTEMPTY
-      .inj_mask_i ('0)
+      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_WHEEL_NX),
+      .inj_two_i  (inject_i.two_bits),
+      .inj_done_o (next_inject_done)
   );
+
+  assign inject_done_o = head_inject_done || next_inject_done;
 
   assign ecc_cor_o = head_cor || next_cor;
   assign ecc_unc_o = head_unc || next_unc;

@@ -41,7 +41,10 @@ class Bench:
         dut.rd_addr_i.value = 0
         dut.wr_addr_i.value = 0
         dut.wr_data_i.value = 0
-        dut.inj_mask_i.value = 0
+        dut.inj_arm_i.value = 0
+        dut.inj_two_i.value = 0
+        dut.flip_enable_i.value = 0
+        dut.flip_mask_i.value = 0
 
     async def reset(self):
         """Reset, then count the cycles until init_done_o."""
@@ -63,10 +66,12 @@ class Bench:
         dut.wr_req_i.value = 1
         dut.wr_addr_i.value = addr
         dut.wr_data_i.value = data
-        dut.inj_mask_i.value = mask
+        dut.flip_mask_i.value = mask
+        dut.flip_enable_i.value = int(mask != 0)
         await FallingEdge(self.dut.clk_i)
         dut.wr_req_i.value = 0
-        dut.inj_mask_i.value = 0
+        dut.flip_enable_i.value = 0
+        dut.flip_mask_i.value = 0
 
     async def read(self, addr):
         dut = self.dut
@@ -94,7 +99,7 @@ async def ecc_ram_all(dut):
     cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
     bench = Bench(dut)
     rng = random.Random(31 + bench.words + bench.width)
-    assert len(dut.inj_mask_i) == bench.code_w, f"code width {len(dut.inj_mask_i)}"
+    assert len(dut.flip_mask_i) == bench.code_w, f"code width {len(dut.flip_mask_i)}"
 
     # init sweep, then every word reads as zero
     cycles = await bench.reset()
@@ -182,6 +187,51 @@ async def ecc_ram_all(dut):
         bench.idle()
         assert bench.sample() == (old, 0, 0, addr)
         assert await bench.read(addr) == (new, 0, 0, addr)
+
+    # armed injection flips data bit 0, or bits 0 and 1, of the next write only
+    async def check_injected(addr, data, two):
+        got = await bench.read(addr)
+        if two:
+            assert got[1:] == (0, 1, addr), f"two-bit injection read {got}"
+        else:
+            assert got == (data, 1, 0, addr), f"one-bit injection read {got}"
+
+    for two in (0, 1, 0, 1):
+        first, second, third = rng.sample(range(bench.words), 3)
+        data = [rng.getrandbits(bench.width) for _ in range(3)]
+        dut.inj_two_i.value = two
+        dut.inj_arm_i.value = 1
+        for _ in range(3):
+            await FallingEdge(dut.clk_i)
+            assert not int(dut.inj_done_o.value), "done without a write"
+        done = 0
+        dut.wr_req_i.value = 1
+        dut.wr_addr_i.value = first
+        dut.wr_data_i.value = data[0]
+        await FallingEdge(dut.clk_i)
+        dut.wr_addr_i.value = second
+        dut.wr_data_i.value = data[1]
+        done += int(dut.inj_done_o.value)
+        await FallingEdge(dut.clk_i)
+        dut.wr_req_i.value = 0
+        done += int(dut.inj_done_o.value)
+        # the arm input stays high while the done pulse travels back
+        await FallingEdge(dut.clk_i)
+        done += int(dut.inj_done_o.value)
+        await bench.write(third, data[2])
+        done += int(dut.inj_done_o.value)
+        assert done == 1, f"{done} done pulses"
+        dut.inj_arm_i.value = 0
+        await check_injected(first, data[0], two)
+        assert await bench.read(second) == (data[1], 0, 0, second)
+        assert await bench.read(third) == (data[2], 0, 0, third)
+
+        # after the arm input drops, a new request is taken again
+        dut.inj_arm_i.value = 1
+        await bench.write(second, data[1])
+        dut.inj_arm_i.value = 0
+        await FallingEdge(dut.clk_i)
+        await check_injected(second, data[1], two)
 
     # reset in mid-traffic clears the array again
     dut.wr_req_i.value = 1

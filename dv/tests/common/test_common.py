@@ -83,9 +83,10 @@ def test_ram_1r1w(words, width):
 def test_ecc_ram(words, width, two_port):
     run(
         f"common_ecc_ram_{words}x{width}_p{two_port + 1}",
-        "thr_ecc_ram",
+        "tb_ecc_ram",
         "cocotb_ecc_ram",
         filelists=[COMMON_F],
+        sources=[HERE / "tb_ecc_ram.sv"],
         parameters={"WORDS": words, "WIDTH": width, "TWO_PORT": two_port},
         module_dir=HERE,
         build_args=BUILD_ARGS,

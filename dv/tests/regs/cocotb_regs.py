@@ -16,11 +16,13 @@ from regs_model import (
     INT_BITS,
     LOG_DEPTH,
     NUM_INT,
+    NUM_MEMS,
     NUM_STATS,
     OVERFLOW_MAX,
     RO,
     RW,
     SIZES,
+    SPECIAL,
     STAT_MOD,
     W1C,
     WO,
@@ -161,7 +163,7 @@ class Env:
                      "status_free_slots_i", "status_rob_free_i", "tbl_req_ready_i",
                      "tbl_rsp_valid_i", "tbl_rsp_data_i", "int_set_i", "core_flag_set_i",
                      "err_valid_i", "err_cause_i", "err_id_i", "err_tick_i", "stat_inc_i",
-                     "core_drop_valid_i", "core_drop_cause_i"):
+                     "core_drop_valid_i", "core_drop_cause_i", "inject_done_i"):
             getattr(dut, name).value = 0
 
     async def watchdog(self):
@@ -267,7 +269,7 @@ async def read_write_fields(dut):
     """Random and all-ones writes to every RW register read back masked; RO status reads through."""
     env = Env(dut)
     await env.start()
-    rw = [n for n, r in env.model.map.items() if r.access == RW]
+    rw = [n for n, r in env.model.map.items() if r.access == RW and n not in SPECIAL]
     for pattern in ("ones", "random", "random", "zeros"):
         for name in rw:
             data = {"ones": 0xFFFFFFFF, "zeros": 0}.get(pattern, env.rng.getrandbits(32))
@@ -289,7 +291,7 @@ async def refused_accesses(dut):
     """Unmapped, read-only, partial-strobe and double table commands end in PSLVERR and change nothing."""
     env = Env(dut)
     await env.start()
-    rw = [n for n, r in env.model.map.items() if r.access == RW]
+    rw = [n for n, r in env.model.map.items() if r.access == RW and n not in SPECIAL]
     for name in rw:
         await env.write(name, env.rng.getrandbits(32))
     dut.int_set_i.value = 0xFF
@@ -706,3 +708,47 @@ async def reset_in_table_command(dut):
     await env.reset()
     await ClockCycles(dut.clk_i, 4)
     await env.check_model()
+
+
+@cocotb.test()
+async def ecc_inject(dut):
+    """A write arms ECC_INJECT once, the done pulse clears ARMED, an unknown memory is refused."""
+    env = Env(dut)
+    await env.start()
+
+    async def check(mem, two, armed):
+        expected = mem | (two << 4) | (armed << 8)
+        assert await env.read("ECC_INJECT") == expected
+        await FallingEdge(dut.clk_i)
+        assert (val(dut.inject_armed_o), val(dut.inject_mem_o), val(dut.inject_two_o)) == (
+            armed, mem, two)
+
+    async def done_pulse():
+        await FallingEdge(dut.clk_i)
+        dut.inject_done_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.inject_done_i.value = 0
+
+    await check(0, 0, 0)
+    for mem in range(NUM_MEMS):
+        two = env.rng.getrandbits(1)
+        await env.write("ECC_INJECT", mem | (two << 4) | (env.rng.getrandbits(1) << 8)
+                        | (env.rng.getrandbits(16) << 16))
+        await check(mem, two, 1)
+        # a second write while armed changes nothing
+        await env.write("ECC_INJECT", ((mem + 1) % NUM_MEMS) | ((1 - two) << 4))
+        await check(mem, two, 1)
+        await ClockCycles(dut.clk_i, env.rng.randint(0, 20))
+        await done_pulse()
+        await check(mem, two, 0)
+    for mem in range(NUM_MEMS, 16):
+        await env.write("ECC_INJECT", mem, error=True)
+        await check(NUM_MEMS - 1, env.model.values["ECC_INJECT"] >> 4 & 1, 0)
+
+    # a done pulse in the access cycle of a write wins, and the write is lost
+    await env.write("ECC_INJECT", 3)
+    offset = env.model.map["ECC_INJECT"].offset
+    pulse = cocotb.start_soon(env.pulse_in_access(offset, dut.inject_done_i, 1))
+    await env.apb.write(offset, 5)
+    await pulse
+    await check(3, 0, 0)

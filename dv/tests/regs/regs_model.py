@@ -4,6 +4,10 @@ from dataclasses import dataclass, field
 
 RO, RW, W1C, WO = "RO", "RW", "W1C", "WO"
 
+NUM_MEMS = 10
+# registers whose writes do more than store the written fields
+SPECIAL = {"ECC_INJECT"}
+
 SIZES = {
     "full": {"cores": 32, "endpoints": 64, "table_entries": 4096},
     "layout": {"cores": 8, "endpoints": 32, "table_entries": 1024},
@@ -147,6 +151,8 @@ def register_map(size):
         Reg("TBL_DATA_HI", 0x088, RW, half("ENDPOINTS", False)),
         Reg("TBL_CMD", 0x08C, WO, [Field("WRITE", 0, 0), Field("READ", 1, 1)]),
         Reg("STREAM_CLEAR", 0x090, WO),
+        Reg("ECC_INJECT", 0x094, RW, [Field("MEM", 3, 0), Field("TWO_BITS", 4, 4),
+                                      Field("ARMED", 8, 8)]),
     ]
     for c in range(cores):
         regs.append(Reg(f"POLICE_CFG[{c}]", 0x100 + 16 * c, RW,
@@ -191,7 +197,10 @@ class RegModel:
 
     def write(self, name, data):
         reg = self.map[name]
-        if reg.access == RW:
+        if name == "ECC_INJECT":
+            if not self.values[name] >> 8 & 1:
+                self.values[name] = (data & 0x1F) | 0x100
+        elif reg.access == RW:
             self.values[name] = data & reg.mask
         elif reg.access == W1C:
             self.values[name] &= ~data & reg.mask

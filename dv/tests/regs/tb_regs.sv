@@ -71,7 +71,13 @@ module tb_regs
     input  logic [NUM_ERR_SRC-1:0][    TICK_W-1:0] err_tick_i,
     input  logic [  NUM_STATS-1:0][STAT_INC_W-1:0] stat_inc_i,
     input  logic [  NUM_CORES-1:0]                 core_drop_valid_i,
-    input  logic [  NUM_CORES-1:0][           1:0] core_drop_cause_i
+    input  logic [  NUM_CORES-1:0][           1:0] core_drop_cause_i,
+
+    // error injection
+    output logic       inject_armed_o,
+    output logic [3:0] inject_mem_o,
+    output logic       inject_two_o,
+    input  logic       inject_done_i
 );
 
   thr_cfg_t                          cfg;
@@ -79,6 +85,7 @@ module tb_regs
   thr_status_t                       status;
   thr_err_rec_t    [NUM_ERR_SRC-1:0] err_rec;
   thr_drop_cause_e [  NUM_CORES-1:0] drop_cause;
+  thr_inject_t                       inject;
 
   always_comb begin
     for (int src = 0; src < NUM_ERR_SRC; src++) begin
@@ -104,6 +111,10 @@ module tb_regs
   assign status.vc1_credits  = status_vc1_credits_i;
   assign status.free_slots   = status_free_slots_i;
   assign status.rob_free     = status_rob_free_i;
+
+  assign inject_armed_o = inject.armed;
+  assign inject_mem_o   = inject.mem;
+  assign inject_two_o   = inject.two_bits;
 
   assign cfg_enable_o        = cfg.enable;
   assign cfg_local_ep_o      = cfg.local_ep;
@@ -153,7 +164,9 @@ module tb_regs
       .err_rec_i        (err_rec),
       .stat_inc_i       (stat_inc_i),
       .core_drop_valid_i(core_drop_valid_i),
-      .core_drop_cause_i(drop_cause)
+      .core_drop_cause_i(drop_cause),
+      .inject_o         (inject),
+      .inject_done_i    (inject_done_i)
   );
 
 endmodule

@@ -1,6 +1,6 @@
 `include "common/thr_ecc.svh"
 
-// wraps the unit so the test can force the data RAM's error injection mask
+// wraps the unit so the test can force the data RAM's flip mask over many writes
 module tb_reorder
   import thr_pkg::*;
 #(
@@ -76,14 +76,18 @@ module tb_reorder
       .ecc_cor_o      (ecc_cor_o),
       .ecc_unc_o      (ecc_unc_o),
       .err_valid_o    (err_valid_o),
-      .err_rec_o      (err_rec_o)
+      .err_rec_o      (err_rec_o),
+      .inject_i       ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .inject_done_o  ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   always @(inj_enable_i or inj_mask_i) begin
     if (inj_enable_i) begin
-      force u_dut.u_store.u_data_ram.inj_mask_i = inj_mask_i;
+      force u_dut.u_store.u_data_ram.flip_mask = inj_mask_i;
     end else begin
-      release u_dut.u_store.u_data_ram.inj_mask_i;
+      release u_dut.u_store.u_data_ram.flip_mask;
     end
   end
 
