@@ -397,17 +397,40 @@ Type         Unknown type, data on VC1, control on VC0
 Field        Reserved bits set, core not below the number of cores, or an
              event's delivery tick not 1 to 63 after the emit tick
 Destination  dst differs from ``LOCAL_EP``
-Source       src not an endpoint of the system; data or TCLOSE from an endpoint
-             not in ``PEER_MASK``; SACK, NAK, RNR or TC_ACK from an endpoint not
-             in ``SUB_MASK``
+Source       src not an endpoint of the system; data, TCLOSE or SKIP from an
+             endpoint not in ``PEER_MASK``; SACK, NAK, RNR, TC_ACK or SKIP_ACK
+             from an endpoint not in ``SUB_MASK``; RS_REQ, RS_ACK or RS_CONF
+             from an endpoint in neither mask
 ============ ==================================================================
-
-A control packet other than RS_REQ, RS_ACK and RS_CONF whose epoch
-differs from the pair epoch is dropped and counted as an epoch error, so
-that a stale acknowledgment from before a reset can never free a slot.
 
 Credits are returned as the flits leave the receive buffer, also for a
 dropped packet.
+
+Each peer has a pair epoch and an up flag, which the resync handshake
+sets. Until the resync handshake is built the pair epoch is ``EPOCH`` and
+every pair is up.
+
+Control packets that pass the checks are taken in arrival order. When a
+control packet other than RS_REQ, RS_ACK and RS_CONF is taken, its epoch
+is compared with the pair epoch of its source. If they differ it is
+dropped whole and counted as an epoch error (not logged), and its
+``tc_ack`` fields are ignored. The comparison is made when the packet is
+taken, not when it arrived, so an acknowledgment that waited in the
+receive buffer across a restart of the pair frees nothing. RS_REQ, RS_ACK
+and RS_CONF are passed to the resync handshake whatever their epoch, and
+their ``tc_ack`` fields are ignored. The other control packets act as
+follows.
+
+========= =====================================================================
+Type      Action
+========= =====================================================================
+SACK, NAK Acknowledgment of the local stream (core, src)
+RNR       Pause of new data and retransmissions to src, counted
+TCLOSE    Tick-close record of src, see Ticks
+TC_ACK    Only its ``tc_ack`` fields
+SKIP      Stream-skip for receive context (src, core), see below, counted
+SKIP_ACK  Ends the stream-skip of the local stream (core, src)
+========= =====================================================================
 
 Receive contexts
 ~~~~~~~~~~~~~~~~
@@ -417,17 +440,17 @@ received) and a bitmap R (bit i: sequence E+1+i received). For a data
 packet with sequence s let d = s - E modulo 2^16. Before any state
 changes the packet is classed, in this order:
 
-1. Wrong epoch: its epoch differs from the pair epoch. Dropped, counted.
+1. Wrong epoch: its epoch differs from the pair epoch, the pair is not
+   up, or the context is lost (see Memory errors below). Dropped, counted.
 2. Outside the window: d is 32 or more and s is not behind E. Dropped,
    counted.
 3. Duplicate: 1 <= d <= 31 with R bit d-1 set, or E - s modulo 2^16 in 1
    to 32,768. Dropped, counted, and a SACK is sent at once, which covers
    an acknowledgment lost after delivery.
-4. No room: the reorder buffer refuses it. Dropped unacknowledged,
-   counted, and an RNR is raised for the sender.
+4. No room: the reorder buffer refuses it, for space or because an event
+   lies beyond its window. Dropped unacknowledged, counted, and an RNR is
+   raised for the sender.
 5. Accepted: its events enter the reorder buffer and E and R are updated.
-
-Until the resync handshake is built the pair epoch is ``EPOCH``.
 
 A context sends a SACK (cumulative E and bitmap R) after ``ACK_COUNT``
 accepted packets or ``ACK_AGE`` cycles after its oldest unacknowledged
@@ -436,6 +459,60 @@ acknowledgment of the context of that peer that accepted a packet last.
 When a packet arrives beyond a gap, a NAK for the gap (first missing
 sequence E and the missing bitmap) is sent once, and the same E is not
 NAKed again within ``NAK_HOLDOFF`` cycles.
+
+An RNR carries ``RNR_PAUSE`` as its pause. A peer is sent at most one RNR
+per ``RNR_PAUSE`` cycles. A cause seen within that time is kept and
+answered by an RNR when the time ends, so every refused packet is
+followed by an RNR to its sender, however long the pause.
+
+Stream-skip at the receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A SKIP (core, next sequence S) from src is for receive context (src,
+core). Let d = S - E modulo 2^16. When d is 1 to 32,767 the SKIP is
+applied:
+
+* the context is logged as STREAM_SKIP (id = context),
+* the error flag is set on every tick not yet released,
+* E becomes S, and the bitmap, the refused head and any pending NAK are
+  cleared.
+
+Otherwise the context is not changed. Every SKIP that passes the checks
+and the epoch check is counted and answered by a SKIP_ACK that echoes its
+core and S, applied or not. A requirement of a tick-close at or before
+the new E is met, so the skipped packets hold back no tick.
+
+Restart of a pair
+~~~~~~~~~~~~~~~~~
+
+When the resync handshake restarts the pair with peer p, every receive
+context (p, c) is set to E = 0 with an empty bitmap, no requirement, no
+refused head and no pending SACK or NAK, and the tick-close state of p
+(newest applied tick, requirements, pending record) is cleared. The next
+tick therefore neither waits for a sequence of the old epoch nor is
+released early. The contexts are reset one per cycle.
+
+Memory errors in the receive contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A context word read with a single-bit error is corrected and counted. A
+word read with a double-bit error is counted, logged as CTX_ECC with the
+context as id, and replaced by a lost context: E = 0, an empty bitmap, no
+requirement, no refused head, no pending SACK or NAK. The error flag is
+set on every tick not yet released. A lost context
+
+* drops every data packet of its stream unacknowledged, counted as an
+  epoch error,
+* sends no SACK or NAK,
+* holds back every tick once a tick-close has set its requirement again,
+* applies the next SKIP of its stream whatever its sequence, which ends
+  the lost state.
+
+The sender's retransmissions therefore reach the retry limit, the stream
+fails, and its SKIP sets E to the sender's next sequence. No packet is
+delivered twice, because that sequence follows every packet sent before
+the failure, and every tick that could miss an event carries the error
+flag. A restart of the pair also ends the lost state.
 
 Reorder buffer and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -550,10 +627,9 @@ uncorrectable error in its retransmit data or context. A failed stream
 drops and counts every later event for it, frees its slots and sends SKIP
 (core, next sequence), re-sent until SKIP_ACK arrives. New data on the
 stream waits until the SKIP is acknowledged. A receiver applies a SKIP
-only when it moves the context's expected sequence forward: it logs the
-skipped range as STREAM_SKIP, sets the error flag on every unreleased
-bin, moves its expected sequence and clears the bitmap. A SKIP that does
-not move it forward is only acknowledged. The stream stays failed until
+only when it moves the context's expected sequence forward, as given in
+Stream-skip at the receiver. A SKIP that does not move it forward is only
+acknowledged. The stream stays failed until
 software writes its number to ``STREAM_CLEAR``, which sends another SKIP,
 or a resync restarts the pair.
 

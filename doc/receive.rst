@@ -50,13 +50,17 @@ All status outputs of the unit leave through registers.
 Control channel
 ---------------
 
-The control drain reads one committed flit per cycle. SACK and NAK go to an output register
-towards ``ack_o``. The ``tc_ack`` fields of every control header, and the received-packet
-pulses, leave through registers one cycle after the header is read. A tick-close header and
-its payload rows are passed to the tick tracker, which registers them before it decides whether
-to keep the record. Resync and stream-skip packets are checked
-and counted, and apart from their ``tc_ack`` fields they are not acted on. The drain waits
-only in two cases: the acknowledgment register is still full, or the tracker is selecting or
+The control drain reads one committed flit per cycle. The header's epoch is compared with
+``pair_i`` of its source as the header is read. A stale header other than RS_REQ, RS_ACK and
+RS_CONF is dropped there with its payload rows, and its epoch error waits in a one-entry
+register for the shared drop report. SACK, NAK and SKIP_ACK go to an output register towards
+``ack_o`` (SKIP_ACK as ``ACK_SKIP``). A SKIP goes to a one-entry register towards the context
+pipeline. RNR leaves on ``rnr_valid_o`` and resync messages on ``rs_rx_valid_o``, both
+registered pulses without backpressure. The ``tc_ack`` fields of every control header that is
+not stale and not a resync message, and the received-packet pulses, leave through registers one
+cycle after the header is read. A tick-close header and its payload rows are passed to the tick
+tracker, which registers them before it decides whether to keep the record. The drain waits
+only while the register that a header needs is still full, or while the tracker is selecting or
 loading the record of the same peer that the tick-close would overwrite (at most six cycles for
 a record of four rows).
 
@@ -275,7 +279,7 @@ Limitations
 
 * An RNR cause seen while the peer is held is sent after the hold even when the reorder buffer
   has room again by then.
-* Resync, stream-skip, tick timeout and peer failure are not built. ``peer_fail_o`` stays low.
+* Tick timeout and peer failure are not built. ``peer_fail_o`` stays low.
 * The SACK count is cleared when the SACK is built, not when it becomes due, so a burst of one
   stream sees a SACK about every ``ack_count`` + 5 packets (13 at ``ack_count`` = 8 in
   ``rx_sack_coalescing``).
