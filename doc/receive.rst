@@ -92,22 +92,27 @@ sack_count       4     Packets accepted since the last SACK was built
 nak_valid        1     A NAK was made due for this context
 nak_seq          16    The E it was made due for
 nak_time         16    Cycle count when it was made due
+lost             1     The word was rebuilt after an uncorrectable error
+lost_wait        1     A requirement was written since the word was rebuilt
 ================ ===== ===========================================================
 
-Four kinds of operation share the pipeline, one issued per cycle: data decisions,
-requirement writes from the tick tracker, control builds and rechecks. Data goes first, but
-when another kind waits it takes every other issue slot. The other three take turns. The
-granted operation is registered before the RAM read, so the read address of every macro is
-driven by a flop.
+Six kinds of operation share the pipeline, one issued per cycle: data decisions,
+requirement writes from the tick tracker, control builds, rechecks, stream-skips and
+restarts. Data goes first, but when another kind waits it takes every other issue slot. In
+those slots a restart goes first, then a stream-skip, and the other three take turns. A
+stream-skip takes the place of a build, because both push one item into the control queue, so
+it is issued only with room in the queue and no build in flight. The granted operation is
+registered before the RAM read, so the read address of every macro is driven by a flop.
 
 ======= ======================================================================================
 Stage   Work
 ======= ======================================================================================
 Issue   Arbitration, the granted operation is registered
 S0      RAM read at the registered context
-S1      Read data returns and picks up the write of the previous cycle that the read missed
-S2      Classification (epoch, window, duplicate, candidate) with the word being written in
-        this cycle forwarded
+S1      Read data returns and picks up the write of the previous cycle that the read missed,
+        the pair state of the peer is compared with the packet's epoch
+S2      Classification (epoch, window, duplicate, candidate, stream-skip applied) with the
+        word being written in this cycle forwarded
 S3      Admission request on ``adm_*`` for a candidate, and both outcomes computed
 S4      Admission answer, write back, bitmaps and reports
 ======= ======================================================================================
@@ -120,8 +125,23 @@ the link rate for the shortest data packet. An operation in S0 that cannot move 
 again. An operation in S1 that cannot move keeps its word in a register, which takes the S4
 writes to its context like the S2 register. S2 classifies the word three ways (as held, as
 written by an admitted packet and as written by a refused one), and the admission answer picks
-one, because it arrives late in the cycle. An uncorrectable read is logged as ``ERR_CTX_ECC`` with the context as id, and the word
-is used as read.
+one, because it arrives late in the cycle.
+
+Only a read that the operation uses is counted as corrected or uncorrectable, because an
+operation that waits in S0 reads its word again every cycle. A read with an uncorrectable error
+is replaced in S1 by the lost word (all fields zero, ``lost`` set), logged as ``ERR_CTX_ECC``
+with the context as id, and ``skip_flag_o`` pulses. A data packet of a lost context is
+classed as an epoch error, a build clears the due bits without an item, a requirement write
+sets ``lost_wait``, and a lost context is blocked exactly when ``lost_wait`` is set.
+
+A stream-skip is applied in S3 when the context is lost or its sequence lies 1 to 32,767 after
+E. It writes E, clears the bitmap, the refused head, the SACK count, the NAK holdoff and the
+lost bits, and in S4 clears the SACK, NAK and aging bits, pulses ``skip_flag_o`` and leaves a
+``ERR_STREAM_SKIP`` record in a one-entry register, which waits behind an ECC record in the
+same cycle. No other stream-skip is issued while the record waits. Every stream-skip, applied
+or not, pushes a SKIP_ACK item (peer, core, its sequence) into the control queue. A restart
+writes a zero word to the context and clears its status bits and, for the peer, the
+piggybacked acknowledgment offered to the transmit side.
 
 An accepted packet at d = 0 advances E past every received sequence that follows it and shifts
 R to match. An accepted packet at d >= 1 sets its bit of R and makes a NAK due unless a NAK for
@@ -162,6 +182,16 @@ E and the cycle as the context's holdoff, so the same E is not NAKed again withi
 the new E has arrived, so nak_due is cleared without a NAK. Items wait in a two-entry queue on ``ctrl_o``.
 One build is in flight at a time and only with room in the queue, so the pipeline never waits
 on ``ctrl_ready_i``.
+
+Restart
+-------
+
+``restart_ready_o`` is high while no restart runs. The cycle a request is taken, its peer
+goes to the contexts, which issue one restart operation per core in the issue slots given
+above, to the data front end, which forgets the last piggybacked acknowledgment of the peer,
+and to the tick tracker. ``restart_done_o`` pulses once the restart of the last core has left
+S4 and the tracker has reported its own part done. Data of the peer that entered the pipeline
+before the request is decided before the restart of its context.
 
 Receiver not ready
 ------------------
@@ -265,7 +295,21 @@ rx_random_with_reset             Random traffic from six streams with resends, s
                                  refusals and backpressure everywhere, a reset in mid-traffic,
                                  and a flit in the first cycle a credit allows
 rx_context_ecc                   A one-bit error in a stored context is corrected and counted, a
-                                 two-bit error is counted and logged with the context
+                                 two-bit error is counted, logged with the context and flagged,
+                                 and the lost context drops data, holds ticks only after a new
+                                 requirement, and is rebuilt by the next SKIP
+rx_control_epoch_and_peer_       Stale SACK, RNR, tick-close with payload and SKIP_ACK dropped
+requests                         as epoch errors with their ``tc_ack`` ignored, SACKs held in the
+                                 buffer across a change of the pair epoch, RNR on ``rnr_o``,
+                                 resync messages whatever their epoch, SKIP_ACK on ``ack_o``,
+                                 data from a peer that is not up
+rx_stream_skip                   SKIP forward, behind, at E and repeated, the SKIP_ACK of each,
+                                 log and flag only when applied, ticks released by a SKIP that
+                                 reaches their requirement
+rx_restart                       Every context of the peer back to E = 0 within
+                                 ``NUM_CORES`` + 12 cycles, the other peer unchanged
+rx_rnr_long_pause                Refusals spread over a pause of 1,500 cycles, each followed by
+                                 an RNR once the pause ends
 ================================ ===============================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with
@@ -289,4 +333,11 @@ Limitations
   cycles can have a NAK held back by up to ``nak_holdoff`` cycles.
 * The context error test flips bits in the RAM model's array, so it depends on the hierarchy
   of the RAM wrapper's macro tiling. The tick-close record RAM's errors are not tested.
+* A lost context of an idle stream is not rebuilt until its sender sends a SKIP. A tick that a
+  new requirement of that context holds waits for the SKIP or for the peer timeout, which is
+  not built yet.
+* The STREAM_SKIP record holds the context and the current tick, not the skipped range.
+* An acknowledgment already in the output register towards ``ack_o`` when the pair epoch
+  changes is passed on.
+* A restart while data of the peer is being decided has not been tested.
 * A packet whose last flit never comes holds its channel until reset.

@@ -10,6 +10,7 @@ module thr_rx
     output logic                  init_done_o,
     input  thr_cfg_t              cfg_i,
     input  logic     [TICK_W-1:0] cur_tick_i,
+    input  thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
     // verilator lint_off UNUSEDSIGNAL
     // the tick is read through rel_tick_i
     input  logic                  tick_seen_i,
@@ -26,6 +27,18 @@ module thr_rx
     output logic        ack_valid_o,
     input  logic        ack_ready_i,
     output thr_ack_in_t ack_o,
+
+    // peer requests for the send side and the resync handshake
+    output logic        rnr_valid_o,
+    output thr_rnr_in_t rnr_o,
+    output logic        rs_rx_valid_o,
+    output thr_rs_msg_t rs_rx_o,
+
+    // restart of one peer
+    input  logic            restart_valid_i,
+    output logic            restart_ready_o,
+    input  logic [EP_W-1:0] restart_peer_i,
+    output logic            restart_done_o,
 
     // state offered to the transmit side
     output thr_pb_ack_t    [NUM_ENDPOINTS-1:0] pb_ack_o,
@@ -51,6 +64,7 @@ module thr_rx
     input  logic                         rob_low_i,
     input  logic            [TICK_W-1:0] rel_tick_i,
     output thr_tick_opt_t                closed_o,
+    output logic                         skip_flag_o,
 
     // status
     output logic           pkt_rcvd_o,
@@ -62,6 +76,7 @@ module thr_rx
     output logic           nak_rcvd_o,
     output logic           tclose_rcvd_o,
     output logic           rnr_rcvd_o,
+    output logic           skip_rcvd_o,
     output logic           peer_fail_o,
     output logic           ecc_cor_o,
     output logic           ecc_unc_o,
@@ -97,6 +112,11 @@ module thr_rx
   logic           [    EP_W-1:0] tc_lock_peer;
   logic                          parser_drop_valid;
   thr_err_cause_e                parser_drop_cause;
+  logic                          epoch_drop_valid;
+  logic                          epoch_drop_ready;
+  logic                          skip_valid;
+  logic                          skip_ready;
+  thr_rx_skip_t                  skip;
 
   thr_rx_parser u_parser (
       .clk_i            (clk_i),
@@ -104,6 +124,7 @@ module thr_rx
       .init_done_i      (init_done_i),
       .cfg_i            (cfg_i),
       .cur_tick_i       (cur_tick_i),
+      .pair_i           (pair_i),
       .link_rx_valid_i  (link_rx_valid_i),
       .link_rx_vc_i     (link_rx_vc_i),
       .link_rx_last_i   (link_rx_last_i),
@@ -121,6 +142,13 @@ module thr_rx
       .ack_valid_o      (ctrl_ack_valid),
       .ack_ready_i      (ctrl_ack_ready),
       .ack_o            (ctrl_ack),
+      .rnr_valid_o      (rnr_valid_o),
+      .rnr_o            (rnr_o),
+      .rs_rx_valid_o    (rs_rx_valid_o),
+      .rs_rx_o          (rs_rx_o),
+      .skip_valid_o     (skip_valid),
+      .skip_ready_i     (skip_ready),
+      .skip_o           (skip),
       .tc_hdr_valid_o   (tc_hdr_valid),
       .tc_hdr_o         (tc_hdr),
       .tc_row_valid_o   (tc_row_valid),
@@ -138,10 +166,49 @@ module thr_rx
       .sack_rcvd_o      (sack_rcvd_o),
       .nak_rcvd_o       (nak_rcvd_o),
       .tclose_rcvd_o    (tclose_rcvd_o),
-      .rnr_rcvd_o       (rnr_rcvd_o)
+      .rnr_rcvd_o       (rnr_rcvd_o),
+      .skip_rcvd_o      (skip_rcvd_o),
+      .epoch_drop_valid_o(epoch_drop_valid),
+      .epoch_drop_ready_i(epoch_drop_ready)
   );
 
   assign parser_err_valid_o = parser_drop_valid;
+
+  // restart of one peer, taken by the contexts and the tracker together
+  logic            restart_start;
+  logic            restart_busy_q;
+  logic            ctx_restart_done;
+  logic            ctx_restart_seen_q;
+  logic            tracker_restart_done;
+  logic            tracker_restart_seen_q;
+  logic            restart_both;
+
+  assign restart_ready_o = !restart_busy_q;
+  assign restart_start = restart_valid_i && restart_ready_o;
+  assign restart_both = (ctx_restart_done || ctx_restart_seen_q) &&
+      (tracker_restart_done || tracker_restart_seen_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_busy_q <= 1'b0;
+      ctx_restart_seen_q <= 1'b0;
+      tracker_restart_seen_q <= 1'b0;
+    end else begin
+      if (restart_start) restart_busy_q <= 1'b1;
+      if (ctx_restart_done) ctx_restart_seen_q <= 1'b1;
+      if (tracker_restart_done) tracker_restart_seen_q <= 1'b1;
+      if (restart_both) begin
+        restart_busy_q <= 1'b0;
+        ctx_restart_seen_q <= 1'b0;
+        tracker_restart_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  assign restart_done_o = restart_both;
+
+  // The tracker has no restart port yet, so its part counts as done with the start.
+  assign tracker_restart_done = restart_start;
 
   // data front end and event streamer
   logic                              data_op_valid;
@@ -158,9 +225,11 @@ module thr_rx
   thr_rx_data #(
       .STREAM_DEPTH(StreamDepth)
   ) u_data (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pair_i         (pair_i),
+      .restart_valid_i(restart_start),
+      .restart_peer_i (restart_peer_i),
       .good_i        (data_good),
       .ahead_min_i   (data_ahead_min),
       .ahead_max_i   (data_ahead_max),
@@ -214,6 +283,14 @@ module thr_rx
       .cfg_i          (cfg_i),
       .cur_tick_i     (cur_tick_i),
       .rel_tick_i     (rel_tick_i),
+      .pair_i         (pair_i),
+      .skip_valid_i   (skip_valid),
+      .skip_ready_o   (skip_ready),
+      .skip_i         (skip),
+      .skip_flag_o    (skip_flag_o),
+      .restart_valid_i(restart_start),
+      .restart_peer_i (restart_peer_i),
+      .restart_done_o (ctx_restart_done),
       .data_valid_i   (data_op_valid),
       .data_ready_o   (data_op_ready),
       .data_op_i      (data_op),
@@ -318,10 +395,15 @@ module thr_rx
     end
   end
 
-  // drop reports, the parser's cannot wait
-  assign rx_drop_valid_o = parser_drop_valid || ctx_drop_valid;
-  assign rx_drop_cause_o = parser_drop_valid ? parser_drop_cause : ctx_drop_cause;
-  assign ctx_drop_ready  = !parser_drop_valid;
+  // drop reports, the parser's verdict cannot wait
+  assign rx_drop_valid_o = parser_drop_valid || epoch_drop_valid || ctx_drop_valid;
+  always_comb begin
+    if (parser_drop_valid) rx_drop_cause_o = parser_drop_cause;
+    else if (epoch_drop_valid) rx_drop_cause_o = ERR_EPOCH;
+    else rx_drop_cause_o = ctx_drop_cause;
+  end
+  assign epoch_drop_ready = !parser_drop_valid;
+  assign ctx_drop_ready   = !parser_drop_valid && !epoch_drop_valid;
 
   // ecc events from both RAMs, a second one in the same cycle waits a cycle, and the reports
   // leave through registers
@@ -375,6 +457,7 @@ module thr_rx
   `THR_ASSERT(no_close_with_events_out, ev_valid_o[0] |-> !closed_o.valid)
   `THR_ASSERT(no_close_at_acceptance, adm_rsp_valid_i && adm_rsp_i == ADM_OK |-> !closed_o.valid)
   `THR_ASSERT(error_record_kept, !(ctx_err_valid && err_held_q && tracker_err_valid))
+  `THR_ASSERT(restart_done_when_busy, restart_done_o |-> restart_busy_q)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -17,6 +17,7 @@ module thr_rx_ctx
     // verilator lint_on UNUSEDSIGNAL
     input  logic     [TICK_W-1:0] cur_tick_i,
     input  logic     [TICK_W-1:0] rel_tick_i,
+    input  thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
 
     // data packet headers
     input  logic                              data_valid_i,
@@ -29,6 +30,17 @@ module thr_rx_ctx
     output logic                              unstreamed_o,
     input  logic                              drain_i,
     input  logic                              rob_low_i,
+
+    // stream-skips from the control drain
+    input  logic         skip_valid_i,
+    output logic         skip_ready_o,
+    input  thr_rx_skip_t skip_i,
+    output logic         skip_flag_o,
+
+    // restart of every context of one peer
+    input  logic            restart_valid_i,
+    input  logic [EP_W-1:0] restart_peer_i,
+    output logic            restart_done_o,
 
     // requirement writes from the tick tracker
     input  logic                req_valid_i,
@@ -98,6 +110,7 @@ module thr_rx_ctx
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic blocks_tick(input thr_rx_ctx_t ctx, input logic [TICK_W-1:0] tick);
+    if (ctx.lost) return ctx.lost_wait;
     return seq_before(ctx.expected, ctx.required) &&
         !(ctx.refused_valid && tick_before(tick, ctx.refused_tick));
   endfunction
@@ -169,11 +182,20 @@ module thr_rx_ctx
   logic           [      EP_W-1:0] rnr_peer;
   logic                            rnr_push;
   logic                            recheck_ok;
+  logic                            skip_ok;
+  logic                            restart_ok;
+  logic                            skip_log_q;
+  logic                            restart_busy_q;
+  logic                            restart_issue_q;
+  logic           [      EP_W-1:0] restart_peer_q;
+  logic           [    CORE_W-1:0] restart_core_q;
   logic                            issue;
   logic                            grant_data;
   logic                            grant_req;
   logic                            grant_build;
   logic                            grant_recheck;
+  logic                            grant_skip;
+  logic                            grant_restart;
   thr_rx_op_t                      issue_op;
 
   thr_rx_scan #(
@@ -203,6 +225,9 @@ module thr_rx_ctx
       {1'b0, data_inflight_q} + (InflightW + 1)'(drop_count) < (InflightW + 1)'(DropDepth);
   assign build_ok = due_valid && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth) && !rnr_valid;
   assign recheck_ok = recheck_valid && !recheck_busy_q;
+  assign skip_ok = skip_valid_i && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth) &&
+      !rnr_valid && !skip_log_q;
+  assign restart_ok = restart_issue_q;
   assign issue = init_done_i && !r0_stall;
 
   // Data goes first, but a waiting user of another kind gets every other slot, because a burst
@@ -210,16 +235,23 @@ module thr_rx_ctx
   logic other_ok;
   logic other_turn_q;
 
-  assign other_ok = req_valid_i || build_ok || recheck_ok;
+  assign other_ok = req_valid_i || build_ok || recheck_ok || skip_ok || restart_ok;
 
+  // A stream-skip takes the place of a build, since both push one control item.
   always_comb begin
     grant_data = 1'b0;
     grant_req = 1'b0;
     grant_build = 1'b0;
     grant_recheck = 1'b0;
+    grant_skip = 1'b0;
+    grant_restart = 1'b0;
     if (issue) begin
       if (data_ok && !(other_turn_q && other_ok)) begin
         grant_data = 1'b1;
+      end else if (restart_ok) begin
+        grant_restart = 1'b1;
+      end else if (skip_ok) begin
+        grant_skip = 1'b1;
       end else begin
         unique case (turn_q)
           2'd0: begin
@@ -253,6 +285,13 @@ module thr_rx_ctx
     end else if (grant_build) begin
       issue_op.kind = OP_BUILD;
       issue_op.ctx  = due_ctx;
+    end else if (grant_skip) begin
+      issue_op.kind = OP_SKIP;
+      issue_op.ctx  = {skip_i.peer, skip_i.core};
+      issue_op.seq  = skip_i.seq;
+    end else if (grant_restart) begin
+      issue_op.kind = OP_RESTART;
+      issue_op.ctx  = {restart_peer_q, restart_core_q};
     end else begin
       issue_op.kind = OP_EVAL;
       issue_op.ctx  = recheck_ctx;
@@ -261,6 +300,7 @@ module thr_rx_ctx
 
   assign data_ready_o = grant_data;
   assign req_ready_o = grant_req;
+  assign skip_ready_o = grant_skip;
 
   // issue register
   // The granted operation is registered before the read, because the read address fans out to
@@ -272,7 +312,8 @@ module thr_rx_ctx
       r0_valid_q <= 1'b0;
       r0_op_q <= '0;
     end else if (!r0_stall) begin
-      r0_valid_q <= grant_data || grant_req || grant_build || grant_recheck;
+      r0_valid_q <= grant_data || grant_req || grant_build || grant_recheck || grant_skip ||
+          grant_restart;
       r0_op_q <= issue_op;
     end
   end
@@ -310,6 +351,12 @@ module thr_rx_ctx
   logic        s4_hits_r1;
   logic        wb_hits_r1;
   logic        s4_hits_r2;
+  logic        ram_used;
+  logic        s1_lost;
+  thr_pair_t   s1_pair;
+  logic        s1_stale;
+  logic        r2_stale_q;
+  thr_rx_ctx_t lost_word;
   thr_rx_ctx_t r1_word;
   thr_rx_ctx_t r2_load;
 
@@ -318,9 +365,22 @@ module thr_rx_ctx
   assign s4_hits_r2 = r4_valid_q && r4_op_q.ctx == r2_op_q.ctx;
   assign r1_stall   = r1_valid_q && r2_valid_q && r2_stall;
 
+  // An uncorrectable word is replaced by a lost context as it is read, and only a read that the
+  // operation uses is counted, since a waiting operation reads its word again every cycle.
+  assign ram_used = r1_valid_q && !r1_held_q && !wb_hits_r1 && !s4_hits_r1;
+  assign s1_lost = ram_used && ram_unc;
+  assign s1_pair = pair_i[r1_op_q.ctx[RX_CTX_W-1:CORE_W]];
+  assign s1_stale = !s1_pair.up || r1_op_q.epoch != s1_pair.epoch;
+
+  always_comb begin
+    lost_word = '0;
+    lost_word.lost = 1'b1;
+  end
+
   always_comb begin
     if (r1_held_q) r1_word = r1_hold_q;
     else if (wb_hits_r1) r1_word = wb_word_q;
+    else if (ram_unc) r1_word = lost_word;
     else r1_word = ram_rd_data;
   end
 
@@ -335,6 +395,7 @@ module thr_rx_ctx
       r2_valid_q <= 1'b0;
       r2_op_q <= '0;
       r2_ctx_q <= '0;
+      r2_stale_q <= 1'b0;
     end else begin
       r1_held_q <= r1_stall;
       if (r1_stall) r1_hold_q <= r2_load;
@@ -348,6 +409,7 @@ module thr_rx_ctx
         r2_valid_q <= r1_valid_q;
         r2_op_q <= r1_op_q;
         r2_ctx_q <= r2_load;
+        r2_stale_q <= s1_stale;
       end
     end
   end
@@ -356,17 +418,19 @@ module thr_rx_ctx
   // The word is classified as held, as written if admitted and as written if refused, and the
   // admission answer picks one at the end, because it arrives late in the cycle.
   function automatic thr_rx_dec_e classify(
-      input thr_rx_op_e kind, input logic [SEQ_W-1:0] seq, input logic [EPOCH_W-1:0] op_epoch,
+      input thr_rx_op_e kind, input logic [SEQ_W-1:0] seq, input logic stale,
       input logic [SEQ_W-1:0] expected, input logic [RECEIVED_W-1:0] received,
-      input logic [EPOCH_W-1:0] epoch);
+      input logic lost);
     logic        [ SEQ_W-1:0] distance;
     logic        [WINDOW-1:0] window;
     thr_rx_dec_e              dec;
     distance = seq - expected;
     window = {1'b0, received};
     dec = DEC_PASS;
-    if (kind == OP_DATA) begin
-      if (op_epoch != epoch) begin
+    if (kind == OP_SKIP) begin
+      if (lost || (distance != '0 && !distance[SEQ_W-1])) dec = DEC_SKIP;
+    end else if (kind == OP_DATA) begin
+      if (stale || lost) begin
         dec = DEC_EPOCH;
       end else if (distance == '0) begin
         dec = DEC_CAND;
@@ -397,18 +461,18 @@ module thr_rx_ctx
   assign s2_ctx = s4_hits_r2 ? s4_word : r2_ctx_q;
 
   assign held_dec = classify(
-      r2_op_q.kind, r2_op_q.seq, r2_op_q.epoch, r2_ctx_q.expected, r2_ctx_q.received, cfg_i.epoch
+      r2_op_q.kind, r2_op_q.seq, r2_stale_q, r2_ctx_q.expected, r2_ctx_q.received, r2_ctx_q.lost
   );
   assign ok_dec = classify(
-      r2_op_q.kind, r2_op_q.seq, r2_op_q.epoch, r4_ok_q.expected, r4_ok_q.received, cfg_i.epoch
+      r2_op_q.kind, r2_op_q.seq, r2_stale_q, r4_ok_q.expected, r4_ok_q.received, r4_ok_q.lost
   );
   assign refused_dec = classify(
       r2_op_q.kind,
       r2_op_q.seq,
-      r2_op_q.epoch,
+      r2_stale_q,
       r4_refused_q.expected,
       r4_refused_q.received,
-      cfg_i.epoch
+      r4_refused_q.lost
   );
   assign held_dist = DIST_W'(r2_op_q.seq - r2_ctx_q.expected);
   assign ok_dist = DIST_W'(r2_op_q.seq - r4_ok_q.expected);
@@ -514,7 +578,25 @@ module thr_rx_ctx
           end
         end
       end
-      OP_REQ:  s3_ok.required = r3_op_q.seq;
+      OP_REQ: begin
+        s3_ok.required = r3_op_q.seq;
+        if (r3_ctx_q.lost) s3_ok.lost_wait = 1'b1;
+      end
+      OP_SKIP: begin
+        s3_item.ptype  = PKT_SKIP_ACK;
+        s3_item.seq    = r3_op_q.seq;
+        s3_item.bitmap = '0;
+        if (r3_dec_q == DEC_SKIP) begin
+          s3_ok.expected = r3_op_q.seq;
+          s3_ok.received = '0;
+          s3_ok.refused_valid = 1'b0;
+          s3_ok.sack_count = '0;
+          s3_ok.nak_valid = 1'b0;
+          s3_ok.lost = 1'b0;
+          s3_ok.lost_wait = 1'b0;
+        end
+      end
+      OP_RESTART: s3_ok = '0;
       OP_BUILD: begin
         // The due bit may be older than E. The holdoff is kept for the E that is sent.
         if (s3_item_nak) begin
@@ -559,6 +641,10 @@ module thr_rx_ctx
   logic                      accepted_q;
   logic                      s4_data;
   logic                      s4_build;
+  logic                      s4_skip;
+  logic                      s4_skipped;
+  logic                      s4_restart;
+  logic                      s4_item_push;
   logic                      s4_item_due;
   logic                      s4_drop;
   thr_err_cause_e            s4_cause;
@@ -566,11 +652,15 @@ module thr_rx_ctx
 
   assign s4_data = r4_valid_q && r4_op_q.kind == OP_DATA;
   assign s4_build = r4_valid_q && r4_op_q.kind == OP_BUILD;
+  assign s4_skip = r4_valid_q && r4_op_q.kind == OP_SKIP;
+  assign s4_skipped = s4_skip && r4_dec_q == DEC_SKIP;
+  assign s4_restart = r4_valid_q && r4_op_q.kind == OP_RESTART;
   assign s4_accepted = s4_data && r4_dec_q == DEC_CAND && adm_rsp_i == ADM_OK;
   assign s4_refused = s4_data && r4_dec_q == DEC_CAND && adm_rsp_i != ADM_OK;
   assign s4_word = s4_refused ? r4_refused_q : r4_ok_q;
   assign s4_peer = r4_op_q.ctx[RX_CTX_W-1:CORE_W];
   assign s4_item_due = r4_item_nak_q ? nak_due_q[r4_op_q.ctx] : sack_due_q[r4_op_q.ctx];
+  assign s4_item_push = (s4_build && s4_item_due && !r4_ok_q.lost) || s4_skip;
 
   always_comb begin
     s4_drop  = s4_data && r4_dec_q != DEC_CAND;
@@ -640,12 +730,14 @@ module thr_rx_ctx
       other_turn_q <= 1'b0;
     end else begin
       data_inflight_q <= data_inflight_q + InflightW'(grant_data) - InflightW'(s4_data);
-      if (grant_build) build_busy_q <= 1'b1;
-      else if (s4_build) build_busy_q <= 1'b0;
+      if (grant_build || grant_skip) build_busy_q <= 1'b1;
+      else if (s4_build || s4_skip) build_busy_q <= 1'b0;
       if (grant_recheck) recheck_busy_q <= 1'b1;
       else if (r4_valid_q && r4_op_q.kind == OP_EVAL) recheck_busy_q <= 1'b0;
       if (grant_data) other_turn_q <= other_ok;
-      else if (grant_req || grant_build || grant_recheck) other_turn_q <= 1'b0;
+      else if (grant_req || grant_build || grant_recheck || grant_skip || grant_restart) begin
+        other_turn_q <= 1'b0;
+      end
       if (grant_req) turn_q <= 2'd1;
       else if (grant_build) turn_q <= 2'd2;
       else if (grant_recheck) turn_q <= 2'd0;
@@ -696,7 +788,7 @@ module thr_rx_ctx
   ) u_ctrl (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(s4_build && s4_item_due || rnr_push),
+      .push_valid_i(s4_item_push || rnr_push),
       // a build is issued only with room for its item, and an rnr item only with no build out
       // verilator lint_off PINCONNECTEMPTY
       .push_ready_o(),
@@ -715,6 +807,9 @@ module thr_rx_ctx
     if (!rst_ni) begin
       pb_ack_q <= '0;
     end else begin
+      if (s4_restart) begin
+        pb_ack_q[s4_peer].valid <= 1'b0;
+      end
       if (s4_accepted) begin
         pb_ack_q[s4_peer].valid <= 1'b1;
         pb_ack_q[s4_peer].core  <= WIRE_CORE_W'(r4_op_q.ctx[CORE_W-1:0]);
@@ -836,11 +931,13 @@ module thr_rx_ctx
       s4_onehot : '0;
   assign age_set = (s4_accepted && !r4_sack_q) ? s4_onehot : '0;
   assign nak_set = (s4_accepted && r4_nak_q) ? s4_onehot : '0;
-  assign sack_clear = (s4_build && s4_item_due && !r4_item_nak_q) ? s4_onehot : '0;
-  assign nak_clear = (s4_build && (s4_item_due && r4_item_nak_q || r4_nak_stale_q)) ?
-      s4_onehot : '0;
+  assign sack_clear = (s4_build && (s4_item_due && !r4_item_nak_q || r4_ok_q.lost) ||
+      s4_skipped || s4_restart) ? s4_onehot : '0;
+  assign nak_clear = (s4_build && (s4_item_due && r4_item_nak_q || r4_nak_stale_q ||
+      r4_ok_q.lost) || s4_skipped || s4_restart) ? s4_onehot : '0;
   assign s4_blocks = blocks_tick(s4_word, tick_now);
-  assign s4_guarded = seq_before(s4_word.expected, s4_word.required) && s4_word.refused_valid;
+  assign s4_guarded = !s4_word.lost && seq_before(s4_word.expected, s4_word.required) &&
+      s4_word.refused_valid;
   assign newly_guarded = tick_changed ? guarded_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -884,13 +981,57 @@ module thr_rx_ctx
   assign peer_blocked_o = peer_blocked_q;
   assign blocked_tick_o = blocked_tick_q;
 
-  // uncorrectable context words are logged
-  assign ecc_cor_o = ram_cor;
-  assign ecc_unc_o = ram_unc;
-  assign err_valid_o = ram_unc;
-  assign err_rec_o.cause = ERR_CTX_ECC;
-  assign err_rec_o.id = LOG_ID_W'(ram_err_addr);
+  // uncorrectable context words and applied stream-skips are logged
+  // A stream-skip record waits while an ECC record goes first, and no other stream-skip is
+  // issued until it has gone.
+  logic [RX_CTX_W-1:0] skip_log_ctx_q;
+  logic                skip_flag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_log_q <= 1'b0;
+      skip_log_ctx_q <= '0;
+      skip_flag_q <= 1'b0;
+    end else begin
+      if (!s1_lost) skip_log_q <= 1'b0;
+      if (s4_skipped) begin
+        skip_log_q <= 1'b1;
+        skip_log_ctx_q <= r4_op_q.ctx;
+      end
+      skip_flag_q <= s1_lost || s4_skipped;
+    end
+  end
+
+  assign skip_flag_o = skip_flag_q;
+  assign ecc_cor_o = ram_used && ram_cor;
+  assign ecc_unc_o = s1_lost;
+  assign err_valid_o = s1_lost || skip_log_q;
+  assign err_rec_o.cause = s1_lost ? ERR_CTX_ECC : ERR_STREAM_SKIP;
+  assign err_rec_o.id = LOG_ID_W'(s1_lost ? ram_err_addr : skip_log_ctx_q);
   assign err_rec_o.tick = cur_tick_i;
+
+  // restart of one peer, one context per issue slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_busy_q <= 1'b0;
+      restart_issue_q <= 1'b0;
+      restart_peer_q <= '0;
+      restart_core_q <= '0;
+    end else begin
+      if (restart_valid_i) begin
+        restart_busy_q <= 1'b1;
+        restart_issue_q <= 1'b1;
+        restart_peer_q <= restart_peer_i;
+        restart_core_q <= '0;
+      end else if (grant_restart) begin
+        restart_core_q <= restart_core_q + 1'b1;
+        if (restart_core_q == CORE_W'(NUM_CORES - 1)) restart_issue_q <= 1'b0;
+      end
+      if (restart_done_o) restart_busy_q <= 1'b0;
+    end
+  end
+
+  assign restart_done_o = s4_restart && r4_op_q.ctx[CORE_W-1:0] == CORE_W'(NUM_CORES - 1);
 
   // checks
   // verilator lint_off SYNCASYNCNET
@@ -899,13 +1040,15 @@ module thr_rx_ctx
   `THR_ASSERT(events_after_ok,
               stream_valid_o && stream_o.accept |-> adm_rsp_valid_i && adm_rsp_i == ADM_OK)
   `THR_ASSERT(drop_fifo_room, s4_drop |-> drop_count < DropCountW'(DropDepth))
-  `THR_ASSERT(ctrl_fifo_room, s4_build |-> ctrl_count < CtrlCountW'(CtrlDepth))
-  `THR_ASSERT(one_ctrl_push, !(rnr_push && s4_build))
+  `THR_ASSERT(ctrl_fifo_room, s4_build || s4_skip |-> ctrl_count < CtrlCountW'(CtrlDepth))
+  `THR_ASSERT(one_ctrl_push, !(rnr_push && (s4_build || s4_skip)))
+  `THR_ASSERT(restart_one_at_a_time, restart_valid_i |-> !restart_busy_q)
+  `THR_ASSERT(skip_log_kept, !(s4_skipped && skip_log_q))
   `THR_ASSERT(rnr_not_held, rnr_push |-> !rnr_hold_q[rnr_peer])
   `THR_ASSERT(hold_queued, hold_end |-> rnr_hold_q[hold_peer])
   `THR_ASSERT(late_select_classifies, r2_valid_q |-> s2_dec == classify(
-                                      r2_op_q.kind, r2_op_q.seq, r2_op_q.epoch, s2_ctx.expected,
-                                      s2_ctx.received, cfg_i.epoch))
+                                      r2_op_q.kind, r2_op_q.seq, r2_stale_q, s2_ctx.expected,
+                                      s2_ctx.received, s2_ctx.lost))
   `THR_ASSERT(no_same_context_behind,
               r2_valid_q && !r2_stall && r3_valid_q |-> r3_op_q.ctx != r2_op_q.ctx)
   `THR_ASSERT(data_inflight_bound, data_inflight_q <= InflightW'(5))
@@ -919,13 +1062,16 @@ module thr_rx_ctx
   `THR_COVER(held_word_forwarded, r1_held_q && s4_hits_r1)
   `THR_COVER(issue_waits, r0_stall)
   `THR_COVER(refused_head, s4_refused && r4_refused_q.refused_valid)
+  `THR_COVER(skip_applied, s4_skipped)
+  `THR_COVER(skip_not_applied, s4_skip && !s4_skipped)
+  `THR_COVER(context_lost, s1_lost)
   // verilator lint_on SYNCASYNCNET
 
   // A dropped packet leaves its context as it was.
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(
       dropped_context_unchanged,
-      r3_valid_q && r3_op_q.kind == OP_DATA && r3_dec_q inside {DEC_EPOCH, DEC_WINDOW, DEC_DUP} |-> s3_ok == r3_ctx_q)
+      r3_valid_q && r3_op_q.kind inside {OP_DATA, OP_SKIP} && r3_dec_q inside {DEC_EPOCH, DEC_WINDOW, DEC_DUP, DEC_PASS} |-> s3_ok == r3_ctx_q)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

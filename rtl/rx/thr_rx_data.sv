@@ -9,12 +9,11 @@ module thr_rx_data
     localparam int unsigned FreeW = $clog2(MAX_PAYLOAD_FLITS + 2),
     localparam int unsigned StreamCountW = $clog2(STREAM_DEPTH + 1)
 ) (
-    input logic     clk_i,
-    input logic     rst_ni,
-    // verilator lint_off UNUSEDSIGNAL
-    // the shared settings carry every unit's fields, of which only epoch is read here
-    input thr_cfg_t cfg_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input thr_pair_t       [NUM_ENDPOINTS-1:0] pair_i,
+    input logic                                restart_valid_i,
+    input logic            [         EP_W-1:0] restart_peer_i,
 
     // data channel buffer
     input  logic               good_i,
@@ -139,7 +138,8 @@ module thr_rx_data
   assign seen_pb.valid = 1'b1;
   assign seen_pb.core = hdr_pb_q.core;
   assign seen_pb.seq = hdr_pb_q.seq;
-  assign pb_new = hdr_pb_q.valid && hdr_op_q.epoch == cfg_i.epoch && last_pb_q[src] != seen_pb;
+  assign pb_new = hdr_pb_q.valid && pair_i[src].up && hdr_op_q.epoch == pair_i[src].epoch &&
+      last_pb_q[src] != seen_pb;
   assign header_pop = hdr_valid_q && (!op_valid_q || op_ready_i) && (!pb_new || pb_push_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,6 +157,9 @@ module thr_rx_data
         if (pb_new) begin
           last_pb_q[src] <= seen_pb;
         end
+      end
+      if (restart_valid_i) begin
+        last_pb_q[restart_peer_i] <= '0;
       end
     end
   end

@@ -12,6 +12,7 @@ module thr_rx_parser
     input logic                  init_done_i,
     input thr_cfg_t              cfg_i,
     input logic     [TICK_W-1:0] cur_tick_i,
+    input thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
 
     // link receive
     input  logic              link_rx_valid_i,
@@ -31,10 +32,19 @@ module thr_rx_parser
     output logic [  FLIT_W-1:0] data_rd_data_b_o,
     input  logic [Vc0FreeW-1:0] data_free_i,
 
-    // sack and nak for the send contexts
+    // sack, nak and skip acknowledgments for the send contexts
     output logic        ack_valid_o,
     input  logic        ack_ready_i,
     output thr_ack_in_t ack_o,
+
+    // peer requests
+    output logic         rnr_valid_o,
+    output thr_rnr_in_t  rnr_o,
+    output logic         rs_rx_valid_o,
+    output thr_rs_msg_t  rs_rx_o,
+    output logic         skip_valid_o,
+    input  logic         skip_ready_i,
+    output thr_rx_skip_t skip_o,
 
     // tick-close records
     output logic                        tc_hdr_valid_o,
@@ -56,7 +66,10 @@ module thr_rx_parser
     output logic           sack_rcvd_o,
     output logic           nak_rcvd_o,
     output logic           tclose_rcvd_o,
-    output logic           rnr_rcvd_o
+    output logic           rnr_rcvd_o,
+    output logic           skip_rcvd_o,
+    output logic           epoch_drop_valid_o,
+    input  logic           epoch_drop_ready_i
 );
 
   localparam int unsigned Vc1PtrW = $clog2(VC1_CREDITS);
@@ -201,40 +214,67 @@ module thr_rx_parser
   // views of a checked flit, each read for its own fields
   thr_ctrl_hdr_t                   ctrl_hdr;
   thr_ack_body_t                   ack_body;
+  thr_rnr_body_t                   rnr_body;
   thr_tclose_body_t                tclose_body;
+  thr_resync_body_t                resync_body;
   // verilator lint_on UNUSEDSIGNAL
+  logic             [ EPOCH_W-1:0] pair_epoch;
   logic                            vc1_avail;
   logic                            in_header;
   logic                            is_ack;
   logic                            is_tclose;
+  logic                            is_resync;
+  logic                            is_skip;
+  logic                            stale;
   logic                            locked;
   logic                            stall;
   logic             [    EP_W-1:0] hdr_peer;
   logic             [         2:0] rows_left_q;
   logic             [TC_ROW_W-1:0] row_q;
   logic             [    EP_W-1:0] row_peer_q;
+  logic                            discard_q;
   logic                            ack_valid_q;
   thr_ack_in_t                     ack_q;
   logic                            ack_free;
+  logic                            skip_valid_q;
+  thr_rx_skip_t                    skip_q;
+  logic                            skip_full;
+  logic                            epoch_drop_q;
+  logic                            epoch_full;
 
   assign ctrl_hdr = vc1_flit;
   assign ack_body = ctrl_hdr.body;
+  assign rnr_body = ctrl_hdr.body;
   assign tclose_body = ctrl_hdr.body;
+  assign resync_body = ctrl_hdr.body;
   assign hdr_peer = ctrl_hdr.src[EP_W-1:0];
+  assign pair_epoch = pair_i[hdr_peer].epoch;
   assign vc1_avail = vc1_rd_ptr_q != vc1_commit_ptr;
   assign in_header = rows_left_q == '0;
-  assign is_ack = ctrl_hdr.ptype inside {PKT_SACK, PKT_NAK};
+  assign is_ack = ctrl_hdr.ptype inside {PKT_SACK, PKT_NAK, PKT_SKIP_ACK};
   assign is_tclose = ctrl_hdr.ptype == PKT_TCLOSE;
+  assign is_resync = ctrl_hdr.ptype inside {PKT_RS_REQ, PKT_RS_ACK, PKT_RS_CONF};
+  assign is_skip = ctrl_hdr.ptype == PKT_SKIP;
   assign ack_free = !ack_valid_q || ack_ready_i;
+  assign skip_full = skip_valid_q && !skip_ready_i;
+  assign epoch_full = epoch_drop_q && !epoch_drop_ready_i;
+
+  // The epoch is compared as the header is taken, so a header that waited here across a
+  // restart of the pair is judged by the new epoch.
+  assign stale = !is_resync && ctrl_hdr.epoch != pair_epoch;
 
   // A tick-close waits while the tracker loads a record of the same peer, because the rows
   // it would overwrite are still being read.
   always_comb begin
     if (in_header) begin
       locked = tc_lock_valid_i && tc_lock_peer_i == hdr_peer;
-      stall  = (is_ack && !ack_free) || (is_tclose && locked);
+      if (stale) begin
+        stall = epoch_full;
+      end else begin
+        stall = (is_ack && !ack_free) || (is_tclose && locked) || (is_skip && skip_full);
+      end
     end else begin
-      locked = tc_lock_valid_i && tc_lock_peer_i == row_peer_q;
+      locked = !discard_q && tc_lock_valid_i && tc_lock_peer_i == row_peer_q;
       stall  = locked;
     end
   end
@@ -247,12 +287,14 @@ module thr_rx_parser
       rows_left_q <= '0;
       row_q <= '0;
       row_peer_q <= '0;
+      discard_q <= 1'b0;
     end else if (vc1_free) begin
       vc1_rd_ptr_q <= vc1_rd_ptr_q + 1'b1;
       if (in_header) begin
         rows_left_q <= is_tclose ? tclose_body.nflits : '0;
         row_q <= '0;
         row_peer_q <= hdr_peer;
+        discard_q <= stale;
       end else begin
         rows_left_q <= rows_left_q - 1'b1;
         row_q <= row_q + 1'b1;
@@ -260,28 +302,35 @@ module thr_rx_parser
     end
   end
 
-  assign tc_hdr_valid_o = vc1_free && in_header && is_tclose;
+  logic header_taken;
+  logic header_good;
+
+  assign header_taken = vc1_free && in_header;
+  assign header_good = header_taken && !stale;
+
+  assign tc_hdr_valid_o = header_good && is_tclose;
   assign tc_hdr_o.peer  = hdr_peer;
   assign tc_hdr_o.tick  = tclose_body.tick;
   assign tc_hdr_o.mask  = tclose_body.mask;
   assign tc_hdr_o.last  = tclose_body.nflits == '0;
-  assign tc_row_valid_o = vc1_free && !in_header;
+  assign tc_row_valid_o = vc1_free && !in_header && !discard_q;
   assign tc_row_o.row   = row_q;
   assign tc_row_o.data  = vc1_flit;
   assign tc_row_o.last  = rows_left_q == 3'd1;
 
   // Registered, so that nothing the send side returns on ack_ready_i reaches these outputs in
   // the same cycle.
-  logic              header_taken;
   logic              tc_acked_valid_q;
   logic [  EP_W-1:0] tc_acked_ep_q;
   logic [TICK_W-1:0] tc_acked_tick_q;
   logic              sack_rcvd_q;
   logic              nak_rcvd_q;
-  logic              rnr_rcvd_q;
   logic              tclose_rcvd_q;
-
-  assign header_taken = vc1_free && in_header;
+  logic              skip_rcvd_q;
+  logic              rnr_valid_q;
+  thr_rnr_in_t       rnr_q;
+  logic              rs_valid_q;
+  thr_rs_msg_t       rs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,16 +339,29 @@ module thr_rx_parser
       tc_acked_tick_q <= '0;
       sack_rcvd_q <= 1'b0;
       nak_rcvd_q <= 1'b0;
-      rnr_rcvd_q <= 1'b0;
       tclose_rcvd_q <= 1'b0;
+      skip_rcvd_q <= 1'b0;
+      rnr_valid_q <= 1'b0;
+      rnr_q <= '0;
+      rs_valid_q <= 1'b0;
+      rs_q <= '0;
     end else begin
-      tc_acked_valid_q <= header_taken && ctrl_hdr.tc_ack_valid;
+      tc_acked_valid_q <= header_good && !is_resync && ctrl_hdr.tc_ack_valid;
       tc_acked_ep_q <= hdr_peer;
       tc_acked_tick_q <= ctrl_hdr.tc_ack_tick;
-      sack_rcvd_q <= header_taken && ctrl_hdr.ptype == PKT_SACK;
-      nak_rcvd_q <= header_taken && ctrl_hdr.ptype == PKT_NAK;
-      rnr_rcvd_q <= header_taken && ctrl_hdr.ptype == PKT_RNR;
+      sack_rcvd_q <= header_good && ctrl_hdr.ptype == PKT_SACK;
+      nak_rcvd_q <= header_good && ctrl_hdr.ptype == PKT_NAK;
       tclose_rcvd_q <= tc_hdr_valid_o;
+      skip_rcvd_q <= header_good && is_skip;
+      rnr_valid_q <= header_good && ctrl_hdr.ptype == PKT_RNR;
+      rnr_q.peer <= hdr_peer;
+      rnr_q.pause <= rnr_body.pause;
+      rs_valid_q <= header_good && is_resync;
+      rs_q.ptype <= ctrl_hdr.ptype;
+      rs_q.peer <= hdr_peer;
+      rs_q.reset_id <= resync_body.reset_id;
+      rs_q.epoch <= resync_body.epoch;
+      rs_q.kept <= resync_body.kept;
     end
   end
 
@@ -308,8 +370,13 @@ module thr_rx_parser
   assign tc_acked_tick_o = tc_acked_tick_q;
   assign sack_rcvd_o = sack_rcvd_q;
   assign nak_rcvd_o = nak_rcvd_q;
-  assign rnr_rcvd_o = rnr_rcvd_q;
   assign tclose_rcvd_o = tclose_rcvd_q;
+  assign skip_rcvd_o = skip_rcvd_q;
+  assign rnr_valid_o = rnr_valid_q;
+  assign rnr_o = rnr_q;
+  assign rnr_rcvd_o = rnr_valid_q;
+  assign rs_rx_valid_o = rs_valid_q;
+  assign rs_rx_o = rs_q;
 
   // acknowledgment register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,24 +384,54 @@ module thr_rx_parser
       ack_valid_q <= 1'b0;
       ack_q <= '0;
     end else if (ack_free) begin
-      ack_valid_q <= vc1_free && in_header && is_ack;
-      ack_q.kind <= ctrl_hdr.ptype == PKT_NAK ? ACK_NAK : ACK_SACK;
+      ack_valid_q <= header_good && is_ack;
+      unique case (ctrl_hdr.ptype)
+        PKT_NAK: ack_q.kind <= ACK_NAK;
+        PKT_SKIP_ACK: ack_q.kind <= ACK_SKIP;
+        default: ack_q.kind <= ACK_SACK;
+      endcase
       ack_q.stream <= {ack_body.core[CORE_W-1:0], hdr_peer};
       ack_q.seq <= ack_body.seq;
-      ack_q.bitmap <= ack_body.bitmap;
+      ack_q.bitmap <= ctrl_hdr.ptype == PKT_SKIP_ACK ? '0 : ack_body.bitmap;
     end
   end
 
   assign ack_valid_o = ack_valid_q;
   assign ack_o = ack_q;
 
+  // stream-skip register and epoch drop report
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_valid_q <= 1'b0;
+      skip_q <= '0;
+      epoch_drop_q <= 1'b0;
+    end else begin
+      if (skip_ready_i) skip_valid_q <= 1'b0;
+      if (header_good && is_skip) begin
+        skip_valid_q <= 1'b1;
+        skip_q.peer <= hdr_peer;
+        skip_q.core <= ack_body.core[CORE_W-1:0];
+        skip_q.seq <= ack_body.seq;
+      end
+      if (epoch_drop_ready_i) epoch_drop_q <= 1'b0;
+      if (header_taken && stale) epoch_drop_q <= 1'b1;
+    end
+  end
+
+  assign skip_valid_o = skip_valid_q;
+  assign skip_o = skip_q;
+  assign epoch_drop_valid_o = epoch_drop_q;
+
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(one_verdict_per_cycle, !((data_good_o || vc0_bad) && (vc1_good || vc1_bad)))
   `THR_ASSERT_HANDSHAKE(ack_handshake, ack_valid_o, ack_ready_i, ack_o)
+  `THR_ASSERT_HANDSHAKE(skip_handshake, skip_valid_o, skip_ready_i, skip_o)
+  `THR_ASSERT(epoch_drop_held, epoch_drop_valid_o && !epoch_drop_ready_i |=> epoch_drop_valid_o)
   `THR_ASSERT(row_only_in_tclose, tc_row_valid_o |-> rows_left_q <= 3'(MAX_TC_FLITS))
   `THR_COVER(ack_backpressure, ack_valid_o && !ack_ready_i && vc1_avail)
   `THR_COVER(tclose_locked, vc1_avail && locked)
+  `THR_COVER(stale_tclose_rows, tc_row_valid_o == 1'b0 && vc1_free && !in_header && discard_q)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

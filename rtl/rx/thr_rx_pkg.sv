@@ -24,15 +24,19 @@ package thr_rx_pkg;
     logic                   nak_valid;
     logic [SEQ_W-1:0]       nak_seq;
     logic [NAK_TIME_W-1:0]  nak_time;
+    logic                   lost;
+    logic                   lost_wait;
   } thr_rx_ctx_t;
 
   parameter int unsigned CTX_WORD_W = $bits(thr_rx_ctx_t);
 
-  typedef enum logic [1:0] {
-    OP_DATA  = 2'd0,
-    OP_REQ   = 2'd1,
-    OP_BUILD = 2'd2,
-    OP_EVAL  = 2'd3
+  typedef enum logic [2:0] {
+    OP_DATA    = 3'd0,
+    OP_REQ     = 3'd1,
+    OP_BUILD   = 3'd2,
+    OP_EVAL    = 3'd3,
+    OP_SKIP    = 3'd4,
+    OP_RESTART = 3'd5
   } thr_rx_op_e;
 
   // one context operation
@@ -53,7 +57,8 @@ package thr_rx_pkg;
     DEC_EPOCH  = 3'd1,
     DEC_WINDOW = 3'd2,
     DEC_DUP    = 3'd3,
-    DEC_CAND   = 3'd4
+    DEC_CAND   = 3'd4,
+    DEC_SKIP   = 3'd5
   } thr_rx_dec_e;
 
   // header checks, taken when the header flit arrives
@@ -80,6 +85,13 @@ package thr_rx_pkg;
     logic [FLIT_W-1:0]   data;
     logic                last;
   } thr_rx_tc_row_t;
+
+  // stream-skip from the control drain
+  typedef struct packed {
+    logic [EP_W-1:0]   peer;
+    logic [CORE_W-1:0] core;
+    logic [SEQ_W-1:0]  seq;
+  } thr_rx_skip_t;
 
   // stream entry from the context pipeline to the event streamer
   typedef struct packed {
@@ -164,10 +176,12 @@ package thr_rx_pkg;
 
     // source
     check.source_err = !ep_in_range(data.src);
-    if (data.ptype inside {PKT_DATA, PKT_TCLOSE}) begin
+    if (data.ptype inside {PKT_DATA, PKT_TCLOSE, PKT_SKIP}) begin
       check.source_err = check.source_err || !cfg.peer_mask[src];
-    end else if (data.ptype inside {PKT_SACK, PKT_NAK, PKT_RNR, PKT_TC_ACK}) begin
+    end else if (data.ptype inside {PKT_SACK, PKT_NAK, PKT_RNR, PKT_TC_ACK, PKT_SKIP_ACK}) begin
       check.source_err = check.source_err || !cfg.sub_mask[src];
+    end else if (data.ptype inside {PKT_RS_REQ, PKT_RS_ACK, PKT_RS_CONF}) begin
+      check.source_err = check.source_err || !(cfg.peer_mask[src] || cfg.sub_mask[src]);
     end
     return check;
   endfunction

@@ -4,9 +4,10 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from rx_bench import (
-    ADM_OK, ADM_ROOM, CORE_W, EP_W, ERR, NUM_CORES, PKT_NAK, PKT_RNR, PKT_SACK, SEQ_MOD,
-    SWEEP_SLACK, Bench,
-    data_packet, make_event, sack_packet, seq_add, tclose_packet,
+    ACK_SACK, ADM_OK, ADM_ROOM, CORE_W, EP_W, ERR, NUM_CORES, PKT_NAK, PKT_RNR, PKT_RS_ACK,
+    PKT_RS_REQ, PKT_SACK, PKT_SKIP_ACK, SEQ_MOD, SWEEP_SLACK, Bench,
+    data_packet, make_event, rnr_packet, rs_packet, sack_packet, seq_add, skip_packet,
+    tclose_packet,
 )
 
 LOCAL = 3
@@ -484,7 +485,8 @@ async def rx_random_with_reset(dut):
 
 @cocotb.test()
 async def rx_context_ecc(dut):
-    """A single-bit error in a context is corrected, a double one is logged with the context."""
+    """A single-bit error in a context is corrected. A double one is logged with the context,
+    which is lost until the next SKIP of its stream."""
     bench = Bench(dut, random.Random(28), CFG)
     bench.cur_tick = 77
     await bench.start()
@@ -495,15 +497,216 @@ async def rx_context_ecc(dut):
     cell.value = int(cell.value) ^ (1 << 3)
     bench.send(data(5, 1, 1))
     await settle(bench, 10)
-    assert bench.counts["ecc_cor"] >= 1 and bench.counts["ecc_unc"] == 0, bench.counts
+    assert bench.counts["ecc_cor"] == 1 and bench.counts["ecc_unc"] == 0, bench.counts
     assert bench.ctx(5, 1).expected == 2
 
+    # double error: the word is replaced by a lost context and every unreleased bin is flagged
     bench.allow_ctx_errors = True
     cell = context_word(dut, ctx)
     cell.value = int(cell.value) ^ (1 << 3) ^ (1 << 5)
+    bench.ctx(5, 1).lost = True
     bench.send(data(5, 1, 2))
     await settle(bench, 10)
-    assert bench.counts["ecc_unc"] >= 1, bench.counts
-    assert len(bench.ctx_errors) == bench.counts["ecc_unc"]
-    for record in bench.ctx_errors:
-        assert record == {"cause": ERR["CTX_ECC"], "id": ctx, "tick": 77}, record
+    assert bench.counts["ecc_unc"] == 1, bench.counts
+    assert bench.ctx_errors == [{"cause": ERR["CTX_ECC"], "id": ctx, "tick": 77}]
+    assert bench.skip_flags == 1
+    assert bench.counts["drops"].get(ERR["EPOCH"]) == 1, bench.counts
+
+    # every data packet is dropped, no SACK is built, and no tick waits before a requirement
+    for seq in (0, 2, 3, 40):
+        bench.send(data(5, 1, seq, ack=None))
+    await settle(bench, 300)
+    assert bench.counts["drops"].get(ERR["EPOCH"]) == 5, bench.counts
+    assert not items(bench, 5, 1, PKT_SACK) or all(
+        cycle < bench.cycle - 300 for cycle, _ in items(bench, 5, 1, PKT_SACK))
+    bench.rel_tick = 2
+    bench.send(tclose_packet(LOCAL, 5, 1, {}))
+    bench.send(tclose_packet(LOCAL, 6, 1, {}))
+    assert await wait_closed(bench, 1, 60)
+
+    # once a tick-close sets the requirement again, the lost context holds every tick
+    bench.send(tclose_packet(LOCAL, 5, 2, {1: 1}))
+    bench.send(tclose_packet(LOCAL, 6, 2, {}))
+    bench.rel_tick = 3
+    await never_closed(bench, 2, 80)
+
+    # any SKIP ends the lost state, even one behind the old E
+    bench.send(skip_packet(LOCAL, 5, 1, 1))
+    assert await wait_closed(bench, 2, 60)
+    await settle(bench, 10)
+    assert bench.skip_flags == 2 and bench.skip_rcvd == 1
+    bench.send(data(5, 1, 1))
+    bench.send(data(5, 1, 0))
+    await settle(bench, 10)
+    assert bench.ctx(5, 1).expected == 2
+    assert bench.counts["drops"].get(ERR["DUPLICATE"]) == 1, bench.counts
+    assert bench.counts["ecc_unc"] == 1 and len(bench.ctx_errors) == 1
+
+
+@cocotb.test()
+async def rx_control_epoch_and_peer_requests(dut):
+    """Stale control packets are dropped as epoch errors when taken, RNR and resync messages go
+    out, SKIP_ACK reaches the send side, and data from a peer that is not up is dropped."""
+    bench = Bench(dut, random.Random(31), CFG)
+    await bench.start()
+
+    # stale SACK, RNR, tick-close with payload and SKIP_ACK, each with a tc_ack
+    for epoch in (EPOCH + 1, EPOCH):
+        bench.send(sack_packet(LOCAL, 5, 1, 7, 0x5, epoch=epoch, tc_ack=11))
+        bench.send(rnr_packet(LOCAL, 7, 300, epoch=epoch))
+        bench.send(tclose_packet(LOCAL, 5, 3, {c: 2 + c for c in range(NUM_CORES)}, epoch=epoch,
+                                 tc_ack=12))
+        bench.send(skip_packet(LOCAL, 7, 2, 44, ack=True, epoch=epoch))
+    # resync messages pass whatever their epoch, and their tc_ack fields are ignored
+    bench.send(rs_packet(PKT_RS_REQ, LOCAL, 6, 0x5A, 7, 1, epoch=9, tc_ack=13))
+    bench.send(rs_packet(PKT_RS_ACK, LOCAL, 7, 0xA5, 3, 0, epoch=EPOCH))
+    await settle(bench, 20)
+    assert bench.counts["drops"].get(ERR["EPOCH"]) == 4, bench.counts
+    assert [got for _, got in bench.rnr_out] == [{"pause": 300, "peer": 7}]
+    assert bench.tc_acked == [(5, 11), (5, 12)], bench.tc_acked
+    assert newest(dut, 5) == (1, 3)
+
+    # acknowledgments held in the buffer across a change of the pair epoch free nothing
+    bench.ack_ready_rate = 0.0
+    for seq in (20, 21, 22):
+        bench.send(sack_packet(LOCAL, 5, 2, seq))
+    for _ in range(60):
+        await bench.step()
+    assert bench.idle()
+    bench.pair[5] = (1, EPOCH + 1)
+    late = [bench.expect_ctrl_ack.pop(), bench.expect_ctrl_ack.pop()]
+    assert [entry[3] for entry in late] == [22, 21], late
+    bench.expect_ctrl_epoch += 2
+    await bench.run(10)
+    bench.ack_ready_rate = 1.0
+    await settle(bench, 20)
+    assert bench.counts["drops"].get(ERR["EPOCH"]) == 6, bench.counts
+    bench.send(sack_packet(LOCAL, 5, 2, 23, epoch=EPOCH + 1))
+    bench.send(data(5, 0, 0))
+    bench.send(data(5, 0, 0, epoch=EPOCH + 1))
+    await settle(bench, 20)
+    assert bench.counts["drops"].get(ERR["EPOCH"]) == 7, bench.counts
+    assert bench.ctx(5, 0).expected == 1
+
+    # a peer that is not up has every data packet dropped
+    bench.pair[6] = (0, EPOCH)
+    bench.send(data(6, 1, 0, ack=(1, 4)))
+    bench.send(data(6, 1, 1))
+    await settle(bench, 20)
+    assert bench.counts["drops"].get(ERR["EPOCH"]) == 9, bench.counts
+    assert bench.ctx(6, 1).expected == 0
+    bench.pair[6] = (1, EPOCH)
+    bench.send(data(6, 1, 0))
+    await settle(bench, 20)
+    assert bench.ctx(6, 1).expected == 1
+
+
+@cocotb.test()
+async def rx_stream_skip(dut):
+    """A SKIP is applied only when it moves E forward, is always answered, and releases the
+    ticks that waited for the packets it skipped."""
+    bench = Bench(dut, random.Random(32), CFG)
+    bench.cur_tick = 41
+    await bench.start()
+    ctx = 5 * NUM_CORES + 1
+    for seq in range(4):
+        bench.send(data(5, 1, seq, emit=0))
+    bench.send(data(5, 1, 6, emit=0))
+    await settle(bench, 20)
+    assert bench.ctx(5, 1).expected == 4
+
+    # forward: applied, logged, flagged, bitmap cleared
+    bench.send(skip_packet(LOCAL, 5, 1, 10))
+    await settle(bench, 20)
+    assert bench.skip_applied == 1 and bench.skip_flags == 1 and bench.skip_rcvd == 1
+    assert bench.ctx(5, 1).expected == 10
+    bench.send(data(5, 1, 10, emit=0))
+    bench.send(data(5, 1, 6, emit=0))
+    await settle(bench, 20)
+    assert bench.ctx(5, 1).expected == 11
+    assert bench.counts["drops"].get(ERR["DUPLICATE"]) == 1, bench.counts
+
+    # behind E, at E and a repeat: only answered
+    for seq in (8, 11, 10):
+        bench.send(skip_packet(LOCAL, 5, 1, seq))
+    await settle(bench, 20)
+    assert bench.skip_applied == 1 and bench.skip_flags == 1 and bench.skip_rcvd == 4
+    answers = [item for _, item in bench.ctrl_items if item["ptype"] == PKT_SKIP_ACK]
+    assert [(a["peer"], a["core"], a["seq"]) for a in answers] == \
+        [(5, 1, 10), (5, 1, 8), (5, 1, 11), (5, 1, 10)], answers
+
+    # a tick waiting for skipped packets is closed once the SKIP moves E to its requirement
+    bench.send(tclose_packet(LOCAL, 5, 0, {1: 20}))
+    bench.send(tclose_packet(LOCAL, 6, 0, {}))
+    bench.rel_tick = 1
+    await never_closed(bench, 0, 60)
+    bench.send(data(5, 1, 12, emit=0))
+    await settle(bench, 10)
+    await never_closed(bench, 0, 20)
+    bench.send(skip_packet(LOCAL, 5, 1, 20))
+    assert await wait_closed(bench, 0, 60)
+    await settle(bench, 20)
+    assert bench.skip_applied == 2 and bench.skip_flags == 2
+
+    # a skip beyond the requirement on another context, with data right behind it
+    bench.send(tclose_packet(LOCAL, 5, 1, {}))
+    bench.send(tclose_packet(LOCAL, 6, 1, {2: 3}))
+    bench.rel_tick = 2
+    bench.send(data(6, 2, 0, emit=1))
+    await settle(bench, 10)
+    await never_closed(bench, 1, 20)
+    bench.send(skip_packet(LOCAL, 6, 2, 30))
+    bench.send(data(6, 2, 30, emit=1))
+    assert await wait_closed(bench, 1, 80)
+    await settle(bench, 20)
+    assert bench.ctx(6, 2).expected == 31
+    assert bench.skip_applied == 3 and bench.skip_rcvd == 6
+    assert not bench.expect_skip_log and not bench.ctx_errors
+
+
+@cocotb.test()
+async def rx_restart(dut):
+    """A restart sets every context of the peer back to E = 0 and leaves the others alone."""
+    bench = Bench(dut, random.Random(33), CFG)
+    await bench.start()
+    for core in range(3):
+        for seq in range(3):
+            bench.send(data(5, core, seq))
+    bench.send(data(5, 4, 5))
+    bench.send(data(6, 1, 0))
+    await settle(bench, 20)
+    assert pb_word(dut, 5)["valid"] == 1
+    start = bench.cycle
+    bench.restart_req = 5
+    await settle(bench, 10)
+    assert len(bench.restart_done) == 1, bench.restart_done
+    assert bench.restart_done[0] - start <= NUM_CORES + 12, (start, bench.restart_done)
+    assert pb_word(dut, 5)["valid"] == 0
+    for core in range(3):
+        bench.send(data(5, core, 0))
+    bench.send(data(5, 4, 0))
+    bench.send(data(6, 1, 0))
+    await settle(bench, 20)
+    assert bench.ctx(5, 0).expected == 1 and bench.ctx(5, 4).expected == 1
+    assert bench.counts["drops"].get(ERR["DUPLICATE"]) == 1, bench.counts
+
+
+@cocotb.test()
+async def rx_rnr_long_pause(dut):
+    """Refusals within a long pause are each followed by an RNR once the pause ends."""
+    pause = 1500
+    bench = Bench(dut, random.Random(34), dict(CFG, rnr_pause=pause))
+    await bench.start()
+    refusals = 0
+    for round_index in range(12):
+        bench.refuse_next.append(ADM_ROOM)
+        bench.send(data(5, 0, 0))
+        refusals += 1
+        await bench.run(250)
+    await bench.drain(limit=4000)
+    cycles = rnr_items(bench, 5)
+    assert len(cycles) == 3, cycles
+    assert all(pause <= b - a <= pause + SWEEP_SLACK for a, b in zip(cycles, cycles[1:])), cycles
+    assert bench.counts["drops"].get(ERR["ROB_FULL"]) == refusals
+
+

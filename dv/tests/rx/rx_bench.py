@@ -22,12 +22,15 @@ CFG_W = 1 + 6 + 4 + 8 + NUM_CORES + 2 * NUM_ENDPOINTS + 16 + 4 + 8 + 16 + 16 + 2
 PKT_NONE, PKT_DATA, PKT_SACK, PKT_NAK, PKT_RNR, PKT_TCLOSE, PKT_TC_ACK = range(7)
 SWEEP_SLACK = 64
 PKT_RS_REQ, PKT_RS_ACK, PKT_RS_CONF, PKT_SKIP, PKT_SKIP_ACK = range(7, 12)
-ACK_CUM, ACK_SACK, ACK_NAK = 0, 1, 2
+ACK_CUM, ACK_SACK, ACK_NAK, ACK_SKIP = 0, 1, 2, 3
+RS_TYPES = (PKT_RS_REQ, PKT_RS_ACK, PKT_RS_CONF)
+DEFAULT_EPOCH = 2
 ADM_OK, ADM_ROOM, ADM_WINDOW = 0, 1, 2
 
 ERR = {
     "CRC": 6, "LENGTH": 7, "TYPE": 8, "FIELD": 9, "DEST": 10, "SOURCE": 11,
     "DUPLICATE": 12, "EPOCH": 13, "OUT_WINDOW": 14, "ROB_FULL": 15, "CTX_ECC": 19,
+    "STREAM_SKIP": 23,
 }
 
 
@@ -107,13 +110,13 @@ def data_packet(dst, src, core, seq, events, epoch=0, emit_tick=0, ack=None,
                   emit_tick=emit_tick, events=list(events), ack=ack)
 
 
-def ctrl_packet(ptype, dst, src, body=0, epoch=0, tc_ack=None, payload=(), corrupt_crc=False,
+def ctrl_packet(ptype, dst, src, body=0, epoch=DEFAULT_EPOCH, tc_ack=None, payload=(), corrupt_crc=False,
                 vc=1):
     tc_valid, tc_tick = (1, tc_ack) if tc_ack is not None else (0, 0)
     header = pack([(ptype, 4), (dst, 6), (src, 6), (epoch, 4), (tc_valid, 1), (tc_tick, 16),
                    (body, 59)])
     return Packet(vc, seal(header, list(payload), corrupt_crc), "ctrl", src=src, ptype=ptype,
-                  tc_ack=tc_ack)
+                  tc_ack=tc_ack, epoch=epoch, body=body)
 
 
 def ack_body(core, seq, bitmap, reserved=0):
@@ -123,6 +126,25 @@ def ack_body(core, seq, bitmap, reserved=0):
 def sack_packet(dst, src, core, seq, bitmap=0, nak=False, **kw):
     pkt = ctrl_packet(PKT_NAK if nak else PKT_SACK, dst, src, ack_body(core, seq, bitmap), **kw)
     pkt.info.update(core=core, seq=seq, bitmap=bitmap)
+    return pkt
+
+
+def skip_packet(dst, src, core, seq, ack=False, **kw):
+    pkt = ctrl_packet(PKT_SKIP_ACK if ack else PKT_SKIP, dst, src, pack([(core, 5), (seq, 16)]),
+                      **kw)
+    pkt.info.update(core=core, seq=seq)
+    return pkt
+
+
+def rnr_packet(dst, src, pause, **kw):
+    pkt = ctrl_packet(PKT_RNR, dst, src, pause, **kw)
+    pkt.info.update(pause=pause)
+    return pkt
+
+
+def rs_packet(ptype, dst, src, reset_id, rs_epoch, kept, **kw):
+    pkt = ctrl_packet(ptype, dst, src, pack([(reset_id, 8), (rs_epoch, 4), (kept, 1)]), **kw)
+    pkt.info.update(reset_id=reset_id, rs_epoch=rs_epoch, kept=kept)
     return pkt
 
 
@@ -148,7 +170,7 @@ def tclose_packet(dst, src, tick, seqs, nflits=None, reserved=0, extra_mask=0, s
     return pkt
 
 
-def cfg_word(local_ep=3, epoch=2, sub_mask=0, peer_mask=0, ack_count=8, ack_age=128,
+def cfg_word(local_ep=3, epoch=DEFAULT_EPOCH, sub_mask=0, peer_mask=0, ack_count=8, ack_age=128,
              nak_holdoff=540, rnr_pause=512, enable=1):
     fields = [
         (0, FREE_W), (rnr_pause, 16), (0, FREE_W), (0, 24), (0, 16), (nak_holdoff, 16), (ack_age, 8),
@@ -164,6 +186,8 @@ CTRL_FIELDS = [("pause", 16), ("bitmap", 32), ("seq", 16), ("core", CORE_W), ("p
 ADM_FIELDS = [("ahead_max", 6), ("ahead_min", 6), ("emit_tick", 16), ("nevents", 4),
               ("peer", EP_W)]
 ERR_FIELDS = [("tick", 16), ("id", 16), ("cause", 5)]
+RNR_FIELDS = [("pause", 16), ("peer", EP_W)]
+RS_FIELDS = [("kept", 1), ("epoch", 4), ("reset_id", 8), ("peer", EP_W), ("ptype", 4)]
 
 
 def seq_add(a, b):
@@ -176,6 +200,7 @@ class Context:
     def __init__(self):
         self.expected = 0
         self.received = set()
+        self.lost = False
         self.states = {self.key()}
 
     def key(self):
@@ -195,8 +220,8 @@ class Context:
         top = bits.bit_length() - 1
         return (~bits) & ((1 << top) - 1)
 
-    def classify(self, seq, epoch, cfg_epoch):
-        if epoch != cfg_epoch:
+    def classify(self, seq, epoch, pair):
+        if not pair[0] or epoch != pair[1] or self.lost:
             return "EPOCH"
         d = (seq - self.expected) % SEQ_MOD
         if d == 0:
@@ -217,6 +242,17 @@ class Context:
         else:
             self.received.add(seq)
         self.states.add(self.key())
+
+    def skip(self, seq):
+        """Apply a stream-skip if it moves E forward or the context is lost."""
+        d = (seq - self.expected) % SEQ_MOD
+        if not (self.lost or 1 <= d <= 32767):
+            return False
+        self.expected = seq
+        self.received.clear()
+        self.lost = False
+        self.states.add(self.key())
+        return True
 
 
 class Bench:
@@ -274,9 +310,31 @@ class Bench:
         self.rnr_owed = {}
         self.rnr_cause = set()
         self.rnr_last = {}
+        self.pair = {}
+        self.expect_ctrl_epoch = 0
+        self.expect_rnr = deque()
+        self.expect_rs = deque()
+        self.expect_skip_ack = deque()
+        self.expect_skip_log = deque()
+        self.skip_flags = 0
+        self.skip_applied = 0
+        self.skip_rcvd = 0
+        self.restart_req = None
+        self.restart_done = []
+        self.rnr_out = []
 
     def ctx(self, peer, core):
         return self.contexts.setdefault((peer, core), Context())
+
+    def pair_of(self, peer):
+        return self.pair.get(peer, (1, self.cfg.get("epoch", DEFAULT_EPOCH)))
+
+    def drive_pair(self):
+        word = 0
+        for peer in range(NUM_ENDPOINTS):
+            up, epoch = self.pair_of(peer)
+            word |= ((up << 4) | epoch) << (5 * peer)
+        self.dut.pair_i.value = word
 
     def drive_cfg(self):
         assert len(self.dut.cfg_i) == CFG_W, "settings layout changed"
@@ -322,6 +380,9 @@ class Bench:
         dut.rel_tick_i.value = self.rel_tick
         dut.cur_tick_i.value = self.cur_tick
         dut.tick_seen_i.value = 0
+        dut.restart_valid_i.value = 0
+        dut.restart_peer_i.value = 0
+        self.drive_pair()
 
     # traffic
     def send(self, pkt):
@@ -351,12 +412,34 @@ class Bench:
             pkt.info["tail_cycle"] = self.cycle
             self.pending_data.append(pkt)
             info = pkt.info
-            if info["ack"] and info["epoch"] == self.cfg["epoch"]:
+            up, pair_epoch = self.pair_of(pkt.src)
+            if info["ack"] and up and info["epoch"] == pair_epoch:
                 seen = (info["ack"][0], info["ack"][1])
                 if self.pb_seen.get(pkt.src) != seen:
                     self.pb_seen[pkt.src] = seen
                     self.expect_pb.append((ACK_CUM, info["ack"][0], pkt.src, info["ack"][1], 0))
-        elif pkt.info.get("ptype") in (PKT_SACK, PKT_NAK):
+            return
+        ptype = pkt.info.get("ptype")
+        if ptype not in RS_TYPES and pkt.info.get("epoch", DEFAULT_EPOCH) != \
+                self.pair_of(pkt.src)[1]:
+            self.expect_ctrl_epoch += 1
+            return
+        if ptype == PKT_RNR:
+            self.expect_rnr.append({"pause": pkt.info["body"] & 0xFFFF, "peer": pkt.src})
+        elif ptype in RS_TYPES:
+            self.expect_rs.append({"kept": pkt.info["kept"], "epoch": pkt.info["rs_epoch"],
+                                   "reset_id": pkt.info["reset_id"], "peer": pkt.src,
+                                   "ptype": ptype})
+        elif ptype == PKT_SKIP:
+            core, seq = pkt.info["body"] & 0x1F, (pkt.info["body"] >> 5) & 0xFFFF
+            if self.ctx(pkt.src, core).skip(seq):
+                self.expect_skip_log.append(pkt.src * NUM_CORES + core)
+                self.skip_applied += 1
+            self.expect_skip_ack.append((pkt.src, core, seq))
+        elif ptype == PKT_SKIP_ACK:
+            self.expect_ctrl_ack.append((ACK_SKIP, pkt.info["body"] & 0x1F, pkt.src,
+                                         (pkt.info["body"] >> 5) & 0xFFFF, 0))
+        elif ptype in (PKT_SACK, PKT_NAK):
             kind = ACK_NAK if pkt.info["ptype"] == PKT_NAK else ACK_SACK
             self.expect_ctrl_ack.append((kind, pkt.info["core"], pkt.src, pkt.info["seq"],
                                          pkt.info["bitmap"]))
@@ -369,7 +452,7 @@ class Bench:
             pkt = self.pending_data.popleft()
             info = pkt.info
             ctx = self.ctx(pkt.src, info["core"])
-            verdict = ctx.classify(info["seq"], info["epoch"], self.cfg["epoch"])
+            verdict = ctx.classify(info["seq"], info["epoch"], self.pair_of(pkt.src))
             if verdict == "CAND":
                 self.expect_adm.append(pkt)
             else:
@@ -380,6 +463,38 @@ class Bench:
         dut = self.dut
         rng = self.rng
         dut.rob_low_i.value = int(self.rob_low)
+        self.drive_pair()
+
+        # restart request, held until taken
+        if int(dut.restart_done_o.value):
+            self.restart_done.append(self.cycle)
+        if self.restart_req is not None:
+            dut.restart_valid_i.value = 1
+            dut.restart_peer_i.value = self.restart_req
+            if int(dut.restart_ready_o.value):
+                for core in range(NUM_CORES):
+                    self.contexts[(self.restart_req, core)] = Context()
+                self.restart_req = None
+        else:
+            dut.restart_valid_i.value = 0
+
+        # peer requests
+        if int(dut.rnr_valid_o.value):
+            got = unpack(int(dut.rnr_o.value), RNR_FIELDS)
+            assert int(dut.rnr_rcvd_o.value)
+            assert self.expect_rnr, f"unexpected RNR out {got}"
+            want = self.expect_rnr.popleft()
+            assert got == want, f"RNR out {got}, expected {want}"
+            self.rnr_out.append((self.cycle, got))
+        else:
+            assert not int(dut.rnr_rcvd_o.value)
+        if int(dut.rs_rx_valid_o.value):
+            got = unpack(int(dut.rs_rx_o.value), RS_FIELDS)
+            assert self.expect_rs, f"unexpected resync message {got}"
+            want = self.expect_rs.popleft()
+            assert got == want, f"resync message {got}, expected {want}"
+        self.skip_rcvd += int(dut.skip_rcvd_o.value)
+        self.skip_flags += int(dut.skip_flag_o.value)
 
         # credits seen now are usable from the next cycle
         credit = int(dut.link_rx_credit_o.value)
@@ -501,7 +616,10 @@ class Bench:
         if int(dut.rx_drop_valid_o.value):
             cause = int(dut.rx_drop_cause_o.value)
             self.counts["drops"][cause] = self.counts["drops"].get(cause, 0) + 1
-            if cause in (ERR["DUPLICATE"], ERR["EPOCH"], ERR["OUT_WINDOW"], ERR["ROB_FULL"]):
+            if cause == ERR["EPOCH"] and self.expect_ctrl_epoch:
+                assert not int(dut.parser_err_valid_o.value)
+                self.expect_ctrl_epoch -= 1
+            elif cause in (ERR["DUPLICATE"], ERR["EPOCH"], ERR["OUT_WINDOW"], ERR["ROB_FULL"]):
                 assert not int(dut.parser_err_valid_o.value)
                 self._decide_next()
                 assert self.expect_drop, f"unexpected drop cause {cause}"
@@ -518,7 +636,13 @@ class Bench:
         else:
             assert not int(dut.parser_err_valid_o.value)
         if int(dut.rx_err_valid_o.value):
-            self.ctx_errors.append(unpack(int(dut.rx_err_rec_o.value), ERR_FIELDS))
+            rec = unpack(int(dut.rx_err_rec_o.value), ERR_FIELDS)
+            if rec["cause"] == ERR["STREAM_SKIP"]:
+                assert self.expect_skip_log, f"unexpected stream-skip record {rec}"
+                want = self.expect_skip_log.popleft()
+                assert rec == {"cause": ERR["STREAM_SKIP"], "id": want, "tick": self.cur_tick}, rec
+            else:
+                self.ctx_errors.append(rec)
         self.counts["ecc_cor"] += int(dut.ecc_cor_o.value)
         self.counts["ecc_unc"] += int(dut.ecc_unc_o.value)
         assert not int(dut.peer_fail_o.value)
@@ -562,6 +686,12 @@ class Bench:
         if item["ptype"] == PKT_RNR:
             self.check_rnr(item)
             return
+        if item["ptype"] == PKT_SKIP_ACK:
+            assert self.expect_skip_ack, f"unexpected SKIP_ACK {item}"
+            want = self.expect_skip_ack.popleft()
+            assert (peer, core, item["seq"], item["bitmap"], item["pause"]) == (*want, 0, 0), \
+                f"SKIP_ACK {item}, expected {want}"
+            return
         assert item["pause"] == 0
         ctx = self.ctx(peer, core)
         if item["ptype"] == PKT_SACK:
@@ -587,7 +717,10 @@ class Bench:
             if self.idle() and not self.pending_data and not self.expect_adm and \
                     self.adm_wait is None and not self.expect_events and \
                     not self.expect_drop and not self.expect_parser_drop and \
-                    not self.expect_pb and not self.expect_ctrl_ack and not self.rnr_owed:
+                    not self.expect_pb and not self.expect_ctrl_ack and not self.rnr_owed and \
+                    not self.expect_ctrl_epoch and not self.expect_rnr and \
+                    not self.expect_rs and not self.expect_skip_ack and \
+                    not self.expect_skip_log and self.restart_req is None:
                 break
             await self.step()
         else:
@@ -596,7 +729,9 @@ class Bench:
                 f"{len(self.pending_data)} adm {len(self.expect_adm)} events "
                 f"{len(self.expect_events)} drops {list(self.expect_drop)} parser "
                 f"{list(self.expect_parser_drop)} pb {list(self.expect_pb)} ctrl acks "
-                f"{list(self.expect_ctrl_ack)} rnr {self.rnr_owed}")
+                f"{list(self.expect_ctrl_ack)} rnr {self.rnr_owed} ctrl epoch "
+                f"{self.expect_ctrl_epoch} rnr out {list(self.expect_rnr)} rs "
+                f"{list(self.expect_rs)} skip acks {list(self.expect_skip_ack)}")
         await self.run(extra)
         self._decide_next()
         assert not self.expect_adm and not self.expect_drop and not self.pending_data

@@ -164,6 +164,14 @@ module tb_rxpath
   logic             rob_ecc_unc;
   logic             rob_err_valid;
 
+  // every pair up at the configured epoch, no restart
+  thr_pair_t [NUM_ENDPOINTS-1:0] pair;
+
+  for (genvar ep = 0; ep < NUM_ENDPOINTS; ep++) begin : g_pair
+    assign pair[ep].up = 1'b1;
+    assign pair[ep].epoch = epoch_i;
+  end
+
   thr_rx u_rx (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -171,6 +179,7 @@ module tb_rxpath
     .init_done_o       (rx_init_done),
     .cfg_i             (cfg),
     .cur_tick_i        (cur_tick_i),
+    .pair_i            (pair),
     .tick_seen_i       (tick_seen_i),
     .link_rx_valid_i   (link_rx_valid_i),
     .link_rx_vc_i      (link_rx_vc_i),
@@ -180,6 +189,16 @@ module tb_rxpath
     .ack_valid_o       (ack_valid_o),
     .ack_ready_i       (ack_ready_i),
     .ack_o             (ack),
+    // verilator lint_off PINCONNECTEMPTY
+    .rnr_valid_o       (),
+    .rnr_o             (),
+    .rs_rx_valid_o     (),
+    .rs_rx_o           (),
+    .restart_valid_i   (1'b0),
+    .restart_ready_o   (),
+    .restart_peer_i    ('0),
+    .restart_done_o    (),
+    // verilator lint_on PINCONNECTEMPTY
     .pb_ack_o          (pb_ack_o),
     .ctrl_valid_o      (ctrl_valid_o),
     .ctrl_ready_i      (ctrl_ready_i),
@@ -201,6 +220,9 @@ module tb_rxpath
     .rob_low_i         (rob_low_o),
     .rel_tick_i        (rel_tick_o),
     .closed_o          (closed),
+    // verilator lint_off PINCONNECTEMPTY
+    .skip_flag_o       (),
+    // verilator lint_on PINCONNECTEMPTY
     .pkt_rcvd_o        (pkt_rcvd),
     .flit_rcvd_o       (flit_rcvd),
     .rx_drop_valid_o   (rx_drop_valid_o),
@@ -210,6 +232,9 @@ module tb_rxpath
     .nak_rcvd_o        (nak_rcvd_o),
     .tclose_rcvd_o     (tclose_rcvd_o),
     .rnr_rcvd_o        (rnr_rcvd_o),
+    // verilator lint_off PINCONNECTEMPTY
+    .skip_rcvd_o       (),
+    // verilator lint_on PINCONNECTEMPTY
     .peer_fail_o       (peer_fail_o),
     .ecc_cor_o         (rx_ecc_cor),
     .ecc_unc_o         (rx_ecc_unc),
