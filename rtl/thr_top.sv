@@ -206,6 +206,7 @@ module thr_top
   logic           nak_rcvd;
   logic           tclose_rcvd;
   logic           rnr_rcvd;
+  logic           skip_rcvd;
   logic           peer_fail;
   logic           rx_ecc_cor;
   logic           rx_ecc_unc;
@@ -213,6 +214,30 @@ module thr_top
   thr_err_rec_t   parser_err_rec;
   logic           rx_err_valid;
   thr_err_rec_t   rx_err_rec;
+
+  // receive side to send side, resync and reorder buffer
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the send side, the resync handshake and the reorder buffer once they take them
+  thr_pair_t [NUM_ENDPOINTS-1:0] pair;
+  logic                          rnr_valid;
+  thr_rnr_in_t                   rnr;
+  logic                          rs_rx_valid;
+  thr_rs_msg_t                   rs_rx;
+  logic                          rx_restart_valid;
+  logic                          rx_restart_ready;
+  logic [EP_W-1:0]               rx_restart_peer;
+  logic                          rx_restart_done;
+  logic                          skip_flag;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // every pair up at EPOCH until the resync handshake drives them
+  for (genvar ep = 0; ep < NUM_ENDPOINTS; ep++) begin : g_pair
+    assign pair[ep].up = 1'b1;
+    assign pair[ep].epoch = cfg.epoch;
+  end
+
+  assign rx_restart_valid = 1'b0;
+  assign rx_restart_peer = '0;
 
   // reorder status
   logic [1:0]   delivered;
@@ -419,6 +444,7 @@ module thr_top
     .init_done_o       (rx_init_done),
     .cfg_i             (cfg),
     .cur_tick_i        (cur_tick),
+    .pair_i            (pair),
     .tick_seen_i       (tick_seen),
     .link_rx_valid_i   (link_rx_valid_i),
     .link_rx_vc_i      (link_rx_vc_i),
@@ -428,6 +454,14 @@ module thr_top
     .ack_valid_o       (ack_valid),
     .ack_ready_i       (ack_ready),
     .ack_o             (ack),
+    .rnr_valid_o       (rnr_valid),
+    .rnr_o             (rnr),
+    .rs_rx_valid_o     (rs_rx_valid),
+    .rs_rx_o           (rs_rx),
+    .restart_valid_i   (rx_restart_valid),
+    .restart_ready_o   (rx_restart_ready),
+    .restart_peer_i    (rx_restart_peer),
+    .restart_done_o    (rx_restart_done),
     .pb_ack_o          (pb_ack),
     .ctrl_valid_o      (ctrl_valid),
     .ctrl_ready_i      (ctrl_ready),
@@ -449,6 +483,7 @@ module thr_top
     .rob_low_i         (rob_low),
     .rel_tick_i        (rel_tick),
     .closed_o          (closed),
+    .skip_flag_o       (skip_flag),
     .pkt_rcvd_o        (pkt_rcvd),
     .flit_rcvd_o       (flit_rcvd),
     .rx_drop_valid_o   (rx_drop_valid),
@@ -458,6 +493,7 @@ module thr_top
     .nak_rcvd_o        (nak_rcvd),
     .tclose_rcvd_o     (tclose_rcvd),
     .rnr_rcvd_o        (rnr_rcvd),
+    .skip_rcvd_o       (skip_rcvd),
     .peer_fail_o       (peer_fail),
     .ecc_cor_o         (rx_ecc_cor),
     .ecc_unc_o         (rx_ecc_unc),
@@ -601,6 +637,7 @@ module thr_top
     stat_inc[STAT_RNR_SENT]       = STAT_INC_W'(rnr_sent);
     stat_inc[STAT_RNR_RCVD]       = STAT_INC_W'(rnr_rcvd);
     stat_inc[STAT_STREAM_FAILS]   = STAT_INC_W'(send_stream_fail);
+    stat_inc[STAT_SKIP_RCVD]      = STAT_INC_W'(skip_rcvd);
   end
 
   // registers, error log and statistics
