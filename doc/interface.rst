@@ -368,6 +368,35 @@ A NAKed packet leaves again within 32 cycles of the NAK's arrival, and a
 lost final packet within 64 cycles after its timeout expires; these are
 the specification's recovery targets.
 
+An RNR from endpoint p pauses every stream to p for the number of cycles
+it states, counted from the cycle after the RNR reaches the send side. An
+RNR whose pause would end earlier than the one in force is ignored, so
+the later end wins. While p is paused no packet to p is chosen for
+transmission: new data for p is held, and an expiry or a NAK of a stream
+to p sends nothing. A packet already handed to the scheduler, and a
+retransmission chosen before the RNR, still goes out. Packets to other
+endpoints are not delayed.
+
+When the pause ends, the packets of every stream to p that are held, or
+that were sent and are still unacknowledged, are sent again at once,
+stream after stream from core 0 up and in sequence order within each
+stream. They leave as new data, are not counted as retransmissions, and
+change neither the retry count nor the timeout. A packet that is parked
+by the window stays parked.
+
+Refusals at the receiver are not losses. An expiry of a stream to p while
+p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,
+sends nothing, leaves the retry count and the timeout unchanged, restarts
+the timer at ``BASE_TIMEOUT`` and counts in STAT[43] instead of STAT[26].
+
+Packets that are closed and waiting for their first transmission are
+bounded to 540 flits, header flits included, in total over all
+endpoints, which is one round trip of link time. Packets parked by the
+window or held by a pause do not count. While the bound is reached no new
+packet is opened, so further events wait at the event ports. Packets
+already open still close, so the backlog can exceed the bound by their
+flits. Nothing is dropped.
+
 Scheduling
 ~~~~~~~~~~
 
@@ -545,23 +574,56 @@ RS_ACK carrying the new epoch, and RS_CONF, each re-sent every
 * When both sides lost state, the endpoint with the higher id picks the
   epoch, from its ``EPOCH`` register.
 
-A stream fails after its eighth expiry without progress, or on an
-uncorrectable error in its retransmit data or context. A failed stream
-drops and counts every later event for it, frees its slots and sends SKIP
-(core, next sequence), re-sent until SKIP_ACK arrives. New data on the
-stream waits until the SKIP is acknowledged. A receiver applies a SKIP
+A stream fails at its eighth expiry without progress, that is, at an
+expiry that finds the retry count at 7. Expiries that do not count (see
+Retransmission) are not expiries here. A stream also fails on an
+uncorrectable error in its retransmit data or context. At the failure
+every slot of the stream is freed (a packet queued for transmission is
+discarded and sends nothing), its oldest unacknowledged sequence becomes
+its next sequence N, the failure is logged as RETRY_LIMIT, RETX_ECC or
+CTX_ECC with the stream as id, STREAM_FAIL is raised and STAT[37] counts
+it. SKIP (core, N) is sent and sent again every ``TC_RESEND`` cycles
+until a SKIP_ACK with the same core and sequence arrives. Each SKIP
+counts in STAT[39]. Every event of a packet of a failed stream that
+closes later is dropped and counted in STAT[38]; such a packet takes no
+sequence. A receiver applies a SKIP
 only when it moves the context's expected sequence forward: it logs the
 skipped range as STREAM_SKIP, sets the error flag on every unreleased
 bin, moves its expected sequence and clears the bitmap. A SKIP that does
 not move it forward is only acknowledged. The stream stays failed until
-software writes its number to ``STREAM_CLEAR``, which sends another SKIP,
-or a resync restarts the pair.
+software writes its number to ``STREAM_CLEAR``, or a resync restarts the
+pair. A write of a stream that is not failed has no effect. A cleared
+stream sends another SKIP (core, N) in the same way. Its new packets
+take sequences from N on but wait, parked, until that SKIP is
+acknowledged, and then leave in sequence order.
+
+Memory errors on the send side have these outcomes:
+
+* A single-bit error is corrected and counted.
+* An uncorrectable error in a retransmit descriptor ends the read with no
+  flits sent. One in a payload row is sent as read, so the receiver's CRC
+  check drops the packet. Both are logged as RETX_ECC and fail the
+  stream of the slot.
+* An uncorrectable error in a send context fails the stream with
+  CTX_ECC. Its slots are freed whatever their sequence, and the SKIP
+  carries the next sequence as read from the damaged word.
+* An uncorrectable error in the timer wheel is counted. The streams of
+  the damaged list are found again by a sweep of every context, which
+  puts each stream with unacknowledged packets or a SKIP to send back on
+  the wheel, so no stream is left without a timer.
+
+When a resync restarts a pair, the send side frees every slot of a
+stream to the peer, sets the peer's streams to sequence 0 with no
+failure, retry or SKIP state, and logs one RESYNC_LOSS with the peer as
+id when any unacknowledged packet was freed. Until the pair is up again
+no data or retransmission is sent to the peer, as during a pause, and
+when it comes up the held packets are sent as at the end of a pause.
 
 A peer that has not closed tick t within ``TICK_TIMEOUT`` cycles after
 the local tick t+1 began is marked failed. The tick is released with the
 error flag, and the failure is logged and raised as an interrupt. An RNR
-from a peer pauses new data and retransmissions to it for the stated
-number of cycles, and expiries while paused do not count as retries.
+from a peer pauses new data and retransmissions to it (see
+Retransmission).
 
 Registers
 ---------

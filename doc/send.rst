@@ -12,6 +12,8 @@ It contains five blocks:
   read-modify-write pipeline.
 * the new-data queue (``thr_send_admit``), which keeps new packets in close order.
 * the timer wheel (``thr_timer_wheel``).
+* the peer control (``thr_send_peer``), which keeps the pause of every endpoint in flops and
+  issues the per-peer and software operations on the contexts.
 * the retransmit buffer (``thr_retx_buf``), the payload rows and descriptors with the read engine
   for the framer.
 
@@ -20,7 +22,7 @@ Types local to the block are in ``thr_send_pkg``.
 Directory and free list
 -----------------------
 
-Each of the 256 slots is in one of five states.
+Each of the 256 slots is in one of six states.
 
 ============== =====================================================================
 State          Meaning
@@ -30,12 +32,14 @@ assembling     taken by the assembler, not yet closed
 parked         closed with a sequence at or past U + 32
 queued         on the new-data or retransmit queue, or being read
 in flight      sent, waiting for an acknowledgment or a timeout
+held           due for transmission while its endpoint is paused
 ============== =====================================================================
 
 Two flags go with the state. ``acked`` marks a queued slot that an acknowledgment covered. Such a
 slot stays queued until its read ends, and is then freed. ``retx_pending`` marks a slot chosen
 for retransmission that is not yet on ``retxq_*``. An acknowledgment frees such a slot at once,
-because nothing outside the directory points at it.
+because nothing outside the directory points at it. ``fresh`` marks a packet that has not yet
+been read for its first transmission.
 
 The free list is the set of free entries. The slots are searched in eight groups of 32. Each
 group registers its lowest free slot that is not already held, and every cycle the lowest group
@@ -59,7 +63,11 @@ Every cycle the directory answers two matches over all entries:
   covered slots. NAKs and expiries move covered in-flight slots to queued with
   ``retx_pending``. A slot already queued is not queued again, so each listed packet goes out
   once.
-* the release match looks up one parked (stream, sequence) for the new-data queue.
+* the release match looks up one (stream, sequence) for the new-data queue, a parked slot for a
+  window release, or a held or in-flight slot for a resend at the end of a pause.
+
+A failure or a pair restart frees every slot of a stream with base N and all sequences before
+it. A failure after an uncorrectable context error matches on the stream alone.
 
 A priority encoder moves one ``retx_pending`` slot per cycle into the ``retxq_*`` output
 register, lowest slot first.
@@ -68,17 +76,18 @@ Send contexts
 -------------
 
 A context holds N (next sequence), U (oldest unacknowledged sequence), the retry count, the
-deadline, the on-wheel bit and a failed bit that is not used yet. The release point of parked
+deadline, the on-wheel bit, the failed bit and the SKIP-wait bit. While the SKIP-wait bit is set
+the deadline is the time of the next SKIP request. The release point of parked
 packets is not stored, because it is always min(U + 32, N). The current timeout is not stored
 either. It is ``base_timeout`` shifted left by the retry count (at most 7), saturated at
 2^20 - 1 cycles. Deadlines and the wheel use a 22-bit cycle count.
 
 Close, acknowledgment, sequence read and timer check requests wait in two-entry input queues.
-One operation per cycle is issued, in this priority: acknowledgment, timer check, close or
-marker, sequence read. A sequence read is held while a close is waiting, so it returns N after
+One operation per cycle is issued, in this priority: acknowledgment, timer check, peer control
+operation, close or marker, sequence read. A sequence read is held while a close is waiting, so it returns N after
 every close accepted before it, and possibly after closes accepted later. An operation is
-issued only while the new-data queue and the wheel's insertion queue have room for it and for
-every operation already in the pipeline, so the pipeline never stalls.
+issued only while the new-data queue, the wheel's insertion queue and the SKIP queue have room
+for it and for every operation already in the pipeline, so the pipeline never stalls.
 
 ============ =============================================================================
 Stage        Work
@@ -104,9 +113,11 @@ value takes effect one cycle later.
 Operation    Context update in S2
 ============ =============================================================================
 close        the packet takes sequence N and N becomes N + 1. It is admitted when N - U is
-             below 32, otherwise it is parked. A stream that was idle (U = N) restarts its
-             timer at ``base_timeout`` with the retry count cleared, and is inserted in the
-             wheel if it is not on it. ``chg_valid_o`` pulses in S3.
+             below 32 and no SKIP is awaited, otherwise it is parked. A stream that was idle
+             (U = N) and awaits no SKIP restarts its timer at ``base_timeout`` with the retry
+             count cleared, and is inserted in the wheel if it is not on it.
+             ``chg_valid_o`` pulses in S3. On a failed stream the close takes no sequence,
+             its slot is freed and ``fail_drop_o`` reports its events.
 marker       no change. ``mark_valid_o`` pulses in S3, after every close ahead of it has
              written its context.
 sequence     no change. ``seq_rsp_valid_o`` pulses in S3 with N.
@@ -115,21 +126,74 @@ ACK_CUM      taken when 0 < A - U <= N - U, otherwise ignored. U becomes A, the 
              at ``base_timeout`` and the retry count is cleared. Parked sequences from
              U + 32 up to min(A + 32, N) are released.
 ACK_SACK     as ACK_CUM. The bitmap also frees its slots when A equals U.
-ACK_NAK      no change. The listed in-flight packets are queued for retransmission.
-timer check  a stream with nothing in flight leaves the wheel. A deadline still ahead is
-             inserted again at min(deadline, now + ``base_timeout``). An expired deadline
-             queues the packet with sequence U, counts a retry, sets the deadline to now plus
-             the doubled timeout, inserts the stream at now + ``base_timeout`` and pulses
-             ``timeout_o``.
+ACK_NAK      no change. The listed in-flight packets are queued for retransmission, unless
+             the endpoint is paused.
+ACK_SKIP     taken when a SKIP is awaited and A equals U. The SKIP-wait bit is cleared. On a
+             stream that is not failed the timer restarts and parked sequences from U up to
+             min(U + 32, N) are released.
+timer check  a stream with nothing unacknowledged and no SKIP awaited leaves the wheel. A
+             deadline still ahead is inserted again at min(deadline, now + ``base_timeout``).
+             At an expired deadline, in this order: a stream awaiting a SKIP asks for it
+             again and its deadline becomes now + ``tc_resend``. A stream whose endpoint is
+             quiet (paused, or its pause ended less than ``base_timeout`` ago) is inserted at
+             now + ``base_timeout`` with nothing else changed and pulses
+             ``paused_expiry_o``. A stream at retry count 7 fails. Otherwise the packet with
+             sequence U is queued, a retry is counted, the deadline becomes now plus the
+             doubled timeout, the stream is inserted at now + ``base_timeout`` and
+             ``timeout_o`` pulses.
+resume       at the end of a pause. A range from U to min(U + 32, N) enters the new-data
+             queue, which sends every held or in-flight slot in it again.
+clear        a failed stream is cleared, awaits a SKIP, asks for it and goes on the wheel
+             with its deadline at now + ``tc_resend``. Other streams are left as they are.
+restart      the stream is set to N = U = 0 with no failure, retry or SKIP state, and every
+             slot of it is freed.
 ============ =============================================================================
+
+A failure sets the failed and SKIP-wait bits, sets U to N, clears the retry count, frees every
+slot of the stream, asks for SKIP (stream, N), logs RETRY_LIMIT and pulses ``stream_fail_o``.
+The stream stays on the wheel for the SKIP requests.
+
+SKIP requests wait in a four-entry queue for ``skip_ready_i``. Errors from the contexts and from
+the retransmit buffer are logged one per cycle through a four-entry queue. A report that finds it
+full only pulses its counter.
+
+Peer control
+------------
+
+Each endpoint has a pause counter and a quiet counter in flops. An RNR is registered and then
+compared with the pause counter of its endpoint, and a longer pause replaces it. The endpoint is
+blocked while its pause counter is not zero or its pair is not up (``pair_i``). When it stops
+being blocked its quiet counter is loaded with ``base_timeout`` and a resume is noted for it.
+The endpoint is quiet while it is blocked or its quiet counter is not zero.
+
+When an endpoint becomes blocked, the retransmissions already chosen for it that are not yet on
+``retxq_*`` go back to in flight, two cycles later so that a NAK or expiry still in the
+pipeline is caught. One endpoint is handled per cycle.
+
+The peer control issues one operation per cycle into the context pipeline: the 32 resume
+operations of an endpoint with a resume noted (lowest endpoint first), the 32 restart operations
+of a pair restart, or a clear from ``STREAM_CLEAR``. A restart is accepted only between the
+operations of other endpoints. ``restart_done_o`` pulses when the last restart operation leaves
+S3, and RESYNC_LOSS is logged then if any of the 32 streams had an unacknowledged packet.
+
+Backlog bound
+-------------
+
+The directory sums the flits, header included, of every queued slot with ``fresh`` set, in two
+register stages. While the sum is 540 or more no new slot offer is started on ``slot_valid_o``,
+and an offer already shown is kept until it is taken. The bound is a total because the link is
+the one resource that the backlog waits for, and 540 flits is one round trip of link time.
+Parked and held slots are left out, because they wait for their endpoint and not for the link,
+so a slow or paused endpoint never holds back the others.
 
 New-data queue
 --------------
 
 Admitted closes and released ranges enter one eight-entry queue in pipeline order. A close entry
 goes straight to the ``newq_*`` register. A range entry is taken apart one sequence per cycle
-with the release match, and each parked slot found moves to queued. New data of a stream
-therefore leaves in sequence order. A parked slot freed by an acknowledgment is skipped.
+with the release match, and each slot found moves to queued. New data of a stream therefore
+leaves in sequence order. A slot freed by an acknowledgment is skipped. An entry whose endpoint
+is blocked moves its slot to held instead, without waiting for the ``newq_*`` register.
 
 Timer wheel
 -----------
@@ -172,7 +236,8 @@ The read ends when the last row has been read. The slot then returns to in fligh
 if it was acknowledged meanwhile. A slot read as dead (``live`` = 0) and a descriptor with an
 uncorrectable error send no flits and end the read at once. An uncorrectable error in a
 descriptor or a row is logged as ERR_RETX_ECC with the stream as id and the emission tick of the
-descriptor. A row with such an error goes out as read.
+descriptor. A row with such an error goes out as read. In both cases the stream of the slot
+fails.
 
 Port timing
 -----------
@@ -197,7 +262,15 @@ timeout_o           pulse from S3 of the expiring timer check
 ecc_*, err_*        registered, one record per cycle. When several RAMs fail in one cycle the
                     retransmit buffer's error is logged and the others only pulse
                     ``ecc_unc_o``.
-stream_fail_o       held low
+stream_fail_o       pulse from S3 of the failing operation
+rnr_*               one RNR per cycle, no ready
+skip_*              four-entry queue
+stream_clear_*      two-entry queue, one write per cycle, no ready
+restart_*           ready while no per-peer operation is being issued, ``restart_done_o``
+                    pulses after the last context write of the restart
+pair_i              registered before use
+paused_expiry_o,    one-cycle pulses from S3
+fail_drop_o
 =================== ========================================================================
 
 Recovery latencies
@@ -230,4 +303,7 @@ Known issues
   pipeline first and is ignored as stale. A peer cannot acknowledge a packet that was not sent,
   so this needs a receive side that runs ahead of the transmit side.
 * A change of ``base_timeout`` applies to a stream when it is next inserted in the wheel.
-* The retry limit, stream failure, NAK pacing and RNR pauses are not built.
+* NAK pacing is not built.
+* While an endpoint is paused its held packets keep their slots, so a long pause can use up the
+  free slots and then holds back every endpoint until it ends.
+* The backlog bound does not limit packets that are already open in the assembler.
