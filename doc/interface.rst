@@ -81,12 +81,18 @@ m_axis_tuser_o  out 17    Bit 16 error flag, bits [15:0] tick number
 Every tick from the first release on is delivered as one or more beats,
 in tick order, and the last beat of a tick has TLAST. A tick without
 events is one beat with TKEEP clear. The tick number in TUSER is the same
-on every beat of a tick. The error flag marks a tick that was released
-although a peer failed to close it, or whose stored data had an
-uncorrectable error. It is valid on the TLAST beat; for a memory error it
-is also set from the beat that carries the damaged word on. The order of
-events inside a tick is free. TVALID is low in reset and during the init
-sweep.
+on every beat of a tick. The error flag marks a tick that may be
+incomplete or damaged: it was released while a failed peer had not closed
+the tick before it, a SKIP was applied while it was not yet released, or
+its stored data or block list had an uncorrectable error. It is valid on
+the TLAST beat. For a peer failure or a SKIP it is set on every beat of
+the tick, and for a memory error from the beat that carries the damaged
+word on. The order of events inside a tick is free. TVALID is low in reset
+and during the init sweep.
+
+The outputs are driven by registers at the port, and no output depends
+combinationally on ``m_axis_tready_i``. A beat can leave in every cycle.
+TDATA lanes that TKEEP marks empty are zero.
 
 APB4 slave
 ~~~~~~~~~~
@@ -493,7 +499,7 @@ requirement of a newer tick-close includes a packet whose events lie
 beyond the reorder window.
 
 Bin t+1 is released when the local tick has reached t+1 and every peer in
-``PEER_MASK`` has closed tick t. With an empty peer mask a bin releases
+``PEER_MASK`` that is not marked failed has closed tick t. With an empty peer mask a bin releases
 when the local tick reaches it. No event is delivered before its tick is
 released.
 
@@ -552,16 +558,83 @@ drops and counts every later event for it, frees its slots and sends SKIP
 stream waits until the SKIP is acknowledged. A receiver applies a SKIP
 only when it moves the context's expected sequence forward: it logs the
 skipped range as STREAM_SKIP, sets the error flag on every unreleased
-bin, moves its expected sequence and clears the bitmap. A SKIP that does
+bin, moves its expected sequence and clears the bitmap. The context then
+counts as having received every packet before its new expected sequence,
+so a requirement at or below it no longer holds back a release. A SKIP that does
 not move it forward is only acknowledged. The stream stays failed until
 software writes its number to ``STREAM_CLEAR``, which sends another SKIP,
 or a resync restarts the pair.
 
-A peer that has not closed tick t within ``TICK_TIMEOUT`` cycles after
-the local tick t+1 began is marked failed. The tick is released with the
-error flag, and the failure is logged and raised as an interrupt. An RNR
-from a peer pauses new data and retransmissions to it for the stated
-number of cycles, and expiries while paused do not count as retries.
+An RNR from a peer pauses new data and retransmissions to it for the
+stated number of cycles, and expiries while paused do not count as
+retries.
+
+Peer failure
+~~~~~~~~~~~~
+
+A peer in ``PEER_MASK`` that has not closed tick t within
+``TICK_TIMEOUT`` cycles is marked failed. The cycles are counted from the
+start of local tick t+1, or from the release of bin t when that came
+later, and only while bin t+1 waits. Every peer that has not closed tick t
+when the count reaches ``TICK_TIMEOUT`` fails in that cycle. Each failure
+is logged as PEER_TIMEOUT (id the peer, tick t) and sets PEER_FAIL in
+``INT_STATUS``. Bin t+1 is then released without waiting for the failed
+peers.
+
+Releases do not wait for a failed peer. A bin t+1 released while a failed
+peer in ``PEER_MASK`` has not closed tick t carries the error flag, counts
+in ``STAT[34]`` and sets TICK_ERROR when its TLAST beat is delivered.
+
+A failed peer's packets and tick-closes pass the same checks and are
+applied as for any other peer, and its tick-closes are acknowledged.
+Events for a tick already released are dropped by the late-event rule,
+counted and logged as LATE_EVENT, so nothing enters a released bin. Its
+events for later ticks are delivered in their bins. Data packets accepted
+from a peer while it is marked failed are counted in ``STAT[42]``. Nothing
+is dropped only because a peer is failed.
+
+A failed peer rejoins, and releases wait for it again, when one of these
+happens:
+
+* It is seen to have closed tick t while bin t+1 waits for release, that
+  is, its tick-closes and packets have caught up.
+* A resync restarts the pair (after a handshake or a ``RESYNC`` write).
+* Software clears its bit in ``PEER_MASK``.
+
+A restart of the pair clears the peer's tick-close state on the receive
+side: the newest applied tick, a pending tick-close, the requirements in
+its receive contexts and the failed flag. The next release then waits for
+a tick-close from the restarted pair, and no requirement from before the
+restart can hold it back.
+
+Memory errors
+~~~~~~~~~~~~~
+
+Every RAM is protected by SECDED. A single-bit error is corrected,
+counted in ``STAT[24]`` and sets ECC_CORR. A double-bit error is counted
+in ``STAT[25]``, sets ECC_UNCORR and is logged. Its outcome in the receive
+path is given below. A damaged word never yields an event delivered
+without the error flag, and no outcome waits for anything but traffic.
+
+================================ =============================================================
+RAM                              Outcome of a double-bit error
+================================ =============================================================
+Tick-close records               The record is discarded before any requirement is written.
+                                 Its tick is not applied, so it is not acknowledged and the
+                                 peer sends the tick-close again after ``TC_RESEND`` cycles.
+                                 Logged as CTX_ECC with the peer as id.
+Reorder data rows                The row is delivered as read, with the error flag from its
+                                 beat to the end of the tick. Logged as ROB_ECC with the row.
+Reorder block links, read while  The tick's delivery ends after the block that holds the link
+a bin is delivered               and its staged events. Rows further down its list are not
+                                 delivered and the TLAST beat carries the error flag. The
+                                 blocks left on the list are returned to the free blocks by a
+                                 sweep over all 512 blocks, which ends within 2,048 cycles.
+                                 Logged as ROB_ECC with 0x8000 + block.
+Reorder block links, read from   The rest of the free list is dropped and the free blocks are
+the free list                    found again by the same sweep. Events are not affected.
+                                 Logged as ROB_ECC with 0x8000 + block.
+================================ =============================================================
 
 Registers
 ---------
