@@ -527,23 +527,95 @@ Resync and stream failure
 These rules are part of the specification; the README lists what of them
 is built.
 
-Each peer pair has a 4-bit epoch that both directions use. After reset an
-instance sends RS_REQ to every endpoint in ``PEER_MASK`` or ``SUB_MASK``,
-carrying ``RESET_ID`` and ``EPOCH``, which software sets afresh before
-enabling the block after each reset. Until the pair's handshake ends it
-neither sends nor accepts data for that pair. The handshake is RS_REQ,
-RS_ACK carrying the new epoch, and RS_CONF, each re-sent every
-``TC_RESEND`` cycles until answered.
+Each peer pair has a 4-bit pair epoch that both directions use. Every
+header sent to the peer carries it, except RS_REQ, RS_ACK and RS_CONF,
+whose epoch field belongs to the handshake. A pair is up only after a
+resync handshake since reset. While it is down, no data is sent to the
+peer and data from the peer is dropped. Other control packets are still
+sent and are checked against the pair epoch. ``PAIR_UP_LO`` and
+``PAIR_UP_HI`` show which pairs are up.
 
-* A receiver that kept its state for the pair answers an RS_REQ whose
-  reset id differs from that of the pair's last handshake by picking its
-  pair epoch plus one, freeing its in-flight packets to that endpoint
-  (logged as RESYNC_LOSS), restarting both directions at sequence 0 and
-  sending RS_ACK with the new epoch and the echoed reset id.
-* An RS_REQ with the reset id of the last handshake is a repeat. It is
-  answered again with the same epoch and causes no second restart.
-* When both sides lost state, the endpoint with the higher id picks the
-  epoch, from its ``EPOCH`` register.
+A handshake is a request (RS_REQ), an answer (RS_ACK) and a confirmation
+(RS_CONF). All three carry the reset id of the request, an epoch and the
+sender's kept bit, which is set when the sender's pair has been up since
+the sender's last reset. Software writes ``RESET_ID`` and ``EPOCH``
+afresh after each reset, before it sets ``CTRL.ENABLE``, and writes a
+``RESET_ID`` not used before with the peer before it writes the peer's
+number to ``RESYNC``.
+
+An instance opens a request to peer p:
+
+* when ``CTRL.ENABLE`` is first set after reset, for every p in
+  ``PEER_MASK`` or ``SUB_MASK``;
+* when p is added to either mask later and the pair has not been up since
+  reset;
+* when software writes p to ``RESYNC``.
+
+RS_REQ carries ``RESET_ID``, the kept bit, and ``EPOCH`` when the pair has
+not been up since reset or else the pair epoch. Messages to or from an
+endpoint in neither mask are ignored.
+
+A pair that has been up since its last restart (or since reset) is
+restarted before it takes part in a new handshake, that is, on a
+``RESYNC`` write and when a request with a new reset id arrives. A restart
+takes the pair down, frees every retransmit slot of the streams to p
+(RESYNC_LOSS, id p, is logged when an unacknowledged packet was freed),
+sets those streams and the receive contexts of p to sequence 0, clears the
+tick-close state of p, and increments the pair epoch by one modulo 16.
+Each restart counts in ``STAT[41]``. A pair that has not been up since
+its last restart is not restarted again.
+
+Every RS_REQ is answered with RS_ACK, also while the receiver's own
+request is open. The receiver keeps, per peer, the reset id of the last
+request it answered.
+
+* A request with that reset id is a repeat. It is answered again with the
+  pair epoch and changes nothing, so a late or repeated copy never causes
+  a second restart.
+* A request with another reset id is new. The pair is taken down and,
+  where the rule above says so, restarted. The answer carries the
+  receiver's pair epoch if the receiver's kept bit is set (after the
+  restart, so the pair epoch plus one when the pair was up), else the
+  request's epoch if the request's kept bit is set, else the ``EPOCH`` of
+  the endpoint with the higher id, which is the receiver's own if its
+  ``LOCAL_EP`` is higher and the request's epoch otherwise. The receiver
+  takes that epoch as the pair epoch, sends RS_ACK once the restart has
+  ended, and then waits for the RS_CONF of that reset id and epoch.
+
+An RS_ACK with the instance's ``RESET_ID`` closes its open request. The
+instance takes the answer's epoch as the pair epoch and sends RS_CONF. An
+RS_ACK with ``RESET_ID`` and the pair epoch that arrives after the request
+has closed is answered with another RS_CONF. An RS_CONF with the reset id
+and epoch of the awaited confirmation ends the wait. Every other resync
+message is ignored.
+
+An answer with the kept bit clear means that the peer lost its state too
+and has a request of its own open. After such an answer the pair also
+waits until the instance has answered a request from the peer since its
+own request opened, so that the peer's reset id is known before data flows
+and a late copy of that request is taken as a repeat. When both sides were
+reset, each answers the other's request and both take the ``EPOCH`` of the
+endpoint with the higher id.
+
+The pair is up when no request of its own is open, no RS_CONF is awaited,
+no restart is running, the wait for the peer's request (above) is over and
+the RS_CONF it owes has been handed to the transmit side. The requester is
+therefore up from about the time its RS_CONF leaves, and the other side
+from its arrival. Data that overtakes RS_CONF is dropped and sent again
+after its timeout.
+
+An open request sends RS_REQ, and an awaited confirmation RS_ACK, at once
+and then again at the boundaries of a free-running period of ``TC_RESEND``
+cycles, from the second boundary after the first copy on. The first repeat
+thus follows the first copy by ``TC_RESEND`` to twice ``TC_RESEND``
+cycles, and later ones follow every ``TC_RESEND`` cycles. RS_CONF is not
+sent on a timer, because each repeated RS_ACK is answered by another
+RS_CONF. A ``TC_RESEND`` of zero turns the repeats off.
+
+The receiver keeps one reset id per peer, and reset ids are 8 bits. A
+copy of a request from two resets back, or one whose reset id has since
+been used again, is therefore taken as new. Software must choose reset
+ids so that no such copy can still be in the network.
 
 A stream fails after its eighth expiry without progress, or on an
 uncorrectable error in its retransmit data or context. A failed stream
@@ -709,8 +781,9 @@ high and no credit is returned. Registers return to their reset values.
 
 A reset in mid-traffic loses the block's state. The router discards the
 block's partly sent packet and both sides set their credits afresh when
-``link_down_o`` falls. Until the resync handshake is built, the peers of a
-reset block must be reset or reconfigured with it.
+``link_down_o`` falls. The peers of a reset block need not be reset with
+it: each restarts its pair with the block when the block's RS_REQ with a
+new reset id arrives (Resync and stream failure).
 
 Concurrent requests
 -------------------
