@@ -499,14 +499,15 @@ package thr_pkg;
 
   // status read back through the registers
   typedef struct packed {
-    logic                init_done;
-    logic                tick_seen;
-    logic [TICK_W-1:0]   cur_tick;
-    logic [TICK_W-1:0]   release_tick;
-    logic [CREDIT_W:0]   vc0_credits;
-    logic [CREDIT_W:0]   vc1_credits;
-    logic [SLOT_W:0]     free_slots;
-    logic [FREE_W-1:0]   rob_free;
+    logic                     init_done;
+    logic                     tick_seen;
+    logic [TICK_W-1:0]        cur_tick;
+    logic [TICK_W-1:0]        release_tick;
+    logic [CREDIT_W:0]        vc0_credits;
+    logic [CREDIT_W:0]        vc1_credits;
+    logic [SLOT_W:0]          free_slots;
+    logic [FREE_W-1:0]        rob_free;
+    logic [NUM_ENDPOINTS-1:0] pair_up;
   } thr_status_t;
 
   // sequence and tick arithmetic, modulo 2^16

@@ -513,6 +513,7 @@ module thr_top
   assign status.vc1_credits  = vc1_credits;
   assign status.free_slots   = free_slots;
   assign status.rob_free     = rob_free;
+  assign status.pair_up      = '1;
 
   // interrupt sources
   logic [NUM_INT-1:0] int_set;
