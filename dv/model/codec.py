@@ -99,13 +99,19 @@ def get_bits(word, lsb, width):
     return (word >> lsb) & ((1 << width) - 1)
 
 
-def pack_fields(layout, values):
+def put_bits(word, lsb, width, value):
+    """Set a field, cutting the value to its width (out-of-range fields are built on purpose)."""
+    mask = (1 << width) - 1
+    return (word & ~(mask << lsb)) | ((value & mask) << lsb)
+
+
+def pack_fields(layout, values, strict=True):
     word = 0
     for name, lsb, width in layout:
         value = values.get(name, 0)
-        if value >> width:
+        if strict and value >> width:
             raise ValueError(f"{name}={value:#x} does not fit in {width} bits")
-        word |= value << lsb
+        word = put_bits(word, lsb, width, value)
     return word
 
 
@@ -320,3 +326,66 @@ def decode(flits, vc):
     elif payload:
         pkt.errors.append(f"one-flit {pkt.name} with payload")
     return pkt
+
+
+# packets built by the receive-path bench, with the fields they were built from
+
+@dataclass
+class Frame:
+    vc: int
+    flits: list
+    kind: int
+    src: int
+    fields: dict = field(default_factory=dict)
+
+
+def data_packet(dst, src, epoch, core, seq, emit_tick, events, ack=None, vc=VC_DATA):
+    payload = event_flits(events)
+    values = dict(type=TYPE_DATA, dst=dst, src=src, epoch=epoch, core=core, seq=seq,
+                  nflits=len(payload), nevents=len(events), emit_tick=emit_tick)
+    if ack is not None:
+        values.update(ack_valid=1, ack_core=ack[0], ack_seq=ack[1])
+    header = seal(pack_fields(DATA_HDR_FIELDS, values, strict=False), payload)
+    return Frame(vc, [header] + payload, TYPE_DATA, src,
+                 dict(core=core, seq=seq, emit_tick=emit_tick, events=list(events), ack=ack))
+
+
+def _ctrl_frame(ptype, dst, src, epoch, tc_ack, payload=(), **body):
+    values = dict(type=ptype, dst=dst, src=src, epoch=epoch)
+    if tc_ack is not None:
+        values.update(tc_ack_valid=1, tc_ack_tick=tc_ack)
+    header = pack_fields(CTRL_HDR_FIELDS, values, strict=False)
+    header |= pack_fields(BODY_FIELDS[ptype], body, strict=False)
+    payload = list(payload)
+    return [seal(header, payload)] + payload
+
+
+def ack_packet(ptype, dst, src, epoch, core, seq, bitmap, tc_ack=None):
+    flits = _ctrl_frame(ptype, dst, src, epoch, tc_ack, core=core, seq=seq, bitmap=bitmap)
+    return Frame(VC_CTRL, flits, ptype, src, dict(core=core, seq=seq, bitmap=bitmap, tc_ack=tc_ack))
+
+
+def rnr_packet(dst, src, epoch, pause, tc_ack=None):
+    flits = _ctrl_frame(TYPE_RNR, dst, src, epoch, tc_ack, pause=pause)
+    return Frame(VC_CTRL, flits, TYPE_RNR, src, dict(pause=pause, tc_ack=tc_ack))
+
+
+def tc_ack_packet(dst, src, epoch, tick):
+    return Frame(VC_CTRL, _ctrl_frame(TYPE_TC_ACK, dst, src, epoch, tick), TYPE_TC_ACK, src,
+                 dict(tc_ack=tick))
+
+
+def tclose_packet(dst, src, epoch, tick, seqs, tc_ack=None):
+    """seqs maps each listed core to its next sequence."""
+    cores = sorted(seqs)
+    payload = tclose_flits([seqs[c] for c in cores])
+    flits = _ctrl_frame(TYPE_TCLOSE, dst, src, epoch, tc_ack, payload, tick=tick,
+                        mask=sum(1 << c for c in cores), nflits=len(payload))
+    return Frame(VC_CTRL, flits, TYPE_TCLOSE, src, dict(tick=tick, seqs=dict(seqs), tc_ack=tc_ack))
+
+
+def reseal(frame):
+    """Recompute the CRC after a field was changed on purpose."""
+    flits = list(frame.flits)
+    flits[0] = seal(flits[0], flits[1:])
+    return Frame(frame.vc, flits, frame.kind, frame.src, dict(frame.fields))

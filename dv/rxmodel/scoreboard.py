@@ -1,6 +1,6 @@
 from collections import Counter, deque
 
-from dv.rxmodel import codec
+from dv.model import codec
 
 SEQ_MOD = codec.SEQ_MOD
 TICK_MOD = codec.TICK_MOD

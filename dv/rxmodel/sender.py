@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from dv.rxmodel import codec
+from dv.model import codec
 
 SEQ_MOD = codec.SEQ_MOD
 

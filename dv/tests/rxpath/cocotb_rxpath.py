@@ -2,7 +2,7 @@ import random
 
 import cocotb
 
-from dv.rxmodel import codec
+from dv.model import codec
 from dv.rxmodel.scoreboard import (ERR_CRC, ERR_DEST, ERR_FIELD, ERR_LENGTH, ERR_ROB_FULL,
                                    ERR_SOURCE, ERR_TYPE)
 from rxpath_env import Item, RxPathEnv, pause_alternate, pause_long, pause_random
@@ -254,12 +254,12 @@ def bad_packets(env):
     sack.flits.append(0x1234)
     cases.append((codec.reseal(sack), ERR_LENGTH))
     unknown = codec.ack_packet(codec.TYPE_SACK, local, 9, epoch, 1, 0, 0)
-    unknown.flits[0] = codec.put(unknown.flits[0], 0, 4, 12)
+    unknown.flits[0] = codec.put_bits(unknown.flits[0], 0, 4, 12)
     cases.append((codec.reseal(unknown), ERR_TYPE))
     on_ctrl = codec.data_packet(local, peer, epoch, 0, 3, emit, events(2), vc=codec.VC_CTRL)
     cases.append((on_ctrl, ERR_TYPE))
     reserved = codec.data_packet(local, peer, epoch, 0, 3, emit, events(2))
-    reserved.flits[0] = codec.put(reserved.flits[0], 90, 1, 1)
+    reserved.flits[0] = codec.put_bits(reserved.flits[0], 90, 1, 1)
     cases.append((codec.reseal(reserved), ERR_FIELD))
     core = codec.data_packet(local, peer, epoch, env.num_cores, 3, emit, events(2))
     cases.append((core, ERR_FIELD))

@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
-from dv.rxmodel import codec
+from dv.model import codec
 from dv.rxmodel.scoreboard import PARSER_CAUSES, Receiver, tick_newer
 from dv.rxmodel.sender import Peer
 
