@@ -81,12 +81,18 @@ m_axis_tuser_o  out 17    Bit 16 error flag, bits [15:0] tick number
 Every tick from the first release on is delivered as one or more beats,
 in tick order, and the last beat of a tick has TLAST. A tick without
 events is one beat with TKEEP clear. The tick number in TUSER is the same
-on every beat of a tick. The error flag marks a tick that was released
-although a peer failed to close it, or whose stored data had an
-uncorrectable error. It is valid on the TLAST beat; for a memory error it
-is also set from the beat that carries the damaged word on. The order of
-events inside a tick is free. TVALID is low in reset and during the init
-sweep.
+on every beat of a tick. The error flag marks a tick that may be
+incomplete or damaged: it was released while a failed peer had not closed
+the tick before it, a SKIP was applied while it was not yet released, or
+its stored data or block list had an uncorrectable error. It is valid on
+the TLAST beat. For a peer failure or a SKIP it is set on every beat of
+the tick, and for a memory error from the beat that carries the damaged
+word on. The order of events inside a tick is free. TVALID is low in reset
+and during the init sweep.
+
+The outputs are driven by registers at the port, and no output depends
+combinationally on ``m_axis_tready_i``. A beat can leave in every cycle.
+TDATA lanes that TKEEP marks empty are zero.
 
 APB4 slave
 ~~~~~~~~~~
@@ -368,6 +374,35 @@ A NAKed packet leaves again within 32 cycles of the NAK's arrival, and a
 lost final packet within 64 cycles after its timeout expires; these are
 the specification's recovery targets.
 
+An RNR from endpoint p pauses every stream to p for the number of cycles
+it states, counted from the cycle after the RNR reaches the send side. An
+RNR whose pause would end earlier than the one in force is ignored, so
+the later end wins. While p is paused no packet to p is chosen for
+transmission: new data for p is held, and an expiry or a NAK of a stream
+to p sends nothing. A packet already handed to the scheduler, and a
+retransmission chosen before the RNR, still goes out. Packets to other
+endpoints are not delayed.
+
+When the pause ends, the packets of every stream to p that are held, or
+that were sent and are still unacknowledged, are sent again at once,
+stream after stream from core 0 up and in sequence order within each
+stream. They leave as new data, are not counted as retransmissions, and
+change neither the retry count nor the timeout. A packet that is parked
+by the window stays parked.
+
+Refusals at the receiver are not losses. An expiry of a stream to p while
+p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,
+sends nothing, leaves the retry count and the timeout unchanged, restarts
+the timer at ``BASE_TIMEOUT`` and counts in STAT[43] instead of STAT[26].
+
+Packets that are closed and waiting for their first transmission are
+bounded to 540 flits, header flits included, in total over all
+endpoints, which is one round trip of link time. Packets parked by the
+window or held by a pause do not count. While the bound is reached no new
+packet is opened, so further events wait at the event ports. Packets
+already open still close, so the backlog can exceed the bound by their
+flits. Nothing is dropped.
+
 Scheduling
 ~~~~~~~~~~
 
@@ -570,7 +605,7 @@ requirement of a newer tick-close includes a packet whose events lie
 beyond the reorder window.
 
 Bin t+1 is released when the local tick has reached t+1 and every peer in
-``PEER_MASK`` has closed tick t. With an empty peer mask a bin releases
+``PEER_MASK`` that is not marked failed has closed tick t. With an empty peer mask a bin releases
 when the local tick reaches it. No event is delivered before its tick is
 released.
 
@@ -604,40 +639,211 @@ Resync and stream failure
 These rules are part of the specification; the README lists what of them
 is built.
 
-Each peer pair has a 4-bit epoch that both directions use. After reset an
-instance sends RS_REQ to every endpoint in ``PEER_MASK`` or ``SUB_MASK``,
-carrying ``RESET_ID`` and ``EPOCH``, which software sets afresh before
-enabling the block after each reset. Until the pair's handshake ends it
-neither sends nor accepts data for that pair. The handshake is RS_REQ,
-RS_ACK carrying the new epoch, and RS_CONF, each re-sent every
-``TC_RESEND`` cycles until answered.
+Each peer pair has a 4-bit pair epoch that both directions use. Every
+header sent to the peer carries it, except RS_REQ, RS_ACK and RS_CONF,
+whose epoch field belongs to the handshake. A pair is up only after a
+resync handshake since reset. While it is down, no data is sent to the
+peer and data from the peer is dropped. Other control packets are still
+sent and are checked against the pair epoch. ``PAIR_UP_LO`` and
+``PAIR_UP_HI`` show which pairs are up.
 
-* A receiver that kept its state for the pair answers an RS_REQ whose
-  reset id differs from that of the pair's last handshake by picking its
-  pair epoch plus one, freeing its in-flight packets to that endpoint
-  (logged as RESYNC_LOSS), restarting both directions at sequence 0 and
-  sending RS_ACK with the new epoch and the echoed reset id.
-* An RS_REQ with the reset id of the last handshake is a repeat. It is
-  answered again with the same epoch and causes no second restart.
-* When both sides lost state, the endpoint with the higher id picks the
-  epoch, from its ``EPOCH`` register.
+A handshake is a request (RS_REQ), an answer (RS_ACK) and a confirmation
+(RS_CONF). All three carry the reset id of the request, an epoch and the
+sender's kept bit, which is set when the sender's pair has been up since
+the sender's last reset. Software writes ``RESET_ID`` and ``EPOCH``
+afresh after each reset, before it sets ``CTRL.ENABLE``, and writes a
+``RESET_ID`` not used before with the peer before it writes the peer's
+number to ``RESYNC``.
 
-A stream fails after its eighth expiry without progress, or on an
-uncorrectable error in its retransmit data or context. A failed stream
-drops and counts every later event for it, frees its slots and sends SKIP
-(core, next sequence), re-sent until SKIP_ACK arrives. New data on the
-stream waits until the SKIP is acknowledged. A receiver applies a SKIP
+An instance opens a request to peer p:
+
+* when ``CTRL.ENABLE`` is first set after reset, for every p in
+  ``PEER_MASK`` or ``SUB_MASK``;
+* when p is added to either mask later and the pair has not been up since
+  reset;
+* when software writes p to ``RESYNC``.
+
+RS_REQ carries ``RESET_ID``, the kept bit, and ``EPOCH`` when the pair has
+not been up since reset or else the pair epoch. Messages to or from an
+endpoint in neither mask are ignored.
+
+A pair that has been up since its last restart (or since reset) is
+restarted before it takes part in a new handshake, that is, on a
+``RESYNC`` write and when a request with a new reset id arrives. A restart
+takes the pair down, frees every retransmit slot of the streams to p
+(RESYNC_LOSS, id p, is logged when an unacknowledged packet was freed),
+sets those streams and the receive contexts of p to sequence 0, clears the
+tick-close state of p, and increments the pair epoch by one modulo 16.
+Each restart counts in ``STAT[41]``. A pair that has not been up since
+its last restart is not restarted again.
+
+Every RS_REQ is answered with RS_ACK, also while the receiver's own
+request is open. The receiver keeps, per peer, the reset id of the last
+request it answered.
+
+* A request with that reset id is a repeat. It is answered again with the
+  pair epoch and changes nothing, so a late or repeated copy never causes
+  a second restart.
+* A request with another reset id is new. The pair is taken down and,
+  where the rule above says so, restarted. The answer carries the
+  receiver's pair epoch if the receiver's kept bit is set (after the
+  restart, so the pair epoch plus one when the pair was up), else the
+  request's epoch if the request's kept bit is set, else the ``EPOCH`` of
+  the endpoint with the higher id, which is the receiver's own if its
+  ``LOCAL_EP`` is higher and the request's epoch otherwise. The receiver
+  takes that epoch as the pair epoch, sends RS_ACK once the restart has
+  ended, and then waits for the RS_CONF of that reset id and epoch.
+
+An RS_ACK with the instance's ``RESET_ID`` closes its open request. The
+instance takes the answer's epoch as the pair epoch and sends RS_CONF. An
+RS_ACK with ``RESET_ID`` and the pair epoch that arrives after the request
+has closed is answered with another RS_CONF. An RS_CONF with the reset id
+and epoch of the awaited confirmation ends the wait. Every other resync
+message is ignored.
+
+An answer with the kept bit clear means that the peer lost its state too
+and has a request of its own open. After such an answer the pair also
+waits until the instance has answered a request from the peer since its
+own request opened, so that the peer's reset id is known before data flows
+and a late copy of that request is taken as a repeat. When both sides were
+reset, each answers the other's request and both take the ``EPOCH`` of the
+endpoint with the higher id.
+
+The pair is up when no request of its own is open, no RS_CONF is awaited,
+no restart is running, the wait for the peer's request (above) is over and
+the RS_CONF it owes has been handed to the transmit side. The requester is
+therefore up from about the time its RS_CONF leaves, and the other side
+from its arrival. Data that overtakes RS_CONF is dropped and sent again
+after its timeout.
+
+An open request sends RS_REQ, and an awaited confirmation RS_ACK, at once
+and then again at the boundaries of a free-running period of ``TC_RESEND``
+cycles, from the second boundary after the first copy on. The first repeat
+thus follows the first copy by ``TC_RESEND`` to twice ``TC_RESEND``
+cycles, and later ones follow every ``TC_RESEND`` cycles. RS_CONF is not
+sent on a timer, because each repeated RS_ACK is answered by another
+RS_CONF. A ``TC_RESEND`` of zero turns the repeats off.
+
+The receiver keeps one reset id per peer, and reset ids are 8 bits. A
+copy of a request from two resets back, or one whose reset id has since
+been used again, is therefore taken as new. Software must choose reset
+ids so that no such copy can still be in the network.
+
+A stream fails at its eighth expiry without progress, that is, at an
+expiry that finds the retry count at 7. Expiries that do not count (see
+Retransmission) are not expiries here. A stream also fails on an
+uncorrectable error in its retransmit data or context. At the failure
+every slot of the stream is freed (a packet queued for transmission is
+discarded and sends nothing), its oldest unacknowledged sequence becomes
+its next sequence N, the failure is logged as RETRY_LIMIT, RETX_ECC or
+CTX_ECC with the stream as id, STREAM_FAIL is raised and STAT[37] counts
+it. SKIP (core, N) is sent and sent again every ``TC_RESEND`` cycles
+until a SKIP_ACK with the same core and sequence arrives. Each SKIP
+counts in STAT[39]. Every event of a packet of a failed stream that
+closes later is dropped and counted in STAT[38]; such a packet takes no
+sequence. A receiver applies a SKIP
 only when it moves the context's expected sequence forward, as given in
-Stream-skip at the receiver. A SKIP that does not move it forward is only
+Stream-skip at the receiver. The context then counts as having received
+every packet before its new expected sequence, so a requirement at or
+below it no longer holds back a release. A SKIP that does not move it forward is only
 acknowledged. The stream stays failed until
-software writes its number to ``STREAM_CLEAR``, which sends another SKIP,
-or a resync restarts the pair.
+software writes its number to ``STREAM_CLEAR``, or a resync restarts the
+pair. A write of a stream that is not failed has no effect. A cleared
+stream sends another SKIP (core, N) in the same way. Its new packets
+take sequences from N on but wait, parked, until that SKIP is
+acknowledged, and then leave in sequence order.
 
-A peer that has not closed tick t within ``TICK_TIMEOUT`` cycles after
-the local tick t+1 began is marked failed. The tick is released with the
-error flag, and the failure is logged and raised as an interrupt. An RNR
-from a peer pauses new data and retransmissions to it for the stated
-number of cycles, and expiries while paused do not count as retries.
+Memory errors on the send side have these outcomes:
+
+* A single-bit error is corrected and counted.
+* An uncorrectable error in a retransmit descriptor ends the read with no
+  flits sent. One in a payload row is sent as read, so the receiver's CRC
+  check drops the packet. Both are logged as RETX_ECC and fail the
+  stream of the slot.
+* An uncorrectable error in a send context fails the stream with
+  CTX_ECC. Its slots are freed whatever their sequence, and the SKIP
+  carries the next sequence as read from the damaged word.
+* An uncorrectable error in the timer wheel is counted. The streams of
+  the damaged list are found again by a sweep of every context, which
+  puts each stream with unacknowledged packets or a SKIP to send back on
+  the wheel, so no stream is left without a timer.
+
+When a resync restarts a pair, the send side frees every slot of a
+stream to the peer, sets the peer's streams to sequence 0 with no
+failure, retry or SKIP state, and logs one RESYNC_LOSS with the peer as
+id when any unacknowledged packet was freed. Until the pair is up again
+no data or retransmission is sent to the peer, as during a pause, and
+when it comes up the held packets are sent as at the end of a pause.
+
+An RNR from a peer pauses new data and retransmissions to it (see
+Retransmission).
+
+Peer failure
+~~~~~~~~~~~~
+
+A peer in ``PEER_MASK`` that has not closed tick t within
+``TICK_TIMEOUT`` cycles is marked failed. The cycles are counted from the
+start of local tick t+1, or from the release of bin t when that came
+later, and only while bin t+1 waits. Every peer that has not closed tick t
+when the count reaches ``TICK_TIMEOUT`` fails in that cycle. Each failure
+is logged as PEER_TIMEOUT (id the peer, tick t) and sets PEER_FAIL in
+``INT_STATUS``. Bin t+1 is then released without waiting for the failed
+peers.
+
+Releases do not wait for a failed peer. A bin t+1 released while a failed
+peer in ``PEER_MASK`` has not closed tick t carries the error flag, counts
+in ``STAT[34]`` and sets TICK_ERROR when its TLAST beat is delivered.
+
+A failed peer's packets and tick-closes pass the same checks and are
+applied as for any other peer, and its tick-closes are acknowledged.
+Events for a tick already released are dropped by the late-event rule,
+counted and logged as LATE_EVENT, so nothing enters a released bin. Its
+events for later ticks are delivered in their bins. Data packets accepted
+from a peer while it is marked failed are counted in ``STAT[42]``. Nothing
+is dropped only because a peer is failed.
+
+A failed peer rejoins, and releases wait for it again, when one of these
+happens:
+
+* It is seen to have closed tick t while bin t+1 waits for release, that
+  is, its tick-closes and packets have caught up.
+* A resync restarts the pair (after a handshake or a ``RESYNC`` write).
+* Software clears its bit in ``PEER_MASK``.
+
+A restart of the pair clears the peer's tick-close state on the receive
+side: the newest applied tick, a pending tick-close, the requirements in
+its receive contexts and the failed flag. The next release then waits for
+a tick-close from the restarted pair, and no requirement from before the
+restart can hold it back.
+
+Memory errors
+~~~~~~~~~~~~~
+
+Every RAM is protected by SECDED. A single-bit error is corrected,
+counted in ``STAT[24]`` and sets ECC_CORR. A double-bit error is counted
+in ``STAT[25]``, sets ECC_UNCORR and is logged. Its outcome in the receive
+path is given below. A damaged word never yields an event delivered
+without the error flag, and no outcome waits for anything but traffic.
+
+================================ =============================================================
+RAM                              Outcome of a double-bit error
+================================ =============================================================
+Tick-close records               The record is discarded before any requirement is written.
+                                 Its tick is not applied, so it is not acknowledged and the
+                                 peer sends the tick-close again after ``TC_RESEND`` cycles.
+                                 Logged as CTX_ECC with the peer as id.
+Reorder data rows                The row is delivered as read, with the error flag from its
+                                 beat to the end of the tick. Logged as ROB_ECC with the row.
+Reorder block links, read while  The tick's delivery ends after the block that holds the link
+a bin is delivered               and its staged events. Rows further down its list are not
+                                 delivered and the TLAST beat carries the error flag. The
+                                 blocks left on the list are returned to the free blocks by a
+                                 sweep over all 512 blocks, which ends within 2,048 cycles.
+                                 Logged as ROB_ECC with 0x8000 + block.
+Reorder block links, read from   The rest of the free list is dropped and the free blocks are
+the free list                    found again by the same sweep. Events are not affected.
+                                 Logged as ROB_ECC with 0x8000 + block.
+================================ =============================================================
 
 Registers
 ---------
@@ -785,8 +991,9 @@ high and no credit is returned. Registers return to their reset values.
 
 A reset in mid-traffic loses the block's state. The router discards the
 block's partly sent packet and both sides set their credits afresh when
-``link_down_o`` falls. Until the resync handshake is built, the peers of a
-reset block must be reset or reconfigured with it.
+``link_down_o`` falls. The peers of a reset block need not be reset with
+it: each restarts its pair with the block when the block's RS_REQ with a
+new reset id arrives (Resync and stream failure).
 
 Concurrent requests
 -------------------
