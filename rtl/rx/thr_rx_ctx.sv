@@ -911,6 +911,7 @@ module thr_rx_ctx
   end
 
   // bitmap updates
+  logic      [TICK_W-1:0] tick_now_q;
   logic      [TICK_W-1:0] tick_now;
   logic      [TICK_W-1:0] tick_q;
   logic                   tick_changed;
@@ -924,7 +925,18 @@ module thr_rx_ctx
   logic                   s4_blocks;
   logic                   s4_guarded;
 
-  assign tick_now = rel_tick_i - 1'b1;
+  // The tick under judgement is registered at the unit boundary, because the release tick
+  // arrives late from the reorder buffer and fans out to every context bit. The tracker matches
+  // the summary by the tick it carries, so the extra cycle only delays a release by one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_now_q <= '1;
+    end else begin
+      tick_now_q <= rel_tick_i - 1'b1;
+    end
+  end
+
+  assign tick_now = tick_now_q;
   assign tick_changed = tick_now != tick_q;
   assign s4_onehot = r4_valid_q ? ctx_bits_t'(1) << r4_op_q.ctx : '0;
   assign sack_set = (s4_data && (r4_dec_q == DEC_DUP || (s4_accepted && r4_sack_q))) ?
