@@ -244,8 +244,11 @@ the new state of a context always sees its packet. Under steady traffic the coun
 zero. While the local tick has reached ``rel_tick_i`` and only the count holds back the
 closure, data operations therefore wait in S2, where they are not yet counted, until the
 streamer is empty.
-When ``rel_tick_i`` changes, every guarded context is marked blocked in the same cycle and
-queued for a recheck, so a stale bit can only delay a release. Each context keeps one
+The contexts register ``rel_tick_i`` - 1 at their input, because it arrives late from the
+reorder buffer and reaches every context bit. The cycle after ``rel_tick_i`` changes, every
+guarded context is marked blocked and queued for a recheck, so a stale bit can only delay a
+release. The summary carries the tick it was judged for, so the extra cycle delays a release by
+one cycle and never closes the wrong tick. Each context keeps one
 requirement, the newest one applied, which is at least the requirement of any older tick.
 
 Measured figures
@@ -271,7 +274,7 @@ tests also at the full size, where a record has up to four rows.
 ================================ ===============================================================
 Test                             Checks
 ================================ ===============================================================
-parser_every_cause               35 bad packets, each cause several ways, on both channels. Each
+parser_every_cause               42 bad packets, each cause several ways, on both channels. Each
                                  is followed by a good packet with the same sequence, which must
                                  be accepted. Only the drop report and the log see the bad one,
                                  and every credit comes back

@@ -3,8 +3,9 @@ import random
 import cocotb
 
 from rx_bench import (
-    PKT_DATA, PKT_NONE, PKT_RNR, PKT_SACK, PKT_TC_ACK, Bench, ack_body, ctrl_packet,
-    data_packet, make_event, pack, sack_packet, tclose_packet,
+    PKT_DATA, PKT_NONE, PKT_RNR, PKT_RS_CONF, PKT_RS_REQ, PKT_SACK, PKT_SKIP, PKT_TC_ACK, Bench,
+    ack_body, ctrl_packet, data_packet, make_event, pack, rs_packet, sack_packet, skip_packet,
+    tclose_packet,
 )
 
 LOCAL = 3
@@ -90,6 +91,14 @@ def bad_packets():
         lambda s: bad(sack_packet(LOCAL, 6, 1, 3), "SOURCE"),
         lambda s: bad(tclose_packet(LOCAL, 7, 9, {0: 3}), "SOURCE"),
         lambda s: bad(ctrl_packet(PKT_TC_ACK, LOCAL, 6), "SOURCE"),
+        # stream-skip and resync
+        lambda s: bad(skip_packet(LOCAL, 5, 8, 3), "FIELD"),
+        lambda s: bad(ctrl_packet(PKT_SKIP, LOCAL, 5, body=pack([(1, 21), (1, 38)])), "FIELD"),
+        lambda s: bad(ctrl_packet(PKT_RS_REQ, LOCAL, 6, body=1 << 13), "FIELD"),
+        lambda s: bad(skip_packet(LOCAL, 7, 1, 3), "SOURCE"),
+        lambda s: bad(skip_packet(LOCAL, 6, 1, 3, ack=True), "SOURCE"),
+        lambda s: bad(rs_packet(PKT_RS_CONF, LOCAL, 9, 1, 1, 0), "SOURCE"),
+        lambda s: bad(skip_packet(LOCAL, 5, 1, 3, payload=[1]), "LENGTH"),
     ]
     return cases
 
