@@ -9,6 +9,7 @@ send/thr_send_pkg.sv
 send/thr_send_dir.sv
 send/thr_send_admit.sv
 send/thr_send_ctx.sv
+send/thr_send_peer.sv
 send/thr_timer_wheel.sv
 send/thr_retx_buf.sv
 send/thr_send.sv

@@ -60,9 +60,27 @@ module thr_send
     output logic                seq_rsp_valid_o,
     output logic [   SEQ_W-1:0] seq_rsp_seq_o,
 
+    // pauses, pair state, software clears and pair restarts
+    input  logic                                  rnr_valid_i,
+    input  thr_rnr_in_t                           rnr_i,
+    input  thr_pair_t     [NUM_ENDPOINTS-1:0]     pair_i,
+    input  logic                                  stream_clear_valid_i,
+    input  logic          [     STREAM_W-1:0]     stream_clear_stream_i,
+    input  logic                                  restart_valid_i,
+    output logic                                  restart_ready_o,
+    input  logic          [         EP_W-1:0]     restart_peer_i,
+    output logic                                  restart_done_o,
+
+    // stream skips for the control generator
+    output logic          skip_valid_o,
+    input  logic          skip_ready_i,
+    output thr_skip_req_t skip_o,
+
     // status
     output logic         [SLOT_W:0] free_slots_o,
     output logic                    timeout_o,
+    output logic                    paused_expiry_o,
+    output logic      [NEVENTS_W-1:0] fail_drop_o,
     output logic                    stream_fail_o,
     output logic                    ecc_cor_o,
     output logic                    ecc_unc_o,
@@ -81,6 +99,14 @@ module thr_send
   thr_close_wr_t                 close_wr;
   thr_match_req_t                match;
   logic                          admit_req;
+  logic                          admit_resume;
+  logic                          admit_hold;
+  logic                          hold;
+  logic           [  SLOT_W-1:0] hold_slot;
+  logic                          unpend;
+  logic           [    EP_W-1:0] unpend_peer;
+  logic      [NUM_ENDPOINTS-1:0] blocked;
+  logic      [NUM_ENDPOINTS-1:0] quiet;
   logic           [STREAM_W-1:0] admit_stream;
   logic           [   SEQ_W-1:0] admit_seq;
   logic                          admit_hit;
@@ -105,12 +131,18 @@ module thr_send
       .close_wr_i    (close_wr),
       .match_i       (match),
       .admit_req_i   (admit_req),
+      .admit_resume_i(admit_resume),
       .admit_stream_i(admit_stream),
       .admit_seq_i   (admit_seq),
       .admit_hit_o   (admit_hit),
       .admit_slot_o  (admit_slot),
       .admit_nflits_o(admit_nflits),
       .admit_take_i  (admit_take),
+      .admit_hold_i  (admit_hold),
+      .hold_i        (hold),
+      .hold_slot_i   (hold_slot),
+      .unpend_i      (unpend),
+      .unpend_peer_i (unpend_peer),
       .retxq_valid_o (retxq_valid_o),
       .retxq_ready_i (retxq_ready_i),
       .retxq_o       (retxq_o),
@@ -137,6 +169,37 @@ module thr_send
   logic                      ctx_cor;
   logic                      ctx_unc;
   logic       [STREAM_W-1:0] ctx_err_stream;
+  logic                      peer_op_valid;
+  logic                      peer_op_ready;
+  thr_peer_op_t              peer_op;
+  logic                      fail;
+  logic                      drop_valid;
+  logic       [  SLOT_W-1:0] drop_slot;
+  logic                      op_err_valid;
+  thr_err_rec_t              op_err_rec;
+
+  // pauses, pair state and per-peer operations
+  thr_send_peer u_peer (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .enable_i             (init_done_i),
+      .cfg_i                (cfg_i),
+      .rnr_valid_i          (rnr_valid_i),
+      .rnr_i                (rnr_i),
+      .pair_i               (pair_i),
+      .stream_clear_valid_i (stream_clear_valid_i),
+      .stream_clear_stream_i(stream_clear_stream_i),
+      .restart_valid_i      (restart_valid_i),
+      .restart_ready_o      (restart_ready_o),
+      .restart_peer_i       (restart_peer_i),
+      .blocked_o            (blocked),
+      .quiet_o              (quiet),
+      .unpend_valid_o       (unpend),
+      .unpend_peer_o        (unpend_peer),
+      .op_valid_o           (peer_op_valid),
+      .op_ready_i           (peer_op_ready),
+      .op_o                 (peer_op)
+  );
 
   thr_send_ctx u_ctx (
       .clk_i          (clk_i),
@@ -157,6 +220,11 @@ module thr_send
       .due_valid_i    (due_valid),
       .due_ready_o    (due_ready),
       .due_stream_i   (due_stream),
+      .peer_op_valid_i(peer_op_valid),
+      .peer_op_ready_o(peer_op_ready),
+      .peer_op_i      (peer_op),
+      .blocked_i      (blocked),
+      .quiet_i        (quiet),
       .close_wr_o     (close_wr),
       .match_o        (match),
       .admit_push_o   (admit_push),
@@ -172,7 +240,17 @@ module thr_send
       .mark_tick_o    (mark_tick_o),
       .seq_rsp_valid_o(seq_rsp_valid_o),
       .seq_rsp_seq_o  (seq_rsp_seq_o),
+      .skip_valid_o   (skip_valid_o),
+      .skip_ready_i   (skip_ready_i),
+      .skip_o         (skip_o),
+      .fail_o         (fail),
+      .drop_valid_o   (drop_valid),
+      .drop_slot_o    (drop_slot),
+      .restart_done_o (restart_done_o),
+      .op_err_valid_o (op_err_valid),
+      .op_err_rec_o   (op_err_rec),
       .timeout_o      (timeout_o),
+      .paused_expiry_o(paused_expiry_o),
       .ecc_cor_o      (ctx_cor),
       .ecc_unc_o      (ctx_unc),
       .ecc_stream_o   (ctx_err_stream)
@@ -185,13 +263,18 @@ module thr_send
       .push_i      (admit_push),
       .push_entry_i(admit_entry),
       .count_o     (admit_count),
+      .blocked_i   (blocked),
       .dir_req_o   (admit_req),
+      .dir_resume_o(admit_resume),
       .dir_stream_o(admit_stream),
       .dir_seq_o   (admit_seq),
       .dir_hit_i   (admit_hit),
       .dir_slot_i  (admit_slot),
       .dir_nflits_i(admit_nflits),
       .dir_take_o  (admit_take),
+      .dir_hold_o  (admit_hold),
+      .hold_o      (hold),
+      .hold_slot_o (hold_slot),
       .newq_valid_o(newq_valid_o),
       .newq_ready_i(newq_ready_i),
       .newq_o      (newq_o)
@@ -260,12 +343,60 @@ module thr_send
       .err_rec_o      (buf_err_rec)
   );
 
+  // events of packets closed on failed streams
+  logic [NUM_SLOTS-1:0][NEVENTS_W-1:0] nevents_q;
+  logic [NEVENTS_W-1:0]                fail_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nevents_q <= '0;
+      fail_drop_q <= '0;
+    end else begin
+      if (desc_wr_valid_i && desc_wr_ready_o) begin
+        nevents_q[desc_wr_i.slot] <= desc_wr_i.desc.nevents;
+      end
+      fail_drop_q <= drop_valid ? nevents_q[drop_slot] : '0;
+    end
+  end
+
+  assign fail_drop_o = fail_drop_q;
+
   // status and error log
-  // Errors of several memories in one cycle are logged once, retransmit buffer first.
+  // Errors of several memories in one cycle are logged once, retransmit buffer first. Failure and
+  // restart records wait behind them in a queue.
+  localparam int unsigned OP_ERR_DEPTH = 4;
+
   logic         err_valid_q;
   thr_err_rec_t err_rec_q;
   logic         cor_q;
   logic         unc_q;
+  logic         fail_q;
+  logic         mem_err;
+  logic         op_err_head_valid;
+  thr_err_rec_t op_err_head;
+  logic         op_err_pop;
+
+  assign mem_err = buf_err_valid || ctx_unc || wheel_unc;
+  assign op_err_pop = op_err_head_valid && !mem_err;
+
+  thr_fifo #(
+      .WIDTH($bits(thr_err_rec_t)),
+      .DEPTH(OP_ERR_DEPTH)
+  ) u_op_err_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(op_err_valid),
+      // verilator lint_off PINCONNECTEMPTY
+      .push_ready_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .push_data_i (op_err_rec),
+      .pop_valid_o (op_err_head_valid),
+      .pop_ready_i (op_err_pop),
+      .pop_data_o  (op_err_head),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,16 +404,20 @@ module thr_send
       err_rec_q <= '0;
       cor_q <= 1'b0;
       unc_q <= 1'b0;
+      fail_q <= 1'b0;
     end else begin
       cor_q <= buf_cor || ctx_cor || wheel_cor;
       unc_q <= buf_unc || ctx_unc || wheel_unc;
-      err_valid_q <= buf_err_valid || ctx_unc || wheel_unc;
+      fail_q <= fail;
+      err_valid_q <= mem_err || op_err_head_valid;
       if (buf_err_valid) begin
         err_rec_q <= buf_err_rec;
-      end else begin
+      end else if (mem_err) begin
         err_rec_q.cause <= ERR_CTX_ECC;
         err_rec_q.id <= ctx_unc ? LOG_ID_W'(ctx_err_stream) : '0;
         err_rec_q.tick <= '0;
+      end else begin
+        err_rec_q <= op_err_head;
       end
     end
   end
@@ -291,7 +426,7 @@ module thr_send
   assign ecc_unc_o = unc_q;
   assign err_valid_o = err_valid_q;
   assign err_rec_o = err_rec_q;
-  assign stream_fail_o = 1'b0;
+  assign stream_fail_o = fail_q;
 
   // checks
   // verilator lint_off SYNCASYNCNET

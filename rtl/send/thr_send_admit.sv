@@ -12,14 +12,20 @@ module thr_send_admit
     input  thr_admit_t       push_entry_i,
     output logic       [3:0] count_o,
 
+    input logic [NUM_ENDPOINTS-1:0] blocked_i,
+
     // release of parked slots by (stream, sequence)
     output logic                dir_req_o,
+    output logic                dir_resume_o,
     output logic [STREAM_W-1:0] dir_stream_o,
     output logic [   SEQ_W-1:0] dir_seq_o,
     input  logic                dir_hit_i,
     input  logic [  SLOT_W-1:0] dir_slot_i,
     input  logic [NFLITS_W-1:0] dir_nflits_i,
     output logic                dir_take_o,
+    output logic                dir_hold_o,
+    output logic                hold_o,
+    output logic [  SLOT_W-1:0] hold_slot_o,
 
     output logic           newq_valid_o,
     input  logic           newq_ready_i,
@@ -35,6 +41,8 @@ module thr_send_admit
   logic           [SEQ_W-1:0] offset_q;
   logic                       last;
   logic                       load;
+  logic                       blocked;
+  logic                       advance;
   logic                       newq_valid_q;
   thr_txq_entry_t             newq_q;
 
@@ -53,15 +61,22 @@ module thr_send_admit
       .count_o     (count_o)
   );
 
-  // one parked sequence per cycle
+  // one sequence per cycle
   assign dir_req_o = head_valid && head.range;
+  assign dir_resume_o = head.resume;
   assign dir_stream_o = head.stream;
   assign dir_seq_o = head.seq + offset_q;
 
-  assign load = head_valid && (!newq_valid_q || newq_ready_i) && (!head.range || dir_hit_i);
-  assign dir_take_o = load && head.range;
+  // An entry of a blocked endpoint is held in the directory and does not wait for the register.
+  assign blocked = blocked_i[head.stream[EP_W-1:0]];
+  assign advance = head_valid && (blocked || !newq_valid_q || newq_ready_i);
+  assign load = advance && !blocked && (!head.range || dir_hit_i);
+  assign dir_take_o = advance && head.range && dir_hit_i;
+  assign dir_hold_o = blocked;
+  assign hold_o = advance && !head.range && blocked;
+  assign hold_slot_o = head.slot;
   assign last = !head.range || (offset_q + 1'b1 == head.count);
-  assign pop = head_valid && (!newq_valid_q || newq_ready_i) && last;
+  assign pop = advance && last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -69,7 +84,7 @@ module thr_send_admit
       newq_valid_q <= 1'b0;
       newq_q <= '0;
     end else begin
-      if (head_valid && head.range && (!newq_valid_q || newq_ready_i)) begin
+      if (advance && head.range) begin
         offset_q <= last ? '0 : offset_q + 1'b1;
       end
 

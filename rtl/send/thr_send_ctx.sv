@@ -8,7 +8,7 @@ module thr_send_ctx
     input  logic                  rst_ni,
     input  logic                  enable_i,
     output logic                  init_done_o,
-    // only the base timeout is read here
+    // only the base timeout and the resend time are read here
     // verilator lint_off UNUSEDSIGNAL
     input  thr_cfg_t              cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -27,6 +27,11 @@ module thr_send_ctx
     input  logic                       due_valid_i,
     output logic                       due_ready_o,
     input  logic        [STREAM_W-1:0] due_stream_i,
+    input  logic                       peer_op_valid_i,
+    output logic                       peer_op_ready_o,
+    input  thr_peer_op_t               peer_op_i,
+    input  logic   [NUM_ENDPOINTS-1:0] blocked_i,
+    input  logic   [NUM_ENDPOINTS-1:0] quiet_i,
 
     // directory
     output thr_close_wr_t  close_wr_o,
@@ -49,20 +54,37 @@ module thr_send_ctx
     output logic                seq_rsp_valid_o,
     output logic [   SEQ_W-1:0] seq_rsp_seq_o,
 
+    // stream skips, failures and restarts
+    output logic                 skip_valid_o,
+    input  logic                 skip_ready_i,
+    output thr_skip_req_t        skip_o,
+    output logic                 fail_o,
+    output logic                 drop_valid_o,
+    output logic    [SLOT_W-1:0] drop_slot_o,
+    output logic                 restart_done_o,
+    output logic                 op_err_valid_o,
+    output thr_err_rec_t         op_err_rec_o,
+
     output logic                timeout_o,
+    output logic                paused_expiry_o,
     output logic                ecc_cor_o,
     output logic                ecc_unc_o,
     output logic [STREAM_W-1:0] ecc_stream_o
 );
 
   localparam int unsigned IN_DEPTH = 2;
+  localparam int unsigned SKIP_DEPTH = 8;
+  localparam int unsigned SKIP_CNT_W = $clog2(SKIP_DEPTH + 1);
   localparam logic [3:0] AckAdmitLimit = 4'd4;
   localparam logic [3:0] CloseAdmitLimit = 4'd3;
+  localparam logic [SKIP_CNT_W-1:0] SkipLimit = SKIP_CNT_W'(SKIP_DEPTH - 4);
   localparam logic [SEQ_W-1:0] Window = SEQ_W'(WINDOW);
+  localparam logic [RETRY_W-1:0] RetryLimit = RETRY_W'(RETRY_LIMIT);
 
   typedef struct packed {
     thr_ctx_op_e         op;
     logic [STREAM_W-1:0] stream;
+    logic                last;
     thr_close_t          close;
     thr_ack_in_t         ack;
   } op_t;
@@ -139,24 +161,31 @@ module thr_send_ctx
   // issue, acknowledgments and timer checks first
   // Every op is issued only when the queues behind the pipeline have room for the ops already in
   // flight, so the pipeline itself never stalls.
-  logic ram_init_done;
-  logic running;
-  logic ack_go;
-  logic due_go;
-  logic seq_go;
-  logic close_go;
-  op_t  issue;
+  logic                  ram_init_done;
+  logic                  running;
+  logic                  ack_go;
+  logic                  due_go;
+  logic                  peer_go;
+  logic                  seq_go;
+  logic                  close_go;
+  logic                  skip_room;
+  logic [SKIP_CNT_W-1:0] skip_count;
+  op_t                   issue;
 
   assign running = enable_i && ram_init_done;
+  assign skip_room = skip_count <= SkipLimit;
   assign ack_go = running && ack_q_valid && ins_space_i && (admit_count_i <= AckAdmitLimit);
-  assign due_go = running && due_valid_i && ins_space_i && !ack_go;
+  assign due_go = running && due_valid_i && ins_space_i && skip_room && !ack_go;
+  assign peer_go = running && peer_op_valid_i && ins_space_i && skip_room
+                   && (admit_count_i <= CloseAdmitLimit) && !ack_go && !due_go;
   assign close_go = running && close_q_valid && ins_space_i && (admit_count_i <= CloseAdmitLimit)
-                    && !ack_go && !due_go;
+                    && !ack_go && !due_go && !peer_go;
   // A sequence read waits for every close queued ahead of it, so it returns their sequences.
-  assign seq_go = running && seq_q_valid && !close_q_valid && !ack_go && !due_go;
+  assign seq_go = running && seq_q_valid && !close_q_valid && !ack_go && !due_go && !peer_go;
 
   assign ack_pop = ack_go;
   assign due_ready_o = due_go;
+  assign peer_op_ready_o = peer_go;
   assign seq_pop = seq_go;
   assign close_pop = close_go;
 
@@ -170,6 +199,10 @@ module thr_send_ctx
     end else if (due_go) begin
       issue.op = OP_CHECK;
       issue.stream = due_stream_i;
+    end else if (peer_go) begin
+      issue.op = peer_op_i.op;
+      issue.stream = peer_op_i.stream;
+      issue.last = peer_op_i.last;
     end else if (close_go) begin
       issue.op = close_head.marker ? OP_MARKER : OP_CLOSE;
       issue.stream = close_head.stream;
@@ -182,7 +215,7 @@ module thr_send_ctx
   end
 
   function automatic logic writes(input thr_ctx_op_e op);
-    return op inside {OP_CLOSE, OP_ACK, OP_CHECK};
+    return op inside {OP_CLOSE, OP_ACK, OP_CHECK, OP_CLEAR, OP_RESTART};
   endfunction
 
   // pipeline registers
@@ -190,6 +223,8 @@ module thr_send_ctx
   op_t           s2_q;
   thr_send_ctx_t s2_ctx_q;
   logic          s2_fwd_q;
+  logic          s2_blocked_q;
+  logic          s2_quiet_q;
 
   typedef struct packed {
     op_t               op;
@@ -202,6 +237,12 @@ module thr_send_ctx
     logic              ins;
     logic [TIME_W-1:0] ins_time;
     logic              expired;
+    logic              paused_expiry;
+    logic              fail;
+    logic              drop;
+    logic              skip;
+    logic [SEQ_W-1:0]  skip_seq;
+    logic              loss;
   } result_t;
 
   result_t                      s3_q;
@@ -269,6 +310,8 @@ module thr_send_ctx
       s2_q <= '0;
       s2_ctx_q <= '0;
       s2_fwd_q <= 1'b0;
+      s2_blocked_q <= 1'b0;
+      s2_quiet_q <= 1'b0;
       s3_q <= '0;
       s4_write_q <= 1'b0;
       s4_stream_q <= '0;
@@ -278,6 +321,8 @@ module thr_send_ctx
       s2_q <= s1_q;
       s2_ctx_q <= s1_ctx;
       s2_fwd_q <= (s1_q.op != OP_NONE) && fwd[0];
+      s2_blocked_q <= blocked_i[s1_q.stream[EP_W-1:0]];
+      s2_quiet_q <= quiet_i[s1_q.stream[EP_W-1:0]];
       s3_q <= s2_result;
       s4_write_q <= s3_q.write;
       s4_stream_q <= s3_q.op.stream;
@@ -287,16 +332,19 @@ module thr_send_ctx
 
   // timeouts after a retry, base << min(retry + 1, 7) saturated, one per retry count
   logic [TIME_W-1:0] base_q;
+  logic [TIME_W-1:0] tc_resend_q;
   logic [MAX_BACKOFF-1:0][TIME_W-1:0] backoff_q;
   logic [MAX_BACKOFF-1:0] backoff_short_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       base_q <= '0;
+      tc_resend_q <= '0;
       backoff_q <= '0;
       backoff_short_q <= '0;
     end else begin
       base_q <= TIME_W'(cfg_i.base_timeout);
+      tc_resend_q <= TIME_W'(cfg_i.tc_resend);
       for (int unsigned k = 0; k < MAX_BACKOFF; k++) begin
         logic [TIME_W+MAX_BACKOFF-1:0] wide;
         logic [TIME_W-1:0] value;
@@ -310,10 +358,12 @@ module thr_send_ctx
 
   // timer values that do not depend on the context
   logic [TIME_W-1:0] restart;
+  logic [TIME_W-1:0] resend;
   logic [MAX_BACKOFF-1:0][TIME_W-1:0] retry_deadline;
   logic [MAX_BACKOFF-1:0][TIME_W-1:0] retry_ins_time;
 
   assign restart = now_i + base_q;
+  assign resend = now_i + tc_resend_q;
 
   always_comb begin
     for (int unsigned k = 0; k < MAX_BACKOFF; k++) begin
@@ -329,6 +379,8 @@ module thr_send_ctx
   logic          [  SEQ_W-1:0] ack_ahead;
   logic                        ack_at_unacked;
   logic                        cum_ok;
+  logic                        skip_ok;
+  logic          [  SEQ_W-1:0] held_count;
   logic                        idle;
   logic          [ TIME_W-1:0] left;
   logic          [ TIME_W-1:0] past_restart;
@@ -347,9 +399,11 @@ module thr_send_ctx
   assign ack_off = s2_q.ack.seq - ctx.unacked;
   assign ack_ahead = ctx.next - s2_q.ack.seq;
   assign ack_at_unacked = s2_q.ack.seq == ctx.unacked;
-  assign cum_ok = !ack_at_unacked && !ack_off[SEQ_W-1] && !ack_ahead[SEQ_W-1];
+  assign cum_ok = !ack_at_unacked && !ack_off[SEQ_W-1] && !ack_ahead[SEQ_W-1] && !ctx.skip_wait;
+  assign skip_ok = ctx.skip_wait && ack_at_unacked;
   assign idle = ctx.next == ctx.unacked;
   assign beyond = next_off - Window;
+  assign held_count = (next_off > Window) ? Window : next_off;
 
   // A deadline that has not passed is less than 2^21 cycles ahead and the base timeout is below
   // 2^16, so the sign of deadline - restart tells whether the deadline comes first.
@@ -380,20 +434,25 @@ module thr_send_ctx
 
     unique case (s2_q.op)
       OP_CLOSE: begin
-        s2_result.ctx.next = ctx.next + 1'b1;
         s2_result.close_wr.valid = 1'b1;
         s2_result.close_wr.slot = s2_q.close.slot;
-        s2_result.close_wr.admit = next_off < Window;
         s2_result.close_wr.stream = s2_q.stream;
         s2_result.close_wr.seq = ctx.next;
         s2_result.close_wr.nflits = s2_q.close.nflits;
-        s2_result.admit = next_off < Window;
+        if (ctx.failed) begin
+          s2_result.close_wr.drop = 1'b1;
+          s2_result.drop = 1'b1;
+        end else begin
+          s2_result.ctx.next = ctx.next + 1'b1;
+          s2_result.close_wr.admit = (next_off < Window) && !ctx.skip_wait;
+          s2_result.admit = (next_off < Window) && !ctx.skip_wait;
+        end
         s2_result.admit_entry.range = 1'b0;
         s2_result.admit_entry.slot = s2_q.close.slot;
         s2_result.admit_entry.nflits = s2_q.close.nflits;
         s2_result.admit_entry.seq = ctx.next;
         s2_result.admit_entry.count = SEQ_W'(1);
-        if (idle) begin
+        if (idle && !ctx.failed && !ctx.skip_wait) begin
           s2_result.ctx.retry = '0;
           s2_result.ctx.deadline = restart;
           if (!ctx.on_wheel) begin
@@ -409,13 +468,16 @@ module thr_send_ctx
         s2_result.match.below = 1'b1;
         unique case (s2_q.ack.kind)
           ACK_NAK: begin
-            s2_result.match.valid  = 1'b1;
+            s2_result.match.valid  = !s2_blocked_q;
             s2_result.match.action = MATCH_RETX;
             s2_result.match.below  = 1'b0;
             s2_result.match.mask   = {s2_q.ack.bitmap, 1'b1};
           end
+          ACK_SKIP: begin
+            s2_result.match.valid = 1'b0;
+          end
           ACK_SACK: begin
-            s2_result.match.valid  = cum_ok || ack_at_unacked;
+            s2_result.match.valid  = cum_ok || (ack_at_unacked && !ctx.skip_wait);
             s2_result.match.action = MATCH_FREE;
             s2_result.match.mask   = {s2_q.ack.bitmap, 1'b0};
           end
@@ -427,7 +489,7 @@ module thr_send_ctx
         endcase
 
         // parked packets that the new window admits
-        if (cum_ok && (s2_q.ack.kind != ACK_NAK)) begin
+        if (cum_ok && (s2_q.ack.kind inside {ACK_CUM, ACK_SACK})) begin
           s2_result.ctx.unacked = s2_q.ack.seq;
           s2_result.ctx.retry = '0;
           s2_result.ctx.deadline = restart;
@@ -438,14 +500,54 @@ module thr_send_ctx
             s2_result.admit_entry.count = (ack_ahead > Window) ? ack_off : beyond;
           end
         end
+
+        // the SKIP of a cleared stream is acknowledged, its parked packets may go
+        if (skip_ok && (s2_q.ack.kind == ACK_SKIP)) begin
+          s2_result.ctx.skip_wait = 1'b0;
+          if (!ctx.failed && !idle) begin
+            s2_result.ctx.retry = '0;
+            s2_result.ctx.deadline = restart;
+            s2_result.admit = 1'b1;
+            s2_result.admit_entry.range = 1'b1;
+            s2_result.admit_entry.seq = ctx.unacked;
+            s2_result.admit_entry.count = held_count;
+          end
+        end
       end
 
       OP_CHECK: begin
-        if (idle) begin
+        if (idle && !ctx.skip_wait) begin
           s2_result.ctx.on_wheel = 1'b0;
         end else if (!expired) begin
           s2_result.ins = 1'b1;
           s2_result.ins_time = past_restart[TIME_W-1] ? ctx.deadline : restart;
+        end else if (ctx.skip_wait) begin
+          s2_result.skip = 1'b1;
+          s2_result.skip_seq = ctx.unacked;
+          s2_result.ctx.deadline = resend;
+          s2_result.ins = 1'b1;
+          s2_result.ins_time = resend;
+        end else if (s2_quiet_q) begin
+          // refusals are not losses
+          s2_result.paused_expiry = 1'b1;
+          s2_result.ctx.deadline = restart;
+          s2_result.ins = 1'b1;
+          s2_result.ins_time = restart;
+        end else if (ctx.retry >= RetryLimit) begin
+          s2_result.fail = 1'b1;
+          s2_result.match.valid = 1'b1;
+          s2_result.match.action = MATCH_FREE;
+          s2_result.match.base = ctx.next;
+          s2_result.match.below = 1'b1;
+          s2_result.ctx.failed = 1'b1;
+          s2_result.ctx.skip_wait = 1'b1;
+          s2_result.ctx.unacked = ctx.next;
+          s2_result.ctx.retry = '0;
+          s2_result.ctx.deadline = resend;
+          s2_result.skip = 1'b1;
+          s2_result.skip_seq = ctx.next;
+          s2_result.ins = 1'b1;
+          s2_result.ins_time = resend;
         end else begin
           s2_result.expired = 1'b1;
           s2_result.match.valid = 1'b1;
@@ -457,6 +559,46 @@ module thr_send_ctx
           s2_result.ins = 1'b1;
           s2_result.ins_time = backoff_ins_time;
         end
+      end
+
+      OP_RESUME: begin
+        if (!idle && !ctx.skip_wait) begin
+          s2_result.admit = 1'b1;
+          s2_result.admit_entry.range = 1'b1;
+          s2_result.admit_entry.resume = 1'b1;
+          s2_result.admit_entry.seq = ctx.unacked;
+          s2_result.admit_entry.count = held_count;
+        end
+      end
+
+      OP_CLEAR: begin
+        if (ctx.failed) begin
+          s2_result.ctx.failed = 1'b0;
+          s2_result.ctx.skip_wait = 1'b1;
+          s2_result.ctx.unacked = ctx.next;
+          s2_result.ctx.retry = '0;
+          s2_result.ctx.deadline = resend;
+          s2_result.skip = 1'b1;
+          s2_result.skip_seq = ctx.next;
+          if (!ctx.on_wheel) begin
+            s2_result.ctx.on_wheel = 1'b1;
+            s2_result.ins = 1'b1;
+            s2_result.ins_time = resend;
+          end
+        end
+      end
+
+      OP_RESTART: begin
+        s2_result.loss = !idle;
+        s2_result.match.valid = !idle;
+        s2_result.match.action = MATCH_FREE;
+        s2_result.match.base = ctx.next;
+        s2_result.match.below = 1'b1;
+        s2_result.ctx.next = '0;
+        s2_result.ctx.unacked = '0;
+        s2_result.ctx.retry = '0;
+        s2_result.ctx.failed = 1'b0;
+        s2_result.ctx.skip_wait = 1'b0;
       end
 
       default: begin
@@ -472,13 +614,71 @@ module thr_send_ctx
   assign ins_valid_o = s3_q.ins;
   assign ins_stream_o = s3_q.op.stream;
   assign ins_time_o = s3_q.ins_time;
-  assign chg_valid_o = s3_q.op.op == OP_CLOSE;
+  assign chg_valid_o = (s3_q.op.op == OP_CLOSE) && !s3_q.drop;
   assign chg_stream_o = s3_q.op.stream;
   assign mark_valid_o = s3_q.op.op == OP_MARKER;
   assign mark_tick_o = s3_q.op.close.tick;
   assign seq_rsp_valid_o = s3_q.op.op == OP_SEQ_RD;
   assign seq_rsp_seq_o = s3_q.ctx.next;
   assign timeout_o = s3_q.expired;
+  assign paused_expiry_o = s3_q.paused_expiry;
+  assign fail_o = s3_q.fail;
+  assign drop_valid_o = s3_q.drop;
+  assign drop_slot_o = s3_q.op.close.slot;
+
+  // stream skips for the control generator
+  thr_skip_req_t skip_push;
+  logic          skip_push_ready;
+
+  assign skip_push.stream = s3_q.op.stream;
+  assign skip_push.seq = s3_q.skip_seq;
+
+  thr_fifo #(
+      .WIDTH($bits(thr_skip_req_t)),
+      .DEPTH(SKIP_DEPTH)
+  ) u_skip_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(s3_q.skip),
+      .push_ready_o(skip_push_ready),
+      .push_data_i (skip_push),
+      .pop_valid_o (skip_valid_o),
+      .pop_ready_i (skip_ready_i),
+      .pop_data_o  (skip_o),
+      .count_o     (skip_count)
+  );
+
+  // pair restart, one RESYNC_LOSS record for the 32 streams
+  logic restart_loss_q;
+  logic restart_op;
+  logic restart_loss;
+
+  assign restart_op = s3_q.op.op == OP_RESTART;
+  assign restart_loss = restart_loss_q || s3_q.loss;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_loss_q <= 1'b0;
+    end else if (restart_op) begin
+      restart_loss_q <= restart_loss && !s3_q.op.last;
+    end
+  end
+
+  assign restart_done_o = restart_op && s3_q.op.last;
+
+  always_comb begin
+    op_err_valid_o = 1'b0;
+    op_err_rec_o = '0;
+    if (s3_q.fail) begin
+      op_err_valid_o = 1'b1;
+      op_err_rec_o.cause = ERR_RETRY_LIMIT;
+      op_err_rec_o.id = LOG_ID_W'(s3_q.op.stream);
+    end else if (restart_done_o && restart_loss) begin
+      op_err_valid_o = 1'b1;
+      op_err_rec_o.cause = ERR_RESYNC_LOSS;
+      op_err_rec_o.id = LOG_ID_W'(s3_q.op.stream[EP_W-1:0]);
+    end
+  end
 
   // checks
   // verilator lint_off SYNCASYNCNET
@@ -486,6 +686,10 @@ module thr_send_ctx
   `THR_ASSERT(busy_on_wheel, s3_q.write && s3_q.ctx.next != s3_q.ctx.unacked |-> s3_q.ctx.on_wheel)
   `THR_ASSERT(insert_once, s3_q.ins |-> s3_q.ctx.on_wheel)
   `THR_ASSERT(admit_room, s3_q.admit |-> admit_count_i < 4'd8)
+  `THR_ASSERT(skip_room_kept, s3_q.skip |-> skip_push_ready)
+  `THR_ASSERT(failed_is_idle, s3_q.write && s3_q.ctx.failed |-> s3_q.ctx.next == s3_q.ctx.unacked)
+  `THR_ASSERT(waiting_on_wheel, s3_q.write && s3_q.ctx.skip_wait |-> s3_q.ctx.on_wheel)
+  `THR_ASSERT_HANDSHAKE(skip_handshake, skip_valid_o, skip_ready_i, skip_o)
   `THR_ASSERT(unacked_behind_next, s3_q.write |-> s3_q.ctx.next - s3_q.ctx.unacked < 16'h8000)
   `THR_ASSERT_KNOWN(issue_known, issue.op)
   // verilator lint_on SYNCASYNCNET

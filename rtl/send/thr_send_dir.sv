@@ -18,14 +18,20 @@ module thr_send_dir
     input thr_close_wr_t  close_wr_i,
     input thr_match_req_t match_i,
 
-    // release of parked packets
+    // release of parked packets, resends and holds
     input  logic                admit_req_i,
+    input  logic                admit_resume_i,
     input  logic [STREAM_W-1:0] admit_stream_i,
     input  logic [   SEQ_W-1:0] admit_seq_i,
     output logic                admit_hit_o,
     output logic [  SLOT_W-1:0] admit_slot_o,
     output logic [NFLITS_W-1:0] admit_nflits_o,
     input  logic                admit_take_i,
+    input  logic                admit_hold_i,
+    input  logic                hold_i,
+    input  logic [  SLOT_W-1:0] hold_slot_i,
+    input  logic                unpend_i,
+    input  logic [    EP_W-1:0] unpend_peer_i,
 
     // retransmissions
     output logic           retxq_valid_o,
@@ -66,15 +72,18 @@ module thr_send_dir
       logic [SEQ_W-1:0] offset;
       logic             in_mask;
       logic             covered;
-      live = dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT};
+      logic             admit_state;
+      live = dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT, SLOT_HELD};
       offset = dir_q[i].seq - match_i.base;
       in_mask = (offset < SEQ_W'(MATCH_W)) && match_i.mask[offset[$clog2(MATCH_W)-1:0]];
       covered = match_i.valid && live && (dir_q[i].stream == match_i.stream)
-                && ((match_i.below && offset[SEQ_W-1]) || in_mask);
+                && (match_i.all || (match_i.below && offset[SEQ_W-1]) || in_mask);
+      admit_state = admit_resume_i ? (dir_q[i].state inside {SLOT_HELD, SLOT_IN_FLIGHT})
+                                   : (dir_q[i].state == SLOT_PARKED);
+      admit_hit[i] = admit_req_i && admit_state && (dir_q[i].stream == admit_stream_i)
+                     && (dir_q[i].seq == admit_seq_i);
       ack_hit[i] = covered && (match_i.action == MATCH_FREE);
       retx_hit[i] = covered && (match_i.action == MATCH_RETX) && (dir_q[i].state == SLOT_IN_FLIGHT);
-      admit_hit[i] = admit_req_i && (dir_q[i].state == SLOT_PARKED)
-                     && (dir_q[i].stream == admit_stream_i) && (dir_q[i].seq == admit_seq_i);
       is_free[i] = dir_q[i].state == SLOT_FREE;
       is_pending[i] = dir_q[i].retx_pending;
     end
@@ -175,7 +184,7 @@ module thr_send_dir
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign take = offer_valid && enable_i && slot_take_i;
+  assign take = slot_valid_o && slot_take_i;
 
   // The take reaches the directory one cycle late, so that the entry update starts from flops
   // and not from the assembler's handshake.
@@ -209,7 +218,20 @@ module thr_send_dir
     end
   end
 
-  assign slot_valid_o = offer_valid && enable_i;
+  // No new offer is shown while the unsent backlog is at its bound. An offer already shown is held
+  // until it is taken.
+  logic backlog_full_q;
+  logic shown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_q <= 1'b0;
+    end else begin
+      shown_q <= slot_valid_o && !slot_take_i;
+    end
+  end
+
+  assign slot_valid_o = offer_valid && enable_i && (shown_q || !backlog_full_q);
   assign slot_id_o = offer_slot;
 
   // retransmit queue head
@@ -256,8 +278,12 @@ module thr_send_dir
     for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
       logic done_here;
       logic discard_here;
+      logic hold_here;
+      logic take_here;
       done_here = done_i && (done_slot_i == SLOT_W'(i));
       discard_here = discard_i && (discard_slot_i == SLOT_W'(i));
+      hold_here = hold_i && (hold_slot_i == SLOT_W'(i));
+      take_here = admit_take_i && admit_hit[i];
 
       if (take_q && (take_slot_q == SLOT_W'(i))) begin
         dir_d[i].state = SLOT_ASSEMBLING;
@@ -266,15 +292,21 @@ module thr_send_dir
       end
 
       if (close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i))) begin
-        dir_d[i].state = close_wr_i.admit ? SLOT_QUEUED : SLOT_PARKED;
+        if (close_wr_i.drop) begin
+          dir_d[i].state = SLOT_FREE;
+        end else begin
+          dir_d[i].state = close_wr_i.admit ? SLOT_QUEUED : SLOT_PARKED;
+        end
         dir_d[i].acked = 1'b0;
         dir_d[i].retx_pending = 1'b0;
+        dir_d[i].fresh = !close_wr_i.drop;
         dir_d[i].stream = close_wr_i.stream;
         dir_d[i].seq = close_wr_i.seq;
         dir_d[i].nflits = close_wr_i.nflits;
       end
 
-      if (retx_hit[i]) begin
+      // a resend taken in the same cycle already queues the slot
+      if (retx_hit[i] && !take_here) begin
         dir_d[i].state = SLOT_QUEUED;
         dir_d[i].retx_pending = 1'b1;
       end
@@ -283,23 +315,37 @@ module thr_send_dir
         dir_d[i].retx_pending = 1'b0;
       end
 
-      if (admit_take_i && admit_hit[i]) begin
-        dir_d[i].state = SLOT_QUEUED;
+      // retransmissions of a newly blocked endpoint go back to in flight
+      if (unpend_i && dir_q[i].retx_pending && !retx_pop[i]
+          && (dir_q[i].stream[EP_W-1:0] == unpend_peer_i)) begin
+        dir_d[i].state = SLOT_IN_FLIGHT;
+        dir_d[i].retx_pending = 1'b0;
+      end
+
+      if (take_here) begin
+        dir_d[i].state = admit_hold_i ? SLOT_HELD : SLOT_QUEUED;
+      end
+
+      if (hold_here) begin
+        dir_d[i].state = dir_q[i].acked ? SLOT_FREE : SLOT_HELD;
+        dir_d[i].acked = 1'b0;
       end
 
       // A slot that some queue or read still points at is only marked, and it is freed when
       // that transmission ends or is discarded.
       if (ack_hit[i]) begin
         unique case (dir_q[i].state)
-          SLOT_PARKED: begin
-            if (admit_take_i && admit_hit[i]) begin
+          SLOT_PARKED, SLOT_HELD, SLOT_IN_FLIGHT: begin
+            if (take_here && !admit_hold_i) begin
               dir_d[i].acked = 1'b1;
             end else begin
               dir_d[i].state = SLOT_FREE;
             end
           end
           SLOT_QUEUED: begin
-            if (dir_q[i].retx_pending && !retx_pop[i]) begin
+            if (hold_here) begin
+              dir_d[i].state = SLOT_FREE;
+            end else if (dir_q[i].retx_pending && !retx_pop[i]) begin
               dir_d[i].state = SLOT_FREE;
               dir_d[i].retx_pending = 1'b0;
             end else begin
@@ -315,11 +361,13 @@ module thr_send_dir
       if (done_here) begin
         dir_d[i].state = (dir_q[i].acked || ack_hit[i]) ? SLOT_FREE : SLOT_IN_FLIGHT;
         dir_d[i].acked = 1'b0;
+        dir_d[i].fresh = 1'b0;
       end
 
       if (discard_here) begin
         dir_d[i].state = (dir_q[i].acked || ack_hit[i]) ? SLOT_FREE : SLOT_IN_FLIGHT;
         dir_d[i].acked = 1'b0;
+        dir_d[i].fresh = 1'b0;
       end
     end
   end
@@ -364,6 +412,39 @@ module thr_send_dir
 
   assign free_slots_o = free_slots_q;
 
+  // unsent backlog in two steps, flits of queued packets not yet read once
+  localparam int unsigned GROUP_FLITS_W = GROUP_CNT_W + NFLITS_W;
+  logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_backlog_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_backlog_q <= '0;
+      backlog_full_q <= 1'b0;
+    end else begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        logic [GROUP_FLITS_W-1:0] sum;
+        sum = '0;
+        for (int unsigned i = g * GROUP; i < (g + 1) * GROUP; i++) begin
+          if ((dir_q[i].state == SLOT_QUEUED) && dir_q[i].fresh) begin
+            sum += GROUP_FLITS_W'(dir_q[i].nflits) + 1'b1;
+          end
+        end
+        group_backlog_q[g] <= sum;
+      end
+      backlog_full_q <= sum_backlog(group_backlog_q) >= BACKLOG_LIMIT;
+    end
+  end
+
+  function automatic logic [BACKLOG_W-1:0] sum_backlog(
+      input logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] groups);
+    logic [BACKLOG_W-1:0] sum;
+    sum = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      sum += BACKLOG_W'(groups[g]);
+    end
+    return sum;
+  endfunction
+
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_HANDSHAKE(retxq_handshake, retxq_valid_o, retxq_ready_i, retxq_o)
@@ -373,6 +454,7 @@ module thr_send_dir
   `THR_ASSERT(push_not_held, push |-> dir_q[push_slot].state == SLOT_FREE && !held_q[push_slot])
   `THR_ASSERT(held_is_free, (held_q & ~is_free) == '0)
   `THR_ASSERT(take_needs_offer, slot_take_i |-> slot_valid_o)
+  `THR_ASSERT(hold_while_queued, hold_i |-> dir_q[hold_slot_i].state == SLOT_QUEUED)
   `THR_ASSERT(close_to_assembling,
               close_wr_i.valid |-> dir_q[close_wr_i.slot].state == SLOT_ASSEMBLING)
   `THR_ASSERT(done_while_queued, done_i |-> dir_q[done_slot_i].state == SLOT_QUEUED)
@@ -384,11 +466,16 @@ module thr_send_dir
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_entry_checks
     logic done_here;
     logic discard_here;
+    logic hold_here;
+    logic drop_here;
     assign done_here = done_i && (done_slot_i == SLOT_W'(i));
     assign discard_here = discard_i && (discard_slot_i == SLOT_W'(i));
+    assign hold_here = hold_i && (hold_slot_i == SLOT_W'(i));
+    assign drop_here = close_wr_i.valid && close_wr_i.drop && (close_wr_i.slot == SLOT_W'(i));
     `THR_ASSERT(free_only_on_ack,
                 dir_q[i].state != SLOT_FREE && dir_d[i].state == SLOT_FREE
-                |-> ack_hit[i] || (dir_q[i].acked && (done_here || discard_here)))
+                |-> ack_hit[i] || drop_here
+                    || (dir_q[i].acked && (done_here || discard_here || hold_here)))
     `THR_ASSERT(pending_is_queued, dir_q[i].retx_pending |-> dir_q[i].state == SLOT_QUEUED)
   end
   // verilator lint_on SYNCASYNCNET

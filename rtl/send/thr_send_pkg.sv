@@ -11,12 +11,17 @@ package thr_send_pkg;
   // match window of one acknowledgment, sequences base to base + 32
   parameter int unsigned MATCH_W = WINDOW + 1;
 
+  // unsent flits, header flits included, at which no new slot is offered
+  parameter int unsigned BACKLOG_W = SLOT_W + 4;
+  parameter logic [BACKLOG_W-1:0] BACKLOG_LIMIT = BACKLOG_W'(540);
+
   typedef enum logic [2:0] {
     SLOT_FREE       = 3'd0,
     SLOT_ASSEMBLING = 3'd1,
     SLOT_PARKED     = 3'd2,
     SLOT_QUEUED     = 3'd3,
-    SLOT_IN_FLIGHT  = 3'd4
+    SLOT_IN_FLIGHT  = 3'd4,
+    SLOT_HELD       = 3'd5
   } thr_slot_state_e;
 
   // one directory entry
@@ -24,6 +29,7 @@ package thr_send_pkg;
     thr_slot_state_e     state;
     logic                acked;
     logic                retx_pending;
+    logic                fresh;
     logic [STREAM_W-1:0] stream;
     logic [SEQ_W-1:0]    seq;
     logic [NFLITS_W-1:0] nflits;
@@ -32,6 +38,7 @@ package thr_send_pkg;
   // one send context, one word per stream
   typedef struct packed {
     logic               failed;
+    logic               skip_wait;
     logic               on_wheel;
     logic [RETRY_W-1:0] retry;
     logic [TIME_W-1:0]  deadline;
@@ -41,14 +48,24 @@ package thr_send_pkg;
 
   parameter int unsigned CTX_W = $bits(thr_send_ctx_t);
 
-  typedef enum logic [2:0] {
-    OP_NONE   = 3'd0,
-    OP_CLOSE  = 3'd1,
-    OP_MARKER = 3'd2,
-    OP_SEQ_RD = 3'd3,
-    OP_ACK    = 3'd4,
-    OP_CHECK  = 3'd5
+  typedef enum logic [3:0] {
+    OP_NONE    = 4'd0,
+    OP_CLOSE   = 4'd1,
+    OP_MARKER  = 4'd2,
+    OP_SEQ_RD  = 4'd3,
+    OP_ACK     = 4'd4,
+    OP_CHECK   = 4'd5,
+    OP_RESUME  = 4'd6,
+    OP_CLEAR   = 4'd7,
+    OP_RESTART = 4'd8
   } thr_ctx_op_e;
+
+  // context operation from the peer control
+  typedef struct packed {
+    thr_ctx_op_e         op;
+    logic [STREAM_W-1:0] stream;
+    logic                last;
+  } thr_peer_op_t;
 
   typedef enum logic {
     MATCH_FREE = 1'b0,
@@ -61,6 +78,7 @@ package thr_send_pkg;
     thr_match_action_e   action;
     logic [STREAM_W-1:0] stream;
     logic [SEQ_W-1:0]    base;
+    logic                all;
     logic                below;
     logic [MATCH_W-1:0]  mask;
   } thr_match_req_t;
@@ -70,14 +88,16 @@ package thr_send_pkg;
     logic                valid;
     logic [SLOT_W-1:0]   slot;
     logic                admit;
+    logic                drop;
     logic [STREAM_W-1:0] stream;
     logic [SEQ_W-1:0]    seq;
     logic [NFLITS_W-1:0] nflits;
   } thr_close_wr_t;
 
-  // new-data queue entry, one admitted slot or a range of parked sequences
+  // new-data queue entry, one admitted slot, a range of parked sequences or a resend range
   typedef struct packed {
     logic                range;
+    logic                resume;
     logic [SLOT_W-1:0]   slot;
     logic [NFLITS_W-1:0] nflits;
     logic [STREAM_W-1:0] stream;

@@ -15,8 +15,14 @@ NUM_SLOTS = 256
 FLIT_W = 128
 SEQ_MASK = (1 << SEQ_W) - 1
 BASE_TIMEOUT_LSB = 104
+TC_RESEND_LSB = 60
+NUM_ENDPOINTS = 64
+EP_W = 6
+PAIR_W = 5
+PAIR_UP = sum(1 << (PAIR_W * p + 4) for p in range(NUM_ENDPOINTS))
+RETRY_LIMIT = 7
 
-ACK_CUM, ACK_SACK, ACK_NAK = 0, 1, 2
+ACK_CUM, ACK_SACK, ACK_NAK, ACK_SKIP = 0, 1, 2, 3
 
 
 def pack(fields, values):
@@ -66,11 +72,12 @@ class Packet:
 class SendTb:
     """Cycle loop on the falling edge. Inputs set here are sampled at the next rising edge."""
 
-    def __init__(self, dut, seed=1, base_timeout=2000):
+    def __init__(self, dut, seed=1, base_timeout=2000, tc_resend=1024):
         self.dut = dut
         self.log = dut._log
         self.rng = random.Random(seed)
         self.base_timeout = base_timeout
+        self.tc_resend = tc_resend
         self.cycle = 0
         self.errors = []
 
@@ -133,12 +140,16 @@ class SendTb:
     def idle_inputs(self):
         dut = self.dut
         dut.init_done_i.value = 0
-        dut.cfg_i.value = self.base_timeout << BASE_TIMEOUT_LSB
+        dut.cfg_i.value = (self.base_timeout << BASE_TIMEOUT_LSB) | (self.tc_resend << TC_RESEND_LSB)
         for name in ("slot_take_i", "row_wr_valid_i", "desc_wr_valid_i", "close_valid_i", "ack_valid_i",
-                     "rd_req_valid_i", "seq_rd_valid_i"):
+                     "rd_req_valid_i", "seq_rd_valid_i", "rnr_valid_i", "stream_clear_valid_i",
+                     "restart_valid_i"):
             getattr(dut, name).value = 0
-        for name in ("row_wr_i", "desc_wr_i", "close_i", "ack_i", "rd_req_slot_i", "seq_rd_stream_i"):
+        for name in ("row_wr_i", "desc_wr_i", "close_i", "ack_i", "rd_req_slot_i", "seq_rd_stream_i", "rnr_i",
+                     "stream_clear_stream_i", "restart_peer_i"):
             getattr(dut, name).value = 0
+        dut.pair_i.value = PAIR_UP
+        dut.skip_ready_i.value = 1
         dut.newq_ready_i.value = 0
         dut.retxq_ready_i.value = 0
         dut.rd_info_ready_i.value = 0
@@ -165,7 +176,7 @@ class SendTb:
         self.idle_inputs()
         await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
-        self.__init__(dut, self.rng.randrange(1 << 30), self.base_timeout)
+        self.__init__(dut, self.rng.randrange(1 << 30), self.base_timeout, self.tc_resend)
         await self.wait_init()
 
     # requests
