@@ -152,6 +152,42 @@ module thr_top
   logic                send_ecc_unc;
   logic                send_err_valid;
   thr_err_rec_t        send_err_rec;
+  logic                send_paused_expiry;
+  logic [NEVENTS_W-1:0] send_fail_drop;
+
+  // pauses, stream skips, software clears and pair restarts of the send side
+  // The parser, control generator, registers and resync unit do not drive these yet, so they are
+  // tied to their neutral values here and SKIP requests are taken and dropped.
+  logic                            rnr_valid;
+  thr_rnr_in_t                     rnr;
+  logic                            skip_valid;
+  logic                            skip_ready;
+  thr_pair_t [NUM_ENDPOINTS-1:0]   pair;
+  logic                            stream_clear_valid;
+  logic [STREAM_W-1:0]             stream_clear_stream;
+  logic                            send_restart_valid;
+  logic [EP_W-1:0]                 send_restart_peer;
+  // read by the control generator and the resync unit once they have these ports
+  // verilator lint_off UNUSEDSIGNAL
+  thr_skip_req_t                   skip;
+  logic                            send_restart_ready;
+  logic                            send_restart_done;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign rnr_valid = 1'b0;
+  assign rnr = '0;
+  assign skip_ready = 1'b1;
+  assign stream_clear_valid = 1'b0;
+  assign stream_clear_stream = '0;
+  assign send_restart_valid = 1'b0;
+  assign send_restart_peer = '0;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_ENDPOINTS; p++) begin
+      pair[p].up = 1'b1;
+      pair[p].epoch = cfg.epoch;
+    end
+  end
 
   // receive side to send and transmit
   logic                              ack_valid;
@@ -343,8 +379,22 @@ module thr_top
     .seq_rd_stream_i(seq_rd_stream),
     .seq_rsp_valid_o(seq_rsp_valid),
     .seq_rsp_seq_o  (seq_rsp_seq),
+    .rnr_valid_i    (rnr_valid),
+    .rnr_i          (rnr),
+    .pair_i         (pair),
+    .stream_clear_valid_i(stream_clear_valid),
+    .stream_clear_stream_i(stream_clear_stream),
+    .restart_valid_i(send_restart_valid),
+    .restart_ready_o(send_restart_ready),
+    .restart_peer_i (send_restart_peer),
+    .restart_done_o (send_restart_done),
+    .skip_valid_o   (skip_valid),
+    .skip_ready_i   (skip_ready),
+    .skip_o         (skip),
     .free_slots_o   (free_slots),
     .timeout_o      (send_timeout),
+    .paused_expiry_o(send_paused_expiry),
+    .fail_drop_o    (send_fail_drop),
     .stream_fail_o  (send_stream_fail),
     .ecc_cor_o      (send_ecc_cor),
     .ecc_unc_o      (send_ecc_unc),
@@ -601,6 +651,9 @@ module thr_top
     stat_inc[STAT_RNR_SENT]       = STAT_INC_W'(rnr_sent);
     stat_inc[STAT_RNR_RCVD]       = STAT_INC_W'(rnr_rcvd);
     stat_inc[STAT_STREAM_FAILS]   = STAT_INC_W'(send_stream_fail);
+    stat_inc[STAT_FAIL_DROPS]     = STAT_INC_W'(send_fail_drop);
+    stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_valid && skip_ready);
+    stat_inc[STAT_PAUSED_EXPIRY]  = STAT_INC_W'(send_paused_expiry);
   end
 
   // registers, error log and statistics
