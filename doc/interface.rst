@@ -389,13 +389,13 @@ p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,
 sends nothing, leaves the retry count and the timeout unchanged, restarts
 the timer at ``BASE_TIMEOUT`` and counts in STAT[43] instead of STAT[26].
 
-Packets that are closed and waiting for their first transmission are
-bounded to 540 flits, header flits included, in total over all
-endpoints, which is one round trip of link time. Packets parked by the
-window or held by a pause do not count. While the bound is reached no new
-packet is opened, so further events wait at the event ports. Packets
-already open still close, so the backlog can exceed the bound by their
-flits. Nothing is dropped.
+Packets that are closed and have not yet been sent, queued or parked by
+the window, are bounded to 540 flits, header flits included, in total
+over all endpoints, which is one round trip of link time. Packets of an
+endpoint that is paused or whose pair is down do not count. While the
+bound is reached no new packet is opened, so further events wait at the
+event ports. Packets already open still close, so the backlog can exceed
+the bound by their flits. Nothing is dropped.
 
 Scheduling
 ~~~~~~~~~~

@@ -39,7 +39,8 @@ Two flags go with the state. ``acked`` marks a queued slot that an acknowledgmen
 slot stays queued until its read ends, and is then freed. ``retx_pending`` marks a slot chosen
 for retransmission that is not yet on ``retxq_*``. An acknowledgment frees such a slot at once,
 because nothing outside the directory points at it. ``fresh`` marks a packet that has not yet
-been read for its first transmission.
+been read for its first transmission, and ``excused`` a slot of an endpoint that was blocked
+when the slot was closed or when the block last changed.
 
 The free list is the set of free entries. The slots are searched in eight groups of 32. Each
 group registers its lowest free slot that is not already held, and every cycle the lowest group
@@ -153,9 +154,9 @@ A failure sets the failed and SKIP-wait bits, sets U to N, clears the retry coun
 slot of the stream, asks for SKIP (stream, N), logs RETRY_LIMIT and pulses ``stream_fail_o``.
 The stream stays on the wheel for the SKIP requests.
 
-SKIP requests wait in a four-entry queue for ``skip_ready_i``. Errors from the contexts and from
-the retransmit buffer are logged one per cycle through a four-entry queue. A report that finds it
-full only pulses its counter.
+SKIP requests wait in an eight-entry queue for ``skip_ready_i``. RETRY_LIMIT and RESYNC_LOSS
+records wait in a four-entry queue behind the memory error records, which are logged first. A
+record that finds the queue full is lost.
 
 Peer control
 ------------
@@ -166,9 +167,10 @@ blocked while its pause counter is not zero or its pair is not up (``pair_i``). 
 being blocked its quiet counter is loaded with ``base_timeout`` and a resume is noted for it.
 The endpoint is quiet while it is blocked or its quiet counter is not zero.
 
-When an endpoint becomes blocked, the retransmissions already chosen for it that are not yet on
-``retxq_*`` go back to in flight, two cycles later so that a NAK or expiry still in the
-pipeline is caught. One endpoint is handled per cycle.
+Every change of an endpoint's block is passed to the directory, one endpoint per cycle and two
+cycles late, so that a NAK, expiry or close still in the context pipeline is caught. The
+directory sets or clears ``excused`` on every slot of the endpoint, and when the endpoint has
+become blocked, its retransmissions that are not yet on ``retxq_*`` go back to in flight.
 
 The peer control issues one operation per cycle into the context pipeline: the 32 resume
 operations of an endpoint with a resume noted (lowest endpoint first), the 32 restart operations
@@ -179,12 +181,17 @@ S3, and RESYNC_LOSS is logged then if any of the 32 streams had an unacknowledge
 Backlog bound
 -------------
 
-The directory sums the flits, header included, of every queued slot with ``fresh`` set, in two
-register stages. While the sum is 540 or more no new slot offer is started on ``slot_valid_o``,
-and an offer already shown is kept until it is taken. The bound is a total because the link is
-the one resource that the backlog waits for, and 540 flits is one round trip of link time.
-Parked and held slots are left out, because they wait for their endpoint and not for the link,
-so a slow or paused endpoint never holds back the others.
+The directory sums the flits, header included, of every parked or queued slot with ``fresh``
+set and ``excused`` clear, in two register stages. While the sum is 540 or more no new slot offer
+is started on ``slot_valid_o``, and an offer already shown is kept until it is taken. The bound
+is a total because the slot offer is shared: the assembler takes a slot before it knows the
+stream of the packet, so a bound per endpoint could only be enforced by holding back every
+endpoint as well. Parked packets count because they are the backlog that grows when the link
+or the peer falls behind (closes of admitted packets stop at the new-data queue by themselves),
+and tick-closes list them. Slots of a blocked endpoint are excused, so that a pause or a pair
+that is down never holds back the other endpoints. An endpoint that stops acknowledging
+without an RNR still holds the others back once its parked packets reach the bound, until its
+streams fail.
 
 New-data queue
 --------------
@@ -264,7 +271,7 @@ ecc_*, err_*        registered, one record per cycle. When several RAMs fail in 
                     ``ecc_unc_o``.
 stream_fail_o       pulse from S3 of the failing operation
 rnr_*               one RNR per cycle, no ready
-skip_*              four-entry queue
+skip_*              eight-entry queue
 stream_clear_*      two-entry queue, one write per cycle, no ready
 restart_*           ready while no per-peer operation is being issued, ``restart_done_o``
                     pulses after the last context write of the restart

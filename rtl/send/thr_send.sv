@@ -103,8 +103,9 @@ module thr_send
   logic                          admit_hold;
   logic                          hold;
   logic           [  SLOT_W-1:0] hold_slot;
-  logic                          unpend;
-  logic           [    EP_W-1:0] unpend_peer;
+  logic                          peer_evt;
+  logic           [    EP_W-1:0] peer_evt_peer;
+  logic                          peer_evt_blocked;
   logic      [NUM_ENDPOINTS-1:0] blocked;
   logic      [NUM_ENDPOINTS-1:0] quiet;
   logic           [STREAM_W-1:0] admit_stream;
@@ -141,8 +142,9 @@ module thr_send
       .admit_hold_i  (admit_hold),
       .hold_i        (hold),
       .hold_slot_i   (hold_slot),
-      .unpend_i      (unpend),
-      .unpend_peer_i (unpend_peer),
+      .peer_evt_i        (peer_evt),
+      .peer_evt_peer_i   (peer_evt_peer),
+      .peer_evt_blocked_i(peer_evt_blocked),
       .retxq_valid_o (retxq_valid_o),
       .retxq_ready_i (retxq_ready_i),
       .retxq_o       (retxq_o),
@@ -194,8 +196,9 @@ module thr_send
       .restart_peer_i       (restart_peer_i),
       .blocked_o            (blocked),
       .quiet_o              (quiet),
-      .unpend_valid_o       (unpend),
-      .unpend_peer_o        (unpend_peer),
+      .peer_evt_valid_o     (peer_evt),
+      .peer_evt_peer_o      (peer_evt_peer),
+      .peer_evt_blocked_o   (peer_evt_blocked),
       .op_valid_o           (peer_op_valid),
       .op_ready_i           (peer_op_ready),
       .op_o                 (peer_op)

@@ -439,6 +439,7 @@ module thr_send_ctx
         s2_result.close_wr.stream = s2_q.stream;
         s2_result.close_wr.seq = ctx.next;
         s2_result.close_wr.nflits = s2_q.close.nflits;
+        s2_result.close_wr.excused = s2_blocked_q;
         if (ctx.failed) begin
           s2_result.close_wr.drop = 1'b1;
           s2_result.drop = 1'b1;

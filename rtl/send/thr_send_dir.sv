@@ -30,8 +30,9 @@ module thr_send_dir
     input  logic                admit_hold_i,
     input  logic                hold_i,
     input  logic [  SLOT_W-1:0] hold_slot_i,
-    input  logic                unpend_i,
-    input  logic [    EP_W-1:0] unpend_peer_i,
+    input  logic                peer_evt_i,
+    input  logic [    EP_W-1:0] peer_evt_peer_i,
+    input  logic                peer_evt_blocked_i,
 
     // retransmissions
     output logic           retxq_valid_o,
@@ -300,6 +301,7 @@ module thr_send_dir
         dir_d[i].acked = 1'b0;
         dir_d[i].retx_pending = 1'b0;
         dir_d[i].fresh = !close_wr_i.drop;
+        dir_d[i].excused = close_wr_i.excused;
         dir_d[i].stream = close_wr_i.stream;
         dir_d[i].seq = close_wr_i.seq;
         dir_d[i].nflits = close_wr_i.nflits;
@@ -315,11 +317,15 @@ module thr_send_dir
         dir_d[i].retx_pending = 1'b0;
       end
 
-      // retransmissions of a newly blocked endpoint go back to in flight
-      if (unpend_i && dir_q[i].retx_pending && !retx_pop[i]
-          && (dir_q[i].stream[EP_W-1:0] == unpend_peer_i)) begin
-        dir_d[i].state = SLOT_IN_FLIGHT;
-        dir_d[i].retx_pending = 1'b0;
+      // Slots of a blocked endpoint are excused from the backlog bound, and its retransmissions
+      // not yet handed out go back to in flight.
+      if (peer_evt_i && (dir_q[i].stream[EP_W-1:0] == peer_evt_peer_i)
+          && !(close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i)))) begin
+        dir_d[i].excused = peer_evt_blocked_i;
+        if (peer_evt_blocked_i && dir_q[i].retx_pending && !retx_pop[i]) begin
+          dir_d[i].state = SLOT_IN_FLIGHT;
+          dir_d[i].retx_pending = 1'b0;
+        end
       end
 
       if (take_here) begin
@@ -412,7 +418,7 @@ module thr_send_dir
 
   assign free_slots_o = free_slots_q;
 
-  // unsent backlog in two steps, flits of queued packets not yet read once
+  // unsent backlog in two steps, flits of parked and queued packets not yet read once
   localparam int unsigned GROUP_FLITS_W = GROUP_CNT_W + NFLITS_W;
   logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_backlog_q;
 
@@ -425,7 +431,8 @@ module thr_send_dir
         logic [GROUP_FLITS_W-1:0] sum;
         sum = '0;
         for (int unsigned i = g * GROUP; i < (g + 1) * GROUP; i++) begin
-          if ((dir_q[i].state == SLOT_QUEUED) && dir_q[i].fresh) begin
+          if ((dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED}) && dir_q[i].fresh
+              && !dir_q[i].excused) begin
             sum += GROUP_FLITS_W'(dir_q[i].nflits) + 1'b1;
           end
         end

@@ -30,8 +30,9 @@ module thr_send_peer
     // per-endpoint state for the queues and the contexts
     output logic [NUM_ENDPOINTS-1:0] blocked_o,
     output logic [NUM_ENDPOINTS-1:0] quiet_o,
-    output logic                     unpend_valid_o,
-    output logic [         EP_W-1:0] unpend_peer_o,
+    output logic                     peer_evt_valid_o,
+    output logic [         EP_W-1:0] peer_evt_peer_o,
+    output logic                     peer_evt_blocked_o,
 
     // context operations
     output logic         op_valid_o,
@@ -103,44 +104,49 @@ module thr_send_peer
   assign blocked_o = blocked_q;
   assign quiet_o = quiet_q;
 
-  // retransmissions already chosen for a newly blocked endpoint
-  // They are put back two cycles late, so that a match issued from the context pipeline before
-  // the block was visible there is caught as well.
-  logic [NUM_ENDPOINTS-1:0] unpend_q;
-  logic [NUM_ENDPOINTS-1:0] unpend_d;
-  logic                     unpend_pick;
-  logic [         EP_W-1:0] unpend_peer;
-  logic [              1:0] unpend_valid_q;
-  logic [1:0][EP_W-1:0]     unpend_peer_q;
+  // changes of the block for the directory, one endpoint per cycle
+  // They reach the directory two cycles late, so that a match or close issued from the context
+  // pipeline before the change was visible there is caught as well. The state sent is the one at
+  // the pick, and a later change is picked again.
+  logic [NUM_ENDPOINTS-1:0] change_q;
+  logic [NUM_ENDPOINTS-1:0] change_d;
+  logic                     change_pick;
+  logic [         EP_W-1:0] change_peer;
+  logic [              1:0] evt_valid_q;
+  logic [1:0][EP_W-1:0]     evt_peer_q;
+  logic [              1:0] evt_blocked_q;
 
   always_comb begin
-    unpend_peer = '0;
+    change_peer = '0;
     for (int p = NUM_ENDPOINTS - 1; p >= 0; p--) begin
-      if (unpend_q[p]) begin
-        unpend_peer = EP_W'(p);
+      if (change_q[p]) begin
+        change_peer = EP_W'(p);
       end
     end
-    unpend_pick = |unpend_q;
-    unpend_d = unpend_q | began;
-    if (unpend_pick) begin
-      unpend_d[unpend_peer] = began[unpend_peer];
+    change_pick = |change_q;
+    change_d = change_q | began | ended;
+    if (change_pick) begin
+      change_d[change_peer] = began[change_peer] || ended[change_peer];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unpend_q <= '0;
-      unpend_valid_q <= '0;
-      unpend_peer_q <= '0;
+      change_q <= '0;
+      evt_valid_q <= '0;
+      evt_peer_q <= '0;
+      evt_blocked_q <= '0;
     end else begin
-      unpend_q <= unpend_d;
-      unpend_valid_q <= {unpend_valid_q[0], unpend_pick};
-      unpend_peer_q <= {unpend_peer_q[0], unpend_peer};
+      change_q <= change_d;
+      evt_valid_q <= {evt_valid_q[0], change_pick};
+      evt_peer_q <= {evt_peer_q[0], change_peer};
+      evt_blocked_q <= {evt_blocked_q[0], blocked_q[change_peer]};
     end
   end
 
-  assign unpend_valid_o = unpend_valid_q[1];
-  assign unpend_peer_o = unpend_peer_q[1];
+  assign peer_evt_valid_o = evt_valid_q[1];
+  assign peer_evt_peer_o = evt_peer_q[1];
+  assign peer_evt_blocked_o = evt_blocked_q[1];
 
   // resumes noted at the end of a block
   logic [NUM_ENDPOINTS-1:0] resume_q;

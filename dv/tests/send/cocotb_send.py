@@ -1,7 +1,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from send_tb import ACK_CUM, ACK_NAK, ACK_SACK, NUM_SLOTS, SEQ_MASK, WINDOW, SendTb
+from send_tb import (ACK_CUM, ACK_NAK, ACK_SACK, ACK_SKIP, ERR_RESYNC_LOSS, ERR_RETRY_LIMIT, NUM_SLOTS, PAIR_UP, PAIR_W,
+                     SEQ_MASK, WINDOW, SendTb, peer_of)
 
 
 async def wait_closes(tb, count, limit=500):
@@ -407,4 +408,268 @@ async def reset_in_traffic(dut):
     assert [s for _, s, _ in tb.seq_rsp_log] == [1]
     tb.ack(2, 1)
     await settle(tb)
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+def stream_of(core, peer):
+    return (core << 6) | peer
+
+
+def newq_seqs(tb, stream, after=0):
+    return [h[3] for h in tb.history if h[1] == "newq" and h[2] == stream and h[0] > after]
+
+
+@cocotb.test()
+async def pause_holds_and_resends(dut):
+    """An RNR holds new data and NAKs of its endpoint only, and the end of the pause sends every
+    unacknowledged packet of the endpoint again in sequence order."""
+    tb = SendTb(dut, seed=21, base_timeout=4000)
+    await tb.start()
+    a = stream_of(3, 5)
+    b = stream_of(3, 6)
+
+    for _ in range(4):
+        tb.send(tb.packet(a))
+    await wait_closes(tb, 4)
+    await tb.drain()
+    assert newq_seqs(tb, a) == [0, 1, 2, 3]
+
+    tb.rnr(5, 500)
+    await tb.run(4)
+    paused_at = tb.cycle
+    for _ in range(3):
+        tb.send(tb.packet(a))
+    for _ in range(3):
+        tb.send(tb.packet(b))
+    await tb.run(200)
+    assert newq_seqs(tb, b) == [0, 1, 2], "other endpoints must keep flowing"
+    assert newq_seqs(tb, a, paused_at) == []
+
+    # a NAK and a shorter RNR change nothing while the endpoint is paused
+    tb.ack(a, 1, ACK_NAK)
+    tb.rnr(5, 50)
+    await tb.run(200)
+    assert not tb.retxq_log
+
+    end = tb.pause.end[5]
+    assert await tb.run_until(lambda: len(newq_seqs(tb, a, paused_at)) == 7, 300)
+    await tb.drain()
+    assert newq_seqs(tb, a, paused_at) == [0, 1, 2, 3, 4, 5, 6]
+    assert [q for _, s, q in tb.resend_log if s == a] == [0, 1, 2, 3]
+    for cycle, _, _ in tb.resend_log:
+        assert end <= cycle <= end + 40, (end, tb.resend_log)
+    assert not tb.retxq_log and not tb.timeout_log and not tb.paused_expiry_log
+    tb.check()
+
+    # a longer RNR extends the pause
+    tb.rnr(5, 100)
+    await tb.run(30)
+    tb.rnr(5, 400)
+    await tb.run(4)
+    mark = tb.cycle
+    tb.send(tb.packet(a))
+    await tb.run(300)
+    assert newq_seqs(tb, a, mark) == []
+    assert await tb.run_until(lambda: newq_seqs(tb, a, mark)[-1:] == [7], 300)
+    assert tb.cycle >= tb.pause.end[5]
+    await ack_all(tb, [a, b])
+    tb.check()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
+async def paused_expiries_do_not_count(dut):
+    """Expiries while paused and for one base timeout after the pause re-arm without a retry, and
+    the first expiry that counts after them has the base timeout doubled once."""
+    base = 200
+    tb = SendTb(dut, seed=22, base_timeout=base)
+    await tb.start()
+    s = stream_of(1, 9)
+    tb.send(tb.packet(s, 2))
+    await wait_closes(tb, 1)
+    await tb.drain(200)
+    tb.rnr(9, 1500)
+    await tb.run(4)
+    start = tb.cycle
+    await tb.run(1500 + base)
+    end = tb.pause.end[9]
+    quiet_end = end + base
+    assert not tb.timeout_log, tb.timeout_log
+    assert 6 <= len(tb.paused_expiry_log) <= 9, tb.paused_expiry_log
+    assert all(start <= c <= quiet_end + 8 for c in tb.paused_expiry_log)
+    assert [q for _, st, q in tb.resend_log if st == s] == [0]
+
+    assert await tb.run_until(lambda: len(tb.timeout_log) >= 2, 3 * base + 200)
+    first, second = tb.timeout_log[:2]
+    assert first > quiet_end
+    assert 2 * base - 8 <= second - first <= 2 * base + 32, tb.timeout_log
+    await tb.run(20)
+    assert len(tb.retxq_log) == 2
+    await ack_all(tb, [s])
+    tb.check()
+
+
+@cocotb.test()
+async def retry_limit_fails_stream(dut):
+    """The eighth expiry without progress fails the stream: slots freed, RETRY_LIMIT, SKIP until
+    SKIP_ACK, later events dropped, and a software clear sends SKIP again and parks new data until
+    it is acknowledged."""
+    tb = SendTb(dut, seed=23, base_timeout=64, tc_resend=300)
+    await tb.start()
+    s = stream_of(2, 7)
+    other = stream_of(2, 8)
+    for _ in range(3):
+        tb.send(tb.packet(s, 3))
+    await wait_closes(tb, 3)
+    await tb.drain(300)
+
+    assert await tb.run_until(lambda: tb.fail_log, 64 * 300)
+    fail_cycle, failed = tb.fail_log[0]
+    assert failed == s
+    assert len(tb.timeout_log) == 7, tb.timeout_log
+    assert len(tb.retxq_log) == 7
+    assert [r["cause"] for _, r in tb.err_log] == [ERR_RETRY_LIMIT]
+    assert len(tb.fail_pulse_log) == 1 and 0 <= fail_cycle - tb.fail_pulse_log[0] <= 3
+    await tb.run(12)
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+    assert tb.skip_log and tb.skip_log[0][1] == dict(stream=s, seq=3)
+
+    # SKIP again every TC_RESEND cycles until its acknowledgment
+    await tb.run(1000)
+    skips = [c for c, k in tb.skip_log if k == dict(stream=s, seq=3)]
+    assert len(skips) == len(tb.skip_log)
+    assert 4 <= len(skips) <= 5, skips
+    for x, y in zip(skips, skips[1:]):
+        assert 300 <= y - x <= 340, skips
+    tb.ack(s, 3, ACK_SKIP)
+    await tb.run(5)
+    acked_at = tb.cycle
+    await tb.run(800)
+    assert all(c <= acked_at + 8 for c, _ in tb.skip_log)
+
+    # events of a failed stream are dropped and counted, other streams are not touched
+    tb.send(tb.packet(s, 3))
+    tb.send(tb.packet(other, 2))
+    await tb.drain(300)
+    assert sum(n for _, n in tb.drop_log) == 6
+    assert newq_seqs(tb, s, fail_cycle) == []
+    assert newq_seqs(tb, other) == [0]
+    tb.ack(other, 1)
+    await tb.drain(100)
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+    # software clear
+    skips_before = len(tb.skip_log)
+    tb.clear(s)
+    await tb.run(20)
+    assert [k for _, k in tb.skip_log[skips_before:]] == [dict(stream=s, seq=3)]
+    cleared_at = tb.cycle
+    for _ in range(2):
+        tb.send(tb.packet(s, 1))
+    await tb.run(200)
+    assert newq_seqs(tb, s, cleared_at) == [], "new data waits for the SKIP_ACK"
+    assert tb.model_seq(s) == 5
+    tb.ack(s, 3, ACK_SKIP)
+    assert await tb.run_until(lambda: newq_seqs(tb, s, cleared_at) == [3, 4], 50)
+    await ack_all(tb, [s])
+    assert len(tb.fail_log) == 1
+    tb.check()
+
+
+@cocotb.test()
+async def backlog_bound(dut):
+    """Parked packets that were never sent count against the unsent bound and hold back the slot
+    offers. Packets of a paused endpoint, held or parked, do not count."""
+    tb = SendTb(dut, seed=24, base_timeout=60000)
+    await tb.start()
+
+    def closes():
+        return sum(1 for c in tb.close_log if c[1] == "close")
+
+    held_streams = [stream_of(c, 40) for c in range(3)]
+    tb.rnr(40, 12000)
+    await tb.run(4)
+    for i in range(108):
+        tb.send(tb.packet(held_streams[i % 3], 7))
+    assert await tb.run_until(lambda: closes() == 108, 2000)
+    assert newq_seqs(tb, held_streams[0]) == []
+
+    streams = [stream_of(1, 1), stream_of(2, 2)]
+    for i in range(160):
+        tb.send(tb.packet(streams[i % 2], 7))
+    tb.max_open = 4
+    tb.track_backlog = True
+    await tb.run(2000)
+    tb.track_backlog = False
+    # No slot is taken once the model's backlog has reached the bound, allowing for the two closes
+    # that the bound sees late. Packets open at that moment still close.
+    assert max(b for _, b in tb.backlog_at_take) < 540 + 16, tb.backlog_at_take[-8:]
+    assert tb.unsent_backlog() >= 540
+    assert tb.want_slots > 0 and len(tb.take_log) == 108 + 160 - tb.want_slots
+    assert int(dut.free_slots_o.value) > 8
+
+    for s in streams:
+        tb.ack(s, 32)
+    assert await tb.run_until(lambda: closes() == 268, 3000)
+    assert await tb.run_until(lambda: tb.cycle > tb.pause.end[40] + 1500, 12000)
+    assert [q for _, s, q in tb.resend_log] == []
+    assert newq_seqs(tb, held_streams[1]) == list(range(32))
+    await ack_all(tb, streams + held_streams)
+    tb.check()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
+async def pair_restart_and_pair_down(dut):
+    """A pair restart frees the peer's slots, resets its streams to sequence 0 and logs one
+    RESYNC_LOSS when packets were lost. A pair that is down holds its packets like a pause."""
+    tb = SendTb(dut, seed=25)
+    await tb.start()
+    a = stream_of(0, 12)
+    b = stream_of(5, 12)
+    c = stream_of(0, 13)
+    for s, n in ((a, 3), (b, 2), (c, 2)):
+        for _ in range(n):
+            tb.send(tb.packet(s))
+    await wait_closes(tb, 7)
+    await tb.drain()
+    tb.ack(b, 2)
+    await tb.drain()
+
+    tb.restart(12)
+    await tb.run(60)
+    assert len(tb.restart_done_log) == 1
+    assert [(r["cause"], r["id"]) for _, r in tb.err_log] == [(ERR_RESYNC_LOSS, 12)]
+    await tb.run(8)
+    assert int(dut.free_slots_o.value) == NUM_SLOTS - 2
+    tb.seq_read(a)
+    tb.seq_read(b)
+    await tb.drain()
+    assert [v for _, v, _ in tb.seq_rsp_log] == [0, 0]
+    mark = tb.cycle
+    tb.send(tb.packet(a))
+    await tb.drain()
+    assert newq_seqs(tb, a, mark) == [0]
+
+    # nothing unacknowledged, no record
+    tb.ack(a, 1)
+    await tb.drain()
+    tb.restart(12)
+    await tb.run(60)
+    assert len(tb.restart_done_log) == 2
+    assert len(tb.err_log) == 1
+
+    # pair down holds the packets of its endpoint
+    dut.pair_i.value = PAIR_UP & ~(1 << (PAIR_W * 13 + 4))
+    await tb.run(4)
+    mark = tb.cycle
+    for _ in range(2):
+        tb.send(tb.packet(c))
+    await tb.run(200)
+    assert newq_seqs(tb, c, mark) == []
+    dut.pair_i.value = PAIR_UP
+    assert await tb.run_until(lambda: len(newq_seqs(tb, c, mark)) == 4, 100)
+    assert newq_seqs(tb, c, mark) == [0, 1, 2, 3]
+    await ack_all(tb, [a, b, c])
+    tb.check()
     assert int(dut.free_slots_o.value) == NUM_SLOTS

@@ -50,11 +50,40 @@ DESC_T = [("nflits", 3), ("nevents", 4), ("crc", 32), ("emit_tick", 16)]
 DESC_WR_T = [("slot", SLOT_W), ("desc", 55)]
 TXQ_T = [("slot", SLOT_W), ("nflits", 3)]
 INFO_T = [("live", 1), ("ecc_err", 1), ("stream", STREAM_W), ("seq", SEQ_W), ("desc", 55)]
+RNR_T = [("peer", EP_W), ("pause", 16)]
+SKIP_T = [("stream", STREAM_W), ("seq", SEQ_W)]
+ERR_T = [("cause", 5), ("id", 16), ("tick", 16)]
+ERR_RETRY_LIMIT, ERR_RESYNC_LOSS = 17, 22
 
 
-def seq_before(a, b):
-    diff = (b - a) & SEQ_MASK
-    return diff != 0 and diff < 0x8000
+def peer_of(stream):
+    return stream & ((1 << EP_W) - 1)
+
+
+class PauseModel:
+    """Per-endpoint pause as the specification states it: the later end wins, and an endpoint is
+    quiet for one base timeout after its pause ends. A pause is taken as beginning a few cycles
+    after its RNR, because a packet already handed to the scheduler still leaves."""
+
+    LATE_START = 6
+
+    def __init__(self, base_timeout):
+        self.base_timeout = base_timeout
+        self.start = {}
+        self.end = {}
+
+    def rnr(self, cycle, peer, pause):
+        if cycle >= self.end.get(peer, 0):
+            self.start[peer] = cycle
+            self.end[peer] = cycle + pause
+        else:
+            self.end[peer] = max(self.end[peer], cycle + pause)
+
+    def paused(self, cycle, peer):
+        return peer in self.end and self.start[peer] + self.LATE_START <= cycle < self.end[peer]
+
+    def quiet(self, cycle, peer):
+        return peer in self.end and self.start[peer] <= cycle < self.end[peer] + self.base_timeout
 
 
 class Packet:
@@ -126,6 +155,26 @@ class SendTb:
         self.history = []
         self.ack_on_send = None
 
+        # pauses, failures, skips and restarts
+        self.rnrs = deque()
+        self.clears = deque()
+        self.restarts = deque()
+        self.pause = PauseModel(base_timeout)
+        self.failed = set()
+        self.rnr_log = []
+        self.resend_log = []
+        self.skip_log = []
+        self.fail_log = []
+        self.fail_pulse_log = []
+        self.err_log = []
+        self.paused_expiry_log = []
+        self.drop_log = []
+        self.expect_drops = []
+        self.restart_done_log = []
+        self.track_backlog = False
+        self.max_open = None
+        self.backlog_at_take = []
+
     # setup
     async def start(self):
         dut = self.dut
@@ -190,6 +239,15 @@ class SendTb:
         self.want_slots += 1
         self.taken.append(pkt)
 
+    def rnr(self, peer, pause):
+        self.rnrs.append((peer, pause))
+
+    def clear(self, stream):
+        self.clears.append(stream)
+
+    def restart(self, peer):
+        self.restarts.append(peer)
+
     def ack(self, stream, seq, kind=ACK_CUM, bitmap=0):
         self.acks.append(dict(kind=kind, stream=stream, seq=seq & SEQ_MASK, bitmap=bitmap))
 
@@ -237,11 +295,27 @@ class SendTb:
             self.seq_rsp_log.append((self.cycle, int(dut.seq_rsp_seq_o.value), self.model_seq(stream)))
         if int(dut.timeout_o.value):
             self.timeout_log.append(self.cycle)
+        if int(dut.paused_expiry_o.value):
+            self.paused_expiry_log.append(self.cycle)
+        if int(dut.fail_drop_o.value):
+            self.drop_log.append((self.cycle, int(dut.fail_drop_o.value)))
+        if int(dut.skip_valid_o.value) and int(dut.skip_ready_i.value):
+            self.skip_log.append((self.cycle, unpack(SKIP_T, int(dut.skip_o.value))))
+        if int(dut.err_valid_o.value):
+            rec = unpack(ERR_T, int(dut.err_rec_o.value))
+            self.err_log.append((self.cycle, rec))
+            if rec["cause"] == ERR_RETRY_LIMIT:
+                self.on_fail(rec["id"])
+        if int(dut.restart_done_o.value):
+            self.restart_done_log.append(self.cycle)
+        if int(dut.stream_fail_o.value):
+            self.fail_pulse_log.append(self.cycle)
         self.free_seen = int(dut.free_slots_o.value)
 
         # free list
         take = 0
-        if self.want_slots and int(dut.slot_valid_o.value):
+        open_ok = self.max_open is None or self.slot_state.count("assembling") < self.max_open
+        if self.want_slots and open_ok and int(dut.slot_valid_o.value):
             slot = int(dut.slot_id_o.value)
             take = 1
             self.want_slots -= 1
@@ -255,6 +329,8 @@ class SendTb:
             pkt = self.taken.popleft()
             pkt.slot = slot
             self.take_log.append((self.cycle, slot))
+            if self.track_backlog:
+                self.backlog_at_take.append((self.cycle, self.unsent_backlog()))
             for r in range((len(pkt.flits) + 1) // 2):
                 lo = pkt.flits[2 * r]
                 hi = pkt.flits[2 * r + 1] if 2 * r + 1 < len(pkt.flits) else 0
@@ -264,6 +340,30 @@ class SendTb:
             self.descs.append(dict(slot=slot, desc=desc))
             self.closes.append(("close", pkt))
         dut.slot_take_i.value = take
+
+        # pauses, clears and restarts
+        if self.rnrs:
+            peer, pause = self.rnrs.popleft()
+            dut.rnr_valid_i.value = 1
+            dut.rnr_i.value = pack(RNR_T, dict(peer=peer, pause=pause))
+            self.pause.rnr(self.cycle, peer, pause)
+            self.rnr_log.append((self.cycle, peer, pause))
+        else:
+            dut.rnr_valid_i.value = 0
+        if self.clears:
+            dut.stream_clear_valid_i.value = 1
+            stream = self.clears.popleft()
+            dut.stream_clear_stream_i.value = stream
+            self.failed.discard(stream)
+        else:
+            dut.stream_clear_valid_i.value = 0
+        if self.restarts:
+            dut.restart_valid_i.value = 1
+            dut.restart_peer_i.value = self.restarts[0]
+            if int(dut.restart_ready_o.value):
+                self.on_restart(self.restarts.popleft())
+        else:
+            dut.restart_valid_i.value = 0
 
         # row writes
         if self.rows:
@@ -356,8 +456,44 @@ class SendTb:
             self.on_flit(int(dut.rd_flit_o.value))
 
     # model updates and checks
+    def on_fail(self, stream):
+        self.fail_log.append((self.cycle, stream))
+        self.failed.add(stream)
+        self.unacked[stream] = self.next_seq.get(stream, 0)
+        self.free_stream(stream)
+
+    def free_stream(self, stream):
+        for slot, pkt in list(self.packets.items()):
+            if pkt.stream == stream and self.slot_state[slot] != "assembling":
+                # a packet still queued for its first transmission is read as dead later
+                pkt.acked = True
+                self.expect_retx.discard(slot)
+                if self.slot_state[slot] == "sent" and not self.reading(slot):
+                    self.release(slot)
+
+    def on_restart(self, peer):
+        self.history.append((self.cycle, "restart", peer))
+        self.restart_started = self.cycle
+        self.restart_loss = False
+        for stream in list(self.next_seq):
+            if peer_of(stream) == peer:
+                if self.unacked.get(stream, 0) != self.next_seq[stream]:
+                    self.restart_loss = True
+                self.free_stream(stream)
+                self.next_seq[stream] = 0
+                self.unacked[stream] = 0
+                self.next_new[stream] = 0
+                self.failed.discard(stream)
+
     def on_close(self, pkt):
         stream = pkt.stream
+        if stream in self.failed:
+            self.history.append((self.cycle, "drop", stream, pkt.slot))
+            self.expect_drops.append((self.cycle, 2 * len(pkt.flits)))
+            self.packets[pkt.slot] = pkt
+            pkt.acked = True
+            self.release(pkt.slot)
+            return
         pkt.seq = self.next_seq.get(stream, 0)
         self.next_seq[stream] = (pkt.seq + 1) & SEQ_MASK
         self.unacked.setdefault(stream, 0)
@@ -375,6 +511,8 @@ class SendTb:
         u = self.unacked.get(stream, 0)
         n = self.next_seq.get(stream, 0)
         a = ack["seq"]
+        if ack["kind"] == ACK_SKIP:
+            return
         if ack["kind"] == ACK_NAK:
             missing = {a} | {(a + 1 + i) & SEQ_MASK for i in range(WINDOW) if ack["bitmap"] >> i & 1}
             for pkt in self.packets.values():
@@ -401,6 +539,16 @@ class SendTb:
         self.newq_log.append((self.cycle, slot))
         if pkt is not None:
             self.history.append((self.cycle, "newq", pkt.stream, pkt.seq, slot))
+            # the output register may hold one packet when the pause begins
+            if self.pause.paused(self.cycle, peer_of(pkt.stream)):
+                self.errors.append(f"cycle {self.cycle}: newq slot {slot} to paused endpoint "
+                                   f"{peer_of(pkt.stream)}")
+            if self.slot_state[slot] == "sent" and not pkt.acked:
+                # sent again at the end of a pause
+                self.resend_log.append((self.cycle, pkt.stream, pkt.seq))
+                self.slot_state[slot] = "queued"
+                self.read_queue.append(slot)
+                return
         if pkt is None or self.slot_state[slot] != "closed":
             self.errors.append(f"cycle {self.cycle}: newq slot {slot} not closed")
             return
@@ -429,6 +577,8 @@ class SendTb:
         if pkt is None or not pkt.sent or self.slot_state[slot] not in ("sent",):
             self.errors.append(f"cycle {self.cycle}: retxq slot {slot} not in flight")
             return
+        if self.pause.paused(self.cycle, peer_of(pkt.stream)):
+            self.errors.append(f"cycle {self.cycle}: retxq slot {slot} to paused endpoint")
         if entry["nflits"] != len(pkt.flits):
             self.errors.append(f"cycle {self.cycle}: retxq slot {slot} nflits {entry['nflits']}")
         self.expect_retx.discard(slot)
@@ -482,6 +632,12 @@ class SendTb:
             if pkt.stream == stream and pkt.seq == seq:
                 return pkt.acked
         return True
+
+    def unsent_backlog(self):
+        """Flits of closed packets never read, of endpoints that are not paused."""
+        return sum(len(pkt.flits) + 1 for slot, pkt in self.packets.items()
+                   if self.slot_state[slot] == "closed" and not pkt.acked and pkt.seq is not None
+                   and not self.pause.quiet(self.cycle, peer_of(pkt.stream)))
 
     def reading(self, slot):
         return (slot in self.read_queue or slot in self.info_expect
