@@ -877,6 +877,8 @@ Offset     Name             Type Fields (reset value)
 0x04c      RELEASE_TICK     RO   15:0 next tick to be delivered
 0x050      CREDITS          RO   6:0 VC0 transmit credits, 14:8 VC1 transmit credits
 0x054      FREE             RO   8:0 free retransmit slots, 25:16 free reorder blocks
+0x058      PAIR_UP_LO       RO   31:0 pair with endpoint p is up, endpoints 31 to 0
+0x05c      PAIR_UP_HI       RO   31:0 pair with endpoint p is up, endpoints 63 to 32
 0x060      INT_STATUS       W1C  see below (0)
 0x064      INT_ENABLE       RW   see below (0)
 0x068      CORE_FLAGS       W1C  cores-1:0 a core had an event dropped (0)
@@ -888,8 +890,9 @@ Offset     Name             Type Fields (reset value)
 0x084      TBL_DATA_LO      RW   31:0 endpoints 31 to 0 (0)
 0x088      TBL_DATA_HI      RW   31:0 endpoints 63 to 32 (0)
 0x08c      TBL_CMD          WO   0 write entry TBL_ADDR from TBL_DATA, 1 read it into TBL_DATA
-0x090      STREAM_CLEAR     WO   stream number of a failed stream to clear
+0x090      STREAM_CLEAR     WO   stream number {core, endpoint} of a failed stream to clear
 0x094      ECC_INJECT       RW   3:0 MEM, 4 TWO_BITS, 8 ARMED (0), see below
+0x098      RESYNC           WO   5:0 peer to restart and resynchronize
 0x100+16c  POLICE_CFG[c]    RW   0 ENABLE (0), 15:8 PEAK_DEPTH (1), 27:16 BURST (16)
 0x104+16c  POLICE_PEAK[c]   RW   15:0 PEAK_RATE (65,535)
 0x108+16c  POLICE_SUST[c]   RW   15:0 SUSTAINED_RATE (65,535)
@@ -899,8 +902,15 @@ Offset     Name             Type Fields (reset value)
 ========== ================ ==== ============================================================
 
 Writing TBL_CMD with both bits set is refused with PSLVERR. The table
-index is {core, neuron bits 13:7}. The endpoint masks and table words use
-only the bits of existing endpoints; the rest read as zero.
+index is {core, neuron bits 13:7}. The endpoint masks, table words and
+pair bits use only the bits of existing endpoints; the rest read as zero.
+
+A write to ``STREAM_CLEAR`` or ``RESYNC`` is passed on as one request in
+the cycle after the access phase, and back-to-back writes give one
+request each. ``STREAM_CLEAR`` uses bits 10:0 at full size and 7:0 at
+layout size, and ignores the rest. A write to ``RESYNC`` with a peer that
+is not an existing endpoint (32 or above at layout size) is refused with
+PSLVERR.
 
 Error injection
 ~~~~~~~~~~~~~~~

@@ -75,6 +75,12 @@ module thr_top
 
   assign link_down_o = !init_done_q;
 
+  // resync requests from software, for the resync unit
+  // verilator lint_off UNUSEDSIGNAL
+  logic            resync_req_valid;
+  logic [EP_W-1:0] resync_req_peer;
+  // verilator lint_on UNUSEDSIGNAL
+
   // error injection
   thr_inject_t inject;
   logic        mcast_inject_done;
@@ -166,7 +172,7 @@ module thr_top
   logic [NEVENTS_W-1:0] send_fail_drop;
 
   // stream skips, software clears and pair restarts of the send side
-  // The control generator, registers and resync unit do not drive these yet, so they are tied to
+  // The control generator and resync unit do not drive these yet, so they are tied to
   // their neutral values here and SKIP requests are taken and dropped.
   logic                            skip_valid;
   logic                            skip_ready;
@@ -182,8 +188,6 @@ module thr_top
   // verilator lint_on UNUSEDSIGNAL
 
   assign skip_ready = 1'b1;
-  assign stream_clear_valid = 1'b0;
-  assign stream_clear_stream = '0;
   assign send_restart_valid = 1'b0;
   assign send_restart_peer = '0;
 
@@ -734,7 +738,11 @@ module thr_top
     .core_drop_valid_i(core_drop_valid),
     .core_drop_cause_i(core_drop_cause),
     .inject_o         (inject),
-    .inject_done_i    (inject_done)
+    .inject_done_i    (inject_done),
+    .stream_clear_valid_o (stream_clear_valid),
+    .stream_clear_stream_o(stream_clear_stream),
+    .resync_req_valid_o   (resync_req_valid),
+    .resync_req_peer_o    (resync_req_peer)
   );
 
 endmodule

@@ -47,7 +47,13 @@ module thr_regs
 
     // error injection
     output thr_inject_t inject_o,
-    input  logic        inject_done_i
+    input  logic        inject_done_i,
+
+    // software requests
+    output logic                stream_clear_valid_o,
+    output logic [STREAM_W-1:0] stream_clear_stream_o,
+    output logic                resync_req_valid_o,
+    output logic [    EP_W-1:0] resync_req_peer_o
 );
 
   localparam int unsigned MaskW = 2 * APB_DW;
@@ -81,6 +87,8 @@ module thr_regs
   localparam logic [APB_AW-1:0] AddrReleaseTick = 12'h04c;
   localparam logic [APB_AW-1:0] AddrCredits = 12'h050;
   localparam logic [APB_AW-1:0] AddrFree = 12'h054;
+  localparam logic [APB_AW-1:0] AddrPairUpLo = 12'h058;
+  localparam logic [APB_AW-1:0] AddrPairUpHi = 12'h05c;
   localparam logic [APB_AW-1:0] AddrIntStatus = 12'h060;
   localparam logic [APB_AW-1:0] AddrIntEnable = 12'h064;
   localparam logic [APB_AW-1:0] AddrCoreFlags = 12'h068;
@@ -94,6 +102,7 @@ module thr_regs
   localparam logic [APB_AW-1:0] AddrTblCmd = 12'h08c;
   localparam logic [APB_AW-1:0] AddrStreamClear = 12'h090;
   localparam logic [APB_AW-1:0] AddrEccInject = 12'h094;
+  localparam logic [APB_AW-1:0] AddrResync = 12'h098;
   localparam logic [APB_AW-1:0] AddrPoliceBase = 12'h100;
   localparam logic [APB_AW-1:0] AddrStatBase = 12'h400;
   localparam logic [APB_AW-1:0] AddrCoreDropBase = 12'h600;
@@ -153,6 +162,8 @@ module thr_regs
     REG_RELEASE_TICK,
     REG_CREDITS,
     REG_FREE,
+    REG_PAIR_UP_LO,
+    REG_PAIR_UP_HI,
     REG_INT_STATUS,
     REG_INT_ENABLE,
     REG_CORE_FLAGS,
@@ -166,6 +177,7 @@ module thr_regs
     REG_TBL_CMD,
     REG_STREAM_CLEAR,
     REG_ECC_INJECT,
+    REG_RESYNC,
     REG_POLICE_CFG,
     REG_POLICE_PEAK,
     REG_POLICE_SUST,
@@ -222,6 +234,8 @@ module thr_regs
       AddrReleaseTick: result.name = REG_RELEASE_TICK;
       AddrCredits:     result.name = REG_CREDITS;
       AddrFree:        result.name = REG_FREE;
+      AddrPairUpLo:    result.name = REG_PAIR_UP_LO;
+      AddrPairUpHi:    result.name = REG_PAIR_UP_HI;
       AddrIntStatus:   result.name = REG_INT_STATUS;
       AddrIntEnable:   result.name = REG_INT_ENABLE;
       AddrCoreFlags:   result.name = REG_CORE_FLAGS;
@@ -235,6 +249,7 @@ module thr_regs
       AddrTblCmd:      result.name = REG_TBL_CMD;
       AddrStreamClear: result.name = REG_STREAM_CLEAR;
       AddrEccInject:   result.name = REG_ECC_INJECT;
+      AddrResync:      result.name = REG_RESYNC;
       default:         result.name = REG_NONE;
     endcase
 
@@ -266,7 +281,8 @@ module thr_regs
     end
 
     result.read_only = result.name inside {REG_ID, REG_CONFIG, REG_STATUS, REG_RELEASE_TICK,
-                                           REG_CREDITS, REG_FREE, REG_LOG_STATUS,
+                                           REG_CREDITS, REG_FREE, REG_PAIR_UP_LO,
+                                           REG_PAIR_UP_HI, REG_LOG_STATUS,
                                            REG_LOG_DATA0, REG_LOG_DATA1, REG_STAT,
                                            REG_CORE_DROP0, REG_CORE_DROP1};
     return result;
@@ -332,6 +348,10 @@ module thr_regs
   logic            [     STREAM_W-1:0] stream_clear_q;
   logic                                stream_clear_valid_d;
   logic                                stream_clear_valid_q;
+  logic            [         EP_W-1:0] resync_peer_d;
+  logic            [         EP_W-1:0] resync_peer_q;
+  logic                                resync_valid_d;
+  logic                                resync_valid_q;
   thr_inject_t                         inject_d;
   thr_inject_t                         inject_q;
 
@@ -355,7 +375,9 @@ module thr_regs
                        (pwrite_i && (setup_decode.read_only || pstrb_i != '1 ||
                                      setup_tbl_op == 2'b11 ||
                                      (setup_decode.name == REG_ECC_INJECT &&
-                                      pwdata_i[3:0] >= 4'(NUM_MEMS))));
+                                      pwdata_i[3:0] >= 4'(NUM_MEMS)) ||
+                                     (setup_decode.name == REG_RESYNC &&
+                                      {1'b0, pwdata_i[5:0]} >= 7'(NUM_ENDPOINTS))));
 
   assign stat_index = StatIdxW'(setup_decode.index);
   assign read_core = CoreIdxW'(setup_decode.index);
@@ -404,6 +426,8 @@ module thr_regs
         read_data[8:0]   = status_i.free_slots;
         read_data[25:16] = status_i.rob_free;
       end
+      REG_PAIR_UP_LO:   read_data = mask_word(status_i.pair_up, 1'b0);
+      REG_PAIR_UP_HI:   read_data = mask_word(status_i.pair_up, 1'b1);
       REG_INT_STATUS:   read_data[NUM_INT-1:0] = int_status_q;
       REG_INT_ENABLE:   read_data[NUM_INT-1:0] = int_enable_q;
       REG_CORE_FLAGS:   read_data[NUM_CORES-1:0] = core_flags_q;
@@ -473,6 +497,8 @@ module thr_regs
     tbl_data_d = tbl_data_q;
     stream_clear_d = stream_clear_q;
     stream_clear_valid_d = 1'b0;
+    resync_peer_d = resync_peer_q;
+    resync_valid_d = 1'b0;
     inject_d = inject_q;
     log_pop = 1'b0;
 
@@ -510,6 +536,10 @@ module thr_regs
         REG_STREAM_CLEAR: begin
           stream_clear_d       = pwdata_i[STREAM_W-1:0];
           stream_clear_valid_d = 1'b1;
+        end
+        REG_RESYNC: begin
+          resync_peer_d  = pwdata_i[EP_W-1:0];
+          resync_valid_d = 1'b1;
         end
         REG_ECC_INJECT: begin
           if (!inject_q.armed) begin
@@ -593,6 +623,8 @@ module thr_regs
       tbl_state_q          <= TBL_IDLE;
       stream_clear_q       <= '0;
       stream_clear_valid_q <= 1'b0;
+      resync_peer_q        <= '0;
+      resync_valid_q       <= 1'b0;
       inject_q             <= '{armed: 1'b0, mem: MEM_MCAST, two_bits: 1'b0};
     end else begin
       live_q               <= 1'b1;
@@ -607,6 +639,8 @@ module thr_regs
       tbl_state_q          <= tbl_state_d;
       stream_clear_q       <= stream_clear_d;
       stream_clear_valid_q <= stream_clear_valid_d;
+      resync_peer_q        <= resync_peer_d;
+      resync_valid_q       <= resync_valid_d;
       inject_q             <= inject_d;
     end
   end
@@ -616,12 +650,13 @@ module thr_regs
   assign irq_o = irq_q;
   assign inject_o = inject_q;
 
-  // STREAM_CLEAR is held with a one-cycle pulse for the stream-failure logic, which does not
-  // use it yet.
-  // verilator lint_off UNUSEDSIGNAL
-  logic stream_clear_unused;
-  assign stream_clear_unused = ^{stream_clear_q, stream_clear_valid_q};
+  assign stream_clear_valid_o = stream_clear_valid_q;
+  assign stream_clear_stream_o = stream_clear_q;
+  assign resync_req_valid_o = resync_valid_q;
+  assign resync_req_peer_o = resync_peer_q;
+
   // PPROT is ignored.
+  // verilator lint_off UNUSEDSIGNAL
   logic pprot_unused;
   assign pprot_unused = ^pprot_i;
   // verilator lint_on UNUSEDSIGNAL

@@ -129,7 +129,8 @@ class Env:
         self.cycle = 0
         self.apb = None
         self.status = dict.fromkeys(("init_done", "tick_seen", "cur_tick", "release_tick",
-                                     "vc0_credits", "vc1_credits", "free_slots", "rob_free"), 0)
+                                     "vc0_credits", "vc1_credits", "free_slots", "rob_free",
+                                     "pair_up"), 0)
 
     async def start(self):
         dut = self.dut
@@ -160,7 +161,8 @@ class Env:
         dut.init_done_i.value = 0
         for name in ("status_init_done_i", "status_tick_seen_i", "status_cur_tick_i",
                      "status_release_tick_i", "status_vc0_credits_i", "status_vc1_credits_i",
-                     "status_free_slots_i", "status_rob_free_i", "tbl_req_ready_i",
+                     "status_free_slots_i", "status_rob_free_i", "status_pair_up_i",
+                     "tbl_req_ready_i",
                      "tbl_rsp_valid_i", "tbl_rsp_data_i", "int_set_i", "core_flag_set_i",
                      "err_valid_i", "err_cause_i", "err_id_i", "err_tick_i", "stat_inc_i",
                      "core_drop_valid_i", "core_drop_cause_i", "inject_done_i"):
@@ -229,6 +231,8 @@ class Env:
             "RELEASE_TICK": s["release_tick"],
             "CREDITS": s["vc0_credits"] | (s["vc1_credits"] << 8),
             "FREE": s["free_slots"] | (s["rob_free"] << 16),
+            "PAIR_UP_LO": s["pair_up"] & 0xFFFFFFFF,
+            "PAIR_UP_HI": s["pair_up"] >> 32,
         }
 
     async def pulse_in_access(self, offset, signal, value):
@@ -275,15 +279,18 @@ async def read_write_fields(dut):
             data = {"ones": 0xFFFFFFFF, "zeros": 0}.get(pattern, env.rng.getrandbits(32))
             await env.write(name, data)
         await env.check_model(rw)
-    for name in [n for n, r in env.model.map.items() if r.access == WO and n != "TBL_CMD"]:
+    for name in [n for n, r in env.model.map.items()
+                 if r.access == WO and n != "TBL_CMD" and n not in SPECIAL]:
         await env.write(name, 0xFFFFFFFF)
         assert await env.read(name) == 0
     for _ in range(4):
         env.set_status(init_done=env.rng.getrandbits(1), tick_seen=env.rng.getrandbits(1),
                        cur_tick=env.rng.getrandbits(16), release_tick=env.rng.getrandbits(16),
                        vc0_credits=env.rng.getrandbits(7), vc1_credits=env.rng.getrandbits(7),
-                       free_slots=env.rng.getrandbits(9), rob_free=env.rng.getrandbits(10))
-        await env.check_model(["STATUS", "RELEASE_TICK", "CREDITS", "FREE", "ID", "CONFIG"])
+                       free_slots=env.rng.getrandbits(9), rob_free=env.rng.getrandbits(10),
+                       pair_up=env.rng.getrandbits(env.endpoints))
+        await env.check_model(["STATUS", "RELEASE_TICK", "CREDITS", "FREE", "PAIR_UP_LO",
+                               "PAIR_UP_HI", "ID", "CONFIG"])
 
 
 @cocotb.test()
@@ -310,7 +317,7 @@ async def refused_accesses(dut):
         if reg.access == RO:
             await env.write(name, 0xFFFFFFFF, error=True)
     for name, reg in env.model.map.items():
-        if reg.access in (RW, W1C) or name in ("LOG_POP", "TBL_CMD", "STREAM_CLEAR"):
+        if reg.access in (RW, W1C) or name in ("LOG_POP", "TBL_CMD", "STREAM_CLEAR", "RESYNC"):
             for strb in (0x0, 0x1, 0x7, 0xE, 0x5):
                 await env.write(name, 0xFFFFFFFF, strb=strb, error=True)
     dut.init_done_i.value = 1
@@ -741,9 +748,10 @@ async def ecc_inject(dut):
         await ClockCycles(dut.clk_i, env.rng.randint(0, 20))
         await done_pulse()
         await check(mem, two, 0)
+    last_two = two
     for mem in range(NUM_MEMS, 16):
         await env.write("ECC_INJECT", mem, error=True)
-        await check(NUM_MEMS - 1, env.model.values["ECC_INJECT"] >> 4 & 1, 0)
+        await check(NUM_MEMS - 1, last_two, 0)
 
     # a done pulse in the access cycle of a write wins, and the write is lost
     await env.write("ECC_INJECT", 3)
@@ -752,3 +760,48 @@ async def ecc_inject(dut):
     await env.apb.write(offset, 5)
     await pulse
     await check(3, 0, 0)
+
+
+@cocotb.test()
+async def software_requests(dut):
+    """STREAM_CLEAR and RESYNC give one-cycle requests, an absent peer is refused, PAIR_UP reads."""
+    env = Env(dut)
+    await env.start()
+    stream_mask = env.model.map["STREAM_CLEAR"].mask
+    seen = []
+
+    async def monitor():
+        while True:
+            await FallingEdge(dut.clk_i)
+            if val(dut.stream_clear_valid_o):
+                seen.append(("clear", val(dut.stream_clear_stream_o)))
+            if val(dut.resync_req_valid_o):
+                seen.append(("resync", val(dut.resync_req_peer_o)))
+
+    cocotb.start_soon(monitor())
+    expected = []
+    for _ in range(20):
+        data = env.rng.getrandbits(32)
+        await env.write("STREAM_CLEAR", data)
+        expected.append(("clear", data & stream_mask))
+        peer = env.rng.randrange(64)
+        refused = peer >= env.endpoints
+        await env.write("RESYNC", peer | (env.rng.getrandbits(26) << 6), error=refused)
+        if not refused:
+            expected.append(("resync", peer))
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    assert seen == expected, f"requests {seen}, expected {expected}"
+    assert await env.read("RESYNC") == 0 and await env.read("STREAM_CLEAR") == 0
+
+    # back-to-back writes give one request each
+    seen.clear()
+    for peer in (1, 1, 2):
+        await env.write("RESYNC", peer)
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    assert seen == [("resync", 1), ("resync", 1), ("resync", 2)], seen
+
+    for pattern in (0, (1 << env.endpoints) - 1, env.rng.getrandbits(env.endpoints)):
+        env.set_status(pair_up=pattern)
+        await env.check_model(["PAIR_UP_LO", "PAIR_UP_HI"])

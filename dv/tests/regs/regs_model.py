@@ -6,15 +6,19 @@ RO, RW, W1C, WO = "RO", "RW", "W1C", "WO"
 
 NUM_MEMS = 10
 # registers whose writes do more than store the written fields
-SPECIAL = {"ECC_INJECT"}
+SPECIAL = {"ECC_INJECT", "RESYNC"}
+
+# memories with error injection, in ECC_INJECT.MEM order
+MEMS = ["MCAST", "RETX_DATA", "RETX_DESC", "SEND_CTX", "WHEEL_HD", "WHEEL_NX", "RX_CTX",
+        "TICK_REQ", "ROB_DATA", "ROB_LINK"]
 
 SIZES = {
-    "full": {"cores": 32, "endpoints": 64, "table_entries": 4096},
-    "layout": {"cores": 8, "endpoints": 32, "table_entries": 1024},
+    "full": {"cores": 32, "endpoints": 64, "table_entries": 4096, "stream_bits": 11},
+    "layout": {"cores": 8, "endpoints": 32, "table_entries": 1024, "stream_bits": 8},
 }
 
 ID_VALUE = 0x54485241
-NUM_STATS = 38
+NUM_STATS = 44
 NUM_INT = 8
 LOG_DEPTH = 16
 OVERFLOW_MAX = 255
@@ -63,7 +67,8 @@ STAT_NAMES = [
     "RX_EPOCH", "RX_OUT_WINDOW", "RX_ROB_FULL", "RX_ACCEPTED", "EV_DELIVERED",
     "EV_LATE", "ECC_CORRECTED", "ECC_UNCORRECT", "TIMEOUTS", "NAK_RCVD", "SACK_RCVD",
     "NAK_SENT", "SACK_SENT", "TCLOSE_SENT", "TCLOSE_RCVD", "TICKS_RELEASED",
-    "TICK_ERRORS", "RNR_SENT", "RNR_RCVD", "STREAM_FAILS",
+    "TICK_ERRORS", "RNR_SENT", "RNR_RCVD", "STREAM_FAILS", "FAIL_DROPS", "SKIP_SENT",
+    "SKIP_RCVD", "RESYNCS", "RX_PEER_FAILED", "PAUSED_EXPIRY",
 ]
 
 
@@ -112,8 +117,9 @@ def register_map(size):
     hi_bits = max(endpoints - 32, 0)
 
     def half(name, lo):
+        # the high word of a 32-endpoint build keeps its field, with an empty mask
         bits = lo_bits if lo else hi_bits
-        return [Field(name, bits - 1, 0)] if bits else []
+        return [Field(name, bits - 1, 0)]
 
     regs = [
         Reg("ID", 0x000, RO, [Field("VALUE", 31, 0, ID_VALUE)]),
@@ -139,6 +145,8 @@ def register_map(size):
         Reg("RELEASE_TICK", 0x04C, RO, [Field("TICK", 15, 0)]),
         Reg("CREDITS", 0x050, RO, [Field("VC0", 6, 0), Field("VC1", 14, 8)]),
         Reg("FREE", 0x054, RO, [Field("SLOTS", 8, 0), Field("BLOCKS", 25, 16)]),
+        Reg("PAIR_UP_LO", 0x058, RO, half("ENDPOINTS", True)),
+        Reg("PAIR_UP_HI", 0x05C, RO, half("ENDPOINTS", False)),
         Reg("INT_STATUS", 0x060, W1C, [Field("BITS", NUM_INT - 1, 0)]),
         Reg("INT_ENABLE", 0x064, RW, [Field("BITS", NUM_INT - 1, 0)]),
         Reg("CORE_FLAGS", 0x068, W1C, [Field("CORES", cores - 1, 0)]),
@@ -150,9 +158,10 @@ def register_map(size):
         Reg("TBL_DATA_LO", 0x084, RW, half("ENDPOINTS", True)),
         Reg("TBL_DATA_HI", 0x088, RW, half("ENDPOINTS", False)),
         Reg("TBL_CMD", 0x08C, WO, [Field("WRITE", 0, 0), Field("READ", 1, 1)]),
-        Reg("STREAM_CLEAR", 0x090, WO),
+        Reg("STREAM_CLEAR", 0x090, WO, [Field("STREAM", SIZES[size]["stream_bits"] - 1, 0)]),
         Reg("ECC_INJECT", 0x094, RW, [Field("MEM", 3, 0), Field("TWO_BITS", 4, 4),
                                       Field("ARMED", 8, 8)]),
+        Reg("RESYNC", 0x098, WO, [Field("PEER", 5, 0)]),
     ]
     for c in range(cores):
         regs.append(Reg(f"POLICE_CFG[{c}]", 0x100 + 16 * c, RW,
@@ -176,7 +185,7 @@ def unmapped_offsets(size):
     """A sample of word addresses that the map leaves free, plus an unaligned one."""
     cores = SIZES[size]["cores"]
     mapped = {r.offset for r in register_map(size).values()}
-    picks = [0x058, 0x05C, 0x06C, 0x094, 0x0FC, 0x10C, 0x10C + 16 * (cores - 1),
+    picks = [0x058, 0x05C, 0x06C, 0x094, 0x09C, 0x0FC, 0x10C, 0x10C + 16 * (cores - 1),
              0x100 + 16 * cores, 0x3FC, 0x400 + 4 * NUM_STATS, 0x4FC, 0x5FC,
              0x600 + 8 * cores, 0x7FC, 0xFFC, 0x009]
     return [a for a in picks if a not in mapped]
@@ -193,7 +202,8 @@ class RegModel:
 
     def reset(self):
         self.values = {n: r.reset for n, r in self.map.items() if r.access in (RW, W1C)}
-        self.status = {"STATUS": 0, "RELEASE_TICK": 0, "CREDITS": 0, "FREE": 0}
+        self.status = {"STATUS": 0, "RELEASE_TICK": 0, "CREDITS": 0, "FREE": 0, "PAIR_UP_LO": 0,
+                       "PAIR_UP_HI": 0}
 
     def write(self, name, data):
         reg = self.map[name]

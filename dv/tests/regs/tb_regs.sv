@@ -43,14 +43,15 @@ module tb_regs
     output logic [    NUM_CORES-1:0][15:0] police_sustained_rate_o,
 
     // status
-    input logic              status_init_done_i,
-    input logic              status_tick_seen_i,
-    input logic [TICK_W-1:0] status_cur_tick_i,
-    input logic [TICK_W-1:0] status_release_tick_i,
-    input logic [CREDIT_W:0] status_vc0_credits_i,
-    input logic [CREDIT_W:0] status_vc1_credits_i,
-    input logic [  SLOT_W:0] status_free_slots_i,
-    input logic [FREE_W-1:0] status_rob_free_i,
+    input logic                     status_init_done_i,
+    input logic                     status_tick_seen_i,
+    input logic [       TICK_W-1:0] status_cur_tick_i,
+    input logic [       TICK_W-1:0] status_release_tick_i,
+    input logic [       CREDIT_W:0] status_vc0_credits_i,
+    input logic [       CREDIT_W:0] status_vc1_credits_i,
+    input logic [         SLOT_W:0] status_free_slots_i,
+    input logic [       FREE_W-1:0] status_rob_free_i,
+    input logic [NUM_ENDPOINTS-1:0] status_pair_up_i,
 
     // table
     output logic                     tbl_req_valid_o,
@@ -77,7 +78,13 @@ module tb_regs
     output logic       inject_armed_o,
     output logic [3:0] inject_mem_o,
     output logic       inject_two_o,
-    input  logic       inject_done_i
+    input  logic       inject_done_i,
+
+    // software requests
+    output logic                stream_clear_valid_o,
+    output logic [STREAM_W-1:0] stream_clear_stream_o,
+    output logic                resync_req_valid_o,
+    output logic [    EP_W-1:0] resync_req_peer_o
 );
 
   thr_cfg_t                          cfg;
@@ -111,10 +118,11 @@ module tb_regs
   assign status.vc1_credits  = status_vc1_credits_i;
   assign status.free_slots   = status_free_slots_i;
   assign status.rob_free     = status_rob_free_i;
+  assign status.pair_up      = status_pair_up_i;
 
-  assign inject_armed_o = inject.armed;
-  assign inject_mem_o   = inject.mem;
-  assign inject_two_o   = inject.two_bits;
+  assign inject_armed_o      = inject.armed;
+  assign inject_mem_o        = inject.mem;
+  assign inject_two_o        = inject.two_bits;
 
   assign cfg_enable_o        = cfg.enable;
   assign cfg_local_ep_o      = cfg.local_ep;
@@ -134,39 +142,43 @@ module tb_regs
   assign cfg_rob_reserve_o   = cfg.rob_reserve;
 
   thr_regs u_regs (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .init_done_i      (init_done_i),
-      .psel_i           (s_apb_psel),
-      .penable_i        (s_apb_penable),
-      .pwrite_i         (s_apb_pwrite),
-      .paddr_i          (s_apb_paddr),
-      .pwdata_i         (s_apb_pwdata),
-      .pstrb_i          (s_apb_pstrb),
-      .pprot_i          (s_apb_pprot),
-      .prdata_o         (s_apb_prdata),
-      .pready_o         (s_apb_pready),
-      .pslverr_o        (s_apb_pslverr),
-      .cfg_o            (cfg),
-      .police_cfg_o     (police_cfg),
-      .status_i         (status),
-      .tbl_req_valid_o  (tbl_req_valid_o),
-      .tbl_req_ready_i  (tbl_req_ready_i),
-      .tbl_req_write_o  (tbl_req_write_o),
-      .tbl_req_addr_o   (tbl_req_addr_o),
-      .tbl_req_data_o   (tbl_req_data_o),
-      .tbl_rsp_valid_i  (tbl_rsp_valid_i),
-      .tbl_rsp_data_i   (tbl_rsp_data_i),
-      .int_set_i        (int_set_i),
-      .core_flag_set_i  (core_flag_set_i),
-      .irq_o            (irq_o),
-      .err_valid_i      (err_valid_i),
-      .err_rec_i        (err_rec),
-      .stat_inc_i       (stat_inc_i),
-      .core_drop_valid_i(core_drop_valid_i),
-      .core_drop_cause_i(drop_cause),
-      .inject_o         (inject),
-      .inject_done_i    (inject_done_i)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .init_done_i          (init_done_i),
+      .psel_i               (s_apb_psel),
+      .penable_i            (s_apb_penable),
+      .pwrite_i             (s_apb_pwrite),
+      .paddr_i              (s_apb_paddr),
+      .pwdata_i             (s_apb_pwdata),
+      .pstrb_i              (s_apb_pstrb),
+      .pprot_i              (s_apb_pprot),
+      .prdata_o             (s_apb_prdata),
+      .pready_o             (s_apb_pready),
+      .pslverr_o            (s_apb_pslverr),
+      .cfg_o                (cfg),
+      .police_cfg_o         (police_cfg),
+      .status_i             (status),
+      .tbl_req_valid_o      (tbl_req_valid_o),
+      .tbl_req_ready_i      (tbl_req_ready_i),
+      .tbl_req_write_o      (tbl_req_write_o),
+      .tbl_req_addr_o       (tbl_req_addr_o),
+      .tbl_req_data_o       (tbl_req_data_o),
+      .tbl_rsp_valid_i      (tbl_rsp_valid_i),
+      .tbl_rsp_data_i       (tbl_rsp_data_i),
+      .int_set_i            (int_set_i),
+      .core_flag_set_i      (core_flag_set_i),
+      .irq_o                (irq_o),
+      .err_valid_i          (err_valid_i),
+      .err_rec_i            (err_rec),
+      .stat_inc_i           (stat_inc_i),
+      .core_drop_valid_i    (core_drop_valid_i),
+      .core_drop_cause_i    (drop_cause),
+      .inject_o             (inject),
+      .inject_done_i        (inject_done_i),
+      .stream_clear_valid_o (stream_clear_valid_o),
+      .stream_clear_stream_o(stream_clear_stream_o),
+      .resync_req_valid_o   (resync_req_valid_o),
+      .resync_req_peer_o    (resync_req_peer_o)
   );
 
 endmodule
