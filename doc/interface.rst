@@ -885,7 +885,7 @@ Offset     Name             Type Fields (reset value)
 0x070      LOG_STATUS       RO   4:0 entries, 15:8 overflow count
 0x074      LOG_DATA0        RO   4:0 cause, 31:16 stream or peer id, of the oldest entry
 0x078      LOG_DATA1        RO   15:0 tick of the oldest entry
-0x07c      LOG_POP          WO   any write removes the oldest entry
+0x07c      LOG_POP          WO   any write removes the oldest entry, 8 CLEAR_OVERFLOW
 0x080      TBL_ADDR         RW   table index (0)
 0x084      TBL_DATA_LO      RW   31:0 endpoints 31 to 0 (0)
 0x088      TBL_DATA_HI      RW   31:0 endpoints 63 to 32 (0)
@@ -989,11 +989,29 @@ of the read's setup phase.
 Error log
 ---------
 
-The error log is a 16-entry FIFO of (cause, id, tick). When several units
-report in one cycle, the lowest source in the order multicast, parser,
-receive contexts, reorder buffer, send contexts, transmit is logged and
-the others count as overflow, as does any report in a cycle in which the
-log is full, even when LOG_POP removes an entry in that cycle.
+The error log is a 16-entry FIFO of (cause, id, tick). Each unit reports
+at most one error per cycle. The log writes at most one report per cycle,
+and a report that is not written is lost and counted.
+
+* When several units report in one cycle, the lowest source in the order
+  multicast, parser, receive contexts, reorder buffer, send contexts,
+  transmit is written and the others are lost.
+* While the log holds 16 entries every report is lost. The log keeps its
+  16 oldest entries and never overwrites one.
+* A write to ``LOG_POP`` removes the oldest entry at the end of its access
+  phase. The log is full or not full for the whole of that cycle, so a
+  report in that cycle is lost when the log held 16 entries before the
+  pop, and is written when it held fewer. A pop of an empty log does
+  nothing.
+* Every lost report adds one to ``LOG_STATUS.OVERFLOW``, which saturates
+  at 255. A ``LOG_POP`` write with bit 8 set also clears the count, and
+  the reports lost in that cycle are counted after the clear.
+
+``LOG_STATUS.ENTRIES`` (0 to 16) counts the entries held. ``LOG_DATA0``
+and ``LOG_DATA1`` show the oldest entry and read as zero when the log is
+empty. ``ERROR_LOGGED`` is set in every cycle in which a report is
+written and ``LOG_OVERFLOW`` in every cycle in which one is lost. A
+register read returns the state at the end of its setup phase.
 
 === ================ ====================== ================================
 No. Cause            Logged by              id
@@ -1010,6 +1028,8 @@ No. Cause            Logged by              id
 17  RETRY_LIMIT      send contexts          stream
 18  RETX_ECC         send contexts, framer  stream
 19  CTX_ECC          receive contexts       context
+19  CTX_ECC          tick tracker           peer
+19  CTX_ECC          send contexts          stream
 20  PEER_TIMEOUT     tick tracker           peer
 21  ROB_ECC          reorder buffer         data row, or 0x8000 + block for a link
 22  RESYNC_LOSS      send contexts          peer

@@ -15,6 +15,7 @@ module thr_err_log
 
     // software side
     input  logic                           pop_i,
+    input  logic                           clear_overflow_i,
     output thr_err_rec_t                   head_o,
     output logic         [LOG_COUNT_W-1:0] count_o,
     output logic         [  LOG_OVF_W-1:0] overflow_o,
@@ -69,7 +70,7 @@ module thr_err_log
 
   assign head_o = pop_valid ? thr_err_rec_t'(pop_data) : '0;
 
-  // overflow count
+  // overflow count, a loss in the clearing cycle counts after the clear
   always_comb begin
     reports = '0;
     for (int src = 0; src < NUM_ERR_SRC; src++) begin
@@ -78,7 +79,7 @@ module thr_err_log
   end
 
   assign lost = (push_valid && push_ready) ? reports - 1'b1 : reports;
-  assign overflow_sum = OvfSumW'(overflow_q) + OvfSumW'(lost);
+  assign overflow_sum = (clear_overflow_i ? '0 : OvfSumW'(overflow_q)) + OvfSumW'(lost);
   assign overflow_d = overflow_sum[LOG_OVF_W] ? OvfMax : overflow_sum[LOG_OVF_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,11 +98,17 @@ module thr_err_log
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(log_never_overflows, count_o <= LOG_COUNT_W'(LOG_DEPTH))
   `THR_ASSERT(log_full_refuses, push_valid && count_o == LOG_COUNT_W'(LOG_DEPTH) |-> !push_ready)
-  `THR_ASSERT(overflow_saturates, overflow_q == OvfMax |=> overflow_q == OvfMax)
+  `THR_ASSERT(overflow_saturates,
+              overflow_q == OvfMax && !clear_overflow_i |=> overflow_q == OvfMax)
+  `THR_ASSERT(overflow_counts_losses,
+              !clear_overflow_i && overflow_q != OvfMax |=> overflow_q == $past(overflow_q)
+              + LOG_OVF_W'($past(lost)) || overflow_q == OvfMax)
   `THR_ASSERT(empty_head_zero, !pop_valid |-> head_o == '0)
   `THR_ASSERT_KNOWN(err_valid_known, err_valid_i)
   `THR_COVER(log_full_report, push_valid && !push_ready)
   `THR_COVER(log_several_sources, reports > SrcCountW'(1))
+  `THR_COVER(report_and_pop_when_full, push_valid && pop_i && !push_ready)
+  `THR_COVER(loss_while_clearing, clear_overflow_i && lost != '0)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -356,6 +356,7 @@ module thr_regs
   thr_inject_t                         inject_q;
 
   logic                                log_pop;
+  logic                                log_clear_overflow;
   thr_err_rec_t                        log_head;
   logic            [    LogCountW-1:0] log_count;
   logic            [      LogOvfW-1:0] log_overflow;
@@ -501,6 +502,7 @@ module thr_regs
     resync_valid_d = 1'b0;
     inject_d = inject_q;
     log_pop = 1'b0;
+    log_clear_overflow = 1'b0;
 
     if (write) begin
       unique case (access_reg_q)
@@ -529,7 +531,10 @@ module thr_regs
         REG_INT_STATUS:   int_clear = pwdata_i[NUM_INT-1:0];
         REG_INT_ENABLE:   int_enable_d = pwdata_i[NUM_INT-1:0];
         REG_CORE_FLAGS:   core_flags_clear = pwdata_i[NUM_CORES-1:0];
-        REG_LOG_POP:      log_pop = 1'b1;
+        REG_LOG_POP: begin
+          log_pop            = 1'b1;
+          log_clear_overflow = pwdata_i[8];
+        end
         REG_TBL_ADDR:     tbl_addr_d = pwdata_i[MCAST_AW-1:0];
         REG_TBL_DATA_LO:  tbl_data_d = mask_write(tbl_data_q, pwdata_i, 1'b0);
         REG_TBL_DATA_HI:  tbl_data_d = mask_write(tbl_data_q, pwdata_i, 1'b1);
@@ -666,16 +671,17 @@ module thr_regs
       .LOG_COUNT_W(LogCountW),
       .LOG_OVF_W  (LogOvfW)
   ) u_err_log (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .err_valid_i(err_valid_i),
-      .err_rec_i  (err_rec_i),
-      .pop_i      (log_pop),
-      .head_o     (log_head),
-      .count_o    (log_count),
-      .overflow_o (log_overflow),
-      .logged_o   (log_logged),
-      .lost_o     (log_lost)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .err_valid_i     (err_valid_i),
+      .err_rec_i       (err_rec_i),
+      .pop_i           (log_pop),
+      .clear_overflow_i(log_clear_overflow),
+      .head_o          (log_head),
+      .count_o         (log_count),
+      .overflow_o      (log_overflow),
+      .logged_o        (log_logged),
+      .lost_o          (log_lost)
   );
 
   // statistics

@@ -805,3 +805,153 @@ async def software_requests(dut):
     for pattern in (0, (1 << env.endpoints) - 1, env.rng.getrandbits(env.endpoints)):
         env.set_status(pair_up=pattern)
         await env.check_model(["PAIR_UP_LO", "PAIR_UP_HI"])
+
+
+@cocotb.test()
+async def error_log_overflow_rules(dut):
+    """Reports and pops in one cycle, what a full log keeps, clearing the overflow count."""
+    env = Env(dut)
+    await env.start()
+    pop_offset = env.model.map["LOG_POP"].offset
+    serial = 0
+
+    def records(count):
+        nonlocal serial
+        recs = []
+        for _ in range(count):
+            serial += 1
+            recs.append((CAUSES["CRC"], serial, 0x1000 + serial))
+        return recs
+
+    def drive(valid, recs):
+        dut.err_cause_i.value = sum(r[0] << (5 * i) for i, r in enumerate(recs))
+        dut.err_id_i.value = sum(r[1] << (16 * i) for i, r in enumerate(recs))
+        dut.err_tick_i.value = sum(r[2] << (16 * i) for i, r in enumerate(recs))
+        dut.err_valid_i.value = valid
+
+    async def report(valid):
+        recs = records(NUM_ERR_SRC)
+        await FallingEdge(dut.clk_i)
+        drive(valid, recs)
+        await FallingEdge(dut.clk_i)
+        dut.err_valid_i.value = 0
+        return recs
+
+    async def status():
+        value = await env.read("LOG_STATUS")
+        return value & 0x1F, value >> 8 & 0xFF
+
+    async def head():
+        d0 = await env.read("LOG_DATA0")
+        return (d0 & 0x1F, d0 >> 16, await env.read("LOG_DATA1"))
+
+    async def pop_with_report(valid, data=0):
+        """A LOG_POP write with reports from the sources in valid in its access cycle."""
+        recs = records(NUM_ERR_SRC)
+        drive(0, recs)
+        pulse = cocotb.start_soon(env.pulse_in_access(pop_offset, dut.err_valid_i, valid))
+        await env.write("LOG_POP", data)
+        await pulse
+        return recs
+
+    # fill the log with one report per cycle, the first sixteen are kept
+    kept = []
+    for _ in range(LOG_DEPTH):
+        kept.append((await report(0b1))[0])
+    assert await status() == (LOG_DEPTH, 0)
+    lost = await report(0b100)
+    assert await status() == (LOG_DEPTH, 1), "a report to a full log was not counted"
+    assert await head() == kept[0], "a full log did not keep its oldest entry"
+
+    # a report in the cycle of a pop from a full log is lost, and the pop is taken
+    await pop_with_report(0b1)
+    kept.pop(0)
+    assert await status() == (LOG_DEPTH - 1, 2)
+    assert await head() == kept[0]
+
+    # with room, a report in the cycle of a pop is written
+    recs = await pop_with_report(0b10)
+    kept.pop(0)
+    kept.append(recs[1])
+    assert await status() == (LOG_DEPTH - 1, 2)
+
+    # several sources with room: the lowest is logged, the others counted
+    recs = await report(0b110100)
+    kept.append(recs[2])
+    assert await status() == (LOG_DEPTH, 4)
+    assert lost[2] not in kept
+
+    # clearing the count, also with a loss in the clearing cycle
+    await pop_with_report(0, data=1 << 8)
+    kept.pop(0)
+    assert await status() == (LOG_DEPTH - 1, 0)
+    await report(0b11)
+    assert await status() == (LOG_DEPTH, 1)
+    await pop_with_report(0b111, data=1 << 8)
+    assert await status() == (LOG_DEPTH - 1, 3), "losses in the clearing cycle were not counted"
+
+    # drain in order, then a pop of the empty log changes nothing
+    entries = (await status())[0]
+    for _ in range(entries):
+        await env.write("LOG_POP", 0)
+    assert await status() == (0, 3)
+    assert await head() == (0, 0, 0)
+    await env.write("LOG_POP", 0)
+    assert await status() == (0, 3)
+
+
+@cocotb.test()
+async def interrupt_masks(dut):
+    """Every status bit is set whatever INT_ENABLE holds, and only enabled bits drive irq_o."""
+    env = Env(dut)
+    await env.start()
+
+    async def irq_after(cycles=2):
+        await ClockCycles(dut.clk_i, cycles)
+        await FallingEdge(dut.clk_i)
+        return val(dut.irq_o)
+
+    async def log_report(sources):
+        await FallingEdge(dut.clk_i)
+        dut.err_cause_i.value = 0
+        dut.err_valid_i.value = sources
+        await FallingEdge(dut.clk_i)
+        dut.err_valid_i.value = 0
+
+    for enable in (0x00, 0xFF, 1 << INT_BITS["ERROR_LOGGED"], 1 << INT_BITS["LOG_OVERFLOW"],
+                   0xFF ^ (1 << INT_BITS["ERROR_LOGGED"]) ^ (1 << INT_BITS["LOG_OVERFLOW"])):
+        await env.write("INT_ENABLE", enable)
+        await env.write("INT_STATUS", 0xFF)
+        assert await irq_after() == 0
+
+        # a single report sets ERROR_LOGGED only
+        await log_report(0b1)
+        status = 1 << INT_BITS["ERROR_LOGGED"]
+        assert await env.read("INT_STATUS") == status
+        assert await irq_after() == int(bool(status & enable)), f"enable {enable:#x}"
+
+        # two at once also set LOG_OVERFLOW
+        await log_report(0b11)
+        status |= 1 << INT_BITS["LOG_OVERFLOW"]
+        assert await env.read("INT_STATUS") == status
+        assert await irq_after() == int(bool(status & enable)), f"enable {enable:#x}"
+
+        # clearing one bit leaves irq_o to the other
+        await env.write("INT_STATUS", 1 << INT_BITS["ERROR_LOGGED"])
+        status &= ~(1 << INT_BITS["ERROR_LOGGED"])
+        assert await env.read("INT_STATUS") == status
+        assert await irq_after() == int(bool(status & enable)), f"enable {enable:#x}"
+
+        # every external source, one at a time
+        for bit in range(NUM_INT):
+            await env.write("INT_STATUS", 0xFF)
+            await FallingEdge(dut.clk_i)
+            dut.int_set_i.value = 1 << bit
+            await FallingEdge(dut.clk_i)
+            dut.int_set_i.value = 0
+            assert await env.read("INT_STATUS") == 1 << bit
+            assert await irq_after() == (enable >> bit & 1), f"bit {bit}, enable {enable:#x}"
+        while (await env.read("LOG_STATUS")) & 0x1F:
+            await env.write("LOG_POP", 1 << 8)
+        await env.write("LOG_POP", 1 << 8)
+        assert await env.read("LOG_STATUS") == 0

@@ -153,7 +153,7 @@ def register_map(size):
         Reg("LOG_STATUS", 0x070, RO, [Field("ENTRIES", 4, 0), Field("OVERFLOW", 15, 8)]),
         Reg("LOG_DATA0", 0x074, RO, [Field("CAUSE", 4, 0), Field("ID", 31, 16)]),
         Reg("LOG_DATA1", 0x078, RO, [Field("TICK", 15, 0)]),
-        Reg("LOG_POP", 0x07C, WO),
+        Reg("LOG_POP", 0x07C, WO, [Field("CLEAR_OVERFLOW", 8, 8)]),
         Reg("TBL_ADDR", 0x080, RW, [Field("INDEX", table_bits - 1, 0)]),
         Reg("TBL_DATA_LO", 0x084, RW, half("ENDPOINTS", True)),
         Reg("TBL_DATA_HI", 0x088, RW, half("ENDPOINTS", False)),
