@@ -64,6 +64,11 @@ only while the register that a header needs is still full, or while the tracker 
 loading the record of the same peer that the tick-close would overwrite (at most six cycles for
 a record of four rows).
 
+SACK, NAK and SKIP_ACK keep the epoch of their header in the acknowledgment register, and
+piggybacked acknowledgments keep theirs in their queue. Where the two sources meet before
+``ack_o``, an entry whose epoch no longer matches ``pair_i`` of its peer is dropped, unless it
+is already offered, so an acknowledgment that waits there across a restart frees nothing.
+
 Data front end
 --------------
 
@@ -98,8 +103,9 @@ lost_wait        1     A requirement was written since the word was rebuilt
 
 Six kinds of operation share the pipeline, one issued per cycle: data decisions,
 requirement writes from the tick tracker, control builds, rechecks, stream-skips and
-restarts. Data goes first, but when another kind waits it takes every other issue slot. In
-those slots a restart goes first, then a stream-skip, and the other three take turns. A
+restarts. A restart takes every issue slot until its last context is issued. Otherwise data
+goes first, but when another kind waits it takes every other issue slot. In those slots a
+stream-skip goes first, and the other three take turns. A
 stream-skip takes the place of a build, because both push one item into the control queue, so
 it is issued only with room in the queue and no build in flight. The granted operation is
 registered before the RAM read, so the read address of every macro is driven by a flop.
@@ -187,8 +193,7 @@ Restart
 -------
 
 ``restart_ready_o`` is high while no restart runs. The cycle a request is taken, its peer
-goes to the contexts, which issue one restart operation per core in the issue slots given
-above, to the data front end, which forgets the last piggybacked acknowledgment of the peer,
+goes to the contexts, which issue one restart operation per core in consecutive cycles, to the data front end, which forgets the last piggybacked acknowledgment of the peer,
 and to the tick tracker. ``restart_done_o`` pulses once the restart of the last core has left
 S4 and the tracker has reported its own part done. Data of the peer that entered the pipeline
 before the request is decided before the restart of its context.
@@ -340,7 +345,7 @@ Limitations
   new requirement of that context holds waits for the SKIP or for the peer timeout, which is
   not built yet.
 * The STREAM_SKIP record holds the context and the current tick, not the skipped range.
-* An acknowledgment already in the output register towards ``ack_o`` when the pair epoch
-  changes is passed on.
+* An acknowledgment already offered on ``ack_o`` when the pair epoch changes is passed on. The
+  send side must discard the acknowledgments of a peer while it restarts that peer.
 * A restart while data of the peer is being decided has not been tested.
 * A packet whose last flit never comes holds its channel until reset.

@@ -104,6 +104,7 @@ module thr_rx
   logic                          ctrl_ack_valid;
   logic                          ctrl_ack_ready;
   thr_ack_in_t                   ctrl_ack;
+  logic           [ EPOCH_W-1:0] ctrl_ack_epoch;
   logic                          tc_hdr_valid;
   thr_rx_tc_hdr_t                tc_hdr;
   logic                          tc_row_valid;
@@ -142,6 +143,7 @@ module thr_rx
       .ack_valid_o      (ctrl_ack_valid),
       .ack_ready_i      (ctrl_ack_ready),
       .ack_o            (ctrl_ack),
+      .ack_epoch_o      (ctrl_ack_epoch),
       .rnr_valid_o      (rnr_valid_o),
       .rnr_o            (rnr_o),
       .rs_rx_valid_o    (rs_rx_valid_o),
@@ -221,6 +223,7 @@ module thr_rx
   logic                              pb_valid;
   logic                              pb_ready;
   thr_ack_in_t                       pb;
+  logic           [       EPOCH_W-1:0] pb_epoch;
 
   thr_rx_data #(
       .STREAM_DEPTH(StreamDepth)
@@ -249,6 +252,7 @@ module thr_rx
       .pb_valid_o    (pb_valid),
       .pb_ready_i    (pb_ready),
       .pb_o          (pb),
+      .pb_epoch_o    (pb_epoch),
       .ev_valid_o    (ev_valid_o),
       .ev_ready_i    (ev_ready_i),
       .ev_o          (ev_o)
@@ -370,16 +374,29 @@ module thr_rx
 
   // acknowledgments to the send contexts, the two sources take turns and a choice holds
   // until it is taken
+  // An acknowledgment whose pair epoch has changed since it was checked is dropped unless it is
+  // already offered, so that one held back across a restart of the pair frees nothing.
   logic ack_turn_q;
   logic ack_hold_q;
   logic ack_hold_pb_q;
   logic ack_pick_pb;
+  logic ctrl_ack_drop;
+  logic ctrl_ack_live;
+  logic pb_drop;
+  logic pb_live;
 
-  assign ack_pick_pb = ack_hold_q ? ack_hold_pb_q : pb_valid && (!ctrl_ack_valid || ack_turn_q);
-  assign ack_valid_o = ctrl_ack_valid || pb_valid;
+  assign ctrl_ack_drop = ctrl_ack_valid && !(ack_hold_q && !ack_hold_pb_q) &&
+      ctrl_ack_epoch != pair_i[ctrl_ack.stream[EP_W-1:0]].epoch;
+  assign pb_drop = pb_valid && !(ack_hold_q && ack_hold_pb_q) &&
+      pb_epoch != pair_i[pb.stream[EP_W-1:0]].epoch;
+  assign ctrl_ack_live = ctrl_ack_valid && !ctrl_ack_drop;
+  assign pb_live = pb_valid && !pb_drop;
+
+  assign ack_pick_pb = ack_hold_q ? ack_hold_pb_q : pb_live && (!ctrl_ack_live || ack_turn_q);
+  assign ack_valid_o = ctrl_ack_live || pb_live;
   assign ack_o = ack_pick_pb ? pb : ctrl_ack;
-  assign pb_ready = ack_pick_pb && ack_ready_i;
-  assign ctrl_ack_ready = !ack_pick_pb && ack_ready_i;
+  assign pb_ready = ack_pick_pb && ack_ready_i || pb_drop;
+  assign ctrl_ack_ready = !ack_pick_pb && ack_ready_i || ctrl_ack_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

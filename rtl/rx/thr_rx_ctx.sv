@@ -237,7 +237,8 @@ module thr_rx_ctx
 
   assign other_ok = req_valid_i || build_ok || recheck_ok || skip_ok || restart_ok;
 
-  // A stream-skip takes the place of a build, since both push one control item.
+  // A restart takes every slot until its last context is issued. A stream-skip takes the place
+  // of a build, since both push one control item.
   always_comb begin
     grant_data = 1'b0;
     grant_req = 1'b0;
@@ -246,10 +247,10 @@ module thr_rx_ctx
     grant_skip = 1'b0;
     grant_restart = 1'b0;
     if (issue) begin
-      if (data_ok && !(other_turn_q && other_ok)) begin
-        grant_data = 1'b1;
-      end else if (restart_ok) begin
+      if (restart_ok) begin
         grant_restart = 1'b1;
+      end else if (data_ok && !(other_turn_q && other_ok)) begin
+        grant_data = 1'b1;
       end else if (skip_ok) begin
         grant_skip = 1'b1;
       end else begin

@@ -33,9 +33,10 @@ module thr_rx_parser
     input  logic [Vc0FreeW-1:0] data_free_i,
 
     // sack, nak and skip acknowledgments for the send contexts
-    output logic        ack_valid_o,
-    input  logic        ack_ready_i,
-    output thr_ack_in_t ack_o,
+    output logic               ack_valid_o,
+    input  logic               ack_ready_i,
+    output thr_ack_in_t        ack_o,
+    output logic [EPOCH_W-1:0] ack_epoch_o,
 
     // peer requests
     output logic         rnr_valid_o,
@@ -235,6 +236,7 @@ module thr_rx_parser
   logic                            discard_q;
   logic                            ack_valid_q;
   thr_ack_in_t                     ack_q;
+  logic             [ EPOCH_W-1:0] ack_epoch_q;
   logic                            ack_free;
   logic                            skip_valid_q;
   thr_rx_skip_t                    skip_q;
@@ -383,6 +385,7 @@ module thr_rx_parser
     if (!rst_ni) begin
       ack_valid_q <= 1'b0;
       ack_q <= '0;
+      ack_epoch_q <= '0;
     end else if (ack_free) begin
       ack_valid_q <= header_good && is_ack;
       unique case (ctrl_hdr.ptype)
@@ -393,11 +396,13 @@ module thr_rx_parser
       ack_q.stream <= {ack_body.core[CORE_W-1:0], hdr_peer};
       ack_q.seq <= ack_body.seq;
       ack_q.bitmap <= ctrl_hdr.ptype == PKT_SKIP_ACK ? '0 : ack_body.bitmap;
+      ack_epoch_q <= ctrl_hdr.epoch;
     end
   end
 
   assign ack_valid_o = ack_valid_q;
   assign ack_o = ack_q;
+  assign ack_epoch_o = ack_epoch_q;
 
   // stream-skip register and epoch drop report
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -567,15 +567,23 @@ async def rx_control_epoch_and_peer_requests(dut):
     assert newest(dut, 5) == (1, 3)
 
     # acknowledgments held in the buffer across a change of the pair epoch free nothing
+    # and so do piggybacked ones that wait behind the acknowledgment on offer
     bench.ack_ready_rate = 0.0
     for seq in (20, 21, 22):
         bench.send(sack_packet(LOCAL, 5, 2, seq))
+    for _ in range(30):
+        await bench.step()
+    bench.send(data(5, 3, 0, ack=(2, 30)))
+    bench.send(data(5, 3, 1, ack=(2, 31)))
     for _ in range(60):
         await bench.step()
     assert bench.idle()
+    assert int(dut.ack_valid_o.value) and (int(dut.ack_o.value) >> 32) & 0xFFFF == 20
     bench.pair[5] = (1, EPOCH + 1)
     late = [bench.expect_ctrl_ack.pop(), bench.expect_ctrl_ack.pop()]
     assert [entry[3] for entry in late] == [22, 21], late
+    assert [entry[3] for entry in bench.expect_pb] == [30, 31], bench.expect_pb
+    bench.expect_pb.clear()
     bench.expect_ctrl_epoch += 2
     await bench.run(10)
     bench.ack_ready_rate = 1.0
@@ -586,7 +594,7 @@ async def rx_control_epoch_and_peer_requests(dut):
     bench.send(data(5, 0, 0, epoch=EPOCH + 1))
     await settle(bench, 20)
     assert bench.counts["drops"].get(ERR["EPOCH"]) == 7, bench.counts
-    assert bench.ctx(5, 0).expected == 1
+    assert bench.ctx(5, 0).expected == 1 and bench.ctx(5, 3).expected == 2
 
     # a peer that is not up has every data packet dropped
     bench.pair[6] = (0, EPOCH)
@@ -689,6 +697,21 @@ async def rx_restart(dut):
     await settle(bench, 20)
     assert bench.ctx(5, 0).expected == 1 and bench.ctx(5, 4).expected == 1
     assert bench.counts["drops"].get(ERR["DUPLICATE"]) == 1, bench.counts
+
+    # a restart while another peer streams: one context per cycle, the stream undisturbed
+    for seq in range(1, 25):
+        bench.send(data(6, 1, seq))
+    for _ in range(25):
+        await bench.step()
+    start = bench.cycle
+    bench.restart_req = 5
+    await settle(bench, 20)
+    assert len(bench.restart_done) == 2
+    assert bench.restart_done[1] - start <= NUM_CORES + 12, (start, bench.restart_done)
+    assert bench.ctx(6, 1).expected == 25
+    bench.send(data(5, 0, 0))
+    await settle(bench, 20)
+    assert bench.ctx(5, 0).expected == 1
 
 
 @cocotb.test()
