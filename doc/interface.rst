@@ -596,8 +596,10 @@ is dropped only because a peer is failed.
 A failed peer rejoins, and releases wait for it again, when one of these
 happens:
 
-* It is seen to have closed tick t while bin t+1 waits for release, that
-  is, its tick-closes and packets have caught up.
+* Its newest applied tick-close is for a tick after the one it failed on,
+  and for tick t-1 or later, where bin t+1 is the next bin to be released.
+  Bin t+1 then waits for it, and it fails again if it does not close tick
+  t in time.
 * A resync restarts the pair (after a handshake or a ``RESYNC`` write).
 * Software clears its bit in ``PEER_MASK``.
 
