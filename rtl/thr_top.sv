@@ -168,6 +168,15 @@ module thr_top
   logic [EP_W-1:0]                   tc_acked_ep;
   logic [TICK_W-1:0]                 tc_acked_tick;
 
+  // pair state, stream-skip and resync messages
+  thr_pair_t [NUM_ENDPOINTS-1:0] pair;
+  logic                          skip_valid;
+  logic                          skip_ready;
+  thr_skip_req_t                 skip;
+  logic                          rs_tx_valid;
+  logic                          rs_tx_ready;
+  thr_rs_msg_t                   rs_tx;
+
   // transmit status
   logic [CREDIT_W:0] vc0_credits;
   logic [CREDIT_W:0] vc1_credits;
@@ -179,6 +188,7 @@ module thr_top
   logic              nak_sent;
   logic              tclose_sent;
   logic              rnr_sent;
+  logic              skip_sent;
   logic              tx_err_valid;
   thr_err_rec_t      tx_err_rec;
 
@@ -223,6 +233,23 @@ module thr_top
   logic         rob_ecc_unc;
   logic         rob_err_valid;
   thr_err_rec_t rob_err_rec;
+
+  // tied until the send side and the resync unit drive them
+  assign skip_valid  = 1'b0;
+  assign skip        = '0;
+  assign rs_tx_valid = 1'b0;
+  assign rs_tx       = '0;
+
+  logic unused_ready;
+
+  assign unused_ready = skip_ready ^ rs_tx_ready;
+
+  always_comb begin
+    for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+      pair[peer].up    = 1'b1;
+      pair[peer].epoch = cfg.epoch;
+    end
+  end
 
   // ingress, policer, concentrator and queue
   thr_ingress u_ingress (
@@ -358,6 +385,7 @@ module thr_top
     .rst_ni          (rst_ni),
     .init_done_i     (init_done_q),
     .cfg_i           (cfg),
+    .pair_i          (pair),
     .newq_valid_i    (newq_valid),
     .newq_ready_o    (newq_ready),
     .newq_i          (newq),
@@ -383,6 +411,12 @@ module thr_top
     .tc_acked_valid_i(tc_acked_valid),
     .tc_acked_ep_i   (tc_acked_ep),
     .tc_acked_tick_i (tc_acked_tick),
+    .skip_valid_i    (skip_valid),
+    .skip_ready_o    (skip_ready),
+    .skip_i          (skip),
+    .rs_tx_valid_i   (rs_tx_valid),
+    .rs_tx_ready_o   (rs_tx_ready),
+    .rs_tx_i         (rs_tx),
     .chg_valid_i     (chg_valid),
     .chg_stream_i    (chg_stream),
     .mark_valid_i    (mark_valid),
@@ -407,6 +441,7 @@ module thr_top
     .nak_sent_o      (nak_sent),
     .tclose_sent_o   (tclose_sent),
     .rnr_sent_o      (rnr_sent),
+    .skip_sent_o     (skip_sent),
     .err_valid_o     (tx_err_valid),
     .err_rec_o       (tx_err_rec)
   );
@@ -513,7 +548,11 @@ module thr_top
   assign status.vc1_credits  = vc1_credits;
   assign status.free_slots   = free_slots;
   assign status.rob_free     = rob_free;
-  assign status.pair_up      = '1;
+  always_comb begin
+    for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+      status.pair_up[peer] = pair[peer].up;
+    end
+  end
 
   // interrupt sources
   logic [NUM_INT-1:0] int_set;
@@ -602,6 +641,7 @@ module thr_top
     stat_inc[STAT_RNR_SENT]       = STAT_INC_W'(rnr_sent);
     stat_inc[STAT_RNR_RCVD]       = STAT_INC_W'(rnr_rcvd);
     stat_inc[STAT_STREAM_FAILS]   = STAT_INC_W'(send_stream_fail);
+    stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_sent);
   end
 
   // registers, error log and statistics

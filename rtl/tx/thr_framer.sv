@@ -5,10 +5,10 @@ module thr_framer
 #(
     parameter int unsigned FLIT_DEPTH = 4
 ) (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic [WIRE_EP_W-1:0] local_ep_i,
-    input logic [  EPOCH_W-1:0] epoch_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic      [    WIRE_EP_W-1:0] local_ep_i,
+    input thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
 
     // packet read
     input  logic                              rd_info_valid_i,
@@ -60,6 +60,7 @@ module thr_framer
     output logic         nak_sent_o,
     output logic         tclose_sent_o,
     output logic         rnr_sent_o,
+    output logic         skip_sent_o,
     output logic         err_valid_o,
     output thr_err_rec_t err_rec_o
 );
@@ -92,7 +93,7 @@ module thr_framer
     hdr_fields.ptype     = PKT_DATA;
     hdr_fields.dst       = WIRE_EP_W'(info_stream.ep);
     hdr_fields.src       = local_ep_i;
-    hdr_fields.epoch     = epoch_i;
+    hdr_fields.epoch     = pair_i[info_stream.ep].epoch;
     hdr_fields.core      = WIRE_CORE_W'(info_stream.core);
     hdr_fields.seq       = rd_info_i.seq;
     hdr_fields.nflits    = rd_info_i.desc.nflits;
@@ -275,6 +276,7 @@ module thr_framer
       nak_sent_o      <= 1'b0;
       tclose_sent_o   <= 1'b0;
       rnr_sent_o      <= 1'b0;
+      skip_sent_o     <= 1'b0;
     end else begin
       link_tx_valid_o <= load;
       link_tx_vc_o    <= load_vc;
@@ -287,6 +289,7 @@ module thr_framer
       nak_sent_o      <= grant_ctrl_i && (ctrl_type == PKT_NAK);
       tclose_sent_o   <= grant_tclose_i;
       rnr_sent_o      <= grant_ctrl_i && (ctrl_type == PKT_RNR);
+      skip_sent_o     <= grant_ctrl_i && (ctrl_type == PKT_SKIP);
     end
   end
 

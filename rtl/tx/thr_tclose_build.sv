@@ -6,13 +6,13 @@ module thr_tclose_build
     parameter int unsigned READ_DEPTH = 8,
     parameter int unsigned RESEND_W   = 16
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     init_done_i,
-    input logic [    WIRE_EP_W-1:0] local_ep_i,
-    input logic [      EPOCH_W-1:0] epoch_i,
-    input logic [NUM_ENDPOINTS-1:0] sub_mask_i,
-    input logic [     RESEND_W-1:0] resend_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          init_done_i,
+    input logic      [    WIRE_EP_W-1:0] local_ep_i,
+    input thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
+    input logic      [NUM_ENDPOINTS-1:0] sub_mask_i,
+    input logic      [     RESEND_W-1:0] resend_i,
 
     // changes and tick markers from the send contexts
     input logic                chg_valid_i,
@@ -361,7 +361,7 @@ module thr_tclose_build
     fin_hdr.ptype        = PKT_TCLOSE;
     fin_hdr.dst          = WIRE_EP_W'(buf_ep_q[fin_ptr_q]);
     fin_hdr.src          = local_ep_i;
-    fin_hdr.epoch        = epoch_i;
+    fin_hdr.epoch        = pair_i[buf_ep_q[fin_ptr_q]].epoch;
     fin_hdr.tc_ack_valid = fin_newest.valid;
     fin_hdr.tc_ack_tick  = fin_newest.tick;
     fin_hdr.body         = CTRL_BODY_W'(fin_body);

@@ -3,10 +3,11 @@
 module thr_tx
   import thr_pkg::*;
 (
-    input logic     clk_i,
-    input logic     rst_ni,
-    input logic     init_done_i,
-    input thr_cfg_t cfg_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          init_done_i,
+    input thr_cfg_t                      cfg_i,
+    input thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
 
     // transmit queues from the send side
     input  logic           newq_valid_i,
@@ -39,6 +40,16 @@ module thr_tx
     input  logic           [         EP_W-1:0] tc_acked_ep_i,
     input  logic           [       TICK_W-1:0] tc_acked_tick_i,
 
+    // stream-skip requests from the send side
+    input  logic          skip_valid_i,
+    output logic          skip_ready_o,
+    input  thr_skip_req_t skip_i,
+
+    // resync messages
+    input  logic        rs_tx_valid_i,
+    output logic        rs_tx_ready_o,
+    input  thr_rs_msg_t rs_tx_i,
+
     // tick-close sources in the send contexts
     input  logic                chg_valid_i,
     input  logic [STREAM_W-1:0] chg_stream_i,
@@ -68,6 +79,7 @@ module thr_tx
     output logic                      nak_sent_o,
     output logic                      tclose_sent_o,
     output logic                      rnr_sent_o,
+    output logic                      skip_sent_o,
     output logic                      err_valid_o,
     output thr_err_rec_t              err_rec_o
 );
@@ -145,7 +157,7 @@ module thr_tx
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .local_ep_i     (cfg_i.local_ep),
-      .epoch_i        (cfg_i.epoch),
+      .pair_i         (pair_i),
       .rd_info_valid_i(rd_info_valid_i),
       .rd_info_ready_o(rd_info_ready_o),
       .rd_info_i      (rd_info_i),
@@ -185,6 +197,7 @@ module thr_tx
       .nak_sent_o     (nak_sent_o),
       .tclose_sent_o  (tclose_sent_o),
       .rnr_sent_o     (rnr_sent_o),
+      .skip_sent_o    (skip_sent_o),
       .err_valid_o    (err_valid_o),
       .err_rec_o      (err_rec_o)
   );
@@ -193,13 +206,19 @@ module thr_tx
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .local_ep_i      (cfg_i.local_ep),
-      .epoch_i         (cfg_i.epoch),
+      .pair_i          (pair_i),
       .ctrl_valid_i    (ctrl_valid_i),
       .ctrl_ready_o    (ctrl_ready_o),
       .ctrl_i          (ctrl_i),
       .tc_newest_i     (tc_newest_i),
       .tc_ack_due_i    (tc_ack_due_i),
       .tc_ack_clear_o  (tc_ack_clear_o),
+      .skip_valid_i    (skip_valid_i),
+      .skip_ready_o    (skip_ready_o),
+      .skip_i          (skip_i),
+      .rs_tx_valid_i   (rs_tx_valid_i),
+      .rs_tx_ready_o   (rs_tx_ready_o),
+      .rs_tx_i         (rs_tx_i),
       .tclose_pending_i(tclose_pending),
       .hdr_valid_o     (ctrl_hdr_valid),
       .hdr_o           (ctrl_hdr),
@@ -214,7 +233,7 @@ module thr_tx
       .rst_ni          (rst_ni),
       .init_done_i     (init_done_i),
       .local_ep_i      (cfg_i.local_ep),
-      .epoch_i         (cfg_i.epoch),
+      .pair_i          (pair_i),
       .sub_mask_i      (cfg_i.sub_mask),
       .resend_i        (cfg_i.tc_resend),
       .chg_valid_i     (chg_valid_i),

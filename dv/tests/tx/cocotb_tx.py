@@ -3,6 +3,8 @@ import cocotb
 from tx_tb import Bench
 
 ERR_RETX_ECC = 18
+ONE_FLIT = ("PKT_SACK", "PKT_NAK", "PKT_RNR", "PKT_TC_ACK", "PKT_SKIP", "PKT_SKIP_ACK", "PKT_RS_REQ",
+            "PKT_RS_ACK", "PKT_RS_CONF")
 
 
 def stream_of(bench, core, ep):
@@ -15,7 +17,8 @@ async def drain(bench, limit=3000, quiet=60):
     for _ in range(limit):
         await bench.cycle()
         busy = (bench.new_pending or bench.retx_pending or bench.info_q or bench.flit_q
-                or bench.ctrl_pending or bench.chg_events or bench.link_open is not None
+                or bench.ctrl_pending or bench.skip_pending or bench.rs_pending
+                or bench.chg_events or bench.link_open is not None
                 or int(bench.dut.link_tx_valid_o.value))
         still = 0 if busy else still + 1
         if still == quiet:
@@ -25,8 +28,9 @@ async def drain(bench, limit=3000, quiet=60):
 
 @cocotb.test()
 async def framer_fields(dut):
-    """Every header field and CRC, dead and uncorrectable slots, random latencies."""
+    """Every header field and CRC, pair epochs, dead and uncorrectable slots, random latencies."""
     bench = Bench(dut, seed=11)
+    bench.pair_epoch = [bench.rng.randrange(16) for _ in range(bench.num_ep)]
     bench.info_lat = (1, 4)
     bench.flit_lat = (1, 6)
     bench.req_ready_prob = 0.7
@@ -175,6 +179,11 @@ async def ctrl_priority(dut):
             slot += 1
         for _ in range(30):
             bench.ctrl_item("PKT_SACK", rng.randrange(64), seq=rng.getrandbits(16))
+        for _ in range(5):
+            bench.ctrl_item("PKT_SKIP_ACK", rng.randrange(64), seq=rng.getrandbits(16))
+            bench.skip_req(rng.randrange(bench.num_cores), rng.randrange(64), rng.getrandbits(16))
+            bench.rs_msg(rng.choice(["PKT_RS_REQ", "PKT_RS_ACK", "PKT_RS_CONF"]), rng.randrange(64),
+                         rng.getrandbits(8), rng.randrange(16), rng.randint(0, 1))
         for c in range(8):
             bench.close_packet(rng.randrange(32), rng.randrange(40))
         bench.mark(round_ + 1)
@@ -192,7 +201,7 @@ async def ctrl_priority(dut):
         start = [t for t, kind, flit in starts if kind == "retx" and t > push][0]
         opened = max(push + 2, previous + 1)
         ahead = [kind for t, kind, _ in starts if opened <= t < start]
-        ctrl = [k for k in ahead if k in ("PKT_SACK", "PKT_NAK", "PKT_RNR", "PKT_TC_ACK")]
+        ctrl = [k for k in ahead if k in ONE_FLIT]
         assert len(ctrl) <= 1, f"retransmission at {start} waited behind {ahead}"
         assert "PKT_TCLOSE" not in ahead, f"tick-close passed a retransmission: {ahead}"
         worst = max(worst, start - push)
@@ -437,4 +446,103 @@ async def retx_worst_case(dut):
              if push <= t <= start]
     dut._log.info(f"retxq push to header {start - push} cycles, ahead of it: {order}")
     assert start - push <= 22, f"retransmission waited {start - push} cycles"
+    bench.check()
+
+
+@cocotb.test()
+async def ctrl_new_types(dut):
+    """SKIP, SKIP_ACK and resync packets from their three sources, per-peer epochs."""
+    bench = Bench(dut, seed=22)
+    bench.pair_epoch = [bench.rng.randrange(16) for _ in range(bench.num_ep)]
+    await bench.start()
+    rng = bench.rng
+    num_ep, cores = bench.num_ep, bench.num_cores
+    for i in range(150):
+        kind = rng.randrange(4)
+        if kind == 0:
+            bench.ctrl_item("PKT_SKIP_ACK", rng.randrange(num_ep), core=rng.randrange(cores),
+                            seq=rng.getrandbits(16))
+        elif kind == 1:
+            bench.ctrl_item(rng.choice(["PKT_SACK", "PKT_NAK", "PKT_RNR"]), rng.randrange(num_ep),
+                            core=rng.randrange(cores), seq=rng.getrandbits(16),
+                            bitmap=rng.getrandbits(32), pause=rng.getrandbits(16))
+        elif kind == 2:
+            bench.skip_req(rng.randrange(cores), rng.randrange(num_ep), rng.getrandbits(16))
+        else:
+            bench.rs_msg(rng.choice(["PKT_RS_REQ", "PKT_RS_ACK", "PKT_RS_CONF"]),
+                         rng.randrange(num_ep), rng.getrandbits(8), rng.randrange(16),
+                         rng.randint(0, 1))
+        if i % 4 == 0:
+            bench.set_newest(rng.randrange(num_ep), rng.getrandbits(16), due=rng.random() < 0.5)
+        if i < 60:
+            await bench.run(rng.randint(0, 3))
+    await drain(bench)
+
+    sent = [(name, d, h) for _, name, d, h in bench.ctrl_sent_log if name != "PKT_TC_ACK"]
+    from_rx = [x for x in sent if x[0] in ("PKT_SACK", "PKT_NAK", "PKT_RNR", "PKT_SKIP_ACK")]
+    skips = [x for x in sent if x[0] == "PKT_SKIP"]
+    resyncs = [x for x in sent if x[0] in ("PKT_RS_REQ", "PKT_RS_ACK", "PKT_RS_CONF")]
+    assert len(from_rx) == len(bench.ctrl_log) and len(skips) == len(bench.skip_log)
+    assert len(resyncs) == len(bench.rs_log)
+    assert len(sent) == 150
+
+    for (name, dst, h), (_, item) in zip(from_rx, bench.ctrl_log):
+        assert bench.ptype[name] == item["ptype"] and dst == item["peer"], (name, item)
+        if name == "PKT_SKIP_ACK":
+            body = bench.pkg.unpack("thr_skip_body_t", h["body"])
+            assert body == dict(reserved=0, seq=item["seq"], core=item["core"]), body
+    for (name, dst, h), (_, req) in zip(skips, bench.skip_log):
+        core, ep = req["stream"] >> bench.ep_w, req["stream"] & ((1 << bench.ep_w) - 1)
+        body = bench.pkg.unpack("thr_skip_body_t", h["body"])
+        assert dst == ep and body == dict(reserved=0, seq=req["seq"], core=core), (body, req)
+    for (name, dst, h), (_, msg) in zip(resyncs, bench.rs_log):
+        body = bench.pkg.unpack("thr_resync_body_t", h["body"])
+        assert bench.ptype[name] == msg["ptype"] and dst == msg["peer"]
+        assert h["epoch"] == msg["epoch"], (h, msg)
+        assert body == dict(reserved=0, kept=msg["kept"], epoch=msg["epoch"],
+                            reset_id=msg["reset_id"]), (body, msg)
+    assert bench.stat_counts.get("skip_sent_o", 0) == len(skips)
+    assert bench.stat_counts.get("ctrl_sent_o", 0) == len(bench.ctrl_sent_log)
+
+    # with all three queues full, the sources take turns
+    order = []
+    for i in range(12):
+        bench.ctrl_item("PKT_SACK", 1, seq=i)
+        bench.skip_req(0, 2, i)
+        bench.rs_msg("PKT_RS_REQ", 3, i, 0, 0)
+    bench.ctrl_sent_log.clear()
+    await drain(bench)
+    order = [name for _, name, _, _ in bench.ctrl_sent_log if name != "PKT_TC_ACK"]
+    turns = [sorted(order[i:i + 3]) for i in range(0, 30, 3)]
+    assert turns == [["PKT_RS_REQ", "PKT_SACK", "PKT_SKIP"]] * 10, order
+    bench.check()
+
+
+@cocotb.test()
+async def pair_epoch_change(dut):
+    """A changed pair epoch reaches data, control and tick-close headers to that peer only."""
+    bench = Bench(dut, seed=23)
+    peers = [3, 30]
+    bench.cfg["sub_mask"] = sum(1 << e for e in peers)
+    await bench.start()
+    rng = bench.rng
+    slot = 0
+    for phase in range(4):
+        for e in peers:
+            bench.set_pair_epoch(e, rng.randrange(16))
+        await bench.run(3)
+        for _ in range(20):
+            bench.add_packet(slot, rng.choice(["new", "retx"]), stream=rng.randrange(bench.num_cores)
+                             << bench.ep_w | rng.choice(peers + [9]))
+            slot += 1
+        for e in peers + [9]:
+            bench.ctrl_item("PKT_SACK", e, seq=phase)
+            bench.skip_req(1, e, phase)
+        for c in range(4):
+            bench.close_packet(c, rng.choice(peers))
+        bench.mark(phase + 1)
+        await drain(bench)
+    tcloses = [t for t in bench.tclose_log]
+    assert len(tcloses) == 8, tcloses
+    assert len([p for p in bench.packets if p["vc"] == 0]) == 80
     bench.check()

@@ -72,6 +72,7 @@ class Bench:
         self.check_pb_window = True
         self.errors = []
         self.init_done = 1
+        self.pair_epoch = [self.cfg["epoch"]] * self.num_ep
         self._reset_models()
 
     # state that a reset clears
@@ -91,6 +92,11 @@ class Bench:
         self.last_flit_time = -1
         self.ctrl_pending = deque()
         self.ctrl_log = []
+        self.skip_pending = deque()
+        self.skip_log = []
+        self.rs_pending = deque()
+        self.rs_log = []
+        self.port_seen = None
         self.newest = [(0, 0)] * self.num_ep
         self.newest_hist = [[(-1, (0, 0))] for _ in range(self.num_ep)]
         self.due = [0] * self.num_ep
@@ -124,6 +130,7 @@ class Bench:
         self.pb_dirty = True
         self.newest_dirty = True
         self.cfg_dirty = True
+        self.pair_dirty = True
 
     def error(self, msg):
         self.errors.append(f"cycle {self.now}: {msg}")
@@ -141,7 +148,7 @@ class Bench:
         for name in [
             "newq_valid_i", "retxq_valid_i", "rd_req_ready_i", "rd_info_valid_i",
             "rd_flit_valid_i", "ctrl_valid_i", "tc_acked_valid_i", "chg_valid_i",
-            "mark_valid_i", "seq_rd_ready_i", "seq_rsp_valid_i",
+            "mark_valid_i", "seq_rd_ready_i", "seq_rsp_valid_i", "skip_valid_i", "rs_tx_valid_i",
         ]:
             getattr(d, name).value = 0
         d.link_tx_credit_i.value = 0
@@ -156,13 +163,26 @@ class Bench:
         d.mark_tick_i.value = 0
         d.seq_rsp_seq_i.value = 0
         d.tc_ack_due_i.value = 0
+        d.skip_i.value = 0
+        d.rs_tx_i.value = 0
         d.init_done_i.value = self.init_done
+        self.write_pair()
         self.write_cfg()
         self.write_pb()
         self.write_newest()
 
     def write_cfg(self):
         self.dut.cfg_i.value = self.pkg.pack("thr_cfg_t", **self.cfg)
+
+    def write_pair(self):
+        word = 0
+        for e in reversed(range(self.num_ep)):
+            word = (word << 5) | self.pkg.pack("thr_pair_t", up=1, epoch=self.pair_epoch[e])
+        self.dut.pair_i.value = word
+
+    def set_pair_epoch(self, e, epoch):
+        self.pair_epoch[e] = epoch
+        self.pair_dirty = True
 
     def write_pb(self):
         word = 0
@@ -220,6 +240,13 @@ class Bench:
         self.ctrl_pending.append(dict(ptype=self.ptype[ptype], peer=peer, core=core, seq=seq,
                                       bitmap=bitmap, pause=pause))
 
+    def skip_req(self, core, ep, seq):
+        self.skip_pending.append(dict(stream=core << self.ep_w | ep, seq=seq))
+
+    def rs_msg(self, ptype, peer, reset_id, epoch, kept):
+        self.rs_pending.append(dict(ptype=self.ptype[ptype], peer=peer, reset_id=reset_id,
+                                    epoch=epoch, kept=kept))
+
     def close_packet(self, core, ep):
         self.chg_events.append(("chg", core, ep))
 
@@ -231,6 +258,8 @@ class Bench:
         d = self.dut
         await FallingEdge(d.clk_i)
         self.now += 1
+        # the router port is read before and after the inputs change; it must come from flops
+        self.port_seen = self.read_port()
         self.drive()
         await ReadOnly()
         self.sample()
@@ -242,11 +271,19 @@ class Bench:
                 return True
         return False
 
+    def read_port(self):
+        d = self.dut
+        return tuple(str(getattr(d, name).value) for name in
+                     ("link_tx_valid_o", "link_tx_vc_o", "link_tx_last_o", "link_tx_flit_o"))
+
     def drive(self):
         d = self.dut
         rng = self.rng
         now = self.now
         d.init_done_i.value = self.init_done
+        if self.pair_dirty:
+            self.write_pair()
+            self.pair_dirty = False
         if self.cfg_dirty:
             self.write_cfg()
             self.cfg_dirty = False
@@ -312,6 +349,16 @@ class Bench:
             d.ctrl_i.value = self.pkg.pack("thr_ctrl_item_t", **self.ctrl_pending[0])
         else:
             d.ctrl_valid_i.value = 0
+        if self.skip_pending:
+            d.skip_valid_i.value = 1
+            d.skip_i.value = self.pkg.pack("thr_skip_req_t", **self.skip_pending[0])
+        else:
+            d.skip_valid_i.value = 0
+        if self.rs_pending:
+            d.rs_tx_valid_i.value = 1
+            d.rs_tx_i.value = self.pkg.pack("thr_rs_msg_t", **self.rs_pending[0])
+        else:
+            d.rs_tx_valid_i.value = 0
         word = 0
         for e in range(self.num_ep):
             word |= self.due[e] << e
@@ -395,6 +442,12 @@ class Bench:
         if int(d.ctrl_valid_i.value) and int(d.ctrl_ready_o.value):
             item = self.ctrl_pending.popleft()
             self.ctrl_log.append((now, item))
+        if int(d.skip_valid_i.value) and int(d.skip_ready_o.value):
+            self.skip_log.append((now, self.skip_pending.popleft()))
+        if int(d.rs_tx_valid_i.value) and int(d.rs_tx_ready_o.value):
+            self.rs_log.append((now, self.rs_pending.popleft()))
+        if self.port_seen is not None and self.read_port() != self.port_seen:
+            self.error("router port changed between clock edges")
         clear = int(d.tc_ack_clear_o.value)
         if clear:
             for e in range(self.num_ep):
@@ -415,7 +468,7 @@ class Bench:
         if int(d.err_valid_o.value):
             self.err_log.append((now, self.pkg.unpack("thr_err_rec_t", int(d.err_rec_o.value))))
         for name in ["data_sent_o", "retx_sent_o", "ctrl_sent_o", "flit_sent_o", "sack_sent_o",
-                     "nak_sent_o", "tclose_sent_o", "rnr_sent_o"]:
+                     "nak_sent_o", "tclose_sent_o", "rnr_sent_o", "skip_sent_o"]:
             if int(getattr(d, name).value):
                 self.stat_counts[name] = self.stat_counts.get(name, 0) + 1
 
@@ -494,6 +547,7 @@ class Bench:
             sack_sent_o=int(vc == 1 and ptype == self.ptype["PKT_SACK"]),
             nak_sent_o=int(vc == 1 and ptype == self.ptype["PKT_NAK"]),
             rnr_sent_o=int(vc == 1 and ptype == self.ptype["PKT_RNR"]),
+            skip_sent_o=int(vc == 1 and ptype == self.ptype["PKT_SKIP"]),
             tclose_sent_o=int(vc == 1 and ptype == self.ptype["PKT_TCLOSE"]),
             flit_sent_o=1,
         )
@@ -524,7 +578,7 @@ class Bench:
         p = self.slots[slot]
         core, ep = p.stream >> self.ep_w, p.stream & ((1 << self.ep_w) - 1)
         expect = dict(ptype=self.ptype["PKT_DATA"], dst=ep, src=self.cfg["local_ep"],
-                      epoch=self.cfg["epoch"], core=core, seq=p.seq, nflits=p.nflits,
+                      epoch=self.pair_epoch[ep], core=core, seq=p.seq, nflits=p.nflits,
                       nevents=p.nevents, emit_tick=p.emit_tick, reserved=0)
         for k, v in expect.items():
             if h[k] != v:
@@ -544,11 +598,22 @@ class Bench:
 
     def check_ctrl(self, pkt, hdr_flit, payload):
         h = self.pkg.unpack("thr_ctrl_hdr_t", hdr_flit)
-        for k, v in dict(src=self.cfg["local_ep"], epoch=self.cfg["epoch"]).items():
-            if h[k] != v:
-                self.error(f"control header {k} = {h[k]}, expected {v}")
         dst = h["dst"]
         name = self.ptype_name.get(h["ptype"])
+        resync = name in ("PKT_RS_REQ", "PKT_RS_ACK", "PKT_RS_CONF")
+        if h["src"] != self.cfg["local_ep"]:
+            self.error(f"control header src = {h['src']}")
+        if not resync and h["epoch"] != self.pair_epoch[dst]:
+            self.error(f"{name} to {dst} with epoch {h['epoch']}, pair epoch {self.pair_epoch[dst]}")
+        if resync:
+            if payload:
+                self.error(f"{name} with payload")
+            if h["tc_ack_valid"] or h["tc_ack_tick"]:
+                self.error(f"{name} carries a tick-close acknowledgment")
+            if any(t == pkt["start"] - 1 and e == dst for t, e, _ in self.clear_log):
+                self.error(f"{name} cleared the acknowledgment due to {dst}")
+            self.ctrl_sent_log.append((pkt["start"], name, dst, h))
+            return
         carried = (h["tc_ack_valid"], h["tc_ack_tick"])
         grant = pkt["start"] - 1
         current = [v for t, v in self.newest_hist[dst] if t <= grant][-1]
@@ -561,7 +626,7 @@ class Bench:
             self.error(f"tc_ack_clear for {dst} was {cleared}, expected {should}")
         if name == "PKT_TCLOSE":
             self.tclose_arrived(dst, h, payload, pkt["start"])
-        elif name in ("PKT_SACK", "PKT_NAK", "PKT_RNR", "PKT_TC_ACK"):
+        elif name in ("PKT_SACK", "PKT_NAK", "PKT_RNR", "PKT_TC_ACK", "PKT_SKIP", "PKT_SKIP_ACK"):
             if payload:
                 self.error(f"{name} with payload")
             self.ctrl_sent_log.append((pkt["start"], name, dst, h))
