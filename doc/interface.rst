@@ -81,12 +81,18 @@ m_axis_tuser_o  out 17    Bit 16 error flag, bits [15:0] tick number
 Every tick from the first release on is delivered as one or more beats,
 in tick order, and the last beat of a tick has TLAST. A tick without
 events is one beat with TKEEP clear. The tick number in TUSER is the same
-on every beat of a tick. The error flag marks a tick that was released
-although a peer failed to close it, or whose stored data had an
-uncorrectable error. It is valid on the TLAST beat; for a memory error it
-is also set from the beat that carries the damaged word on. The order of
-events inside a tick is free. TVALID is low in reset and during the init
-sweep.
+on every beat of a tick. The error flag marks a tick that may be
+incomplete or damaged: it was released while a failed peer had not closed
+the tick before it, a SKIP was applied while it was not yet released, or
+its stored data or block list had an uncorrectable error. It is valid on
+the TLAST beat. For a peer failure or a SKIP it is set on every beat of
+the tick, and for a memory error from the beat that carries the damaged
+word on. The order of events inside a tick is free. TVALID is low in reset
+and during the init sweep.
+
+The outputs are driven by registers at the port, and no output depends
+combinationally on ``m_axis_tready_i``. A beat can leave in every cycle.
+TDATA lanes that TKEEP marks empty are zero.
 
 APB4 slave
 ~~~~~~~~~~
@@ -368,6 +374,35 @@ A NAKed packet leaves again within 32 cycles of the NAK's arrival, and a
 lost final packet within 64 cycles after its timeout expires; these are
 the specification's recovery targets.
 
+An RNR from endpoint p pauses every stream to p for the number of cycles
+it states, counted from the cycle after the RNR reaches the send side. An
+RNR whose pause would end earlier than the one in force is ignored, so
+the later end wins. While p is paused no packet to p is chosen for
+transmission: new data for p is held, and an expiry or a NAK of a stream
+to p sends nothing. A packet already handed to the scheduler, and a
+retransmission chosen before the RNR, still goes out. Packets to other
+endpoints are not delayed.
+
+When the pause ends, the packets of every stream to p that are held, or
+that were sent and are still unacknowledged, are sent again at once,
+stream after stream from core 0 up and in sequence order within each
+stream. They leave as new data, are not counted as retransmissions, and
+change neither the retry count nor the timeout. A packet that is parked
+by the window stays parked.
+
+Refusals at the receiver are not losses. An expiry of a stream to p while
+p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,
+sends nothing, leaves the retry count and the timeout unchanged, restarts
+the timer at ``BASE_TIMEOUT`` and counts in STAT[43] instead of STAT[26].
+
+Packets that are closed and waiting for their first transmission are
+bounded to 540 flits, header flits included, in total over all
+endpoints, which is one round trip of link time. Packets parked by the
+window or held by a pause do not count. While the bound is reached no new
+packet is opened, so further events wait at the event ports. Packets
+already open still close, so the backlog can exceed the bound by their
+flits. Nothing is dropped.
+
 Scheduling
 ~~~~~~~~~~
 
@@ -397,17 +432,40 @@ Type         Unknown type, data on VC1, control on VC0
 Field        Reserved bits set, core not below the number of cores, or an
              event's delivery tick not 1 to 63 after the emit tick
 Destination  dst differs from ``LOCAL_EP``
-Source       src not an endpoint of the system; data or TCLOSE from an endpoint
-             not in ``PEER_MASK``; SACK, NAK, RNR or TC_ACK from an endpoint not
-             in ``SUB_MASK``
+Source       src not an endpoint of the system; data, TCLOSE or SKIP from an
+             endpoint not in ``PEER_MASK``; SACK, NAK, RNR, TC_ACK or SKIP_ACK
+             from an endpoint not in ``SUB_MASK``; RS_REQ, RS_ACK or RS_CONF
+             from an endpoint in neither mask
 ============ ==================================================================
-
-A control packet other than RS_REQ, RS_ACK and RS_CONF whose epoch
-differs from the pair epoch is dropped and counted as an epoch error, so
-that a stale acknowledgment from before a reset can never free a slot.
 
 Credits are returned as the flits leave the receive buffer, also for a
 dropped packet.
+
+Each peer has a pair epoch and an up flag, which the resync handshake
+sets. Until the resync handshake is built the pair epoch is ``EPOCH`` and
+every pair is up.
+
+Control packets that pass the checks are taken in arrival order. When a
+control packet other than RS_REQ, RS_ACK and RS_CONF is taken, its epoch
+is compared with the pair epoch of its source. If they differ it is
+dropped whole and counted as an epoch error (not logged), and its
+``tc_ack`` fields are ignored. The comparison is made when the packet is
+taken, not when it arrived, so an acknowledgment that waited in the
+receive buffer across a restart of the pair frees nothing. RS_REQ, RS_ACK
+and RS_CONF are passed to the resync handshake whatever their epoch, and
+their ``tc_ack`` fields are ignored. The other control packets act as
+follows.
+
+========= =====================================================================
+Type      Action
+========= =====================================================================
+SACK, NAK Acknowledgment of the local stream (core, src)
+RNR       Pause of new data and retransmissions to src, counted
+TCLOSE    Tick-close record of src, see Ticks
+TC_ACK    Only its ``tc_ack`` fields
+SKIP      Stream-skip for receive context (src, core), see below, counted
+SKIP_ACK  Ends the stream-skip of the local stream (core, src)
+========= =====================================================================
 
 Receive contexts
 ~~~~~~~~~~~~~~~~
@@ -417,17 +475,17 @@ received) and a bitmap R (bit i: sequence E+1+i received). For a data
 packet with sequence s let d = s - E modulo 2^16. Before any state
 changes the packet is classed, in this order:
 
-1. Wrong epoch: its epoch differs from the pair epoch. Dropped, counted.
+1. Wrong epoch: its epoch differs from the pair epoch, the pair is not
+   up, or the context is lost (see Memory errors below). Dropped, counted.
 2. Outside the window: d is 32 or more and s is not behind E. Dropped,
    counted.
 3. Duplicate: 1 <= d <= 31 with R bit d-1 set, or E - s modulo 2^16 in 1
    to 32,768. Dropped, counted, and a SACK is sent at once, which covers
    an acknowledgment lost after delivery.
-4. No room: the reorder buffer refuses it. Dropped unacknowledged,
-   counted, and an RNR is raised for the sender.
+4. No room: the reorder buffer refuses it, for space or because an event
+   lies beyond its window. Dropped unacknowledged, counted, and an RNR is
+   raised for the sender.
 5. Accepted: its events enter the reorder buffer and E and R are updated.
-
-Until the resync handshake is built the pair epoch is ``EPOCH``.
 
 A context sends a SACK (cumulative E and bitmap R) after ``ACK_COUNT``
 accepted packets or ``ACK_AGE`` cycles after its oldest unacknowledged
@@ -436,6 +494,60 @@ acknowledgment of the context of that peer that accepted a packet last.
 When a packet arrives beyond a gap, a NAK for the gap (first missing
 sequence E and the missing bitmap) is sent once, and the same E is not
 NAKed again within ``NAK_HOLDOFF`` cycles.
+
+An RNR carries ``RNR_PAUSE`` as its pause. A peer is sent at most one RNR
+per ``RNR_PAUSE`` cycles. A cause seen within that time is kept and
+answered by an RNR when the time ends, so every refused packet is
+followed by an RNR to its sender, however long the pause.
+
+Stream-skip at the receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A SKIP (core, next sequence S) from src is for receive context (src,
+core). Let d = S - E modulo 2^16. When d is 1 to 32,767 the SKIP is
+applied:
+
+* the context is logged as STREAM_SKIP (id = context),
+* the error flag is set on every tick not yet released,
+* E becomes S, and the bitmap, the refused head and any pending NAK are
+  cleared.
+
+Otherwise the context is not changed. Every SKIP that passes the checks
+and the epoch check is counted and answered by a SKIP_ACK that echoes its
+core and S, applied or not. A requirement of a tick-close at or before
+the new E is met, so the skipped packets hold back no tick.
+
+Restart of a pair
+~~~~~~~~~~~~~~~~~
+
+When the resync handshake restarts the pair with peer p, every receive
+context (p, c) is set to E = 0 with an empty bitmap, no requirement, no
+refused head and no pending SACK or NAK, and the tick-close state of p
+(newest applied tick, requirements, pending record) is cleared. The next
+tick therefore neither waits for a sequence of the old epoch nor is
+released early. The contexts are reset one per cycle.
+
+Memory errors in the receive contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A context word read with a single-bit error is corrected and counted. A
+word read with a double-bit error is counted, logged as CTX_ECC with the
+context as id, and replaced by a lost context: E = 0, an empty bitmap, no
+requirement, no refused head, no pending SACK or NAK. The error flag is
+set on every tick not yet released. A lost context
+
+* drops every data packet of its stream unacknowledged, counted as an
+  epoch error,
+* sends no SACK or NAK,
+* holds back every tick once a tick-close has set its requirement again,
+* applies the next SKIP of its stream whatever its sequence, which ends
+  the lost state.
+
+The sender's retransmissions therefore reach the retry limit, the stream
+fails, and its SKIP sets E to the sender's next sequence. No packet is
+delivered twice, because that sequence follows every packet sent before
+the failure, and every tick that could miss an event carries the error
+flag. A restart of the pair also ends the lost state.
 
 Reorder buffer and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -493,7 +605,7 @@ requirement of a newer tick-close includes a packet whose events lie
 beyond the reorder window.
 
 Bin t+1 is released when the local tick has reached t+1 and every peer in
-``PEER_MASK`` has closed tick t. With an empty peer mask a bin releases
+``PEER_MASK`` that is not marked failed has closed tick t. With an empty peer mask a bin releases
 when the local tick reaches it. No event is delivered before its tick is
 released.
 
@@ -617,23 +729,121 @@ copy of a request from two resets back, or one whose reset id has since
 been used again, is therefore taken as new. Software must choose reset
 ids so that no such copy can still be in the network.
 
-A stream fails after its eighth expiry without progress, or on an
-uncorrectable error in its retransmit data or context. A failed stream
-drops and counts every later event for it, frees its slots and sends SKIP
-(core, next sequence), re-sent until SKIP_ACK arrives. New data on the
-stream waits until the SKIP is acknowledged. A receiver applies a SKIP
-only when it moves the context's expected sequence forward: it logs the
-skipped range as STREAM_SKIP, sets the error flag on every unreleased
-bin, moves its expected sequence and clears the bitmap. A SKIP that does
-not move it forward is only acknowledged. The stream stays failed until
-software writes its number to ``STREAM_CLEAR``, which sends another SKIP,
-or a resync restarts the pair.
+A stream fails at its eighth expiry without progress, that is, at an
+expiry that finds the retry count at 7. Expiries that do not count (see
+Retransmission) are not expiries here. A stream also fails on an
+uncorrectable error in its retransmit data or context. At the failure
+every slot of the stream is freed (a packet queued for transmission is
+discarded and sends nothing), its oldest unacknowledged sequence becomes
+its next sequence N, the failure is logged as RETRY_LIMIT, RETX_ECC or
+CTX_ECC with the stream as id, STREAM_FAIL is raised and STAT[37] counts
+it. SKIP (core, N) is sent and sent again every ``TC_RESEND`` cycles
+until a SKIP_ACK with the same core and sequence arrives. Each SKIP
+counts in STAT[39]. Every event of a packet of a failed stream that
+closes later is dropped and counted in STAT[38]; such a packet takes no
+sequence. A receiver applies a SKIP
+only when it moves the context's expected sequence forward, as given in
+Stream-skip at the receiver. The context then counts as having received
+every packet before its new expected sequence, so a requirement at or
+below it no longer holds back a release. A SKIP that does not move it forward is only
+acknowledged. The stream stays failed until
+software writes its number to ``STREAM_CLEAR``, or a resync restarts the
+pair. A write of a stream that is not failed has no effect. A cleared
+stream sends another SKIP (core, N) in the same way. Its new packets
+take sequences from N on but wait, parked, until that SKIP is
+acknowledged, and then leave in sequence order.
 
-A peer that has not closed tick t within ``TICK_TIMEOUT`` cycles after
-the local tick t+1 began is marked failed. The tick is released with the
-error flag, and the failure is logged and raised as an interrupt. An RNR
-from a peer pauses new data and retransmissions to it for the stated
-number of cycles, and expiries while paused do not count as retries.
+Memory errors on the send side have these outcomes:
+
+* A single-bit error is corrected and counted.
+* An uncorrectable error in a retransmit descriptor ends the read with no
+  flits sent. One in a payload row is sent as read, so the receiver's CRC
+  check drops the packet. Both are logged as RETX_ECC and fail the
+  stream of the slot.
+* An uncorrectable error in a send context fails the stream with
+  CTX_ECC. Its slots are freed whatever their sequence, and the SKIP
+  carries the next sequence as read from the damaged word.
+* An uncorrectable error in the timer wheel is counted. The streams of
+  the damaged list are found again by a sweep of every context, which
+  puts each stream with unacknowledged packets or a SKIP to send back on
+  the wheel, so no stream is left without a timer.
+
+When a resync restarts a pair, the send side frees every slot of a
+stream to the peer, sets the peer's streams to sequence 0 with no
+failure, retry or SKIP state, and logs one RESYNC_LOSS with the peer as
+id when any unacknowledged packet was freed. Until the pair is up again
+no data or retransmission is sent to the peer, as during a pause, and
+when it comes up the held packets are sent as at the end of a pause.
+
+An RNR from a peer pauses new data and retransmissions to it (see
+Retransmission).
+
+Peer failure
+~~~~~~~~~~~~
+
+A peer in ``PEER_MASK`` that has not closed tick t within
+``TICK_TIMEOUT`` cycles is marked failed. The cycles are counted from the
+start of local tick t+1, or from the release of bin t when that came
+later, and only while bin t+1 waits. Every peer that has not closed tick t
+when the count reaches ``TICK_TIMEOUT`` fails in that cycle. Each failure
+is logged as PEER_TIMEOUT (id the peer, tick t) and sets PEER_FAIL in
+``INT_STATUS``. Bin t+1 is then released without waiting for the failed
+peers.
+
+Releases do not wait for a failed peer. A bin t+1 released while a failed
+peer in ``PEER_MASK`` has not closed tick t carries the error flag, counts
+in ``STAT[34]`` and sets TICK_ERROR when its TLAST beat is delivered.
+
+A failed peer's packets and tick-closes pass the same checks and are
+applied as for any other peer, and its tick-closes are acknowledged.
+Events for a tick already released are dropped by the late-event rule,
+counted and logged as LATE_EVENT, so nothing enters a released bin. Its
+events for later ticks are delivered in their bins. Data packets accepted
+from a peer while it is marked failed are counted in ``STAT[42]``. Nothing
+is dropped only because a peer is failed.
+
+A failed peer rejoins, and releases wait for it again, when one of these
+happens:
+
+* It is seen to have closed tick t while bin t+1 waits for release, that
+  is, its tick-closes and packets have caught up.
+* A resync restarts the pair (after a handshake or a ``RESYNC`` write).
+* Software clears its bit in ``PEER_MASK``.
+
+A restart of the pair clears the peer's tick-close state on the receive
+side: the newest applied tick, a pending tick-close, the requirements in
+its receive contexts and the failed flag. The next release then waits for
+a tick-close from the restarted pair, and no requirement from before the
+restart can hold it back.
+
+Memory errors
+~~~~~~~~~~~~~
+
+Every RAM is protected by SECDED. A single-bit error is corrected,
+counted in ``STAT[24]`` and sets ECC_CORR. A double-bit error is counted
+in ``STAT[25]``, sets ECC_UNCORR and is logged. Its outcome in the receive
+path is given below. A damaged word never yields an event delivered
+without the error flag, and no outcome waits for anything but traffic.
+
+================================ =============================================================
+RAM                              Outcome of a double-bit error
+================================ =============================================================
+Tick-close records               The record is discarded before any requirement is written.
+                                 Its tick is not applied, so it is not acknowledged and the
+                                 peer sends the tick-close again after ``TC_RESEND`` cycles.
+                                 Logged as CTX_ECC with the peer as id.
+Reorder data rows                The row is delivered as read, with the error flag from its
+                                 beat to the end of the tick. Logged as ROB_ECC with the row.
+Reorder block links, read while  The tick's delivery ends after the block that holds the link
+a bin is delivered               and its staged events. Rows further down its list are not
+                                 delivered and the TLAST beat carries the error flag. The
+                                 blocks left on the list are returned to the free blocks by a
+                                 sweep over all 512 blocks, which ends within 2,048 cycles.
+                                 Logged as ROB_ECC with 0x8000 + block.
+Reorder block links, read from   The rest of the free list is dropped and the free blocks are
+the free list                    found again by the same sweep. Events are not affected.
+                                 Logged as ROB_ECC with 0x8000 + block.
+================================ =============================================================
 
 Registers
 ---------
