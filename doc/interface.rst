@@ -650,7 +650,8 @@ sent and are checked against the pair epoch. ``PAIR_UP_LO`` and
 A handshake is a request (RS_REQ), an answer (RS_ACK) and a confirmation
 (RS_CONF). All three carry the reset id of the request, an epoch and the
 sender's kept bit, which is set when the sender's pair has been up since
-the sender's last reset. Software writes ``RESET_ID`` and ``EPOCH``
+the sender's last reset. They carry no tick-close acknowledgment
+(``tc_ack_valid`` and ``tc_ack_tick`` are zero). Software writes ``RESET_ID`` and ``EPOCH``
 afresh after each reset, before it sets ``CTRL.ENABLE``, and writes a
 ``RESET_ID`` not used before with the peer before it writes the peer's
 number to ``RESYNC``.
@@ -678,12 +679,14 @@ Each restart counts in ``STAT[41]``. A pair that has not been up since
 its last restart is not restarted again.
 
 Every RS_REQ is answered with RS_ACK, also while the receiver's own
-request is open. The receiver keeps, per peer, the reset id of the last
-request it answered.
+request is open, except a late copy as below. The receiver keeps, per
+peer, the reset ids of the last two requests it answered.
 
-* A request with that reset id is a repeat. It is answered again with the
-  pair epoch and changes nothing, so a late or repeated copy never causes
-  a second restart.
+* A request with the reset id of the last one is a repeat. It is answered
+  again with the pair epoch and changes nothing, so a late or repeated
+  copy never causes a second restart.
+* A request with the reset id of the one before is a late copy from before
+  the peer's last reset. It is ignored.
 * A request with another reset id is new. The pair is taken down and,
   where the rule above says so, restarted. The answer carries the
   receiver's pair epoch if the receiver's kept bit is set (after the
@@ -724,10 +727,13 @@ cycles, and later ones follow every ``TC_RESEND`` cycles. RS_CONF is not
 sent on a timer, because each repeated RS_ACK is answered by another
 RS_CONF. A ``TC_RESEND`` of zero turns the repeats off.
 
-The receiver keeps one reset id per peer, and reset ids are 8 bits. A
-copy of a request from two resets back, or one whose reset id has since
-been used again, is therefore taken as new. Software must choose reset
-ids so that no such copy can still be in the network.
+Reset ids are 8 bits and the receiver remembers two per peer. A copy of a
+request from two or more resets of the peer back, or one sent to the
+receiver before the receiver's own last reset, is therefore taken as new
+and would restart a pair that is up. The handshake relies on no resync
+packet staying in the network for longer than a reset and the
+configuration after it take, and on software not reusing a reset id with
+the same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
 expiry that finds the retry count at 7. Expiries that do not count (see
