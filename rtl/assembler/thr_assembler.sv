@@ -207,6 +207,15 @@ module thr_assembler
   assign copy_a = window_q[0];
   assign copy_b = window_q[1];
 
+  // registered stream match
+  localparam int unsigned Sources = WindowSlots + 2;
+
+  logic [Sources-1:0][STREAM_W-1:0]               source_stream;
+  logic [Sources-1:0][OPEN_ASM-1:0]               source_match;
+  logic [Sources-1:0]                             source_opened;
+  logic [        2:0][         1:0][OPEN_ASM-1:0] match_next;
+  logic [        1:0][OPEN_ASM-1:0]               match_q;
+
   // Whether one or two more appends write a row or fill the packet is known per entry
   // from its count, so the lane decisions select flags instead of comparing a selected count.
   always_comb begin
@@ -216,13 +225,13 @@ module thr_assembler
       row_one[entry]  = count_q[entry][PosWidth-1:0] == PosWidth'(RowEvents - 1) || full_one[entry];
       row_two[entry]  = count_q[entry][PosWidth-1:0] == PosWidth'(RowEvents - 2) || full_two[entry];
     end
+    match = match_q;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       match_count[lane] = '0;
       match_count_next[lane] = '0;
       match_row_one[lane] = 1'b0;
       match_full_one[lane] = 1'b0;
       for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-        match[lane][entry] = open_q[entry] && stream_q[entry] == window_q[lane].stream;
         match_count[lane] |= match[lane][entry] ? count_q[entry] : '0;
         match_count_next[lane] |= match[lane][entry] ? count_q[entry] + 1'b1 : '0;
         match_row_one[lane] |= match[lane][entry] && row_one[entry];
@@ -399,6 +408,9 @@ module thr_assembler
   logic                                         sweep_close;
   logic                                         marker_done;
   logic                                         close_row;
+  logic                                         hit_taken_a;
+  logic                                         same_taken_b;
+  logic                                         hit_taken_b;
   logic        [           1:0]                 append;
   logic        [           1:0][  OPEN_ASM-1:0] append_entry;
   logic        [           1:0][EntryWidth-1:0] append_index;
@@ -413,7 +425,6 @@ module thr_assembler
   logic        [           1:0]                 push_valid;
   close_item_t [           1:0]                 push_item;
   logic        [  OPEN_ASM-1:0]                 close_set;
-  logic        [  OPEN_ASM-1:0]                 close_first;
   logic                                         age_row;
   logic                                         sweep_row;
   logic                                         evict_row;
@@ -447,6 +458,9 @@ module thr_assembler
     evict = 1'b0;
     sweep_close = 1'b0;
     marker_done = 1'b0;
+    hit_taken_a = 1'b0;
+    same_taken_b = 1'b0;
+    hit_taken_b = 1'b0;
     append = '0;
     append_entry = '0;
     append_index = '0;
@@ -473,6 +487,7 @@ module thr_assembler
         wants_row = match_row_one[0];
         if (!wants_row || rows_taken < row_budget) begin
           go_a = 1'b1;
+          hit_taken_a = 1'b1;
           row_a = wants_row;
           append[0] = 1'b1;
           append_entry[0] = match[0];
@@ -506,6 +521,7 @@ module thr_assembler
         wants_row = match_row_two;
         if (!wants_row || rows_taken < row_budget) begin
           go_b = 1'b1;
+          same_taken_b = 1'b1;
           row_b = wants_row;
           append[1] = 1'b1;
           append_entry[1] = match[0];
@@ -518,6 +534,7 @@ module thr_assembler
         wants_row = match_row_one[1];
         if (!wants_row || rows_taken < row_budget) begin
           go_b = 1'b1;
+          hit_taken_b = 1'b1;
           row_b = wants_row;
           append[1] = 1'b1;
           append_entry[1] = match[1];
@@ -542,49 +559,96 @@ module thr_assembler
 
   // close decisions, in the order age, lane 0, lane 1
   always_comb begin
-    logic [  OPEN_ASM-1:0] second;
     logic [EntryWidth-1:0] second_index;
     logic                  first_valid;
     logic                  second_valid;
-    close_first = '0;
     close_first_index = '0;
-    second = '0;
     second_index = '0;
     first_valid = 1'b0;
     second_valid = 1'b0;
     push_item = '0;
     if (age_close) begin
       first_valid = 1'b1;
-      close_first = age_pick;
       close_first_index = age_index;
       second_valid = full_a;
-      second = append_entry[0];
       second_index = append_index[0];
     end else if (evict) begin
       first_valid = 1'b1;
-      close_first = oldest_q;
       close_first_index = oldest_index;
     end else if (sweep_close) begin
       first_valid = 1'b1;
-      close_first = sweep_pick;
       close_first_index = sweep_index;
     end else if (full_a) begin
       first_valid = 1'b1;
-      close_first = append_entry[0];
       close_first_index = append_index[0];
       second_valid = full_b;
-      second = append_entry[1];
       second_index = append_index[1];
     end else if (full_b) begin
       first_valid = 1'b1;
-      close_first = append_entry[1];
       close_first_index = append_index[1];
     end
     push_valid = {second_valid, first_valid || marker_done};
     push_item[0].marker = marker_done;
     push_item[0].value = marker_done ? copy_a.emit_tick : TICK_W'(close_first_index);
     push_item[1].value = TICK_W'(second_index);
-    close_set = (first_valid ? close_first : '0) | (second_valid ? second : '0);
+  end
+
+  // The entries closed are the same as those pushed above, but formed as one AND-OR per entry
+  // from the taken branches. The queue items go to a register, while close_set ends in the
+  // entry state and cannot wait for the priority mux.
+  assign close_set = (age_close ? age_pick : '0) | (evict ? oldest_q : '0) |
+                     (sweep_close ? sweep_pick : '0) |
+                     (hit_taken_a ? match[0] & full_one : '0) |
+                     (same_taken_b ? match[0] & full_two : '0) |
+                     (hit_taken_b ? match[1] & full_one : '0);
+
+  // stream match, a cycle ahead
+  // Every copy that can sit in lane 0 or 1 next cycle (the four window slots and the two inputs)
+  // is compared with the entries now, and the result is picked by the window's own shift. An
+  // entry opened in this cycle takes the compare with the opening copy, and the entries closed in
+  // it are masked last, so that the late lane decisions drive only the final mux.
+  always_comb begin
+    for (int unsigned slot = 0; slot < WindowSlots; slot++) begin
+      source_stream[slot] = window_q[slot].stream;
+    end
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      source_stream[WindowSlots+lane] = in_copy_i[lane].stream;
+    end
+    for (int unsigned source = 0; source < Sources; source++) begin
+      source_opened[source] = (open_a && source_stream[source] == copy_a.stream) ||
+                              (open_b && source_stream[source] == copy_b.stream);
+      for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+        source_match[source][entry] = free_pick[entry] ? source_opened[source] :
+            open_q[entry] && stream_q[entry] == source_stream[source];
+      end
+    end
+    for (int unsigned used = 0; used < 3; used++) begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        logic [WindowCountWidth:0] source;
+        logic [WindowCountWidth:0] arrival;
+        source  = (WindowCountWidth + 1)'(slot + used);
+        arrival = source - (WindowCountWidth + 1)'(window_count_q);
+        if (source < (WindowCountWidth + 1)'(window_count_q)) begin
+          match_next[used][slot] = source_match[source[1:0]];
+        end else if (arrival < (WindowCountWidth + 1)'(2)) begin
+          match_next[used][slot] = source_match[WindowSlots+arrival[0]];
+        end else begin
+          match_next[used][slot] = source_match[slot];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q <= '0;
+    end else if (consumed[1]) begin
+      match_q <= match_next[2] & {2{~close_set}};
+    end else if (consumed[0]) begin
+      match_q <= match_next[1] & {2{~close_set}};
+    end else begin
+      match_q <= match_next[0] & {2{~close_set}};
+    end
   end
 
   // row writes, in the order close, lane 0, lane 1
@@ -1102,6 +1166,18 @@ module thr_assembler
     end
   end
 
+  // the registered match against the compare it stands for
+  logic [1:0][OPEN_ASM-1:0] match_direct;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+        match_direct[lane][entry] = open_q[entry] && stream_q[entry] == window_q[lane].stream;
+      end
+    end
+  end
+
+  `THR_ASSERT(match_current, match_q == match_direct)
   `THR_ASSERT(slot_not_shared, slot_take_o |-> !slot_owned_q[slot_id_i])
   `THR_ASSERT(events_conserved, appended_q == closed_events_q + held_events)
   `THR_ASSERT(closed_not_empty, c1_take && !close_head.marker |-> c1_count != '0)
