@@ -17,8 +17,10 @@ SYNTH_THREADS ?= 4
 SYNTH_RUN = SYNTH_THREADS=$(SYNTH_THREADS) sh tools/synth.sh
 
 # layout-size place and route under the stock flow, outside CI
-PNR_NETLIST = build/syn/layout/thr_top.v
-PNR_SYNTH   = SYNTH_SLACK=report $(SYNTH_RUN) layout
+# the flow reads its own copy of the netlist, so a later synthesis run cannot change it mid-run
+PNR_NETLIST = build/pnr/netlist/thr_top.v
+PNR_TAKE    = mkdir -p $(dir $(PNR_NETLIST)) && cp build/syn/layout/thr_top.v $(PNR_NETLIST)
+PNR_SYNTH   = SYNTH_SLACK=report $(SYNTH_RUN) layout && $(PNR_TAKE)
 PNR_RUN     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
               WORK_HOME=$(CURDIR)/build/pnr NUM_CORES=4 \
               OPENROAD_EXE=$(or $(shell command -v $(PNR_TOOL)),$(error $(PNR_TOOL) not found)) \
