@@ -10,7 +10,7 @@ status=0
 for build in "$@"; do
   out=$root/build/syn/$build
   mkdir -p "$out"
-  rm -f "$out"/*.rpt "$out"/summary.txt
+  rm -f "$out"/*.rpt "$out"/summary.txt "$out"/units.txt
   echo "synthesis: $build ($threads threads), log in build/syn/$build/synth.log"
 
   if ! TMPDIR=${TMPDIR:-/tmp} gatesyn "$root/tools/synth.tcl" "$build" "$threads" > "$out/synth.log" 2>&1; then
@@ -29,6 +29,11 @@ for build in "$@"; do
 
   if ! python3 "$root/tools/synth_ends.py" "$out" > "$out/summary.txt"; then
     echo "synthesis: $build reports could not be read"
+    status=1
+    continue
+  fi
+  if ! python3 "$root/tools/synth_units.py" "$out" > "$out/units.txt"; then
+    echo "synthesis: $build cell report could not be read"
     status=1
     continue
   fi
