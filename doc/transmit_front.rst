@@ -76,9 +76,8 @@ Packet assembler
 
 Up to 64 assemblers are open at once. Each holds its stream, slot, event
 count, age, emit tick, CRC register and a staging row of up to three events.
-The stream is found in a flop CAM with two search ports. The staging rows
-are flops (64 x 192 bits) because two appends in one cycle can write two
-different entries.
+The stream is found in a flop CAM. The staging rows are flops (64 x 192
+bits) because two appends in one cycle can write two different entries.
 
 Stages
 ~~~~~~
@@ -86,8 +85,8 @@ Stages
 ============= ================================================================
 Stage         Work
 ============= ================================================================
-window        holds up to four copies, the two oldest are the lanes of decide
-decide        CAM search, lane decisions, opens, counts and close decisions
+window        holds up to four copies, the two oldest are the lanes of decide, and registers their CAM match
+decide        lane decisions, opens, counts and close decisions
 append        staging writes, one 128-bit CRC step per completed flit, row writes, close queue writes
 close 1       reads the closed entry and frees it
 close 2       last CRC step for an odd count, descriptor write
@@ -98,6 +97,13 @@ Copies enter a four-copy input window, and ``in_ready_o`` depends only on
 its fill level and ``in_valid_i``. A copy reaches the decide stage one cycle
 after it was accepted, so a sustained two copies per cycle leave two copies
 in the window.
+
+The CAM is searched one cycle ahead of the decision. The four copies of the
+window and the two inputs are each compared with every entry, and the
+matches of the two copies that will be the lanes are registered, chosen by
+the same shift as the window itself. An entry opened in that cycle is
+matched against the copy that opened it, and the entries closed in it are
+removed from the register.
 
 The two lowest free entries are found one cycle ahead of the decision. An
 entry freed by close stage one can therefore be opened one cycle later than
