@@ -171,23 +171,18 @@ module thr_top
   logic                send_paused_expiry;
   logic [NEVENTS_W-1:0] send_fail_drop;
 
-  // stream skips, software clears and pair restarts of the send side
-  // The control generator and resync unit do not drive these yet, so they are tied to
-  // their neutral values here and SKIP requests are taken and dropped.
-  logic                            skip_valid;
-  logic                            skip_ready;
+  // software clears and pair restarts of the send side
   logic                            stream_clear_valid;
   logic [STREAM_W-1:0]             stream_clear_stream;
+  // The resync unit does not drive these yet, so they are tied to their neutral values here.
   logic                            send_restart_valid;
   logic [EP_W-1:0]                 send_restart_peer;
-  // read by the control generator and the resync unit once they have these ports
+  // read by the resync unit once it has these ports
   // verilator lint_off UNUSEDSIGNAL
-  thr_skip_req_t                   skip;
   logic                            send_restart_ready;
   logic                            send_restart_done;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign skip_ready = 1'b1;
   assign send_restart_valid = 1'b0;
   assign send_restart_peer = '0;
 
@@ -206,6 +201,14 @@ module thr_top
   logic [EP_W-1:0]                   tc_acked_ep;
   logic [TICK_W-1:0]                 tc_acked_tick;
 
+  // stream-skip and resync messages to the control generator
+  logic                          skip_valid;
+  logic                          skip_ready;
+  thr_skip_req_t                 skip;
+  logic                          rs_tx_valid;
+  logic                          rs_tx_ready;
+  thr_rs_msg_t                   rs_tx;
+
   // transmit status
   logic [CREDIT_W:0] vc0_credits;
   logic [CREDIT_W:0] vc1_credits;
@@ -217,6 +220,7 @@ module thr_top
   logic              nak_sent;
   logic              tclose_sent;
   logic              rnr_sent;
+  logic              skip_sent;
   logic              tx_err_valid;
   thr_err_rec_t      tx_err_rec;
 
@@ -286,6 +290,14 @@ module thr_top
   logic         rob_ecc_unc;
   logic         rob_err_valid;
   thr_err_rec_t rob_err_rec;
+
+  // tied until the resync unit drives them
+  assign rs_tx_valid = 1'b0;
+  assign rs_tx       = '0;
+
+  logic unused_ready;
+
+  assign unused_ready = rs_tx_ready;
 
   // ingress, policer, concentrator and queue
   thr_ingress u_ingress (
@@ -439,6 +451,7 @@ module thr_top
     .rst_ni          (rst_ni),
     .init_done_i     (init_done_q),
     .cfg_i           (cfg),
+    .pair_i          (pair),
     .newq_valid_i    (newq_valid),
     .newq_ready_o    (newq_ready),
     .newq_i          (newq),
@@ -464,6 +477,12 @@ module thr_top
     .tc_acked_valid_i(tc_acked_valid),
     .tc_acked_ep_i   (tc_acked_ep),
     .tc_acked_tick_i (tc_acked_tick),
+    .skip_valid_i    (skip_valid),
+    .skip_ready_o    (skip_ready),
+    .skip_i          (skip),
+    .rs_tx_valid_i   (rs_tx_valid),
+    .rs_tx_ready_o   (rs_tx_ready),
+    .rs_tx_i         (rs_tx),
     .chg_valid_i     (chg_valid),
     .chg_stream_i    (chg_stream),
     .mark_valid_i    (mark_valid),
@@ -488,6 +507,7 @@ module thr_top
     .nak_sent_o      (nak_sent),
     .tclose_sent_o   (tclose_sent),
     .rnr_sent_o      (rnr_sent),
+    .skip_sent_o     (skip_sent),
     .err_valid_o     (tx_err_valid),
     .err_rec_o       (tx_err_rec)
   );
@@ -609,7 +629,11 @@ module thr_top
   assign status.vc1_credits  = vc1_credits;
   assign status.free_slots   = free_slots;
   assign status.rob_free     = rob_free;
-  assign status.pair_up      = '1;
+  always_comb begin
+    for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+      status.pair_up[peer] = pair[peer].up;
+    end
+  end
 
   // interrupt sources
   logic [NUM_INT-1:0] int_set;
@@ -700,7 +724,7 @@ module thr_top
     stat_inc[STAT_STREAM_FAILS]   = STAT_INC_W'(send_stream_fail);
     stat_inc[STAT_SKIP_RCVD]      = STAT_INC_W'(skip_rcvd);
     stat_inc[STAT_FAIL_DROPS]     = STAT_INC_W'(send_fail_drop);
-    stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_valid && skip_ready);
+    stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_sent);
     stat_inc[STAT_PAUSED_EXPIRY]  = STAT_INC_W'(send_paused_expiry);
   end
 
