@@ -946,9 +946,12 @@ MEM Memory    Contents
 9   ROB_LINK  Reorder buffer block links
 === ========= ==================================================
 
-A single flip is corrected on every read of the word and counted in
-``STAT[24]``. A double flip is detected on every read and has the outcome
-given for that memory in its unit's chapter.
+The flip hits data bit 0, or data bits 0 and 1, of the lowest 64-bit
+slice of the word, so both flips fall into one SECDED code word. A single
+flip is corrected on every read of the word and counted in ``STAT[24]``.
+A double flip is detected on every read, counted in ``STAT[25]`` and has
+the outcome given for that memory in its unit's chapter (multicast
+translation for ``MCAST``). A later write of the word clears the error.
 
 Interrupt status bits:
 
@@ -991,8 +994,19 @@ i   Counter                i   Counter                i   Counter
 14  rx field               29  NAKs sent
 === ====================== === ====================== === ==============================
 
-A counter read includes every increment up to two cycles before the end
-of the read's setup phase.
+``STAT[0]`` counts every event accepted at the event ports, and
+``STAT[1]`` the ones among them that the port checks dropped.
+``STAT[9]`` counts the packets that passed the parser checks. Those that
+failed count under their cause in ``STAT[11]`` to ``STAT[16]``.
+``STAT[24]`` and ``STAT[25]`` add one for each unit (multicast, send
+side, receive side, reorder buffer) and cycle in which the unit read a
+word with a corrected or an uncorrectable error.
+
+A counter read includes every increment taken by the register block up to
+two cycles before the end of the read's setup phase. The register block
+takes an event-port transfer one cycle after it happens, so a read of
+``STAT[0]`` or ``STAT[1]`` includes every event transferred at least three
+cycles before the end of its setup phase.
 
 Error log
 ---------

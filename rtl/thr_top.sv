@@ -669,21 +669,13 @@ module thr_top
     err_rec[ESRC_TX]        = tx_err_rec;
   end
 
-  // statistics increments
+  // statistics increments, the statistics add the ingress drops to STAT_EV_ACCEPTED and
+  // STAT_EV_DROPPED themselves
   thr_stat_inc_t stat_inc;
-  logic [STAT_INC_W-1:0] drop_count;
-
-  always_comb begin
-    drop_count = '0;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      drop_count = drop_count + STAT_INC_W'(core_drop_valid[core]);
-    end
-  end
 
   always_comb begin
     stat_inc                      = '0;
     stat_inc[STAT_EV_ACCEPTED]    = ing_accepted;
-    stat_inc[STAT_EV_DROPPED]     = drop_count;
     stat_inc[STAT_COPIES]         = STAT_INC_W'(mcast_copies);
     stat_inc[STAT_EMPTY_MAP]      = STAT_INC_W'(mcast_empty_map);
     stat_inc[STAT_PKT_CLOSED]     = STAT_INC_W'(pkt_closed);

@@ -23,6 +23,7 @@ module thr_stats
 );
 
   localparam int unsigned NumCauses = 3;
+  localparam int unsigned DropCountW = $clog2(NUM_CORES + 1);
   localparam logic [CORE_CNT_W-1:0] CoreCountMax = '1;
 
   // Every counter is kept in flops because each one can take an increment in every cycle,
@@ -34,6 +35,23 @@ module thr_stats
   thr_stat_inc_t                                                  inc_q;
   logic            [NUM_CORES-1:0]                                drop_valid_q;
   thr_drop_cause_e [NUM_CORES-1:0]                                drop_cause_q;
+  logic            [DropCountW-1:0]                               drop_total;
+  thr_stat_inc_t                                                  inc_d;
+
+  always_comb begin
+    drop_total = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      drop_total = drop_total + DropCountW'(core_drop_valid_i[core]);
+    end
+  end
+
+  // An event dropped by the port checks was accepted at its port, so it counts in both
+  // STAT_EV_ACCEPTED and STAT_EV_DROPPED. The ingress reports it only as a drop.
+  always_comb begin
+    inc_d = stat_inc_i;
+    inc_d[STAT_EV_ACCEPTED] = stat_inc_i[STAT_EV_ACCEPTED] + STAT_INC_W'(drop_total);
+    inc_d[STAT_EV_DROPPED] = STAT_INC_W'(drop_total);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -41,7 +59,7 @@ module thr_stats
       drop_valid_q <= '0;
       drop_cause_q <= {NUM_CORES{DROP_POLICE}};
     end else begin
-      inc_q        <= stat_inc_i;
+      inc_q        <= inc_d;
       drop_valid_q <= core_drop_valid_i;
       drop_cause_q <= core_drop_cause_i;
     end
@@ -104,6 +122,10 @@ module thr_stats
 
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_KNOWN(stat_inc_known, stat_inc_i)
+  `THR_ASSERT(dropped_from_drop_ports, stat_inc_i[STAT_EV_DROPPED] == '0)
+  `THR_ASSERT(one_event_per_port,
+              (STAT_INC_W + 1)'(stat_inc_i[STAT_EV_ACCEPTED]) + (STAT_INC_W + 1)'(drop_total)
+              <= (STAT_INC_W + 1)'(NUM_CORES))
   `THR_ASSERT_KNOWN(drop_valid_known, core_drop_valid_i)
   `THR_ASSERT(drop_cause_legal, (core_drop_valid_i & cause_illegal) == '0)
   // verilator lint_on SYNCASYNCNET

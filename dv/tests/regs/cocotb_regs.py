@@ -571,8 +571,6 @@ async def statistics(dut):
     async def drive(cycles, max_inc, drop_prob):
         for _ in range(cycles):
             await FallingEdge(dut.clk_i)
-            incs = [rng.randint(0, max_inc) for _ in range(NUM_STATS)]
-            dut.stat_inc_i.value = sum(v << (STAT_INC_W * i) for i, v in enumerate(incs))
             valid, causes = 0, 0
             for c in range(env.cores):
                 if rng.random() < drop_prob:
@@ -580,8 +578,16 @@ async def statistics(dut):
                     valid |= 1 << c
                     causes |= cause << (2 * c)
                     drops[c][cause] = min(CORE_COUNT_MAX, drops[c][cause] + 1)
+            dropped = bin(valid).count("1")
+            incs = [rng.randint(0, max_inc) for _ in range(NUM_STATS)]
+            # a port stores or drops at most one event per cycle, and drops come from their own ports
+            incs[0] = rng.randint(0, env.cores - dropped)
+            incs[1] = 0
+            dut.stat_inc_i.value = sum(v << (STAT_INC_W * i) for i, v in enumerate(incs))
             dut.core_drop_valid_i.value = valid
             dut.core_drop_cause_i.value = causes
+            incs[0] += dropped
+            incs[1] = dropped
             for i, v in enumerate(incs):
                 stats[i] = (stats[i] + v) % STAT_MOD
         await FallingEdge(dut.clk_i)
@@ -955,3 +961,70 @@ async def interrupt_masks(dut):
             await env.write("LOG_POP", 1 << 8)
         await env.write("LOG_POP", 1 << 8)
         assert await env.read("LOG_STATUS") == 0
+
+
+@cocotb.test()
+async def accepted_counts_drops(dut):
+    """STAT[0] counts every event accepted at the ports, the ones the port checks drop included."""
+    env = Env(dut)
+    await env.start()
+    rng = env.rng
+    ports = env.cores
+    accepted = dropped = 0
+    # heavy offers: most ports take an event in most cycles, and a share of them is dropped
+    for _ in range(500):
+        await FallingEdge(dut.clk_i)
+        taken = [c for c in range(ports) if rng.random() < 0.8]
+        drops = [c for c in taken if rng.random() < 0.1]
+        stored = len(taken) - len(drops)
+        dut.stat_inc_i.value = stored
+        dut.core_drop_valid_i.value = sum(1 << c for c in drops)
+        dut.core_drop_cause_i.value = sum(DROP_RANGE << (2 * c) for c in drops)
+        accepted += len(taken)
+        dropped += len(drops)
+    await FallingEdge(dut.clk_i)
+    dut.stat_inc_i.value = 0
+    dut.core_drop_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    assert await env.read("STAT[1]") == dropped
+    got = await env.read("STAT[0]")
+    assert got == accepted, f"STAT[0] reads {got}, {accepted} events accepted ({dropped} dropped)"
+
+
+@cocotb.test()
+async def counter_read_timing(dut):
+    """A read holds every increment taken up to two cycles before the end of its setup phase."""
+    env = Env(dut)
+    await env.start()
+    index = 5
+    offset = env.model.map[f"STAT[{index}]"].offset
+    total = 0
+    for lead in range(1, 6):
+        # increments of 1, 2, 4, ... taken at the edges lead, lead - 1, ... before the setup end
+        await ClockCycles(dut.clk_i, 4)
+        await FallingEdge(dut.clk_i)
+        weights = {}
+        for edge in range(lead, -1, -1):
+            amount = 1 << (lead - edge)
+            dut.stat_inc_i.value = amount << (STAT_INC_W * index)
+            weights[edge] = amount
+            if edge == 0:
+                # setup phase ends at the next edge, that is at edge 0
+                dut.s_apb_psel.value = 1
+                dut.s_apb_penable.value = 0
+                dut.s_apb_pwrite.value = 0
+                dut.s_apb_paddr.value = offset
+            await FallingEdge(dut.clk_i)
+        dut.stat_inc_i.value = 0
+        dut.s_apb_penable.value = 1
+        await ReadOnly()
+        assert val(dut.s_apb_pready) == 1
+        got = val(dut.s_apb_prdata)
+        await FallingEdge(dut.clk_i)
+        dut.s_apb_psel.value = 0
+        dut.s_apb_penable.value = 0
+        expected = total + sum(w for edge, w in weights.items() if edge >= 2)
+        assert got == expected, f"lead {lead}: read {got}, expected {expected}"
+        total += sum(weights.values())
+        await ClockCycles(dut.clk_i, 3)
+        assert await env.read(f"STAT[{index}]") == total
