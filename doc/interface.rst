@@ -334,7 +334,20 @@ bitmap, an indirect translation of the kind described in "Broadband and
 flexible switching systems", section 3.3. The bitmap is masked with
 ``SUB_MASK``. The event is copied once for each remaining endpoint, lowest
 endpoint first. An event whose masked bitmap is empty is dropped, counted
-and logged. Two events are translated and two copies produced per cycle.
+in ``STAT[3]`` and logged as EMPTY_MAP. Two events are translated and two
+copies produced per cycle.
+
+The table is kept as SECDED code words, in two copies (one per lookup
+lane) that are checked on their own. A single-bit error in an entry is
+corrected on every lookup and read, and counted in ``STAT[24]``. An entry
+with an uncorrectable error is treated as empty: each event that looks it
+up is dropped, counted in ``STAT[3]`` and logged as TABLE_ECC with the
+table index, and the lookup counts in ``STAT[25]`` and sets
+``ECC_UNCORR``. The stored word keeps its error, so the entry stays bad
+for every later lookup until software writes it again through
+``TBL_CMD``, which stores a clean word in both copies. A ``TBL_CMD`` read
+of such an entry returns zero in ``TBL_DATA`` and counts in ``STAT[25]``
+but is not logged.
 
 Packets and sequences
 ~~~~~~~~~~~~~~~~~~~~~

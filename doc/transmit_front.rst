@@ -62,14 +62,22 @@ Results
 Output         Meaning
 ============== ==============================================================
 copies_o       Event copies accepted on the output in the previous cycle (0 to 2), markers not counted
-empty_map_o    1 for each event dropped for an empty masked bitmap
+empty_map_o    1 for each event dropped for an empty masked bitmap or an uncorrectable word
 ecc_cor_o      Pulse for a corrected lookup or table read
 ecc_unc_o      Pulse for a lookup or table read with an uncorrectable error
 err_valid_o    One record per cycle: ``ERR_EMPTY_MAP`` or ``ERR_TABLE_ECC``, id = table index, tick = ``emit_tick``
 ============== ==============================================================
 
 A table read with an ECC error pulses ``ecc_cor_o`` or ``ecc_unc_o`` but
-writes no error record.
+writes no error record. A read of a word with an uncorrectable error
+returns an all-zero bitmap on ``tbl_rsp_data_o``.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Both copies take ``inject_i`` with memory number ``MEM_MCAST``. An armed
+request flips the same bits in both copies on the next table write, and
+``inject_done_o`` is the OR of their done pulses.
 
 Packet assembler
 ----------------

@@ -222,8 +222,9 @@ module thr_mcast
     lookup_entry_q  <= in_entry_i;
     result_entry_q  <= lookup_entry_q;
     result_bitmap_q <= ram_rd_data;
+    // a software read of a word with an uncorrectable error returns an empty bitmap
     if (table_read_q) begin
-      rsp_data_q <= ram_rd_data[0];
+      rsp_data_q <= ram_err_unc[0] ? '0 : ram_rd_data[0];
     end
   end
 
@@ -431,7 +432,7 @@ module thr_mcast
       err_rec_q <= '0;
     end else begin
       copies_q <= 2'(copy_sent[0]) + 2'(copy_sent[1]);
-      empty_map_q <= head_drop && head.kind == ITEM_EMPTY;
+      empty_map_q <= head_drop;
       err_valid_q <= head_drop;
       if (head_drop) begin
         err_rec_q.cause <= (head.kind == ITEM_ECC) ? ERR_TABLE_ECC : ERR_EMPTY_MAP;
@@ -474,6 +475,8 @@ module thr_mcast
   `THR_COVER(two_copies_one_event, dup_move[1] && !head_single)
   `THR_COVER(two_events_one_cycle, lookup_pop_ready[1])
   `THR_COVER(write_between_lookups, table_write && $past(take[0]))
+  `THR_COVER(event_on_bad_entry, head_drop && head.kind == ITEM_ECC)
+  `THR_COVER(software_read_of_bad_entry, table_read_q && ram_err_unc[0])
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -72,8 +72,10 @@ class Bench:
         self.unc_pulses = 0
         self.unc_lookups = 0
         self.write_cycles = []
+        self.inject_bits = 0  # bits flipped by the armed injection, 0 when disarmed
+        self.inject_done = 0
         for sig in ("in_valid_i", "in_entry_i", "out_ready_i", "tbl_req_valid_i", "tbl_req_write_i",
-                    "tbl_req_addr_i", "tbl_req_data_i", "init_done_i"):
+                    "tbl_req_addr_i", "tbl_req_data_i", "init_done_i", "inject_i"):
             getattr(dut, sig).value = 0
         self.set_sub_mask(ALL_ENDPOINTS)
 
@@ -116,8 +118,10 @@ class Bench:
             return
         index = table_index(core, event)
         if self.corrupt.get(index, 0) >= 2:
+            # treated as an empty bitmap, but logged with its own cause
             self.expected_errors.append((ERR_TABLE_ECC, index, tick))
             self.unc_lookups += 1
+            self.empties += 1
             return
         bitmap = self.table.get(index, 0) & self.sub_mask
         if bitmap == 0:
@@ -164,6 +168,11 @@ class Bench:
                 self.table[addr] = data
                 self.corrupt.pop(addr, None)
                 self.write_cycles.append(self.cycle)
+                if self.inject_bits and not self.inject_taken:
+                    self.corrupt[addr] = self.inject_bits
+                    self.inject_taken = True
+            elif self.corrupt.get(addr, 0) >= 2:
+                self.responses.append(0)
             else:
                 self.responses.append(self.table.get(addr, 0))
         if int(dut.tbl_rsp_valid_o.value):
@@ -193,11 +202,18 @@ class Bench:
             assert self.expected_errors, f"unexpected error record {got}"
             want = self.expected_errors.popleft()
             assert got == want, f"error record {got}, expected {want}"
+        if int(dut.inject_done_o.value):
+            assert self.inject_bits and self.inject_taken, "injection done without a request"
+            self.inject_done += 1
+            # the registers clear ARMED on the done pulse
+            self.inject_bits = 0
         self.cor_pulses += int(dut.ecc_cor_o.value)
         self.unc_pulses += int(dut.ecc_unc_o.value)
         if not self.corrupt:
             assert int(dut.ecc_unc_o.value) == 0 and int(dut.ecc_cor_o.value) == 0
         await FallingEdge(dut.clk_i)
+        if not self.inject_bits:
+            dut.inject_i.value = 0
         self.cycle += 1
         assert self.cycle < WATCHDOG, "cycle watchdog expired"
 
@@ -229,6 +245,12 @@ class Bench:
                 value ^= 1 << bit
             word.value = value
         self.corrupt[index] = len(bits)
+
+    def arm_injection(self, mem, bits):
+        """Drive inject_i as the registers do after an ECC_INJECT write."""
+        self.inject_bits = bits
+        self.inject_taken = False
+        self.dut.inject_i.value = (1 << 5) | (mem << 1) | int(bits == 2)
 
     def write(self, addr, data):
         self.commands.append((1, addr, data))
@@ -404,3 +426,68 @@ async def table_ecc_errors(dut):
     bench.write(double, 0b1)
     bench.send_event(4, 100 << 7)
     await bench.drain()
+
+
+MEM_MCAST = 0
+MEM_RETX_DATA = 1
+
+
+@cocotb.test()
+async def table_ecc_injected(dut):
+    """Errors planted through the injection port: single corrected, double dropped until rewritten."""
+    bench = await start(dut, 18)
+    rng = bench.rng
+    good, single, double = (1 << GROUP_W) | 3, (2 << GROUP_W) | 40, (5 << GROUP_W) | 77
+    bench.write(good, 0b1001)
+    await bench.drain()
+
+    # a request for another memory is never taken here
+    bench.arm_injection(MEM_RETX_DATA, 2)
+    bench.inject_taken = True
+    bench.write(double, 0b110)
+    await bench.drain()
+    assert bench.inject_done == 0
+    bench.inject_bits = 0
+    await bench.run(2)
+
+    # one flipped bit, the request held over several idle cycles first
+    bench.arm_injection(MEM_MCAST, 1)
+    await bench.run(20)
+    assert bench.inject_done == 0, "done without a write"
+    bench.write(single, 0b11 << 20)
+    bench.write(good, 0b1001)
+    await bench.drain()
+    assert bench.inject_done == 1 and bench.corrupt == {single: 1}, bench.corrupt
+
+    # two flipped bits
+    bench.arm_injection(MEM_MCAST, 2)
+    bench.write(double, 0b110)
+    await bench.drain()
+    assert bench.inject_done == 2 and bench.corrupt == {single: 1, double: 2}, bench.corrupt
+
+    # events on all three entries, backpressure on the copies, table reads among them
+    bench.out_ready_rate = 0.7
+    unc_before = bench.unc_pulses
+    for _ in range(150):
+        core, group = rng.choice([(1, 3), (2, 40), (5, 77)])
+        bench.send_event(core, (group << 7) | rng.getrandbits(7))
+    bench.read(double)
+    bench.read(single)
+    await bench.drain()
+    dut._log.info("%d dropped lookups, %d uncorrectable and %d corrected pulses",
+                  bench.unc_lookups, bench.unc_pulses - unc_before, bench.cor_pulses)
+    assert bench.unc_lookups > 20 and bench.cor_pulses > 20
+    assert bench.unc_pulses - unc_before >= 1
+
+    # the entry stays bad until software writes it again
+    lookups = bench.unc_lookups
+    for _ in range(10):
+        bench.send_event(5, 77 << 7)
+    await bench.drain()
+    assert bench.unc_lookups == lookups + 10
+    bench.write(double, 0b110)
+    bench.read(double)
+    for _ in range(10):
+        bench.send_event(5, 77 << 7)
+    await bench.drain()
+    assert bench.unc_lookups == lookups + 10, "a rewritten entry still drops events"
