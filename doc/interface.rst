@@ -981,7 +981,9 @@ Bit Name         Set when
 7   TICK_ERROR   A tick was delivered with the error flag
 === ============ ==========================================================
 
-``irq_o`` is high while a bit is set in both ``INT_STATUS`` and
+A status bit is set by its event whatever ``INT_ENABLE`` holds, and stays
+set until software writes a one to it. A set in the cycle of the clearing
+write wins. ``irq_o`` is high while a bit is set in both ``INT_STATUS`` and
 ``INT_ENABLE``. It is registered and follows a change of either register
 one cycle later.
 

@@ -93,9 +93,11 @@ module thr_ecc_ram #(
 
   // error injection
   // A request stays armed until the done pulse has travelled back to the registers, so the
-  // taken flag holds off a second flip until the arm input has dropped.
+  // taken flag holds off a second flip until the arm input has dropped. The mask does not wait
+  // for the write request, which keeps that request off the write data path.
   assign inject = write && inj_arm_i && !inj_taken_q;
-  assign flip_mask = inject ? (inj_two_i ? CODE_W'(3) : CODE_W'(1)) : '0;
+  assign flip_mask = (inj_arm_i && !inj_taken_q && !init_active_q) ?
+      (inj_two_i ? CODE_W'(3) : CODE_W'(1)) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
