@@ -140,6 +140,11 @@ with the context as id, and ``skip_flag_o`` pulses. A data packet of a lost cont
 classed as an epoch error, a build clears the due bits without an item, a requirement write
 sets ``lost_wait``, and a lost context is blocked exactly when ``lost_wait`` is set.
 
+Error injection applies to the context RAM when ``inject_i`` is armed with ``MEM_RX_CTX``.
+The next write in S4 gets data bit 0 of its word flipped, and bit 1 as well with two bits
+chosen, and ``inject_done_o`` pulses the cycle after. No further word is changed until
+``inject_i`` has been disarmed. The tick-close record RAM takes no injection yet.
+
 A stream-skip is applied in S3 when the context is lost or its sequence lies 1 to 32,767 after
 E. It writes E, clears the bitmap, the refused head, the SACK count, the NAK holdoff and the
 lost bits, and in S4 clears the SACK, NAK and aging bits, pulses ``skip_flag_o`` and leaves a
@@ -306,6 +311,9 @@ rx_context_ecc                   A one-bit error in a stored context is correcte
                                  two-bit error is counted, logged with the context and flagged,
                                  and the lost context drops data, holds ticks only after a new
                                  requirement, and is rebuilt by the next SKIP
+rx_context_ecc_injection         ``MEM_RX_CTX`` flips one bit of the next write, which is
+                                 corrected, then two bits, which make the context lost until a
+                                 SKIP; another memory's id changes nothing
 rx_control_epoch_and_peer_       Stale SACK, RNR, tick-close with payload and SKIP_ACK dropped
 requests                         as epoch errors with their ``tc_ack`` ignored, SACKs held in the
                                  buffer across a change of the pair epoch, RNR on ``rnr_o``,

@@ -83,7 +83,11 @@ module thr_rx
     output logic           parser_err_valid_o,
     output thr_err_rec_t   parser_err_rec_o,
     output logic           rx_err_valid_o,
-    output thr_err_rec_t   rx_err_rec_o
+    output thr_err_rec_t   rx_err_rec_o,
+
+    // error injection
+    input  thr_inject_t inject_i,
+    output logic        inject_done_o
 );
 
   localparam int unsigned StreamDepth = 8;
@@ -276,6 +280,7 @@ module thr_rx
   logic                               ctx_ecc_unc;
   logic                               ctx_err_valid;
   thr_err_rec_t                       ctx_err_rec;
+  logic                               ctx_inject_done;
 
   thr_rx_ctx #(
       .STREAM_DEPTH(StreamDepth)
@@ -328,7 +333,9 @@ module thr_rx
       .ecc_cor_o      (ctx_ecc_cor),
       .ecc_unc_o      (ctx_ecc_unc),
       .err_valid_o    (ctx_err_valid),
-      .err_rec_o      (ctx_err_rec)
+      .err_rec_o      (ctx_err_rec),
+      .inject_i       (inject_i),
+      .inject_done_o  (ctx_inject_done)
   );
 
   // tick tracker, receiving side
@@ -370,6 +377,9 @@ module thr_rx
   );
 
   assign init_done_o = ctx_init_done && tracker_init_done;
+
+  // The tracker RAM takes no injection yet, so only the contexts answer.
+  assign inject_done_o = ctx_inject_done;
   assign peer_fail_o = 1'b0;
 
   // acknowledgments to the send contexts, the two sources take turns and a choice holds

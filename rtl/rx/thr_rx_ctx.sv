@@ -1,4 +1,5 @@
 `include "thr_assert.svh"
+`include "common/thr_ecc.svh"
 
 module thr_rx_ctx
   import thr_pkg::*;
@@ -74,7 +75,11 @@ module thr_rx_ctx
     output logic           ecc_cor_o,
     output logic           ecc_unc_o,
     output logic           err_valid_o,
-    output thr_err_rec_t   err_rec_o
+    output thr_err_rec_t   err_rec_o,
+
+    // error injection
+    input  thr_inject_t inject_i,
+    output logic        inject_done_o
 );
 
   localparam int unsigned DropDepth = 8;
@@ -83,6 +88,7 @@ module thr_rx_ctx
   localparam int unsigned DropCountW = $clog2(DropDepth + 1);
   localparam int unsigned CtrlCountW = $clog2(CtrlDepth + 1);
   localparam int unsigned UnstreamedW = $clog2(STREAM_DEPTH + 2);
+  localparam int unsigned CtxCodeW = `THR_ECC_CODE_W(CTX_WORD_W);
 
   typedef logic [NUM_RX_CTX-1:0] ctx_bits_t;
 
@@ -319,6 +325,29 @@ module thr_rx_ctx
     end
   end
 
+  // error injection into the next write, once per arming
+  logic                inject_used_q;
+  logic                inject_now;
+  logic [CtxCodeW-1:0] inject_mask;
+
+  assign inject_now = inject_i.armed && inject_i.mem == MEM_RX_CTX && !inject_used_q &&
+      r4_valid_q;
+  assign inject_mask = inject_now ? CtxCodeW'({inject_i.two_bits, 1'b1}) : '0;
+  logic inject_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_used_q <= 1'b0;
+      inject_done_q <= 1'b0;
+    end else begin
+      inject_done_q <= inject_now;
+      if (!inject_i.armed) inject_used_q <= 1'b0;
+      else if (inject_now) inject_used_q <= 1'b1;
+    end
+  end
+
+  assign inject_done_o = inject_done_q;
+
   // stage 0: RAM read
   // The read repeats while the operation waits here, so the macro pins see only flops.
   thr_rx_ctx_t                ram_rd_data;
@@ -343,7 +372,7 @@ module thr_rx_ctx
       .err_cor_o  (ram_cor),
       .err_unc_o  (ram_unc),
       .err_addr_o (ram_err_addr),
-      .inj_mask_i ('0)
+      .inj_mask_i (inject_mask)
   );
 
   // stage 1: read returns, picks up writes the read missed

@@ -544,6 +544,49 @@ async def rx_context_ecc(dut):
 
 
 @cocotb.test()
+async def rx_context_ecc_injection(dut):
+    """ECC_INJECT on the context RAM flips one or two bits of the next write, once per arming."""
+    mem_rx_ctx = 6
+    bench = Bench(dut, random.Random(29), CFG)
+    bench.cur_tick = 90
+    await bench.start()
+    ctx = 5 * NUM_CORES + 2
+
+    # another memory's id leaves the contexts alone
+    bench.arm_injection(7)
+    bench.send(data(5, 2, 0))
+    await settle(bench, 20)
+    assert not bench.inject_done
+    bench.inject = 0
+
+    bench.arm_injection(mem_rx_ctx)
+    bench.send(data(5, 2, 1))
+    await settle(bench, 20)
+    assert len(bench.inject_done) == 1
+    bench.send(data(5, 2, 2))
+    await settle(bench, 20)
+    assert bench.counts["ecc_cor"] == 1 and bench.counts["ecc_unc"] == 0, bench.counts
+    assert bench.ctx(5, 2).expected == 3
+
+    bench.allow_ctx_errors = True
+    bench.arm_injection(mem_rx_ctx, two_bits=True)
+    bench.send(data(5, 2, 3))
+    await settle(bench, 20)
+    assert len(bench.inject_done) == 2
+    bench.ctx(5, 2).lost = True
+    bench.send(data(5, 2, 4))
+    await settle(bench, 20)
+    assert bench.counts["ecc_unc"] == 1, bench.counts
+    assert bench.ctx_errors == [{"cause": ERR["CTX_ECC"], "id": ctx, "tick": 90}]
+    assert bench.counts["drops"].get(ERR["EPOCH"]) == 1, bench.counts
+    bench.send(skip_packet(LOCAL, 5, 2, 9))
+    bench.send(data(5, 2, 9))
+    await settle(bench, 20)
+    assert bench.ctx(5, 2).expected == 10 and bench.counts["ecc_unc"] == 1
+    assert len(bench.inject_done) == 2
+
+
+@cocotb.test()
 async def rx_control_epoch_and_peer_requests(dut):
     """Stale control packets are dropped as epoch errors when taken, RNR and resync messages go
     out, SKIP_ACK reaches the send side, and data from a peer that is not up is dropped."""

@@ -322,9 +322,15 @@ class Bench:
         self.restart_req = None
         self.restart_done = []
         self.rnr_out = []
+        self.inject = 0
+        self.inject_done = []
 
     def ctx(self, peer, core):
         return self.contexts.setdefault((peer, core), Context())
+
+    def arm_injection(self, mem, two_bits=False):
+        """ECC_INJECT as thr_inject_t: armed, memory id, two bits."""
+        self.inject = (1 << 5) | (mem << 1) | int(two_bits)
 
     def pair_of(self, peer):
         return self.pair.get(peer, (1, self.cfg.get("epoch", DEFAULT_EPOCH)))
@@ -382,6 +388,7 @@ class Bench:
         dut.tick_seen_i.value = 0
         dut.restart_valid_i.value = 0
         dut.restart_peer_i.value = 0
+        dut.inject_i.value = 0
         self.drive_pair()
 
     # traffic
@@ -464,6 +471,13 @@ class Bench:
         rng = self.rng
         dut.rob_low_i.value = int(self.rob_low)
         self.drive_pair()
+
+        # error injection, disarmed by the done pulse as the registers do
+        if int(dut.inject_done_o.value):
+            assert self.inject, "injection done while not armed"
+            self.inject_done.append(self.cycle)
+            self.inject = 0
+        dut.inject_i.value = self.inject
 
         # restart request, held until taken
         if int(dut.restart_done_o.value):

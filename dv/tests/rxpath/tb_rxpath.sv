@@ -241,7 +241,11 @@ module tb_rxpath
     .parser_err_valid_o(parser_err_valid_o),
     .parser_err_rec_o  (parser_err_rec),
     .rx_err_valid_o    (rx_err_valid_o),
-    .rx_err_rec_o      (rx_err_rec)
+    .rx_err_rec_o      (rx_err_rec),
+    .inject_i          ('0),
+    // verilator lint_off PINCONNECTEMPTY
+    .inject_done_o     ()
+    // verilator lint_on PINCONNECTEMPTY
   );
 
   logic rob_tvalid;
