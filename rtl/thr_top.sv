@@ -538,7 +538,11 @@ module thr_top
     .parser_err_valid_o(parser_err_valid),
     .parser_err_rec_o  (parser_err_rec),
     .rx_err_valid_o    (rx_err_valid),
-    .rx_err_rec_o      (rx_err_rec)
+    .rx_err_rec_o      (rx_err_rec),
+    .inject_i          ('0),
+    // verilator lint_off PINCONNECTEMPTY
+    .inject_done_o     ()
+    // verilator lint_on PINCONNECTEMPTY
   );
 
   // event-time reorder buffer and delivery
