@@ -143,7 +143,8 @@ sets ``lost_wait``, and a lost context is blocked exactly when ``lost_wait`` is 
 Error injection applies to the context RAM when ``inject_i`` is armed with ``MEM_RX_CTX``.
 The next write in S4 gets data bit 0 of its word flipped, and bit 1 as well with two bits
 chosen, and ``inject_done_o`` pulses the cycle after. No further word is changed until
-``inject_i`` has been disarmed. The tick-close record RAM takes no injection yet.
+``inject_i`` has been disarmed. The RAM wrapper does this, and the tick-close record RAM takes
+``MEM_TICK_REQ`` in the same way.
 
 A stream-skip is applied in S3 when the context is lost or its sequence lies 1 to 32,767 after
 E. It writes E, clears the bitmap, the refused head, the SACK count, the NAK holdoff and the

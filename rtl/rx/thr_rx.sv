@@ -84,10 +84,8 @@ module thr_rx
     output thr_err_rec_t   parser_err_rec_o,
     output logic           rx_err_valid_o,
     output thr_err_rec_t   rx_err_rec_o,
-
-    // error injection
-    input  thr_inject_t inject_i,
-    output logic        inject_done_o
+    input  thr_inject_t    inject_i,
+    output logic           inject_done_o
 );
 
   localparam int unsigned StreamDepth = 8;
@@ -277,10 +275,10 @@ module thr_rx
   logic                               ctx_drop_ready;
   thr_err_cause_e                     ctx_drop_cause;
   logic                               ctx_ecc_cor;
+  logic                               ctx_inject_done;
   logic                               ctx_ecc_unc;
   logic                               ctx_err_valid;
   thr_err_rec_t                       ctx_err_rec;
-  logic                               ctx_inject_done;
 
   thr_rx_ctx #(
       .STREAM_DEPTH(StreamDepth)
@@ -341,6 +339,7 @@ module thr_rx
   // tick tracker, receiving side
   logic         tracker_init_done;
   logic         tracker_ecc_cor;
+  logic         tracker_inject_done;
   logic         tracker_ecc_unc;
   logic         tracker_err_valid;
   thr_err_rec_t tracker_err_rec;
@@ -373,14 +372,14 @@ module thr_rx
       .ecc_cor_o      (tracker_ecc_cor),
       .ecc_unc_o      (tracker_ecc_unc),
       .err_valid_o    (tracker_err_valid),
-      .err_rec_o      (tracker_err_rec)
+      .err_rec_o      (tracker_err_rec),
+      .inject_i       (inject_i),
+      .inject_done_o  (tracker_inject_done)
   );
 
-  assign init_done_o = ctx_init_done && tracker_init_done;
-
-  // The tracker RAM takes no injection yet, so only the contexts answer.
-  assign inject_done_o = ctx_inject_done;
-  assign peer_fail_o = 1'b0;
+  assign init_done_o   = ctx_init_done && tracker_init_done;
+  assign peer_fail_o   = 1'b0;
+  assign inject_done_o = ctx_inject_done || tracker_inject_done;
 
   // acknowledgments to the send contexts, the two sources take turns and a choice holds
   // until it is taken
