@@ -279,8 +279,9 @@ Tests
 -----
 
 The tests are cocotb modules in ``dv/tests/rx`` with their own reference model of the contexts
-and of the reorder buffer's admission. They run at the layout size, and the two tick-close
-tests also at the full size, where a record has up to four rows.
+and of the reorder buffer's admission. They run at the layout size. The two tick-close
+tests, where a record has up to four rows at the full size, and the tests of the context error,
+control epoch, stream-skip and restart cases also run at the full size.
 
 ================================ ===============================================================
 Test                             Checks
