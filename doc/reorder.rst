@@ -50,6 +50,11 @@ write       free list refill                 link from the old tail to a new blo
 read        next block of the bin being read free list push
 =========== ================================ ====================================
 
+Each block also has an owner bit and a tag in flops. The owner bit is set when the block is
+taken and cleared when it is given back. The tag is the low seven bits of the tick of the bin
+that took it, so blocks of a bin can be told apart from those taken for the same bin 64 ticks
+later. Only the sweep after a link error reads them.
+
 Staging is a flop array of 64 bins x 3 events (12,288 bits). It exceeds the 4,096-bit limit
 for flop arrays because the two lanes can write two different bins in one cycle, which no RAM
 macro supports.
@@ -61,6 +66,7 @@ data rows                       2,048 x 256   1-port RAM, ECC
 block links, free list          512 x 9       1R1W RAM, ECC
 bin staging                     64 x 192      flops
 bin heads, tails, rows, flags   64 x 22       flops
+block owners and tags           512 x 8       flops
 row queue                       8 x 262       flops
 output queue                    4 x 277       flops
 error records                   16 x 37       flops
@@ -135,12 +141,23 @@ Events in beat  tkeep          delivered_o
 0 (empty tick)  16'h0000       0
 =============== ============== ===========
 
-Event 0 is in bits 63:0 and event 1 in bits 127:64. The last beat of a tick carries TLAST. TUSER
-is {error flag, tick}. The error flag is set on the beat that carries a word with an
-uncorrectable error and on every later beat of that tick, so the TLAST beat shows whether the
-tick had an error. ``tick_error_o`` pulses when such a TLAST beat is accepted. The stream
-register is loaded whenever it is empty or its beat is taken, and holds valid and data
-otherwise.
+Event 0 is in bits 63:0 and event 1 in bits 127:64, and a lane without an event is zero. The
+last beat of a tick carries TLAST. TUSER is {error flag, tick}. The error flag is set on the beat
+that carries a word with an uncorrectable error and on every later beat of that tick, so the
+TLAST beat shows whether the tick had an error. A tick flagged as a whole has the flag on every
+beat. ``tick_error_o`` pulses when a flagged TLAST beat is accepted.
+
+A tick is flagged as a whole in two cases. The tick tracker raises ``closed_error_i`` with a
+closure while a failed peer has not closed that tick, and the flag is taken with the release.
+A pulse on ``skip_flag_i`` sets the error bit of every bin not yet released, that is, of all 64
+bins except a released bin that waits for the drain. A bin's error bit moves to the drain with
+its list and is cleared in the same cycle, before the bin takes events 64 ticks later.
+
+The stream leaves through a port register with one skid entry. The beat is formed from the
+head of the output queue and loaded into the port register when that is empty or its beat is
+taken, and into the skid entry otherwise. The queue is read while the skid entry is empty. So
+``m_axis_tready_i`` steers only these two registers and reaches neither an output nor the
+queues and RAM reads behind them, and a beat can leave in every cycle.
 
 Errors and status
 -----------------
@@ -158,9 +175,29 @@ ROB_ECC       data row address (bit 15 clear)         tick of the bin being read
 ROB_ECC       16'h8000 + block number (link RAM)      tick of the bin being read
 ============= ======================================= ================================
 
-A word with an uncorrectable error is delivered as read. An uncorrectable link word read by the
-drain sets the error flag on the rest of that tick. ``rob_free_o`` is the number of free blocks
-and ``rob_low_o`` is high, one cycle later, while it is below ``rnr_threshold``.
+A data word with an uncorrectable error is delivered as read, with the error flag.
+
+An uncorrectable link word read by the drain means that the next block of the bin is unknown.
+The drain reads the rest of the block that holds the link, which is a full block, and then ends
+the bin as if that were its last row. The staged events follow, and every beat from the first
+row after the link read on carries the error flag. The blocks left on the list are still owned
+and carry the bin's tag. A sweep then visits the 512 blocks in order, one per read cycle, and
+gives back every owned block with that tag. It counts the events of each block it gives back
+(16, or four per row in the list's tail block) as leaving the buffer, so the admission count
+comes back to the events actually held.
+
+An uncorrectable link word read by the free list refill means that the rest of the free list
+is unknown. The list is dropped at once and its blocks are taken off the free count. The same
+sweep then gives back every block that is neither owned, on the stack nor above the fresh
+counter. It first drops the list once more, because a block may have been pushed onto it in the
+cycle of the error.
+
+The drain waits while the sweep runs, so the sweep is the only source of returned blocks and no
+block is given back twice. Rows are still written, from the stack and from the blocks the sweep
+returns. The sweep takes 1,024 cycles.
+
+``rob_free_o`` is the number of free blocks and ``rob_low_o`` is high, one cycle later, while it
+is below ``rnr_threshold``.
 
 Reset
 -----
@@ -175,9 +212,9 @@ Checks
 The modules carry concurrent assertions for the admission and stream handshakes, lane order on
 ``ev_*``, queue overflow, single-port use of the data RAM, releases only with ``closed_i`` valid
 for R - 1, no write into a bin being handed to the drain, events inside the 64-tick window, and
-a free count that matches the stack, list and counter. A simulation-only ownership map checks
-that a block is taken only when it is owned by no bin and given back only when owned, so a block
-is never on two lists, and that owned and free blocks add up to 512.
+a free count that matches the stack, list and counter. The owner bits check that a block is
+taken only when it is owned by no bin and given back by the drain only when owned, so a block
+is never on two lists, and that owned and free blocks add up to 512 while no sweep runs.
 
 Verification
 ------------
@@ -205,20 +242,36 @@ full_while_arriving    sink stopped until the buffer is full while packets keep 
 reset_in_traffic       reset in mid-traffic, an admission in the first cycle after init
 ecc_single, ecc_double one and two flipped bits forced into the data RAM's written code words
 throughput             sustained rates, and a 40-tick backlog drained with the sink ready
+closed_with_error      closures with the error flag for three ticks, which must be flagged on
+                       every beat, and no other tick flagged
+skip_flags_open_bins   three ``skip_flag_i`` pulses in random traffic; every tick not released
+                       at the pulse is flagged and no tick released before it
+link_ecc_in_bin        two flipped bits in the links of a four-block bin: the tick ends after
+                       its first block with the flag, 40 events are lost, the record has bit 15
+                       set, all 512 blocks come back and traffic continues
+link_ecc_in_free_list  two flipped bits in the links of 21 blocks pushed onto the free list:
+                       the error is logged, no event is lost or flagged, all blocks come back
+drain_while_open       a 16-tick backlog drained while tick 17 is held open and new events
+                       arrive at the full rate
 ====================== =======================================================================
+
+Every beat is also checked for zero lanes outside TKEEP.
 
 Measured results
 ----------------
 
-These figures are measured by ``make test`` (test ``throughput``, seed 1).
+These figures are measured by ``make test`` (tests ``throughput`` and ``drain_while_open``,
+seed 1).
 
-================================================ ======== ========
-Figure                                           Target   Measured
-================================================ ======== ========
-events accepted per cycle, sustained             2.0      2.000
-events delivered per cycle, sustained            2.0      1.984
-events delivered per cycle, 40 ticks of backlog  2.0      1.991
-================================================ ======== ========
+=================================================== ======== ========
+Figure                                              Target   Measured
+=================================================== ======== ========
+events accepted per cycle, sustained                2.0      2.000
+events delivered per cycle, sustained               2.0      1.984
+events delivered per cycle, 40 ticks of backlog     2.0      1.991
+events delivered per cycle, oldest tick held open   2.0      2.000
+events accepted per cycle, oldest tick held open    2.0      1.990
+=================================================== ======== ========
 
 The delivered rates include the beat of one event that a tick can end with.
 
@@ -228,5 +281,7 @@ Limitations
 The reserve keeps a release from being blocked only while senders pause on receiver-not-ready.
 When they do not, the buffer can fill with events admitted from the reserve for later ticks.
 The next packet that gates a release then finds no room and the buffer stops
-(``overload_without_rnr``). An uncorrectable error in the link RAM is logged but not repaired.
-The affected list or free list is then wrong.
+(``overload_without_rnr``).
+
+Delivery stops for the 1,024 cycles of a sweep after a link error, and events keep arriving
+meanwhile.

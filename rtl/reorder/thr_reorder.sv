@@ -26,6 +26,8 @@ module thr_reorder
 
     // release
     input  thr_tick_opt_t              closed_i,
+    input  logic                       closed_error_i,
+    input  logic                       skip_flag_i,
     output logic          [TICK_W-1:0] rel_tick_o,
     output logic                       rob_low_o,
     output logic          [FREE_W-1:0] rob_free_o,
@@ -55,6 +57,8 @@ module thr_reorder
   localparam int unsigned ErrDepth = 16;
   localparam int unsigned ErrPushes = 4;
   localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
+  localparam int unsigned LostW = $clog2(BLOCK_EVENTS + 1);
+  localparam int unsigned LeaveW = $clog2(BLOCK_EVENTS + 2 * ROW_EVENTS + 1);
 
   logic enable;
   logic init_done_q;
@@ -92,7 +96,8 @@ module thr_reorder
   logic link_unc;
   logic [BLOCK_W-1:0] link_err_addr;
 
-  logic [2:0] leave;
+  logic [LeaveW-1:0] leave;
+  logic [LostW-1:0] lost;
   logic [OccW-1:0] occupancy;
   logic [ErrPushes-1:0] err_push;
   thr_err_rec_t [ErrPushes-1:0] err_push_rec;
@@ -130,7 +135,8 @@ module thr_reorder
       .occupancy_o    (occupancy)
   );
 
-  assign leave = 3'(delivered_o) + 3'(late[0]) + 3'(late[1]);
+  // events of blocks lost behind a bad link leave the count as their blocks are returned
+  assign leave = LeaveW'(delivered_o) + LeaveW'(late[0]) + LeaveW'(late[1]) + LeaveW'(lost);
 
   // staging and row queue
   thr_reorder_stage u_stage (
@@ -161,6 +167,7 @@ module thr_reorder
       .rst_ni           (rst_ni),
       .enable_i         (enable),
       .init_done_o      (store_init_done),
+      .rel_tick_i       (rel_tick[BIN_W:0]),
       .row_valid_i      (row_valid),
       .row_pop_o        (row_pop),
       .row_bin_i        (row_bin),
@@ -182,7 +189,8 @@ module thr_reorder
       .data_err_addr_o  (data_err_addr),
       .link_cor_o       (link_cor),
       .link_unc_o       (link_unc),
-      .link_err_addr_o  (link_err_addr)
+      .link_err_addr_o  (link_err_addr),
+      .lost_o           (lost)
   );
 
   // release and stream
@@ -193,6 +201,8 @@ module thr_reorder
       .cur_tick_i       (cur_tick_i),
       .tick_seen_i      (tick_seen_i),
       .closed_i         (closed_i),
+      .closed_error_i   (closed_error_i),
+      .skip_flag_i      (skip_flag_i),
       .rel_tick_o       (rel_tick),
       .read_tick_o      (read_tick),
       .released_o       (released),

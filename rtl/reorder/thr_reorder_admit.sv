@@ -3,7 +3,8 @@
 module thr_reorder_admit
   import thr_pkg::*;
 #(
-    localparam int unsigned OccW = $clog2(ROB_BLOCKS * BLOCK_EVENTS + 1)
+    localparam int unsigned OccW   = $clog2(ROB_BLOCKS * BLOCK_EVENTS + 1),
+    localparam int unsigned LeaveW = $clog2(BLOCK_EVENTS + 2 * ROW_EVENTS + 1)
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -15,7 +16,7 @@ module thr_reorder_admit
     input  thr_rob_adm_t                 adm_i,
     output logic                         adm_rsp_valid_o,
     output thr_adm_result_e              adm_rsp_o,
-    input  logic            [       2:0] leave_i,
+    input  logic            [LeaveW-1:0] leave_i,
     output logic            [  OccW-1:0] occupancy_o
 );
 

@@ -13,6 +13,8 @@ module thr_reorder_deliver
     input  logic          [TICK_W-1:0] cur_tick_i,
     input  logic                       tick_seen_i,
     input  thr_tick_opt_t              closed_i,
+    input  logic                       closed_error_i,
+    input  logic                       skip_flag_i,
     output logic          [TICK_W-1:0] rel_tick_o,
     output logic          [TICK_W-1:0] read_tick_o,
     output logic                       released_o,
@@ -72,8 +74,14 @@ module thr_reorder_deliver
   logic gate_closed;
   logic release_now;
 
+  // error flags of the bins not yet handed to the drain, and of the bin released last
+  logic [NUM_BINS-1:0] bin_err_q;
+  logic [NUM_BINS-1:0] rel_bin;
+  logic rel_err_q;
+
   // the bin whose rows are being read, and its staged events
   logic pending_q;
+  logic pending_err_q;
   logic armed_q;
   logic [TICK_W-1:0] pending_tick_q;
   logic [RowW-1:0] stage_row_q;
@@ -90,12 +98,27 @@ module thr_reorder_deliver
   logic head_pop;
   logic [FifoCountW-1:0] fifo_count;
 
+  typedef struct packed {
+    logic [FLIT_W-1:0]     data;
+    logic [FLIT_BYTES-1:0] keep;
+    logic                  last;
+    logic [TICK_W:0]       user;
+    logic [1:0]            events;
+  } beat_t;
+
   logic half_q;
   logic err_seen_q;
   logic [1:0] beat_events;
   logic final_beat;
   logic load;
-  logic [1:0] events_q;
+  logic [1:0] port_events;
+  beat_t beat;
+  logic port_valid_q;
+  beat_t port_q;
+  logic skid_valid_q;
+  beat_t skid_q;
+  logic [FLIT_W-1:0] beat_data;
+  logic [FLIT_W-1:0] lane_mask;
 
   // release conditions
   assign tick_ahead = cur_tick_i - rel_tick_q;
@@ -145,6 +168,23 @@ module thr_reorder_deliver
 
   assign rel_tick_o = rel_tick_q;
   assign released_o = state_q == REL_WAIT;
+
+  // An applied SKIP flags every bin that is not released yet. The released bin waiting for the
+  // drain keeps the flag it had.
+  assign rel_bin = NUM_BINS'(1) << rel_tick_q[BIN_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bin_err_q <= '0;
+      rel_err_q <= 1'b0;
+    end else begin
+      if (release_now) begin
+        rel_err_q <= closed_error_i;
+      end
+      bin_err_q <= (bin_err_q & ~(drain_start_o ? rel_bin : '0)) |
+          (skip_flag_i ? ~(state_q == REL_WAIT ? rel_bin : '0) : '0);
+    end
+  end
   assign read_tick_o = pending_tick_q;
   assign tick_released_o = release_now;
 
@@ -161,6 +201,7 @@ module thr_reorder_deliver
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q      <= 1'b0;
+      pending_err_q  <= 1'b0;
       armed_q        <= 1'b0;
       pending_tick_q <= '0;
       stage_row_q    <= '0;
@@ -168,6 +209,7 @@ module thr_reorder_deliver
       has_rows_q     <= 1'b0;
     end else if (drain_start_o) begin
       pending_q      <= 1'b1;
+      pending_err_q  <= rel_err_q || bin_err_q[rel_tick_q[BIN_W-1:0]];
       armed_q        <= 1'b0;
       pending_tick_q <= rel_tick_q;
       stage_row_q    <= {EVENT_W'(0), stage_events_i};
@@ -186,11 +228,12 @@ module thr_reorder_deliver
     push_entry          = '0;
     push_valid          = {stage_push, row_valid_i};
     push_entry[0].tick  = pending_tick_q;
-    push_entry[0].err   = row_err_i;
+    push_entry[0].err   = row_err_i || pending_err_q;
     push_entry[0].last  = row_last_i;
     push_entry[0].count = CountW'(ROW_EVENTS);
     push_entry[0].data  = row_data_i;
     push_entry[1].tick  = pending_tick_q;
+    push_entry[1].err   = pending_err_q;
     push_entry[1].last  = 1'b1;
     push_entry[1].count = CountW'(stage_count_q);
     push_entry[1].data  = stage_row_q;
@@ -229,38 +272,54 @@ module thr_reorder_deliver
       beat_events = 32'(head.count) > 1 ? 2'd2 : 2'd1;
     end
     final_beat = half_q || 32'(head.count) <= BeatEvents;
-    load       = head_valid && (!m_axis_tvalid_o || m_axis_tready_i);
-    head_pop   = load && final_beat;
+    lane_mask = beat_events == 2'd2 ? '1 : beat_events == 2'd1 ? FLIT_W'({EVENT_W{1'b1}}) : '0;
+    beat_data = (half_q ? head.data[RowW-1:FLIT_W] : head.data[FLIT_W-1:0]) & lane_mask;
+    load = head_valid && !skid_valid_q;
+    head_pop = load && final_beat;
+    beat.data = beat_data;
+    beat.keep   = beat_events == 2'd2 ? '1 :
+                  beat_events == 2'd1 ? FLIT_BYTES'({(FLIT_BYTES / 2){1'b1}}) : '0;
+    beat.last = head.last && final_beat;
+    beat.user = {err_seen_q || head.err, head.tick};
+    beat.events = beat_events;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      m_axis_tvalid_o <= 1'b0;
-      m_axis_tdata_o  <= '0;
-      m_axis_tkeep_o  <= '0;
-      m_axis_tlast_o  <= 1'b0;
-      m_axis_tuser_o  <= '0;
-      events_q        <= '0;
-      half_q          <= 1'b0;
-      err_seen_q      <= 1'b0;
-    end else begin
-      if (load) begin
-        m_axis_tvalid_o <= 1'b1;
-        m_axis_tdata_o <= half_q ? head.data[RowW-1:FLIT_W] : head.data[FLIT_W-1:0];
-        m_axis_tkeep_o  <= beat_events == 2'd2 ? '1 :
-                           beat_events == 2'd1 ? FLIT_BYTES'({(FLIT_BYTES / 2){1'b1}}) : '0;
-        m_axis_tlast_o <= head.last && final_beat;
-        m_axis_tuser_o <= {err_seen_q || head.err, head.tick};
-        events_q <= beat_events;
-        half_q <= !final_beat;
-        err_seen_q <= (err_seen_q || head.err) && !(head.last && final_beat);
-      end else if (m_axis_tready_i) begin
-        m_axis_tvalid_o <= 1'b0;
-      end
+      half_q     <= 1'b0;
+      err_seen_q <= 1'b0;
+    end else if (load) begin
+      half_q     <= !final_beat;
+      err_seen_q <= (err_seen_q || head.err) && !(head.last && final_beat);
     end
   end
 
-  assign delivered_o = m_axis_tvalid_o && m_axis_tready_i ? events_q : 2'd0;
+  // Port register with a skid entry. The ready input only steers these two registers, so it
+  // reaches neither an output nor the queues and RAM reads behind them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= 1'b0;
+      port_q       <= '0;
+      skid_valid_q <= 1'b0;
+      skid_q       <= '0;
+    end else if (!port_valid_q || m_axis_tready_i) begin
+      port_valid_q <= skid_valid_q || load;
+      port_q       <= skid_valid_q ? skid_q : beat;
+      skid_valid_q <= 1'b0;
+    end else if (load) begin
+      skid_valid_q <= 1'b1;
+      skid_q       <= beat;
+    end
+  end
+
+  assign m_axis_tvalid_o = port_valid_q;
+  assign m_axis_tdata_o = port_q.data;
+  assign m_axis_tkeep_o = port_q.keep;
+  assign m_axis_tlast_o = port_q.last;
+  assign m_axis_tuser_o = port_q.user;
+  assign port_events = port_q.events;
+
+  assign delivered_o = m_axis_tvalid_o && m_axis_tready_i ? port_events : 2'd0;
   assign tick_error_o = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o &&
                         m_axis_tuser_o[TICK_W];
 
@@ -272,10 +331,20 @@ module thr_reorder_deliver
   `THR_ASSERT(rows_only_while_pending, row_valid_i |-> pending_q)
   `THR_ASSERT(done_only_while_pending, drain_done_i |-> pending_q && !armed_q)
   `THR_ASSERT(no_stream_before_enable, !enable_i |-> !m_axis_tvalid_o)
+  `THR_ASSERT_KNOWN(
+      stream_known,
+      m_axis_tvalid_o ? {m_axis_tdata_o, m_axis_tkeep_o, m_axis_tlast_o, m_axis_tuser_o} : '0)
+  `THR_ASSERT(
+      empty_lanes_zero,
+      m_axis_tvalid_o |-> (m_axis_tdata_o[FLIT_W-1:EVENT_W] == '0 || m_axis_tkeep_o == '1) && (m_axis_tdata_o[EVENT_W-1:0] == '0 || m_axis_tkeep_o != '0))
+  `THR_COVER(skip_flags_bins, skip_flag_i)
+  `THR_COVER(released_with_error, release_now && closed_error_i)
   `THR_COVER(empty_tick, stage_push && !has_rows_q && stage_count_q == '0)
   `THR_COVER(stage_with_last_row, stage_push && row_valid_i)
   `THR_COVER(release_during_read, release_now && pending_q)
   `THR_COVER(stalled_beat, m_axis_tvalid_o && !m_axis_tready_i)
+  `THR_COVER(skid_used, skid_valid_q)
+  `THR_ASSERT(skid_only_when_stalled, skid_valid_q |-> port_valid_q)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -22,6 +22,13 @@ module thr_reorder_free
     input logic               give_i,
     input logic [BLOCK_W-1:0] give_block_i,
 
+    // drop of a free list whose link was read with an uncorrectable error, read cycles only
+    input  logic                                          list_drop_i,
+    output logic                                          list_landing_o,
+    output logic [          STACK_DEPTH-1:0][BLOCK_W-1:0] stack_o,
+    output logic [$clog2(STACK_DEPTH+1)-1:0]              stack_count_o,
+    output logic [               FREE_W-1:0]              fresh_o,
+
     // link RAM, read in write cycles and written in read cycles
     output logic               link_rd_req_o,
     output logic [BLOCK_W-1:0] link_rd_addr_o,
@@ -34,6 +41,7 @@ module thr_reorder_free
 );
 
   localparam int unsigned StackW = $clog2(STACK_DEPTH + 1);
+  localparam int unsigned StackIdxW = $clog2(STACK_DEPTH);
 
   typedef enum logic [1:0] {
     REFILL_NONE,
@@ -55,7 +63,7 @@ module thr_reorder_free
   logic [StackW-1:0] refill_slot;
 
   assign take_ready_o = enable_i && write_phase_i && stack_count_q != '0;
-  assign take_block_o = stack_q[stack_count_q-StackW'(1)];
+  assign take_block_o = stack_q[StackIdxW'(stack_count_q-StackW'(1))];
   assign take = take_i && take_ready_o;
 
   // refill decision in write cycles
@@ -91,6 +99,10 @@ module thr_reorder_free
       list_head_d  = link_rd_data_i;
       list_count_d = list_count_d - FREE_W'(1);
     end
+    // the rest of a dropped list is found again by the store's sweep
+    if (list_drop_i) begin
+      list_count_d = '0;
+    end
     if (refill_q == REFILL_FRESH) begin
       fresh_d = fresh_q + FREE_W'(1);
     end
@@ -102,7 +114,8 @@ module thr_reorder_free
     end
   end
 
-  assign free_d = free_q - FREE_W'(take) + FREE_W'(give_i);
+  assign free_d = free_q - FREE_W'(take) + FREE_W'(give_i) -
+      (list_drop_i ? list_count_q - FREE_W'(refill_q == REFILL_LIST) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,19 +137,24 @@ module thr_reorder_free
 
   always_ff @(posedge clk_i) begin
     if (refill_push) begin
-      stack_q[refill_slot] <= refill_block;
+      stack_q[StackIdxW'(refill_slot)] <= refill_block;
     end
     if (give_to_stack) begin
-      stack_q[refill_slot+StackW'(refill_push)] <= give_block_i;
+      stack_q[StackIdxW'(refill_slot+StackW'(refill_push))] <= give_block_i;
     end
   end
 
   assign free_count_o = free_q;
+  assign list_landing_o = refill_q == REFILL_LIST;
+  assign stack_o = stack_q;
+  assign stack_count_o = stack_count_q;
+  assign fresh_o = fresh_q;
 
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(free_count_consistent,
               32'(free_q) == 32'(list_count_q) + ROB_BLOCKS - 32'(fresh_q) + 32'(stack_count_q))
+  `THR_ASSERT(drop_in_read_cycle, list_drop_i |-> !write_phase_i)
   `THR_ASSERT(take_in_write_cycle, take_i |-> write_phase_i && take_ready_o)
   `THR_ASSERT(give_in_read_cycle, give_i |-> !write_phase_i)
   `THR_ASSERT(refill_lands_in_read_cycle, refill_q != REFILL_NONE |-> !write_phase_i)

@@ -6,10 +6,11 @@ module thr_reorder_store
 #(
     localparam int unsigned RowW = ROW_EVENTS * EVENT_W
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic enable_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
     output logic init_done_o,
+    input logic [BIN_W:0] rel_tick_i,
 
     // rows from staging
     input  logic             row_valid_i,
@@ -31,18 +32,29 @@ module thr_reorder_store
     output logic             out_err_o,
 
     // status
-    output logic [    FREE_W-1:0] free_count_o,
-    output logic                  data_cor_o,
-    output logic                  data_unc_o,
-    output logic [ROB_ROW_AW-1:0] data_err_addr_o,
-    output logic                  link_cor_o,
-    output logic                  link_unc_o,
-    output logic [   BLOCK_W-1:0] link_err_addr_o
+    output logic [                FREE_W-1:0] free_count_o,
+    output logic                              data_cor_o,
+    output logic                              data_unc_o,
+    output logic [            ROB_ROW_AW-1:0] data_err_addr_o,
+    output logic                              link_cor_o,
+    output logic                              link_unc_o,
+    output logic [               BLOCK_W-1:0] link_err_addr_o,
+    output logic [$clog2(BLOCK_EVENTS+1)-1:0] lost_o
 );
 
   localparam int unsigned RowIdxW = ROB_ROW_AW - BLOCK_W;
   localparam int unsigned RowsPerBlock = BLOCK_EVENTS / ROW_EVENTS;
   localparam int unsigned TailRowsW = $clog2(RowsPerBlock + 1);
+  localparam int unsigned TagW = BIN_W + 1;
+  localparam int unsigned StackDepth = 4;
+  localparam int unsigned StackW = $clog2(StackDepth + 1);
+  localparam int unsigned LostW = $clog2(BLOCK_EVENTS + 1);
+
+  typedef enum logic [1:0] {
+    SWEEP_IDLE,
+    SWEEP_DROP,
+    SWEEP_RUN
+  } sweep_state_e;
 
   logic write_phase_q;
   logic data_init_done;
@@ -79,6 +91,34 @@ module thr_reorder_store
   logic read_link;
   logic last_row;
   logic block_end;
+  logic cut;
+  logic drain_end;
+  logic drain_give;
+  logic [TagW-1:0] drain_tag_q;
+
+  // block owners, with the low bits of the tick each block was taken for
+  logic [ROB_BLOCKS-1:0] used_q;
+  logic [ROB_BLOCKS-1:0][TagW-1:0] tag_q;
+  logic [TagW-1:0] write_tag;
+
+  // sweep that returns lost blocks
+  sweep_state_e sweep_q;
+  logic [BLOCK_W-1:0] sweep_block_q;
+  logic orphan_q;
+  logic rebuild_q;
+  logic [TagW-1:0] bad_tag_q;
+  logic [BLOCK_W-1:0] lost_block_q;
+  logic [TailRowsW-1:0] lost_rows_q;
+  logic sweep_step;
+  logic orphan_give;
+  logic sweep_give;
+  logic on_stack;
+  logic list_landing;
+  logic list_bad;
+  logic list_drop;
+  logic [StackDepth-1:0][BLOCK_W-1:0] stack;
+  logic [StackW-1:0] stack_count;
+  logic [FREE_W-1:0] fresh;
 
   // RAM ports
   logic data_rd_req;
@@ -98,6 +138,7 @@ module thr_reorder_store
   logic [BLOCK_W-1:0] free_wr_addr;
   logic [BLOCK_W-1:0] free_wr_data;
   logic give;
+  logic [BLOCK_W-1:0] give_block;
 
   // phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,13 +159,18 @@ module thr_reorder_store
 
   assign row_pop_o = write_row;
 
-  // drain reads in read cycles
+  // drain reads in read cycles, none while the sweep runs
+  // A bad link ends the bin after the block that holds it, because the next block is unknown.
   always_comb begin
-    last_row  = cur_block_q == last_block_q && 32'(cur_index_q) + 1 == 32'(last_rows_q);
-    block_end = last_row || 32'(cur_index_q) == RowsPerBlock - 1;
-    read_row  = active_q && !write_phase_q && drain_credit_i;
-    read_link = read_row && cur_index_q == '0 && cur_block_q != last_block_q;
-    give      = read_row && block_end;
+    last_row   = cur_block_q == last_block_q && 32'(cur_index_q) + 1 == 32'(last_rows_q);
+    block_end  = last_row || 32'(cur_index_q) == RowsPerBlock - 1;
+    cut        = link_bad_q && block_end;
+    drain_end  = last_row || cut;
+    read_row   = active_q && !write_phase_q && drain_credit_i && sweep_q == SWEEP_IDLE;
+    read_link  = read_row && cur_index_q == '0 && cur_block_q != last_block_q;
+    drain_give = read_row && block_end;
+    give       = drain_give || sweep_give;
+    give_block = sweep_give ? sweep_block_q : cur_block_q;
   end
 
   // bin list updates
@@ -168,9 +214,10 @@ module thr_reorder_store
       read_last_q  <= 1'b0;
       empty_done_q <= 1'b0;
       link_bad_q   <= 1'b0;
+      drain_tag_q  <= '0;
     end else begin
       read_wait_q  <= read_row;
-      read_last_q  <= read_row && last_row;
+      read_last_q  <= read_row && drain_end;
       link_wait_q  <= read_link;
       empty_done_q <= drain_start_i && !nonempty_q[drain_bin_i];
       if (link_wait_q) begin
@@ -187,8 +234,9 @@ module thr_reorder_store
         last_rows_q  <= tail_rows_q[drain_bin_i];
         mark_last_q  <= drain_mark_last_i;
         link_bad_q   <= 1'b0;
+        drain_tag_q  <= rel_tick_i;
       end else if (read_row) begin
-        if (last_row) begin
+        if (drain_end) begin
           active_q <= 1'b0;
         end else if (block_end) begin
           cur_block_q <= next_block_q;
@@ -242,7 +290,12 @@ module thr_reorder_store
       .take_ready_o  (take_ready),
       .take_block_o  (take_block),
       .give_i        (give),
-      .give_block_i  (cur_block_q),
+      .give_block_i  (give_block),
+      .list_drop_i   (list_drop),
+      .list_landing_o(list_landing),
+      .stack_o       (stack),
+      .stack_count_o (stack_count),
+      .fresh_o       (fresh),
       .link_rd_req_o (free_rd_req),
       .link_rd_addr_o(free_rd_addr),
       .link_rd_data_i(link_rd_data),
@@ -292,6 +345,91 @@ module thr_reorder_store
 
   assign init_done_o = data_init_done && link_init_done;
 
+  // block owners
+  // A block's tag is the low seven bits of its tick, so the blocks of a bin can be told from those
+  // taken for the same bin 64 ticks later.
+  assign write_tag   = TagW'(rel_tick_i) + TagW'(BIN_W'(row_bin_i - rel_tick_i[BIN_W-1:0]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      if (write_row && need_block) begin
+        used_q[take_block] <= 1'b1;
+      end
+      if (give) begin
+        used_q[give_block] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_row && need_block) begin
+      tag_q[take_block] <= write_tag;
+    end
+  end
+
+  // sweep over every block, one per read cycle
+  // After a bad link in a drained list, the blocks still owned with that bin's tag are returned.
+  // After a bad link in the free list, the list is dropped and every block that is neither owned,
+  // stacked nor fresh is returned. The drain waits meanwhile, so only the sweep gives blocks back.
+  assign list_bad   = list_landing && link_unc_o;
+  assign list_drop  = list_bad || sweep_q == SWEEP_DROP && !write_phase_q;
+  assign sweep_step = sweep_q == SWEEP_RUN && !write_phase_q;
+
+  always_comb begin
+    on_stack = 1'b0;
+    for (int unsigned entry = 0; entry < StackDepth; entry++) begin
+      if (StackW'(entry) < stack_count && stack[entry] == sweep_block_q) on_stack = 1'b1;
+    end
+    orphan_give = sweep_step && orphan_q && used_q[sweep_block_q] &&
+        tag_q[sweep_block_q] == bad_tag_q;
+    sweep_give = orphan_give || sweep_step && rebuild_q && !used_q[sweep_block_q] &&
+        FREE_W'(sweep_block_q) < fresh && !on_stack;
+  end
+
+  // events of a returned orphan, all rows but in the list's tail block
+  assign lost_o = !orphan_give ? '0 :
+      sweep_block_q == lost_block_q ? LostW'(lost_rows_q) * LostW'(ROW_EVENTS) :
+      LostW'(BLOCK_EVENTS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= SWEEP_IDLE;
+      sweep_block_q <= '0;
+      orphan_q <= 1'b0;
+      rebuild_q <= 1'b0;
+      bad_tag_q <= '0;
+      lost_block_q <= '0;
+      lost_rows_q <= '0;
+    end else begin
+      if (sweep_step) begin
+        sweep_block_q <= sweep_block_q + 1'b1;
+        if (sweep_block_q == BLOCK_W'(ROB_BLOCKS - 1)) begin
+          sweep_q   <= SWEEP_IDLE;
+          orphan_q  <= 1'b0;
+          rebuild_q <= 1'b0;
+        end
+      end
+      if (sweep_q == SWEEP_DROP && !write_phase_q) begin
+        sweep_q <= SWEEP_RUN;
+      end
+      if (read_row && cut) begin
+        sweep_q <= SWEEP_RUN;
+        sweep_block_q <= '0;
+        orphan_q <= 1'b1;
+        bad_tag_q <= drain_tag_q;
+        lost_block_q <= last_block_q;
+        lost_rows_q <= last_rows_q;
+      end
+      if (list_bad) begin
+        sweep_q <= SWEEP_DROP;
+        sweep_block_q <= '0;
+        rebuild_q <= 1'b1;
+      end
+    end
+  end
+
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(single_port_data, !(data_rd_req && data_wr_req))
@@ -303,28 +441,14 @@ module thr_reorder_store
   `THR_COVER(drain_crosses_block, read_row && block_end && !last_row)
   `THR_COVER(row_write_waits_for_block, write_phase_q && row_valid_i && need_block && !take_ready)
 
-`ifndef SYNTHESIS
-  // Shadow of block ownership for the checks, simulation only: a block is taken only while not
-  // owned and given back only while owned.
-  logic [ROB_BLOCKS-1:0] owned_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owned_q <= '0;
-    end else begin
-      if (write_row && need_block) begin
-        owned_q[take_block] <= 1'b1;
-      end
-      if (give) begin
-        owned_q[cur_block_q] <= 1'b0;
-      end
-    end
-  end
-
-  `THR_ASSERT(block_taken_once, write_row && need_block |-> !owned_q[take_block])
-  `THR_ASSERT(block_given_once, give |-> owned_q[cur_block_q])
-  `THR_ASSERT(owned_plus_free, 32'($countones(owned_q)) + 32'(free_count_o) == ROB_BLOCKS)
-`endif
+  `THR_ASSERT(block_taken_once, write_row && need_block |-> !used_q[take_block])
+  `THR_ASSERT(block_given_once, drain_give |-> used_q[cur_block_q])
+  `THR_ASSERT(one_giver, !(drain_give && sweep_give))
+  `THR_ASSERT(owned_plus_free, sweep_q == SWEEP_IDLE |-> 32'($countones(used_q)
+                               ) + 32'(free_count_o) == ROB_BLOCKS)
+  `THR_COVER(drain_cut_on_link_error, read_row && cut && !last_row)
+  `THR_COVER(free_list_dropped, list_bad)
+  `THR_COVER(sweep_returns_block, sweep_give)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

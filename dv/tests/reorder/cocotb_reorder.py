@@ -118,6 +118,9 @@ class Tb:
         self.stats_window = None
         self.obey_rnr = True
         self.rob_low = 0
+        self.error_gates = set()
+        self.flag_all_beats = set()
+        self.loss_ticks = set()
         self.reset_model(0)
 
     # model state, cleared by every reset
@@ -147,6 +150,8 @@ class Tb:
         self.corrupt_xor = 0
         self.corrupted = 0
         self.frames_done = 0
+        self.frame_ticks = []
+        self.lost = 0
         self.adm_queue = deque()
         self.adm_current = None
         self.adm_prev = None
@@ -165,7 +170,7 @@ class Tb:
         self.window_in = 0
         self.window_out = 0
         self.window_cycles = 0
-        self.driven = dict(closed=0, cur_tick=start_tick & 0xFFFF, tick_seen=0, init_done=0)
+        self.driven = dict(closed=0, closed_error=0, cur_tick=start_tick & 0xFFFF, tick_seen=0, init_done=0)
         self.init_done_in = 0
 
     def pause_source(self):
@@ -191,8 +196,12 @@ class Tb:
         dut.ev_valid_i.value = 0
         dut.ev_i.value = 0
         dut.closed_i.value = 0
+        dut.closed_error_i.value = 0
+        dut.skip_flag_i.value = 0
         dut.inj_enable_i.value = 0
         dut.inj_mask_i.value = 0
+        dut.link_inj_enable_i.value = 0
+        dut.link_inj_mask_i.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk_i)
             assert not int(dut.m_axis_tvalid_o.value), "stream valid during reset"
@@ -368,6 +377,12 @@ class Tb:
         assert user & 0xFFFF == tick & 0xFFFF, f"beat of tick {user & 0xFFFF} where {tick & 0xFFFF} was due"
         assert tick in self.release_cycle and self.release_cycle[tick] < c, "beat of a tick not released"
         assert keep in (0xFFFF, 0x00FF, 0x0000), f"tkeep {keep:#x}"
+        if keep == 0x00FF:
+            assert data >> 64 == 0, "empty lane of a one-event beat is not zero"
+        if keep == 0:
+            assert data == 0, "empty beat with data"
+        if tick in self.flag_all_beats:
+            assert user >> 16 & 1, f"beat of tick {tick} without the error flag"
         if keep == 0:
             assert last and self.frame_beats == 0, "empty beat inside a tick"
         count = {0xFFFF: 2, 0x00FF: 1, 0x0000: 0}[keep]
@@ -390,10 +405,16 @@ class Tb:
             self.frame_err = True
         if last:
             missing = self.expected.pop(tick, set()) - set(self.frame_events)
+            if tick in self.loss_ticks and self.frame_err:
+                # rows behind a bad link are lost, and leave the occupancy when the sweep returns them
+                self.lost += len(missing)
+                self.occupancy -= len(missing)
+                missing = set()
             assert not missing, f"tick {tick}: {len(missing)} events not delivered"
             if self.frame_err:
                 self.err_frames.append(tick)
             assert int(dut.tick_error_o.value) == int(self.frame_err)
+            self.frame_ticks.append(tick)
             self.frame_events = []
             self.frame_beats = 0
             self.frame_err = False
@@ -465,6 +486,10 @@ class Tb:
         if closed != self.driven["closed"]:
             dut.closed_i.value = closed
             self.driven["closed"] = closed
+        closed_error = int(bool(closed) and (self.rel_seen - 1) in self.error_gates)
+        if closed_error != self.driven["closed_error"]:
+            dut.closed_error_i.value = closed_error
+            self.driven["closed_error"] = closed_error
 
         # new packets, paused by receiver-not-ready as the senders would be
         paused = self.obey_rnr and self.rob_low
@@ -845,3 +870,155 @@ async def throughput(dut):
     tb.check_idle()
     with open("reorder_throughput.txt", "w") as report:
         report.write(f"in {rate_in:.3f}\nout {rate_out:.3f}\ndrain {rate_drain:.3f}\n")
+
+
+@cocotb.test()
+async def closed_with_error(dut):
+    """A tick released on a closure with the error flag is flagged on every beat."""
+    tb = await start(dut, 22)
+    tb.packet_rate = 0.2
+    tb.ahead_range = (1, 6)
+    tb.tick_period = 60
+    await tb.run(300)
+    base = tb.local_tick
+    tb.error_gates = {base + 3, base + 4, base + 9}
+    tb.flag_all_beats = {gate + 1 for gate in tb.error_gates}
+    await tb.run(1_500)
+    await tb.drain()
+    tb.check_idle()
+    flagged = set(tb.err_frames)
+    assert flagged == tb.flag_all_beats, f"flagged ticks {sorted(flagged)}, expected {sorted(tb.flag_all_beats)}"
+
+
+@cocotb.test()
+async def skip_flags_open_bins(dut):
+    """An applied SKIP flags every bin not yet released, and no bin released before it."""
+    tb = await start(dut, 23)
+    tb.packet_rate = 0.2
+    tb.ahead_range = (1, 40)
+    tb.tick_period = 50
+    await tb.run(600)
+    required, allowed = set(), set()
+    for _ in range(3):
+        dut.skip_flag_i.value = 1
+        before = tb.last_released
+        await tb.step()
+        after = tb.last_released
+        dut.skip_flag_i.value = 0
+        required |= set(range(after + 1, before + 64))
+        allowed |= set(range(before + 1, after + 1)) | {before + 64}
+        await tb.run(tb.rng.randint(100, 2_000))
+    tb.tick_period = 10
+    await tb.run(2_000)
+    await tb.drain()
+    tb.check_idle()
+    flagged = set(tb.err_frames)
+    delivered = set(tb.frame_ticks)
+    assert required <= delivered, "flagged ticks were not all delivered"
+    assert required <= flagged, f"ticks not flagged: {sorted(required - flagged)[:8]}"
+    wrong = flagged - required - allowed
+    assert not wrong, f"ticks flagged without a SKIP: {sorted(wrong)[:8]}"
+
+
+async def fill_tick(tb, emit, tick, packets):
+    for _ in range(packets):
+        tb.make_packet(emit=emit, aheads=[tick - emit] * MAX_EVENTS)
+    while tb.adm_queue or tb.adm_current is not None or tb.ev_queue:
+        await tb.step()
+    await tb.run(20)
+
+
+@cocotb.test()
+async def link_ecc_in_bin(dut):
+    """A bad link in a bin's list ends the tick with the error flag and returns the lost blocks."""
+    tb = await start(dut, 24)
+    tb.tick_running = False
+    await tb.run(10)
+    now = tb.local_tick
+    # every link written while the bin of tick now + 2 grows has two flipped bits
+    dut.link_inj_mask_i.value = 0b101
+    dut.link_inj_enable_i.value = 1
+    await fill_tick(tb, now, now + 2, 4)
+    dut.link_inj_enable_i.value = 0
+    assert int(dut.rob_free_o.value) == ROB_BLOCKS - 4
+    tb.loss_ticks = {now + 2}
+    tb.tick_running = True
+    tb.tick_period = 40
+    await tb.run(400)
+    assert tb.err_frames == [now + 2], f"error flag on ticks {tb.err_frames}"
+    assert tb.lost == 4 * MAX_EVENTS - 16 - 4 * MAX_EVENTS % 4, f"{tb.lost} events lost"
+    assert tb.ecc_logged and all(ident >> 15 for ident, _ in tb.ecc_logged), f"records {tb.ecc_logged}"
+    await tb.run(2_200)
+    assert int(dut.rob_free_o.value) == ROB_BLOCKS, "blocks behind the bad link were not returned"
+    # the buffer keeps working afterwards
+    tb.loss_ticks = set()
+    errors = len(tb.err_frames)
+    tb.packet_rate = 0.3
+    tb.ahead_range = (1, 20)
+    await tb.run(3_000)
+    await tb.drain()
+    tb.check_idle()
+    assert len(tb.err_frames) == errors
+
+
+@cocotb.test()
+async def link_ecc_in_free_list(dut):
+    """A bad link in the free list drops the list, and the sweep finds its blocks again."""
+    tb = await start(dut, 25)
+    tb.tick_running = False
+    await tb.run(10)
+    now = tb.local_tick
+    await fill_tick(tb, now, now + 1, 24)
+    # the blocks of the drained bin go onto the free list with damaged links
+    dut.link_inj_mask_i.value = 0b11
+    dut.link_inj_enable_i.value = 1
+    tb.set_tick(now + 1)
+    while tb.next_frame is None or tb.next_frame <= now + 1:
+        await tb.step()
+    await tb.run(10)
+    dut.link_inj_enable_i.value = 0
+    assert not tb.err_frames
+    tb.tick_running = True
+    tb.tick_period = 40
+    tb.packet_rate = 0.4
+    tb.ahead_range = (1, 20)
+    await tb.run(3_000)
+    assert tb.ecc_logged, "the bad free-list link was not read"
+    await tb.drain()
+    await tb.run(2_200)
+    tb.check_idle()
+    assert not tb.err_frames, f"events flagged after a free-list error: {tb.err_frames}"
+
+
+@cocotb.test()
+async def drain_while_open(dut):
+    """Released ticks drain at two events per cycle while new events arrive and the oldest tick is open."""
+    tb = await start(dut, 26)
+    tb.tick_running = False
+    await tb.run(10)
+    first = tb.local_tick + 1
+    # 16 ticks of backlog
+    for tick in range(first, first + 16):
+        await fill_tick(tb, first - 1, tick, 12)
+    held = tb.make_packet(emit=first + 16, aheads=[1])
+    tb.adm_queue.remove(held)
+    tb.set_tick(first + 30)
+    tb.packet_rate = 0.45
+    tb.ahead_range = (2, 12)
+    while tb.next_frame is None or tb.next_frame <= first:
+        await tb.step()
+    start_in, start_out, cycles = tb.ev_in, tb.ev_out, 0
+    while tb.next_frame < first + 15:
+        await tb.step()
+        cycles += 1
+    rate_in = (tb.ev_in - start_in) / cycles
+    rate_out = (tb.ev_out - start_out) / cycles
+    dut._log.info("with tick %d open: in %.3f, out %.3f events per cycle over %d cycles",
+                  first + 17, rate_in, rate_out, cycles)
+    assert tb.rel_seen <= first + 17
+    tb.adm_queue.append(held)
+    await tb.drain()
+    tb.check_idle()
+    with open("reorder_open_tick.txt", "w") as report:
+        report.write(f"in {rate_in:.3f}\nout {rate_out:.3f}\n")
+    assert rate_out >= 1.9 and rate_in >= 1.9, f"in {rate_in:.3f}, out {rate_out:.3f}"

@@ -1,10 +1,11 @@
 `include "common/thr_ecc.svh"
 
-// wraps the unit so the test can force the data RAM's error injection mask
+// wraps the unit so the test can force the error injection masks of both RAMs
 module tb_reorder
   import thr_pkg::*;
 #(
-    localparam int unsigned DataCodeW = `THR_ECC_CODE_W(ROW_EVENTS * EVENT_W)
+    localparam int unsigned DataCodeW = `THR_ECC_CODE_W(ROW_EVENTS * EVENT_W),
+    localparam int unsigned LinkCodeW = `THR_ECC_CODE_W(BLOCK_W)
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -22,6 +23,8 @@ module tb_reorder
     output logic [           1:0] ev_ready_o,
     input  thr_event_t [     1:0] ev_i,
     input  thr_tick_opt_t         closed_i,
+    input  logic                  closed_error_i,
+    input  logic                  skip_flag_i,
     output logic [    TICK_W-1:0] rel_tick_o,
     output logic                  rob_low_o,
     output logic [    FREE_W-1:0] rob_free_o,
@@ -40,7 +43,9 @@ module tb_reorder
     output logic                  err_valid_o,
     output thr_err_rec_t          err_rec_o,
     input  logic                  inj_enable_i,
-    input  logic [ DataCodeW-1:0] inj_mask_i
+    input  logic [ DataCodeW-1:0] inj_mask_i,
+    input  logic                  link_inj_enable_i,
+    input  logic [ LinkCodeW-1:0] link_inj_mask_i
 );
 
   thr_reorder u_dut (
@@ -60,6 +65,8 @@ module tb_reorder
       .ev_ready_o     (ev_ready_o),
       .ev_i           (ev_i),
       .closed_i       (closed_i),
+      .closed_error_i (closed_error_i),
+      .skip_flag_i    (skip_flag_i),
       .rel_tick_o     (rel_tick_o),
       .rob_low_o      (rob_low_o),
       .rob_free_o     (rob_free_o),
@@ -84,6 +91,14 @@ module tb_reorder
       force u_dut.u_store.u_data_ram.inj_mask_i = inj_mask_i;
     end else begin
       release u_dut.u_store.u_data_ram.inj_mask_i;
+    end
+  end
+
+  always @(link_inj_enable_i or link_inj_mask_i) begin
+    if (link_inj_enable_i) begin
+      force u_dut.u_store.u_link_ram.inj_mask_i = link_inj_mask_i;
+    end else begin
+      release u_dut.u_store.u_link_ram.inj_mask_i;
     end
   end
 
