@@ -194,7 +194,13 @@ registered, and its record is read in the next cycle. A record that a tick-close
 cycle of the choice is left pending for a later choice. The tracker checks the tick again
 against the newest applied one, loads the rows into flops (the control drain waits for the same
 peer during the load), issues one requirement write per listed core in ascending core order,
-and sets the newest applied tick once the last write has left S4.
+and sets the newest applied tick once the last write has left S4. The context pipeline holds at
+most five requirement writes, one in each of the issue register and S1 to S4, which an assertion
+checks against the tracker's count of writes in flight.
+
+A row read with an uncorrectable error drops the record before any write is issued. The tick
+is not applied, so it is not acknowledged, and the peer sends the tick-close again after
+``tc_resend`` cycles. The error is logged as ``ERR_CTX_ECC`` with the peer as id.
 
 Closure is judged from the blocked bitmap. The OR over each peer's contexts is registered with
 the tick it was judged for, and ``closed_o`` is valid for tick t = ``rel_tick_i`` - 1 when
@@ -213,6 +219,37 @@ streamer is empty.
 When ``rel_tick_i`` changes, every guarded context is marked blocked in the same cycle and
 queued for a recheck, so a stale bit can only delay a release. Each context keeps one
 requirement, the newest one applied, which is at least the requirement of any older tick.
+
+Peer failure
+~~~~~~~~~~~~
+
+A 24-bit counter runs while the tick t being judged has been reached by the local tick and a
+waited peer has not closed it. It restarts whenever the judged tick changes, so a tick that
+waited behind an earlier one gets the whole timeout from that one's release. When it reaches
+``tick_timeout``, every waited peer that has not closed t is marked failed in the same cycle,
+and ``peer_fail_o`` pulses one cycle later. The peers waited for are those in ``peer_mask``
+without their failed bit.
+
+``closed_error_o`` is registered with ``closed_o`` and is high while a failed peer in
+``peer_mask`` has not closed t. A failed peer's bit is cleared when its newest applied tick is
+after the tick it failed on and no older than t - 1, when its mask bit is cleared, or by a
+restart. A comparison with its own close of t alone would race with the other peers, whose
+tick-closes release bin t + 1 first.
+
+Each failure leaves one ``ERR_PEER_TIMEOUT`` record (id the peer, tick t). The failed peers wait
+in a bitmap with the tick of each, and a scanner offers them one at a time. A record of the row
+RAM goes first, and the unit's error merge takes the tracker's record while the contexts report
+nothing. ``rx_peer_failed_o`` pulses with the admission answer of a packet admitted from a
+failed peer.
+
+Restart
+~~~~~~~
+
+The one-cycle pulse on ``restart_valid_i`` clears the peer's newest applied tick, pending record,
+acknowledgment due bit and failed bit, and a header of the peer registered in that cycle is not
+kept. If the tracker works on that peer, it stops without applying the tick, and
+``req_valid_o`` is low from the pulse on, so no requirement from before the restart follows the
+contexts' clearing into the pipeline. ``restart_done_o`` pulses one cycle after the start.
 
 Measured figures
 ----------------
@@ -270,12 +307,30 @@ the model as it appears. An RNR item must name a peer that was refused or sent w
 the previous one to that peer, and every refusal must be followed by one. The SACK and NAK contents must match a state the model's context has
 passed through.
 
+The receive-path testbench (``dv/tests/rxpath``) runs the unit with the reorder buffer against
+the same model. These cases check the tick tracker's failure paths:
+
+========================== ======================================================================
+Test                       Checks
+========================== ======================================================================
+peer_timeout_and_rejoin    One of two peers stops closing ticks: it fails between
+                           ``tick_timeout`` and ``tick_timeout`` + 20 cycles after the next tick
+                           began, one PEER_TIMEOUT record with the peer and the tick, releases go
+                           on, the flag is set from the first skipped tick to the rejoin, two
+                           packets from the failed peer are counted, one of them with late events
+restart_clears_tick_state  A restart of a failed peer clears its newest tick and its failure, and
+                           the next release waits for its tick-close
+tick_close_record_ecc      One flipped bit in a record is corrected with no record. Two flipped
+                           bits drop the record with one CTX_ECC record for the peer, the release
+                           waits, and the peer's resend is applied
+========================== ======================================================================
+
 Limitations
 -----------
 
 * An RNR cause seen while the peer is held is sent after the hold even when the reorder buffer
   has room again by then.
-* Resync, stream-skip, tick timeout and peer failure are not built. ``peer_fail_o`` stays low.
+* Resync and stream-skip are not built. Tick timeout and peer failure are built.
 * The SACK count is cleared when the SACK is built, not when it becomes due, so a burst of one
   stream sees a SACK about every ``ack_count`` + 5 packets (13 at ``ack_count`` = 8 in
   ``rx_sack_coalescing``).
@@ -284,5 +339,6 @@ Limitations
 * The NAK holdoff compares 16-bit cycle stamps. A context whose E has not moved for 65,536
   cycles can have a NAK held back by up to ``nak_holdoff`` cycles.
 * The context error test flips bits in the RAM model's array, so it depends on the hierarchy
-  of the RAM wrapper's macro tiling. The tick-close record RAM's errors are not tested.
+  of the RAM wrapper's macro tiling. The tick-close record RAM's errors are tested in the
+  receive-path testbench, by forcing the wrapper's injection mask.
 * A packet whose last flit never comes holds its channel until reset.

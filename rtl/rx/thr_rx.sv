@@ -51,6 +51,7 @@ module thr_rx
     input  logic                         rob_low_i,
     input  logic            [TICK_W-1:0] rel_tick_i,
     output thr_tick_opt_t                closed_o,
+    output logic                         closed_error_o,
 
     // status
     output logic           pkt_rcvd_o,
@@ -63,6 +64,7 @@ module thr_rx
     output logic           tclose_rcvd_o,
     output logic           rnr_rcvd_o,
     output logic           peer_fail_o,
+    output logic           rx_peer_failed_o,
     output logic           ecc_cor_o,
     output logic           ecc_unc_o,
     output logic           parser_err_valid_o,
@@ -251,11 +253,13 @@ module thr_rx
   );
 
   // tick tracker, receiving side
-  logic         tracker_init_done;
-  logic         tracker_ecc_cor;
-  logic         tracker_ecc_unc;
-  logic         tracker_err_valid;
-  thr_err_rec_t tracker_err_rec;
+  logic                             tracker_init_done;
+  logic                             tracker_ecc_cor;
+  logic                             tracker_ecc_unc;
+  logic                             tracker_err_valid;
+  logic                             tracker_err_ready;
+  thr_err_rec_t                     tracker_err_rec;
+  logic         [NUM_ENDPOINTS-1:0] peer_failed;
 
   thr_tick_tracker u_tracker (
       .clk_i          (clk_i),
@@ -279,17 +283,45 @@ module thr_rx
       .unstreamed_i   (unstreamed),
       .drain_o        (drain),
       .closed_o       (closed_o),
+      .closed_error_o (closed_error_o),
+      .peer_failed_o  (peer_failed),
+      .peer_fail_o    (peer_fail_o),
+      // restart ties until the resync handshake lands in this unit
+      .restart_valid_i(1'b0),
+      .restart_peer_i ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .restart_done_o (),
+      // verilator lint_on PINCONNECTEMPTY
       .tc_newest_o    (tc_newest_o),
       .tc_ack_due_o   (tc_ack_due_o),
       .tc_ack_clear_i (tc_ack_clear_i),
       .ecc_cor_o      (tracker_ecc_cor),
       .ecc_unc_o      (tracker_ecc_unc),
       .err_valid_o    (tracker_err_valid),
+      .err_ready_i    (tracker_err_ready),
       .err_rec_o      (tracker_err_rec)
   );
 
   assign init_done_o = ctx_init_done && tracker_init_done;
-  assign peer_fail_o = 1'b0;
+
+  // packets admitted from a failed peer, the answer comes the cycle after the request is taken
+  logic            adm_taken_q;
+  logic [EP_W-1:0] adm_peer_q;
+  logic            peer_failed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adm_taken_q <= 1'b0;
+      adm_peer_q <= '0;
+      peer_failed_q <= 1'b0;
+    end else begin
+      adm_taken_q <= adm_valid_o && adm_ready_i;
+      if (adm_valid_o && adm_ready_i) adm_peer_q <= adm_o.peer;
+      peer_failed_q <= adm_rsp_valid_i && adm_rsp_i == ADM_OK && peer_failed[adm_peer_q];
+    end
+  end
+
+  assign rx_peer_failed_o = peer_failed_q;
 
   // acknowledgments to the send contexts, the two sources take turns and a choice holds
   // until it is taken
@@ -325,39 +357,31 @@ module thr_rx
 
   // ecc events from both RAMs, a second one in the same cycle waits a cycle, and the reports
   // leave through registers
+  // tracker records wait while the contexts report
   logic         cor_held_q;
   logic         unc_held_q;
-  logic         err_held_q;
-  thr_err_rec_t err_held_rec_q;
-  logic         tracker_err_pending;
   logic         ecc_cor_q;
   logic         ecc_unc_q;
   logic         err_valid_q;
   thr_err_rec_t err_rec_q;
 
-  assign tracker_err_pending = tracker_err_valid || err_held_q;
+  assign tracker_err_ready = !ctx_err_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cor_held_q <= 1'b0;
-      unc_held_q <= 1'b0;
-      err_held_q <= 1'b0;
-      err_held_rec_q <= '0;
-      ecc_cor_q <= 1'b0;
-      ecc_unc_q <= 1'b0;
+      cor_held_q  <= 1'b0;
+      unc_held_q  <= 1'b0;
+      ecc_cor_q   <= 1'b0;
+      ecc_unc_q   <= 1'b0;
       err_valid_q <= 1'b0;
-      err_rec_q <= '0;
+      err_rec_q   <= '0;
     end else begin
-      cor_held_q <= 32'(ctx_ecc_cor) + 32'(tracker_ecc_cor) + 32'(cor_held_q) > 32'd1;
-      unc_held_q <= 32'(ctx_ecc_unc) + 32'(tracker_ecc_unc) + 32'(unc_held_q) > 32'd1;
-      err_held_q <= ctx_err_valid ? tracker_err_pending : err_held_q && tracker_err_valid;
-      if (!err_held_q || !ctx_err_valid) begin
-        err_held_rec_q <= tracker_err_rec;
-      end
+      cor_held_q  <= 32'(ctx_ecc_cor) + 32'(tracker_ecc_cor) + 32'(cor_held_q) > 32'd1;
+      unc_held_q  <= 32'(ctx_ecc_unc) + 32'(tracker_ecc_unc) + 32'(unc_held_q) > 32'd1;
       ecc_cor_q   <= ctx_ecc_cor || tracker_ecc_cor || cor_held_q;
       ecc_unc_q   <= ctx_ecc_unc || tracker_ecc_unc || unc_held_q;
-      err_valid_q <= ctx_err_valid || tracker_err_pending;
-      err_rec_q   <= ctx_err_valid ? ctx_err_rec : (err_held_q ? err_held_rec_q : tracker_err_rec);
+      err_valid_q <= ctx_err_valid || tracker_err_valid;
+      err_rec_q   <= ctx_err_valid ? ctx_err_rec : tracker_err_rec;
     end
   end
 
@@ -374,7 +398,7 @@ module thr_rx
   `THR_ASSERT(ev_lane_order, ev_valid_o[1] |-> ev_valid_o[0])
   `THR_ASSERT(no_close_with_events_out, ev_valid_o[0] |-> !closed_o.valid)
   `THR_ASSERT(no_close_at_acceptance, adm_rsp_valid_i && adm_rsp_i == ADM_OK |-> !closed_o.valid)
-  `THR_ASSERT(error_record_kept, !(ctx_err_valid && err_held_q && tracker_err_valid))
+  `THR_ASSERT(admission_answer_follows, adm_rsp_valid_i |-> adm_taken_q)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

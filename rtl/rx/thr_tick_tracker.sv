@@ -8,7 +8,8 @@ module thr_tick_tracker
     input  logic                  rst_ni,
     output logic                  init_done_o,
     // verilator lint_off UNUSEDSIGNAL
-    // the shared settings carry every unit's fields, of which only peer_mask is read here
+    // the shared settings carry every unit's fields, of which only the peer mask and the tick
+    // timeout are read here
     input  thr_cfg_t              cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic     [TICK_W-1:0] cur_tick_i,
@@ -34,6 +35,16 @@ module thr_tick_tracker
     input  logic                              unstreamed_i,
     output logic                              drain_o,
     output thr_tick_opt_t                     closed_o,
+    output logic                              closed_error_o,
+
+    // peer failure
+    output logic [NUM_ENDPOINTS-1:0] peer_failed_o,
+    output logic                     peer_fail_o,
+
+    // pair restart by resync
+    input  logic            restart_valid_i,
+    input  logic [EP_W-1:0] restart_peer_i,
+    output logic            restart_done_o,
 
     // tick-close acknowledgment state
     output thr_tick_opt_t [NUM_ENDPOINTS-1:0] tc_newest_o,
@@ -44,10 +55,12 @@ module thr_tick_tracker
     output logic         ecc_cor_o,
     output logic         ecc_unc_o,
     output logic         err_valid_o,
+    input  logic         err_ready_i,
     output thr_err_rec_t err_rec_o
 );
 
   localparam int unsigned InflightW = 3;
+  localparam int unsigned TimeoutW = 24;
   localparam int unsigned SlotW = $clog2(SLOT_SEQS);
 
   typedef enum logic [2:0] {
@@ -59,39 +72,46 @@ module thr_tick_tracker
   } track_state_e;
 
   // newest applied tick per peer
-  logic           [NUM_ENDPOINTS-1:0]                applied_valid_q;
-  logic           [NUM_ENDPOINTS-1:0][   TICK_W-1:0] applied_tick_q;
-  logic           [NUM_ENDPOINTS-1:0]                ack_due_q;
+  logic         [NUM_ENDPOINTS-1:0]                applied_valid_q;
+  logic         [NUM_ENDPOINTS-1:0][   TICK_W-1:0] applied_tick_q;
+  logic         [NUM_ENDPOINTS-1:0]                ack_due_q;
 
   // pending records, the sequences sit in the row RAM
-  logic           [NUM_ENDPOINTS-1:0]                pend_valid_q;
-  logic           [NUM_ENDPOINTS-1:0][   TICK_W-1:0] pend_tick_q;
-  logic           [NUM_ENDPOINTS-1:0][MAX_CORES-1:0] pend_mask_q;
-  logic                                              copy_keep_q;
-  logic           [         EP_W-1:0]                copy_peer_q;
+  logic         [NUM_ENDPOINTS-1:0]                pend_valid_q;
+  logic         [NUM_ENDPOINTS-1:0][   TICK_W-1:0] pend_tick_q;
+  logic         [NUM_ENDPOINTS-1:0][MAX_CORES-1:0] pend_mask_q;
+  logic                                            copy_keep_q;
+  logic         [         EP_W-1:0]                copy_peer_q;
 
-  track_state_e                                      state_q;
-  logic           [         EP_W-1:0]                work_peer_q;
-  logic           [       TICK_W-1:0]                work_tick_q;
-  logic           [    MAX_CORES-1:0]                work_mask_q;
-  logic           [       TC_ROW_W:0]                work_rows_q;
-  logic           [       TC_ROW_W:0]                read_count_q;
-  logic           [       TC_ROW_W:0]                load_count_q;
-  logic                                              read_back_q;
-  logic           [     TC_ROW_W-1:0]                read_row_q;
-  logic           [ MAX_TC_FLITS-1:0][   FLIT_W-1:0] work_seqs_q;
-  logic           [          SlotW:0]                slot_q;
-  logic           [    InflightW-1:0]                inflight_q;
-  logic                                              select_stale_q;
+  track_state_e                                    state_q;
+  logic         [         EP_W-1:0]                work_peer_q;
+  logic         [       TICK_W-1:0]                work_tick_q;
+  logic         [    MAX_CORES-1:0]                work_mask_q;
+  logic         [       TC_ROW_W:0]                work_rows_q;
+  logic         [       TC_ROW_W:0]                read_count_q;
+  logic         [       TC_ROW_W:0]                load_count_q;
+  logic                                            read_back_q;
+  logic         [     TC_ROW_W-1:0]                read_row_q;
+  logic         [ MAX_TC_FLITS-1:0][   FLIT_W-1:0] work_seqs_q;
+  logic         [          SlotW:0]                slot_q;
+  logic         [    InflightW-1:0]                inflight_q;
+  logic                                            select_stale_q;
+
+  // restart of one peer
+  logic         [NUM_ENDPOINTS-1:0]                restart_mask;
+  logic                                            restart_work;
+
+  assign restart_mask = restart_valid_i ? NUM_ENDPOINTS'(1) << restart_peer_i : '0;
+  assign restart_work = restart_valid_i && restart_peer_i == work_peer_q;
 
   // incoming records, registered
   // The drain's buffer read and the keep decision do not fit one cycle together. The lock
   // covers the select cycle as well, so a row registered here never lands in a record being
   // loaded.
-  logic                                              hdr_valid_q;
-  thr_rx_tc_hdr_t                                    hdr_q;
-  logic                                              row_valid_q;
-  thr_rx_tc_row_t                                    row_q;
+  logic           hdr_valid_q;
+  thr_rx_tc_hdr_t hdr_q;
+  logic           row_valid_q;
+  thr_rx_tc_row_t row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,7 +132,7 @@ module thr_tick_tracker
   logic            hdr_keep;
 
   assign hdr_peer = hdr_q.peer;
-  assign hdr_keep = (!applied_valid_q[hdr_peer] || tick_before(
+  assign hdr_keep = !restart_mask[hdr_peer] && (!applied_valid_q[hdr_peer] || tick_before(
       applied_tick_q[hdr_peer], hdr_q.tick
   )) && (!pend_valid_q[hdr_peer] || tick_before(
       pend_tick_q[hdr_peer], hdr_q.tick
@@ -193,7 +213,7 @@ module thr_tick_tracker
       copy_peer_q <= '0;
       ack_due_q <= '0;
     end else begin
-      ack_due_q <= ack_due_q & ~tc_ack_clear_i;
+      ack_due_q <= ack_due_q & ~tc_ack_clear_i & ~restart_mask;
       if (pick) begin
         pend_valid_q[pick_peer] <= 1'b0;
       end
@@ -207,8 +227,12 @@ module thr_tick_tracker
           pend_mask_q[hdr_peer]  <= hdr_q.mask;
         end
       end
-      if (row_valid_q && copy_keep_q && row_q.last) begin
+      if (row_valid_q && copy_keep_q && row_q.last && !restart_mask[copy_peer_q]) begin
         pend_valid_q[copy_peer_q] <= 1'b1;
+      end
+      if (restart_valid_i) begin
+        pend_valid_q[restart_peer_i] <= 1'b0;
+        if (copy_peer_q == restart_peer_i) copy_keep_q <= 1'b0;
       end
     end
   end
@@ -225,7 +249,9 @@ module thr_tick_tracker
   end
 
   assign low_bit = MAX_CORES'(1) << low_core;
-  assign req_valid_o = state_q == TRACK_WALK && work_mask_q != '0;
+  // A restart of the peer stops its writes from the start pulse on, so no requirement from before
+  // the restart lands behind the contexts' clearing.
+  assign req_valid_o = state_q == TRACK_WALK && work_mask_q != '0 && !restart_work;
   assign req_ctx_o = {work_peer_q, low_core};
   assign req_seq_o = work_seqs_q[slot_q[SlotW-1:3]][slot_q[2:0]*SEQ_W+:SEQ_W];
   assign tc_lock_valid_o = state_q inside {TRACK_SELECT, TRACK_LOAD};
@@ -258,7 +284,8 @@ module thr_tick_tracker
         TRACK_IDLE: begin
           if (pick) begin
             work_peer_q <= pick_peer;
-            select_stale_q <= hdr_valid_q && hdr_keep && hdr_peer == pick_peer;
+            select_stale_q <= hdr_valid_q && hdr_keep && hdr_peer == pick_peer ||
+                restart_mask[pick_peer];
             state_q <= TRACK_SELECT;
           end
         end
@@ -282,7 +309,11 @@ module thr_tick_tracker
           if (ram_rd_req) begin
             read_count_q <= read_count_q + 1'b1;
           end
-          if (read_back_q && load_count_q + 1'b1 == work_rows_q) begin
+          // a record with an uncorrectable row is dropped before any write, and the peer sends
+          // the tick-close again because its tick is not acknowledged
+          if (read_back_q && ram_unc) begin
+            state_q <= TRACK_IDLE;
+          end else if (read_back_q && load_count_q + 1'b1 == work_rows_q) begin
             state_q <= TRACK_WALK;
           end
         end
@@ -302,6 +333,12 @@ module thr_tick_tracker
           end
         end
       endcase
+      if (restart_valid_i) begin
+        applied_valid_q[restart_peer_i] <= 1'b0;
+        if (state_q != TRACK_IDLE && restart_work) begin
+          state_q <= TRACK_IDLE;
+        end
+      end
     end
   end
 
@@ -314,11 +351,19 @@ module thr_tick_tracker
   end
 
   // closure of the tick before the one being released
-  logic          [NUM_ENDPOINTS-1:0] peer_closed;
-  logic                              all_closed;
-  logic                              reached;
-  logic                              drain_q;
-  thr_tick_opt_t                     closed_q;
+  logic          [NUM_ENDPOINTS-1:0]             fail_log_q;
+  logic          [NUM_ENDPOINTS-1:0][TICK_W-1:0] fail_tick_q;
+  logic          [NUM_ENDPOINTS-1:0]             peer_closed;
+  logic          [NUM_ENDPOINTS-1:0]             waited;
+  logic          [NUM_ENDPOINTS-1:0]             failed_q;
+  logic          [NUM_ENDPOINTS-1:0]             fail_now;
+  logic          [NUM_ENDPOINTS-1:0]             rejoin;
+  logic          [       TICK_W-1:0]             lag_tick;
+  logic                                          all_closed;
+  logic                                          reached;
+  logic                                          drain_q;
+  thr_tick_opt_t                                 closed_q;
+  logic                                          closed_error_q;
 
   always_comb begin
     for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
@@ -327,7 +372,20 @@ module thr_tick_tracker
     end
   end
 
-  assign all_closed = &(peer_closed | ~cfg_i.peer_mask);
+  // A failed peer rejoins once it has applied a tick-close newer than the tick it failed on and at
+  // most one tick behind the tick judged. Waiting for its own close of the judged tick would
+  // race with the other peers, whose closes release the bin first.
+  assign lag_tick = blocked_tick_i - 1'b1;
+
+  always_comb begin
+    for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+      rejoin[peer] = failed_q[peer] && applied_valid_q[peer] && tick_before(
+          fail_tick_q[peer], applied_tick_q[peer]) && !tick_before(applied_tick_q[peer], lag_tick);
+    end
+  end
+
+  assign waited = cfg_i.peer_mask & ~failed_q;
+  assign all_closed = &(peer_closed | ~waited);
   assign reached = tick_before(blocked_tick_i, cur_tick_i);
 
   // The reorder buffer may release only after the events of every accepted packet have been
@@ -336,15 +394,18 @@ module thr_tick_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       closed_q <= '0;
-      drain_q  <= 1'b0;
+      closed_error_q <= 1'b0;
+      drain_q <= 1'b0;
     end else begin
       closed_q.valid <= all_closed && !unstreamed_i;
-      closed_q.tick  <= blocked_tick_i;
-      drain_q        <= all_closed && unstreamed_i && reached;
+      closed_q.tick <= blocked_tick_i;
+      closed_error_q <= |(failed_q & cfg_i.peer_mask & ~peer_closed);
+      drain_q <= all_closed && unstreamed_i && reached;
     end
   end
 
   assign closed_o = closed_q;
+  assign closed_error_o = closed_error_q;
   assign drain_o = drain_q;
   assign tc_ack_due_o = ack_due_q;
 
@@ -355,17 +416,131 @@ module thr_tick_tracker
     end
   end
 
-  // uncorrectable row words are logged against their peer
+  // tick timeout
+  // The count restarts for each tick judged, so a tick that waited behind an earlier one gets the
+  // whole timeout from the release of that one.
+  logic [TimeoutW-1:0] wait_count_q;
+  logic [  TICK_W-1:0] wait_tick_q;
+  logic                waiting;
+  logic                expired;
+  logic                fail_pulse_q;
+
+  assign waiting  = reached && !all_closed && wait_tick_q == blocked_tick_i;
+  assign expired  = waiting && wait_count_q == cfg_i.tick_timeout;
+  assign fail_now = expired ? waited & ~peer_closed : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q <= '0;
+      wait_tick_q <= '0;
+      failed_q <= '0;
+      fail_pulse_q <= 1'b0;
+    end else begin
+      wait_tick_q <= blocked_tick_i;
+      if (!waiting) begin
+        wait_count_q <= '0;
+      end else if (!expired) begin
+        wait_count_q <= wait_count_q + 1'b1;
+      end
+      // a cleared mask bit or a restart clears the flag as well
+      failed_q <= (failed_q & ~rejoin | fail_now) & cfg_i.peer_mask & ~restart_mask;
+      fail_pulse_q <= fail_now != '0;
+    end
+  end
+
+  assign peer_failed_o = failed_q;
+  assign peer_fail_o   = fail_pulse_q;
+
+  // restart clearing takes the start cycle only
+  logic restart_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_done_q <= 1'b0;
+    end else begin
+      restart_done_q <= restart_valid_i;
+    end
+  end
+
+  assign restart_done_o = restart_done_q;
+
+  // failure records, one per peer, wait for the log
+  logic            log_valid;
+  logic [EP_W-1:0] log_peer;
+  logic            log_take;
+
+  thr_rx_scan #(
+      .ENTRIES(NUM_ENDPOINTS),
+      .GROUP  (8)
+  ) u_fail_scan (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pending_i   (fail_log_q),
+      .cand_valid_o(log_valid),
+      .cand_o      (log_peer),
+      .take_i      (log_take)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_log_q <= '0;
+    end else begin
+      fail_log_q <= (fail_log_q & ~(log_take ? NUM_ENDPOINTS'(1) << log_peer : '0)) | fail_now;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_tick_q <= '0;
+    end else begin
+      for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+        if (fail_now[peer]) fail_tick_q[peer] <= blocked_tick_i;
+      end
+    end
+  end
+
+  // uncorrectable row words are logged against their peer, ahead of failure records
+  logic         ecc_pend_q;
+  thr_err_rec_t ecc_rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_pend_q <= 1'b0;
+      ecc_rec_q  <= '0;
+    end else begin
+      if (ecc_pend_q && err_ready_i) begin
+        ecc_pend_q <= 1'b0;
+      end
+      if (ram_unc && (!ecc_pend_q || err_ready_i)) begin
+        ecc_pend_q <= 1'b1;
+        ecc_rec_q.cause <= ERR_CTX_ECC;
+        ecc_rec_q.id <= LOG_ID_W'(ram_err_addr[TC_ADDR_W-1:TC_ROW_W]);
+        ecc_rec_q.tick <= cur_tick_i;
+      end
+    end
+  end
+
+  assign log_take = log_valid && !ecc_pend_q && err_ready_i;
   assign ecc_cor_o = ram_cor;
   assign ecc_unc_o = ram_unc;
-  assign err_valid_o = ram_unc;
-  assign err_rec_o.cause = ERR_CTX_ECC;
-  assign err_rec_o.id = LOG_ID_W'(ram_err_addr[TC_ADDR_W-1:TC_ROW_W]);
-  assign err_rec_o.tick = cur_tick_i;
+  assign err_valid_o = ecc_pend_q || log_valid;
+
+  always_comb begin
+    err_rec_o = ecc_rec_q;
+    if (!ecc_pend_q) begin
+      err_rec_o.cause = ERR_PEER_TIMEOUT;
+      err_rec_o.id = LOG_ID_W'(log_peer);
+      err_rec_o.tick = fail_tick_q[log_peer];
+    end
+  end
 
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(closed_only_when_all_closed, closed_o.valid |-> $past(all_closed))
+  `THR_ASSERT(error_only_with_failure, closed_error_o |-> $past(failed_q != '0))
+  `THR_ASSERT(fail_only_waited, (fail_now & ~waited) == '0)
+  `THR_ASSERT(no_write_after_restart,
+              req_valid_o |-> !(restart_valid_i && restart_peer_i == work_peer_q))
   `THR_ASSERT(closed_only_when_streamed, closed_o.valid |-> $past(!unstreamed_i))
   // five operations fit in the context pipeline, issue through write back
   `THR_ASSERT(inflight_bound, inflight_q <= InflightW'(5))
@@ -380,6 +555,10 @@ module thr_tick_tracker
   `THR_COVER(replaced_pending, hdr_valid_q && hdr_keep && pend_valid_q[hdr_peer])
   `THR_COVER(stale_record_ignored, hdr_valid_q && !hdr_keep)
   `THR_COVER(replaced_while_picked, state_q == TRACK_SELECT && select_stale_q)
+  `THR_COVER(peer_failed, fail_now != '0)
+  `THR_COVER(peer_rejoined, rejoin != '0)
+  `THR_COVER(restart_while_working, restart_work && state_q != TRACK_IDLE)
+  `THR_COVER(record_dropped_on_error, state_q == TRACK_LOAD && read_back_q && ram_unc)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -366,3 +366,154 @@ async def reset_in_traffic(dut):
     await run_ticks(env, 4, 12, 300)
     await env.finish()
     env.result()
+
+
+ERR_CTX_ECC = 19
+ERR_PEER_TIMEOUT = 20
+
+
+def close_only(env, eps):
+    """The tick pulse, with tick-closes from the listed peers only."""
+    ended = env.next_tick(close=False)
+    for ep in eps:
+        env.send_close(env.peers[ep], ended)
+    return ended
+
+
+def newest_of(env, ep):
+    opt = (int(env.dut.tc_newest_o.value) >> (17 * ep)) & ((1 << 17) - 1)
+    return opt & 0xFFFF if opt >> 16 else None
+
+
+@cocotb.test()
+async def peer_timeout_and_rejoin(dut):
+    peers = {1: [0, 1], 9: [0, 3]}
+    timeout = 1500
+    env = await bring_up(dut, 111, peers=peers, tick_timeout=timeout)
+    env.allow_failure = True
+    await run_ticks(env, 2, 6, 300)
+
+    # peer 9 stops closing ticks
+    env.ignore_peers = {9}
+    silent = start = None
+    for _ in range(7):
+        for _ in range(4):
+            env.send(env.produce(1, env.rng.choice(peers[1]), spread=3), network=False)
+        await env.wait(300)
+        ended = close_only(env, [1])
+        if silent is None:
+            silent, start = ended, env.cycle()
+    if len(env.peer_fails) != 1:
+        env.fail(f"{len(env.peer_fails)} failure pulses, expected 1")
+    elif not timeout <= env.peer_fails[0] - start <= timeout + 20:
+        env.fail(f"peer failed {env.peer_fails[0] - start} cycles after tick {silent + 1} began, "
+                 f"timeout {timeout}")
+    timeouts = [record for record in env.rx_records if record[1] == ERR_PEER_TIMEOUT]
+    if [(ident, tick) for _, _, ident, tick in timeouts] != [(9, silent % 65536)]:
+        env.fail(f"timeout records {timeouts}, expected peer 9 tick {silent}")
+    await env.wait_until(lambda: env.rel_tick == (env.tick + 1) % 65536, 1000,
+                         "releases without the failed peer")
+
+    # the failed peer's packets are taken, for an open tick and for released ones
+    env.send(env.produce(9, 0, count=3, spread=2), network=False)
+    env.send(env.produce_at(9, 3, [env.tick - 3, env.tick - 2], emit=env.tick - 4), network=False)
+    await env.settle(100)
+    if env.failed_accepts != 2:
+        env.fail(f"{env.failed_accepts} packets counted from the failed peer, expected 2")
+
+    # peer 9 catches up with a tick-close and is waited for again
+    await env.wait(200)
+    rejoin = close_only(env, [1, 9])
+    env.ignore_peers = set()
+    await run_ticks(env, 4, 6, 300)
+    await env.finish()
+    env._drain_sink()
+    flagged = {env._unwrap(tick) for tick in env.flagged_ticks}
+    if silent + 1 not in flagged:
+        env.fail(f"tick {silent + 1} released without the error flag, flagged {sorted(flagged)}")
+    stray = [tick for tick in flagged if not silent < tick <= rejoin + 1]
+    if stray:
+        env.fail(f"ticks {stray} flagged outside the failure from {silent + 1} to {rejoin + 1}")
+    if len(env.peer_fails) != 1:
+        env.fail("the peer failed again after it rejoined")
+    env.result()
+
+
+@cocotb.test()
+async def restart_clears_tick_state(dut):
+    peers = {1: [0], 9: [0]}
+    env = await bring_up(dut, 121, peers=peers, tick_timeout=1200)
+    env.allow_failure = True
+    await run_ticks(env, 2, 4, 300)
+    env.ignore_peers = {9}
+    for _ in range(6):
+        env.send(env.produce(1, 0, spread=2), network=False)
+        await env.wait(300)
+        close_only(env, [1])
+    if len(env.peer_fails) != 1:
+        env.fail(f"{len(env.peer_fails)} failure pulses before the restart, expected 1")
+
+    # a restart of peer 9 clears its newest tick and its failure
+    dut.restart_peer_i.value = 9
+    dut.restart_valid_i.value = 1
+    await env.wait(1)
+    dut.restart_valid_i.value = 0
+    await env.wait(10)
+    if newest_of(env, 9) is not None:
+        env.fail(f"newest tick-close of peer 9 is {newest_of(env, 9)} after the restart")
+    held = env.rel_tick
+    env.send(env.produce(1, 0, spread=2), network=False)
+    await env.wait(300)
+    ended = close_only(env, [1])
+    await env.wait(600)
+    if env.rel_tick != held:
+        env.fail(f"release tick moved from {held} to {env.rel_tick} before the restarted peer closed a tick")
+    env.ignore_peers = set()
+    env.send_close(env.peers[9], ended)
+    await env.wait_until(lambda: env.rel_tick != held, 2000, "release after the restarted peer's tick-close")
+    await run_ticks(env, 3, 4, 300)
+    await env.finish()
+    if len(env.peer_fails) != 1:
+        env.fail("the restarted peer failed again")
+    env.result()
+
+
+@cocotb.test()
+async def tick_close_record_ecc(dut):
+    peers = {1: [0, 1], 9: [0]}
+    env = await bring_up(dut, 131, peers=peers, tc_resend=500)
+    env.allow_failure = True
+    await run_ticks(env, 2, 6, 300)
+
+    # one bit flipped in the rows of peer 1's tick-close: corrected
+    for _ in range(4):
+        env.send(env.produce(1, env.rng.choice(peers[1]), spread=2), network=False)
+    await env.wait(300)
+    dut.tc_inj_mask_i.value = 0b1
+    dut.tc_inj_enable_i.value = 1
+    env.next_tick()
+    await env.wait(150)
+    dut.tc_inj_enable_i.value = 0
+    if env.rx_records:
+        env.fail(f"records after a single-bit error: {env.rx_records}")
+
+    # two bits flipped: the record is dropped and applied when the peer sends it again
+    for _ in range(4):
+        env.send(env.produce(1, env.rng.choice(peers[1]), spread=2), network=False)
+    await env.wait(300)
+    dut.tc_inj_mask_i.value = 0b11
+    dut.tc_inj_enable_i.value = 1
+    ended = env.next_tick()
+    await env.wait(150)
+    dut.tc_inj_enable_i.value = 0
+    if newest_of(env, 1) == ended % 65536:
+        env.fail("a tick-close with an uncorrectable row was applied")
+    if env.rel_tick != (ended + 1) % 65536:
+        env.fail(f"release tick {env.rel_tick} before the damaged tick-close was sent again")
+    records = [(cause, ident) for _, cause, ident, _ in env.rx_records]
+    if records != [(ERR_CTX_ECC, 1)]:
+        env.fail(f"records {records}, expected one CTX_ECC for peer 1")
+    await env.wait_until(lambda: newest_of(env, 1) == ended % 65536, 1500, "tick-close sent again and applied")
+    await run_ticks(env, 2, 6, 300)
+    await env.finish()
+    env.result()

@@ -85,6 +85,13 @@ class RxPathEnv:
         self.retx_after = 600
         self.check_release = True
         self.errors = []
+        # peer failure cases record instead of failing
+        self.allow_failure = False
+        self.ignore_peers = set()
+        self.peer_fails = []
+        self.rx_records = []
+        self.flagged_ticks = set()
+        self.failed_accepts = 0
         self.sink = AxiStreamSink(DeliveryBus(dut, "m_axis"), dut.clk_i, dut.rst_ni,
                                   reset_active_level=False)
         self.sink.log.setLevel(logging.WARNING)
@@ -175,6 +182,10 @@ class RxPathEnv:
         dut.ack_ready_i.value = 0
         dut.ctrl_ready_i.value = 0
         dut.tc_ack_clear_i.value = 0
+        dut.restart_valid_i.value = 0
+        dut.restart_peer_i.value = 0
+        dut.tc_inj_enable_i.value = 0
+        dut.tc_inj_mask_i.value = 0
 
     async def start(self):
         import cocotb
@@ -544,12 +555,21 @@ class RxPathEnv:
             model.data_outcome(None, self.ready_mark, int(dut.rel_tick_o.value),
                                int(dut.rob_free_o.value), self.settings["rob_reserve"])
         if int(dut.rx_err_valid_o.value):
-            self.fail("receive contexts logged an error")
+            record = (int(dut.rx_err_cause_o.value), int(dut.rx_err_id_o.value), int(dut.rx_err_tick_o.value))
+            self.rx_records.append((cycle, *record))
+            if not self.allow_failure:
+                self.fail(f"receive contexts logged an error {record}")
         if int(dut.peer_fail_o.value):
-            self.fail("a peer was marked failed")
-        if int(dut.tick_error_o.value):
+            self.peer_fails.append(cycle)
+            if not self.allow_failure:
+                self.fail("a peer was marked failed")
+        if int(dut.rx_peer_failed_o.value):
+            self.failed_accepts += 1
+            if not self.allow_failure:
+                self.fail("a packet counted as from a failed peer")
+        if int(dut.tick_error_o.value) and not self.allow_failure:
             self.fail("a tick was delivered with the error flag")
-        if int(dut.ecc_o.value):
+        if int(dut.ecc_o.value) and not self.allow_failure:
             self.fail("memory error reported")
         if int(dut.late_event_o.value):
             self.late += 1
@@ -589,6 +609,8 @@ class RxPathEnv:
         if tick > self.tick:
             self.fail(f"tick {tick16} delivered while the local tick is {self.tick % TICK_MOD}")
         for ep, peer in self.peers.items():
+            if ep in self.ignore_peers:
+                continue
             given = self.tc_given_u.get(ep)
             if given is None or given < tick - 1:
                 self.fail(f"tick {tick16} delivered before peer {ep} closed tick {(tick - 1) % TICK_MOD}")
@@ -608,7 +630,9 @@ class RxPathEnv:
                 user = frame.tuser[16 * beat]
                 beats.append((keep, data, user))
                 if user >> 16:
-                    self.fail(f"tick {user & 0xFFFF} delivered with the error flag")
+                    self.flagged_ticks.add(user & 0xFFFF)
+                    if not self.allow_failure:
+                        self.fail(f"tick {user & 0xFFFF} delivered with the error flag")
             if beats:
                 self.model.deliver(beats[0][2] & 0xFFFF, [(k, d, u & 0xFFFF) for k, d, u in beats])
 

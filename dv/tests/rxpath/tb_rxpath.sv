@@ -1,8 +1,11 @@
 `include "thr_assert.svh"
+`include "common/thr_ecc.svh"
 
 module tb_rxpath
   import thr_pkg::*;
-(
+#(
+  localparam int unsigned TcCodeW = `THR_ECC_CODE_W(FLIT_W)
+) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
 
@@ -94,6 +97,17 @@ module tb_rxpath
   output logic [4:0]                    parser_err_cause_o,
   output logic [LOG_ID_W-1:0]           parser_err_id_o,
   output logic                          rx_err_valid_o,
+  output logic [4:0]                    rx_err_cause_o,
+  output logic [LOG_ID_W-1:0]           rx_err_id_o,
+  output logic [TICK_W-1:0]             rx_err_tick_o,
+  output logic                          rx_peer_failed_o,
+  output logic                          closed_error_o,
+
+  // pair restart and tick-close record errors, forced into the tracker
+  input  logic                          restart_valid_i,
+  input  logic [EP_W-1:0]               restart_peer_i,
+  input  logic                          tc_inj_enable_i,
+  input  logic [TcCodeW-1:0]            tc_inj_mask_i,
   output logic [1:0]                    delivered_o,
   output logic                          late_event_o,
   output logic                          tick_released_o,
@@ -201,6 +215,7 @@ module tb_rxpath
     .rob_low_i         (rob_low_o),
     .rel_tick_i        (rel_tick_o),
     .closed_o          (closed),
+    .closed_error_o    (closed_error_o),
     .pkt_rcvd_o        (pkt_rcvd),
     .flit_rcvd_o       (flit_rcvd),
     .rx_drop_valid_o   (rx_drop_valid_o),
@@ -211,6 +226,7 @@ module tb_rxpath
     .tclose_rcvd_o     (tclose_rcvd_o),
     .rnr_rcvd_o        (rnr_rcvd_o),
     .peer_fail_o       (peer_fail_o),
+    .rx_peer_failed_o  (rx_peer_failed_o),
     .ecc_cor_o         (rx_ecc_cor),
     .ecc_unc_o         (rx_ecc_unc),
     .parser_err_valid_o(parser_err_valid_o),
@@ -242,6 +258,8 @@ module tb_rxpath
     .ev_ready_o     (rx_ev_ready),
     .ev_i           (rx_ev),
     .closed_i       (closed),
+    .closed_error_i (closed_error_o),
+    .skip_flag_i    (1'b0),
     .rel_tick_o     (rel_tick_o),
     .rob_low_o      (rob_low_o),
     .rob_free_o     (rob_free_o),
@@ -277,6 +295,9 @@ module tb_rxpath
   assign rx_drop_cause_o    = rx_drop_cause;
   assign parser_err_cause_o = parser_err_rec.cause;
   assign parser_err_id_o    = parser_err_rec.id;
+  assign rx_err_cause_o     = rx_err_rec.cause;
+  assign rx_err_id_o        = rx_err_rec.id;
+  assign rx_err_tick_o      = rx_err_rec.tick;
   assign ecc_o              = rx_ecc_cor || rx_ecc_unc || rob_ecc_cor || rob_ecc_unc;
 
   // events taken while walking
@@ -355,7 +376,7 @@ module tb_rxpath
 
   assign activity_o = ack_valid_o || ctrl_valid_o || tc_acked_valid_o || rx_drop_valid_o
                     || rx_accepted_o || late_event_o || tick_released_o || tick_error_o
-                    || parser_err_valid_o || rx_err_valid_o || peer_fail_o
+                    || parser_err_valid_o || rx_err_valid_o || peer_fail_o || rx_peer_failed_o
                     || (m_axis_tvalid_o && first_beat_q)
                     || sack_rcvd_o || nak_rcvd_o || tclose_rcvd_o || rnr_rcvd_o || ecc_o
                     || closed.valid || (tc_newest_o != tc_newest_q) || (tc_ack_due_o != tc_ack_due_q)
@@ -370,5 +391,18 @@ module tb_rxpath
   `THR_ASSERT(no_beat_while_down, link_down_o |-> !rob_tvalid)
   `THR_ASSERT_HANDSHAKE(delivery, rob_tvalid, rob_tready,
                         {m_axis_tdata_o, m_axis_tkeep_o, m_axis_tlast_o, m_axis_tuser_o})
+
+  always @(restart_valid_i or restart_peer_i) begin
+    force u_rx.u_tracker.restart_valid_i = restart_valid_i;
+    force u_rx.u_tracker.restart_peer_i = restart_peer_i;
+  end
+
+  always @(tc_inj_enable_i or tc_inj_mask_i) begin
+    if (tc_inj_enable_i) begin
+      force u_rx.u_tracker.u_rows.inj_mask_i = tc_inj_mask_i;
+    end else begin
+      release u_rx.u_tracker.u_rows.inj_mask_i;
+    end
+  end
 
 endmodule
