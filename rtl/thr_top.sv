@@ -194,6 +194,7 @@ module thr_top
   logic             rob_low;
   logic [TICK_W-1:0] rel_tick;
   thr_tick_opt_t    closed;
+  logic             closed_error;
   logic [FREE_W-1:0] rob_free;
 
   // receive status
@@ -207,6 +208,7 @@ module thr_top
   logic           tclose_rcvd;
   logic           rnr_rcvd;
   logic           peer_fail;
+  logic           rx_peer_failed;
   logic           rx_ecc_cor;
   logic           rx_ecc_unc;
   logic           parser_err_valid;
@@ -449,6 +451,7 @@ module thr_top
     .rob_low_i         (rob_low),
     .rel_tick_i        (rel_tick),
     .closed_o          (closed),
+    .closed_error_o    (closed_error),
     .pkt_rcvd_o        (pkt_rcvd),
     .flit_rcvd_o       (flit_rcvd),
     .rx_drop_valid_o   (rx_drop_valid),
@@ -459,6 +462,7 @@ module thr_top
     .tclose_rcvd_o     (tclose_rcvd),
     .rnr_rcvd_o        (rnr_rcvd),
     .peer_fail_o       (peer_fail),
+    .rx_peer_failed_o  (rx_peer_failed),
     .ecc_cor_o         (rx_ecc_cor),
     .ecc_unc_o         (rx_ecc_unc),
     .parser_err_valid_o(parser_err_valid),
@@ -485,6 +489,8 @@ module thr_top
     .ev_ready_o     (rx_ev_ready),
     .ev_i           (rx_ev),
     .closed_i       (closed),
+    .closed_error_i (closed_error),
+    .skip_flag_i    (1'b0),
     .rel_tick_o     (rel_tick),
     .rob_low_o      (rob_low),
     .rob_free_o     (rob_free),
@@ -601,6 +607,7 @@ module thr_top
     stat_inc[STAT_RNR_SENT]       = STAT_INC_W'(rnr_sent);
     stat_inc[STAT_RNR_RCVD]       = STAT_INC_W'(rnr_rcvd);
     stat_inc[STAT_STREAM_FAILS]   = STAT_INC_W'(send_stream_fail);
+    stat_inc[STAT_RX_PEER_FAILED] = STAT_INC_W'(rx_peer_failed);
   end
 
   // registers, error log and statistics
