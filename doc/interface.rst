@@ -374,6 +374,35 @@ A NAKed packet leaves again within 32 cycles of the NAK's arrival, and a
 lost final packet within 64 cycles after its timeout expires; these are
 the specification's recovery targets.
 
+An RNR from endpoint p pauses every stream to p for the number of cycles
+it states, counted from the cycle after the RNR reaches the send side. An
+RNR whose pause would end earlier than the one in force is ignored, so
+the later end wins. While p is paused no packet to p is chosen for
+transmission: new data for p is held, and an expiry or a NAK of a stream
+to p sends nothing. A packet already handed to the scheduler, and a
+retransmission chosen before the RNR, still goes out. Packets to other
+endpoints are not delayed.
+
+When the pause ends, the packets of every stream to p that are held, or
+that were sent and are still unacknowledged, are sent again at once,
+stream after stream from core 0 up and in sequence order within each
+stream. They leave as new data, are not counted as retransmissions, and
+change neither the retry count nor the timeout. A packet that is parked
+by the window stays parked.
+
+Refusals at the receiver are not losses. An expiry of a stream to p while
+p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,
+sends nothing, leaves the retry count and the timeout unchanged, restarts
+the timer at ``BASE_TIMEOUT`` and counts in STAT[43] instead of STAT[26].
+
+Packets that are closed and have not yet been sent, queued or parked by
+the window, are bounded to 540 flits, header flits included, in total
+over all endpoints, which is one round trip of link time. Packets of an
+endpoint that is paused or whose pair is down do not count. While the
+bound is reached no new packet is opened, so further events wait at the
+event ports. Packets already open still close, so the backlog can exceed
+the bound by their flits. Nothing is dropped.
+
 Scheduling
 ~~~~~~~~~~
 
@@ -403,17 +432,40 @@ Type         Unknown type, data on VC1, control on VC0
 Field        Reserved bits set, core not below the number of cores, or an
              event's delivery tick not 1 to 63 after the emit tick
 Destination  dst differs from ``LOCAL_EP``
-Source       src not an endpoint of the system; data or TCLOSE from an endpoint
-             not in ``PEER_MASK``; SACK, NAK, RNR or TC_ACK from an endpoint not
-             in ``SUB_MASK``
+Source       src not an endpoint of the system; data, TCLOSE or SKIP from an
+             endpoint not in ``PEER_MASK``; SACK, NAK, RNR, TC_ACK or SKIP_ACK
+             from an endpoint not in ``SUB_MASK``; RS_REQ, RS_ACK or RS_CONF
+             from an endpoint in neither mask
 ============ ==================================================================
-
-A control packet other than RS_REQ, RS_ACK and RS_CONF whose epoch
-differs from the pair epoch is dropped and counted as an epoch error, so
-that a stale acknowledgment from before a reset can never free a slot.
 
 Credits are returned as the flits leave the receive buffer, also for a
 dropped packet.
+
+Each peer has a pair epoch and an up flag, which the resync handshake
+sets. Until the resync handshake is built the pair epoch is ``EPOCH`` and
+every pair is up.
+
+Control packets that pass the checks are taken in arrival order. When a
+control packet other than RS_REQ, RS_ACK and RS_CONF is taken, its epoch
+is compared with the pair epoch of its source. If they differ it is
+dropped whole and counted as an epoch error (not logged), and its
+``tc_ack`` fields are ignored. The comparison is made when the packet is
+taken, not when it arrived, so an acknowledgment that waited in the
+receive buffer across a restart of the pair frees nothing. RS_REQ, RS_ACK
+and RS_CONF are passed to the resync handshake whatever their epoch, and
+their ``tc_ack`` fields are ignored. The other control packets act as
+follows.
+
+========= =====================================================================
+Type      Action
+========= =====================================================================
+SACK, NAK Acknowledgment of the local stream (core, src)
+RNR       Pause of new data and retransmissions to src, counted
+TCLOSE    Tick-close record of src, see Ticks
+TC_ACK    Only its ``tc_ack`` fields
+SKIP      Stream-skip for receive context (src, core), see below, counted
+SKIP_ACK  Ends the stream-skip of the local stream (core, src)
+========= =====================================================================
 
 Receive contexts
 ~~~~~~~~~~~~~~~~
@@ -423,17 +475,17 @@ received) and a bitmap R (bit i: sequence E+1+i received). For a data
 packet with sequence s let d = s - E modulo 2^16. Before any state
 changes the packet is classed, in this order:
 
-1. Wrong epoch: its epoch differs from the pair epoch. Dropped, counted.
+1. Wrong epoch: its epoch differs from the pair epoch, the pair is not
+   up, or the context is lost (see Memory errors below). Dropped, counted.
 2. Outside the window: d is 32 or more and s is not behind E. Dropped,
    counted.
 3. Duplicate: 1 <= d <= 31 with R bit d-1 set, or E - s modulo 2^16 in 1
    to 32,768. Dropped, counted, and a SACK is sent at once, which covers
    an acknowledgment lost after delivery.
-4. No room: the reorder buffer refuses it. Dropped unacknowledged,
-   counted, and an RNR is raised for the sender.
+4. No room: the reorder buffer refuses it, for space or because an event
+   lies beyond its window. Dropped unacknowledged, counted, and an RNR is
+   raised for the sender.
 5. Accepted: its events enter the reorder buffer and E and R are updated.
-
-Until the resync handshake is built the pair epoch is ``EPOCH``.
 
 A context sends a SACK (cumulative E and bitmap R) after ``ACK_COUNT``
 accepted packets or ``ACK_AGE`` cycles after its oldest unacknowledged
@@ -442,6 +494,60 @@ acknowledgment of the context of that peer that accepted a packet last.
 When a packet arrives beyond a gap, a NAK for the gap (first missing
 sequence E and the missing bitmap) is sent once, and the same E is not
 NAKed again within ``NAK_HOLDOFF`` cycles.
+
+An RNR carries ``RNR_PAUSE`` as its pause. A peer is sent at most one RNR
+per ``RNR_PAUSE`` cycles. A cause seen within that time is kept and
+answered by an RNR when the time ends, so every refused packet is
+followed by an RNR to its sender, however long the pause.
+
+Stream-skip at the receiver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A SKIP (core, next sequence S) from src is for receive context (src,
+core). Let d = S - E modulo 2^16. When d is 1 to 32,767 the SKIP is
+applied:
+
+* the context is logged as STREAM_SKIP (id = context),
+* the error flag is set on every tick not yet released,
+* E becomes S, and the bitmap, the refused head and any pending NAK are
+  cleared.
+
+Otherwise the context is not changed. Every SKIP that passes the checks
+and the epoch check is counted and answered by a SKIP_ACK that echoes its
+core and S, applied or not. A requirement of a tick-close at or before
+the new E is met, so the skipped packets hold back no tick.
+
+Restart of a pair
+~~~~~~~~~~~~~~~~~
+
+When the resync handshake restarts the pair with peer p, every receive
+context (p, c) is set to E = 0 with an empty bitmap, no requirement, no
+refused head and no pending SACK or NAK, and the tick-close state of p
+(newest applied tick, requirements, pending record) is cleared. The next
+tick therefore neither waits for a sequence of the old epoch nor is
+released early. The contexts are reset one per cycle.
+
+Memory errors in the receive contexts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A context word read with a single-bit error is corrected and counted. A
+word read with a double-bit error is counted, logged as CTX_ECC with the
+context as id, and replaced by a lost context: E = 0, an empty bitmap, no
+requirement, no refused head, no pending SACK or NAK. The error flag is
+set on every tick not yet released. A lost context
+
+* drops every data packet of its stream unacknowledged, counted as an
+  epoch error,
+* sends no SACK or NAK,
+* holds back every tick once a tick-close has set its requirement again,
+* applies the next SKIP of its stream whatever its sequence, which ends
+  the lost state.
+
+The sender's retransmissions therefore reach the retry limit, the stream
+fails, and its SKIP sets E to the sender's next sequence. No packet is
+delivered twice, because that sequence follows every packet sent before
+the failure, and every tick that could miss an event carries the error
+flag. A restart of the pair also ends the lost state.
 
 Reorder buffer and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -533,41 +639,150 @@ Resync and stream failure
 These rules are part of the specification; the README lists what of them
 is built.
 
-Each peer pair has a 4-bit epoch that both directions use. After reset an
-instance sends RS_REQ to every endpoint in ``PEER_MASK`` or ``SUB_MASK``,
-carrying ``RESET_ID`` and ``EPOCH``, which software sets afresh before
-enabling the block after each reset. Until the pair's handshake ends it
-neither sends nor accepts data for that pair. The handshake is RS_REQ,
-RS_ACK carrying the new epoch, and RS_CONF, each re-sent every
-``TC_RESEND`` cycles until answered.
+Each peer pair has a 4-bit pair epoch that both directions use. Every
+header sent to the peer carries it, except RS_REQ, RS_ACK and RS_CONF,
+whose epoch field belongs to the handshake. A pair is up only after a
+resync handshake since reset. While it is down, no data is sent to the
+peer and data from the peer is dropped. Other control packets are still
+sent and are checked against the pair epoch. ``PAIR_UP_LO`` and
+``PAIR_UP_HI`` show which pairs are up.
 
-* A receiver that kept its state for the pair answers an RS_REQ whose
-  reset id differs from that of the pair's last handshake by picking its
-  pair epoch plus one, freeing its in-flight packets to that endpoint
-  (logged as RESYNC_LOSS), restarting both directions at sequence 0 and
-  sending RS_ACK with the new epoch and the echoed reset id.
-* An RS_REQ with the reset id of the last handshake is a repeat. It is
-  answered again with the same epoch and causes no second restart.
-* When both sides lost state, the endpoint with the higher id picks the
-  epoch, from its ``EPOCH`` register.
+A handshake is a request (RS_REQ), an answer (RS_ACK) and a confirmation
+(RS_CONF). All three carry the reset id of the request, an epoch and the
+sender's kept bit, which is set when the sender's pair has been up since
+the sender's last reset. They carry no tick-close acknowledgment
+(``tc_ack_valid`` and ``tc_ack_tick`` are zero). Software writes ``RESET_ID`` and ``EPOCH``
+afresh after each reset, before it sets ``CTRL.ENABLE``, and writes a
+``RESET_ID`` not used before with the peer before it writes the peer's
+number to ``RESYNC``.
 
-A stream fails after its eighth expiry without progress, or on an
-uncorrectable error in its retransmit data or context. A failed stream
-drops and counts every later event for it, frees its slots and sends SKIP
-(core, next sequence), re-sent until SKIP_ACK arrives. New data on the
-stream waits until the SKIP is acknowledged. A receiver applies a SKIP
-only when it moves the context's expected sequence forward: it logs the
-skipped range as STREAM_SKIP, sets the error flag on every unreleased
-bin, moves its expected sequence and clears the bitmap. The context then
-counts as having received every packet before its new expected sequence,
-so a requirement at or below it no longer holds back a release. A SKIP that does
-not move it forward is only acknowledged. The stream stays failed until
-software writes its number to ``STREAM_CLEAR``, which sends another SKIP,
-or a resync restarts the pair.
+An instance opens a request to peer p:
 
-An RNR from a peer pauses new data and retransmissions to it for the
-stated number of cycles, and expiries while paused do not count as
-retries.
+* when ``CTRL.ENABLE`` is first set after reset, for every p in
+  ``PEER_MASK`` or ``SUB_MASK``;
+* when p is added to either mask later and the pair has not been up since
+  reset;
+* when software writes p to ``RESYNC``.
+
+RS_REQ carries ``RESET_ID``, the kept bit, and ``EPOCH`` when the pair has
+not been up since reset or else the pair epoch. Messages to or from an
+endpoint in neither mask are ignored.
+
+A pair that has been up since its last restart (or since reset) is
+restarted before it takes part in a new handshake, that is, on a
+``RESYNC`` write and when a request with a new reset id arrives. A restart
+takes the pair down, frees every retransmit slot of the streams to p
+(RESYNC_LOSS, id p, is logged when an unacknowledged packet was freed),
+sets those streams and the receive contexts of p to sequence 0, clears the
+tick-close state of p, and increments the pair epoch by one modulo 16.
+Each restart counts in ``STAT[41]``. A pair that has not been up since
+its last restart is not restarted again.
+
+Every RS_REQ is answered with RS_ACK, also while the receiver's own
+request is open, except a late copy as below. The receiver keeps, per
+peer, the reset ids of the last two requests it answered.
+
+* A request with the reset id of the last one is a repeat. It is answered
+  again with the pair epoch and changes nothing, so a late or repeated
+  copy never causes a second restart.
+* A request with the reset id of the one before is a late copy from before
+  the peer's last reset. It is ignored.
+* A request with another reset id is new. The pair is taken down and,
+  where the rule above says so, restarted. The answer carries the
+  receiver's pair epoch if the receiver's kept bit is set (after the
+  restart, so the pair epoch plus one when the pair was up), else the
+  request's epoch if the request's kept bit is set, else the ``EPOCH`` of
+  the endpoint with the higher id, which is the receiver's own if its
+  ``LOCAL_EP`` is higher and the request's epoch otherwise. The receiver
+  takes that epoch as the pair epoch, sends RS_ACK once the restart has
+  ended, and then waits for the RS_CONF of that reset id and epoch.
+
+An RS_ACK with the instance's ``RESET_ID`` closes its open request. The
+instance takes the answer's epoch as the pair epoch and sends RS_CONF. An
+RS_ACK with ``RESET_ID`` and the pair epoch that arrives after the request
+has closed is answered with another RS_CONF. An RS_CONF with the reset id
+and epoch of the awaited confirmation ends the wait. Every other resync
+message is ignored.
+
+An answer with the kept bit clear means that the peer lost its state too
+and has a request of its own open. After such an answer the pair also
+waits until the instance has answered a request from the peer since its
+own request opened, so that the peer's reset id is known before data flows
+and a late copy of that request is taken as a repeat. When both sides were
+reset, each answers the other's request and both take the ``EPOCH`` of the
+endpoint with the higher id.
+
+The pair is up when no request of its own is open, no RS_CONF is awaited,
+no restart is running, the wait for the peer's request (above) is over and
+the RS_CONF it owes has been handed to the transmit side. The requester is
+therefore up from about the time its RS_CONF leaves, and the other side
+from its arrival. Data that overtakes RS_CONF is dropped and sent again
+after its timeout.
+
+An open request sends RS_REQ, and an awaited confirmation RS_ACK, at once
+and then again at the boundaries of a free-running period of ``TC_RESEND``
+cycles, from the second boundary after the first copy on. The first repeat
+thus follows the first copy by ``TC_RESEND`` to twice ``TC_RESEND``
+cycles, and later ones follow every ``TC_RESEND`` cycles. RS_CONF is not
+sent on a timer, because each repeated RS_ACK is answered by another
+RS_CONF. A ``TC_RESEND`` of zero turns the repeats off.
+
+Reset ids are 8 bits and the receiver remembers two per peer. A copy of a
+request from two or more resets of the peer back, or one sent to the
+receiver before the receiver's own last reset, is therefore taken as new
+and would restart a pair that is up. The handshake relies on no resync
+packet staying in the network for longer than a reset and the
+configuration after it take, and on software not reusing a reset id with
+the same peer within 256 handshakes.
+
+A stream fails at its eighth expiry without progress, that is, at an
+expiry that finds the retry count at 7. Expiries that do not count (see
+Retransmission) are not expiries here. A stream also fails on an
+uncorrectable error in its retransmit data or context. At the failure
+every slot of the stream is freed (a packet queued for transmission is
+discarded and sends nothing), its oldest unacknowledged sequence becomes
+its next sequence N, the failure is logged as RETRY_LIMIT, RETX_ECC or
+CTX_ECC with the stream as id, STREAM_FAIL is raised and STAT[37] counts
+it. SKIP (core, N) is sent and sent again every ``TC_RESEND`` cycles
+until a SKIP_ACK with the same core and sequence arrives. Each SKIP
+counts in STAT[39]. Every event of a packet of a failed stream that
+closes later is dropped and counted in STAT[38]; such a packet takes no
+sequence. A receiver applies a SKIP
+only when it moves the context's expected sequence forward, as given in
+Stream-skip at the receiver. The context then counts as having received
+every packet before its new expected sequence, so a requirement at or
+below it no longer holds back a release. A SKIP that does not move it forward is only
+acknowledged. The stream stays failed until
+software writes its number to ``STREAM_CLEAR``, or a resync restarts the
+pair. A write of a stream that is not failed has no effect. A cleared
+stream sends another SKIP (core, N) in the same way. Its new packets
+take sequences from N on but wait, parked, until that SKIP is
+acknowledged, and then leave in sequence order.
+
+Memory errors on the send side have these outcomes:
+
+* A single-bit error is corrected and counted.
+* An uncorrectable error in a retransmit descriptor ends the read with no
+  flits sent. One in a payload row is sent as read, so the receiver's CRC
+  check drops the packet. Both are logged as RETX_ECC and fail the
+  stream of the slot.
+* An uncorrectable error in a send context fails the stream with
+  CTX_ECC. Its slots are freed whatever their sequence, and the SKIP
+  carries the next sequence as read from the damaged word.
+* An uncorrectable error in the timer wheel is counted. The streams of
+  the damaged list are found again by a sweep of every context, which
+  puts each stream with unacknowledged packets or a SKIP to send back on
+  the wheel, so no stream is left without a timer.
+
+When a resync restarts a pair, the send side frees every slot of a
+stream to the peer, sets the peer's streams to sequence 0 with no
+failure, retry or SKIP state, and logs one RESYNC_LOSS with the peer as
+id when any unacknowledged packet was freed. Until the pair is up again
+no data or retransmission is sent to the peer, as during a pause, and
+when it comes up the held packets are sent as at the end of a pause.
+
+An RNR from a peer pauses new data and retransmissions to it (see
+Retransmission).
 
 Peer failure
 ~~~~~~~~~~~~
@@ -670,6 +885,8 @@ Offset     Name             Type Fields (reset value)
 0x04c      RELEASE_TICK     RO   15:0 next tick to be delivered
 0x050      CREDITS          RO   6:0 VC0 transmit credits, 14:8 VC1 transmit credits
 0x054      FREE             RO   8:0 free retransmit slots, 25:16 free reorder blocks
+0x058      PAIR_UP_LO       RO   31:0 pair with endpoint p is up, endpoints 31 to 0
+0x05c      PAIR_UP_HI       RO   31:0 pair with endpoint p is up, endpoints 63 to 32
 0x060      INT_STATUS       W1C  see below (0)
 0x064      INT_ENABLE       RW   see below (0)
 0x068      CORE_FLAGS       W1C  cores-1:0 a core had an event dropped (0)
@@ -681,8 +898,9 @@ Offset     Name             Type Fields (reset value)
 0x084      TBL_DATA_LO      RW   31:0 endpoints 31 to 0 (0)
 0x088      TBL_DATA_HI      RW   31:0 endpoints 63 to 32 (0)
 0x08c      TBL_CMD          WO   0 write entry TBL_ADDR from TBL_DATA, 1 read it into TBL_DATA
-0x090      STREAM_CLEAR     WO   stream number of a failed stream to clear
+0x090      STREAM_CLEAR     WO   stream number {core, endpoint} of a failed stream to clear
 0x094      ECC_INJECT       RW   3:0 MEM, 4 TWO_BITS, 8 ARMED (0), see below
+0x098      RESYNC           WO   5:0 peer to restart and resynchronize
 0x100+16c  POLICE_CFG[c]    RW   0 ENABLE (0), 15:8 PEAK_DEPTH (1), 27:16 BURST (16)
 0x104+16c  POLICE_PEAK[c]   RW   15:0 PEAK_RATE (65,535)
 0x108+16c  POLICE_SUST[c]   RW   15:0 SUSTAINED_RATE (65,535)
@@ -692,8 +910,45 @@ Offset     Name             Type Fields (reset value)
 ========== ================ ==== ============================================================
 
 Writing TBL_CMD with both bits set is refused with PSLVERR. The table
-index is {core, neuron bits 13:7}. The endpoint masks and table words use
-only the bits of existing endpoints; the rest read as zero.
+index is {core, neuron bits 13:7}. The endpoint masks, table words and
+pair bits use only the bits of existing endpoints; the rest read as zero.
+
+A write to ``STREAM_CLEAR`` or ``RESYNC`` is passed on as one request in
+the cycle after the access phase, and back-to-back writes give one
+request each. ``STREAM_CLEAR`` uses bits 10:0 at full size and 7:0 at
+layout size, and ignores the rest. A write to ``RESYNC`` with a peer that
+is not an existing endpoint (32 or above at layout size) is refused with
+PSLVERR.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+A write to ``ECC_INJECT`` arms a request that flips one data bit
+(``TWO_BITS`` = 0) or two data bits (``TWO_BITS`` = 1) of the next word
+written to the memory ``MEM``. ``ARMED`` reads as 1 until that write has
+happened and clears by itself. A write while ``ARMED`` is 1 is ignored, and
+a write with ``MEM`` above 9 is refused with PSLVERR. Bit 8 of the written
+value is ignored. A request stays armed until the memory is written or the
+block is reset.
+
+=== ========= ==================================================
+MEM Memory    Contents
+=== ========= ==================================================
+0   MCAST     Multicast table (both copies)
+1   RETX_DATA Retransmit buffer rows
+2   RETX_DESC Packet descriptors
+3   SEND_CTX  Send stream contexts
+4   WHEEL_HD  Timer wheel slot heads
+5   WHEEL_NX  Timer wheel stream links
+6   RX_CTX    Receive contexts
+7   TICK_REQ  Tick-close requirement rows
+8   ROB_DATA  Reorder buffer event rows
+9   ROB_LINK  Reorder buffer block links
+=== ========= ==================================================
+
+A single flip is corrected on every read of the word and counted in
+``STAT[24]``. A double flip is detected on every read and has the outcome
+given for that memory in its unit's chapter.
 
 Interrupt status bits:
 
@@ -784,8 +1039,9 @@ high and no credit is returned. Registers return to their reset values.
 
 A reset in mid-traffic loses the block's state. The router discards the
 block's partly sent packet and both sides set their credits afresh when
-``link_down_o`` falls. Until the resync handshake is built, the peers of a
-reset block must be reset or reconfigured with it.
+``link_down_o`` falls. The peers of a reset block need not be reset with
+it: each restarts its pair with the block when the block's RS_REQ with a
+new reset id arrives (Resync and stream failure).
 
 Concurrent requests
 -------------------

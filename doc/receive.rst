@@ -50,15 +50,24 @@ All status outputs of the unit leave through registers.
 Control channel
 ---------------
 
-The control drain reads one committed flit per cycle. SACK and NAK go to an output register
-towards ``ack_o``. The ``tc_ack`` fields of every control header, and the received-packet
-pulses, leave through registers one cycle after the header is read. A tick-close header and
-its payload rows are passed to the tick tracker, which registers them before it decides whether
-to keep the record. Resync and stream-skip packets are checked
-and counted, and apart from their ``tc_ack`` fields they are not acted on. The drain waits
-only in two cases: the acknowledgment register is still full, or the tracker is selecting or
+The control drain reads one committed flit per cycle. The header's epoch is compared with
+``pair_i`` of its source as the header is read. A stale header other than RS_REQ, RS_ACK and
+RS_CONF is dropped there with its payload rows, and its epoch error waits in a one-entry
+register for the shared drop report. SACK, NAK and SKIP_ACK go to an output register towards
+``ack_o`` (SKIP_ACK as ``ACK_SKIP``). A SKIP goes to a one-entry register towards the context
+pipeline. RNR leaves on ``rnr_valid_o`` and resync messages on ``rs_rx_valid_o``, both
+registered pulses without backpressure. The ``tc_ack`` fields of every control header that is
+not stale and not a resync message, and the received-packet pulses, leave through registers one
+cycle after the header is read. A tick-close header and its payload rows are passed to the tick
+tracker, which registers them before it decides whether to keep the record. The drain waits
+only while the register that a header needs is still full, or while the tracker is selecting or
 loading the record of the same peer that the tick-close would overwrite (at most six cycles for
 a record of four rows).
+
+SACK, NAK and SKIP_ACK keep the epoch of their header in the acknowledgment register, and
+piggybacked acknowledgments keep theirs in their queue. Where the two sources meet before
+``ack_o``, an entry whose epoch no longer matches ``pair_i`` of its peer is dropped, unless it
+is already offered, so an acknowledgment that waits there across a restart frees nothing.
 
 Data front end
 --------------
@@ -88,22 +97,28 @@ sack_count       4     Packets accepted since the last SACK was built
 nak_valid        1     A NAK was made due for this context
 nak_seq          16    The E it was made due for
 nak_time         16    Cycle count when it was made due
+lost             1     The word was rebuilt after an uncorrectable error
+lost_wait        1     A requirement was written since the word was rebuilt
 ================ ===== ===========================================================
 
-Four kinds of operation share the pipeline, one issued per cycle: data decisions,
-requirement writes from the tick tracker, control builds and rechecks. Data goes first, but
-when another kind waits it takes every other issue slot. The other three take turns. The
-granted operation is registered before the RAM read, so the read address of every macro is
-driven by a flop.
+Six kinds of operation share the pipeline, one issued per cycle: data decisions,
+requirement writes from the tick tracker, control builds, rechecks, stream-skips and
+restarts. A restart takes every issue slot until its last context is issued. Otherwise data
+goes first, but when another kind waits it takes every other issue slot. In those slots a
+stream-skip goes first, and the other three take turns. A
+stream-skip takes the place of a build, because both push one item into the control queue, so
+it is issued only with room in the queue and no build in flight. The granted operation is
+registered before the RAM read, so the read address of every macro is driven by a flop.
 
 ======= ======================================================================================
 Stage   Work
 ======= ======================================================================================
 Issue   Arbitration, the granted operation is registered
 S0      RAM read at the registered context
-S1      Read data returns and picks up the write of the previous cycle that the read missed
-S2      Classification (epoch, window, duplicate, candidate) with the word being written in
-        this cycle forwarded
+S1      Read data returns and picks up the write of the previous cycle that the read missed,
+        the pair state of the peer is compared with the packet's epoch
+S2      Classification (epoch, window, duplicate, candidate, stream-skip applied) with the
+        word being written in this cycle forwarded
 S3      Admission request on ``adm_*`` for a candidate, and both outcomes computed
 S4      Admission answer, write back, bitmaps and reports
 ======= ======================================================================================
@@ -116,8 +131,23 @@ the link rate for the shortest data packet. An operation in S0 that cannot move 
 again. An operation in S1 that cannot move keeps its word in a register, which takes the S4
 writes to its context like the S2 register. S2 classifies the word three ways (as held, as
 written by an admitted packet and as written by a refused one), and the admission answer picks
-one, because it arrives late in the cycle. An uncorrectable read is logged as ``ERR_CTX_ECC`` with the context as id, and the word
-is used as read.
+one, because it arrives late in the cycle.
+
+Only a read that the operation uses is counted as corrected or uncorrectable, because an
+operation that waits in S0 reads its word again every cycle. A read with an uncorrectable error
+is replaced in S1 by the lost word (all fields zero, ``lost`` set), logged as ``ERR_CTX_ECC``
+with the context as id, and ``skip_flag_o`` pulses. A data packet of a lost context is
+classed as an epoch error, a build clears the due bits without an item, a requirement write
+sets ``lost_wait``, and a lost context is blocked exactly when ``lost_wait`` is set.
+
+A stream-skip is applied in S3 when the context is lost or its sequence lies 1 to 32,767 after
+E. It writes E, clears the bitmap, the refused head, the SACK count, the NAK holdoff and the
+lost bits, and in S4 clears the SACK, NAK and aging bits, pulses ``skip_flag_o`` and leaves a
+``ERR_STREAM_SKIP`` record in a one-entry register, which waits behind an ECC record in the
+same cycle. No other stream-skip is issued while the record waits. Every stream-skip, applied
+or not, pushes a SKIP_ACK item (peer, core, its sequence) into the control queue. A restart
+writes a zero word to the context and clears its status bits and, for the peer, the
+piggybacked acknowledgment offered to the transmit side.
 
 An accepted packet at d = 0 advances E past every received sequence that follows it and shifts
 R to match. An accepted packet at d >= 1 sets its bit of R and makes a NAK due unless a NAK for
@@ -158,6 +188,15 @@ E and the cycle as the context's holdoff, so the same E is not NAKed again withi
 the new E has arrived, so nak_due is cleared without a NAK. Items wait in a two-entry queue on ``ctrl_o``.
 One build is in flight at a time and only with room in the queue, so the pipeline never waits
 on ``ctrl_ready_i``.
+
+Restart
+-------
+
+``restart_ready_o`` is high while no restart runs. The cycle a request is taken, its peer
+goes to the contexts, which issue one restart operation per core in consecutive cycles, to the data front end, which forgets the last piggybacked acknowledgment of the peer,
+and to the tick tracker. ``restart_done_o`` pulses once the restart of the last core has left
+S4 and the tracker has reported its own part done. Data of the peer that entered the pipeline
+before the request is decided before the restart of its context.
 
 Receiver not ready
 ------------------
@@ -216,8 +255,11 @@ the new state of a context always sees its packet. Under steady traffic the coun
 zero. While the local tick has reached ``rel_tick_i`` and only the count holds back the
 closure, data operations therefore wait in S2, where they are not yet counted, until the
 streamer is empty.
-When ``rel_tick_i`` changes, every guarded context is marked blocked in the same cycle and
-queued for a recheck, so a stale bit can only delay a release. Each context keeps one
+The contexts register ``rel_tick_i`` - 1 at their input, because it arrives late from the
+reorder buffer and reaches every context bit. The cycle after ``rel_tick_i`` changes, every
+guarded context is marked blocked and queued for a recheck, so a stale bit can only delay a
+release. The summary carries the tick it was judged for, so the extra cycle delays a release by
+one cycle and never closes the wrong tick. Each context keeps one
 requirement, the newest one applied, which is at least the requirement of any older tick.
 
 Peer failure
@@ -274,7 +316,7 @@ tests also at the full size, where a record has up to four rows.
 ================================ ===============================================================
 Test                             Checks
 ================================ ===============================================================
-parser_every_cause               35 bad packets, each cause several ways, on both channels. Each
+parser_every_cause               42 bad packets, each cause several ways, on both channels. Each
                                  is followed by a good packet with the same sequence, which must
                                  be accepted. Only the drop report and the log see the bad one,
                                  and every credit comes back
@@ -298,7 +340,21 @@ rx_random_with_reset             Random traffic from six streams with resends, s
                                  refusals and backpressure everywhere, a reset in mid-traffic,
                                  and a flit in the first cycle a credit allows
 rx_context_ecc                   A one-bit error in a stored context is corrected and counted, a
-                                 two-bit error is counted and logged with the context
+                                 two-bit error is counted, logged with the context and flagged,
+                                 and the lost context drops data, holds ticks only after a new
+                                 requirement, and is rebuilt by the next SKIP
+rx_control_epoch_and_peer_       Stale SACK, RNR, tick-close with payload and SKIP_ACK dropped
+requests                         as epoch errors with their ``tc_ack`` ignored, SACKs held in the
+                                 buffer across a change of the pair epoch, RNR on ``rnr_o``,
+                                 resync messages whatever their epoch, SKIP_ACK on ``ack_o``,
+                                 data from a peer that is not up
+rx_stream_skip                   SKIP forward, behind, at E and repeated, the SKIP_ACK of each,
+                                 log and flag only when applied, ticks released by a SKIP that
+                                 reaches their requirement
+rx_restart                       Every context of the peer back to E = 0 within
+                                 ``NUM_CORES`` + 12 cycles, the other peer unchanged
+rx_rnr_long_pause                Refusals spread over a pause of 1,500 cycles, each followed by
+                                 an RNR once the pause ends
 ================================ ===============================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with
@@ -330,7 +386,6 @@ Limitations
 
 * An RNR cause seen while the peer is held is sent after the hold even when the reorder buffer
   has room again by then.
-* Resync and stream-skip are not built. Tick timeout and peer failure are built.
 * The SACK count is cleared when the SACK is built, not when it becomes due, so a burst of one
   stream sees a SACK about every ``ack_count`` + 5 packets (13 at ``ack_count`` = 8 in
   ``rx_sack_coalescing``).
@@ -340,5 +395,11 @@ Limitations
   cycles can have a NAK held back by up to ``nak_holdoff`` cycles.
 * The context error test flips bits in the RAM model's array, so it depends on the hierarchy
   of the RAM wrapper's macro tiling. The tick-close record RAM's errors are tested in the
-  receive-path testbench, by forcing the wrapper's injection mask.
+  receive-path testbench, by forcing the wrapper's flip mask.
+* A lost context of an idle stream is not rebuilt until its sender sends a SKIP. A tick that a
+  new requirement of that context holds waits for the SKIP or for the peer timeout.
+* The STREAM_SKIP record holds the context and the current tick, not the skipped range.
+* An acknowledgment already offered on ``ack_o`` when the pair epoch changes is passed on. The
+  send side must discard the acknowledgments of a peer while it restarts that peer.
+* A restart while data of the peer is being decided has not been tested.
 * A packet whose last flit never comes holds its channel until reset.

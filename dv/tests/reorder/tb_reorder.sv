@@ -1,6 +1,6 @@
 `include "common/thr_ecc.svh"
 
-// wraps the unit so the test can force the error injection masks of both RAMs
+// wraps the unit so the test can force the flip masks of both RAMs over many writes
 module tb_reorder
   import thr_pkg::*;
 #(
@@ -83,22 +83,26 @@ module tb_reorder
       .ecc_cor_o      (ecc_cor_o),
       .ecc_unc_o      (ecc_unc_o),
       .err_valid_o    (err_valid_o),
-      .err_rec_o      (err_rec_o)
+      .err_rec_o      (err_rec_o),
+      .inject_i       ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .inject_done_o  ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   always @(inj_enable_i or inj_mask_i) begin
     if (inj_enable_i) begin
-      force u_dut.u_store.u_data_ram.inj_mask_i = inj_mask_i;
+      force u_dut.u_store.u_data_ram.flip_mask = inj_mask_i;
     end else begin
-      release u_dut.u_store.u_data_ram.inj_mask_i;
+      release u_dut.u_store.u_data_ram.flip_mask;
     end
   end
 
   always @(link_inj_enable_i or link_inj_mask_i) begin
     if (link_inj_enable_i) begin
-      force u_dut.u_store.u_link_ram.inj_mask_i = link_inj_mask_i;
+      force u_dut.u_store.u_link_ram.flip_mask = link_inj_mask_i;
     end else begin
-      release u_dut.u_store.u_link_ram.inj_mask_i;
+      release u_dut.u_store.u_link_ram.flip_mask;
     end
   end
 
