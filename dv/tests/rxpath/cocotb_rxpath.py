@@ -444,7 +444,12 @@ async def restart_clears_tick_state(dut):
     peers = {1: [0], 9: [0]}
     env = await bring_up(dut, 121, peers=peers, tick_timeout=1200)
     env.allow_failure = True
-    await run_ticks(env, 2, 4, 300)
+    # peer 9 sends no data, so its sequences stay at 0 across the restart of the contexts
+    for _ in range(2):
+        for _ in range(4):
+            env.send(env.produce(1, 0, spread=2), network=False)
+        await env.wait(300)
+        env.next_tick()
     env.ignore_peers = {9}
     for _ in range(6):
         env.send(env.produce(1, 0, spread=2), network=False)
@@ -471,7 +476,10 @@ async def restart_clears_tick_state(dut):
     env.ignore_peers = set()
     env.send_close(env.peers[9], ended)
     await env.wait_until(lambda: env.rel_tick != held, 2000, "release after the restarted peer's tick-close")
-    await run_ticks(env, 3, 4, 300)
+    for _ in range(3):
+        env.send(env.produce(1, 0, spread=2), network=False)
+        await env.wait(300)
+        env.next_tick()
     await env.finish()
     if len(env.peer_fails) != 1:
         env.fail("the restarted peer failed again")
