@@ -112,6 +112,8 @@ module thr_reorder_store
   logic [BLOCK_W-1:0] lost_block_q;
   logic [TailRowsW-1:0] lost_rows_q;
   logic sweep_step;
+  logic orphan_hit_q;
+  logic rebuild_hit_q;
   logic orphan_give;
   logic sweep_give;
   logic on_stack;
@@ -354,12 +356,12 @@ module thr_reorder_store
 
   assign inject_done_o = data_inject_done || link_inject_done;
 
-  assign init_done_o   = data_init_done && link_init_done;
+  assign init_done_o = data_init_done && link_init_done;
 
   // block owners
   // A block's tag is the low seven bits of its tick, so the blocks of a bin can be told from those
   // taken for the same bin 64 ticks later.
-  assign write_tag   = TagW'(rel_tick_i) + TagW'(BIN_W'(row_bin_i - rel_tick_i[BIN_W-1:0]));
+  assign write_tag = TagW'(rel_tick_i) + TagW'(BIN_W'(row_bin_i - rel_tick_i[BIN_W-1:0]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -393,11 +395,25 @@ module thr_reorder_store
     for (int unsigned entry = 0; entry < StackDepth; entry++) begin
       if (StackW'(entry) < stack_count && stack[entry] == sweep_block_q) on_stack = 1'b1;
     end
-    orphan_give = sweep_step && orphan_q && used_q[sweep_block_q] &&
-        tag_q[sweep_block_q] == bad_tag_q;
-    sweep_give = orphan_give || sweep_step && rebuild_q && !used_q[sweep_block_q] &&
-        FREE_W'(sweep_block_q) < fresh && !on_stack;
   end
+
+  // The block is judged in the write cycle before its step, which keeps the wide owner and tag
+  // reads off the path into the free list. A block taken in that write cycle came from the stack
+  // and a block that reaches the stack in the step cycle is fresh or already swept, so the
+  // judgement still holds.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orphan_hit_q  <= 1'b0;
+      rebuild_hit_q <= 1'b0;
+    end else if (write_phase_q) begin
+      orphan_hit_q <= orphan_q && used_q[sweep_block_q] && tag_q[sweep_block_q] == bad_tag_q;
+      rebuild_hit_q <= rebuild_q && !used_q[sweep_block_q] && FREE_W'(sweep_block_q) < fresh &&
+          !on_stack;
+    end
+  end
+
+  assign orphan_give = sweep_step && orphan_hit_q;
+  assign sweep_give = orphan_give || sweep_step && rebuild_hit_q;
 
   // events of a returned orphan, all rows but in the list's tail block
   assign lost_o = !orphan_give ? '0 :
@@ -455,6 +471,9 @@ module thr_reorder_store
   `THR_ASSERT(block_taken_once, write_row && need_block |-> !used_q[take_block])
   `THR_ASSERT(block_given_once, drain_give |-> used_q[cur_block_q])
   `THR_ASSERT(one_giver, !(drain_give && sweep_give))
+  `THR_ASSERT(orphan_still_owned, orphan_give |-> used_q[sweep_block_q])
+  `THR_ASSERT(rebuild_block_free,
+              sweep_give && !orphan_give |-> !used_q[sweep_block_q] && !on_stack)
   `THR_ASSERT(owned_plus_free, sweep_q == SWEEP_IDLE |-> 32'($countones(used_q)
                                ) + 32'(free_count_o) == ROB_BLOCKS)
   `THR_COVER(drain_cut_on_link_error, read_row && cut && !last_row)
