@@ -791,7 +791,8 @@ A peer in ``PEER_MASK`` that has not closed tick t within
 ``TICK_TIMEOUT`` cycles is marked failed. The cycles are counted from the
 start of local tick t+1, or from the release of bin t when that came
 later, and only while bin t+1 waits. Every peer that has not closed tick t
-when the count reaches ``TICK_TIMEOUT`` fails in that cycle. Each failure
+when the count reaches ``TICK_TIMEOUT`` fails in that cycle. A
+``TICK_TIMEOUT`` of 0 turns peer failure off. Each failure
 is logged as PEER_TIMEOUT (id the peer, tick t) and sets PEER_FAIL in
 ``INT_STATUS``. Bin t+1 is then released without waiting for the failed
 peers.

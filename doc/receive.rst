@@ -269,7 +269,7 @@ A 24-bit counter runs while the tick t being judged has been reached by the loca
 waited peer has not closed it. It restarts whenever the judged tick changes, so a tick that
 waited behind an earlier one gets the whole timeout from that one's release. When it reaches
 ``tick_timeout``, every waited peer that has not closed t is marked failed in the same cycle,
-and ``peer_fail_o`` pulses one cycle later. The peers waited for are those in ``peer_mask``
+and ``peer_fail_o`` pulses one cycle later. A zero ``tick_timeout`` turns failure off. The peers waited for are those in ``peer_mask``
 without their failed bit.
 
 ``closed_error_o`` is registered with ``closed_o`` and is high while a failed peer in

@@ -430,7 +430,8 @@ module thr_tick_tracker
   logic                fail_pulse_q;
 
   assign waiting  = reached && !all_closed && wait_tick_q == blocked_tick_i;
-  assign expired  = waiting && wait_count_q == cfg_i.tick_timeout;
+  // a zero timeout turns failure off
+  assign expired  = waiting && cfg_i.tick_timeout != '0 && wait_count_q == cfg_i.tick_timeout;
   assign fail_now = expired ? waited & ~peer_closed : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
