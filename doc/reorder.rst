@@ -253,6 +253,8 @@ link_ecc_in_free_list  two flipped bits in the links of 21 blocks pushed onto th
                        the error is logged, no event is lost or flagged, all blocks come back
 drain_while_open       a 16-tick backlog drained while tick 17 is held open and new events
                        arrive at the full rate
+link_ecc_by_injection  a double-bit error armed on the link RAM through ``inject_i`` lands in
+                       the first link of a three-block bin, with the same outcome
 ====================== =======================================================================
 
 Every beat is also checked for zero lanes outside TKEEP.

@@ -202,6 +202,7 @@ class Tb:
         dut.inj_mask_i.value = 0
         dut.link_inj_enable_i.value = 0
         dut.link_inj_mask_i.value = 0
+        dut.inject_i.value = 0
         for _ in range(cycles):
             await RisingEdge(dut.clk_i)
             assert not int(dut.m_axis_tvalid_o.value), "stream valid during reset"
@@ -1022,3 +1023,29 @@ async def drain_while_open(dut):
     with open("reorder_open_tick.txt", "w") as report:
         report.write(f"in {rate_in:.3f}\nout {rate_out:.3f}\n")
     assert rate_out >= 1.9 and rate_in >= 1.9, f"in {rate_in:.3f}, out {rate_out:.3f}"
+
+
+MEM_ROB_LINK = 9
+
+
+@cocotb.test()
+async def link_ecc_by_injection(dut):
+    """A double-bit error armed on the link RAM through the injection port hits the next link."""
+    tb = await start(dut, 27)
+    tb.tick_running = False
+    await tb.run(10)
+    now = tb.local_tick
+    dut.inject_i.value = 1 << 5 | MEM_ROB_LINK << 1 | 1
+    await fill_tick(tb, now, now + 2, 3)
+    assert tb.dut.inject_i.value == 1 << 5 | MEM_ROB_LINK << 1 | 1
+    dut.inject_i.value = 0
+    tb.loss_ticks = {now + 2}
+    tb.tick_running = True
+    tb.tick_period = 40
+    await tb.run(400)
+    assert tb.err_frames == [now + 2], f"error flag on ticks {tb.err_frames}"
+    assert tb.lost == 3 * MAX_EVENTS - 16 - 3 * MAX_EVENTS % 4, f"{tb.lost} events lost"
+    await tb.run(2_200)
+    tb.loss_ticks = set()
+    await tb.drain()
+    tb.check_idle()

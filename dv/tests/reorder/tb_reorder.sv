@@ -44,6 +44,8 @@ module tb_reorder
     output thr_err_rec_t          err_rec_o,
     input  logic                  inj_enable_i,
     input  logic [ DataCodeW-1:0] inj_mask_i,
+    input  thr_inject_t           inject_i,
+    output logic                  inject_done_o,
     input  logic                  link_inj_enable_i,
     input  logic [ LinkCodeW-1:0] link_inj_mask_i
 );
@@ -84,10 +86,8 @@ module tb_reorder
       .ecc_unc_o      (ecc_unc_o),
       .err_valid_o    (err_valid_o),
       .err_rec_o      (err_rec_o),
-      .inject_i       ('0),
-      // verilator lint_off PINCONNECTEMPTY
-      .inject_done_o  ()
-      // verilator lint_on PINCONNECTEMPTY
+      .inject_i       (inject_i),
+      .inject_done_o  (inject_done_o)
   );
 
   always @(inj_enable_i or inj_mask_i) begin
