@@ -236,6 +236,7 @@ module thr_top
   logic             rob_low;
   logic [TICK_W-1:0] rel_tick;
   thr_tick_opt_t    closed;
+  logic             closed_error;
   logic [FREE_W-1:0] rob_free;
 
   // receive status
@@ -250,6 +251,7 @@ module thr_top
   logic           rnr_rcvd;
   logic           skip_rcvd;
   logic           peer_fail;
+  logic           rx_peer_failed;
   logic           rx_ecc_cor;
   logic           rx_ecc_unc;
   logic           parser_err_valid;
@@ -269,8 +271,8 @@ module thr_top
   logic                          rx_restart_ready;
   logic [EP_W-1:0]               rx_restart_peer;
   logic                          rx_restart_done;
-  logic                          skip_flag;
   // verilator lint_on UNUSEDSIGNAL
+  logic                          skip_flag;
 
   // every pair up at EPOCH until the resync handshake drives them
   for (genvar ep = 0; ep < NUM_ENDPOINTS; ep++) begin : g_pair
@@ -559,6 +561,7 @@ module thr_top
     .rob_low_i         (rob_low),
     .rel_tick_i        (rel_tick),
     .closed_o          (closed),
+    .closed_error_o    (closed_error),
     .skip_flag_o       (skip_flag),
     .pkt_rcvd_o        (pkt_rcvd),
     .flit_rcvd_o       (flit_rcvd),
@@ -571,6 +574,7 @@ module thr_top
     .rnr_rcvd_o        (rnr_rcvd),
     .skip_rcvd_o       (skip_rcvd),
     .peer_fail_o       (peer_fail),
+    .rx_peer_failed_o  (rx_peer_failed),
     .ecc_cor_o         (rx_ecc_cor),
     .ecc_unc_o         (rx_ecc_unc),
     .parser_err_valid_o(parser_err_valid),
@@ -599,6 +603,8 @@ module thr_top
     .ev_ready_o     (rx_ev_ready),
     .ev_i           (rx_ev),
     .closed_i       (closed),
+    .closed_error_i (closed_error),
+    .skip_flag_i    (skip_flag),
     .rel_tick_o     (rel_tick),
     .rob_low_o      (rob_low),
     .rob_free_o     (rob_free),
@@ -714,6 +720,7 @@ module thr_top
     stat_inc[STAT_RNR_SENT]       = STAT_INC_W'(rnr_sent);
     stat_inc[STAT_RNR_RCVD]       = STAT_INC_W'(rnr_rcvd);
     stat_inc[STAT_STREAM_FAILS]   = STAT_INC_W'(send_stream_fail);
+    stat_inc[STAT_RX_PEER_FAILED] = STAT_INC_W'(rx_peer_failed);
     stat_inc[STAT_SKIP_RCVD]      = STAT_INC_W'(skip_rcvd);
     stat_inc[STAT_FAIL_DROPS]     = STAT_INC_W'(send_fail_drop);
     stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_sent);

@@ -26,6 +26,8 @@ module thr_reorder
 
     // release
     input  thr_tick_opt_t              closed_i,
+    input  logic                       closed_error_i,
+    input  logic                       skip_flag_i,
     output logic          [TICK_W-1:0] rel_tick_o,
     output logic                       rob_low_o,
     output logic          [FREE_W-1:0] rob_free_o,
@@ -57,6 +59,8 @@ module thr_reorder
   localparam int unsigned ErrDepth = 16;
   localparam int unsigned ErrPushes = 4;
   localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
+  localparam int unsigned LostW = $clog2(BLOCK_EVENTS + 1);
+  localparam int unsigned LeaveW = $clog2(BLOCK_EVENTS + 2 * ROW_EVENTS + 1);
 
   logic enable;
   logic init_done_q;
@@ -94,7 +98,8 @@ module thr_reorder
   logic link_unc;
   logic [BLOCK_W-1:0] link_err_addr;
 
-  logic [2:0] leave;
+  logic [LeaveW-1:0] leave;
+  logic [LostW-1:0] lost;
   logic [OccW-1:0] occupancy;
   logic [ErrPushes-1:0] err_push;
   thr_err_rec_t [ErrPushes-1:0] err_push_rec;
@@ -132,7 +137,8 @@ module thr_reorder
       .occupancy_o    (occupancy)
   );
 
-  assign leave = 3'(delivered_o) + 3'(late[0]) + 3'(late[1]);
+  // events of blocks lost behind a bad link leave the count as their blocks are returned
+  assign leave = LeaveW'(delivered_o) + LeaveW'(late[0]) + LeaveW'(late[1]) + LeaveW'(lost);
 
   // staging and row queue
   thr_reorder_stage u_stage (
@@ -163,6 +169,7 @@ module thr_reorder
       .rst_ni           (rst_ni),
       .enable_i         (enable),
       .init_done_o      (store_init_done),
+      .rel_tick_i       (rel_tick[BIN_W:0]),
       .row_valid_i      (row_valid),
       .row_pop_o        (row_pop),
       .row_bin_i        (row_bin),
@@ -185,6 +192,7 @@ module thr_reorder
       .link_cor_o       (link_cor),
       .link_unc_o       (link_unc),
       .link_err_addr_o  (link_err_addr),
+      .lost_o           (lost),
       .inject_i         (inject_i),
       .inject_done_o    (inject_done_o)
   );
@@ -197,6 +205,8 @@ module thr_reorder
       .cur_tick_i       (cur_tick_i),
       .tick_seen_i      (tick_seen_i),
       .closed_i         (closed_i),
+      .closed_error_i   (closed_error_i),
+      .skip_flag_i      (skip_flag_i),
       .rel_tick_o       (rel_tick),
       .read_tick_o      (read_tick),
       .released_o       (released),
