@@ -156,8 +156,7 @@ module thr_top
   logic [NEVENTS_W-1:0] send_fail_drop;
 
   // software clears and pair restarts of the send side
-  // The registers and the resync unit do not drive these yet, so they are tied to their neutral
-  // values here.
+  // The registers do not drive the clears yet, so they are tied to their neutral values here.
   logic                            stream_clear_valid;
   logic [STREAM_W-1:0]             stream_clear_stream;
   logic                            send_restart_valid;
@@ -170,8 +169,6 @@ module thr_top
 
   assign stream_clear_valid = 1'b0;
   assign stream_clear_stream = '0;
-  assign send_restart_valid = 1'b0;
-  assign send_restart_peer = '0;
 
   // receive side to send and transmit
   logic                              ack_valid;
@@ -259,14 +256,13 @@ module thr_top
   logic                          skip_flag;
   // verilator lint_on UNUSEDSIGNAL
 
-  // every pair up at EPOCH until the resync handshake drives them
-  for (genvar ep = 0; ep < NUM_ENDPOINTS; ep++) begin : g_pair
-    assign pair[ep].up = 1'b1;
-    assign pair[ep].epoch = cfg.epoch;
-  end
+  // pair restarts asked by software, tied until the registers drive them
+  logic            resync_req_valid;
+  logic [EP_W-1:0] resync_req_peer;
+  logic            pair_restarted;
 
-  assign rx_restart_valid = 1'b0;
-  assign rx_restart_peer = '0;
+  assign resync_req_valid = 1'b0;
+  assign resync_req_peer  = '0;
 
   // reorder status
   logic [1:0]   delivered;
@@ -278,13 +274,6 @@ module thr_top
   logic         rob_err_valid;
   thr_err_rec_t rob_err_rec;
 
-  // tied until the resync unit drives them
-  assign rs_tx_valid = 1'b0;
-  assign rs_tx       = '0;
-
-  logic unused_ready;
-
-  assign unused_ready = rs_tx_ready;
 
   // ingress, policer, concentrator and queue
   thr_ingress u_ingress (
@@ -493,6 +482,31 @@ module thr_top
     .skip_sent_o     (skip_sent),
     .err_valid_o     (tx_err_valid),
     .err_rec_o       (tx_err_rec)
+  );
+
+  // pair handshakes and restarts
+  thr_resync u_resync (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .init_done_i         (init_done_q),
+    .cfg_i               (cfg),
+    .resync_req_valid_i  (resync_req_valid),
+    .resync_req_peer_i   (resync_req_peer),
+    .rs_rx_valid_i       (rs_rx_valid),
+    .rs_rx_i             (rs_rx),
+    .rs_tx_valid_o       (rs_tx_valid),
+    .rs_tx_ready_i       (rs_tx_ready),
+    .rs_tx_o             (rs_tx),
+    .send_restart_valid_o(send_restart_valid),
+    .send_restart_ready_i(send_restart_ready),
+    .send_restart_peer_o (send_restart_peer),
+    .send_restart_done_i (send_restart_done),
+    .rx_restart_valid_o  (rx_restart_valid),
+    .rx_restart_ready_i  (rx_restart_ready),
+    .rx_restart_peer_o   (rx_restart_peer),
+    .rx_restart_done_i   (rx_restart_done),
+    .pair_o              (pair),
+    .restarted_o         (pair_restarted)
   );
 
   // parser, receive contexts and tick tracker
@@ -705,6 +719,7 @@ module thr_top
     stat_inc[STAT_FAIL_DROPS]     = STAT_INC_W'(send_fail_drop);
     stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_sent);
     stat_inc[STAT_PAUSED_EXPIRY]  = STAT_INC_W'(send_paused_expiry);
+    stat_inc[STAT_RESYNCS]        = STAT_INC_W'(pair_restarted);
   end
 
   // registers, error log and statistics

@@ -18,6 +18,7 @@ tx/thr_framer.sv
 tx/thr_ctrl_gen.sv
 tx/thr_tclose_build.sv
 tx/thr_tx.sv
+resync/thr_resync.sv
 rx/thr_rx_pkg.sv
 rx/thr_rx_inbuf.sv
 rx/thr_rx_parser.sv

@@ -1,0 +1,1 @@
+resync/thr_resync.sv
