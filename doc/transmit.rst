@@ -9,8 +9,9 @@ packets on the router port. It contains four blocks:
   The credit counters are kept here.
 * the framer (``thr_framer``) builds the data header and its CRC from the packet information,
   buffers payload flits and drives the link registers and the statistics pulses.
-* the control generator (``thr_ctrl_gen``) queues SACK, NAK and RNR requests, picks tick-close
-  acknowledgments (PKT_TC_ACK) from the due bits and builds one-flit control headers.
+* the control generator (``thr_ctrl_gen``) queues SACK, NAK, RNR and SKIP_ACK requests from the
+  receive side, SKIP requests from the send side and resync packets from the resync unit, picks
+  tick-close acknowledgments (PKT_TC_ACK) from the due bits and builds one-flit control headers.
 * the tick-close builder (``thr_tclose_build``) keeps the per-endpoint change masks, reads the
   sequences of the listed cores and assembles tick-close packets.
 
@@ -33,7 +34,8 @@ retransmissions. The rule is applied to choices, which are also the order of sta
 The send side answers each request in order with one ``thr_pkt_info_t`` on ``rd_info_*`` and,
 for a live slot without an ECC error, with ``desc.nflits`` payload flits on ``rd_flit_*``. The
 framer accepts the information whenever its header register is empty and builds the header
-with the CRC in the same cycle. The CRC register starts from the payload residue in the
+with the CRC in the same cycle. The epoch field is ``pair_i[dst].epoch``, read in that cycle.
+The CRC register starts from the payload residue in the
 descriptor, takes header bytes 0 to 11 in one step and is inverted. The framer keeps up to
 ``FLIT_DEPTH`` payload flits, so the next packet's information and flits arrive while the
 current payload streams.
@@ -63,6 +65,12 @@ be corrupt.
 Link and credits
 ----------------
 
+Every router-port output (``link_tx_valid_o``, ``link_tx_vc_o``, ``link_tx_last_o`` and
+``link_tx_flit_o``) is driven from a flop of the framer, loaded one cycle after the grant. The
+credit counter is decremented in the same cycle as that flop is loaded, so the ``CREDITS``
+register and the port agree on every cycle. No path leads from a block input to a router-port
+output without a flop.
+
 One packet is on the link at a time and its flits are contiguous. A transmit credit counter
 per VC starts at zero after reset, counts one up per ``link_tx_credit_i`` pulse and one down
 per flit. A packet starts only when its counter holds credits for every one of its flits, so
@@ -86,16 +94,37 @@ port accept entries during that time.
 Control packets
 ---------------
 
-SACK, NAK and RNR requests are queued (``ITEM_DEPTH`` entries) and ``ctrl_ready_o`` is low only
-while the queue is full. The next header is built with its CRC into an output register, so
-it carries the ``tc_newest_i`` value of the cycle in which it was built. SACK and NAK bodies take
-core, sequence and bitmap from the request, RNR takes the pause. Other types get an all-zero
-body.
+Requests from three sources are queued separately: SACK, NAK, RNR and SKIP_ACK items from
+the receive side (``ctrl_*``, ``ITEM_DEPTH`` entries), SKIP requests from the send side
+(``skip_*``, ``SKIP_DEPTH`` entries) and resync packets from the resync unit (``rs_tx_*``,
+``RS_DEPTH`` entries). Each ready is low only while its queue is full. When the output register
+is free, the next header is taken from the queues in rotation, starting after the queue served
+last, so that no source waits behind more than two headers of the others. The header is built
+with its CRC into the output register, so it carries the ``tc_newest_i`` value of the cycle in
+which it was built.
+
+========= =========================== ===================================== =====================
+Type      Destination                 Body                                  Epoch
+========= =========================== ===================================== =====================
+SACK, NAK ``item.peer``               core, sequence and bitmap of the item ``pair_i[dst].epoch``
+RNR       ``item.peer``               pause of the item                     ``pair_i[dst].epoch``
+SKIP_ACK  ``item.peer``               core and sequence of the item         ``pair_i[dst].epoch``
+SKIP      endpoint of ``skip.stream`` core of the stream, ``skip.seq``      ``pair_i[dst].epoch``
+RS_*      ``rs.peer``                 reset id, epoch and kept bit          ``rs.epoch``
+TC_ACK    round-robin pick            none                                  ``pair_i[dst].epoch``
+========= =========================== ===================================== =====================
+
+Resync packets carry no tick-close acknowledgment and never clear a due bit, because the
+receiver does not check their epoch. All these packets are one flit long and are granted under
+the same rule as SACK and NAK, so at most one of them goes ahead of a waiting retransmission.
 
 A PKT_TC_ACK is sent to a peer whose ``tc_ack_due_i`` bit is set when no request is queued and
 no tick-close to that peer is being built or waiting. Peers are taken in round-robin order. A
-PKT_TC_ACK already in the output register is dropped when its due bit falls before it is
-granted.
+PKT_TC_ACK already in the output register is dropped when a tick-close to the same peer carries
+the acknowledgment, or when its due bit has fallen. The drop is decided into a flop, one cycle
+after the due bit falls, so that the grant does not wait for a select by peer. The receive side
+only lowers a due bit in answer to a clear from this unit, and a clear by a tick-close is seen
+in the cycle of its grant, so no stale PKT_TC_ACK is granted in practice.
 Whenever a control packet to peer p is granted and carries the current ``tc_newest_i[p]``,
 ``tc_ack_clear_o[p]`` pulses in the grant cycle, one cycle before the header appears on
 ``link_tx_flit_o``. The receive side must give a new due bit priority over the clear, and
@@ -105,7 +134,8 @@ masked, and a slower receive side only causes a repeated PKT_TC_ACK.
 Tick-close builder
 ------------------
 
-Two masks of NUM_CORES bits are kept per endpoint e. Mask A holds the cores whose next
+The header of a tick-close carries ``pair_i[e].epoch`` of the cycle in which its header is
+finished. Two masks of NUM_CORES bits are kept per endpoint e. Mask A holds the cores whose next
 sequence to e changed since the newest tick-close that e acknowledged. Mask B holds the cores
 that changed since the newest tick was built. A ``chg_valid_i`` pulse sets the core in both
 masks, and a set in the same cycle wins over any clear or copy.
@@ -140,7 +170,9 @@ parameter          default meaning
 ``PREFETCH_FLITS`` 6       a data packet is chosen while at most this many flits wait
 ``TAG_DEPTH``      4       data packets chosen but not yet framed
 ``FLIT_DEPTH``     4       payload flits buffered in the framer
-``ITEM_DEPTH``     4       queued control requests
+``ITEM_DEPTH``     4       queued control requests from the receive side
+``SKIP_DEPTH``     2       queued SKIP requests
+``RS_DEPTH``       2       queued resync packets
 ``READ_DEPTH``     8       sequence reads outstanding in the tick-close builder
 ================== ======= ============================================================
 
@@ -174,19 +206,30 @@ payload flit three cycles later.
      - 6 cycles
    * - ``retxq`` push to header, forced new start and one control packet ahead, 8-flit packets
      - 22 cycles
-     - 20 cycles
-   * - ``retxq`` push to header among control and tick-close traffic
+     - 22 cycles
+   * - ``retxq`` push to header among control, SKIP, resync and tick-close traffic
      - 22 cycles
      - 15 cycles (worst seen)
 
 The 22-cycle target is this unit's share of the 32 cycles from a NAK's arrival to the
 retransmission leaving.
 
+Tests
+-----
+
+Besides the figures above, the unit test checks every header field and CRC of every packet
+type against the specification with zlib, the pair epoch of each destination in data,
+control and tick-close headers (``pair_epoch_change``, ``framer_fields``), the order and fields
+of SKIP, SKIP_ACK and resync packets and the rotation among their queues
+(``ctrl_new_types``), and the one-packet rule for these types ahead of a waiting
+retransmission (``ctrl_priority``). In every test the router port is read before and after the
+inputs change in each cycle, and a change between clock edges fails the test.
+
 Assertions
 ----------
 
-Every module carries concurrent checks on its handshakes (queues, packet read, control
-requests and sequence reads). The scheduler checks the three-in-four rule, that a packet is
+Every module carries concurrent checks on its handshakes (queues, packet read, control,
+SKIP and resync requests and sequence reads). The scheduler checks the three-in-four rule, that a packet is
 granted only with credits for all its flits, that no flit is sent with its counter at zero, and
 that tick-closes never pass a waiting retransmission. The framer checks that grants come only
 at packet boundaries and that the flits of one packet stay on one VC. The tick-close builder

@@ -1,0 +1,194 @@
+Resync unit
+===========
+
+The resync unit (``thr_resync``) runs the resync handshake of every peer pair and drives the
+pair state that the send side, the transmit back end and the receive side use. It keeps the
+handshake state of each endpoint in flops, decides each resync packet that the parser passes
+on, hands RS_REQ, RS_ACK and RS_CONF to the control generator, and runs pair restarts through
+the send and receive sides. The protocol is given in the interface specification, section
+Resync and stream failure. This chapter describes how the unit implements it.
+
+Ports
+-----
+
+======================== === ================== ===========================================================
+Port                     Dir Type               Description
+======================== === ================== ===========================================================
+``init_done_i``          in  logic              Init sweep ended
+``cfg_i``                in  thr_cfg_t          ``enable``, ``local_ep``, ``epoch``, ``reset_id``, masks,
+                                                ``tc_resend``
+``resync_req_valid_i``   in  logic              One-cycle pulse of a ``RESYNC`` write
+``resync_req_peer_i``    in  EP_W bits          Peer written, valid with the pulse
+``rs_rx_valid_i``        in  logic              Resync packet from the parser, one-cycle pulse
+``rs_rx_i``              in  thr_rs_msg_t       Its type, source (``peer``), reset id, epoch and kept bit
+``rs_tx_valid_o``        out logic              Resync packet to send
+``rs_tx_ready_i``        in  logic              Taken by the control generator
+``rs_tx_o``              out thr_rs_msg_t       Type, destination (``peer``), reset id, epoch, kept bit
+``send_restart_*``       out valid, peer        Restart request to the send side, held until ready
+                         in  ready, done        ``done`` pulses once when the restart has ended
+``rx_restart_*``         out valid, peer        The same for the receive side
+                         in  ready, done
+``pair_o``               out thr_pair_t per     ``up`` and ``epoch`` of every pair, from flops
+                             endpoint
+``restarted_o``          out logic              Pulses once per finished restart (``STAT[41]``)
+======================== === ================== ===========================================================
+
+State per peer
+--------------
+
+================ ======= =================================================================
+Flop             Bits    Meaning
+================ ======= =================================================================
+active           1       The block has been enabled since reset and the peer is in
+                         ``PEER_MASK`` or ``SUB_MASK``
+kept             1       The pair has been up since reset
+dirty            1       The pair has been up since its last restart
+request          1       The own request is open
+await            1       An RS_ACK was sent and its RS_CONF is awaited
+need             1       An RS_ACK with kept clear closed the request, and no request from
+                         the peer has been answered since the own request opened
+answered         1       A request from the peer has been answered since the own request
+                         opened
+restart          1       A restart is waiting or running
+up               1       ``pair_o[p].up``
+req, ack, conf   3       A copy of RS_REQ, RS_ACK or RS_CONF is due
+recent           1       A first copy went out since the last period boundary
+epoch            4       Pair epoch, ``pair_o[p].epoch``
+their id         8 + 1   Reset id of the last request answered, and a valid bit
+previous id      8 + 1   Reset id of the request answered before that one, and a valid bit
+================ ======= =================================================================
+
+At the full size this is 35 flops per peer, 2,240 in all. The up flop is loaded from the next
+values of the others, so it changes in the same cycle as they do. It is set when the peer is
+active, no request is open, no RS_CONF is awaited, need is clear, no restart is waiting or
+running and no RS_CONF is due. Kept and dirty are set whenever up is. The epoch of a peer is
+loaded from ``EPOCH`` when its request opens after reset.
+
+Received packets
+----------------
+
+A packet from the parser is registered and decided in the next cycle against the state of
+its peer. Packets from a peer that is not active are dropped.
+
+========= =============================================== ================================================
+Type      Condition                                       Action
+========= =============================================== ================================================
+RS_REQ    reset id = their id                             ack due, answered set, need cleared
+RS_REQ    reset id = previous id                          none
+RS_REQ    any other reset id                              previous id := their id, their id := reset id,
+                                                          await, ack due and answered set, need cleared,
+                                                          epoch chosen as in the specification; if dirty,
+                                                          restart set, dirty cleared and epoch plus one
+RS_ACK    reset id = ``RESET_ID``, request open           request closed, epoch := packet epoch, conf due,
+                                                          need := not kept bit of the packet and not answered
+RS_ACK    reset id = ``RESET_ID``, request closed, epoch  conf due
+          = pair epoch
+RS_CONF   await, reset id = their id, epoch = pair epoch  await cleared, ack due cleared
+========= =============================================== ================================================
+
+Every other packet changes nothing. A ``RESYNC`` pulse for an active peer sets restart,
+clears dirty and increments the epoch when the pair is dirty, and opens a request (request,
+req due and recent set, answered and need cleared). The pulse is registered, and it waits a
+cycle while a packet of the same peer is being decided, so that the two never update one peer
+in the same cycle. A peer that becomes active while kept is clear opens a request. A peer
+that leaves both masks drops its open request, its wait and its due copies, and is down.
+
+Sending
+-------
+
+A peer has a copy due when one of req, ack or conf is set, it is active and no restart is
+waiting or running for it. The due peers are picked in round-robin order into a register, and
+the pick is checked again when the output register loads. A peer's RS_CONF goes before its
+RS_ACK and its RS_ACK before its RS_REQ. The copy is built from the state in the load cycle:
+
+======= ================ =========================================== ========
+Type    Reset id         Epoch                                       Kept
+======= ================ =========================================== ========
+RS_REQ  ``RESET_ID``     pair epoch if kept, else ``EPOCH``          kept
+RS_ACK  their id         pair epoch                                  kept
+RS_CONF ``RESET_ID``     pair epoch                                  kept
+======= ================ =========================================== ========
+
+The due bit is cleared when the copy loads. A free-running counter marks a boundary every
+``TC_RESEND`` cycles. At a boundary, req is set again for every open request and ack for
+every awaited RS_CONF, unless recent is set, and recent is cleared. Recent is set whenever a
+request opens or a new request is answered, so the first repeat comes one to two periods
+after the first copy.
+
+The control generator queues two resync packets and builds their headers like those of the
+other one-flit control packets, with the epoch of the message and no tick-close
+acknowledgment.
+
+Restarts
+--------
+
+Restarts run one peer at a time, lowest endpoint first. The unit raises both restart
+requests for the peer together and holds each until its ready. A ``done`` pulse counts from
+the cycle of its own handshake on. When both sides have signalled done, the restart bit
+clears, ``restarted_o`` pulses and a due RS_ACK or RS_REQ of the peer may be sent. The answer
+to a new request is therefore never sent before the pair has been restarted.
+
+Bring-up
+--------
+
+The bring-up handshake of two instances that are reset together takes RS_REQ both ways, an
+RS_ACK each way and an RS_CONF each way. In the top-level basic test (``make test``, top,
+``test_top_basic``) each pair was up ``BRINGUP`` cycles after ``CTRL.ENABLE`` was set on
+both instances.
+
+Decisions
+---------
+
+The specification leaves these points to the design. They are part of the rules that the
+unit follows:
+
+* Both sides answer every request, also while their own request is open, and the pair waits
+  for both handshakes when both lost state (the wait for the peer's request). A crossing
+  therefore needs no tie-break other than the choice of the epoch.
+* A pair is restarted only when it has been up since its last restart, so a pair that has
+  not carried data is never restarted twice, whatever the number of requests.
+* The epoch is incremented when the restart is decided, not when it ends.
+* A ``RESYNC`` write restarts the requesting side at once, so both sides of a software
+  restart increment the same pair epoch and agree on it.
+* RS_CONF has no timer. A lost RS_CONF is repaired by the repeated RS_ACK, which is answered
+  by another RS_CONF.
+* The previous reset id is kept so that a late copy of a request from before the peer's last
+  reset is ignored rather than taken as new.
+* The requester counts as up once its RS_CONF has been handed to the control generator, so
+  that the RS_CONF is queued ahead of the first data packet.
+* A ``TC_RESEND`` of zero turns the repeats off, as it does for tick-closes.
+
+Tests
+-----
+
+The unit test (``make test``, ``dv/tests/resync``) joins two units through a channel that
+delays, reorders, drops and repeats resync packets, and answers the restart requests after
+random delays. It checks that a pair up on both sides has one epoch, and counts restarts.
+
+================================ ================================================================
+Test                             Case
+================================ ================================================================
+``both_reset_lossless``          Both reset, EPOCH 3 and 7: pair up at 7, no restart
+``both_reset_equal_epochs``      Both reset with equal EPOCH, 30% loss and 30% repeats
+``both_reset_lossy``             Both reset, 50% loss and repeats, delays up to 500 cycles
+``one_side_reset``               Three resets of one side with new reset ids: the other side
+                                 restarts once per reset and the epoch rises by one each time
+``late_copies``                  Every packet of the last handshake delivered again late, and
+                                 requests from before the last reset: no restart
+``software_restart``             ``RESYNC`` on one side, then on both sides in the same cycle:
+                                 one restart per side and request, epoch plus one
+``crossing_resets``              A second reset of one side while its first handshake is open:
+                                 one restart in all
+``resend_period``                Requests to a silent peer repeat every ``TC_RESEND`` cycles
+================================ ================================================================
+
+The unit test does not cover a peer that leaves and re-enters the masks, or a ``RESYNC`` to a
+pair whose handshake is still open.
+
+Assertions
+----------
+
+The unit checks its three handshakes, that a pair is up only while active and kept, that a
+restart bit is set for the peer being restarted and never while the pair is up, and that dirty
+implies kept. Covers mark crossing requests, repeats, late copies, restarts on request and by
+software, the wait for the peer's request and a held software request.
