@@ -649,9 +649,11 @@ sent and are checked against the pair epoch. ``PAIR_UP_LO`` and
 
 A handshake is a request (RS_REQ), an answer (RS_ACK) and a confirmation
 (RS_CONF). All three carry the reset id of the request, an epoch and the
-sender's kept bit, which is set when the sender's pair has been up since
-the sender's last reset. They carry no tick-close acknowledgment
-(``tc_ack_valid`` and ``tc_ack_tick`` are zero). Software writes ``RESET_ID`` and ``EPOCH``
+kept bit. In RS_REQ and RS_CONF the kept bit is set when the sender's pair
+has been up since the sender's last reset. In RS_ACK it is set when the
+sender has no request of its own open to the destination. None of the
+three carries a tick-close acknowledgment (``tc_ack_valid`` and
+``tc_ack_tick`` are zero). Software writes ``RESET_ID`` and ``EPOCH``
 afresh after each reset, before it sets ``CTRL.ENABLE``, and writes a
 ``RESET_ID`` not used before with the peer before it writes the peer's
 number to ``RESYNC``.
@@ -678,16 +680,20 @@ tick-close state of p, and increments the pair epoch by one modulo 16.
 Each restart counts in ``STAT[41]``. A pair that has not been up since
 its last restart is not restarted again.
 
-Every RS_REQ is answered with RS_ACK, also while the receiver's own
-request is open, except a late copy as below. The receiver keeps, per
-peer, the reset ids of the last two requests it answered.
+Every RS_REQ is answered with RS_ACK, except a late copy and a deferred
+request as below. The receiver keeps, per peer, the reset ids of the last
+two requests it answered.
 
 * A request with the reset id of the last one is a repeat. It is answered
   again with the pair epoch and changes nothing, so a late or repeated
   copy never causes a second restart.
 * A request with the reset id of the one before is a late copy from before
   the peer's last reset. It is ignored.
-* A request with another reset id is new. The pair is taken down and,
+* A new request (one with another reset id) from a peer whose
+  ``LOCAL_EP`` is higher than the receiver's is deferred while the
+  receiver's own request to that peer is open. It is ignored, and the peer
+  repeats it after it has answered the receiver's request.
+* Any other new request is answered. The pair is taken down and,
   where the rule above says so, restarted. The answer carries the
   receiver's pair epoch if the receiver's kept bit is set (after the
   restart, so the pair epoch plus one when the pair was up), else the
@@ -704,13 +710,14 @@ has closed is answered with another RS_CONF. An RS_CONF with the reset id
 and epoch of the awaited confirmation ends the wait. Every other resync
 message is ignored.
 
-An answer with the kept bit clear means that the peer lost its state too
-and has a request of its own open. After such an answer the pair also
-waits until the instance has answered a request from the peer since its
-own request opened, so that the peer's reset id is known before data flows
-and a late copy of that request is taken as a repeat. When both sides were
-reset, each answers the other's request and both take the ``EPOCH`` of the
-endpoint with the higher id.
+An RS_ACK with the kept bit clear closes the request too, but the answering
+peer has a request of its own open. The pair then also waits until the
+instance has answered a request from the peer since its own request
+opened, so that the peer's reset id is known before data flows and a late
+copy of that request is taken as a repeat. When both sides were reset,
+the endpoint with the higher id answers first, the other answers once its
+own request has closed, and both take the ``EPOCH`` of the endpoint with
+the higher id.
 
 The pair is up when no request of its own is open, no RS_CONF is awaited,
 no restart is running, the wait for the peer's request (above) is over and
