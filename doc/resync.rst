@@ -75,7 +75,8 @@ Type      Condition                                       Action
 ========= =============================================== ================================================
 RS_REQ    reset id = their id                             ack due, answered set, need cleared
 RS_REQ    reset id = previous id                          none
-RS_REQ    any other reset id                              previous id := their id, their id := reset id,
+RS_REQ    any other reset id, request open, peer higher   none (deferred)
+RS_REQ    any other reset id, otherwise                   previous id := their id, their id := reset id,
                                                           await, ack due and answered set, need cleared,
                                                           epoch chosen as in the specification; if dirty,
                                                           restart set, dirty cleared and epoch plus one
@@ -101,13 +102,13 @@ waiting or running for it. The due peers are picked in round-robin order into a 
 the pick is checked again when the output register loads. A peer's RS_CONF goes before its
 RS_ACK and its RS_ACK before its RS_REQ. The copy is built from the state in the load cycle:
 
-======= ================ =========================================== ========
-Type    Reset id         Epoch                                       Kept
-======= ================ =========================================== ========
+======= ================ =========================================== ================
+Type    Reset id         Epoch                                       Kept bit
+======= ================ =========================================== ================
 RS_REQ  ``RESET_ID``     pair epoch if kept, else ``EPOCH``          kept
-RS_ACK  their id         pair epoch                                  kept
+RS_ACK  their id         pair epoch                                  not request
 RS_CONF ``RESET_ID``     pair epoch                                  kept
-======= ================ =========================================== ========
+======= ================ =========================================== ================
 
 The due bit is cleared when the copy loads. A free-running counter marks a boundary every
 ``TC_RESEND`` cycles. At a boundary, req is set again for every open request and ack for
@@ -142,9 +143,14 @@ Decisions
 The specification leaves these points to the design. They are part of the rules that the
 unit follows:
 
-* Both sides answer every request, also while their own request is open, and the pair waits
-  for both handshakes when both lost state (the wait for the peer's request). A crossing
-  therefore needs no tie-break other than the choice of the epoch.
+* In a crossing of two new requests the endpoint with the higher id answers first, and the
+  other defers the request until its own has closed. Without the deferral, a side could take
+  an answer from the peer while a stale flag said that it had already answered the peer, and
+  come up before it knew the peer's current reset id.
+* The kept bit of RS_ACK says whether the sender has a request of its own open, which is what
+  the requester must know to wait for that request. An earlier rule that used the sender's
+  kept state there left a pair down for good after two resets in turn, because a side can
+  have closed its request without having been up.
 * A pair is restarted only when it has been up since its last restart, so a pair that has
   not carried data is never restarted twice, whatever the number of requests.
 * The epoch is incremented when the restart is decided, not when it ends.
@@ -179,11 +185,21 @@ Test                             Case
                                  one restart per side and request, epoch plus one
 ``crossing_resets``              A second reset of one side while its first handshake is open:
                                  one restart in all
+``resets_in_turn``               Twelve rounds in which one side is reset and then the other
+                                 before the pair is up again: the pair comes up every time
 ``resend_period``                Requests to a silent peer repeat every ``TC_RESEND`` cycles
 ================================ ================================================================
 
 The unit test does not cover a peer that leaves and re-enters the masks, or a ``RESYNC`` to a
 pair whose handshake is still open.
+
+The message model of the handshake (``make model``, run ``resync_flush``, in which the router
+discards every packet to or from an instance at its reset) found the two faults named above
+in earlier rules. The rules as written here were run on a copy of that model with the
+deferral and the kept bit of RS_ACK changed to match: 868,448 states, no invariant or
+liveness failure. With packets kept across a reset (run ``resync``) the model still finds a
+pair up on two epochs, from a request sent to an instance before its reset, which the
+specification excludes by the lifetime of resync packets.
 
 Assertions
 ----------

@@ -98,6 +98,7 @@ module thr_resync
   logic        [EPOCH_W-1:0] msg_peer_epoch;
   logic                      msg_repeat;
   logic                      msg_stale;
+  logic                      msg_defer;
   logic                      msg_higher;
   action_t                   action;
 
@@ -117,6 +118,9 @@ module thr_resync
   assign msg_peer_epoch = epoch_q[msg_q.peer];
   assign msg_repeat = id_valid_q[msg_q.peer] && (their_id_q[msg_q.peer] == msg_q.reset_id);
   assign msg_stale = prev_valid_q[msg_q.peer] && (prev_id_q[msg_q.peer] == msg_q.reset_id);
+  // a new request of a higher peer waits while the own request is open, so that only one
+  // side of a crossing answers first
+  assign msg_defer = request_q[msg_q.peer] && (WIRE_EP_W'(msg_q.peer) > cfg_i.local_ep);
   assign msg_higher = cfg_i.local_ep > WIRE_EP_W'(msg_q.peer);
 
   always_comb begin
@@ -126,8 +130,8 @@ module thr_resync
     unique case (msg_q.ptype)
       // a request with the reset id before the last one is a late copy from an earlier life
       PKT_RS_REQ: begin
-        action.answer = msg_repeat || !msg_stale;
-        if (!msg_repeat && !msg_stale) begin
+        action.answer = msg_repeat || (!msg_stale && !msg_defer);
+        if (!msg_repeat && !msg_stale && !msg_defer) begin
           action.fresh     = 1'b1;
           action.set_epoch = 1'b1;
           if (kept_q[msg_q.peer]) begin
@@ -272,6 +276,7 @@ module thr_resync
             out_q.epoch    <= epoch_q[pick_q];
           end
           OUT_ACK: begin
+            out_q.kept     <= !request_q[pick_q];
             out_q.ptype    <= PKT_RS_ACK;
             out_q.reset_id <= their_id_q[pick_q];
             out_q.epoch    <= epoch_q[pick_q];
@@ -568,6 +573,7 @@ module thr_resync
   `THR_COVER(stale_request, msg_hit && msg_q.ptype == PKT_RS_REQ && msg_stale && !msg_repeat)
   `THR_COVER(restart_on_request, msg_hit && action.restart)
   `THR_COVER(wait_for_peer_request, msg_hit && action.need)
+  `THR_COVER(request_deferred, msg_hit && msg_q.ptype == PKT_RS_REQ && msg_defer)
   `THR_COVER(software_restart, sw_take && dirty_q[sw_peer_q])
   `THR_COVER(software_held, sw_valid_q && !sw_take)
   // verilator lint_on SYNCASYNCNET

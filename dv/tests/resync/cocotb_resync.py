@@ -340,6 +340,27 @@ async def crossing_resets(dut):
 
 
 @cocotb.test()
+async def resets_in_turn(dut):
+    """One side reset, then the other before the pair is up again, at random moments."""
+    bench = Bench(dut, 16)
+    bench.delay = (20, 250)
+    bench.dup = 0.2
+    await bench.start()
+    await both_up(bench)
+    reset_id = [10, 20]
+    for round_ in range(12):
+        first = round_ % 2
+        for inst in (first, 1 - first):
+            reset_id[inst] += 1
+            await bench.reset(inst, reset_id[inst], bench.rng.randrange(16))
+            await bench.run(bench.rng.randint(0, 400))
+        await bench.until_up()
+        await bench.run(600)
+        assert all(bench.up), round_
+    bench.check()
+
+
+@cocotb.test()
 async def resend_period(dut):
     """A request to a silent peer repeats every TC_RESEND cycles, the first after T to 2T."""
     bench = Bench(dut, 15)
