@@ -132,10 +132,11 @@ to a new request is therefore never sent before the pair has been restarted.
 Bring-up
 --------
 
-The bring-up handshake of two instances that are reset together takes RS_REQ both ways, an
-RS_ACK each way and an RS_CONF each way. In the top-level basic test (``make test``, top,
-``test_top_basic``) each pair was up ``BRINGUP`` cycles after ``CTRL.ENABLE`` was set on
-both instances.
+The bring-up handshake of two instances that are reset together takes one RS_REQ from the
+higher endpoint, its RS_ACK, one RS_REQ from the lower endpoint once its own request has
+closed, and an RS_ACK and RS_CONF each way. Each message crosses the control generator, the
+link and the parser of the peer, and is decided two cycles after the parser passes it on. No
+target is set for its length, and no test in the suite measures it.
 
 Decisions
 ---------

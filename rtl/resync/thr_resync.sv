@@ -452,6 +452,9 @@ module thr_resync
           their_id_d         = action.reset_id;
           await_d[peer]      = 1'b1;
           recent_d[peer]     = 1'b1;
+          // The peer defers this side's request while its own is open, so a copy follows the
+          // answer at once rather than at the next period.
+          req_due_d[peer]    = req_due_d[peer] || request_q[peer];
         end
         if (action.restart) begin
           restart_d[peer] = 1'b1;
