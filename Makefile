@@ -6,7 +6,7 @@ JOBS    ?= 4
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-team elab mutants model synth pnr clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-long test-team elab mutants model synth pnr pnr-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -44,6 +44,10 @@ synth: | build
 pnr: | build
 	$(PNR_SYNTH)
 	$(PNR_RUN) grt
+
+# the last pnr run carried on to detailed route, without its earlier stages again
+pnr-route: | build
+	$(PNR_RUN) $(PNR_KEEP) route
 
 # deliberate one-line RTL faults, each on its own copy (doc/mutants.rst)
 mutants: | build
