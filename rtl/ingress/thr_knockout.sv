@@ -17,28 +17,59 @@ module thr_knockout #(
     output logic [NUM_OUTPUTS-1:0][INDEX_W-1:0] win_index_o
 );
 
-  localparam int unsigned NumNodes = 2 * NUM_INPUTS;
   localparam int unsigned FirstSections = NUM_OUTPUTS / 2;
   localparam int unsigned LastSections = NUM_OUTPUTS - FirstSections;
   localparam int unsigned CountW = $clog2(NUM_INPUTS + 1);
+
+  // The first active line at or after the offset of its set, wrapping, as a one-hot. The lines
+  // from the offset on are searched as the lower half of a doubled vector, so that no line is
+  // rotated and the offset reaches the search as a registered mask.
+  function automatic logic [NUM_INPUTS-1:0] first_line(input logic [NUM_INPUTS-1:0] active,
+                                                       input logic [NUM_INPUTS-1:0] from);
+    logic [2*NUM_INPUTS-1:0] doubled;
+    logic [2*NUM_INPUTS-1:0] below;
+    doubled = {active, active & from};
+    below   = doubled << 1;
+    for (int span = 1; span < 2 * NUM_INPUTS; span *= 2) begin
+      below |= below << span;
+    end
+    doubled &= ~below;
+    return doubled[NUM_INPUTS-1:0] | doubled[2*NUM_INPUTS-1:NUM_INPUTS];
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] line_index(input logic [NUM_INPUTS-1:0] onehot);
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      index |= onehot[i] ? INDEX_W'(i) : '0;
+    end
+    return index;
+  endfunction
+
+  function automatic logic [NUM_INPUTS-1:0] lines_from(input logic [INDEX_W-1:0] offset);
+    logic [NUM_INPUTS-1:0] from;
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      from[i] = INDEX_W'(i) >= offset;
+    end
+    return from;
+  endfunction
 
   // set entering this cycle
   logic [NUM_INPUTS-1:0] busy_d, busy_q;
   logic [NUM_INPUTS-1:0] offer;
   logic [CountW-1:0] offer_count;
   logic [INDEX_W-1:0] offset_d, offset_q;
-  logic [NUM_INPUTS-1:0][INDEX_W-1:0] first_input;
-  logic [NUM_INPUTS-1:0] first_request;
+  logic [NUM_INPUTS-1:0] from_d, from_q;
 
   // set in the second stage
   logic [NUM_INPUTS-1:0] carry_d, carry_q;
-  logic [INDEX_W-1:0] carry_offset_q;
+  logic [NUM_INPUTS-1:0] carry_from_q;
   logic [INDEX_W-1:0] carry_next_d, carry_next_q;
   logic [LIMIT_W-1:0] carry_limit_d, carry_limit_q;
   logic [LIMIT_W-1:0] owed_d, owed_q;
-  logic [NUM_INPUTS-1:0][INDEX_W-1:0] last_input;
 
   // section results
+  logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] section_pick;
   logic [NUM_OUTPUTS-1:0] section_valid;
   logic [NUM_OUTPUTS-1:0][INDEX_W-1:0] section_input;
   logic [FirstSections-1:0] first_win;
@@ -54,70 +85,20 @@ module thr_knockout #(
   assign offer_count = CountW'($countones(offer));
   assign grant_count_o = (offer_count < CountW'(limit_i)) ? LIMIT_W'(offer_count) : limit_i;
 
-  always_comb begin
-    for (int i = 0; i < NUM_INPUTS; i++) begin
-      first_input[i]   = offset_q + INDEX_W'(i);
-      first_request[i] = offer[first_input[i]];
-      last_input[i]    = carry_offset_q + INDEX_W'(i);
-    end
-  end
-
   // One section per output, the first half in this cycle and the rest on the registered losers
-  // in the next. Each 2x2 contention element passes its left input when that is active.
-  for (genvar s = 0; s < NUM_OUTPUTS; s++) begin : gen_section
-    logic [NUM_INPUTS-1:0] line_active;
-    logic [NUM_INPUTS-1:0][INDEX_W-1:0] line_input;
-    logic [NumNodes-1:1] node_valid;
-    logic [NumNodes-1:1][INDEX_W-1:0] node_input;
-
-    if (s == 0) begin : gen_first
-      assign line_active = first_request;
-    end else if (s == FirstSections) begin : gen_carried
-      assign line_active = carry_q;
-    end else begin : gen_next
-      assign line_active = gen_section[s-1].gen_losers.line_loser;
-    end
-
-    if (s < FirstSections) begin : gen_early
-      assign line_input = first_input;
-    end else begin : gen_late
-      assign line_input = last_input;
-    end
-
-    always_comb begin
-      for (int i = 0; i < NUM_INPUTS; i++) begin
-        node_valid[NUM_INPUTS+i] = line_active[i];
-        node_input[NUM_INPUTS+i] = line_input[i];
+  // in the next. Each section takes the first active line of those left by the one before.
+  always_comb begin
+    logic [NUM_INPUTS-1:0] active;
+    active = offer;
+    for (int s = 0; s < NUM_OUTPUTS; s++) begin
+      if (s == FirstSections) begin
+        carry_d = active;
+        active  = carry_q;
       end
-      for (int n = NUM_INPUTS - 1; n >= 1; n--) begin
-        node_valid[n] = node_valid[2*n] || node_valid[2*n+1];
-        node_input[n] = node_valid[2*n] ? node_input[2*n] : node_input[2*n+1];
-      end
-    end
-
-    assign section_valid[s] = node_valid[1];
-    assign section_input[s] = node_input[1];
-
-    // The winner's line is found by a prefix OR beside the tree, which is shallower than
-    // comparing the winning index against every line.
-    if (s < NUM_OUTPUTS - 1) begin : gen_losers
-      logic [NUM_INPUTS-1:0] line_loser;
-      logic [NUM_INPUTS-1:0] line_ahead;
-
-      always_comb begin
-        logic [NUM_INPUTS-1:0] level;
-        line_ahead = line_active;
-        for (int d = 1; d < NUM_INPUTS; d = 2 * d) begin
-          level = line_ahead;
-          for (int i = d; i < NUM_INPUTS; i++) begin
-            line_ahead[i] = level[i] || level[i-d];
-          end
-        end
-        line_loser[0] = 1'b0;
-        for (int i = 1; i < NUM_INPUTS; i++) begin
-          line_loser[i] = line_active[i] && line_ahead[i-1];
-        end
-      end
+      section_pick[s]  = first_line(active, s < FirstSections ? from_q : carry_from_q);
+      section_valid[s] = |active;
+      section_input[s] = line_index(section_pick[s]);
+      active &= ~section_pick[s];
     end
   end
 
@@ -129,13 +110,12 @@ module thr_knockout #(
     for (int s = 0; s < FirstSections; s++) begin
       first_win[s] = section_valid[s] && (LIMIT_W'(s) < limit_i);
       if (first_win[s]) begin
-        first_grant[section_input[s]] = 1'b1;
-        first_count = LIMIT_W'(s + 1);
+        first_grant |= section_pick[s];
+        first_count  = LIMIT_W'(s + 1);
         carry_next_d = section_input[s] + 1'b1;
       end
     end
     carry_limit_d = (limit_i > LIMIT_W'(FirstSections)) ? limit_i - LIMIT_W'(FirstSections) : '0;
-    carry_d = gen_section[FirstSections-1].gen_losers.line_loser;
     busy_d = offer & ~first_grant;
     owed_d = grant_count_o - first_count;
   end
@@ -148,13 +128,14 @@ module thr_knockout #(
     for (int s = 0; s < LastSections; s++) begin
       last_win[s] = section_valid[FirstSections+s] && (LIMIT_W'(s) < carry_limit_q);
       if (last_win[s]) begin
-        last_grant[section_input[FirstSections+s]] = 1'b1;
+        last_grant |= section_pick[FirstSections+s];
         last_count = LIMIT_W'(s + 1);
-        offset_d = section_input[FirstSections+s] + 1'b1;
+        offset_d   = section_input[FirstSections+s] + 1'b1;
       end
     end
   end
 
+  assign from_d  = lines_from(offset_d);
   assign grant_o = first_grant | last_grant;
   assign owed_o  = owed_q;
 
@@ -177,18 +158,20 @@ module thr_knockout #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offset_q <= '0;
+      from_q <= '1;
       busy_q <= '0;
       carry_q <= '0;
-      carry_offset_q <= '0;
+      carry_from_q <= '1;
       carry_next_q <= '0;
       carry_limit_q <= '0;
       owed_q <= '0;
       win_valid_o <= '0;
     end else begin
       offset_q <= offset_d;
+      from_q <= from_d;
       busy_q <= busy_d;
       carry_q <= carry_d;
-      carry_offset_q <= offset_q;
+      carry_from_q <= from_q;
       carry_next_q <= carry_next_d;
       carry_limit_q <= carry_limit_d;
       owed_q <= owed_d;
@@ -210,6 +193,7 @@ module thr_knockout #(
   end
 
   `THR_ASSERT(grant_requested, (grant_o & ~request_i) == '0)
+  `THR_ASSERT(mask_follows_offset, from_q == lines_from(offset_q))
   `THR_ASSERT(grant_count_ones, $countones(first_grant) == 32'(first_count))
   `THR_ASSERT(second_stage_owed, last_count == owed_q)
   `THR_ASSERT(second_stage_busy, carry_q != '0 |-> busy_q != '0)
