@@ -1,3 +1,4 @@
+import fcntl
 import importlib.util
 import xml.etree.ElementTree as ElementTree
 import os
@@ -103,17 +104,21 @@ def run(
     args = list(VERILATOR_ARGS) if SIM == "verilator" else []
     if SIM == "verilator" and os.environ.get("THR_COVERAGE"):
         args += ["--coverage-line", "--coverage-user"]
-    runner.build(
-        sources=unique,
-        includes=includes,
-        defines=all_defines,
-        parameters=parameters or {},
-        hdl_toplevel=top,
-        build_dir=build_dir,
-        build_args=args + list(build_args),
-        always=False,
-        timescale=("1ns", "1ps"),
-    )
+    # test files of one build run on several workers, so the first one builds and the rest wait
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    with (build_dir.parent / f"{name}.lock").open("w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=unique,
+            includes=includes,
+            defines=all_defines,
+            parameters=parameters or {},
+            hdl_toplevel=top,
+            build_dir=build_dir,
+            build_args=args + list(build_args),
+            always=False,
+            timescale=("1ns", "1ps"),
+        )
     results = runner.test(
         hdl_toplevel=top,
         test_module=test_module,
