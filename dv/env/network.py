@@ -12,18 +12,23 @@ MINIMUM_CREDITS = (8, 5)
 
 @dataclass
 class ChannelFaults:
-    """Per virtual channel behaviour of the network. Probabilities are per packet."""
+    """Per virtual channel behaviour of the network. Probabilities are per packet, except
+    corrupt_flit, which corrupts a packet with the chance that any of its flits is hit."""
 
     delay: int = 4
     jitter: int = 0
     drop: float = 0.0
     corrupt: float = 0.0
+    corrupt_flit: float = 0.0
     reorder: float = 0.0
     reorder_delay: int = 200
 
     @property
     def lossless(self):
-        return self.drop == 0 and self.corrupt == 0
+        return self.drop == 0 and self.corrupt == 0 and self.corrupt_flit == 0
+
+    def corrupt_chance(self, flits):
+        return 1 - (1 - self.corrupt) * (1 - self.corrupt_flit) ** flits
 
 
 @dataclass
@@ -110,6 +115,7 @@ class Router:
         self.corrupted = [0, 0]
         self.discarded = 0
         self.chosen = []
+        self.drop_if = []  # predicates (src, dst, packet, cycle) of packets to drop
 
     def error(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -230,11 +236,14 @@ class Router:
             return
         if self._drop_chosen(src, dst, pkt):
             return
+        if any(rule(src, dst, pkt, self.cycle) for rule in self.drop_if):
+            self.dropped[vc] += 1
+            return
         faults = self.faults[vc]
         if faults.drop and self.rng.random() < faults.drop:
             self.dropped[vc] += 1
             return
-        if faults.corrupt and self.rng.random() < faults.corrupt:
+        if (faults.corrupt or faults.corrupt_flit) and self.rng.random() < faults.corrupt_chance(len(flits)):
             self.corrupted[vc] += 1
             flits = list(flits)
             k = self.rng.randrange(len(flits))
