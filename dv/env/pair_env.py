@@ -9,6 +9,7 @@ from cocotb.triggers import RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
+from dv.env import stats as stat_check
 from dv.env.network import NORMAL_CREDITS, PortIn, Router
 from dv.model.codec import make_event
 from dv.model.refmodel import InstanceModel, Sizes
@@ -42,6 +43,7 @@ REG_STAT = 0x400
 REG_CORE_DROP = 0x600
 
 ID_VALUE = 0x54485241
+RETX_SLOTS = 256
 TBL_WRITE = 1
 
 STAT_EV_ACCEPTED = 0
@@ -254,6 +256,8 @@ class PairEnv:
         self.scoreboard = Scoreboard({ep: s.model for ep, s in self.sides.items()}, log=self.log)
         self.router.on_sent[:] = [self.scoreboard.packet_sent, self._count_flits]
         self.router.on_arrived[:] = [self.scoreboard.packet_arrived]
+        self.wire = stat_check.WireCount(self)
+        self.wire.attach(self.router)
 
     def _count_flits(self, src, pkt, cycle):
         self.stats["flits"][src] += len(pkt.flits)
@@ -472,35 +476,48 @@ class PairEnv:
     async def read_stats(self, side, indices):
         return {i: await side.read(REG_STAT + 4 * i) for i in indices}
 
-    async def check_counters(self):
-        """Compare the statistics with the model and the scoreboard."""
+    async def quiesce(self, quiet=1500, limit=40000):
+        """Hold the tick pulses and wait until the link has been idle for quiet cycles."""
+        self.tick_hold = True
+        last = self.cycle
+        flits = None
+        for _ in range(limit):
+            now = (self.wire.flits_sent(EP_A), self.wire.flits_sent(EP_B))
+            if now != flits or not self.router.idle():
+                flits, last = now, self.cycle
+            elif self.cycle - last >= quiet:
+                return
+            await self.cycles(1)
+        raise CheckError(f"link not idle for {quiet} cycles within {limit} cycles")
+
+    async def check_counters(self, overrides=None):
+        """Compare every statistics counter and the drop counters with the model and the wire.
+
+        overrides maps an endpoint to {counter: value} for values that a test knows better.
+        """
+        await self.quiesce()
+        failures = []
         for ep, side in self.sides.items():
-            stats = await self.read_stats(side, [STAT_EV_ACCEPTED, STAT_EV_DROPPED, STAT_COPIES,
-                                                 STAT_EMPTY_MAP, STAT_EV_DELIVERED, STAT_EV_LATE,
-                                                 STAT_RX_CRC, STAT_TICK_ERRORS])
+            stats = await self.read_stats(side, range(stat_check.NUM_STATS))
+            self.log.info(f"{ep}: counters " + " ".join(f"{i}:{v}" for i, v in stats.items() if v))
+            failures += [f"{ep}: {m}" for m in stat_check.compare(self, ep, stats, (overrides or {}).get(ep))]
             model = side.model
-            drops = sum(sum(d.values()) for d in model.drops.values())
-            want = {
-                STAT_EV_ACCEPTED: model.transfers,
-                STAT_EV_DROPPED: drops,
-                STAT_COPIES: model.copies,
-                STAT_EMPTY_MAP: model.empty_maps,
-                STAT_EV_DELIVERED: self.scoreboard.delivered[ep],
-                STAT_EV_LATE: 0,
-                STAT_RX_CRC: 0,
-                STAT_TICK_ERRORS: 0,
-            }
-            for index, value in want.items():
-                if stats[index] != value:
-                    self.fail(f"{ep}: STAT[{index}] reads {stats[index]}, expected {value}")
             for core in range(self.sizes.cores):
                 word0 = await side.read(REG_CORE_DROP + 8 * core)
                 word1 = await side.read(REG_CORE_DROP + 8 * core + 4)
                 d = model.drops[core]
                 seen = (word0 & 0xFFFF, word0 >> 16, word1 & 0xFFFF)
                 if seen != (d["police"], d["tick range"], d["disabled"]):
-                    self.fail(f"{ep}: CORE_DROP of core {core} reads {seen}, expected "
-                              f"{(d['police'], d['tick range'], d['disabled'])}")
+                    failures.append(f"{ep}: CORE_DROP of core {core} reads {seen}, expected "
+                                    f"{(d['police'], d['tick range'], d['disabled'])}")
+        free = {ep: await side.read(REG_FREE) & 0x1FF for ep, side in self.sides.items()}
+        failures += [f"{ep}: {n} free retransmit slots after the link went idle, expected "
+                     f"{RETX_SLOTS}" for ep, n in free.items() if n != RETX_SLOTS]
+        if failures:
+            for message in failures:
+                self.fail(message)
+            raise CheckError(f"{len(failures)} counter failures: " + "; ".join(failures))
+        self.tick_hold = False
         self.check()
 
 

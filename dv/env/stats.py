@@ -1,0 +1,183 @@
+from collections import Counter
+from dataclasses import dataclass, field
+
+from dv.model.codec import (
+    TYPE_DATA,
+    TYPE_NAK,
+    TYPE_RNR,
+    TYPE_SACK,
+    TYPE_SKIP,
+    TYPE_TCLOSE,
+    TYPE_NAMES,
+)
+from dv.model.scoreboard import unwrap
+
+STAT_NAMES = (
+    "events accepted", "events dropped", "copies", "empty bitmaps", "packets closed",
+    "data sent", "retransmissions", "control sent", "flits sent", "packets received",
+    "flits received", "rx CRC", "rx length", "rx type", "rx field",
+    "rx destination", "rx source", "rx duplicate", "rx epoch", "rx outside window",
+    "rx no room", "packets accepted", "events delivered", "late events", "ECC corrected",
+    "ECC uncorrectable", "timeouts", "NAKs received", "SACKs received", "NAKs sent",
+    "SACKs sent", "tick-closes sent", "tick-closes received", "ticks released", "ticks with error",
+    "RNRs sent", "RNRs received", "stream failures", "events dropped on failed streams",
+    "SKIPs sent", "SKIPs received", "pair restarts by resync", "packets from failed peers",
+    "expiries while paused",
+)
+NUM_STATS = len(STAT_NAMES)
+
+RX_DUPLICATE = 17
+RX_EPOCH = 18
+RX_WINDOW = 19
+RX_NO_ROOM = 20
+PACKETS_ACCEPTED = 21
+TIMEOUTS = 26
+RETRANSMISSIONS = 6
+RNRS_RECEIVED = 36
+PAUSED_EXPIRIES = 43
+
+# flit kinds of the goodput report
+KIND_NEW = "new data"
+KIND_RETX = "retransmission"
+
+
+@dataclass
+class Port:
+    """What the wire showed at the router port of one instance."""
+
+    sent: Counter = field(default_factory=Counter)  # packets from it by type
+    sent_flits: Counter = field(default_factory=Counter)  # flits from it by kind
+    new_data: int = 0
+    retx_data: int = 0
+    new_events: int = 0
+    received: Counter = field(default_factory=Counter)  # intact packets to it by type
+    received_packets: int = 0
+    received_flits: int = 0
+    bad: int = 0
+    accepted: set = field(default_factory=set)  # data packets to it, by (src, core, index)
+    nak_named: int = 0
+
+    def snapshot(self):
+        return dict(sent=Counter(self.sent), sent_flits=Counter(self.sent_flits),
+                    new_data=self.new_data, retx_data=self.retx_data, new_events=self.new_events,
+                    received=Counter(self.received), received_packets=self.received_packets,
+                    bad=self.bad)
+
+
+class WireCount:
+    """Packet and flit counts per instance, from the router's view of both link ports."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ports = {ep: Port() for ep in env.sides}
+
+    def attach(self, router):
+        # ahead of the scoreboard, which moves a stream's next new sequence on
+        router.on_sent.insert(0, self.packet_sent)
+        router.on_arrived.append(self.packet_arrived)
+
+    def packet_sent(self, src, pkt, cycle):
+        port = self.ports.get(src)
+        if port is None:
+            return
+        port.sent[pkt.ptype] += 1
+        if pkt.ptype == TYPE_DATA and not pkt.errors:
+            h = pkt.header
+            st = self.env.scoreboard.stream(src, h["core"], h["dst"])
+            if unwrap(h["seq"], st.next_new) < st.next_new:
+                port.retx_data += 1
+                port.sent_flits[KIND_RETX] += len(pkt.flits)
+            else:
+                port.new_data += 1
+                port.new_events += len(pkt.events)
+                port.sent_flits[KIND_NEW] += len(pkt.flits)
+        else:
+            port.sent_flits[TYPE_NAMES.get(pkt.ptype, f"type {pkt.ptype}")] += len(pkt.flits)
+
+    def packet_arrived(self, dst, pkt, cycle):
+        port = self.ports.get(dst)
+        if port is None:
+            return
+        port.received_packets += 1
+        port.received_flits += len(pkt.flits)
+        if pkt.errors:
+            port.bad += 1
+            return
+        port.received[pkt.ptype] += 1
+        h = pkt.header
+        if pkt.ptype == TYPE_DATA:
+            st = self.env.scoreboard.stream(h["src"], h["core"], dst)
+            port.accepted.add((h["src"], h["core"], unwrap(h["seq"], st.next_new)))
+        elif pkt.ptype == TYPE_NAK:
+            port.nak_named += 1 + bin(pkt.body["bitmap"]).count("1")
+
+    def flits_sent(self, ep):
+        return sum(self.ports[ep].sent_flits.values())
+
+
+def expected(env, ep):
+    """Exact values of the counters of one instance that the model and the wire fix."""
+    side = env.sides[ep]
+    model = side.model
+    port = env.wire.ports[ep]
+    want = {
+        0: model.transfers,
+        1: sum(sum(d.values()) for d in model.drops.values()),
+        2: model.copies,
+        3: model.empty_maps,
+        4: port.new_data,
+        5: port.new_data + port.retx_data,
+        6: port.retx_data,
+        7: sum(n for kind, n in port.sent.items() if kind != TYPE_DATA),
+        8: env.wire.flits_sent(ep),
+        9: port.received_packets,
+        10: port.received_flits,
+        # a flipped bit always breaks the CRC, which is checked first
+        11: port.bad,
+        PACKETS_ACCEPTED: len(port.accepted),
+        22: env.scoreboard.delivered[ep],
+        27: port.received[TYPE_NAK],
+        28: port.received[TYPE_SACK],
+        29: port.sent[TYPE_NAK],
+        30: port.sent[TYPE_SACK],
+        31: port.sent[TYPE_TCLOSE],
+        32: port.received[TYPE_TCLOSE],
+        33: len(env.scoreboard.delivered_ticks[ep]),
+        35: port.sent[TYPE_RNR],
+        36: port.received[TYPE_RNR],
+        39: port.sent[TYPE_SKIP],
+        40: port.received[TYPE_SKIP],
+    }
+    for index in (12, 13, 14, 15, 16, RX_EPOCH, RX_WINDOW, 23, 24, 25, 34, 37, 38, 41, 42):
+        want[index] = 0
+    return want
+
+
+def compare(env, ep, stats, overrides=None):
+    """Failures of one instance's counters against the model, as messages."""
+    port = env.wire.ports[ep]
+    want = expected(env, ep)
+    want.update(overrides or {})
+    failures = []
+    for index, value in sorted(want.items()):
+        if value is not None and stats[index] != value:
+            failures.append(f"STAT[{index}] ({STAT_NAMES[index]}) reads {stats[index]}, "
+                            f"expected {value}")
+
+    # every intact data packet that was not accepted is a duplicate or was refused
+    classed = sum(stats[i] for i in (RX_DUPLICATE, RX_EPOCH, RX_WINDOW, RX_NO_ROOM))
+    refused = port.received[TYPE_DATA] - len(port.accepted)
+    if classed != refused:
+        failures.append(f"STAT[17] + STAT[18] + STAT[19] + STAT[20] read {classed}, expected "
+                        f"{refused} (intact data packets in less packets accepted)")
+
+    # a retransmission follows an expiry or a NAK that names it
+    if stats[TIMEOUTS] < stats[RETRANSMISSIONS] - port.nak_named:
+        failures.append(f"STAT[26] (timeouts) reads {stats[TIMEOUTS]}, below the "
+                        f"{stats[RETRANSMISSIONS]} retransmissions less {port.nak_named} "
+                        f"packets named by NAKs")
+    paused_limit = stats[TIMEOUTS] if stats[RNRS_RECEIVED] else 0
+    if stats[PAUSED_EXPIRIES] > paused_limit:
+        failures.append(f"STAT[43] (expiries while paused) reads {stats[PAUSED_EXPIRIES]}, "
+                        f"at most {paused_limit}")
+    return failures
