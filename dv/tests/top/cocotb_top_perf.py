@@ -101,6 +101,7 @@ async def test_r1_multicast_full_rate(dut):
         f"link of a carries {a['flits']:.3f} flits per cycle under full-rate multicast, "
         f"saturated is at least {LINK_SATURATED}")
     await env.drain(limit=120000)
+    await env.check_counters()
 
 
 @cocotb.test()
@@ -117,3 +118,4 @@ async def test_throughput(dut):
     record(table("unicast both ways, every core offering each cycle", rates, cycles) + "\n"
            + await occupancy(env))
     await env.drain(limit=120000)
+    await env.check_counters()

@@ -236,6 +236,7 @@ async def nak_test(dut, seed, case, period, a_full, heavy_b, pulses=None):
         f"{case}: a NAKed packet left again {max(values)} cycles after the NAK arrived, "
         f"target {NAK_TARGET}")
     await env.drain()
+    await env.check_counters()
 
 
 @cocotb.test()
@@ -302,3 +303,4 @@ async def test_timeout_recovery(dut):
         f"a lost final packet left again {max(values)} cycles after its reference expiry, "
         f"target {TIMEOUT_TARGET} plus {WHEEL_STEP}")
     await env.drain()
+    await env.check_counters()

@@ -3,7 +3,7 @@ from pathlib import Path
 
 import pytest
 
-from dv.common.runner import ROOT, run
+from dv.common.runner import BUILD, ROOT, run
 
 HERE = Path(__file__).parent
 RTL = ROOT / "rtl"
@@ -11,9 +11,11 @@ BUILD_ARGS = ["-j", "4"]
 LONG = os.environ.get("THR_LONG") == "1"
 
 
-def run_pair(module, layout=True, testcase=None, plusargs=(), extra_env=None):
+def run_pair(module, layout=False, testcase=None, plusargs=(), extra_env=None, folder=None):
+    """Run a cocotb module on the pair; every file of one build size shares one build folder."""
+    name = "top_pair_layout" if layout else "top_pair_full"
     run(
-        "top_pair_layout" if layout else "top_pair_full",
+        name,
         "tb_pair",
         module,
         sources=[HERE / "tb_pair.sv"],
@@ -24,15 +26,26 @@ def run_pair(module, layout=True, testcase=None, plusargs=(), extra_env=None):
         extra_env={"THR_LAYOUT": "1" if layout else "0", **(extra_env or {})},
         module_dir=HERE,
         build_args=BUILD_ARGS,
+        test_dir=BUILD / "sim" / name / "runs" / (folder or module),
     )
 
 
+# layout size
+def test_top_basic_layout():
+    run_pair("cocotb_top_basic", layout=True)
+
+
+def test_top_reset_layout():
+    run_pair("cocotb_top_reset", layout=True)
+
+
+# full size
 def test_top_basic():
     run_pair("cocotb_top_basic")
 
 
 def test_top_random_init():
-    run_pair("cocotb_top_basic", testcase="test_unicast_multicast",
+    run_pair("cocotb_top_basic", testcase="test_unicast_multicast", folder="random_init",
              plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"])
 
 
@@ -40,16 +53,8 @@ def test_top_reset():
     run_pair("cocotb_top_reset")
 
 
-def test_top_perf():
-    run_pair("cocotb_top_perf")
-
-
-def test_top_recovery():
-    run_pair("cocotb_top_recovery")
-
-
 def test_top_full_size():
-    run_pair("cocotb_top_full", layout=False)
+    run_pair("cocotb_top_full")
 
 
 @pytest.mark.skipif(not LONG, reason="long run, set THR_LONG=1")

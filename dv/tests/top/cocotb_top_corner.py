@@ -1,0 +1,187 @@
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from dv.common.runner import BUILD
+from dv.env.pair_env import EP_A, EP_B, GROUP_TO_B, REG_FREE, REG_STAT, bring_up
+from dv.model.codec import TYPE_DATA, TYPE_RNR, TYPE_SACK, event_tick
+from dv.model.scoreboard import CheckError, unwrap
+from cocotb_top_recovery import LinkProbe
+
+RESULTS = Path(BUILD) / "results"
+
+REG_BASE_TIMEOUT = 0x030
+RETX_SLOTS = 256
+STAT_RX_DUPLICATE = 17
+STAT_NO_ROOM = 20
+
+# cycles an instance is given to stop sending after an RNR reaches it; the specification
+# gives no figure, this is the allowance of the testbench
+RNR_REACTION = 64
+OVERLOAD = 12000
+POLL = 200
+
+
+def write_results(name, lines):
+    RESULTS.mkdir(parents=True, exist_ok=True)
+    (RESULTS / name).write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+
+
+async def free_slots(side):
+    return await side.read(REG_FREE) & 0x1FF
+
+
+@cocotb.test()
+async def test_duplicate_after_release(dut):
+    """The acknowledgment of a delivered packet is lost; its copy arrives after the tick released."""
+    timeout = 3000
+    env = await bring_up(dut, seed=81, layout=False, period=300)
+    probe = LinkProbe(env)
+    await env.a.write(REG_BASE_TIMEOUT, timeout)
+    core = 3
+    cut = [True]
+    env.router.drop_if.append(lambda src, dst, pkt, cycle: cut[0] and src == EP_B and dst == EP_A
+                              and pkt.ptype == TYPE_SACK)
+
+    await env.wait_until(lambda: env.next_tick - env.cycle == 250, 400, "tick pulse")
+    env.a.offer(core, GROUP_TO_B, 1, env.rng)
+    await env.wait_until(lambda: probe.data_sent(core, 0), 1000, "first transmission")
+    event = env.scoreboard.stream(EP_A, core, EP_B).sent[0][0]
+    tick = event_tick(event)
+    released = env.scoreboard.delivered_at[EP_B]
+    await env.wait_until(lambda: tick in released, 2000, f"delivery of tick {tick} at b")
+    await env.wait_until(lambda: len(probe.data_sent(core, 0)) >= 2, 2 * timeout,
+                         "retransmission after the expiry")
+    retx = probe.data_sent(core, 0)[1]
+    cut[0] = False
+    held = await free_slots(env.a)
+    await env.wait_until(lambda: [e for e in probe.acks(core, 1) if e > retx], 2000,
+                         "acknowledgment of the duplicate")
+    acked = [e for e in probe.acks(core, 1) if e > retx][0]
+    await env.cycles(100)
+    freed = await free_slots(env.a)
+    arrived = env.scoreboard.stream(EP_A, core, EP_B)
+    write_results("duplicate_after_release.txt", [
+        f"first transmission {probe.data_sent(core, 0)[0]}, tick {tick} delivered at b at "
+        f"{released[tick]}, sent again {retx}, acknowledgment into a {acked}",
+        f"free retransmit slots of a: {held} before the acknowledgment, {freed} 100 cycles after"])
+    if retx <= released[tick]:
+        raise CheckError(f"the copy left a at {retx}, before tick {tick} was delivered at "
+                         f"{released[tick]}")
+    if held != RETX_SLOTS - 1 or freed != RETX_SLOTS:
+        raise CheckError(f"free retransmit slots of a read {held} while the packet was unacknowledged "
+                         f"and {freed} after the acknowledgment, expected {RETX_SLOTS - 1} and "
+                         f"{RETX_SLOTS}")
+    if arrived.retransmissions != 1:
+        raise CheckError(f"{arrived.retransmissions} retransmissions, expected one")
+    await env.drain()
+    await env.check_counters(overrides={EP_B: {STAT_RX_DUPLICATE: 1}})
+
+
+class Overload:
+    """Holds the delivery port of b back while every core of a sends to it far ahead."""
+
+    def __init__(self, env, probe):
+        self.env = env
+        self.probe = probe
+        self.rnrs = []  # (edge into a, pause)
+        self.refusals = []  # (cycle, STAT[20] of b)
+        self.sends = {}
+        self.retx_in = []
+        env.router.on_arrived.append(self.arrived)
+        env.router.on_sent.insert(0, self.sent)
+
+    def sent(self, src, pkt, cycle):
+        if src == EP_A and pkt.ptype == TYPE_DATA and not pkt.errors:
+            key = self.key(pkt)
+            self.sends[key] = self.sends.get(key, 0) + 1
+
+    def key(self, pkt):
+        h = pkt.header
+        st = self.env.scoreboard.stream(EP_A, h["core"], EP_B)
+        return h["core"], unwrap(h["seq"], st.next_new)
+
+    def arrived(self, dst, pkt, edge):
+        if pkt.errors:
+            return
+        if dst == EP_A and pkt.ptype == TYPE_RNR:
+            self.rnrs.append((edge, pkt.body["pause"]))
+        elif dst == EP_B and pkt.ptype == TYPE_DATA and self.sends.get(self.key(pkt), 0) > 1:
+            self.retx_in.append(edge)
+
+    async def run(self, cycles, busy=0.9):
+        env = self.env
+        env.random_ready(env.b, busy)
+        env.a.p_valid = 1.0
+        end = env.cycle + cycles
+        poll = env.cycle
+        while env.cycle < end:
+            for port, queue in enumerate(env.a.queues):
+                while len(queue) < 2:
+                    env.a.offer(port, GROUP_TO_B, env.rng.randint(1, 63), env.rng)
+            if env.cycle >= poll:
+                self.refusals.append((env.cycle, await env.b.read(REG_STAT + 4 * STAT_NO_ROOM)))
+                poll = env.cycle + POLL
+            await RisingEdge(env.dut.clk)
+        env.b.sink.set_pause_generator(None)
+
+    def ignored(self):
+        """Data headers from a that left inside a pause, after the reaction allowance."""
+        heads = [edge for edge, vc, kind in self.probe.tx_heads if kind == TYPE_DATA]
+        late = []
+        for edge, pause in self.rnrs:
+            late += [(edge, pause, h) for h in heads if edge + RNR_REACTION <= h < edge + pause]
+        return late
+
+    def retx_while_refusing(self):
+        """Retransmissions that reached b in a poll interval in which b refused packets."""
+        spans = [(t0, t1) for (t0, v0), (t1, v1) in zip(self.refusals, self.refusals[1:]) if v1 > v0]
+        return sum(any(t0 <= e < t1 for t0, t1 in spans) for e in self.retx_in)
+
+
+async def overload_case(dut, seed, drop):
+    env = await bring_up(dut, seed=seed, layout=False, period=300)
+    probe = LinkProbe(env)
+    overload = Overload(env, probe)
+    rng = random.Random(seed)
+    end = env.cycle + OVERLOAD
+    if drop:
+        env.router.drop_if.append(lambda src, dst, pkt, cycle: src == EP_A and pkt.ptype == TYPE_DATA
+                                  and cycle < end and rng.random() < drop)
+    await overload.run(OVERLOAD)
+    refused = overload.refusals[-1][1]
+    rnrs = env.wire.ports[EP_B].sent[TYPE_RNR]
+    late = overload.ignored()
+    lines = [f"reorder buffer overload, TREADY of b high in 10% of the cycles for {OVERLOAD} cycles"
+             f"{f', {drop:.0%} of the data packets from a dropped' if drop else ''}",
+             f"refusals at b {refused}, RNRs from b {rnrs}, RNRs into a {len(overload.rnrs)}, "
+             f"retransmissions into b {len(overload.retx_in)}, of them while b refused "
+             f"{overload.retx_while_refusing()}",
+             f"data headers from a inside a pause (more than {RNR_REACTION} cycles after the RNR): "
+             f"{len(late)}"] + [f"  RNR into a at {e}, pause {p}, data header at {h}" for e, p, h in late[:10]]
+    write_results(f"rob_overload{'_drops' if drop else ''}.txt", lines)
+    if not refused or not rnrs:
+        raise CheckError(f"the case was not reached: {refused} refusals and {rnrs} RNRs at b")
+    await env.drain(limit=200000)
+    await env.check_counters()
+    return overload, late
+
+
+@cocotb.test()
+async def test_rob_overload_rnr(dut):
+    """The reorder buffer of b fills; a must obey every RNR and no stream may fail."""
+    _, late = await overload_case(dut, 83, drop=0.0)
+    if late:
+        raise CheckError(f"{len(late)} data packets left a inside RNR pauses, first at {late[0][2]} "
+                         f"after an RNR at {late[0][0]} with pause {late[0][1]}")
+
+
+@cocotb.test()
+async def test_rob_full_retransmissions(dut):
+    """Retransmissions reach a full reorder buffer; every event is still delivered once."""
+    overload, _ = await overload_case(dut, 84, drop=0.03)
+    if not overload.retx_while_refusing():
+        raise CheckError("no retransmission reached b while it refused packets")
