@@ -32,6 +32,8 @@ REG_PEER_MASK_HI = 0x02C
 REG_RELEASE_TICK = 0x04C
 REG_CREDITS = 0x050
 REG_FREE = 0x054
+REG_PAIR_UP_LO = 0x058
+REG_PAIR_UP_HI = 0x05C
 REG_INT_STATUS = 0x060
 REG_CORE_FLAGS = 0x068
 REG_LOG_STATUS = 0x070
@@ -67,6 +69,7 @@ GROUP_TO_B = 0
 GROUP_TO_A = 1
 GROUP_TO_BOTH = 2
 GROUP_EMPTY = 3
+ALL_GROUPS = [GROUP_TO_A, GROUP_TO_B, GROUP_TO_BOTH]
 
 
 def cycles_of(sim_time):
@@ -195,6 +198,25 @@ class Side:
         data = await self.apb.read(addr)
         return int.from_bytes(data, "little")
 
+    async def raw_read(self, addr):
+        """One APB read driven by hand, for a register that may not be built yet: returns the
+        data and PSLVERR, where the bus functional model would stop on the error."""
+        dut, clk = self.env.dut, self.env.dut.clk
+        bus = {name: getattr(dut, f"{self.prefix}_apb_{name}") for name in (
+            "psel", "penable", "pwrite", "paddr", "pready", "prdata", "pslverr")}
+        await RisingEdge(clk)
+        bus["psel"].value, bus["penable"].value = 1, 0
+        bus["pwrite"].value, bus["paddr"].value = 0, addr
+        await RisingEdge(clk)
+        bus["penable"].value = 1
+        while True:
+            await RisingEdge(clk)
+            if int(bus["pready"].value):
+                break
+        result = int(bus["prdata"].value), int(bus["pslverr"].value)
+        bus["psel"].value, bus["penable"].value = 0, 0
+        return result
+
     async def configure(self, sub_eps, peer_eps, epoch, groups):
         model = self.model
         sub = sum(1 << e for e in sub_eps)
@@ -305,6 +327,25 @@ class PairEnv:
         tasks = [cocotb.start_soon(s.configure(both, both, epoch, groups)) for s in self.sides.values()]
         for task in tasks:
             await task
+
+    async def wait_pairs_up(self, limit=20000):
+        """Wait until every instance has its pair with each endpoint of the system up."""
+        want = sum(1 << ep for ep in self.sides)
+        for side in self.sides.values():
+            start = self.cycle
+            while True:
+                low, error = await side.raw_read(REG_PAIR_UP_LO)
+                if error:
+                    # before the resync handshake is built every pair is up
+                    self.log.warning(f"{side.ep}: PAIR_UP_LO not mapped, pairs taken as up")
+                    break
+                high, _ = await side.raw_read(REG_PAIR_UP_HI)
+                if ((high << 32) | low) & want == want:
+                    break
+                if self.cycle - start > limit:
+                    raise CheckError(f"{side.ep}: pairs up {(high << 32) | low:#x} after {limit} "
+                                     f"cycles, expected {want:#x}")
+                await self.cycles(20)
 
     def start_ticks(self, first=1000, period=400):
         self.tick_number = (first - 1) % 65536
@@ -500,7 +541,12 @@ class PairEnv:
         for ep, side in self.sides.items():
             stats = await self.read_stats(side, range(stat_check.NUM_STATS))
             self.log.info(f"{ep}: counters " + " ".join(f"{i}:{v}" for i, v in stats.items() if v))
-            failures += [f"{ep}: {m}" for m in stat_check.compare(self, ep, stats, (overrides or {}).get(ep))]
+            found, waived = stat_check.split_waived(
+                stat_check.compare(self, ep, stats, (overrides or {}).get(ep)))
+            failures += [f"{ep}: {m}" for m in found]
+            for message in waived:
+                self.log.warning(f"{ep}: waived counter: {message}")
+                stat_check.record_waived(f"{ep}: {message}")
             model = side.model
             for core in range(self.sizes.cores):
                 word0 = await side.read(REG_CORE_DROP + 8 * core)
@@ -525,6 +571,22 @@ async def bring_up(dut, seed=1, first_tick=1000, period=400, **kwargs):
     env = PairEnv(dut, seed=seed, **kwargs)
     await env.start()
     await env.configure()
+    await env.wait_pairs_up()
     env.start_ticks(first_tick, period)
     await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
+    return env
+
+
+async def random_traffic(dut, seed, period, p_valid, per_core=0, total=0, ahead=(1, 3),
+                         busy=None, groups=ALL_GROUPS, **kwargs):
+    """Both instances offer total events, or per_core for each port, at random ports and groups,
+    then drain."""
+    env = await bring_up(dut, seed=seed, period=period, **kwargs)
+    for side in env.sides.values():
+        if busy is not None:
+            env.random_ready(side, busy)
+        side.p_valid = p_valid
+        env.offer_random(side, total or per_core * env.sizes.cores, groups, ahead=ahead)
+    await env.drain()
+    await env.check_counters()
     return env

@@ -305,7 +305,8 @@ class Scoreboard:
                           f"{self.trace(ep, missing[0])}")
             if drained and self.pending[ep] - len(missing):
                 self.fail(f"{ep}: {self.pending[ep] - len(missing)} events still wait for later ticks")
-        for (src, core, dst), st in self.streams.items():
+        # a reset loses the copies that were accepted but not yet sent
+        for (src, core, dst), st in self.streams.items() if drained else ():
             if st.queue:
                 self.fail(f"{src}: {len(st.queue)} accepted copies for ({core}, {dst}) never sent")
 

@@ -6,9 +6,10 @@ from cocotb.triggers import RisingEdge
 
 from dv.common.runner import BUILD
 from dv.env.pair_env import EP_A, EP_B, GROUP_TO_B, REG_FREE, REG_STAT, bring_up
-from dv.model.codec import TYPE_DATA, TYPE_RNR, TYPE_SACK, event_tick
+from dv.model.codec import MAX_EVENTS, SEQ_MOD, TYPE_DATA, TYPE_RNR, TYPE_SACK, event_tick
 from dv.model.scoreboard import CheckError, unwrap
-from cocotb_top_recovery import LinkProbe
+from backdoor import ReceiveContexts, SendContexts
+from cocotb_top_recovery import NAK_TARGET, LinkProbe
 
 RESULTS = Path(BUILD) / "results"
 
@@ -48,8 +49,9 @@ async def test_duplicate_after_release(dut):
 
     await env.wait_until(lambda: env.next_tick - env.cycle == 250, 400, "tick pulse")
     env.a.offer(core, GROUP_TO_B, 1, env.rng)
-    await env.wait_until(lambda: probe.data_sent(core, 0), 1000, "first transmission")
-    event = env.scoreboard.stream(EP_A, core, EP_B).sent[0][0]
+    stream = env.scoreboard.stream(EP_A, core, EP_B)
+    await env.wait_until(lambda: 0 in stream.sent, 1000, "first transmission")
+    event = stream.sent[0][0]
     tick = event_tick(event)
     released = env.scoreboard.delivered_at[EP_B]
     await env.wait_until(lambda: tick in released, 2000, f"delivery of tick {tick} at b")
@@ -63,7 +65,6 @@ async def test_duplicate_after_release(dut):
     acked = [e for e in probe.acks(core, 1) if e > retx][0]
     await env.cycles(100)
     freed = await free_slots(env.a)
-    arrived = env.scoreboard.stream(EP_A, core, EP_B)
     write_results("duplicate_after_release.txt", [
         f"first transmission {probe.data_sent(core, 0)[0]}, tick {tick} delivered at b at "
         f"{released[tick]}, sent again {retx}, acknowledgment into a {acked}",
@@ -75,8 +76,8 @@ async def test_duplicate_after_release(dut):
         raise CheckError(f"free retransmit slots of a read {held} while the packet was unacknowledged "
                          f"and {freed} after the acknowledgment, expected {RETX_SLOTS - 1} and "
                          f"{RETX_SLOTS}")
-    if arrived.retransmissions != 1:
-        raise CheckError(f"{arrived.retransmissions} retransmissions, expected one")
+    if stream.retransmissions != 1:
+        raise CheckError(f"{stream.retransmissions} retransmissions, expected one")
     await env.drain()
     await env.check_counters(overrides={EP_B: {STAT_RX_DUPLICATE: 1}})
 
@@ -126,7 +127,9 @@ class Overload:
                 self.refusals.append((env.cycle, await env.b.read(REG_STAT + 4 * STAT_NO_ROOM)))
                 poll = env.cycle + POLL
             await RisingEdge(env.dut.clk)
+        # the sink keeps the last pause value of its generator
         env.b.sink.set_pause_generator(None)
+        env.b.sink.pause = False
 
     def ignored(self):
         """Data headers from a that left inside a pause, after the reaction allowance."""
@@ -165,7 +168,8 @@ async def overload_case(dut, seed, drop):
     write_results(f"rob_overload{'_drops' if drop else ''}.txt", lines)
     if not refused or not rnrs:
         raise CheckError(f"the case was not reached: {refused} refusals and {rnrs} RNRs at b")
-    await env.drain(limit=200000)
+    # refused packets come back on their timers, so the drain may run up to 200 ticks
+    await env.drain(ticks=200, limit=200000)
     await env.check_counters()
     return overload, late
 
@@ -185,3 +189,56 @@ async def test_rob_full_retransmissions(dut):
     overload, _ = await overload_case(dut, 84, drop=0.03)
     if not overload.retx_while_refusing():
         raise CheckError("no retransmission reached b while it refused packets")
+
+
+@cocotb.test()
+async def test_sequence_wrap_gap(dut):
+    """A stream crosses sequence 65,535 to 0; the packet just before the wrap is lost and a NAK
+    brings it back while the later packets arrive after the wrap."""
+    first, lost, packets = SEQ_MOD - 6, SEQ_MOD - 2, 10
+    env = await bring_up(dut, seed=85, layout=False, period=300)
+    probe = LinkProbe(env)
+    top_a, top_b = dut.u_a, dut.u_b
+
+    # a few packets on another stream fix the word layouts of both contexts
+    known, calibration = 1, 3
+    for _ in range(calibration * MAX_EVENTS):
+        env.a.offer(known, GROUP_TO_B, 2, env.rng)
+    await env.drain()
+    await env.quiesce()
+    send = SendContexts(top_a, env.sizes.endpoints)
+    receive = ReceiveContexts(top_b, env.sizes.cores)
+    send.calibrate(known, EP_B, calibration)
+    receive.calibrate(EP_A, known, calibration)
+
+    # both contexts of an idle stream, with the link idle and the tick pulses held
+    core = 0
+    send.preload(core, EP_B, first)
+    receive.preload(EP_A, core, first)
+    stream = env.scoreboard.stream(EP_A, core, EP_B)
+    stream.next_new = stream.ack_checked = stream.release_checked = first
+    stream.acks.next_seq = stream.acks.oldest = first
+    env.tick_hold = False
+
+    rule = env.router.drop_data(EP_A, EP_B, core, lost)
+    for _ in range(packets * MAX_EVENTS):
+        env.a.offer(core, GROUP_TO_B, 3, env.rng)
+    await env.wait_until(lambda: rule.cycles, 4000, f"drop of packet {lost}")
+    await env.wait_until(lambda: probe.naks(core, lost, rule.cycles[0]), 4000, f"NAK for {lost}")
+    nak = probe.naks(core, lost, rule.cycles[0])[0]
+    await env.wait_until(lambda: len(probe.data_sent(core, lost)) >= 2, 4000,
+                         f"retransmission of {lost}")
+    retx = probe.data_sent(core, lost)[1]
+    after = [probe.data_sent(core, seq % SEQ_MOD)[0] for seq in range(lost + 1, first + packets)
+             if probe.data_sent(core, seq % SEQ_MOD)]
+    write_results("sequence_wrap.txt", [
+        f"stream (a core {core}, b) preloaded at {first}, packet {lost} dropped at {rule.cycles[0]}, "
+        f"NAK into a at {nak}, sent again at {retx} ({retx - nak} cycles)",
+        f"packets after the lost one left a at {after}"])
+    if not any(probe.data_sent(core, seq) for seq in range(0, first + packets - SEQ_MOD)):
+        raise CheckError("no packet crossed the wrap")
+    if retx - nak > NAK_TARGET:
+        raise CheckError(f"packet {lost} left again {retx - nak} cycles after the NAK, "
+                         f"target {NAK_TARGET}")
+    await env.drain()
+    await env.check_counters()

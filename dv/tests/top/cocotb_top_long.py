@@ -1,9 +1,8 @@
 import cocotb
 
-from dv.env.pair_env import GROUP_TO_A, GROUP_TO_B, GROUP_TO_BOTH, bring_up
+from dv.env.pair_env import ALL_GROUPS, bring_up
 from goodput import LONG_WINDOW, assert_goodput, goodput_run
 
-ALL_GROUPS = [GROUP_TO_A, GROUP_TO_B, GROUP_TO_BOTH]
 # TREADY of b high in 60% of the cycles
 BUSY_B = 0.4
 
@@ -21,14 +20,14 @@ async def test_slow_ticks_far_ahead(dut):
 
 @cocotb.test()
 async def test_goodput_lossy(dut):
-    _, rows = await goodput_run(dut, 52, LONG_WINDOW, lossy=True,
+    _, rows = await goodput_run(dut, "lossy", 52, LONG_WINDOW, lossy=True,
                                 title="goodput, 540-cycle round trip, one flit in 1,000 corrupted")
     assert_goodput(rows)
 
 
 @cocotb.test()
 async def test_goodput_lossless(dut):
-    _, rows = await goodput_run(dut, 54, LONG_WINDOW, lossy=False,
+    _, rows = await goodput_run(dut, "lossless", 54, LONG_WINDOW, lossy=False,
                                 title="goodput, 540-cycle round trip, no corruption")
     assert_goodput(rows)
 
@@ -36,6 +35,6 @@ async def test_goodput_lossless(dut):
 @cocotb.test()
 async def test_goodput_backpressure(dut):
     # the drain and the counter check already require every event delivered and no stream failed
-    await goodput_run(dut, 55, LONG_WINDOW, lossy=True, busy_b=BUSY_B,
+    await goodput_run(dut, "backpressure", 55, LONG_WINDOW, lossy=True, busy_b=BUSY_B,
                       title="goodput, 540-cycle round trip, one flit in 1,000 corrupted, "
                             "TREADY of b high in 60% of the cycles")

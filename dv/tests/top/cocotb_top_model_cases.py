@@ -218,6 +218,7 @@ async def test_stale_tick_close(dut):
     log.limit = tick_close_bound(cores, 2)
     await env.start()
     await env.configure()
+    await env.wait_pairs_up()
     for side in env.sides.values():
         await side.write(REG_TC_RESEND, TC_RESEND)
     # no expiry during the cut, so that no retransmission holds the tick-closes back

@@ -18,6 +18,13 @@ from dv.env.pair_env import (
 LAYOUT = os.environ.get("THR_LAYOUT", "1") == "1"
 LINK_SATURATED = 0.9
 RESULTS = Path(BUILD) / "results"
+# offers per port at the layout size (8 cores); the full size shares the same total among
+# its 32 ports, which still keeps every port offering through the window
+LAYOUT_OFFERS = 1200
+
+
+def offers_per_port(env):
+    return LAYOUT_OFFERS * 8 // env.sizes.cores
 
 
 class Window:
@@ -88,7 +95,7 @@ def record(text, name="throughput.txt"):
 async def test_r1_multicast_full_rate(dut):
     env = await bring_up(dut, seed=31, layout=LAYOUT, period=600)
     for port in range(env.sizes.cores):
-        for _ in range(1200):
+        for _ in range(offers_per_port(env)):
             env.a.offer(port, GROUP_TO_BOTH, env.rng.randint(2, 3), env.rng)
     await env.cycles(600)
     window = Window(env)
@@ -108,7 +115,7 @@ async def test_r1_multicast_full_rate(dut):
 async def test_throughput(dut):
     env = await bring_up(dut, seed=32, layout=LAYOUT, period=600)
     for port in range(env.sizes.cores):
-        for _ in range(1200):
+        for _ in range(offers_per_port(env)):
             env.a.offer(port, GROUP_TO_B, env.rng.randint(2, 3), env.rng)
             env.b.offer(port, GROUP_TO_A, env.rng.randint(2, 3), env.rng)
     await env.cycles(600)

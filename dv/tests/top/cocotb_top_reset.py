@@ -4,9 +4,8 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from dv.env.pair_env import (
+    ALL_GROUPS,
     EP_B,
-    GROUP_TO_A,
-    GROUP_TO_B,
     GROUP_TO_BOTH,
     ID_VALUE,
     REG_ID,
@@ -16,7 +15,6 @@ from dv.env.pair_env import (
 from dv.model.codec import make_event
 
 LAYOUT = os.environ.get("THR_LAYOUT", "1") == "1"
-ALL_GROUPS = [GROUP_TO_A, GROUP_TO_B, GROUP_TO_BOTH]
 NEW_FIRST_TICK = 3000
 
 
@@ -67,6 +65,7 @@ async def test_reset_mid_traffic(dut):
 
     # new life of the pair, same epoch on both sides
     await env.configure(epoch=5)
+    await env.wait_pairs_up()
     env.start_ticks(NEW_FIRST_TICK, 300)
     await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
     for side in env.sides.values():

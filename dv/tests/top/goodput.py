@@ -119,8 +119,9 @@ class Report:
         return "\n".join(lines)
 
 
-async def goodput_run(dut, seed, window, lossy=True, busy_b=None, title=None):
-    """Both instances offer above the link rate for a window; returns the report rows."""
+async def goodput_run(dut, name, seed, window, lossy=True, busy_b=None, title=None):
+    """Both instances offer above the link rate for a window; returns the report rows, which
+    also go to build/results/goodput_NAME.txt."""
     env = await bring_up(dut, seed=seed, layout=False, period=TICK_PERIOD,
                          faults=link_faults(lossy))
     if busy_b is not None:
@@ -135,7 +136,7 @@ async def goodput_run(dut, seed, window, lossy=True, busy_b=None, title=None):
     rows = await report.stop()
     done.append(True)
     await feeder
-    record(report.text(title), "goodput.txt")
+    record(report.text(title), f"goodput_{name}.txt")
     await env.drain(limit=400000)
     await env.check_counters()
     return env, rows
