@@ -2,10 +2,11 @@ Protocol models
 ===============
 
 The link protocol of one stream and the pipelines that hold its state are model-checked with
-rumur before the context RTL is written. There are two Murphi models in ``dv/murphi``. The
+rumur before the context RTL is written. There are three Murphi models in ``dv/murphi``. The
 message model (``sr_tick_close.m``) has a sender and a receiver joined by lossy reordering
 links. The cycle model (``rx_pipeline.m``) has the receive-context pipeline and the send-side
-close queue, clock by clock. ``make model`` runs both. It runs outside CI.
+close queue, clock by clock. The resync model (``resync.m``) has the handshake that sets the pair epoch after a reset.
+``make model`` runs all three. It runs outside CI.
 
 Message model
 -------------
@@ -77,8 +78,8 @@ than the next sequence after the last close ahead of the marker.
 Sizes and results
 -----------------
 
-``make model`` runs three checks with rumur v2025.02.02 and a limit of 300 s each on one
-thread. The message model is run in two cut-down forms because the whole model (five slots,
+``make model`` runs five checks with rumur v2025.02.02 and a limit of 300 s each on one
+thread. The resync runs are listed with the resync model. The message model is run in two cut-down forms because the whole model (five slots,
 data link depth 2, tick-close on) did not finish within the limit. A run passes only if the
 checker finishes and reports no error.
 
@@ -96,10 +97,88 @@ The window run covers selective repeat with parking and reordering of data packe
 tick_close run covers tick-close loss, re-send and reordering, the refusal rule and the newest-tick
 rule, with at most two packets held. The times were measured by ``make model`` and include the liveness pass.
 
+Resync model
+------------
+
+The resync model (``resync.m``) has two instances, side 0 with the lower endpoint id and side 1
+with the higher, and one network of three messages shared by both directions. A message can be
+delivered in any order, lost or duplicated. Either side can be reset at any point, at most twice
+in all, and takes a new ``RESET_ID`` (its last one plus one) and any ``EPOCH``. Boot is a reset of
+both sides. Each side holds its ``RESET_ID`` and ``EPOCH``, the pair epoch, the kept bit, whether
+the pair has been up since its last restart, its open request, the awaited RS_CONF (reset id and
+epoch), the wait for the peer's request after an answer with the kept bit clear, and the reset id
+of the last request it answered. The rules are those of the Resync and stream failure section of
+the specification: every RS_REQ is answered, a request with the last answered reset id is a
+repeat, a new one restarts a pair that has been up since its last restart, the answer's epoch is
+chosen by the kept bits and the higher endpoint, and the pair is up when no request is open, no
+RS_CONF is awaited and the wait for the peer's request is over. RS_REQ and RS_ACK are re-sent at
+any time while open, and RS_CONF answers every RS_ACK of the closed request. A side that is up
+sends data packets with its pair epoch.
+
+Ghost state gives every side a run number, which changes when its sequence state is set to zero
+while it was not zero (a restart, or a reset after the pair had been up). Each side records the
+peer run it last synchronized with. The checks are:
+
+* when both sides are up, they have one pair epoch and each is synchronized with the other's
+  current run,
+* a data packet accepted (pair up, matching epoch) was sent by the peer's current run for the
+  receiver's current run, so no stale packet is taken as new,
+* no side restarts twice for one reset of its peer,
+* from every state the pair can come up on both sides (``liveness``), and no state is stuck.
+
+The specification lets a copy of a request from two resets back be taken as new and leaves that
+case to software, so the model removes such copies at the reset that makes them two resets old.
+The ``resync_flush`` run removes every message to or from an instance at its reset instead, as the
+network model of the testbench does.
+
+Counterexample
+~~~~~~~~~~~~~~
+
+The ``resync`` run stops with the pair on two epochs after 4,546,814 states (86 s). Both sides
+start with reset id 0 and side 1 with ``EPOCH`` 0.
+
+1. Side 0 sends RS_REQ (id 0). Side 1 sends RS_REQ (id 0) twice, and the second copy is held in
+   the network.
+2. Side 0 answers side 1's request with RS_ACK (id 0, epoch 0, kept clear). Side 1 takes it,
+   closes its request, sends RS_CONF (id 0, epoch 0), which is held, and waits for a request of
+   side 0.
+3. Side 1 is reset. Its new reset id is 1 and its ``EPOCH`` is 1.
+4. Side 0's request (id 0) reaches side 1, which answers with epoch 1. Side 0 closes its own
+   request on that answer with epoch 1 and confirms. Side 1's new request (id 1) is answered by
+   side 0 with epoch 1, and side 1 comes up on epoch 1.
+5. The held copy of side 1's first request (id 0, from before its reset) reaches side 0. Its
+   reset id differs from the last one answered (1), so it is taken as new. Side 0 has not been up
+   since its last restart, so it is not restarted, but it takes the request's epoch 0 as the pair
+   epoch and awaits RS_CONF (id 0, epoch 0).
+6. The held RS_CONF (id 0, epoch 0) from step 2 reaches side 0 and ends the wait. Side 0 is up on
+   epoch 0 and side 1 on epoch 1. Every data packet is dropped as an epoch error on both sides and
+   nothing starts a new handshake.
+
+A request from one reset back is inside what the specification covers. Two rules fail here: a
+request that is neither the last one answered nor newer than it is taken as new, and an RS_CONF
+from before the peer's reset ends a wait that a later request opened.
+
+Results
+~~~~~~~
+
+=============== ============================================ ============ ====== ==================
+Run             Network at a reset                           States       Time   Result
+=============== ============================================ ============ ====== ==================
+resync          requests from two resets back removed        4,546,814    86 s   pair on two epochs
+resync_flush    every message removed                        see below
+=============== ============================================ ============ ====== ==================
+
+The states and times were measured by ``make model``.
+
 What the models leave out
 -------------------------
 
-* Epoch resync, stream-skip, receiver-not-ready pauses, the retry limit and stream failure.
+* In the message and cycle models: epoch resync, stream-skip, receiver-not-ready pauses, the
+  retry limit and stream failure.
+* In the resync model: more than one peer, the ``RESYNC`` register and mask changes, the data
+  sequences (a run number stands for them), the restart's freeing of slots, and timers (a
+  re-send is a nondeterministic choice). Reset ids do not wrap within the two resets, and the
+  epoch space is 4 instead of 16.
 * More than one stream or peer, and the reorder buffer's bins. A packet stands for its events.
 * Real timer, coalescing and holdoff values. Each is a nondeterministic choice.
 * The read phase of a transmission, which is merged with the queued state.

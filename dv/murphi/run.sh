@@ -11,6 +11,8 @@ RUNS=(
   "window sr_tick_close TICK_CLOSE=0"
   "tick_close sr_tick_close SLOTS=2 DATA_DEPTH=1"
   "pipelines rx_pipeline"
+  "resync resync"
+  "resync_flush resync FLUSH=1"
 )
 
 for tool in rumur cc timeout; do
