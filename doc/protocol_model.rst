@@ -131,8 +131,8 @@ case to software, so the model removes such copies at the reset that makes them 
 The ``resync_flush`` run removes every message to or from an instance at its reset instead, as the
 network model of the testbench does.
 
-Counterexample
-~~~~~~~~~~~~~~
+Counterexamples
+~~~~~~~~~~~~~~~
 
 The ``resync`` run stops with the pair on two epochs after 4,546,814 states (86 s). Both sides
 start with reset id 0 and side 1 with ``EPOCH`` 0.
@@ -158,6 +158,25 @@ A request from one reset back is inside what the specification covers. Two rules
 request that is neither the last one answered nor newer than it is taken as new, and an RS_CONF
 from before the peer's reset ends a wait that a later request opened.
 
+The ``resync_flush`` run finds that the pair can stay half up, a liveness failure after
+1,612,384 states (98 s). Side 1 has reset id 1 and ``EPOCH`` 2 at boot.
+
+1. After boot each side answers the other's request, and side 0 comes up. Side 1 still awaits
+   an RS_CONF.
+2. Side 0 is reset (reset id 1). Side 1 has not been up since its last restart, so it is not
+   restarted. It answers with epoch 2 and the kept bit clear. Side 0 closes its request on that
+   answer and, because the kept bit is clear, waits for a request from side 1. Its RS_CONF brings
+   side 1 up.
+3. Side 1 is reset (reset id 2, ``EPOCH`` 1). Side 0 answers its request with epoch 1 and the
+   kept bit clear, because it has not been up since its own reset, and comes up on side 1's
+   RS_CONF.
+4. Side 1 took the answer with the kept bit clear, so it waits for a request from side 0. Side
+   0's request was closed in step 2, and none comes. Side 1 stays down and drops every data
+   packet of side 0.
+
+The rule that an answer with the kept bit clear comes from a peer with a request of its own open
+does not hold, because a side can have its request answered and still not have been up.
+
 Results
 ~~~~~~~
 
@@ -165,10 +184,12 @@ Results
 Run             Network at a reset                           States       Time   Result
 =============== ============================================ ============ ====== ==================
 resync          requests from two resets back removed        4,546,814    86 s   pair on two epochs
-resync_flush    every message removed                        see below
+resync_flush    every message removed                        1,612,384    98 s   pair half up
 =============== ============================================ ============ ====== ==================
 
-The states and times were measured by ``make model``.
+The states and times were measured with the commands of ``make model`` (rumur, ``cc -O2
+-mcx16``, a 300 s limit), run for these two models alone. Both runs fail, so ``make model``
+fails until the handshake rules change.
 
 What the models leave out
 -------------------------
