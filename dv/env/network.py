@@ -110,6 +110,8 @@ class Router:
         self.corrupted = [0, 0]
         self.discarded = 0
         self.chosen = []
+        self.drop_rules = []  # callables (src, dst, packet) -> True to drop the packet
+        self.dropped_by_rule = 0
 
     def error(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -229,6 +231,9 @@ class Router:
             self.error(f"{src}: {pkt} to endpoint {dst}, which has no port")
             return
         if self._drop_chosen(src, dst, pkt):
+            return
+        if not pkt.errors and any(rule(src, dst, pkt) for rule in self.drop_rules):
+            self.dropped_by_rule += 1
             return
         faults = self.faults[vc]
         if faults.drop and self.rng.random() < faults.drop:

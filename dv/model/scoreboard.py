@@ -67,6 +67,12 @@ class Scoreboard:
         self.packets = {"data": 0, "control": 0, "retransmissions": 0, "events on wire": 0}
         self.wire = {}
         self.delivered_at = {ep: {} for ep in models}
+        # set by failure tests: endpoints whose ticks may carry the error flag, peers whose
+        # tick-closes a release need not wait for, and events that may be lost but not repeated
+        self.error_ok = set()
+        self.no_close_check = set()  # (peer, receiver)
+        self.optional = {ep: {} for ep in models}
+        self.error_ticks = {ep: [] for ep in models}
 
     def fail(self, message):
         self.errors.append(message)
@@ -142,6 +148,8 @@ class Scoreboard:
         for event in events:
             self.wire[(h["dst"], event)] = (src, h["core"], index)
         for event in events:
+            if event in self.optional[h["dst"]]:
+                continue
             if not st.queue:
                 self.fail(f"{src}: {pkt} carries event {event:#018x} that was never accepted")
                 return
@@ -206,7 +214,9 @@ class Scoreboard:
         done.append(tick)
         self.delivered_at[ep][tick] = time
         if error_flag:
-            self.fail(f"{ep}: tick {tick} delivered with the error flag")
+            self.error_ticks[ep].append(tick)
+            if ep not in self.error_ok:
+                self.fail(f"{ep}: tick {tick} delivered with the error flag")
 
         if len(beats) > 1 and any(b[1] == 0 for b in beats):
             self.fail(f"{ep}: tick {tick} has an empty beat among {len(beats)} beats")
@@ -231,6 +241,11 @@ class Scoreboard:
         self._check_release(ep, tick, time)
 
     def _event_delivered(self, ep, tick, event):
+        if event not in self.expected[ep] and event in self.optional[ep]:
+            if self.optional[ep][event]:
+                self.fail(f"{ep}: event {event:#018x} delivered again in tick {tick}")
+            self.optional[ep][event] += 1
+            return
         count = self.expected[ep].get(event)
         if count is None:
             self.fail(f"{ep}: delivered event {event:#018x} in tick {tick} was never sent to it")
@@ -249,7 +264,7 @@ class Scoreboard:
         model = self.models[ep]
         before = (tick - 1) % 65536
         for peer in range(64):
-            if not model.peer_mask >> peer & 1:
+            if not model.peer_mask >> peer & 1 or (peer, ep) in self.no_close_check:
                 continue
             rec = self.closes.get((peer, ep))
             newest, required, own, later = None, {}, None, None
@@ -291,6 +306,14 @@ class Scoreboard:
     @staticmethod
     def _lost_close(rec, tick):
         return all(number != tick for _, number, _ in rec.history)
+
+    def excuse(self, ep, predicate):
+        """Events that a failure may lose: taken out of the expected set, still delivered once at most."""
+        table = self.expected[ep]
+        for event in [e for e, n in table.items() if n == 0 and predicate(e)]:
+            del table[event]
+            self.optional[ep][event] = 0
+            self.pending[ep] -= 1
 
     def finish(self, drained=True):
         """Final checks once traffic has stopped and the last ticks have been delivered."""

@@ -1,0 +1,505 @@
+import heapq
+import os
+from collections import deque
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from dv.env.pair_env import (
+    EP_A,
+    EP_B,
+    GROUP_TO_A,
+    GROUP_TO_B,
+    GROUP_TO_BOTH,
+    REG_CORE_FLAGS,
+    REG_INT_STATUS,
+    REG_LOG_STATUS,
+    REG_STAT,
+    PairEnv,
+    bring_up,
+)
+from dv.env.network import Transit
+from dv.model.codec import (
+    TYPE_DATA,
+    TYPE_RS_ACK,
+    TYPE_RS_CONF,
+    TYPE_SACK,
+    TYPE_SKIP,
+    TYPE_TCLOSE,
+    event_fields,
+)
+from dv.model.refmodel import InstanceModel, PoliceConfig
+
+LAYOUT = os.environ.get("THR_LAYOUT", "0") == "1"
+
+REG_BASE_TIMEOUT = 0x030
+REG_TC_RESEND = 0x03C
+REG_TICK_TIMEOUT = 0x040
+REG_RESET_ID = 0x01C
+REG_PAIR_UP_LO = 0x058
+REG_INT_ENABLE = 0x064
+REG_LOG_DATA0 = 0x074
+REG_LOG_DATA1 = 0x078
+REG_LOG_POP = 0x07C
+REG_STREAM_CLEAR = 0x090
+REG_POLICE_CFG = 0x100
+REG_POLICE_PEAK = 0x104
+REG_POLICE_SUST = 0x108
+
+INT_CORE_FLAG = 1 << 0
+INT_ERROR_LOGGED = 1 << 1
+INT_STREAM_FAIL = 1 << 2
+INT_PEER_FAIL = 1 << 3
+INT_TICK_ERROR = 1 << 7
+
+CAUSE_RETRY_LIMIT = 17
+CAUSE_PEER_TIMEOUT = 20
+CAUSE_RESYNC_LOSS = 22
+CAUSE_STREAM_SKIP = 23
+
+STAT_TICKS_ERROR = 34
+STAT_STREAM_FAILURES = 37
+STAT_FAILED_STREAM_DROPS = 38
+STAT_SKIPS_SENT = 39
+STAT_SKIPS_RECEIVED = 40
+STAT_PAIR_RESTARTS = 41
+
+
+async def read_log(side):
+    entries = []
+    count = await side.read(REG_LOG_STATUS) & 0x1F
+    for _ in range(count):
+        word0 = await side.read(REG_LOG_DATA0)
+        word1 = await side.read(REG_LOG_DATA1)
+        entries.append((word0 & 0x1F, word0 >> 16, word1 & 0xFFFF))
+        await side.write(REG_LOG_POP, 1)
+    return entries
+
+
+def inject(env, src, dst, pkt):
+    """Put a held packet back into the network, to arrive at once."""
+    env.router.serial += 1
+    transit = Transit(env.router.cycle, env.router.serial, src, dst, pkt.vc, list(pkt.flits), pkt)
+    heapq.heappush(env.router.ports[dst].waiting[pkt.vc], transit)
+
+
+# policer
+
+@cocotb.test()
+async def test_policer(dut):
+    env = await bring_up(dut, seed=41, layout=LAYOUT, period=400)
+    a = env.a
+
+    # steady: peak 1/4, sustained 1/16, burst 16; bursty: peak 1/2, sustained 1/32, burst 40;
+    # enabled at the reset rates, every event conforms
+    contracts = {
+        0: PoliceConfig(enable=True, peak_depth=1, burst=16, peak_rate=16384, sustained_rate=4096),
+        1: PoliceConfig(enable=True, peak_depth=4, burst=40, peak_rate=32768, sustained_rate=2048),
+        2: PoliceConfig(enable=True),
+    }
+    for core, c in contracts.items():
+        await a.write(REG_POLICE_PEAK + 16 * core, c.peak_rate)
+        await a.write(REG_POLICE_SUST + 16 * core, c.sustained_rate)
+        await a.write(REG_POLICE_CFG + 16 * core,
+                      int(c.enable) | c.peak_depth << 8 | c.burst << 16)
+        a.model.set_police(core, c)
+
+    env.offer_random(a, 1200, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(2, 5), ports=[0])
+    env.offer_random(a, 400, [GROUP_TO_B], ahead=(2, 5), ports=[2])
+    env.offer_random(a, 200, [GROUP_TO_A, GROUP_TO_B], ahead=(2, 5), ports=[5])
+    for burst in range(6):
+        env.offer_random(a, 60, [GROUP_TO_B], ahead=(2, 5), ports=[1])
+        await env.wait_until(lambda: not a.queues[1] and not a.valid >> 1 & 1, 5000, "burst taken")
+        await env.cycles(900 + 300 * burst)
+    await env.drain()
+
+    drops = {c: a.model.drops[c]["police"] for c in range(env.sizes.cores)}
+    assert drops[0] > 0 and drops[1] > 0, f"contracts not exceeded: police drops {drops}"
+    assert drops[2] == 0 and drops[5] == 0, f"conforming cores dropped: {drops}"
+    flags = await a.read(REG_CORE_FLAGS)
+    assert flags == a.model.core_flags, (
+        f"CORE_FLAGS reads {flags:#x}, model {a.model.core_flags:#x}")
+    status = await a.read(REG_INT_STATUS)
+    assert status & INT_CORE_FLAG, f"INT_STATUS {status:#x} without CORE_FLAG"
+    await env.check_counters()
+
+
+# peer failure
+
+@cocotb.test()
+async def test_peer_timeout(dut):
+    env = await bring_up(dut, seed=43, layout=LAYOUT, period=400)
+    a, b = env.a, env.b
+    await a.write(REG_TICK_TIMEOUT, 250)
+    await a.write(REG_INT_ENABLE, INT_PEER_FAIL | INT_TICK_ERROR)
+
+    env.offer_random(a, 40 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 3))
+    env.offer_random(b, 40 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 3))
+    await env.wait_offers()
+    await env.cycles(1200)
+    assert not env.scoreboard.error_ticks[EP_A], "error flag before the cut"
+
+    # cut the tick-closes from b to a; b sends a nothing else that a must deliver
+    cut = [True]
+    env.router.drop_rules.append(lambda src, dst, pkt: cut[0] and src == EP_B and dst == EP_A
+                                 and pkt.ptype == TYPE_TCLOSE)
+    env.scoreboard.error_ok.add(EP_A)
+    env.scoreboard.no_close_check.add((EP_B, EP_A))
+    first_cut = env.tick_number
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 3))
+    await env.cycles(8 * 400)
+
+    errors = list(env.scoreboard.error_ticks[EP_A])
+    assert len(errors) >= 5, f"a released {errors} with the error flag during eight cut ticks"
+    assert int(a.sig["irq"].value) == 1, "irq_o low after a peer failure"
+    status = await a.read(REG_INT_STATUS)
+    assert status & INT_PEER_FAIL and status & INT_TICK_ERROR, f"INT_STATUS {status:#x}"
+    log = await read_log(a)
+    timeouts = [e for e in log if e[0] == CAUSE_PEER_TIMEOUT]
+    assert len(timeouts) == 1 and timeouts[0][1] == EP_B, f"log {log}"
+    assert timeouts[0][2] in [(first_cut + k) % 65536 for k in range(-1, 3)], f"log {log}"
+
+    # rejoin: b's tick-closes pass again, later ticks carry no flag
+    cut[0] = False
+    await env.cycles(4 * 400)
+    env.scoreboard.no_close_check.discard((EP_B, EP_A))
+    flagged = len(env.scoreboard.error_ticks[EP_A])
+    env.offer_random(b, 20 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 3))
+    await env.cycles(6 * 400)
+    assert len(env.scoreboard.error_ticks[EP_A]) == flagged, (
+        f"error flags after the rejoin: {env.scoreboard.error_ticks[EP_A][flagged:]}")
+    await a.write(REG_INT_STATUS, 0xFF)
+    await env.drain()
+    ticks = await a.read(REG_STAT + 4 * STAT_TICKS_ERROR)
+    assert ticks == len(env.scoreboard.error_ticks[EP_A]), (
+        f"STAT[34] reads {ticks}, {len(env.scoreboard.error_ticks[EP_A])} ticks flagged")
+
+
+# stream failure and stream-skip
+
+async def stream_failure_case(dut, seed, hold_skip=False):
+    env = await bring_up(dut, seed=seed, layout=LAYOUT, period=400)
+    a, b = env.a, env.b
+    await a.write(REG_BASE_TIMEOUT, 64)
+    await b.write(REG_TICK_TIMEOUT, 1 << 23)
+    await a.write(REG_INT_ENABLE, INT_STREAM_FAIL)
+    failed_core = 3
+    failed_source = a.model.source_core(failed_core)
+
+    # every data packet of stream (core 3, b) is lost, and so are its copies' events
+    env.router.drop_rules.append(lambda src, dst, pkt: src == EP_A and dst == EP_B
+                                 and pkt.ptype == TYPE_DATA and pkt.header["core"] == failed_core)
+    held = []
+    if hold_skip:
+        env.router.drop_rules.append(lambda src, dst, pkt: src == EP_A and pkt.ptype == TYPE_SKIP
+                                     and not held and held.append(pkt) is None)
+    env.scoreboard.error_ok.add(EP_B)
+    env.offer_random(a, 30 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 6))
+    env.offer_random(b, 30 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 6))
+    start = env.cycle
+    await env.wait_until(lambda: int(a.sig["irq"].value) == 1, 40000, "STREAM_FAIL interrupt")
+    failed_at = env.cycle
+    env.log.info(f"stream failed {failed_at - start} cycles after the first offer")
+
+    status = await a.read(REG_INT_STATUS)
+    assert status & INT_STREAM_FAIL, f"INT_STATUS {status:#x}"
+    log = await read_log(a)
+    assert [e[0] for e in log].count(CAUSE_RETRY_LIMIT) == 1, f"log {log}"
+    env.log.info(f"RETRY_LIMIT entry {log}")
+    failures = await a.read(REG_STAT + 4 * STAT_STREAM_FAILURES)
+    assert failures == 1, f"STAT[37] reads {failures}"
+
+    # later events of the stream are dropped and counted; the peer is not held back
+    def lost_on_failed_stream():
+        env.scoreboard.excuse(EP_B, lambda e: event_fields(e)["core"] == failed_source
+                              and event_fields(e)["chip"] == a.model.chip)
+        env.scoreboard.stream(EP_A, failed_core, EP_B).queue.clear()
+
+    lost_on_failed_stream()
+    env.offer_random(a, 60, [GROUP_TO_B], ahead=(2, 6), ports=[failed_core])
+    await env.wait_offers()
+    lost_on_failed_stream()
+    released = len(env.scoreboard.delivered_ticks[EP_B])
+    await env.cycles(3 * 400)
+    assert len(env.scoreboard.delivered_ticks[EP_B]) >= released + 2, "b stopped releasing"
+    assert env.scoreboard.error_ticks[EP_B], "no tick of b carried the error flag after the SKIP"
+    dropped = await a.read(REG_STAT + 4 * STAT_FAILED_STREAM_DROPS)
+    assert dropped >= 60, f"STAT[38] reads {dropped}, 60 events offered to the failed stream"
+    skips = await b.read(REG_STAT + 4 * STAT_SKIPS_RECEIVED)
+    assert skips >= 1, f"STAT[40] of b reads {skips}"
+    blog = await read_log(b)
+    assert CAUSE_STREAM_SKIP in [e[0] for e in blog], f"log of b {blog}"
+
+    # software clear with traffic running on the other cores; the stream carries events again
+    env.router.drop_rules.clear()
+    others = [c for c in range(env.sizes.cores) if c != failed_core]
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 6), ports=others)
+    await env.cycles(100)
+    lost_on_failed_stream()
+    await a.write(REG_STREAM_CLEAR, failed_core << (env.sizes.endpoints - 1).bit_length() | EP_B)
+    await env.cycles(200)
+    env.scoreboard.error_ok.discard(EP_B)
+    env.scoreboard.error_ticks[EP_B].clear()
+    env.offer_random(a, 100, [GROUP_TO_B], ahead=(2, 6), ports=[failed_core])
+    if hold_skip:
+        # the first SKIP arrives after new packets of its stream: nothing moves back
+        assert held, "no SKIP was held back"
+        stream = env.scoreboard.stream(EP_A, failed_core, EP_B)
+        await env.wait_until(lambda: len(stream.arrived) >= 3, 20000, "new packets of the cleared stream")
+        inject(env, EP_A, EP_B, held[0])
+    await env.drain()
+    assert env.scoreboard.delivered[EP_B] > 0
+    return env
+
+
+@cocotb.test()
+async def test_stream_failure(dut):
+    await stream_failure_case(dut, seed=45)
+
+
+@cocotb.test()
+async def test_late_skip(dut):
+    await stream_failure_case(dut, seed=49, hold_skip=True)
+
+
+# stale acknowledgment across a reset
+
+@cocotb.test()
+async def test_stale_sack_after_reset(dut):
+    env = await bring_up(dut, seed=47, layout=LAYOUT, period=300)
+    a, b = env.a, env.b
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 3))
+    await env.wait_offers()
+    await env.cycles(600)
+
+    # hold back SACKs from b to a, reset both, then release the held ones into the new run
+    held = deque()
+    env.router.drop_rules.append(lambda src, dst, pkt: src == EP_B and pkt.ptype == TYPE_SACK
+                                 and held.append(pkt) is None)
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 3))
+    await env.wait_offers()
+    await env.cycles(400)
+    assert held, "no SACK held back"
+    env.router.drop_rules.clear()
+    await env.restart(reset_cycles=20)
+    await env.configure(epoch=7)
+    env.start_ticks(4000, 300)
+    await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
+    a_model = a.model
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 3))
+    await env.cycles(60)
+    stale = {id(pkt) for pkt in held}
+    scoreboard = env.scoreboard
+    env.router.on_arrived[:] = [lambda dst, pkt, time: None if id(pkt) in stale
+                                else scoreboard.packet_arrived(dst, pkt, time)]
+    for pkt in held:
+        inject(env, EP_B, EP_A, pkt)
+    await env.drain()
+    epoch_errors = await a.read(REG_STAT + 4 * 18)
+    assert epoch_errors >= len(held), f"STAT[18] of a reads {epoch_errors}, {len(held)} stale SACKs"
+    assert a.model is a_model
+
+
+# resync
+
+GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B]}
+
+
+async def reset_one(env, side, reset_id, epoch, reset_cycles=20):
+    """Reset one instance while the other keeps running, and set it up again."""
+    env.in_reset = True
+    side.sig["rst_n"].value = 0
+    for _ in range(reset_cycles):
+        await RisingEdge(env.dut.clk)
+    side.model = InstanceModel(env.sizes, local_ep=side.ep)
+    side.tick_seen = False
+    side.queues = [deque() for _ in range(env.sizes.cores)]
+    side.valid = 0
+    side.sig["rst_n"].value = 1
+    env.in_reset = False
+    env.scoreboard.models[side.ep] = side.model
+    await side.write(REG_RESET_ID, reset_id)
+    await side.write(REG_TICK_TIMEOUT, 2000)
+    await side.write(REG_TC_RESEND, 256)
+    await side.configure([EP_A, EP_B], [EP_A, EP_B], epoch, GROUPS)
+
+
+def new_run(env):
+    """A fresh scoreboard for a new run of the pair; events of the old run may still arrive once."""
+    old = env.scoreboard
+    env.new_life()
+    for ep in env.sides:
+        optional = env.scoreboard.optional[ep]
+        optional.update(old.optional[ep])
+        optional.update(old.expected[ep])
+        env.sides[ep].model.release = None
+    env.scoreboard.error_ok.update(env.sides)
+    env.scoreboard.no_close_check.update({(EP_A, EP_B), (EP_B, EP_A)})
+
+
+async def end_grace(env, cycles=800):
+    await env.cycles(cycles)
+    env.scoreboard.error_ok.clear()
+    env.scoreboard.no_close_check.clear()
+
+
+def excuse_all(env):
+    """Events in flight at a reset may be lost, never delivered twice."""
+    for ep in env.sides:
+        env.scoreboard.excuse(ep, lambda e: True)
+    for record in env.scoreboard.streams.values():
+        record.queue.clear()
+
+
+async def wait_pair_up(env, limit=30000):
+    for _ in range(limit // 100):
+        up = [await s.read(REG_PAIR_UP_LO) for s in (env.a, env.b)]
+        if up[0] >> EP_B & 1 and up[1] >> EP_A & 1:
+            return
+        await env.cycles(100)
+    raise AssertionError(f"pair not up within {limit} cycles, PAIR_UP_LO a {up[0]:#x}, b {up[1]:#x}")
+
+
+async def resync_case(dut, seed, both=False, second=False, drop=None):
+    env = await bring_up(dut, seed=seed, layout=LAYOUT, period=400)
+    a, b = env.a, env.b
+    for side in (a, b):
+        await side.write(REG_TICK_TIMEOUT, 2000)
+        await side.write(REG_TC_RESEND, 256)
+    await wait_pair_up(env)
+    for side in (a, b):
+        side.p_valid = 0.5
+    env.offer_random(a, 40 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
+    env.offer_random(b, 40 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
+    await env.cycles(1000 + 170)
+    if drop:
+        env.router.drop_rules.append(drop)
+
+    # mid-tick reset of b alone, or of both
+    excuse_all(env)
+    env.scoreboard.error_ok.update({EP_A, EP_B})
+    env.scoreboard.no_close_check.update({(EP_A, EP_B), (EP_B, EP_A)})
+    env.router.on_sent[:] = [env._count_flits]
+    resets = [reset_one(env, b, 0x21, 9)]
+    if both:
+        resets.append(reset_one(env, a, 0x11, 4))
+    tasks = [cocotb.start_soon(r) for r in resets]
+    for task in tasks:
+        await task
+    await env.cycles(400)
+    assert env.scoreboard.delivered_ticks[EP_A], "a delivered nothing"
+    last_a = env.last_delivered(EP_A)
+    await env.cycles(3000)
+    assert env.last_delivered(EP_A) != last_a, "a stopped releasing while b was reset"
+    await wait_pair_up(env)
+    if drop:
+        env.router.drop_rules.remove(drop)
+
+    # new run of the pair: every event accepted from here on is delivered once
+    new_run(env)
+    await end_grace(env)
+    env.offer_random(a, 30 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
+    env.offer_random(b, 30 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
+    if second:
+        await env.cycles(600)
+        await reset_one(env, a, 0x12, 5)
+        await wait_pair_up(env)
+        new_run(env)
+        await end_grace(env)
+        env.offer_random(a, 30 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 4))
+    await env.drain()
+    restarts = await a.read(REG_STAT + 4 * STAT_PAIR_RESTARTS)
+    return env, restarts
+
+
+@cocotb.test()
+async def test_resync_one_side(dut):
+    env, restarts = await resync_case(dut, seed=51)
+    assert restarts == 1, f"STAT[41] of a reads {restarts} after one reset of b"
+    log = await read_log(env.a)
+    assert (CAUSE_RESYNC_LOSS, EP_B) in [e[:2] for e in log], f"log of a {log}"
+
+
+@cocotb.test()
+async def test_resync_lost_ack(dut):
+    lost = [0]
+
+    def drop_first_ack(src, dst, pkt):
+        if pkt.ptype == TYPE_RS_ACK and lost[0] < 2:
+            lost[0] += 1
+            return True
+        return False
+
+    env, restarts = await resync_case(dut, seed=53, drop=drop_first_ack)
+    assert lost[0] == 2, "no RS_ACK was dropped"
+    assert restarts == 1, f"STAT[41] of a reads {restarts}, the repeated requests restarted again"
+
+
+@cocotb.test()
+async def test_resync_lost_conf(dut):
+    lost = [0]
+
+    def drop_conf(src, dst, pkt):
+        if pkt.ptype == TYPE_RS_CONF and lost[0] < 2:
+            lost[0] += 1
+            return True
+        return False
+
+    env, restarts = await resync_case(dut, seed=55, drop=drop_conf)
+    assert lost[0] == 2, "no RS_CONF was dropped"
+    assert restarts == 1, f"STAT[41] of a reads {restarts}"
+
+
+@cocotb.test()
+async def test_resync_both_reset(dut):
+    await resync_case(dut, seed=57, both=True)
+
+
+@cocotb.test()
+async def test_resync_second_reset(dut):
+    env, restarts = await resync_case(dut, seed=59, second=True)
+    assert restarts >= 1, f"STAT[41] of a reads {restarts}"
+
+
+async def pair_up_bits(env):
+    return [await s.read(REG_PAIR_UP_LO) for s in (env.a, env.b)]
+
+
+@cocotb.test()
+async def test_resync_two_resets_half_up(dut):
+    """The resync model's half-up case: a answers b with the kept bit clear after its own request closed."""
+    env = PairEnv(dut, seed=61, layout=LAYOUT)
+    await env.start()
+    a, b = env.a, env.b
+
+    # a's confirmations are lost, so b still waits for one when a is reset
+    no_conf = lambda src, dst, pkt: src == EP_A and pkt.ptype == TYPE_RS_CONF
+    env.router.drop_rules.append(no_conf)
+    await env.configure()
+    env.start_ticks(1000, 400)
+    await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
+    for _ in range(100):
+        up = await pair_up_bits(env)
+        if up[0] >> EP_B & 1:
+            break
+        await env.cycles(100)
+    assert up[0] >> EP_B & 1 and not up[1] >> EP_A & 1, f"PAIR_UP_LO a {up[0]:#x}, b {up[1]:#x}"
+
+    env.router.drop_rules.remove(no_conf)
+    excuse_all(env)
+    env.scoreboard.error_ok.update(env.sides)
+    env.scoreboard.no_close_check.update({(EP_A, EP_B), (EP_B, EP_A)})
+    await reset_one(env, a, 0x31, 6)
+    for _ in range(100):
+        up = await pair_up_bits(env)
+        if up[1] >> EP_A & 1:
+            break
+        await env.cycles(100)
+    await reset_one(env, b, 0x41, 1)
+    await wait_pair_up(env)
+
+    new_run(env)
+    await end_grace(env)
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
+    env.offer_random(b, 20 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
+    await env.drain()
