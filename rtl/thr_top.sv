@@ -152,6 +152,30 @@ module thr_top
   logic                send_ecc_unc;
   logic                send_err_valid;
   thr_err_rec_t        send_err_rec;
+  logic                send_paused_expiry;
+  logic [NEVENTS_W-1:0] send_fail_drop;
+
+  // stream skips, software clears and pair restarts of the send side
+  // The control generator, registers and resync unit do not drive these yet, so they are tied to
+  // their neutral values here and SKIP requests are taken and dropped.
+  logic                            skip_valid;
+  logic                            skip_ready;
+  logic                            stream_clear_valid;
+  logic [STREAM_W-1:0]             stream_clear_stream;
+  logic                            send_restart_valid;
+  logic [EP_W-1:0]                 send_restart_peer;
+  // read by the control generator and the resync unit once they have these ports
+  // verilator lint_off UNUSEDSIGNAL
+  thr_skip_req_t                   skip;
+  logic                            send_restart_ready;
+  logic                            send_restart_done;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign skip_ready = 1'b1;
+  assign stream_clear_valid = 1'b0;
+  assign stream_clear_stream = '0;
+  assign send_restart_valid = 1'b0;
+  assign send_restart_peer = '0;
 
   // receive side to send and transmit
   logic                              ack_valid;
@@ -206,6 +230,7 @@ module thr_top
   logic           nak_rcvd;
   logic           tclose_rcvd;
   logic           rnr_rcvd;
+  logic           skip_rcvd;
   logic           peer_fail;
   logic           rx_ecc_cor;
   logic           rx_ecc_unc;
@@ -213,6 +238,30 @@ module thr_top
   thr_err_rec_t   parser_err_rec;
   logic           rx_err_valid;
   thr_err_rec_t   rx_err_rec;
+
+  // receive side to send side, resync and reorder buffer
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the send side, the resync handshake and the reorder buffer once they take them
+  thr_pair_t [NUM_ENDPOINTS-1:0] pair;
+  logic                          rnr_valid;
+  thr_rnr_in_t                   rnr;
+  logic                          rs_rx_valid;
+  thr_rs_msg_t                   rs_rx;
+  logic                          rx_restart_valid;
+  logic                          rx_restart_ready;
+  logic [EP_W-1:0]               rx_restart_peer;
+  logic                          rx_restart_done;
+  logic                          skip_flag;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // every pair up at EPOCH until the resync handshake drives them
+  for (genvar ep = 0; ep < NUM_ENDPOINTS; ep++) begin : g_pair
+    assign pair[ep].up = 1'b1;
+    assign pair[ep].epoch = cfg.epoch;
+  end
+
+  assign rx_restart_valid = 1'b0;
+  assign rx_restart_peer = '0;
 
   // reorder status
   logic [1:0]   delivered;
@@ -343,8 +392,22 @@ module thr_top
     .seq_rd_stream_i(seq_rd_stream),
     .seq_rsp_valid_o(seq_rsp_valid),
     .seq_rsp_seq_o  (seq_rsp_seq),
+    .rnr_valid_i    (rnr_valid),
+    .rnr_i          (rnr),
+    .pair_i         (pair),
+    .stream_clear_valid_i(stream_clear_valid),
+    .stream_clear_stream_i(stream_clear_stream),
+    .restart_valid_i(send_restart_valid),
+    .restart_ready_o(send_restart_ready),
+    .restart_peer_i (send_restart_peer),
+    .restart_done_o (send_restart_done),
+    .skip_valid_o   (skip_valid),
+    .skip_ready_i   (skip_ready),
+    .skip_o         (skip),
     .free_slots_o   (free_slots),
     .timeout_o      (send_timeout),
+    .paused_expiry_o(send_paused_expiry),
+    .fail_drop_o    (send_fail_drop),
     .stream_fail_o  (send_stream_fail),
     .ecc_cor_o      (send_ecc_cor),
     .ecc_unc_o      (send_ecc_unc),
@@ -419,6 +482,7 @@ module thr_top
     .init_done_o       (rx_init_done),
     .cfg_i             (cfg),
     .cur_tick_i        (cur_tick),
+    .pair_i            (pair),
     .tick_seen_i       (tick_seen),
     .link_rx_valid_i   (link_rx_valid_i),
     .link_rx_vc_i      (link_rx_vc_i),
@@ -428,6 +492,14 @@ module thr_top
     .ack_valid_o       (ack_valid),
     .ack_ready_i       (ack_ready),
     .ack_o             (ack),
+    .rnr_valid_o       (rnr_valid),
+    .rnr_o             (rnr),
+    .rs_rx_valid_o     (rs_rx_valid),
+    .rs_rx_o           (rs_rx),
+    .restart_valid_i   (rx_restart_valid),
+    .restart_ready_o   (rx_restart_ready),
+    .restart_peer_i    (rx_restart_peer),
+    .restart_done_o    (rx_restart_done),
     .pb_ack_o          (pb_ack),
     .ctrl_valid_o      (ctrl_valid),
     .ctrl_ready_i      (ctrl_ready),
@@ -449,6 +521,7 @@ module thr_top
     .rob_low_i         (rob_low),
     .rel_tick_i        (rel_tick),
     .closed_o          (closed),
+    .skip_flag_o       (skip_flag),
     .pkt_rcvd_o        (pkt_rcvd),
     .flit_rcvd_o       (flit_rcvd),
     .rx_drop_valid_o   (rx_drop_valid),
@@ -458,6 +531,7 @@ module thr_top
     .nak_rcvd_o        (nak_rcvd),
     .tclose_rcvd_o     (tclose_rcvd),
     .rnr_rcvd_o        (rnr_rcvd),
+    .skip_rcvd_o       (skip_rcvd),
     .peer_fail_o       (peer_fail),
     .ecc_cor_o         (rx_ecc_cor),
     .ecc_unc_o         (rx_ecc_unc),
@@ -602,6 +676,10 @@ module thr_top
     stat_inc[STAT_RNR_SENT]       = STAT_INC_W'(rnr_sent);
     stat_inc[STAT_RNR_RCVD]       = STAT_INC_W'(rnr_rcvd);
     stat_inc[STAT_STREAM_FAILS]   = STAT_INC_W'(send_stream_fail);
+    stat_inc[STAT_SKIP_RCVD]      = STAT_INC_W'(skip_rcvd);
+    stat_inc[STAT_FAIL_DROPS]     = STAT_INC_W'(send_fail_drop);
+    stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_valid && skip_ready);
+    stat_inc[STAT_PAUSED_EXPIRY]  = STAT_INC_W'(send_paused_expiry);
   end
 
   // registers, error log and statistics
