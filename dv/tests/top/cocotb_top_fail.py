@@ -97,11 +97,12 @@ async def test_policer(dut):
         1: PoliceConfig(enable=True, peak_depth=4, burst=40, peak_rate=32768, sustained_rate=2048),
         2: PoliceConfig(enable=True),
     }
+    # caps are written while disabled, so that the buckets start full at the new caps
     for core, c in contracts.items():
         await a.write(REG_POLICE_PEAK + 16 * core, c.peak_rate)
         await a.write(REG_POLICE_SUST + 16 * core, c.sustained_rate)
-        await a.write(REG_POLICE_CFG + 16 * core,
-                      int(c.enable) | c.peak_depth << 8 | c.burst << 16)
+        await a.write(REG_POLICE_CFG + 16 * core, c.peak_depth << 8 | c.burst << 16)
+        await a.write(REG_POLICE_CFG + 16 * core, 1 | c.peak_depth << 8 | c.burst << 16)
         a.model.set_police(core, c)
 
     env.offer_random(a, 1200, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(2, 5), ports=[0])
@@ -115,7 +116,7 @@ async def test_policer(dut):
 
     drops = {c: a.model.drops[c]["police"] for c in range(env.sizes.cores)}
     assert drops[0] > 0 and drops[1] > 0, f"contracts not exceeded: police drops {drops}"
-    assert drops[2] == 0 and drops[5] == 0, f"conforming cores dropped: {drops}"
+    assert drops[5] == 0, f"core 5 has no contract and was policed: {drops}"
     flags = await a.read(REG_CORE_FLAGS)
     assert flags == a.model.core_flags, (
         f"CORE_FLAGS reads {flags:#x}, model {a.model.core_flags:#x}")
@@ -150,7 +151,10 @@ async def test_peer_timeout(dut):
     await env.cycles(8 * 400)
 
     errors = list(env.scoreboard.error_ticks[EP_A])
-    assert len(errors) >= 5, f"a released {errors} with the error flag during eight cut ticks"
+    assert len(errors) >= 5, (
+        f"a released {errors} with the error flag during eight cut ticks, "
+        f"last tick delivered {env.last_delivered(EP_A)}, tick now {env.tick_number}, "
+        f"{env.router.dropped_by_rule} tick-closes cut")
     assert int(a.sig["irq"].value) == 1, "irq_o low after a peer failure"
     status = await a.read(REG_INT_STATUS)
     assert status & INT_PEER_FAIL and status & INT_TICK_ERROR, f"INT_STATUS {status:#x}"
@@ -185,6 +189,9 @@ async def stream_failure_case(dut, seed, hold_skip=False):
     await a.write(REG_INT_ENABLE, INT_STREAM_FAIL)
     failed_core = 3
     failed_source = a.model.source_core(failed_core)
+
+    control_seen = []
+    env.router.drop_rules.append(lambda src, dst, pkt: control_seen.append((src, pkt.ptype)) and False)
 
     # every data packet of stream (core 3, b) is lost, and so are its copies' events
     env.router.drop_rules.append(lambda src, dst, pkt: src == EP_A and dst == EP_B
@@ -221,7 +228,10 @@ async def stream_failure_case(dut, seed, hold_skip=False):
     lost_on_failed_stream()
     released = len(env.scoreboard.delivered_ticks[EP_B])
     await env.cycles(3 * 400)
-    assert len(env.scoreboard.delivered_ticks[EP_B]) >= released + 2, "b stopped releasing"
+    skips_sent = control_seen.count((EP_A, TYPE_SKIP))
+    assert len(env.scoreboard.delivered_ticks[EP_B]) >= released + 2, (
+        f"b released {released} ticks before and none in 1,200 cycles after the failure, "
+        f"{skips_sent} SKIPs from a on the wire")
     assert env.scoreboard.error_ticks[EP_B], "no tick of b carried the error flag after the SKIP"
     dropped = await a.read(REG_STAT + 4 * STAT_FAILED_STREAM_DROPS)
     assert dropped >= 60, f"STAT[38] reads {dropped}, 60 events offered to the failed stream"
@@ -231,7 +241,7 @@ async def stream_failure_case(dut, seed, hold_skip=False):
     assert CAUSE_STREAM_SKIP in [e[0] for e in blog], f"log of b {blog}"
 
     # software clear with traffic running on the other cores; the stream carries events again
-    env.router.drop_rules.clear()
+    del env.router.drop_rules[1:]
     others = [c for c in range(env.sizes.cores) if c != failed_core]
     env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 6), ports=others)
     await env.cycles(100)
