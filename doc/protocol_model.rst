@@ -134,7 +134,7 @@ network model of the testbench does.
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-The ``resync`` run stops with the pair on two epochs after 4,546,814 states (86 s). Both sides
+The ``resync`` run stops with the pair on two epochs after 4,546,814 states. Both sides
 start with reset id 0 and side 1 with ``EPOCH`` 0.
 
 1. Side 0 sends RS_REQ (id 0). Side 1 sends RS_REQ (id 0) twice, and the second copy is held in
@@ -159,7 +159,7 @@ request that is neither the last one answered nor newer than it is taken as new,
 from before the peer's reset ends a wait that a later request opened.
 
 The ``resync_flush`` run finds that the pair can stay half up, a liveness failure after
-1,612,384 states (98 s). Side 1 has reset id 1 and ``EPOCH`` 2 at boot.
+1,612,384 states. Side 1 has reset id 1 and ``EPOCH`` 2 at boot.
 
 1. After boot each side answers the other's request, and side 0 comes up. Side 1 still awaits
    an RS_CONF.
@@ -183,13 +183,12 @@ Results
 =============== ============================================ ============ ====== ==================
 Run             Network at a reset                           States       Time   Result
 =============== ============================================ ============ ====== ==================
-resync          requests from two resets back removed        4,546,814    86 s   pair on two epochs
-resync_flush    every message removed                        1,612,384    98 s   pair half up
+resync          requests from two resets back removed        4,546,814    121 s  pair on two epochs
+resync_flush    every message removed                        1,612,384    101 s  pair half up
 =============== ============================================ ============ ====== ==================
 
-The states and times were measured with the commands of ``make model`` (rumur, ``cc -O2
--mcx16``, a 300 s limit), run for these two models alone. Both runs fail, so ``make model``
-fails until the handshake rules change.
+The states and times were measured by ``make model`` on a shared machine. Both runs fail, so
+``make model`` fails until the handshake rules change.
 
 What the models leave out
 -------------------------

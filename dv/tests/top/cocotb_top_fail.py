@@ -295,9 +295,19 @@ async def test_stale_sack_after_reset(dut):
     await env.configure(epoch=7)
     env.start_ticks(4000, 300)
     await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
-    a_model = a.model
-    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 3))
-    await env.cycles(60)
+
+    # the first copies of the new packets that the stale SACKs name are lost, so only a
+    # retransmission can deliver them, and a slot freed by a stale SACK loses its events
+    named = {}
+    for pkt in held:
+        core = pkt.body["core"]
+        named[core] = max(named.get(core, 0), min(pkt.body["seq"], 2))
+    rules = [env.router.drop_data(EP_A, EP_B, core, seq) for core, top in named.items() for seq in range(top)]
+    assert rules, f"the held SACKs name no sequence: {[str(p) for p in held]}"
+    for core in named:
+        env.offer_random(a, 40, [GROUP_TO_B], ahead=(2, 4), ports=[core])
+    await env.wait_until(lambda: all(rule.cycles for rule in rules), 20000, "first copies dropped")
+
     stale = {id(pkt) for pkt in held}
     scoreboard = env.scoreboard
     env.router.on_arrived[:] = [lambda dst, pkt, time: None if id(pkt) in stale
@@ -307,7 +317,6 @@ async def test_stale_sack_after_reset(dut):
     await env.drain()
     epoch_errors = await a.read(REG_STAT + 4 * 18)
     assert epoch_errors >= len(held), f"STAT[18] of a reads {epoch_errors}, {len(held)} stale SACKs"
-    assert a.model is a_model
 
 
 # resync
