@@ -650,7 +650,8 @@ sent and are checked against the pair epoch. ``PAIR_UP_LO`` and
 A handshake is a request (RS_REQ), an answer (RS_ACK) and a confirmation
 (RS_CONF). All three carry the reset id of the request, an epoch and the
 sender's kept bit, which is set when the sender's pair has been up since
-the sender's last reset. Software writes ``RESET_ID`` and ``EPOCH``
+the sender's last reset. They carry no tick-close acknowledgment
+(``tc_ack_valid`` and ``tc_ack_tick`` are zero). Software writes ``RESET_ID`` and ``EPOCH``
 afresh after each reset, before it sets ``CTRL.ENABLE``, and writes a
 ``RESET_ID`` not used before with the peer before it writes the peer's
 number to ``RESYNC``.
@@ -678,12 +679,14 @@ Each restart counts in ``STAT[41]``. A pair that has not been up since
 its last restart is not restarted again.
 
 Every RS_REQ is answered with RS_ACK, also while the receiver's own
-request is open. The receiver keeps, per peer, the reset id of the last
-request it answered.
+request is open, except a late copy as below. The receiver keeps, per
+peer, the reset ids of the last two requests it answered.
 
-* A request with that reset id is a repeat. It is answered again with the
-  pair epoch and changes nothing, so a late or repeated copy never causes
-  a second restart.
+* A request with the reset id of the last one is a repeat. It is answered
+  again with the pair epoch and changes nothing, so a late or repeated
+  copy never causes a second restart.
+* A request with the reset id of the one before is a late copy from before
+  the peer's last reset. It is ignored.
 * A request with another reset id is new. The pair is taken down and,
   where the rule above says so, restarted. The answer carries the
   receiver's pair epoch if the receiver's kept bit is set (after the
@@ -724,10 +727,13 @@ cycles, and later ones follow every ``TC_RESEND`` cycles. RS_CONF is not
 sent on a timer, because each repeated RS_ACK is answered by another
 RS_CONF. A ``TC_RESEND`` of zero turns the repeats off.
 
-The receiver keeps one reset id per peer, and reset ids are 8 bits. A
-copy of a request from two resets back, or one whose reset id has since
-been used again, is therefore taken as new. Software must choose reset
-ids so that no such copy can still be in the network.
+Reset ids are 8 bits and the receiver remembers two per peer. A copy of a
+request from two or more resets of the peer back, or one sent to the
+receiver before the receiver's own last reset, is therefore taken as new
+and would restart a pair that is up. The handshake relies on no resync
+packet staying in the network for longer than a reset and the
+configuration after it take, and on software not reusing a reset id with
+the same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
 expiry that finds the retry count at 7. Expiries that do not count (see
@@ -805,8 +811,10 @@ is dropped only because a peer is failed.
 A failed peer rejoins, and releases wait for it again, when one of these
 happens:
 
-* It is seen to have closed tick t while bin t+1 waits for release, that
-  is, its tick-closes and packets have caught up.
+* Its newest applied tick-close is for a tick after the one it failed on,
+  and for tick t-1 or later, where bin t+1 is the next bin to be released.
+  Bin t+1 then waits for it, and it fails again if it does not close tick
+  t in time.
 * A resync restarts the pair (after a handshake or a ``RESYNC`` write).
 * Software clears its bit in ``PEER_MASK``.
 
@@ -877,6 +885,8 @@ Offset     Name             Type Fields (reset value)
 0x04c      RELEASE_TICK     RO   15:0 next tick to be delivered
 0x050      CREDITS          RO   6:0 VC0 transmit credits, 14:8 VC1 transmit credits
 0x054      FREE             RO   8:0 free retransmit slots, 25:16 free reorder blocks
+0x058      PAIR_UP_LO       RO   31:0 pair with endpoint p is up, endpoints 31 to 0
+0x05c      PAIR_UP_HI       RO   31:0 pair with endpoint p is up, endpoints 63 to 32
 0x060      INT_STATUS       W1C  see below (0)
 0x064      INT_ENABLE       RW   see below (0)
 0x068      CORE_FLAGS       W1C  cores-1:0 a core had an event dropped (0)
@@ -888,8 +898,9 @@ Offset     Name             Type Fields (reset value)
 0x084      TBL_DATA_LO      RW   31:0 endpoints 31 to 0 (0)
 0x088      TBL_DATA_HI      RW   31:0 endpoints 63 to 32 (0)
 0x08c      TBL_CMD          WO   0 write entry TBL_ADDR from TBL_DATA, 1 read it into TBL_DATA
-0x090      STREAM_CLEAR     WO   stream number of a failed stream to clear
+0x090      STREAM_CLEAR     WO   stream number {core, endpoint} of a failed stream to clear
 0x094      ECC_INJECT       RW   3:0 MEM, 4 TWO_BITS, 8 ARMED (0), see below
+0x098      RESYNC           WO   5:0 peer to restart and resynchronize
 0x100+16c  POLICE_CFG[c]    RW   0 ENABLE (0), 15:8 PEAK_DEPTH (1), 27:16 BURST (16)
 0x104+16c  POLICE_PEAK[c]   RW   15:0 PEAK_RATE (65,535)
 0x108+16c  POLICE_SUST[c]   RW   15:0 SUSTAINED_RATE (65,535)
@@ -899,8 +910,45 @@ Offset     Name             Type Fields (reset value)
 ========== ================ ==== ============================================================
 
 Writing TBL_CMD with both bits set is refused with PSLVERR. The table
-index is {core, neuron bits 13:7}. The endpoint masks and table words use
-only the bits of existing endpoints; the rest read as zero.
+index is {core, neuron bits 13:7}. The endpoint masks, table words and
+pair bits use only the bits of existing endpoints; the rest read as zero.
+
+A write to ``STREAM_CLEAR`` or ``RESYNC`` is passed on as one request in
+the cycle after the access phase, and back-to-back writes give one
+request each. ``STREAM_CLEAR`` uses bits 10:0 at full size and 7:0 at
+layout size, and ignores the rest. A write to ``RESYNC`` with a peer that
+is not an existing endpoint (32 or above at layout size) is refused with
+PSLVERR.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+A write to ``ECC_INJECT`` arms a request that flips one data bit
+(``TWO_BITS`` = 0) or two data bits (``TWO_BITS`` = 1) of the next word
+written to the memory ``MEM``. ``ARMED`` reads as 1 until that write has
+happened and clears by itself. A write while ``ARMED`` is 1 is ignored, and
+a write with ``MEM`` above 9 is refused with PSLVERR. Bit 8 of the written
+value is ignored. A request stays armed until the memory is written or the
+block is reset.
+
+=== ========= ==================================================
+MEM Memory    Contents
+=== ========= ==================================================
+0   MCAST     Multicast table (both copies)
+1   RETX_DATA Retransmit buffer rows
+2   RETX_DESC Packet descriptors
+3   SEND_CTX  Send stream contexts
+4   WHEEL_HD  Timer wheel slot heads
+5   WHEEL_NX  Timer wheel stream links
+6   RX_CTX    Receive contexts
+7   TICK_REQ  Tick-close requirement rows
+8   ROB_DATA  Reorder buffer event rows
+9   ROB_LINK  Reorder buffer block links
+=== ========= ==================================================
+
+A single flip is corrected on every read of the word and counted in
+``STAT[24]``. A double flip is detected on every read and has the outcome
+given for that memory in its unit's chapter.
 
 Interrupt status bits:
 

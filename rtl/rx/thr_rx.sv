@@ -83,7 +83,9 @@ module thr_rx
     output logic           parser_err_valid_o,
     output thr_err_rec_t   parser_err_rec_o,
     output logic           rx_err_valid_o,
-    output thr_err_rec_t   rx_err_rec_o
+    output thr_err_rec_t   rx_err_rec_o,
+    input  thr_inject_t    inject_i,
+    output logic           inject_done_o
 );
 
   localparam int unsigned StreamDepth = 8;
@@ -104,6 +106,7 @@ module thr_rx
   logic                          ctrl_ack_valid;
   logic                          ctrl_ack_ready;
   thr_ack_in_t                   ctrl_ack;
+  logic           [ EPOCH_W-1:0] ctrl_ack_epoch;
   logic                          tc_hdr_valid;
   thr_rx_tc_hdr_t                tc_hdr;
   logic                          tc_row_valid;
@@ -142,6 +145,7 @@ module thr_rx
       .ack_valid_o      (ctrl_ack_valid),
       .ack_ready_i      (ctrl_ack_ready),
       .ack_o            (ctrl_ack),
+      .ack_epoch_o      (ctrl_ack_epoch),
       .rnr_valid_o      (rnr_valid_o),
       .rnr_o            (rnr_o),
       .rs_rx_valid_o    (rs_rx_valid_o),
@@ -221,6 +225,7 @@ module thr_rx
   logic                              pb_valid;
   logic                              pb_ready;
   thr_ack_in_t                       pb;
+  logic           [       EPOCH_W-1:0] pb_epoch;
 
   thr_rx_data #(
       .STREAM_DEPTH(StreamDepth)
@@ -249,6 +254,7 @@ module thr_rx
       .pb_valid_o    (pb_valid),
       .pb_ready_i    (pb_ready),
       .pb_o          (pb),
+      .pb_epoch_o    (pb_epoch),
       .ev_valid_o    (ev_valid_o),
       .ev_ready_i    (ev_ready_i),
       .ev_o          (ev_o)
@@ -269,6 +275,7 @@ module thr_rx
   logic                               ctx_drop_ready;
   thr_err_cause_e                     ctx_drop_cause;
   logic                               ctx_ecc_cor;
+  logic                               ctx_inject_done;
   logic                               ctx_ecc_unc;
   logic                               ctx_err_valid;
   thr_err_rec_t                       ctx_err_rec;
@@ -324,12 +331,15 @@ module thr_rx
       .ecc_cor_o      (ctx_ecc_cor),
       .ecc_unc_o      (ctx_ecc_unc),
       .err_valid_o    (ctx_err_valid),
-      .err_rec_o      (ctx_err_rec)
+      .err_rec_o      (ctx_err_rec),
+      .inject_i       (inject_i),
+      .inject_done_o  (ctx_inject_done)
   );
 
   // tick tracker, receiving side
   logic         tracker_init_done;
   logic         tracker_ecc_cor;
+  logic         tracker_inject_done;
   logic         tracker_ecc_unc;
   logic         tracker_err_valid;
   thr_err_rec_t tracker_err_rec;
@@ -362,24 +372,40 @@ module thr_rx
       .ecc_cor_o      (tracker_ecc_cor),
       .ecc_unc_o      (tracker_ecc_unc),
       .err_valid_o    (tracker_err_valid),
-      .err_rec_o      (tracker_err_rec)
+      .err_rec_o      (tracker_err_rec),
+      .inject_i       (inject_i),
+      .inject_done_o  (tracker_inject_done)
   );
 
-  assign init_done_o = ctx_init_done && tracker_init_done;
-  assign peer_fail_o = 1'b0;
+  assign init_done_o   = ctx_init_done && tracker_init_done;
+  assign peer_fail_o   = 1'b0;
+  assign inject_done_o = ctx_inject_done || tracker_inject_done;
 
   // acknowledgments to the send contexts, the two sources take turns and a choice holds
   // until it is taken
+  // An acknowledgment whose pair epoch has changed since it was checked is dropped unless it is
+  // already offered, so that one held back across a restart of the pair frees nothing.
   logic ack_turn_q;
   logic ack_hold_q;
   logic ack_hold_pb_q;
   logic ack_pick_pb;
+  logic ctrl_ack_drop;
+  logic ctrl_ack_live;
+  logic pb_drop;
+  logic pb_live;
 
-  assign ack_pick_pb = ack_hold_q ? ack_hold_pb_q : pb_valid && (!ctrl_ack_valid || ack_turn_q);
-  assign ack_valid_o = ctrl_ack_valid || pb_valid;
+  assign ctrl_ack_drop = ctrl_ack_valid && !(ack_hold_q && !ack_hold_pb_q) &&
+      ctrl_ack_epoch != pair_i[ctrl_ack.stream[EP_W-1:0]].epoch;
+  assign pb_drop = pb_valid && !(ack_hold_q && ack_hold_pb_q) &&
+      pb_epoch != pair_i[pb.stream[EP_W-1:0]].epoch;
+  assign ctrl_ack_live = ctrl_ack_valid && !ctrl_ack_drop;
+  assign pb_live = pb_valid && !pb_drop;
+
+  assign ack_pick_pb = ack_hold_q ? ack_hold_pb_q : pb_live && (!ctrl_ack_live || ack_turn_q);
+  assign ack_valid_o = ctrl_ack_live || pb_live;
   assign ack_o = ack_pick_pb ? pb : ctrl_ack;
-  assign pb_ready = ack_pick_pb && ack_ready_i;
-  assign ctrl_ack_ready = !ack_pick_pb && ack_ready_i;
+  assign pb_ready = ack_pick_pb && ack_ready_i || pb_drop;
+  assign ctrl_ack_ready = !ack_pick_pb && ack_ready_i || ctrl_ack_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -74,7 +74,9 @@ module thr_rx_ctx
     output logic           ecc_cor_o,
     output logic           ecc_unc_o,
     output logic           err_valid_o,
-    output thr_err_rec_t   err_rec_o
+    output thr_err_rec_t   err_rec_o,
+    input  thr_inject_t    inject_i,
+    output logic           inject_done_o
 );
 
   localparam int unsigned DropDepth = 8;
@@ -237,7 +239,8 @@ module thr_rx_ctx
 
   assign other_ok = req_valid_i || build_ok || recheck_ok || skip_ok || restart_ok;
 
-  // A stream-skip takes the place of a build, since both push one control item.
+  // A restart takes every slot until its last context is issued. A stream-skip takes the place
+  // of a build, since both push one control item.
   always_comb begin
     grant_data = 1'b0;
     grant_req = 1'b0;
@@ -246,10 +249,10 @@ module thr_rx_ctx
     grant_skip = 1'b0;
     grant_restart = 1'b0;
     if (issue) begin
-      if (data_ok && !(other_turn_q && other_ok)) begin
-        grant_data = 1'b1;
-      end else if (restart_ok) begin
+      if (restart_ok) begin
         grant_restart = 1'b1;
+      end else if (data_ok && !(other_turn_q && other_ok)) begin
+        grant_data = 1'b1;
       end else if (skip_ok) begin
         grant_skip = 1'b1;
       end else begin
@@ -342,7 +345,9 @@ module thr_rx_ctx
       .err_cor_o  (ram_cor),
       .err_unc_o  (ram_unc),
       .err_addr_o (ram_err_addr),
-      .inj_mask_i ('0)
+      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_RX_CTX),
+      .inj_two_i  (inject_i.two_bits),
+      .inj_done_o (inject_done_o)
   );
 
   // stage 1: read returns, picks up writes the read missed

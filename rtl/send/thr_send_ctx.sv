@@ -69,7 +69,9 @@ module thr_send_ctx
     output logic                paused_expiry_o,
     output logic                ecc_cor_o,
     output logic                ecc_unc_o,
-    output logic [STREAM_W-1:0] ecc_stream_o
+    output logic [STREAM_W-1:0] ecc_stream_o,
+    input  thr_inject_t         inject_i,
+    output logic                inject_done_o
 );
 
   localparam int unsigned IN_DEPTH = 2;
@@ -275,7 +277,9 @@ module thr_send_ctx
       // verilator lint_off PINCONNECTEMPTY
       .err_addr_o (),
       // verilator lint_on PINCONNECTEMPTY
-      .inj_mask_i ('0)
+      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_SEND_CTX),
+      .inj_two_i  (inject_i.two_bits),
+      .inj_done_o (inject_done_o)
   );
 
   assign init_done_o = ram_init_done;
