@@ -1019,8 +1019,10 @@ i   Counter                i   Counter                i   Counter
 
 ``STAT[0]`` counts every event accepted at the event ports, and
 ``STAT[1]`` the ones among them that the port checks dropped.
-``STAT[9]`` counts the packets that passed the parser checks. Those that
-failed count under their cause in ``STAT[11]`` to ``STAT[16]``.
+``STAT[5]`` counts every data packet sent, and ``STAT[6]`` the
+retransmissions among them. ``STAT[9]`` counts the packets that passed
+the parser checks. Those that failed count under their cause in
+``STAT[11]`` to ``STAT[16]``.
 ``STAT[24]`` and ``STAT[25]`` add one for each unit (multicast, send
 side, receive side, reorder buffer) and cycle in which the unit read a
 word with a corrected or an uncorrectable error.

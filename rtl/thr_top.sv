@@ -687,7 +687,7 @@ module thr_top
     stat_inc[STAT_COPIES]         = STAT_INC_W'(mcast_copies);
     stat_inc[STAT_EMPTY_MAP]      = STAT_INC_W'(mcast_empty_map);
     stat_inc[STAT_PKT_CLOSED]     = STAT_INC_W'(pkt_closed);
-    stat_inc[STAT_DATA_SENT]      = STAT_INC_W'(data_sent);
+    stat_inc[STAT_DATA_SENT]      = STAT_INC_W'(data_sent || retx_sent);
     stat_inc[STAT_RETX_SENT]      = STAT_INC_W'(retx_sent);
     stat_inc[STAT_CTRL_SENT]      = STAT_INC_W'(ctrl_sent);
     stat_inc[STAT_FLITS_SENT]     = STAT_INC_W'(flit_sent);
