@@ -659,6 +659,10 @@ module thr_top
   // error log sources
   logic [NUM_ERR_SRC-1:0]         err_valid;
   thr_err_rec_t [NUM_ERR_SRC-1:0] err_rec;
+  // a unit raises its bit for a report it had to drop itself, none does yet
+  logic [NUM_ERR_SRC-1:0]         err_lost;
+
+  assign err_lost = '0;
 
   always_comb begin
     err_valid               = '0;
@@ -760,6 +764,7 @@ module thr_top
     .irq_o            (irq_o),
     .err_valid_i      (err_valid),
     .err_rec_i        (err_rec),
+    .err_lost_i       (err_lost),
     .stat_inc_i       (stat_inc),
     .core_drop_valid_i(core_drop_valid),
     .core_drop_cause_i(core_drop_cause),

@@ -12,6 +12,7 @@ module thr_err_log
     // reports
     input logic         [NUM_ERR_SRC-1:0] err_valid_i,
     input thr_err_rec_t [NUM_ERR_SRC-1:0] err_rec_i,
+    input logic         [NUM_ERR_SRC-1:0] err_lost_i,
 
     // software side
     input  logic                           pop_i,
@@ -26,7 +27,7 @@ module thr_err_log
 );
 
   localparam int unsigned RecW = $bits(thr_err_rec_t);
-  localparam int unsigned SrcCountW = $clog2(NUM_ERR_SRC + 1);
+  localparam int unsigned SrcCountW = $clog2(2 * NUM_ERR_SRC + 1);
   localparam int unsigned OvfSumW = LOG_OVF_W + 1;
   localparam logic [LOG_OVF_W-1:0] OvfMax = '1;
 
@@ -74,7 +75,7 @@ module thr_err_log
   always_comb begin
     reports = '0;
     for (int src = 0; src < NUM_ERR_SRC; src++) begin
-      reports = reports + SrcCountW'(err_valid_i[src]);
+      reports = reports + SrcCountW'(err_valid_i[src]) + SrcCountW'(err_lost_i[src]);
     end
   end
 

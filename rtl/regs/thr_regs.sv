@@ -41,6 +41,7 @@ module thr_regs
     // error log and statistics
     input logic            [NUM_ERR_SRC-1:0] err_valid_i,
     input thr_err_rec_t    [NUM_ERR_SRC-1:0] err_rec_i,
+    input logic            [NUM_ERR_SRC-1:0] err_lost_i,
     input thr_stat_inc_t                     stat_inc_i,
     input logic            [  NUM_CORES-1:0] core_drop_valid_i,
     input thr_drop_cause_e [  NUM_CORES-1:0] core_drop_cause_i,
@@ -675,6 +676,7 @@ module thr_regs
       .rst_ni          (rst_ni),
       .err_valid_i     (err_valid_i),
       .err_rec_i       (err_rec_i),
+      .err_lost_i      (err_lost_i),
       .pop_i           (log_pop),
       .clear_overflow_i(log_clear_overflow),
       .head_o          (log_head),

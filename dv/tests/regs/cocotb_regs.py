@@ -165,7 +165,8 @@ class Env:
                      "tbl_req_ready_i",
                      "tbl_rsp_valid_i", "tbl_rsp_data_i", "int_set_i", "core_flag_set_i",
                      "err_valid_i", "err_cause_i", "err_id_i", "err_tick_i", "stat_inc_i",
-                     "core_drop_valid_i", "core_drop_cause_i", "inject_done_i"):
+                     "core_drop_valid_i", "core_drop_cause_i", "inject_done_i",
+                     "err_lost_i"):
             getattr(dut, name).value = 0
 
     async def watchdog(self):
@@ -896,14 +897,32 @@ async def error_log_overflow_rules(dut):
     await pop_with_report(0b111, data=1 << 8)
     assert await status() == (LOG_DEPTH - 1, 3), "losses in the clearing cycle were not counted"
 
+    # a report a unit dropped itself counts as a loss, with and without its own record
+    await FallingEdge(dut.clk_i)
+    dut.err_lost_i.value = 0b100001
+    await FallingEdge(dut.clk_i)
+    dut.err_lost_i.value = 0
+    assert await status() == (LOG_DEPTH - 1, 5)
+    await env.write("INT_STATUS", 0xFF)
+    recs = records(NUM_ERR_SRC)
+    await FallingEdge(dut.clk_i)
+    drive(0b10, recs)
+    dut.err_lost_i.value = 0b10
+    await FallingEdge(dut.clk_i)
+    dut.err_valid_i.value = 0
+    dut.err_lost_i.value = 0
+    assert await status() == (LOG_DEPTH, 6)
+    assert await env.read("INT_STATUS") == (1 << INT_BITS["ERROR_LOGGED"]) | (
+        1 << INT_BITS["LOG_OVERFLOW"])
+
     # drain in order, then a pop of the empty log changes nothing
     entries = (await status())[0]
     for _ in range(entries):
         await env.write("LOG_POP", 0)
-    assert await status() == (0, 3)
+    assert await status() == (0, 6)
     assert await head() == (0, 0, 0)
     await env.write("LOG_POP", 0)
-    assert await status() == (0, 3)
+    assert await status() == (0, 6)
 
 
 @cocotb.test()
