@@ -251,8 +251,6 @@ module thr_top
   thr_err_rec_t   rx_err_rec;
 
   // receive side to send side, resync and reorder buffer
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the send side, the resync handshake and the reorder buffer once they take them
   thr_pair_t [NUM_ENDPOINTS-1:0] pair;
   logic                          rnr_valid;
   thr_rnr_in_t                   rnr;
@@ -262,7 +260,6 @@ module thr_top
   logic                          rx_restart_ready;
   logic [EP_W-1:0]               rx_restart_peer;
   logic                          rx_restart_done;
-  // verilator lint_on UNUSEDSIGNAL
   logic                          skip_flag;
 
   logic            pair_restarted;
