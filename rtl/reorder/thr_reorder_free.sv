@@ -114,8 +114,7 @@ module thr_reorder_free
     end
   end
 
-  assign free_d = free_q - FREE_W'(take) + FREE_W'(give_i) -
-      (list_drop_i ? list_count_q - FREE_W'(refill_q == REFILL_LIST) : '0);
+  assign free_d = free_q - FREE_W'(take) + FREE_W'(give_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,11 +126,12 @@ module thr_reorder_free
       refill_q      <= REFILL_NONE;
     end else begin
       stack_count_q <= stack_count_d;
-      list_head_q   <= list_head_d;
-      list_count_q  <= list_count_d;
-      fresh_q       <= fresh_d;
-      free_q        <= free_d;
-      refill_q      <= refill_d;
+      list_head_q <= list_head_d;
+      list_count_q <= list_count_d;
+      fresh_q <= fresh_d;
+      // blocks of a dropped list leave the free count until the sweep returns them
+      free_q <= free_d - (list_drop_i ? list_count_q - FREE_W'(refill_q == REFILL_LIST) : '0);
+      refill_q <= refill_d;
     end
   end
 
