@@ -334,7 +334,20 @@ bitmap, an indirect translation of the kind described in "Broadband and
 flexible switching systems", section 3.3. The bitmap is masked with
 ``SUB_MASK``. The event is copied once for each remaining endpoint, lowest
 endpoint first. An event whose masked bitmap is empty is dropped, counted
-and logged. Two events are translated and two copies produced per cycle.
+in ``STAT[3]`` and logged as EMPTY_MAP. Two events are translated and two
+copies produced per cycle.
+
+The table is kept as SECDED code words, in two copies (one per lookup
+lane) that are checked on their own. A single-bit error in an entry is
+corrected on every lookup and read, and counted in ``STAT[24]``. An entry
+with an uncorrectable error is treated as empty: each event that looks it
+up is dropped, counted in ``STAT[3]`` and logged as TABLE_ECC with the
+table index, and the lookup counts in ``STAT[25]`` and sets
+``ECC_UNCORR``. The stored word keeps its error, so the entry stays bad
+for every later lookup until software writes it again through
+``TBL_CMD``, which stores a clean word in both copies. A ``TBL_CMD`` read
+of such an entry returns zero in ``TBL_DATA`` and counts in ``STAT[25]``
+but is not logged.
 
 Packets and sequences
 ~~~~~~~~~~~~~~~~~~~~~
@@ -649,9 +662,11 @@ sent and are checked against the pair epoch. ``PAIR_UP_LO`` and
 
 A handshake is a request (RS_REQ), an answer (RS_ACK) and a confirmation
 (RS_CONF). All three carry the reset id of the request, an epoch and the
-sender's kept bit, which is set when the sender's pair has been up since
-the sender's last reset. They carry no tick-close acknowledgment
-(``tc_ack_valid`` and ``tc_ack_tick`` are zero). Software writes ``RESET_ID`` and ``EPOCH``
+kept bit. In RS_REQ and RS_CONF the kept bit is set when the sender's pair
+has been up since the sender's last reset. In RS_ACK it is set when the
+sender has no request of its own open to the destination. None of the
+three carries a tick-close acknowledgment (``tc_ack_valid`` and
+``tc_ack_tick`` are zero). Software writes ``RESET_ID`` and ``EPOCH``
 afresh after each reset, before it sets ``CTRL.ENABLE``, and writes a
 ``RESET_ID`` not used before with the peer before it writes the peer's
 number to ``RESYNC``.
@@ -678,16 +693,20 @@ tick-close state of p, and increments the pair epoch by one modulo 16.
 Each restart counts in ``STAT[41]``. A pair that has not been up since
 its last restart is not restarted again.
 
-Every RS_REQ is answered with RS_ACK, also while the receiver's own
-request is open, except a late copy as below. The receiver keeps, per
-peer, the reset ids of the last two requests it answered.
+Every RS_REQ is answered with RS_ACK, except a late copy and a deferred
+request as below. The receiver keeps, per peer, the reset ids of the last
+two requests it answered.
 
 * A request with the reset id of the last one is a repeat. It is answered
   again with the pair epoch and changes nothing, so a late or repeated
   copy never causes a second restart.
 * A request with the reset id of the one before is a late copy from before
   the peer's last reset. It is ignored.
-* A request with another reset id is new. The pair is taken down and,
+* A new request (one with another reset id) from a peer whose
+  ``LOCAL_EP`` is higher than the receiver's is deferred while the
+  receiver's own request to that peer is open. It is ignored, and the peer
+  repeats it after it has answered the receiver's request.
+* Any other new request is answered. The pair is taken down and,
   where the rule above says so, restarted. The answer carries the
   receiver's pair epoch if the receiver's kept bit is set (after the
   restart, so the pair epoch plus one when the pair was up), else the
@@ -704,13 +723,14 @@ has closed is answered with another RS_CONF. An RS_CONF with the reset id
 and epoch of the awaited confirmation ends the wait. Every other resync
 message is ignored.
 
-An answer with the kept bit clear means that the peer lost its state too
-and has a request of its own open. After such an answer the pair also
-waits until the instance has answered a request from the peer since its
-own request opened, so that the peer's reset id is known before data flows
-and a late copy of that request is taken as a repeat. When both sides were
-reset, each answers the other's request and both take the ``EPOCH`` of the
-endpoint with the higher id.
+An RS_ACK with the kept bit clear closes the request too, but the answering
+peer has a request of its own open. The pair then also waits until the
+instance has answered a request from the peer since its own request
+opened, so that the peer's reset id is known before data flows and a late
+copy of that request is taken as a repeat. When both sides were reset,
+the endpoint with the higher id answers first, the other answers once its
+own request has closed, and both take the ``EPOCH`` of the endpoint with
+the higher id.
 
 The pair is up when no request of its own is open, no RS_CONF is awaited,
 no restart is running, the wait for the peer's request (above) is over and
@@ -894,7 +914,7 @@ Offset     Name             Type Fields (reset value)
 0x070      LOG_STATUS       RO   4:0 entries, 15:8 overflow count
 0x074      LOG_DATA0        RO   4:0 cause, 31:16 stream or peer id, of the oldest entry
 0x078      LOG_DATA1        RO   15:0 tick of the oldest entry
-0x07c      LOG_POP          WO   any write removes the oldest entry
+0x07c      LOG_POP          WO   any write removes the oldest entry, 8 CLEAR_OVERFLOW
 0x080      TBL_ADDR         RW   table index (0)
 0x084      TBL_DATA_LO      RW   31:0 endpoints 31 to 0 (0)
 0x088      TBL_DATA_HI      RW   31:0 endpoints 63 to 32 (0)
@@ -947,9 +967,12 @@ MEM Memory    Contents
 9   ROB_LINK  Reorder buffer block links
 === ========= ==================================================
 
-A single flip is corrected on every read of the word and counted in
-``STAT[24]``. A double flip is detected on every read and has the outcome
-given for that memory in its unit's chapter.
+The flip hits data bit 0, or data bits 0 and 1, of the lowest 64-bit
+slice of the word, so both flips fall into one SECDED code word. A single
+flip is corrected on every read of the word and counted in ``STAT[24]``.
+A double flip is detected on every read, counted in ``STAT[25]`` and has
+the outcome given for that memory in its unit's chapter (multicast
+translation for ``MCAST``). A later write of the word clears the error.
 
 Interrupt status bits:
 
@@ -966,7 +989,9 @@ Bit Name         Set when
 7   TICK_ERROR   A tick was delivered with the error flag
 === ============ ==========================================================
 
-``irq_o`` is high while a bit is set in both ``INT_STATUS`` and
+A status bit is set by its event whatever ``INT_ENABLE`` holds, and stays
+set until software writes a one to it. A set in the cycle of the clearing
+write wins. ``irq_o`` is high while a bit is set in both ``INT_STATUS`` and
 ``INT_ENABLE``. It is registered and follows a change of either register
 one cycle later.
 
@@ -992,17 +1017,46 @@ i   Counter                i   Counter                i   Counter
 14  rx field               29  NAKs sent
 === ====================== === ====================== === ==============================
 
-A counter read includes every increment up to two cycles before the end
-of the read's setup phase.
+``STAT[0]`` counts every event accepted at the event ports, and
+``STAT[1]`` the ones among them that the port checks dropped.
+``STAT[9]`` counts the packets that passed the parser checks. Those that
+failed count under their cause in ``STAT[11]`` to ``STAT[16]``.
+``STAT[24]`` and ``STAT[25]`` add one for each unit (multicast, send
+side, receive side, reorder buffer) and cycle in which the unit read a
+word with a corrected or an uncorrectable error.
+
+A counter read includes every increment taken by the register block up to
+two cycles before the end of the read's setup phase. The register block
+takes an event-port transfer one cycle after it happens, so a read of
+``STAT[0]`` or ``STAT[1]`` includes every event transferred at least three
+cycles before the end of its setup phase.
 
 Error log
 ---------
 
-The error log is a 16-entry FIFO of (cause, id, tick). When several units
-report in one cycle, the lowest source in the order multicast, parser,
-receive contexts, reorder buffer, send contexts, transmit is logged and
-the others count as overflow, as does any report in a cycle in which the
-log is full, even when LOG_POP removes an entry in that cycle.
+The error log is a 16-entry FIFO of (cause, id, tick). Each unit reports
+at most one error per cycle. The log writes at most one report per cycle,
+and a report that is not written is lost and counted.
+
+* When several units report in one cycle, the lowest source in the order
+  multicast, parser, receive contexts, reorder buffer, send contexts,
+  transmit is written and the others are lost.
+* While the log holds 16 entries every report is lost. The log keeps its
+  16 oldest entries and never overwrites one.
+* A write to ``LOG_POP`` removes the oldest entry at the end of its access
+  phase. The log is full or not full for the whole of that cycle, so a
+  report in that cycle is lost when the log held 16 entries before the
+  pop, and is written when it held fewer. A pop of an empty log does
+  nothing.
+* Every lost report adds one to ``LOG_STATUS.OVERFLOW``, which saturates
+  at 255. A ``LOG_POP`` write with bit 8 set also clears the count, and
+  the reports lost in that cycle are counted after the clear.
+
+``LOG_STATUS.ENTRIES`` (0 to 16) counts the entries held. ``LOG_DATA0``
+and ``LOG_DATA1`` show the oldest entry and read as zero when the log is
+empty. ``ERROR_LOGGED`` is set in every cycle in which a report is
+written and ``LOG_OVERFLOW`` in every cycle in which one is lost. A
+register read returns the state at the end of its setup phase.
 
 === ================ ====================== ================================
 No. Cause            Logged by              id
@@ -1019,6 +1073,8 @@ No. Cause            Logged by              id
 17  RETRY_LIMIT      send contexts          stream
 18  RETX_ECC         send contexts, framer  stream
 19  CTX_ECC          receive contexts       context
+19  CTX_ECC          tick tracker           peer
+19  CTX_ECC          send contexts          stream
 20  PEER_TIMEOUT     tick tracker           peer
 21  ROB_ECC          reorder buffer         data row, or 0x8000 + block for a link
 22  RESYNC_LOSS      send contexts          peer

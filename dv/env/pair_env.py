@@ -9,6 +9,7 @@ from cocotb.triggers import RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
+from dv.env import stats as stat_check
 from dv.env.network import NORMAL_CREDITS, PortIn, Router
 from dv.model.codec import make_event
 from dv.model.refmodel import InstanceModel, Sizes
@@ -31,6 +32,8 @@ REG_PEER_MASK_HI = 0x02C
 REG_RELEASE_TICK = 0x04C
 REG_CREDITS = 0x050
 REG_FREE = 0x054
+REG_PAIR_UP_LO = 0x058
+REG_PAIR_UP_HI = 0x05C
 REG_INT_STATUS = 0x060
 REG_CORE_FLAGS = 0x068
 REG_LOG_STATUS = 0x070
@@ -42,6 +45,7 @@ REG_STAT = 0x400
 REG_CORE_DROP = 0x600
 
 ID_VALUE = 0x54485241
+RETX_SLOTS = 256
 TBL_WRITE = 1
 
 STAT_EV_ACCEPTED = 0
@@ -65,6 +69,7 @@ GROUP_TO_B = 0
 GROUP_TO_A = 1
 GROUP_TO_BOTH = 2
 GROUP_EMPTY = 3
+ALL_GROUPS = [GROUP_TO_A, GROUP_TO_B, GROUP_TO_BOTH]
 
 
 def cycles_of(sim_time):
@@ -193,6 +198,25 @@ class Side:
         data = await self.apb.read(addr)
         return int.from_bytes(data, "little")
 
+    async def raw_read(self, addr):
+        """One APB read driven by hand, for a register that may not be built yet: returns the
+        data and PSLVERR, where the bus functional model would stop on the error."""
+        dut, clk = self.env.dut, self.env.dut.clk
+        bus = {name: getattr(dut, f"{self.prefix}_apb_{name}") for name in (
+            "psel", "penable", "pwrite", "paddr", "pready", "prdata", "pslverr")}
+        await RisingEdge(clk)
+        bus["psel"].value, bus["penable"].value = 1, 0
+        bus["pwrite"].value, bus["paddr"].value = 0, addr
+        await RisingEdge(clk)
+        bus["penable"].value = 1
+        while True:
+            await RisingEdge(clk)
+            if int(bus["pready"].value):
+                break
+        result = int(bus["prdata"].value), int(bus["pslverr"].value)
+        bus["psel"].value, bus["penable"].value = 0, 0
+        return result
+
     async def configure(self, sub_eps, peer_eps, epoch, groups):
         model = self.model
         sub = sum(1 << e for e in sub_eps)
@@ -254,6 +278,8 @@ class PairEnv:
         self.scoreboard = Scoreboard({ep: s.model for ep, s in self.sides.items()}, log=self.log)
         self.router.on_sent[:] = [self.scoreboard.packet_sent, self._count_flits]
         self.router.on_arrived[:] = [self.scoreboard.packet_arrived]
+        self.wire = stat_check.WireCount(self)
+        self.wire.attach(self.router)
 
     def _count_flits(self, src, pkt, cycle):
         self.stats["flits"][src] += len(pkt.flits)
@@ -301,6 +327,25 @@ class PairEnv:
         tasks = [cocotb.start_soon(s.configure(both, both, epoch, groups)) for s in self.sides.values()]
         for task in tasks:
             await task
+
+    async def wait_pairs_up(self, limit=20000):
+        """Wait until every instance has its pair with each endpoint of the system up."""
+        want = sum(1 << ep for ep in self.sides)
+        for side in self.sides.values():
+            start = self.cycle
+            while True:
+                low, error = await side.raw_read(REG_PAIR_UP_LO)
+                if error:
+                    # before the resync handshake is built every pair is up
+                    self.log.warning(f"{side.ep}: PAIR_UP_LO not mapped, pairs taken as up")
+                    break
+                high, _ = await side.raw_read(REG_PAIR_UP_HI)
+                if ((high << 32) | low) & want == want:
+                    break
+                if self.cycle - start > limit:
+                    raise CheckError(f"{side.ep}: pairs up {(high << 32) | low:#x} after {limit} "
+                                     f"cycles, expected {want:#x}")
+                await self.cycles(20)
 
     def start_ticks(self, first=1000, period=400):
         self.tick_number = (first - 1) % 65536
@@ -472,35 +517,53 @@ class PairEnv:
     async def read_stats(self, side, indices):
         return {i: await side.read(REG_STAT + 4 * i) for i in indices}
 
-    async def check_counters(self):
-        """Compare the statistics with the model and the scoreboard."""
+    async def quiesce(self, quiet=1500, limit=40000):
+        """Hold the tick pulses and wait until the link has been idle for quiet cycles."""
+        self.tick_hold = True
+        last = self.cycle
+        flits = None
+        for _ in range(limit):
+            now = (self.wire.flits_sent(EP_A), self.wire.flits_sent(EP_B))
+            if now != flits or not self.router.idle():
+                flits, last = now, self.cycle
+            elif self.cycle - last >= quiet:
+                return
+            await self.cycles(1)
+        raise CheckError(f"link not idle for {quiet} cycles within {limit} cycles")
+
+    async def check_counters(self, overrides=None):
+        """Compare every statistics counter and the drop counters with the model and the wire.
+
+        overrides maps an endpoint to {counter: value} for values that a test knows better.
+        """
+        await self.quiesce()
+        failures = []
         for ep, side in self.sides.items():
-            stats = await self.read_stats(side, [STAT_EV_ACCEPTED, STAT_EV_DROPPED, STAT_COPIES,
-                                                 STAT_EMPTY_MAP, STAT_EV_DELIVERED, STAT_EV_LATE,
-                                                 STAT_RX_CRC, STAT_TICK_ERRORS])
+            stats = await self.read_stats(side, range(stat_check.NUM_STATS))
+            self.log.info(f"{ep}: counters " + " ".join(f"{i}:{v}" for i, v in stats.items() if v))
+            found, waived = stat_check.split_waived(
+                stat_check.compare(self, ep, stats, (overrides or {}).get(ep)))
+            failures += [f"{ep}: {m}" for m in found]
+            for message in waived:
+                self.log.warning(f"{ep}: waived counter: {message}")
+                stat_check.record_waived(f"{ep}: {message}")
             model = side.model
-            drops = sum(sum(d.values()) for d in model.drops.values())
-            want = {
-                STAT_EV_ACCEPTED: model.transfers,
-                STAT_EV_DROPPED: drops,
-                STAT_COPIES: model.copies,
-                STAT_EMPTY_MAP: model.empty_maps,
-                STAT_EV_DELIVERED: self.scoreboard.delivered[ep],
-                STAT_EV_LATE: 0,
-                STAT_RX_CRC: 0,
-                STAT_TICK_ERRORS: 0,
-            }
-            for index, value in want.items():
-                if stats[index] != value:
-                    self.fail(f"{ep}: STAT[{index}] reads {stats[index]}, expected {value}")
             for core in range(self.sizes.cores):
                 word0 = await side.read(REG_CORE_DROP + 8 * core)
                 word1 = await side.read(REG_CORE_DROP + 8 * core + 4)
                 d = model.drops[core]
                 seen = (word0 & 0xFFFF, word0 >> 16, word1 & 0xFFFF)
                 if seen != (d["police"], d["tick range"], d["disabled"]):
-                    self.fail(f"{ep}: CORE_DROP of core {core} reads {seen}, expected "
-                              f"{(d['police'], d['tick range'], d['disabled'])}")
+                    failures.append(f"{ep}: CORE_DROP of core {core} reads {seen}, expected "
+                                    f"{(d['police'], d['tick range'], d['disabled'])}")
+        free = {ep: await side.read(REG_FREE) & 0x1FF for ep, side in self.sides.items()}
+        failures += [f"{ep}: {n} free retransmit slots after the link went idle, expected "
+                     f"{RETX_SLOTS}" for ep, n in free.items() if n != RETX_SLOTS]
+        if failures:
+            for message in failures:
+                self.fail(message)
+            raise CheckError(f"{len(failures)} counter failures: " + "; ".join(failures))
+        self.tick_hold = False
         self.check()
 
 
@@ -508,6 +571,22 @@ async def bring_up(dut, seed=1, first_tick=1000, period=400, **kwargs):
     env = PairEnv(dut, seed=seed, **kwargs)
     await env.start()
     await env.configure()
+    await env.wait_pairs_up()
     env.start_ticks(first_tick, period)
     await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
+    return env
+
+
+async def random_traffic(dut, seed, period, p_valid, per_core=0, total=0, ahead=(1, 3),
+                         busy=None, groups=ALL_GROUPS, **kwargs):
+    """Both instances offer total events, or per_core for each port, at random ports and groups,
+    then drain."""
+    env = await bring_up(dut, seed=seed, period=period, **kwargs)
+    for side in env.sides.values():
+        if busy is not None:
+            env.random_ready(side, busy)
+        side.p_valid = p_valid
+        env.offer_random(side, total or per_core * env.sizes.cores, groups, ahead=ahead)
+    await env.drain()
+    await env.check_counters()
     return env
