@@ -75,6 +75,20 @@ module thr_top
 
   assign link_down_o = !init_done_q;
 
+  // resync requests from software, for the resync unit
+  logic            resync_req_valid;
+  logic [EP_W-1:0] resync_req_peer;
+
+  // error injection
+  thr_inject_t inject;
+  logic        mcast_inject_done;
+  logic        send_inject_done;
+  logic        rx_inject_done;
+  logic        rob_inject_done;
+  logic        inject_done;
+
+  assign inject_done = mcast_inject_done || send_inject_done || rx_inject_done || rob_inject_done;
+
   // tick
   logic [TICK_W-1:0] cur_tick;
   logic              tick_seen;
@@ -156,19 +170,12 @@ module thr_top
   logic [NEVENTS_W-1:0] send_fail_drop;
 
   // software clears and pair restarts of the send side
-  // The registers do not drive the clears yet, so they are tied to their neutral values here.
   logic                            stream_clear_valid;
   logic [STREAM_W-1:0]             stream_clear_stream;
   logic                            send_restart_valid;
   logic [EP_W-1:0]                 send_restart_peer;
-  // read by the control generator and the resync unit once they have these ports
-  // verilator lint_off UNUSEDSIGNAL
   logic                            send_restart_ready;
   logic                            send_restart_done;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign stream_clear_valid = 1'b0;
-  assign stream_clear_stream = '0;
 
   // receive side to send and transmit
   logic                              ack_valid;
@@ -256,13 +263,8 @@ module thr_top
   logic                          skip_flag;
   // verilator lint_on UNUSEDSIGNAL
 
-  // pair restarts asked by software, tied until the registers drive them
-  logic            resync_req_valid;
-  logic [EP_W-1:0] resync_req_peer;
+  // pair restarts counted
   logic            pair_restarted;
-
-  assign resync_req_valid = 1'b0;
-  assign resync_req_peer  = '0;
 
   // reorder status
   logic [1:0]   delivered;
@@ -322,7 +324,9 @@ module thr_top
     .ecc_cor_o      (mcast_ecc_cor),
     .ecc_unc_o      (mcast_ecc_unc),
     .err_valid_o    (mcast_err_valid),
-    .err_rec_o      (mcast_err_rec)
+    .err_rec_o      (mcast_err_rec),
+    .inject_i       (inject),
+    .inject_done_o  (mcast_inject_done)
   );
 
   // packet assembler
@@ -414,7 +418,9 @@ module thr_top
     .ecc_cor_o      (send_ecc_cor),
     .ecc_unc_o      (send_ecc_unc),
     .err_valid_o    (send_err_valid),
-    .err_rec_o      (send_err_rec)
+    .err_rec_o      (send_err_rec),
+    .inject_i       (inject),
+    .inject_done_o  (send_inject_done)
   );
 
   // scheduler, framer and control packets
@@ -573,7 +579,9 @@ module thr_top
     .parser_err_valid_o(parser_err_valid),
     .parser_err_rec_o  (parser_err_rec),
     .rx_err_valid_o    (rx_err_valid),
-    .rx_err_rec_o      (rx_err_rec)
+    .rx_err_rec_o      (rx_err_rec),
+    .inject_i          (inject),
+    .inject_done_o     (rx_inject_done)
   );
 
   // event-time reorder buffer and delivery
@@ -610,7 +618,9 @@ module thr_top
     .ecc_cor_o      (rob_ecc_cor),
     .ecc_unc_o      (rob_ecc_unc),
     .err_valid_o    (rob_err_valid),
-    .err_rec_o      (rob_err_rec)
+    .err_rec_o      (rob_err_rec),
+    .inject_i       (inject),
+    .inject_done_o  (rob_inject_done)
   );
 
   // status
@@ -754,7 +764,13 @@ module thr_top
     .err_rec_i        (err_rec),
     .stat_inc_i       (stat_inc),
     .core_drop_valid_i(core_drop_valid),
-    .core_drop_cause_i(core_drop_cause)
+    .core_drop_cause_i(core_drop_cause),
+    .inject_o         (inject),
+    .inject_done_i    (inject_done),
+    .stream_clear_valid_o (stream_clear_valid),
+    .stream_clear_stream_o(stream_clear_stream),
+    .resync_req_valid_o   (resync_req_valid),
+    .resync_req_peer_o    (resync_req_peer)
   );
 
 endmodule
