@@ -739,8 +739,9 @@ request from two or more resets of the peer back, or one sent to the
 receiver before the receiver's own last reset, is therefore taken as new
 and would restart a pair that is up. The handshake relies on no resync
 packet staying in the network for longer than a reset and the
-configuration after it take, and on software not reusing a reset id with
-the same peer within 256 handshakes.
+configuration after it take, or than the time between two ``RESYNC``
+writes for the same pair, and on software not reusing a reset id with the
+same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
 expiry that finds the retry count at 7. Expiries that do not count (see
