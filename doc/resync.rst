@@ -188,11 +188,12 @@ Test                             Case
                                  one restart in all
 ``resets_in_turn``               Twelve rounds in which one side is reset and then the other
                                  before the pair is up again: the pair comes up every time
+``mask_change``                  A peer taken out of the masks is down, and up again with its
+                                 epoch and without a restart when it is put back
+``resync_while_open``            ``RESYNC`` on one side while the other side's handshake after
+                                 its reset is open: one epoch, at most one restart
 ``resend_period``                Requests to a silent peer repeat every ``TC_RESEND`` cycles
 ================================ ================================================================
-
-The unit test does not cover a peer that leaves and re-enters the masks, or a ``RESYNC`` to a
-pair whose handshake is still open.
 
 The message model of the handshake (``make model``, run ``resync_flush``, in which the router
 discards every packet to or from an instance at its reset) found the two faults named above

@@ -375,3 +375,40 @@ async def resend_period(dut):
     assert RESEND <= gaps[0] <= 2 * RESEND + 4, gaps
     assert all(RESEND - 2 <= g <= RESEND + 2 for g in gaps[1:]), gaps
     bench.check()
+
+
+@cocotb.test()
+async def mask_change(dut):
+    """A peer taken out of the masks is down, and up again with its epoch when put back."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    await both_up(bench)
+    epoch = bench.pair_epoch[0]
+    bench.mask[0] &= ~(1 << EP[1])
+    await bench.run(50)
+    assert not bench.up[0] and bench.up[1]
+    bench.mask[0] |= 1 << EP[1]
+    await bench.until_up()
+    await bench.run(1000)
+    assert all(bench.up) and bench.pair_epoch == [epoch, epoch]
+    assert bench.restarts == [[], []], bench.restarts
+    bench.check()
+
+
+@cocotb.test()
+async def resync_while_open(dut):
+    """RESYNC on one side while the other side's handshake after its reset is still open."""
+    bench = Bench(dut, 18)
+    bench.delay = (30, 200)
+    await bench.start()
+    await both_up(bench)
+    await bench.reset(0, 50, 5)
+    await bench.run(bench.rng.randint(5, 60))
+    bench.reset_id[1] = 60
+    await bench.run(1)
+    bench.sw[1] = EP[0]
+    await bench.until_up()
+    await bench.run(2000)
+    assert all(bench.up) and bench.pair_epoch[0] == bench.pair_epoch[1], bench.pair_epoch
+    assert len(bench.restarts[1]) <= 1 and not bench.restarts[0], bench.restarts
+    bench.check()
