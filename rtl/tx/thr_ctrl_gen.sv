@@ -230,7 +230,6 @@ module thr_ctrl_gen
   thr_ctrl_hdr_t               hdr;
   thr_ack_body_t               ack_body;
   thr_rnr_body_t               rnr_body;
-  thr_skip_body_t              skip_ack_body;
   thr_skip_body_t              skip_body;
   thr_resync_body_t            rs_body;
   thr_stream_t                 skip_stream;
@@ -250,41 +249,45 @@ module thr_ctrl_gen
     endcase
   end
 
+  // a SKIP names the stream of the request, a SKIP_ACK echoes the item
+  logic [WIRE_CORE_W-1:0] skip_core;
+  logic [      SEQ_W-1:0] skip_seq;
+
+  assign skip_core = (source == SRC_SKIP) ? WIRE_CORE_W'(skip_stream.core) : WIRE_CORE_W'(item.core);
+  assign skip_seq = (source == SRC_SKIP) ? skip.seq : item.seq;
+
   // resync messages carry no tick-close acknowledgment, because their epoch is not checked
-  assign newest  = tc_newest_i[peer];
+  assign newest = tc_newest_i[peer];
   assign carries = source != SRC_RS;
 
   always_comb begin
-    ack_body           = '0;
-    ack_body.core      = WIRE_CORE_W'(item.core);
-    ack_body.seq       = item.seq;
-    ack_body.bitmap    = item.bitmap;
-    rnr_body           = '0;
-    rnr_body.pause     = item.pause;
-    skip_ack_body      = '0;
-    skip_ack_body.core = WIRE_CORE_W'(item.core);
-    skip_ack_body.seq  = item.seq;
-    skip_body          = '0;
-    skip_body.core     = WIRE_CORE_W'(skip_stream.core);
-    skip_body.seq      = skip.seq;
-    rs_body            = '0;
-    rs_body.reset_id   = rs.reset_id;
-    rs_body.epoch      = rs.epoch;
-    rs_body.kept       = rs.kept;
+    ack_body         = '0;
+    ack_body.core    = WIRE_CORE_W'(item.core);
+    ack_body.seq     = item.seq;
+    ack_body.bitmap  = item.bitmap;
+    rnr_body         = '0;
+    rnr_body.pause   = item.pause;
+    skip_body        = '0;
+    skip_body.core   = skip_core;
+    skip_body.seq    = skip_seq;
+    rs_body          = '0;
+    rs_body.reset_id = rs.reset_id;
+    rs_body.epoch    = rs.epoch;
+    rs_body.kept     = rs.kept;
 
-    hdr                = '0;
-    hdr.dst            = WIRE_EP_W'(peer);
-    hdr.src            = local_ep_i;
-    hdr.epoch          = pair_i[peer].epoch;
-    hdr.tc_ack_valid   = newest.valid;
-    hdr.tc_ack_tick    = newest.tick;
+    hdr              = '0;
+    hdr.dst          = WIRE_EP_W'(peer);
+    hdr.src          = local_ep_i;
+    hdr.epoch        = pair_i[peer].epoch;
+    hdr.tc_ack_valid = newest.valid;
+    hdr.tc_ack_tick  = newest.tick;
     unique case (source)
       SRC_ITEM: begin
         hdr.ptype = item.ptype;
         unique case (item.ptype)
           PKT_SACK, PKT_NAK: hdr.body = CTRL_BODY_W'(ack_body);
           PKT_RNR: hdr.body = CTRL_BODY_W'(rnr_body);
-          PKT_SKIP_ACK: hdr.body = CTRL_BODY_W'(skip_ack_body);
+          PKT_SKIP_ACK: hdr.body = CTRL_BODY_W'(skip_body);
           default: hdr.body = '0;
         endcase
       end
