@@ -262,6 +262,7 @@ module thr_top
   logic                          rx_restart_done;
   logic                          skip_flag;
 
+  // pair restarts counted
   logic            pair_restarted;
 
   // reorder status
