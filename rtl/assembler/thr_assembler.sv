@@ -200,7 +200,6 @@ module thr_assembler
   logic      [OPEN_ASM-1:0]                free_entries;
   logic      [OPEN_ASM-1:0]                free_pick;
   logic      [OPEN_ASM-1:0]                expired;
-  logic      [OPEN_ASM-1:0]                expiring;
   logic      [OPEN_ASM-1:0]                age_pick;
   logic      [OPEN_ASM-1:0]                sweep_pick;
   logic      [OPEN_ASM-1:0]                oldest_q;
@@ -242,8 +241,7 @@ module thr_assembler
     match_row_two  = |(match[0] & row_two);
     match_full_two = |(match[0] & full_two);
     for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-      expired[entry]  = open_q[entry] && age_q[entry] >= AgeWidth'(ASM_AGE_LIMIT);
-      expiring[entry] = open_q[entry] && age_q[entry] >= AgeWidth'(ASM_AGE_LIMIT - 1);
+      expired[entry] = open_q[entry] && age_q[entry] >= AgeWidth'(ASM_AGE_LIMIT);
     end
   end
 
@@ -292,62 +290,8 @@ module thr_assembler
       second_taken_q <= slot_take_o && (|(candidate_second & free_pick));
     end
   end
-
-  // age and sweep candidates
-  // The two lowest entries past their age in the next cycle, and the two lowest open ones, are
-  // found a cycle ahead. A candidate closed in that cycle is skipped for the second, so closes of
-  // either kind still go on every cycle. When both were closed, the next age close waits a cycle,
-  // and an entry opened in that cycle is swept a cycle later.
-  logic [  OPEN_ASM-1:0] age_first_q;
-  logic [  OPEN_ASM-1:0] age_second_q;
-  logic [  OPEN_ASM-1:0] sweep_first_q;
-  logic [  OPEN_ASM-1:0] sweep_second_q;
-  logic [EntryWidth-1:0] age_first_index_q;
-  logic [EntryWidth-1:0] age_second_index_q;
-  logic [EntryWidth-1:0] sweep_first_index_q;
-  logic [EntryWidth-1:0] sweep_second_index_q;
-  logic [  OPEN_ASM-1:0] age_first;
-  logic [  OPEN_ASM-1:0] age_second;
-  logic [  OPEN_ASM-1:0] sweep_first;
-  logic [  OPEN_ASM-1:0] sweep_second;
-  logic                  age_first_open;
-  logic                  sweep_first_open;
-  logic [EntryWidth-1:0] age_index;
-  logic [EntryWidth-1:0] sweep_index;
-
-  assign age_first = lowest_entry(expiring);
-  assign age_second = lowest_entry(expiring & ~age_first);
-  assign sweep_first = lowest_entry(open_q);
-  assign sweep_second = lowest_entry(open_q & ~sweep_first);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_first_q <= '0;
-      age_second_q <= '0;
-      sweep_first_q <= '0;
-      sweep_second_q <= '0;
-      age_first_index_q <= '0;
-      age_second_index_q <= '0;
-      sweep_first_index_q <= '0;
-      sweep_second_index_q <= '0;
-    end else begin
-      age_first_q <= age_first;
-      age_second_q <= age_second;
-      sweep_first_q <= sweep_first;
-      sweep_second_q <= sweep_second;
-      age_first_index_q <= entry_index(age_first);
-      age_second_index_q <= entry_index(age_second);
-      sweep_first_index_q <= entry_index(sweep_first);
-      sweep_second_index_q <= entry_index(sweep_second);
-    end
-  end
-
-  assign age_first_open = |(age_first_q & open_q);
-  assign sweep_first_open = |(sweep_first_q & open_q);
-  assign age_pick = age_first_open ? age_first_q : age_second_q & open_q;
-  assign sweep_pick = sweep_first_open ? sweep_first_q : sweep_second_q & open_q;
-  assign age_index = age_first_open ? age_first_index_q : age_second_index_q;
-  assign sweep_index = sweep_first_open ? sweep_first_index_q : sweep_second_index_q;
+  assign age_pick   = lowest_entry(expired);
+  assign sweep_pick = lowest_entry(open_q);
 
   // oldest open entry for eviction
   // Pairwise compares in two registered halves, the lower entry winning a
@@ -471,6 +415,8 @@ module thr_assembler
   logic        [           1:0][  OPEN_ASM-1:0] append_entry;
   logic        [           1:0][EntryWidth-1:0] append_index;
   logic        [           1:0][EntryWidth-1:0] match_index;
+  logic        [EntryWidth-1:0]                 age_index;
+  logic        [EntryWidth-1:0]                 sweep_index;
   logic        [EntryWidth-1:0]                 oldest_index;
   logic        [EntryWidth-1:0]                 close_first_index;
   logic        [           1:0][  PosWidth-1:0] append_pos;
@@ -486,6 +432,8 @@ module thr_assembler
   assign hit_a = |match[0];
   assign match_index[0] = entry_index(match[0]);
   assign match_index[1] = entry_index(match[1]);
+  assign age_index = entry_index(age_pick);
+  assign sweep_index = entry_index(sweep_pick);
   assign oldest_index = entry_index(oldest_q);
   assign hit_b = |match[1];
   assign same_stream = copy_a.stream == copy_b.stream;
@@ -520,7 +468,7 @@ module thr_assembler
     append_row = '0;
 
     // an entry about to be appended to is closed a cycle later instead
-    age_wanted = decide && (|age_pick) && !(head_valid[0] && copy_a.marker) &&
+    age_wanted = decide && (|expired) && !(head_valid[0] && copy_a.marker) &&
                  !(head_valid[0] && (|(match[0] & age_pick)));
     age_close = age_wanted && (!age_row || row_budget != '0);
     rows_taken = (RowCountWidth + 1)'(age_close && age_row);
@@ -529,7 +477,7 @@ module thr_assembler
     if (decide && head_valid[0] && !(age_wanted && !age_close)) begin
       if (copy_a.marker) begin
         if (|open_q) begin
-          sweep_close = (|sweep_pick) && (!sweep_row || row_budget != '0);
+          sweep_close = !sweep_row || row_budget != '0;
           rows_taken  = (RowCountWidth + 1)'(sweep_close && sweep_row);
         end else begin
           marker_done = 1'b1;
@@ -1158,7 +1106,6 @@ module thr_assembler
   `THR_ASSERT(one_entry_per_stream_a, $onehot0(match[0]))
   `THR_ASSERT(one_entry_per_stream_b, $onehot0(match[1]))
   `THR_ASSERT(open_or_closing, (open_q & closing_q) == '0)
-  `THR_ASSERT(age_pick_expired, (age_pick & ~expired) == '0)
   `THR_ASSERT(close_only_open, (close_set & ~open_q) == '0)
   `THR_ASSERT(free_only_closing, (free_set & ~closing_q) == '0)
   `THR_ASSERT(close_queue_room, y_push_valid_q[1] |-> close_push_ready[1])
