@@ -411,6 +411,7 @@ module thr_assembler
   logic                                         hit_taken_a;
   logic                                         same_taken_b;
   logic                                         hit_taken_b;
+  logic                                         free_taken_b;
   logic        [           1:0]                 append;
   logic        [           1:0][  OPEN_ASM-1:0] append_entry;
   logic        [           1:0][EntryWidth-1:0] append_index;
@@ -461,6 +462,7 @@ module thr_assembler
     hit_taken_a = 1'b0;
     same_taken_b = 1'b0;
     hit_taken_b = 1'b0;
+    free_taken_b = 1'b0;
     append = '0;
     append_entry = '0;
     append_index = '0;
@@ -513,6 +515,7 @@ module thr_assembler
     if (go_a && head_valid[1] && !copy_a.marker && !copy_b.marker && !age_close) begin
       if (same_stream && open_a) begin
         go_b = 1'b1;
+        free_taken_b = 1'b1;
         append[1] = 1'b1;
         append_entry[1] = free_pick;
         append_index[1] = free_index;
@@ -545,6 +548,7 @@ module thr_assembler
         end
       end else if (!same_stream && !open_a && free_ready && slot_valid_i) begin
         go_b = 1'b1;
+        free_taken_b = 1'b1;
         open_b = 1'b1;
         append[1] = 1'b1;
         append_entry[1] = free_pick;
@@ -755,7 +759,7 @@ module thr_assembler
     y_pos_q <= append_pos;
     y_row_q <= append_row;
     y_event_q <= {copy_b.ev, copy_a.ev};
-    y_pair_q <= append[1] && append_entry[1] == append_entry[0];
+    y_pair_q <= go_b && same_stream;
     y_port_entry_q <= port_entry;
     y_port_row_q <= port_row;
     y_port_fill_q <= port_fill;
@@ -870,6 +874,22 @@ module thr_assembler
   assign free_set = c1_take ? c1_entry : '0;
 
   // entry state
+  // The appends of each lane are formed per entry from the taken branches, so that the late lane
+  // decisions select among counts added ahead.
+  logic [ OPEN_ASM-1:0] append_one;
+  logic [ OPEN_ASM-1:0] append_two;
+  logic [NEVENTS_W-1:0] count_base [OPEN_ASM];
+
+  assign append_one = (hit_taken_a ? match[0] : '0) | (open_a ? free_pick : '0);
+  assign append_two = (free_taken_b ? free_pick : '0) | (same_taken_b ? match[0] : '0) |
+                      (hit_taken_b ? match[1] : '0);
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+      count_base[entry] = free_entries[entry] ? '0 : count_q[entry];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
@@ -882,9 +902,13 @@ module thr_assembler
       open_q <= (open_q | (slot_take_o ? free_pick : '0)) & ~close_set;
       closing_q <= (closing_q | close_set) & ~free_set;
       for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-        count_q[entry] <= (free_entries[entry] ? '0 : count_q[entry]) +
-                          NEVENTS_W'(append[0] && append_entry[0][entry]) +
-                          NEVENTS_W'(append[1] && append_entry[1][entry]);
+        if (append_one[entry] && append_two[entry]) begin
+          count_q[entry] <= count_base[entry] + NEVENTS_W'(2);
+        end else if (append_one[entry] || append_two[entry]) begin
+          count_q[entry] <= count_base[entry] + NEVENTS_W'(1);
+        end else begin
+          count_q[entry] <= count_base[entry];
+        end
         if (slot_take_o && free_pick[entry]) begin
           age_q[entry] <= AgeWidth'(1);
         end else if (open_q[entry] && age_q[entry] != AgeWidth'(ASM_AGE_LIMIT)) begin
@@ -1106,6 +1130,11 @@ module thr_assembler
   `THR_ASSERT(one_entry_per_stream_a, $onehot0(match[0]))
   `THR_ASSERT(one_entry_per_stream_b, $onehot0(match[1]))
   `THR_ASSERT(open_or_closing, (open_q & closing_q) == '0)
+  `THR_ASSERT(
+      appends_per_entry,
+      append_one == (append[0] ? append_entry[0] : '0) && append_two == (append[1] ? append_entry[1] : '0))
+  `THR_ASSERT(pair_same_entry,
+              (append[1] && append_entry[1] == append_entry[0]) == (go_b && same_stream))
   `THR_ASSERT(close_only_open, (close_set & ~open_q) == '0)
   `THR_ASSERT(free_only_closing, (free_set & ~closing_q) == '0)
   `THR_ASSERT(close_queue_room, y_push_valid_q[1] |-> close_push_ready[1])
