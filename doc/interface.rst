@@ -334,7 +334,20 @@ bitmap, an indirect translation of the kind described in "Broadband and
 flexible switching systems", section 3.3. The bitmap is masked with
 ``SUB_MASK``. The event is copied once for each remaining endpoint, lowest
 endpoint first. An event whose masked bitmap is empty is dropped, counted
-and logged. Two events are translated and two copies produced per cycle.
+in ``STAT[3]`` and logged as EMPTY_MAP. Two events are translated and two
+copies produced per cycle.
+
+The table is kept as SECDED code words, in two copies (one per lookup
+lane) that are checked on their own. A single-bit error in an entry is
+corrected on every lookup and read, and counted in ``STAT[24]``. An entry
+with an uncorrectable error is treated as empty: each event that looks it
+up is dropped, counted in ``STAT[3]`` and logged as TABLE_ECC with the
+table index, and the lookup counts in ``STAT[25]`` and sets
+``ECC_UNCORR``. The stored word keeps its error, so the entry stays bad
+for every later lookup until software writes it again through
+``TBL_CMD``, which stores a clean word in both copies. A ``TBL_CMD`` read
+of such an entry returns zero in ``TBL_DATA`` and counts in ``STAT[25]``
+but is not logged.
 
 Packets and sequences
 ~~~~~~~~~~~~~~~~~~~~~
@@ -649,8 +662,11 @@ sent and are checked against the pair epoch. ``PAIR_UP_LO`` and
 
 A handshake is a request (RS_REQ), an answer (RS_ACK) and a confirmation
 (RS_CONF). All three carry the reset id of the request, an epoch and the
-sender's kept bit, which is set when the sender's pair has been up since
-the sender's last reset. Software writes ``RESET_ID`` and ``EPOCH``
+kept bit. In RS_REQ and RS_CONF the kept bit is set when the sender's pair
+has been up since the sender's last reset. In RS_ACK it is set when the
+sender has no request of its own open to the destination. None of the
+three carries a tick-close acknowledgment (``tc_ack_valid`` and
+``tc_ack_tick`` are zero). Software writes ``RESET_ID`` and ``EPOCH``
 afresh after each reset, before it sets ``CTRL.ENABLE``, and writes a
 ``RESET_ID`` not used before with the peer before it writes the peer's
 number to ``RESYNC``.
@@ -677,14 +693,20 @@ tick-close state of p, and increments the pair epoch by one modulo 16.
 Each restart counts in ``STAT[41]``. A pair that has not been up since
 its last restart is not restarted again.
 
-Every RS_REQ is answered with RS_ACK, also while the receiver's own
-request is open. The receiver keeps, per peer, the reset id of the last
-request it answered.
+Every RS_REQ is answered with RS_ACK, except a late copy and a deferred
+request as below. The receiver keeps, per peer, the reset ids of the last
+two requests it answered.
 
-* A request with that reset id is a repeat. It is answered again with the
-  pair epoch and changes nothing, so a late or repeated copy never causes
-  a second restart.
-* A request with another reset id is new. The pair is taken down and,
+* A request with the reset id of the last one is a repeat. It is answered
+  again with the pair epoch and changes nothing, so a late or repeated
+  copy never causes a second restart.
+* A request with the reset id of the one before is a late copy from before
+  the peer's last reset. It is ignored.
+* A new request (one with another reset id) from a peer whose
+  ``LOCAL_EP`` is higher than the receiver's is deferred while the
+  receiver's own request to that peer is open. It is ignored, and the peer
+  repeats it after it has answered the receiver's request.
+* Any other new request is answered. The pair is taken down and,
   where the rule above says so, restarted. The answer carries the
   receiver's pair epoch if the receiver's kept bit is set (after the
   restart, so the pair epoch plus one when the pair was up), else the
@@ -701,13 +723,14 @@ has closed is answered with another RS_CONF. An RS_CONF with the reset id
 and epoch of the awaited confirmation ends the wait. Every other resync
 message is ignored.
 
-An answer with the kept bit clear means that the peer lost its state too
-and has a request of its own open. After such an answer the pair also
-waits until the instance has answered a request from the peer since its
-own request opened, so that the peer's reset id is known before data flows
-and a late copy of that request is taken as a repeat. When both sides were
-reset, each answers the other's request and both take the ``EPOCH`` of the
-endpoint with the higher id.
+An RS_ACK with the kept bit clear closes the request too, but the answering
+peer has a request of its own open. The pair then also waits until the
+instance has answered a request from the peer since its own request
+opened, so that the peer's reset id is known before data flows and a late
+copy of that request is taken as a repeat. When both sides were reset,
+the endpoint with the higher id answers first, the other answers once its
+own request has closed, and both take the ``EPOCH`` of the endpoint with
+the higher id.
 
 The pair is up when no request of its own is open, no RS_CONF is awaited,
 no restart is running, the wait for the peer's request (above) is over and
@@ -724,10 +747,13 @@ cycles, and later ones follow every ``TC_RESEND`` cycles. RS_CONF is not
 sent on a timer, because each repeated RS_ACK is answered by another
 RS_CONF. A ``TC_RESEND`` of zero turns the repeats off.
 
-The receiver keeps one reset id per peer, and reset ids are 8 bits. A
-copy of a request from two resets back, or one whose reset id has since
-been used again, is therefore taken as new. Software must choose reset
-ids so that no such copy can still be in the network.
+Reset ids are 8 bits and the receiver remembers two per peer. A copy of a
+request from two or more resets of the peer back, or one sent to the
+receiver before the receiver's own last reset, is therefore taken as new
+and would restart a pair that is up. The handshake relies on no resync
+packet staying in the network for longer than a reset and the
+configuration after it take, and on software not reusing a reset id with
+the same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
 expiry that finds the retry count at 7. Expiries that do not count (see
@@ -785,7 +811,8 @@ A peer in ``PEER_MASK`` that has not closed tick t within
 ``TICK_TIMEOUT`` cycles is marked failed. The cycles are counted from the
 start of local tick t+1, or from the release of bin t when that came
 later, and only while bin t+1 waits. Every peer that has not closed tick t
-when the count reaches ``TICK_TIMEOUT`` fails in that cycle. Each failure
+when the count reaches ``TICK_TIMEOUT`` fails in that cycle. A
+``TICK_TIMEOUT`` of 0 turns peer failure off. Each failure
 is logged as PEER_TIMEOUT (id the peer, tick t) and sets PEER_FAIL in
 ``INT_STATUS``. Bin t+1 is then released without waiting for the failed
 peers.
@@ -805,8 +832,10 @@ is dropped only because a peer is failed.
 A failed peer rejoins, and releases wait for it again, when one of these
 happens:
 
-* It is seen to have closed tick t while bin t+1 waits for release, that
-  is, its tick-closes and packets have caught up.
+* Its newest applied tick-close is for a tick after the one it failed on,
+  and for tick t-1 or later, where bin t+1 is the next bin to be released.
+  Bin t+1 then waits for it, and it fails again if it does not close tick
+  t in time.
 * A resync restarts the pair (after a handshake or a ``RESYNC`` write).
 * Software clears its bit in ``PEER_MASK``.
 
@@ -877,19 +906,22 @@ Offset     Name             Type Fields (reset value)
 0x04c      RELEASE_TICK     RO   15:0 next tick to be delivered
 0x050      CREDITS          RO   6:0 VC0 transmit credits, 14:8 VC1 transmit credits
 0x054      FREE             RO   8:0 free retransmit slots, 25:16 free reorder blocks
+0x058      PAIR_UP_LO       RO   31:0 pair with endpoint p is up, endpoints 31 to 0
+0x05c      PAIR_UP_HI       RO   31:0 pair with endpoint p is up, endpoints 63 to 32
 0x060      INT_STATUS       W1C  see below (0)
 0x064      INT_ENABLE       RW   see below (0)
 0x068      CORE_FLAGS       W1C  cores-1:0 a core had an event dropped (0)
 0x070      LOG_STATUS       RO   4:0 entries, 15:8 overflow count
 0x074      LOG_DATA0        RO   4:0 cause, 31:16 stream or peer id, of the oldest entry
 0x078      LOG_DATA1        RO   15:0 tick of the oldest entry
-0x07c      LOG_POP          WO   any write removes the oldest entry
+0x07c      LOG_POP          WO   any write removes the oldest entry, 8 CLEAR_OVERFLOW
 0x080      TBL_ADDR         RW   table index (0)
 0x084      TBL_DATA_LO      RW   31:0 endpoints 31 to 0 (0)
 0x088      TBL_DATA_HI      RW   31:0 endpoints 63 to 32 (0)
 0x08c      TBL_CMD          WO   0 write entry TBL_ADDR from TBL_DATA, 1 read it into TBL_DATA
-0x090      STREAM_CLEAR     WO   stream number of a failed stream to clear
+0x090      STREAM_CLEAR     WO   stream number {core, endpoint} of a failed stream to clear
 0x094      ECC_INJECT       RW   3:0 MEM, 4 TWO_BITS, 8 ARMED (0), see below
+0x098      RESYNC           WO   5:0 peer to restart and resynchronize
 0x100+16c  POLICE_CFG[c]    RW   0 ENABLE (0), 15:8 PEAK_DEPTH (1), 27:16 BURST (16)
 0x104+16c  POLICE_PEAK[c]   RW   15:0 PEAK_RATE (65,535)
 0x108+16c  POLICE_SUST[c]   RW   15:0 SUSTAINED_RATE (65,535)
@@ -899,8 +931,48 @@ Offset     Name             Type Fields (reset value)
 ========== ================ ==== ============================================================
 
 Writing TBL_CMD with both bits set is refused with PSLVERR. The table
-index is {core, neuron bits 13:7}. The endpoint masks and table words use
-only the bits of existing endpoints; the rest read as zero.
+index is {core, neuron bits 13:7}. The endpoint masks, table words and
+pair bits use only the bits of existing endpoints; the rest read as zero.
+
+A write to ``STREAM_CLEAR`` or ``RESYNC`` is passed on as one request in
+the cycle after the access phase, and back-to-back writes give one
+request each. ``STREAM_CLEAR`` uses bits 10:0 at full size and 7:0 at
+layout size, and ignores the rest. A write to ``RESYNC`` with a peer that
+is not an existing endpoint (32 or above at layout size) is refused with
+PSLVERR.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+A write to ``ECC_INJECT`` arms a request that flips one data bit
+(``TWO_BITS`` = 0) or two data bits (``TWO_BITS`` = 1) of the next word
+written to the memory ``MEM``. ``ARMED`` reads as 1 until that write has
+happened and clears by itself. A write while ``ARMED`` is 1 is ignored, and
+a write with ``MEM`` above 9 is refused with PSLVERR. Bit 8 of the written
+value is ignored. A request stays armed until the memory is written or the
+block is reset.
+
+=== ========= ==================================================
+MEM Memory    Contents
+=== ========= ==================================================
+0   MCAST     Multicast table (both copies)
+1   RETX_DATA Retransmit buffer rows
+2   RETX_DESC Packet descriptors
+3   SEND_CTX  Send stream contexts
+4   WHEEL_HD  Timer wheel slot heads
+5   WHEEL_NX  Timer wheel stream links
+6   RX_CTX    Receive contexts
+7   TICK_REQ  Tick-close requirement rows
+8   ROB_DATA  Reorder buffer event rows
+9   ROB_LINK  Reorder buffer block links
+=== ========= ==================================================
+
+The flip hits data bit 0, or data bits 0 and 1, of the lowest 64-bit
+slice of the word, so both flips fall into one SECDED code word. A single
+flip is corrected on every read of the word and counted in ``STAT[24]``.
+A double flip is detected on every read, counted in ``STAT[25]`` and has
+the outcome given for that memory in its unit's chapter (multicast
+translation for ``MCAST``). A later write of the word clears the error.
 
 Interrupt status bits:
 
@@ -917,7 +989,9 @@ Bit Name         Set when
 7   TICK_ERROR   A tick was delivered with the error flag
 === ============ ==========================================================
 
-``irq_o`` is high while a bit is set in both ``INT_STATUS`` and
+A status bit is set by its event whatever ``INT_ENABLE`` holds, and stays
+set until software writes a one to it. A set in the cycle of the clearing
+write wins. ``irq_o`` is high while a bit is set in both ``INT_STATUS`` and
 ``INT_ENABLE``. It is registered and follows a change of either register
 one cycle later.
 
@@ -943,17 +1017,46 @@ i   Counter                i   Counter                i   Counter
 14  rx field               29  NAKs sent
 === ====================== === ====================== === ==============================
 
-A counter read includes every increment up to two cycles before the end
-of the read's setup phase.
+``STAT[0]`` counts every event accepted at the event ports, and
+``STAT[1]`` the ones among them that the port checks dropped.
+``STAT[9]`` counts the packets that passed the parser checks. Those that
+failed count under their cause in ``STAT[11]`` to ``STAT[16]``.
+``STAT[24]`` and ``STAT[25]`` add one for each unit (multicast, send
+side, receive side, reorder buffer) and cycle in which the unit read a
+word with a corrected or an uncorrectable error.
+
+A counter read includes every increment taken by the register block up to
+two cycles before the end of the read's setup phase. The register block
+takes an event-port transfer one cycle after it happens, so a read of
+``STAT[0]`` or ``STAT[1]`` includes every event transferred at least three
+cycles before the end of its setup phase.
 
 Error log
 ---------
 
-The error log is a 16-entry FIFO of (cause, id, tick). When several units
-report in one cycle, the lowest source in the order multicast, parser,
-receive contexts, reorder buffer, send contexts, transmit is logged and
-the others count as overflow, as does any report in a cycle in which the
-log is full, even when LOG_POP removes an entry in that cycle.
+The error log is a 16-entry FIFO of (cause, id, tick). Each unit reports
+at most one error per cycle. The log writes at most one report per cycle,
+and a report that is not written is lost and counted.
+
+* When several units report in one cycle, the lowest source in the order
+  multicast, parser, receive contexts, reorder buffer, send contexts,
+  transmit is written and the others are lost.
+* While the log holds 16 entries every report is lost. The log keeps its
+  16 oldest entries and never overwrites one.
+* A write to ``LOG_POP`` removes the oldest entry at the end of its access
+  phase. The log is full or not full for the whole of that cycle, so a
+  report in that cycle is lost when the log held 16 entries before the
+  pop, and is written when it held fewer. A pop of an empty log does
+  nothing.
+* Every lost report adds one to ``LOG_STATUS.OVERFLOW``, which saturates
+  at 255. A ``LOG_POP`` write with bit 8 set also clears the count, and
+  the reports lost in that cycle are counted after the clear.
+
+``LOG_STATUS.ENTRIES`` (0 to 16) counts the entries held. ``LOG_DATA0``
+and ``LOG_DATA1`` show the oldest entry and read as zero when the log is
+empty. ``ERROR_LOGGED`` is set in every cycle in which a report is
+written and ``LOG_OVERFLOW`` in every cycle in which one is lost. A
+register read returns the state at the end of its setup phase.
 
 === ================ ====================== ================================
 No. Cause            Logged by              id
@@ -970,6 +1073,8 @@ No. Cause            Logged by              id
 17  RETRY_LIMIT      send contexts          stream
 18  RETX_ECC         send contexts, framer  stream
 19  CTX_ECC          receive contexts       context
+19  CTX_ECC          tick tracker           peer
+19  CTX_ECC          send contexts          stream
 20  PEER_TIMEOUT     tick tracker           peer
 21  ROB_ECC          reorder buffer         data row, or 0x8000 + block for a link
 22  RESYNC_LOSS      send contexts          peer

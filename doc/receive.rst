@@ -64,6 +64,11 @@ only while the register that a header needs is still full, or while the tracker 
 loading the record of the same peer that the tick-close would overwrite (at most six cycles for
 a record of four rows).
 
+SACK, NAK and SKIP_ACK keep the epoch of their header in the acknowledgment register, and
+piggybacked acknowledgments keep theirs in their queue. Where the two sources meet before
+``ack_o``, an entry whose epoch no longer matches ``pair_i`` of its peer is dropped, unless it
+is already offered, so an acknowledgment that waits there across a restart frees nothing.
+
 Data front end
 --------------
 
@@ -98,8 +103,9 @@ lost_wait        1     A requirement was written since the word was rebuilt
 
 Six kinds of operation share the pipeline, one issued per cycle: data decisions,
 requirement writes from the tick tracker, control builds, rechecks, stream-skips and
-restarts. Data goes first, but when another kind waits it takes every other issue slot. In
-those slots a restart goes first, then a stream-skip, and the other three take turns. A
+restarts. A restart takes every issue slot until its last context is issued. Otherwise data
+goes first, but when another kind waits it takes every other issue slot. In those slots a
+stream-skip goes first, and the other three take turns. A
 stream-skip takes the place of a build, because both push one item into the control queue, so
 it is issued only with room in the queue and no build in flight. The granted operation is
 registered before the RAM read, so the read address of every macro is driven by a flop.
@@ -133,6 +139,12 @@ is replaced in S1 by the lost word (all fields zero, ``lost`` set), logged as ``
 with the context as id, and ``skip_flag_o`` pulses. A data packet of a lost context is
 classed as an epoch error, a build clears the due bits without an item, a requirement write
 sets ``lost_wait``, and a lost context is blocked exactly when ``lost_wait`` is set.
+
+Error injection applies to the context RAM when ``inject_i`` is armed with ``MEM_RX_CTX``.
+The next write in S4 gets data bit 0 of its word flipped, and bit 1 as well with two bits
+chosen, and ``inject_done_o`` pulses the cycle after. No further word is changed until
+``inject_i`` has been disarmed. The RAM wrapper does this, and the tick-close record RAM takes
+``MEM_TICK_REQ`` in the same way.
 
 A stream-skip is applied in S3 when the context is lost or its sequence lies 1 to 32,767 after
 E. It writes E, clears the bitmap, the refused head, the SACK count, the NAK holdoff and the
@@ -187,8 +199,7 @@ Restart
 -------
 
 ``restart_ready_o`` is high while no restart runs. The cycle a request is taken, its peer
-goes to the contexts, which issue one restart operation per core in the issue slots given
-above, to the data front end, which forgets the last piggybacked acknowledgment of the peer,
+goes to the contexts, which issue one restart operation per core in consecutive cycles, to the data front end, which forgets the last piggybacked acknowledgment of the peer,
 and to the tick tracker. ``restart_done_o`` pulses once the restart of the last core has left
 S4 and the tracker has reported its own part done. Data of the peer that entered the pipeline
 before the request is decided before the restart of its context.
@@ -228,7 +239,13 @@ registered, and its record is read in the next cycle. A record that a tick-close
 cycle of the choice is left pending for a later choice. The tracker checks the tick again
 against the newest applied one, loads the rows into flops (the control drain waits for the same
 peer during the load), issues one requirement write per listed core in ascending core order,
-and sets the newest applied tick once the last write has left S4.
+and sets the newest applied tick once the last write has left S4. The context pipeline holds at
+most five requirement writes, one in each of the issue register and S1 to S4, which an assertion
+checks against the tracker's count of writes in flight.
+
+A row read with an uncorrectable error drops the record before any write is issued. The tick
+is not applied, so it is not acknowledged, and the peer sends the tick-close again after
+``tc_resend`` cycles. The error is logged as ``ERR_CTX_ECC`` with the peer as id.
 
 Closure is judged from the blocked bitmap. The OR over each peer's contexts is registered with
 the tick it was judged for, and ``closed_o`` is valid for tick t = ``rel_tick_i`` - 1 when
@@ -251,6 +268,37 @@ release. The summary carries the tick it was judged for, so the extra cycle dela
 one cycle and never closes the wrong tick. Each context keeps one
 requirement, the newest one applied, which is at least the requirement of any older tick.
 
+Peer failure
+~~~~~~~~~~~~
+
+A 24-bit counter runs while the tick t being judged has been reached by the local tick and a
+waited peer has not closed it. It restarts whenever the judged tick changes, so a tick that
+waited behind an earlier one gets the whole timeout from that one's release. When it reaches
+``tick_timeout``, every waited peer that has not closed t is marked failed in the same cycle,
+and ``peer_fail_o`` pulses one cycle later. A zero ``tick_timeout`` turns failure off. The peers waited for are those in ``peer_mask``
+without their failed bit.
+
+``closed_error_o`` is registered with ``closed_o`` and is high while a failed peer in
+``peer_mask`` has not closed t. A failed peer's bit is cleared when its newest applied tick is
+after the tick it failed on and no older than t - 1, when its mask bit is cleared, or by a
+restart. A comparison with its own close of t alone would race with the other peers, whose
+tick-closes release bin t + 1 first.
+
+Each failure leaves one ``ERR_PEER_TIMEOUT`` record (id the peer, tick t). The failed peers wait
+in a bitmap with the tick of each, and a scanner offers them one at a time. A record of the row
+RAM goes first, and the unit's error merge takes the tracker's record while the contexts report
+nothing. ``rx_peer_failed_o`` pulses with the admission answer of a packet admitted from a
+failed peer.
+
+Restart
+~~~~~~~
+
+The one-cycle pulse on ``restart_valid_i`` clears the peer's newest applied tick, pending record,
+acknowledgment due bit and failed bit, and a header of the peer registered in that cycle is not
+kept. If the tracker works on that peer, it stops without applying the tick, and
+``req_valid_o`` is low from the pulse on, so no requirement from before the restart follows the
+contexts' clearing into the pipeline. ``restart_done_o`` pulses one cycle after the start.
+
 Measured figures
 ----------------
 
@@ -268,8 +316,9 @@ Tests
 -----
 
 The tests are cocotb modules in ``dv/tests/rx`` with their own reference model of the contexts
-and of the reorder buffer's admission. They run at the layout size, and the two tick-close
-tests also at the full size, where a record has up to four rows.
+and of the reorder buffer's admission. They run at the layout size. The two tick-close
+tests, where a record has up to four rows at the full size, and the tests of the context error,
+control epoch, stream-skip and restart cases also run at the full size.
 
 ================================ ===============================================================
 Test                             Checks
@@ -301,6 +350,9 @@ rx_context_ecc                   A one-bit error in a stored context is correcte
                                  two-bit error is counted, logged with the context and flagged,
                                  and the lost context drops data, holds ticks only after a new
                                  requirement, and is rebuilt by the next SKIP
+rx_context_ecc_injection         ``MEM_RX_CTX`` flips one bit of the next write, which is
+                                 corrected, then two bits, which make the context lost until a
+                                 SKIP; another memory's id changes nothing
 rx_control_epoch_and_peer_       Stale SACK, RNR, tick-close with payload and SKIP_ACK dropped
 requests                         as epoch errors with their ``tc_ack`` ignored, SACKs held in the
                                  buffer across a change of the pair epoch, RNR on ``rnr_o``,
@@ -321,12 +373,29 @@ the model as it appears. An RNR item must name a peer that was refused or sent w
 the previous one to that peer, and every refusal must be followed by one. The SACK and NAK contents must match a state the model's context has
 passed through.
 
+The receive-path testbench (``dv/tests/rxpath``) runs the unit with the reorder buffer against
+the same model. These cases check the tick tracker's failure paths:
+
+========================== ======================================================================
+Test                       Checks
+========================== ======================================================================
+peer_timeout_and_rejoin    One of two peers stops closing ticks: it fails between
+                           ``tick_timeout`` and ``tick_timeout`` + 20 cycles after the next tick
+                           began, one PEER_TIMEOUT record with the peer and the tick, releases go
+                           on, the flag is set from the first skipped tick to the rejoin, two
+                           packets from the failed peer are counted, one of them with late events
+restart_clears_tick_state  A restart of a failed peer clears its newest tick and its failure, and
+                           the next release waits for its tick-close
+tick_close_record_ecc      One flipped bit in a record is corrected with no record. Two flipped
+                           bits drop the record with one CTX_ECC record for the peer, the release
+                           waits, and the peer's resend is applied
+========================== ======================================================================
+
 Limitations
 -----------
 
 * An RNR cause seen while the peer is held is sent after the hold even when the reorder buffer
   has room again by then.
-* Tick timeout and peer failure are not built. ``peer_fail_o`` stays low.
 * The SACK count is cleared when the SACK is built, not when it becomes due, so a burst of one
   stream sees a SACK about every ``ack_count`` + 5 packets (13 at ``ack_count`` = 8 in
   ``rx_sack_coalescing``).
@@ -335,12 +404,12 @@ Limitations
 * The NAK holdoff compares 16-bit cycle stamps. A context whose E has not moved for 65,536
   cycles can have a NAK held back by up to ``nak_holdoff`` cycles.
 * The context error test flips bits in the RAM model's array, so it depends on the hierarchy
-  of the RAM wrapper's macro tiling. The tick-close record RAM's errors are not tested.
+  of the RAM wrapper's macro tiling. The tick-close record RAM's errors are tested in the
+  receive-path testbench, by forcing the wrapper's flip mask.
 * A lost context of an idle stream is not rebuilt until its sender sends a SKIP. A tick that a
-  new requirement of that context holds waits for the SKIP or for the peer timeout, which is
-  not built yet.
+  new requirement of that context holds waits for the SKIP or for the peer timeout.
 * The STREAM_SKIP record holds the context and the current tick, not the skipped range.
-* An acknowledgment already in the output register towards ``ack_o`` when the pair epoch
-  changes is passed on.
+* An acknowledgment already offered on ``ack_o`` when the pair epoch changes is passed on. The
+  send side must discard the acknowledgments of a peer while it restarts that peer.
 * A restart while data of the peer is being decided has not been tested.
 * A packet whose last flit never comes holds its channel until reset.

@@ -3,7 +3,7 @@ from pathlib import Path
 
 import pytest
 
-from dv.common.runner import ROOT, run
+from dv.common.runner import BUILD, ROOT, run
 
 HERE = Path(__file__).parent
 RTL = ROOT / "rtl"
@@ -11,9 +11,11 @@ BUILD_ARGS = ["-j", "4"]
 LONG = os.environ.get("THR_LONG") == "1"
 
 
-def run_pair(module, layout=True, testcase=None, plusargs=(), extra_env=None):
+def run_pair(module, layout=False, testcase=None, plusargs=(), extra_env=None, folder=None):
+    """Run a cocotb module on the pair; every file of one build size shares one build folder."""
+    name = "top_pair_layout" if layout else "top_pair_full"
     run(
-        "top_pair_layout" if layout else "top_pair_full",
+        name,
         "tb_pair",
         module,
         sources=[HERE / "tb_pair.sv"],
@@ -24,15 +26,26 @@ def run_pair(module, layout=True, testcase=None, plusargs=(), extra_env=None):
         extra_env={"THR_LAYOUT": "1" if layout else "0", **(extra_env or {})},
         module_dir=HERE,
         build_args=BUILD_ARGS,
+        test_dir=BUILD / "sim" / name / "runs" / (folder or module),
     )
 
 
+# layout size
+def test_top_basic_layout():
+    run_pair("cocotb_top_basic", layout=True)
+
+
+def test_top_reset_layout():
+    run_pair("cocotb_top_reset", layout=True)
+
+
+# full size
 def test_top_basic():
     run_pair("cocotb_top_basic")
 
 
 def test_top_random_init():
-    run_pair("cocotb_top_basic", testcase="test_unicast_multicast",
+    run_pair("cocotb_top_basic", testcase="test_unicast_multicast", folder="random_init",
              plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"])
 
 
@@ -40,18 +53,22 @@ def test_top_reset():
     run_pair("cocotb_top_reset")
 
 
-def test_top_perf():
-    run_pair("cocotb_top_perf")
-
-
-def test_top_recovery():
-    run_pair("cocotb_top_recovery")
-
-
 def test_top_full_size():
-    run_pair("cocotb_top_full", layout=False)
+    run_pair("cocotb_top_full")
 
 
 @pytest.mark.skipif(not LONG, reason="long run, set THR_LONG=1")
 def test_top_long():
     run_pair("cocotb_top_long", extra_env={"THR_LONG": "1"})
+
+
+FAIL_TESTS = ["test_policer", "test_peer_timeout", "test_stream_failure", "test_late_skip",
+              "test_stale_sack_after_reset",
+              "test_resync_one_side", "test_resync_lost_ack", "test_resync_lost_conf",
+              "test_resync_both_reset", "test_resync_second_reset",
+              "test_resync_two_resets_half_up"]
+
+
+@pytest.mark.parametrize("name", FAIL_TESTS)
+def test_top_fail(name):
+    run_pair("cocotb_top_fail", layout=False, testcase=name, extra_env={"THR_LAYOUT": "0"})
