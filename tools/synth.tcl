@@ -54,7 +54,8 @@ proc read_list {list} {
 
 read_rtl -top $top
 read_list [file join $root syn thr_$build.f]
-set_keep_hierarchy -ports thr_ingress thr_mcast thr_assembler thr_send thr_tx thr_rx thr_reorder thr_regs
+set_keep_hierarchy -ports thr_ingress thr_mcast thr_assembler thr_send thr_tx thr_rx thr_reorder thr_regs \
+  thr_resync
 link_design $top
 read_sdc [file join $root syn thr_top.sdc]
 
