@@ -77,15 +77,16 @@ Send contexts
 -------------
 
 A context holds N (next sequence), U (oldest unacknowledged sequence), the retry count, the
-deadline, the on-wheel bit, the failed bit and the SKIP-wait bit. While the SKIP-wait bit is set
-the deadline is the time of the next SKIP request. The release point of parked
+deadline, the on-wheel bit, the failed bit, the SKIP-wait bit and the wheel generation of its
+last insertion. While the SKIP-wait bit is set the deadline is the time of the next SKIP
+request. The release point of parked
 packets is not stored, because it is always min(U + 32, N). The current timeout is not stored
 either. It is ``base_timeout`` shifted left by the retry count (at most 7), saturated at
 2^20 - 1 cycles. Deadlines and the wheel use a 22-bit cycle count.
 
 Close, acknowledgment, sequence read and timer check requests wait in two-entry input queues.
 One operation per cycle is issued, in this priority: acknowledgment, timer check, peer control
-operation, close or marker, sequence read. A sequence read is held while a close is waiting, so it returns N after
+operation other than a rearm, close or marker, rearm, sequence read. A sequence read is held while a close is waiting, so it returns N after
 every close accepted before it, and possibly after closes accepted later. An operation is
 issued only while the new-data queue, the wheel's insertion queue and the SKIP queue have room
 for it and for every operation already in the pipeline, so the pipeline never stalls.
@@ -148,11 +149,44 @@ clear        a failed stream is cleared, awaits a SKIP, asks for it and goes on 
              with its deadline at now + ``tc_resend``. Other streams are left as they are.
 restart      the stream is set to N = U = 0 with no failure, retry or SKIP state, and every
              slot of it is freed.
+fail         after an uncorrectable error in the retransmit buffer. A stream that is not
+             failed fails, and goes on the wheel if it is not on it.
+rearm        one step of the wheel rebuild. A stream that is on the wheel by its context but
+             was last inserted before the flush is inserted at min(deadline,
+             now + ``base_timeout``).
 ============ =============================================================================
 
 A failure sets the failed and SKIP-wait bits, sets U to N, clears the retry count, frees every
-slot of the stream, asks for SKIP (stream, N), logs RETRY_LIMIT and pulses ``stream_fail_o``.
-The stream stays on the wheel for the SKIP requests.
+slot of the stream, asks for SKIP (stream, N) and pulses ``stream_fail_o``. Only a failure at
+the retry limit logs RETRY_LIMIT here, because the other causes are logged where the error is
+seen. The stream stays on the wheel for the SKIP requests. A stream that fails while its timer
+is on the wheel asks for its first repeat at that timer's check, which is at most
+``base_timeout`` cycles away, and every ``tc_resend`` cycles after that.
+
+Every insertion writes the current wheel generation into the context. Every operation inserts
+with it, so a stream that is inserted after a flush is never inserted again by the sweep.
+
+Memory errors
+-------------
+
+================== ==============================================================================
+RAM                Outcome of an uncorrectable error
+================== ==============================================================================
+descriptor, row    logged by the retransmit buffer as RETX_ECC, and a fail operation is queued for
+                   the stream (four entries)
+context            the operation fails the stream instead of doing its work, with its slots
+                   matched on the stream alone and N as read, and starts a wheel rebuild because
+                   the on-wheel bit cannot be trusted. A close on such a word drops its packet.
+                   Markers and sequence reads return what was read. A restart frees the slots
+                   on the stream alone and rewrites the word.
+wheel head or link the list being read ends there, and a wheel rebuild starts
+================== ==============================================================================
+
+A rebuild flushes the wheel in one cycle: every head is marked empty, the walk state is cleared,
+and the insertion and due queues drop every entry queued before the flush by its generation
+tag. The peer control then issues one rearm operation per stream, 2,048 at full size, at the
+lowest priority. A new rebuild request starts the sweep again from stream 0. Insertions whose
+context write came before the flush are dropped with the rest and put back by the sweep.
 
 SKIP requests wait in an eight-entry queue for ``skip_ready_i``. RETRY_LIMIT and RESYNC_LOSS
 records wait in a four-entry queue behind the memory error records, which are logged first. A
@@ -226,7 +260,7 @@ Memory         Words x bits    Kind             Access
 payload rows   1,024 x 256     ECC, 1 port      write on even cycles, read on odd cycles
 descriptors    256 x 55        ECC, 1 port      read per request, assembler writes otherwise
 contexts       NUM_STREAMS x   ECC, 1R1W        one read and one write per cycle
-               60
+               62
 wheel heads    1,024 x 12      ECC, 1 port      walk and insertion
 next pointers  NUM_STREAMS x   ECC, 1 port      walk and insertion
                12
@@ -301,8 +335,12 @@ deadline to ``due_valid_o`` plus these terms.
 Known issues
 ------------
 
-* The ECC error paths (``ecc_err`` in the packet information, logging, uncorrectable row data)
-  are not tested, because the RAM error injection input is tied to zero.
+* The error injection input from the registers is not connected yet. The unit tests damage the
+  stored code words of the descriptor, context and wheel head RAMs through the memory models
+  instead. Uncorrectable payload rows and wheel links are not tested.
+* A context error seen by an operation that takes its word from the pipeline instead of the RAM
+  is counted and logged but fails nothing. When that operation writes, the damaged word is
+  overwritten with good data, otherwise the next read of the word fails the stream.
 * The wheel takes at most one insertion every cycle into empty slots and one every two cycles
   into occupied ones. A burst of re-insertions faster than that waits in the insertion queue,
   and a deadline that passes meanwhile fires at the next slot read after the insertion.

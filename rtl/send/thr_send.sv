@@ -174,7 +174,15 @@ module thr_send
   logic                      peer_op_valid;
   logic                      peer_op_ready;
   thr_peer_op_t              peer_op;
+  logic                      wheel_cor;
+  logic                      wheel_unc;
+  logic                      buf_err_valid;
+  thr_err_rec_t              buf_err_rec;
   logic                      fail;
+  logic                      ecc_fail;
+  logic                      rebuild;
+  logic                      buf_fail;
+  logic       [STREAM_W-1:0] buf_fail_stream;
   logic                      drop_valid;
   logic       [  SLOT_W-1:0] drop_slot;
   logic                      op_err_valid;
@@ -194,6 +202,10 @@ module thr_send
       .restart_valid_i      (restart_valid_i),
       .restart_ready_o      (restart_ready_o),
       .restart_peer_i       (restart_peer_i),
+      .fail_valid_i         (buf_fail),
+      .fail_stream_i        (buf_fail_stream),
+      .rebuild_req_i        (wheel_unc || ecc_fail),
+      .rebuild_o            (rebuild),
       .blocked_o            (blocked),
       .quiet_o              (quiet),
       .peer_evt_valid_o     (peer_evt),
@@ -228,6 +240,7 @@ module thr_send
       .peer_op_i      (peer_op),
       .blocked_i      (blocked),
       .quiet_i        (quiet),
+      .rebuild_i      (rebuild),
       .close_wr_o     (close_wr),
       .match_o        (match),
       .admit_push_o   (admit_push),
@@ -247,6 +260,7 @@ module thr_send
       .skip_ready_i   (skip_ready_i),
       .skip_o         (skip_o),
       .fail_o         (fail),
+      .ecc_fail_o     (ecc_fail),
       .drop_valid_o   (drop_valid),
       .drop_slot_o    (drop_slot),
       .restart_done_o (restart_done_o),
@@ -284,8 +298,6 @@ module thr_send
   );
 
   // timer wheel
-  logic wheel_cor;
-  logic wheel_unc;
 
   thr_timer_wheel u_wheel (
       .clk_i       (clk_i),
@@ -293,6 +305,7 @@ module thr_send
       .enable_i    (init_done_i),
       .init_done_o (wheel_init_done),
       .now_o       (now),
+      .flush_i     (rebuild),
       .ins_valid_i (ins_valid),
       // the contexts reserve room before they insert
       // verilator lint_off PINCONNECTEMPTY
@@ -311,8 +324,6 @@ module thr_send
   // retransmit data and descriptors
   logic         buf_cor;
   logic         buf_unc;
-  logic         buf_err_valid;
-  thr_err_rec_t buf_err_rec;
 
   thr_retx_buf u_buf (
       .clk_i          (clk_i),
@@ -345,6 +356,10 @@ module thr_send
       .err_valid_o    (buf_err_valid),
       .err_rec_o      (buf_err_rec)
   );
+
+  // an uncorrectable descriptor or row fails the stream of its slot
+  assign buf_fail = buf_err_valid && (buf_err_rec.cause == ERR_RETX_ECC);
+  assign buf_fail_stream = STREAM_W'(buf_err_rec.id);
 
   // events of packets closed on failed streams
   logic [NUM_SLOTS-1:0][NEVENTS_W-1:0] nevents_q;

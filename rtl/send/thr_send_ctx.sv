@@ -32,6 +32,7 @@ module thr_send_ctx
     input  thr_peer_op_t               peer_op_i,
     input  logic   [NUM_ENDPOINTS-1:0] blocked_i,
     input  logic   [NUM_ENDPOINTS-1:0] quiet_i,
+    input  logic                       rebuild_i,
 
     // directory
     output thr_close_wr_t  close_wr_o,
@@ -59,6 +60,7 @@ module thr_send_ctx
     input  logic                 skip_ready_i,
     output thr_skip_req_t        skip_o,
     output logic                 fail_o,
+    output logic                 ecc_fail_o,
     output logic                 drop_valid_o,
     output logic    [SLOT_W-1:0] drop_slot_o,
     output logic                 restart_done_o,
@@ -176,8 +178,10 @@ module thr_send_ctx
   assign skip_room = skip_count <= SkipLimit;
   assign ack_go = running && ack_q_valid && ins_space_i && (admit_count_i <= AckAdmitLimit);
   assign due_go = running && due_valid_i && ins_space_i && skip_room && !ack_go;
+  // the rebuild sweep is long and lets closes go first
   assign peer_go = running && peer_op_valid_i && ins_space_i && skip_room
-                   && (admit_count_i <= CloseAdmitLimit) && !ack_go && !due_go;
+                   && (admit_count_i <= CloseAdmitLimit) && !ack_go && !due_go
+                   && !((peer_op_i.op == OP_REARM) && close_q_valid);
   assign close_go = running && close_q_valid && ins_space_i && (admit_count_i <= CloseAdmitLimit)
                     && !ack_go && !due_go && !peer_go;
   // A sequence read waits for every close queued ahead of it, so it returns their sequences.
@@ -215,7 +219,7 @@ module thr_send_ctx
   end
 
   function automatic logic writes(input thr_ctx_op_e op);
-    return op inside {OP_CLOSE, OP_ACK, OP_CHECK, OP_CLEAR, OP_RESTART};
+    return op inside {OP_CLOSE, OP_ACK, OP_CHECK, OP_CLEAR, OP_RESTART, OP_FAIL, OP_REARM};
   endfunction
 
   // pipeline registers
@@ -225,6 +229,7 @@ module thr_send_ctx
   logic          s2_fwd_q;
   logic          s2_blocked_q;
   logic          s2_quiet_q;
+  logic          s2_unc_q;
 
   typedef struct packed {
     op_t               op;
@@ -239,6 +244,8 @@ module thr_send_ctx
     logic              expired;
     logic              paused_expiry;
     logic              fail;
+    logic              fail_log;
+    logic              ecc_fail;
     logic              drop;
     logic              skip;
     logic [SEQ_W-1:0]  skip_seq;
@@ -312,6 +319,7 @@ module thr_send_ctx
       s2_fwd_q <= 1'b0;
       s2_blocked_q <= 1'b0;
       s2_quiet_q <= 1'b0;
+      s2_unc_q <= 1'b0;
       s3_q <= '0;
       s4_write_q <= 1'b0;
       s4_stream_q <= '0;
@@ -323,6 +331,8 @@ module thr_send_ctx
       s2_fwd_q <= (s1_q.op != OP_NONE) && fwd[0];
       s2_blocked_q <= blocked_i[s1_q.stream[EP_W-1:0]];
       s2_quiet_q <= quiet_i[s1_q.stream[EP_W-1:0]];
+      // a forwarded word does not come from the RAM
+      s2_unc_q <= ram_unc && (s1_q.op != OP_NONE) && (fwd == '0);
       s3_q <= s2_result;
       s4_write_q <= s3_q.write;
       s4_stream_q <= s3_q.op.stream;
@@ -391,6 +401,18 @@ module thr_send_ctx
   logic          [ TIME_W-1:0] backoff_ins_time;
 
   assign ctx = s2_fwd_q ? s3_q.ctx : s2_ctx_q;
+
+  // Streams inserted in the wheel since its last flush carry the current generation, the others
+  // are put back by the rebuild sweep.
+  logic gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= 1'b0;
+    end else if (rebuild_i) begin
+      gen_q <= !gen_q;
+    end
+  end
 
   // U < N stays within half the sequence space, so an acknowledgment A is in (U, N] exactly
   // when A - U and N - A are both positive as signed numbers, with no compare after the
@@ -535,20 +557,8 @@ module thr_send_ctx
           s2_result.ins = 1'b1;
           s2_result.ins_time = restart;
         end else if (ctx.retry >= RetryLimit) begin
-          s2_result.fail = 1'b1;
-          s2_result.match.valid = 1'b1;
-          s2_result.match.action = MATCH_FREE;
-          s2_result.match.base = ctx.next;
-          s2_result.match.below = 1'b1;
-          s2_result.ctx.failed = 1'b1;
-          s2_result.ctx.skip_wait = 1'b1;
-          s2_result.ctx.unacked = ctx.next;
-          s2_result.ctx.retry = '0;
-          s2_result.ctx.deadline = resend;
-          s2_result.skip = 1'b1;
-          s2_result.skip_seq = ctx.next;
-          s2_result.ins = 1'b1;
-          s2_result.ins_time = resend;
+          s2_result = failed(s2_result, 1'b1);
+          s2_result.fail_log = 1'b1;
         end else begin
           s2_result.expired = 1'b1;
           s2_result.match.valid = 1'b1;
@@ -589,9 +599,24 @@ module thr_send_ctx
         end
       end
 
+      OP_FAIL: begin
+        if (!ctx.failed) begin
+          s2_result = failed(s2_result, !ctx.on_wheel);
+        end
+      end
+
+      OP_REARM: begin
+        if (ctx.on_wheel && (ctx.gen != gen_q)) begin
+          s2_result.ins = 1'b1;
+          s2_result.ins_time = past_restart[TIME_W-1] ? ctx.deadline : restart;
+        end
+      end
+
       OP_RESTART: begin
-        s2_result.loss = !idle;
-        s2_result.match.valid = !idle;
+        // a damaged word frees the slots of the stream whatever their sequence
+        s2_result.match.all = s2_unc_q;
+        s2_result.loss = !idle || s2_unc_q;
+        s2_result.match.valid = !idle || s2_unc_q;
         s2_result.match.action = MATCH_FREE;
         s2_result.match.base = ctx.next;
         s2_result.match.below = 1'b1;
@@ -605,7 +630,60 @@ module thr_send_ctx
       default: begin
       end
     endcase
+
+    // A context read with an uncorrectable error fails its stream. Its slots are freed whatever
+    // their sequence and the wheel is rebuilt, because the on-wheel bit cannot be trusted. Markers
+    // and sequence reads only return what was read, and a restart rewrites the word anyway.
+    if (s2_unc_q && !(s2_q.op inside {OP_NONE, OP_MARKER, OP_SEQ_RD, OP_RESTART})) begin
+      s2_result.admit = 1'b0;
+      s2_result.paused_expiry = 1'b0;
+      s2_result.expired = 1'b0;
+      s2_result.fail_log = 1'b0;
+      s2_result.ctx = ctx;
+      if (s2_q.op == OP_CLOSE) begin
+        s2_result.close_wr.admit = 1'b0;
+        s2_result.close_wr.drop = 1'b1;
+        s2_result.drop = 1'b1;
+      end
+      s2_result = failed(s2_result, s2_q.op == OP_CHECK);
+      s2_result.match.all = 1'b1;
+      s2_result.ecc_fail = 1'b1;
+      s2_result.ctx.on_wheel = 1'b1;
+      s2_result.ctx.gen = gen_q;
+    end
+
+    if (s2_result.ins) begin
+      s2_result.ctx.gen = gen_q;
+    end
   end
+
+  // Failure: every slot of the stream is freed, U moves to N and SKIP (stream, N) is asked for.
+  // The stream stays on the wheel for the SKIP requests.
+  function automatic result_t failed(input result_t given, input logic insert);
+    result_t result;
+    result = given;
+    result.fail = 1'b1;
+    result.match = '0;
+    result.match.valid = 1'b1;
+    result.match.action = MATCH_FREE;
+    result.match.stream = s2_q.stream;
+    result.match.base = ctx.next;
+    result.match.below = 1'b1;
+    result.ctx.failed = 1'b1;
+    result.ctx.skip_wait = 1'b1;
+    result.ctx.unacked = ctx.next;
+    result.ctx.next = ctx.next;
+    result.ctx.retry = '0;
+    result.ctx.deadline = resend;
+    result.skip = 1'b1;
+    result.skip_seq = ctx.next;
+    result.ins = insert;
+    result.ins_time = resend;
+    if (insert) begin
+      result.ctx.on_wheel = 1'b1;
+    end
+    return result;
+  endfunction
 
   // outputs of the last stage
   assign close_wr_o = s3_q.close_wr;
@@ -624,6 +702,7 @@ module thr_send_ctx
   assign timeout_o = s3_q.expired;
   assign paused_expiry_o = s3_q.paused_expiry;
   assign fail_o = s3_q.fail;
+  assign ecc_fail_o = s3_q.ecc_fail;
   assign drop_valid_o = s3_q.drop;
   assign drop_slot_o = s3_q.op.close.slot;
 
@@ -670,7 +749,7 @@ module thr_send_ctx
   always_comb begin
     op_err_valid_o = 1'b0;
     op_err_rec_o = '0;
-    if (s3_q.fail) begin
+    if (s3_q.fail_log) begin
       op_err_valid_o = 1'b1;
       op_err_rec_o.cause = ERR_RETRY_LIMIT;
       op_err_rec_o.id = LOG_ID_W'(s3_q.op.stream);

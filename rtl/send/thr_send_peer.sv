@@ -27,6 +27,12 @@ module thr_send_peer
     output logic                restart_ready_o,
     input  logic [    EP_W-1:0] restart_peer_i,
 
+    // failures after retransmit buffer errors, and wheel rebuilds
+    input  logic                fail_valid_i,
+    input  logic [STREAM_W-1:0] fail_stream_i,
+    input  logic                rebuild_req_i,
+    output logic                rebuild_o,
+
     // per-endpoint state for the queues and the contexts
     output logic [NUM_ENDPOINTS-1:0] blocked_o,
     output logic [NUM_ENDPOINTS-1:0] quiet_o,
@@ -41,6 +47,7 @@ module thr_send_peer
 );
 
   localparam int unsigned CLEAR_DEPTH = 2;
+  localparam int unsigned FAIL_DEPTH = 4;
 
   // pause and quiet counters
   logic                                    rnr_valid_q;
@@ -187,6 +194,58 @@ module thr_send_peer
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  // streams to fail after retransmit buffer errors
+  logic                fail_valid;
+  logic                fail_pop;
+  logic [STREAM_W-1:0] fail_stream;
+  logic                fail_push_ready;
+
+  thr_fifo #(
+      .WIDTH(STREAM_W),
+      .DEPTH(FAIL_DEPTH)
+  ) u_fail_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(fail_valid_i && enable_i),
+      .push_ready_o(fail_push_ready),
+      .push_data_i (fail_stream_i),
+      .pop_valid_o (fail_valid),
+      .pop_ready_i (fail_pop),
+      .pop_data_o  (fail_stream),
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // Wheel rebuild: the wheel is flushed and every context is visited once. A new request starts
+  // the sweep again from stream 0.
+  logic                rebuild_q;
+  logic                sweep_q;
+  logic [STREAM_W-1:0] sweep_stream_q;
+  logic                sweep_go;
+  logic                sweep_last;
+
+  assign sweep_last = sweep_stream_q == STREAM_W'(NUM_STREAMS - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_q <= 1'b0;
+      sweep_q <= 1'b0;
+      sweep_stream_q <= '0;
+    end else begin
+      rebuild_q <= rebuild_req_i && enable_i;
+      if (rebuild_q) begin
+        sweep_q <= 1'b1;
+        sweep_stream_q <= '0;
+      end else if (sweep_go) begin
+        sweep_q <= !sweep_last;
+        sweep_stream_q <= sweep_stream_q + 1'b1;
+      end
+    end
+  end
+
+  assign rebuild_o = rebuild_q;
+
   // walk over the cores of one endpoint
   logic                walk_q;
   thr_ctx_op_e         walk_op_q;
@@ -231,24 +290,35 @@ module thr_send_peer
     end
   end
 
+  // walks first, then failures, clears and the rebuild sweep
   always_comb begin
     op_o = '0;
     if (walk_q) begin
       op_o.op = walk_op_q;
       op_o.stream = {walk_core_q, walk_peer_q};
       op_o.last = walk_last;
-    end else begin
+    end else if (fail_valid) begin
+      op_o.op = OP_FAIL;
+      op_o.stream = fail_stream;
+    end else if (clear_valid) begin
       op_o.op = OP_CLEAR;
       op_o.stream = clear_stream;
+    end else begin
+      op_o.op = OP_REARM;
+      op_o.stream = sweep_stream_q;
     end
   end
 
-  assign op_valid_o = walk_q || clear_valid;
-  assign clear_pop = !walk_q && clear_valid && op_ready_i;
+  // the sweep op is not offered in the cycle of a new request, which starts it again
+  assign op_valid_o = walk_q || fail_valid || clear_valid || (sweep_q && !rebuild_q);
+  assign fail_pop = !walk_q && fail_valid && op_ready_i;
+  assign clear_pop = !walk_q && !fail_valid && clear_valid && op_ready_i;
+  assign sweep_go = !walk_q && !fail_valid && !clear_valid && sweep_q && !rebuild_q && op_ready_i;
 
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSUME(clear_has_room, stream_clear_valid_i && enable_i |-> clear_push_ready)
+  `THR_ASSERT(fail_has_room, fail_valid_i && enable_i |-> fail_push_ready)
   `THR_ASSUME(restart_stable,
               restart_valid_i && !restart_ready_o |=> restart_valid_i && $stable(restart_peer_i))
   `THR_ASSERT(one_walk, restart_take |-> !walk_q)

@@ -38,6 +38,7 @@ package thr_send_pkg;
 
   // one send context, one word per stream
   typedef struct packed {
+    logic               gen;
     logic               failed;
     logic               skip_wait;
     logic               on_wheel;
@@ -58,7 +59,9 @@ package thr_send_pkg;
     OP_CHECK   = 4'd5,
     OP_RESUME  = 4'd6,
     OP_CLEAR   = 4'd7,
-    OP_RESTART = 4'd8
+    OP_RESTART = 4'd8,
+    OP_FAIL    = 4'd9,
+    OP_REARM   = 4'd10
   } thr_ctx_op_e;
 
   // context operation from the peer control

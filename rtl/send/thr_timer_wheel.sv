@@ -13,6 +13,9 @@ module thr_timer_wheel
     output logic              init_done_o,
     output logic [TIME_W-1:0] now_o,
 
+    // drop every stream on the wheel, for a rebuild
+    input logic flush_i,
+
     // insertion at a check time
     input  logic              ins_valid_i,
     output logic              ins_ready_o,
@@ -45,9 +48,27 @@ module thr_timer_wheel
   } link_t;
 
   typedef struct packed {
+    logic                gen;
     logic [SW-1:0]       stream;
     logic [WHEEL_AW-1:0] slot;
   } ins_entry_t;
+
+  typedef struct packed {
+    logic          gen;
+    logic [SW-1:0] stream;
+  } due_entry_t;
+
+  // Entries queued before a flush carry the old generation and are dropped when they leave their
+  // queue.
+  logic gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= 1'b0;
+    end else if (flush_i) begin
+      gen_q <= !gen_q;
+    end
+  end
 
   // time
   logic              head_init_done;
@@ -87,10 +108,13 @@ module thr_timer_wheel
       target = ins_time_i;
     end
     target_up = target + RoundUp;
+    ins_push.gen = gen_q;
     ins_push.stream = ins_stream_i;
     ins_push.slot = target_up[STEP_W+:WHEEL_AW];
   end
 
+  logic                       ins_queued;
+  logic                       ins_stale;
   logic                       ins_valid;
   logic                       ins_pop;
   ins_entry_t                 ins_head;
@@ -103,15 +127,17 @@ module thr_timer_wheel
   ) u_ins_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(ins_valid_i && running),
+      .push_valid_i(ins_valid_i && running && !flush_i),
       .push_ready_o(ins_push_ready),
       .push_data_i (ins_push),
-      .pop_valid_o (ins_valid),
-      .pop_ready_i (ins_pop),
+      .pop_valid_o (ins_queued),
+      .pop_ready_i (ins_pop || ins_stale),
       .pop_data_o  (ins_head),
       .count_o     (ins_count)
   );
 
+  assign ins_stale = ins_queued && (ins_head.gen != gen_q);
+  assign ins_valid = ins_queued && !ins_stale && !flush_i;
   assign ins_ready_o = ins_push_ready && running;
   assign ins_space_o = running && (ins_count <= INS_CNT_W'(INS_DEPTH - INS_RESERVE));
 
@@ -162,13 +188,14 @@ module thr_timer_wheel
   logic                    emit;
 
   // The head of the next due slot is read while the current list is walked.
-  assign walk_step = running && !head_wr_q && slot_due && !walk_rd_q && !head_buf_valid_q;
+  assign walk_step = running && !flush_i && !head_wr_q && slot_due && !walk_rd_q
+                     && !head_buf_valid_q;
   assign walk_read = walk_step && head_valid_q[walk_slot_q];
 
   // An insertion whose slot the walker has already read goes to the next slot to be read.
   assign ins_dist = ins_head.slot - walk_slot_q;
   assign ins_slot = (ins_dist >= WHEEL_AW'(WHEEL_SLOTS - MAX_LAG)) ? walk_slot_q : ins_head.slot;
-  assign ins_start = running && !head_wr_q && !walk_step && ins_valid;
+  assign ins_start = running && !flush_i && !head_wr_q && !walk_step && ins_valid;
   assign ins_read = ins_start && head_valid_q[ins_slot];
   assign ins_direct = ins_start && !head_valid_q[ins_slot];
   assign ins_pop = ins_start;
@@ -190,6 +217,12 @@ module thr_timer_wheel
       walk_rd_q <= 1'b0;
       ins_rd_q <= 1'b0;
       walk_slot_q <= '0;
+    end else if (flush_i) begin
+      // the slot pointer stays with the cursor, everything on the wheel is dropped
+      head_valid_q <= '0;
+      head_wr_q <= 1'b0;
+      walk_rd_q <= 1'b0;
+      ins_rd_q <= 1'b0;
     end else begin
       head_wr_q <= ins_read;
       walk_rd_q <= walk_read;
@@ -221,8 +254,9 @@ module thr_timer_wheel
   logic           cur_valid;
   logic  [SW-1:0] cur;
 
-  // one stream per cycle, the next pointer goes straight back to the read address
-  assign from_next = next_rd_q && next_rd_data.valid;
+  // One stream per cycle, the next pointer goes straight back to the read address. A link or head
+  // read with an uncorrectable error ends the walk of its list, and the wheel is rebuilt.
+  assign from_next = next_rd_q && next_rd_data.valid && !next_unc;
   assign held = !next_rd_q && cur_valid_q;
   assign take_head = !from_next && !held && head_buf_valid_q;
   assign cur_valid = from_next || held || take_head;
@@ -231,7 +265,7 @@ module thr_timer_wheel
   // A pending link write goes first, so that an insertion waits at most two cycles for the port
   // and a stream's own link is written before the walk reads it.
   assign link_wr = link_wr_q;
-  assign emit = running && cur_valid && due_push_ready && !link_wr_q;
+  assign emit = running && !flush_i && cur_valid && due_push_ready && !link_wr_q;
   assign next_rd_req = emit;
   assign next_rd_addr = cur;
 
@@ -245,6 +279,11 @@ module thr_timer_wheel
       cur_valid_q <= 1'b0;
       cur_q <= '0;
       next_rd_q <= 1'b0;
+    end else if (flush_i) begin
+      link_wr_q <= 1'b0;
+      head_buf_valid_q <= 1'b0;
+      cur_valid_q <= 1'b0;
+      next_rd_q <= 1'b0;
     end else begin
       link_wr_q <= ins_rd_q || ins_direct;
       if (ins_rd_q) begin
@@ -256,7 +295,7 @@ module thr_timer_wheel
       end
 
       if (walk_rd_q) begin
-        head_buf_valid_q <= head_rd_data.valid;
+        head_buf_valid_q <= head_rd_data.valid && !head_unc;
         head_buf_q <= head_rd_data.stream;
       end else if (take_head) begin
         head_buf_valid_q <= 1'b0;
@@ -316,18 +355,40 @@ module thr_timer_wheel
   assign ecc_unc_o = head_unc || next_unc;
 
   // due streams
+  due_entry_t due_push;
+  due_entry_t due_head;
+  logic       due_queued;
+  logic       due_stale;
+
+  // A due stream already shown is kept through a flush, so that the handshake holds. Its check
+  // comes before any step of the rebuild sweep, because checks go first in the contexts.
+  logic due_shown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_shown_q <= 1'b0;
+    end else begin
+      due_shown_q <= due_valid_o && !due_ready_i;
+    end
+  end
+
+  assign due_push = '{gen: gen_q, stream: cur};
+  assign due_stale = due_queued && (due_head.gen != gen_q) && !due_shown_q;
+  assign due_valid_o = due_shown_q || (due_queued && !due_stale && !flush_i);
+  assign due_stream_o = due_head.stream;
+
   thr_fifo #(
-      .WIDTH(SW),
+      .WIDTH($bits(due_entry_t)),
       .DEPTH(DUE_DEPTH)
   ) u_due_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(emit),
       .push_ready_o(due_push_ready),
-      .push_data_i (cur),
-      .pop_valid_o (due_valid_o),
-      .pop_ready_i (due_ready_i),
-      .pop_data_o  (due_stream_o),
+      .push_data_i (due_push),
+      .pop_valid_o (due_queued),
+      .pop_ready_i (due_ready_i || due_stale),
+      .pop_data_o  (due_head),
       // verilator lint_off PINCONNECTEMPTY
       .count_o     ()
       // verilator lint_on PINCONNECTEMPTY
@@ -336,7 +397,7 @@ module thr_timer_wheel
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_HANDSHAKE(due_handshake, due_valid_o, due_ready_i, due_stream_o)
-  `THR_ASSERT(insert_has_room, ins_valid_i |-> ins_ready_o)
+  `THR_ASSERT(insert_has_room, ins_valid_i && !flush_i |-> ins_ready_o)
   `THR_ASSERT(walker_keeps_up, running |-> lag < WHEEL_AW'(MAX_LAG) || lag[WHEEL_AW-1])
   `THR_ASSERT(one_head_access, !(walk_step && ins_start))
   `THR_ASSERT(one_link_write, !(ins_rd_q && ins_direct))
@@ -348,6 +409,8 @@ module thr_timer_wheel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       on_wheel_q <= '0;
+    end else if (flush_i) begin
+      on_wheel_q <= '0;
     end else begin
       if (emit) begin
         on_wheel_q[cur] <= 1'b0;
@@ -358,8 +421,19 @@ module thr_timer_wheel
     end
   end
 
-  `THR_ASSERT(once_on_wheel, ins_valid_i |-> !on_wheel_q[ins_stream_i])
-  `THR_ASSERT(emit_from_wheel, emit |-> on_wheel_q[cur])
+  // A list damaged by a memory error can give any stream, so these hold only without errors.
+  logic damaged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      damaged_q <= 1'b0;
+    end else if (head_unc || next_unc) begin
+      damaged_q <= 1'b1;
+    end
+  end
+
+  `THR_ASSERT(once_on_wheel, ins_valid_i && !flush_i && !damaged_q |-> !on_wheel_q[ins_stream_i])
+  `THR_ASSERT(emit_from_wheel, emit && !damaged_q |-> on_wheel_q[cur])
 `endif
   // verilator lint_on SYNCASYNCNET
 

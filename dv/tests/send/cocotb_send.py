@@ -1,8 +1,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from send_tb import (ACK_CUM, ACK_NAK, ACK_SACK, ACK_SKIP, ERR_RESYNC_LOSS, ERR_RETRY_LIMIT, NUM_SLOTS, PAIR_UP, PAIR_W,
-                     SEQ_MASK, WINDOW, SendTb, peer_of)
+from send_tb import (ACK_CUM, ACK_NAK, ACK_SACK, ACK_SKIP, ERR_CTX_ECC, ERR_RESYNC_LOSS, ERR_RETRY_LIMIT,
+                     ERR_RETX_ECC, NUM_SLOTS, PAIR_UP, PAIR_W, SEQ_MASK, WINDOW, SendTb, peer_of)
 
 
 async def wait_closes(tb, count, limit=500):
@@ -671,5 +671,107 @@ async def pair_restart_and_pair_down(dut):
     assert await tb.run_until(lambda: len(newq_seqs(tb, c, mark)) == 4, 100)
     assert newq_seqs(tb, c, mark) == [0, 1, 2, 3]
     await ack_all(tb, [a, b, c])
+    tb.check()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+def mark_failed(tb, stream, next_seq):
+    """Model update for a failure that is not a retry limit."""
+    tb.fail_log.append((tb.cycle, stream))
+    tb.failed.add(stream)
+    tb.next_seq[stream] = next_seq
+    tb.unacked[stream] = next_seq
+    tb.free_stream(stream)
+
+
+@cocotb.test()
+async def ecc_retx_desc_fails_stream(dut):
+    """A double error in a retransmit descriptor sends nothing, is logged as RETX_ECC and fails the
+    stream of the slot."""
+    tb = SendTb(dut, seed=31, tc_resend=400)
+    await tb.start()
+    s = stream_of(6, 17)
+    for _ in range(2):
+        tb.send(tb.packet(s, 2))
+    await wait_closes(tb, 2)
+    await tb.drain()
+    slot = next(slot for slot, pkt in tb.packets.items() if pkt.seq == 1)
+    tb.damaged_descs.add(slot)
+    tb.flip_stored_bits(dut.u_buf.u_desc_ram, slot, [3, 20])
+    tb.ack(s, 1, ACK_NAK)
+    assert await tb.run_until(lambda: tb.fail_pulse_log, 100)
+    mark_failed(tb, s, 2)
+    await tb.run(20)
+    assert [s_ for _, s_ in tb.ecc_info_log] == [slot]
+    assert [(r["cause"], r["id"]) for _, r in tb.err_log] == [(ERR_RETX_ECC, s)]
+    assert [k for _, k in tb.skip_log] == [dict(stream=s, seq=2)]
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+    assert tb.unc_log
+    # the stream was on the wheel already, so the first repeat waits for its next timer check,
+    # which is at most one base timeout away
+    assert await tb.run_until(lambda: len(tb.skip_log) >= 2, 2000 + 40)
+    assert [k for _, k in tb.skip_log] == [dict(stream=s, seq=2)] * 2
+    tb.ack(s, 2, ACK_SKIP)
+    await tb.drain()
+    tb.check()
+
+
+@cocotb.test()
+async def ecc_ctx_fails_stream_and_rebuilds(dut):
+    """A double error in a send context fails its stream with every slot freed and the SKIP at the
+    next sequence as read. The wheel is rebuilt, so other streams still time out and the failed
+    stream still repeats its SKIP."""
+    tb = SendTb(dut, seed=32, base_timeout=600, tc_resend=500)
+    await tb.start()
+    s = stream_of(4, 3)
+    other = stream_of(1, 2)
+    for _ in range(2):
+        tb.send(tb.packet(s, 2))
+    tb.send(tb.packet(other, 1))
+    await wait_closes(tb, 3)
+    await tb.drain()
+    sent_at = tb.cycle
+
+    # N = 2 becomes 1 after flipping data bits 0 and 1
+    tb.flip_stored_bits(dut.u_ctx.u_ctx_ram, s, [0, 1])
+    tb.ack(s, 1)
+    assert await tb.run_until(lambda: tb.fail_pulse_log, 100)
+    mark_failed(tb, s, 1)
+    await tb.run(20)
+    assert (ERR_CTX_ECC, s) in [(r["cause"], r["id"]) for _, r in tb.err_log]
+    assert [k for _, k in tb.skip_log] == [dict(stream=s, seq=1)]
+    assert int(dut.free_slots_o.value) == NUM_SLOTS - 1
+    assert not tb.timeout_log
+
+    # the other stream is still checked after the rebuild sweep
+    assert await tb.run_until(lambda: tb.timeout_log, 600 + 2048 * 2 + 200)
+    assert tb.timeout_log[0] >= sent_at + 600
+    await tb.run(20)
+    assert len(tb.retxq_log) == 1
+    assert await tb.run_until(lambda: len(tb.skip_log) >= 2, 2000)
+    tb.ack(s, 1, ACK_SKIP)
+    await ack_all(tb, [other])
+    tb.check()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
+async def ecc_wheel_rebuild(dut):
+    """A double error in the wheel heads loses the lists. The wheel is flushed and rebuilt from
+    the contexts, and every stream with packets in flight still times out once."""
+    tb = SendTb(dut, seed=33, base_timeout=400)
+    await tb.start()
+    streams = [stream_of(c, 20 + c) for c in range(4)]
+    for s in streams:
+        tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 4)
+    await tb.drain()
+    for index in range(1024):
+        tb.flip_stored_bits(dut.u_wheel.u_head_ram, index, [1, 5])
+    assert await tb.run_until(lambda: len(tb.timeout_log) >= 4, 400 + 2 * 2048 + 400)
+    assert tb.unc_log
+    await tb.run(40)
+    assert sorted(tb.packets[slot].stream for _, slot in tb.retxq_log) == sorted(streams)
+    await ack_all(tb, streams)
     tb.check()
     assert int(dut.free_slots_o.value) == NUM_SLOTS

@@ -53,7 +53,7 @@ INFO_T = [("live", 1), ("ecc_err", 1), ("stream", STREAM_W), ("seq", SEQ_W), ("d
 RNR_T = [("peer", EP_W), ("pause", 16)]
 SKIP_T = [("stream", STREAM_W), ("seq", SEQ_W)]
 ERR_T = [("cause", 5), ("id", 16), ("tick", 16)]
-ERR_RETRY_LIMIT, ERR_RESYNC_LOSS = 17, 22
+ERR_RETRY_LIMIT, ERR_RETX_ECC, ERR_CTX_ECC, ERR_RESYNC_LOSS = 17, 18, 19, 22
 
 
 def peer_of(stream):
@@ -173,6 +173,9 @@ class SendTb:
         self.restart_done_log = []
         self.track_backlog = False
         self.max_open = None
+        self.damaged_descs = set()
+        self.ecc_info_log = []
+        self.unc_log = []
         self.backlog_at_take = []
 
     # setup
@@ -238,6 +241,19 @@ class SendTb:
         """Take a slot, write rows and descriptor, then close."""
         self.want_slots += 1
         self.taken.append(pkt)
+
+    def flip_stored_bits(self, ram, index, bits):
+        """Flips bits of the stored code word of one ECC RAM word, in the first macro column."""
+        port = ram.g_two_port if any(k._name == "g_two_port" for k in ram) else ram.g_single_port
+        macros = port.u_ram.g_macros
+        first = next(k for k in macros.g_row[0].g_column[0] if k._name.startswith("g_fake"))
+        depth = len(first.u_macro.u_model.mem_q)
+        column = macros.g_row[index // depth].g_column[0]
+        word = getattr(column, first._name).u_macro.u_model.mem_q[index % depth]
+        value = int(word.value)
+        for bit in bits:
+            value ^= 1 << bit
+        word.value = value
 
     def rnr(self, peer, pause):
         self.rnrs.append((peer, pause))
@@ -306,6 +322,8 @@ class SendTb:
             self.err_log.append((self.cycle, rec))
             if rec["cause"] == ERR_RETRY_LIMIT:
                 self.on_fail(rec["id"])
+        if int(dut.ecc_unc_o.value):
+            self.unc_log.append(self.cycle)
         if int(dut.restart_done_o.value):
             self.restart_done_log.append(self.cycle)
         if int(dut.stream_fail_o.value):
@@ -597,10 +615,18 @@ class SendTb:
             self.errors.append(f"cycle {self.cycle}: info for slot {slot} says stream {info['stream']} "
                                f"seq {info['seq']}, model {pkt.stream} {pkt.seq}")
         desc = unpack(DESC_T, info["desc"])
+        if info["ecc_err"]:
+            # a damaged descriptor sends no flits, the slot stays in flight
+            if slot not in self.damaged_descs:
+                self.errors.append(f"cycle {self.cycle}: unexpected ecc error on slot {slot}")
+            self.damaged_descs.discard(slot)
+            self.ecc_info_log.append((self.cycle, slot))
+            self.slot_state[slot] = "sent"
+            if pkt.acked:
+                self.release(slot)
+            return
         if desc["nflits"] != len(pkt.flits) or desc["emit_tick"] != pkt.tick or desc["crc"] != slot * 77:
             self.errors.append(f"cycle {self.cycle}: descriptor of slot {slot} wrong: {desc}")
-        if info["ecc_err"]:
-            self.errors.append(f"cycle {self.cycle}: unexpected ecc error on slot {slot}")
         if info["live"]:
             pkt.sent += 1
             self.flit_expect.extend((slot, f) for f in pkt.flits)

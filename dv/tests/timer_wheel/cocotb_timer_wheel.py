@@ -110,6 +110,7 @@ async def start(dut):
     dut.rst_ni.value = 0
     dut.enable_i.value = 0
     dut.ins_valid_i.value = 0
+    dut.flush_i.value = 0
     dut.ins_stream_i.value = 0
     dut.ins_time_i.value = 0
     dut.due_ready_i.value = 0
@@ -171,6 +172,7 @@ async def drive(dut, model, cycles, rng, arm_p, rearm_p, cancel_p, ready_p, chec
             break
     await FallingEdge(dut.clk_i)
     dut.ins_valid_i.value = 0
+    dut.flush_i.value = 0
     dut.due_ready_i.value = 0
 
 
@@ -232,3 +234,45 @@ async def reset_in_traffic(dut):
     await drive(dut, model, 3000, rng, 0.004, 0.002, 0.001, 1.0, True)
     assert not model.errors, model.errors[:5]
     assert model.expiries > 10
+
+
+@cocotb.test()
+async def flush_drops_everything(dut):
+    """A flush drops the lists and both queues, and insertions after it are checked as usual."""
+    await start(dut)
+    due = []
+
+    async def cycle(ins=None, flush=0, ready=1):
+        await FallingEdge(dut.clk_i)
+        now = int(dut.now_o.value)
+        if ready and int(dut.due_valid_o.value):
+            due.append((now, int(dut.due_stream_o.value)))
+        dut.due_ready_i.value = ready
+        dut.flush_i.value = flush
+        if ins is None:
+            dut.ins_valid_i.value = 0
+        else:
+            dut.ins_valid_i.value = 1
+            dut.ins_stream_i.value = ins[0]
+            dut.ins_time_i.value = (now + ins[1]) & TIME_MASK
+        return now
+
+    for stream in range(8):
+        await cycle(ins=(stream, 40 + 3 * stream))
+    await cycle()
+    # some streams are due and queued while the flush comes, none may leave after it
+    for _ in range(60):
+        await cycle(ready=0)
+    shown = int(dut.due_valid_o.value)
+    flushed_at = await cycle(flush=1, ins=(9, 10), ready=0)
+    for _ in range(100):
+        await cycle()
+    # a due stream already shown stays until it is taken, the rest are dropped
+    assert shown and len(due) == 1, due
+    due.clear()
+    start_at = await cycle(ins=(12, 30))
+    for _ in range(60):
+        await cycle()
+    assert [s for _, s in due] == [12]
+    assert start_at + 30 <= due[0][0] <= start_at + 30 + 20, (start_at, due)
+    assert flushed_at < start_at
