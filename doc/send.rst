@@ -206,6 +206,10 @@ cycles late, so that a NAK, expiry or close still in the context pipeline is cau
 directory sets or clears ``excused`` on every slot of the endpoint, and when the endpoint has
 become blocked, its retransmissions that are not yet on ``retxq_*`` go back to in flight.
 
+An acknowledgment whose endpoint's pair is not up is taken on ``ack_*`` and dropped before the
+input queue, because it may come from before a restart of the pair and must not free a slot of
+the new epoch.
+
 The peer control issues one operation per cycle into the context pipeline: the 32 resume
 operations of an endpoint with a resume noted (lowest endpoint first), the 32 restart operations
 of a pair restart, or a clear from ``STREAM_CLEAR``. A restart is accepted only between the
@@ -335,9 +339,9 @@ deadline to ``due_valid_o`` plus these terms.
 Known issues
 ------------
 
-* The error injection input from the registers is not connected yet. The unit tests damage the
-  stored code words of the descriptor, context and wheel head RAMs through the memory models
-  instead. Uncorrectable payload rows and wheel links are not tested.
+* The unit tests plant uncorrectable errors in the contexts through the injection port, and in
+  the descriptors and wheel heads by damaging the stored code words in the memory models.
+  Uncorrectable payload rows and wheel links are not tested.
 * A context error seen by an operation that takes its word from the pipeline instead of the RAM
   is counted and logged but fails nothing. When that operation writes, the damaged word is
   overwritten with good data, otherwise the next read of the word fails the stream.

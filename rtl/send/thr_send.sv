@@ -110,6 +110,9 @@ module thr_send
   logic                          peer_evt_blocked;
   logic      [NUM_ENDPOINTS-1:0] blocked;
   logic      [NUM_ENDPOINTS-1:0] quiet;
+  logic      [NUM_ENDPOINTS-1:0] pair_up;
+  logic                          ack_drop;
+  logic                          ctx_ack_ready;
   logic           [STREAM_W-1:0] admit_stream;
   logic           [   SEQ_W-1:0] admit_seq;
   logic                          admit_hit;
@@ -191,6 +194,11 @@ module thr_send
   logic                      op_err_valid;
   thr_err_rec_t              op_err_rec;
 
+  // An acknowledgment from a peer whose pair is down may be from before its restart, and it is
+  // taken and dropped so that it cannot free a slot of the new epoch.
+  assign ack_drop = !pair_up[ack_i.stream[EP_W-1:0]];
+  assign ack_ready_o = ack_drop ? init_done_i : ctx_ack_ready;
+
   // pauses, pair state and per-peer operations
   thr_send_peer u_peer (
       .clk_i                (clk_i),
@@ -211,6 +219,7 @@ module thr_send
       .rebuild_o            (rebuild),
       .blocked_o            (blocked),
       .quiet_o              (quiet),
+      .pair_up_o            (pair_up),
       .peer_evt_valid_o     (peer_evt),
       .peer_evt_peer_o      (peer_evt_peer),
       .peer_evt_blocked_o   (peer_evt_blocked),
@@ -229,8 +238,8 @@ module thr_send
       .close_valid_i  (close_valid_i),
       .close_ready_o  (close_ready_o),
       .close_i        (close_i),
-      .ack_valid_i    (ack_valid_i),
-      .ack_ready_o    (ack_ready_o),
+      .ack_valid_i    (ack_valid_i && !ack_drop),
+      .ack_ready_o    (ctx_ack_ready),
       .ack_i          (ack_i),
       .seq_rd_valid_i (seq_rd_valid_i),
       .seq_rd_ready_o (seq_rd_ready_o),

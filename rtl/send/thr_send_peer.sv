@@ -36,6 +36,7 @@ module thr_send_peer
     // per-endpoint state for the queues and the contexts
     output logic [NUM_ENDPOINTS-1:0] blocked_o,
     output logic [NUM_ENDPOINTS-1:0] quiet_o,
+    output logic [NUM_ENDPOINTS-1:0] pair_up_o,
     output logic                     peer_evt_valid_o,
     output logic [         EP_W-1:0] peer_evt_peer_o,
     output logic                     peer_evt_blocked_o,
@@ -109,6 +110,7 @@ module thr_send_peer
   end
 
   assign blocked_o = blocked_q;
+  assign pair_up_o = pair_up_q;
   assign quiet_o = quiet_q;
 
   // changes of the block for the directory, one endpoint per cycle

@@ -2,7 +2,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from send_tb import (ACK_CUM, ACK_NAK, ACK_SACK, ACK_SKIP, ERR_CTX_ECC, ERR_RESYNC_LOSS, ERR_RETRY_LIMIT,
-                     ERR_RETX_ECC, NUM_SLOTS, PAIR_UP, PAIR_W, SEQ_MASK, WINDOW, SendTb, peer_of)
+                     ERR_RETX_ECC, MEM_SEND_CTX, MEM_WHEEL_HD, NUM_SLOTS, PAIR_UP, PAIR_W, SEQ_MASK, WINDOW, SendTb,
+                     peer_of)
 
 
 async def wait_closes(tb, count, limit=500):
@@ -659,15 +660,17 @@ async def pair_restart_and_pair_down(dut):
     assert len(tb.restart_done_log) == 2
     assert len(tb.err_log) == 1
 
-    # pair down holds the packets of its endpoint
-    dut.pair_i.value = PAIR_UP & ~(1 << (PAIR_W * 13 + 4))
+    # pair down holds the packets of its endpoint and drops its acknowledgments
+    tb.set_pair(13, False)
     await tb.run(4)
     mark = tb.cycle
     for _ in range(2):
         tb.send(tb.packet(c))
+    tb.ack(c, 2)
     await tb.run(200)
     assert newq_seqs(tb, c, mark) == []
-    dut.pair_i.value = PAIR_UP
+    assert len(tb.dropped_acks) == 1
+    tb.set_pair(13, True)
     assert await tb.run_until(lambda: len(newq_seqs(tb, c, mark)) == 4, 100)
     assert newq_seqs(tb, c, mark) == [0, 1, 2, 3]
     await ack_all(tb, [a, b, c])
@@ -775,3 +778,41 @@ async def ecc_wheel_rebuild(dut):
     await ack_all(tb, streams)
     tb.check()
     assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
+async def ecc_injected_context_errors(dut):
+    """Through the injection port: a single flip in a context is corrected and changes nothing, a
+    double flip (data bits 0 and 1, so N = 3 reads as 0) fails the stream at its next read."""
+    tb = SendTb(dut, seed=34, tc_resend=400)
+    await tb.start()
+    s = stream_of(2, 30)
+    for _ in range(3):
+        tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 3)
+    await tb.drain()
+
+    tb.inject(MEM_SEND_CTX, 0)
+    tb.ack(s, 1)
+    assert await tb.run_until(lambda: tb.inject_done_log, 50)
+    tb.ack(s, 2)
+    await tb.drain()
+    assert tb.cor_log and not tb.unc_log and not tb.fail_pulse_log
+    assert int(dut.free_slots_o.value) == NUM_SLOTS - 1
+
+    # the acknowledgment of 2 writes U = 2, N = 3, stored with N reading 0
+    tb.inject(MEM_SEND_CTX, 1)
+    tb.ack(s, 2, ACK_SACK)
+    assert await tb.run_until(lambda: len(tb.inject_done_log) == 2, 50)
+    tb.seq_read(s)
+    await tb.drain()
+    assert not tb.fail_pulse_log, "a sequence read only returns what was read"
+    tb.ack(s, 3)
+    assert await tb.run_until(lambda: tb.fail_pulse_log, 50)
+    mark_failed(tb, s, 0)
+    await tb.run(20)
+    assert (ERR_CTX_ECC, s) in [(r["cause"], r["id"]) for _, r in tb.err_log]
+    assert [k for _, k in tb.skip_log] == [dict(stream=s, seq=0)]
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+    tb.seq_rsp_log.clear()
+    tb.check()

@@ -54,6 +54,7 @@ RNR_T = [("peer", EP_W), ("pause", 16)]
 SKIP_T = [("stream", STREAM_W), ("seq", SEQ_W)]
 ERR_T = [("cause", 5), ("id", 16), ("tick", 16)]
 ERR_RETRY_LIMIT, ERR_RETX_ECC, ERR_CTX_ECC, ERR_RESYNC_LOSS = 17, 18, 19, 22
+MEM_RETX_DATA, MEM_RETX_DESC, MEM_SEND_CTX, MEM_WHEEL_HD, MEM_WHEEL_NX = 1, 2, 3, 4, 5
 
 
 def peer_of(stream):
@@ -176,6 +177,10 @@ class SendTb:
         self.damaged_descs = set()
         self.ecc_info_log = []
         self.unc_log = []
+        self.cor_log = []
+        self.pair_down = set()
+        self.dropped_acks = []
+        self.inject_done_log = []
         self.backlog_at_take = []
 
     # setup
@@ -202,6 +207,7 @@ class SendTb:
             getattr(dut, name).value = 0
         dut.pair_i.value = PAIR_UP
         dut.skip_ready_i.value = 1
+        dut.inject_i.value = 0
         dut.newq_ready_i.value = 0
         dut.retxq_ready_i.value = 0
         dut.rd_info_ready_i.value = 0
@@ -254,6 +260,17 @@ class SendTb:
         for bit in bits:
             value ^= 1 << bit
         word.value = value
+
+    def set_pair(self, peer, up):
+        if up:
+            self.pair_down.discard(peer)
+        else:
+            self.pair_down.add(peer)
+        self.dut.pair_i.value = PAIR_UP & ~sum(1 << (PAIR_W * p + 4) for p in self.pair_down)
+
+    def inject(self, mem, two_bits):
+        """Arm the error injection of one memory until its next write has taken it."""
+        self.dut.inject_i.value = (1 << 5) | (mem << 1) | two_bits
 
     def rnr(self, peer, pause):
         self.rnrs.append((peer, pause))
@@ -324,6 +341,11 @@ class SendTb:
                 self.on_fail(rec["id"])
         if int(dut.ecc_unc_o.value):
             self.unc_log.append(self.cycle)
+        if int(dut.ecc_cor_o.value):
+            self.cor_log.append(self.cycle)
+        if int(dut.inject_done_o.value):
+            self.inject_done_log.append(self.cycle)
+            dut.inject_i.value = 0
         if int(dut.restart_done_o.value):
             self.restart_done_log.append(self.cycle)
         if int(dut.stream_fail_o.value):
@@ -529,6 +551,10 @@ class SendTb:
         u = self.unacked.get(stream, 0)
         n = self.next_seq.get(stream, 0)
         a = ack["seq"]
+        if peer_of(stream) in self.pair_down:
+            # taken and dropped while the pair is down
+            self.dropped_acks.append((self.cycle, ack))
+            return
         if ack["kind"] == ACK_SKIP:
             return
         if ack["kind"] == ACK_NAK:
