@@ -110,6 +110,9 @@ module thr_send
   logic                          peer_evt_blocked;
   logic      [NUM_ENDPOINTS-1:0] blocked;
   logic      [NUM_ENDPOINTS-1:0] quiet;
+  logic      [NUM_ENDPOINTS-1:0] pair_up;
+  logic                          ack_drop;
+  logic                          ctx_ack_ready;
   logic           [STREAM_W-1:0] admit_stream;
   logic           [   SEQ_W-1:0] admit_seq;
   logic                          admit_hit;
@@ -177,11 +180,24 @@ module thr_send
   logic                      peer_op_valid;
   logic                      peer_op_ready;
   thr_peer_op_t              peer_op;
+  logic                      wheel_cor;
+  logic                      wheel_unc;
+  logic                      buf_err_valid;
+  thr_err_rec_t              buf_err_rec;
   logic                      fail;
+  logic                      ecc_fail;
+  logic                      rebuild;
+  logic                      buf_fail;
+  logic       [STREAM_W-1:0] buf_fail_stream;
   logic                      drop_valid;
   logic       [  SLOT_W-1:0] drop_slot;
   logic                      op_err_valid;
   thr_err_rec_t              op_err_rec;
+
+  // An acknowledgment from a peer whose pair is down may be from before its restart, and it is
+  // taken and dropped so that it cannot free a slot of the new epoch.
+  assign ack_drop = !pair_up[ack_i.stream[EP_W-1:0]];
+  assign ack_ready_o = ack_drop ? init_done_i : ctx_ack_ready;
 
   // pauses, pair state and per-peer operations
   thr_send_peer u_peer (
@@ -197,8 +213,13 @@ module thr_send
       .restart_valid_i      (restart_valid_i),
       .restart_ready_o      (restart_ready_o),
       .restart_peer_i       (restart_peer_i),
+      .fail_valid_i         (buf_fail),
+      .fail_stream_i        (buf_fail_stream),
+      .rebuild_req_i        (wheel_unc || ecc_fail),
+      .rebuild_o            (rebuild),
       .blocked_o            (blocked),
       .quiet_o              (quiet),
+      .pair_up_o            (pair_up),
       .peer_evt_valid_o     (peer_evt),
       .peer_evt_peer_o      (peer_evt_peer),
       .peer_evt_blocked_o   (peer_evt_blocked),
@@ -217,8 +238,8 @@ module thr_send
       .close_valid_i  (close_valid_i),
       .close_ready_o  (close_ready_o),
       .close_i        (close_i),
-      .ack_valid_i    (ack_valid_i),
-      .ack_ready_o    (ack_ready_o),
+      .ack_valid_i    (ack_valid_i && !ack_drop),
+      .ack_ready_o    (ctx_ack_ready),
       .ack_i          (ack_i),
       .seq_rd_valid_i (seq_rd_valid_i),
       .seq_rd_ready_o (seq_rd_ready_o),
@@ -231,6 +252,7 @@ module thr_send
       .peer_op_i      (peer_op),
       .blocked_i      (blocked),
       .quiet_i        (quiet),
+      .rebuild_i      (rebuild),
       .close_wr_o     (close_wr),
       .match_o        (match),
       .admit_push_o   (admit_push),
@@ -250,6 +272,7 @@ module thr_send
       .skip_ready_i   (skip_ready_i),
       .skip_o         (skip_o),
       .fail_o         (fail),
+      .ecc_fail_o     (ecc_fail),
       .drop_valid_o   (drop_valid),
       .drop_slot_o    (drop_slot),
       .restart_done_o (restart_done_o),
@@ -289,9 +312,7 @@ module thr_send
   );
 
   // timer wheel
-  logic wheel_cor;
   logic wheel_inject_done;
-  logic wheel_unc;
 
   thr_timer_wheel u_wheel (
       .clk_i        (clk_i),
@@ -299,6 +320,7 @@ module thr_send
       .enable_i     (init_done_i),
       .init_done_o  (wheel_init_done),
       .now_o        (now),
+      .flush_i      (rebuild),
       .ins_valid_i  (ins_valid),
       // the contexts reserve room before they insert
       // verilator lint_off PINCONNECTEMPTY
@@ -320,8 +342,6 @@ module thr_send
   logic         buf_cor;
   logic         buf_inject_done;
   logic         buf_unc;
-  logic         buf_err_valid;
-  thr_err_rec_t buf_err_rec;
 
   thr_retx_buf u_buf (
       .clk_i          (clk_i),
@@ -358,6 +378,10 @@ module thr_send
   );
 
   assign inject_done_o = ctx_inject_done || wheel_inject_done || buf_inject_done;
+
+  // an uncorrectable descriptor or row fails the stream of its slot
+  assign buf_fail = buf_err_valid && (buf_err_rec.cause == ERR_RETX_ECC);
+  assign buf_fail_stream = STREAM_W'(buf_err_rec.id);
 
   // events of packets closed on failed streams
   logic [NUM_SLOTS-1:0][NEVENTS_W-1:0] nevents_q;
