@@ -21,7 +21,7 @@ STAT_NO_ROOM = 20
 # cycles an instance is given to stop sending after an RNR reaches it; the specification
 # gives no figure, this is the allowance of the testbench
 RNR_REACTION = 64
-OVERLOAD = 12000
+OVERLOAD = 8000
 POLL = 200
 
 

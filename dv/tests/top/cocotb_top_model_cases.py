@@ -20,6 +20,7 @@ EVENTS_PER_PACKET = 14
 INGRESS_QUEUE = 64
 MAX_OPEN = 64
 PIPELINE_ALLOWANCE = 16
+WAIT_LIMIT = 3000
 
 
 def tick_close_bound(cores, endpoints):
@@ -179,8 +180,12 @@ async def test_tick_close_behind_closes(dut):
             def sent(dst=dst):
                 return [t[0] for t in log.tcloses if t[0] > pulse and t[1] == EP_A and t[2] == dst
                         and t[3] == tick]
-            await env.wait_until(lambda: sent(), 3000, f"tick-close for tick {tick} to {dst}")
-            firsts[dst] = sent()[0] - pulse
+            try:
+                await env.wait_until(lambda: sent(), WAIT_LIMIT, f"tick-close for tick {tick} to {dst}")
+                firsts[dst] = sent()[0] - pulse
+            except CheckError:
+                # a missing tick-close is reported in the table and fails the test at the end
+                firsts[dst] = None
         packets = [d for d in log.data if d[1] == EP_A and d[5] == tick]
         after = sum(d[0] > pulse for d in packets)
         rows.append((count, lead, firsts[EP_A], firsts[EP_B], len(packets), after))
@@ -191,14 +196,15 @@ async def test_tick_close_behind_closes(dut):
     await env.drain()
     await env.check_counters()
 
-    worst = max(max(r[2], r[3]) for r in rows)
+    worst = max(max(v if v is not None else WAIT_LIMIT + 1 for v in r[2:4]) for r in rows)
     lines = [f"tick-close latency: tick pulse at a to the first tick-close header out of a "
              f"(bound {bound} cycles)",
              f"{'burst/core':>10} {'lead':>5} {'to ' + str(EP_A):>6} {'to ' + str(EP_B):>6} "
              f"{'packets':>8} {'after pulse':>12}"]
     for count, lead, to_a, to_b, packets, after in rows:
+        to_a, to_b = (f"{v}" if v is not None else f">{WAIT_LIMIT}" for v in (to_a, to_b))
         lines.append(f"{count:>10} {lead:>5} {to_a:>6} {to_b:>6} {packets:>8} {after:>12}")
-    lines.append(f"worst {worst} cycles")
+    lines.append(f"worst {worst if worst <= WAIT_LIMIT else f'more than {WAIT_LIMIT}'} cycles")
     write_results("tick_close_latency.txt", lines)
     if log.violations:
         raise CheckError(f"{len(log.violations)} tick-close violations, first: {log.violations[0]}")

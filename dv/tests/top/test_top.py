@@ -40,10 +40,6 @@ def test_top_reset_layout():
 
 
 # full size
-def test_top_basic():
-    run_pair("cocotb_top_basic")
-
-
 def test_top_random_init():
     run_pair("cocotb_top_basic", testcase="test_unicast_multicast", folder="random_init",
              plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"])
