@@ -75,6 +75,20 @@ module thr_top
 
   assign link_down_o = !init_done_q;
 
+  // resync requests from software, for the resync unit
+  logic            resync_req_valid;
+  logic [EP_W-1:0] resync_req_peer;
+
+  // error injection
+  thr_inject_t inject;
+  logic        mcast_inject_done;
+  logic        send_inject_done;
+  logic        rx_inject_done;
+  logic        rob_inject_done;
+  logic        inject_done;
+
+  assign inject_done = mcast_inject_done || send_inject_done || rx_inject_done || rob_inject_done;
+
   // tick
   logic [TICK_W-1:0] cur_tick;
   logic              tick_seen;
@@ -152,6 +166,16 @@ module thr_top
   logic                send_ecc_unc;
   logic                send_err_valid;
   thr_err_rec_t        send_err_rec;
+  logic                send_paused_expiry;
+  logic [NEVENTS_W-1:0] send_fail_drop;
+
+  // software clears and pair restarts of the send side
+  logic                            stream_clear_valid;
+  logic [STREAM_W-1:0]             stream_clear_stream;
+  logic                            send_restart_valid;
+  logic [EP_W-1:0]                 send_restart_peer;
+  logic                            send_restart_ready;
+  logic                            send_restart_done;
 
   // receive side to send and transmit
   logic                              ack_valid;
@@ -168,6 +192,14 @@ module thr_top
   logic [EP_W-1:0]                   tc_acked_ep;
   logic [TICK_W-1:0]                 tc_acked_tick;
 
+  // stream-skip and resync messages to the control generator
+  logic                          skip_valid;
+  logic                          skip_ready;
+  thr_skip_req_t                 skip;
+  logic                          rs_tx_valid;
+  logic                          rs_tx_ready;
+  thr_rs_msg_t                   rs_tx;
+
   // transmit status
   logic [CREDIT_W:0] vc0_credits;
   logic [CREDIT_W:0] vc1_credits;
@@ -179,6 +211,7 @@ module thr_top
   logic              nak_sent;
   logic              tclose_sent;
   logic              rnr_sent;
+  logic              skip_sent;
   logic              tx_err_valid;
   thr_err_rec_t      tx_err_rec;
 
@@ -194,6 +227,7 @@ module thr_top
   logic             rob_low;
   logic [TICK_W-1:0] rel_tick;
   thr_tick_opt_t    closed;
+  logic             closed_error;
   logic [FREE_W-1:0] rob_free;
 
   // receive status
@@ -206,13 +240,32 @@ module thr_top
   logic           nak_rcvd;
   logic           tclose_rcvd;
   logic           rnr_rcvd;
+  logic           skip_rcvd;
   logic           peer_fail;
+  logic           rx_peer_failed;
   logic           rx_ecc_cor;
   logic           rx_ecc_unc;
   logic           parser_err_valid;
   thr_err_rec_t   parser_err_rec;
   logic           rx_err_valid;
   thr_err_rec_t   rx_err_rec;
+
+  // receive side to send side, resync and reorder buffer
+  // verilator lint_off UNUSEDSIGNAL
+  // read by the send side, the resync handshake and the reorder buffer once they take them
+  thr_pair_t [NUM_ENDPOINTS-1:0] pair;
+  logic                          rnr_valid;
+  thr_rnr_in_t                   rnr;
+  logic                          rs_rx_valid;
+  thr_rs_msg_t                   rs_rx;
+  logic                          rx_restart_valid;
+  logic                          rx_restart_ready;
+  logic [EP_W-1:0]               rx_restart_peer;
+  logic                          rx_restart_done;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                          skip_flag;
+
+  logic            pair_restarted;
 
   // reorder status
   logic [1:0]   delivered;
@@ -223,6 +276,7 @@ module thr_top
   logic         rob_ecc_unc;
   logic         rob_err_valid;
   thr_err_rec_t rob_err_rec;
+
 
   // ingress, policer, concentrator and queue
   thr_ingress u_ingress (
@@ -271,7 +325,9 @@ module thr_top
     .ecc_cor_o      (mcast_ecc_cor),
     .ecc_unc_o      (mcast_ecc_unc),
     .err_valid_o    (mcast_err_valid),
-    .err_rec_o      (mcast_err_rec)
+    .err_rec_o      (mcast_err_rec),
+    .inject_i       (inject),
+    .inject_done_o  (mcast_inject_done)
   );
 
   // packet assembler
@@ -343,13 +399,29 @@ module thr_top
     .seq_rd_stream_i(seq_rd_stream),
     .seq_rsp_valid_o(seq_rsp_valid),
     .seq_rsp_seq_o  (seq_rsp_seq),
+    .rnr_valid_i    (rnr_valid),
+    .rnr_i          (rnr),
+    .pair_i         (pair),
+    .stream_clear_valid_i(stream_clear_valid),
+    .stream_clear_stream_i(stream_clear_stream),
+    .restart_valid_i(send_restart_valid),
+    .restart_ready_o(send_restart_ready),
+    .restart_peer_i (send_restart_peer),
+    .restart_done_o (send_restart_done),
+    .skip_valid_o   (skip_valid),
+    .skip_ready_i   (skip_ready),
+    .skip_o         (skip),
     .free_slots_o   (free_slots),
     .timeout_o      (send_timeout),
+    .paused_expiry_o(send_paused_expiry),
+    .fail_drop_o    (send_fail_drop),
     .stream_fail_o  (send_stream_fail),
     .ecc_cor_o      (send_ecc_cor),
     .ecc_unc_o      (send_ecc_unc),
     .err_valid_o    (send_err_valid),
-    .err_rec_o      (send_err_rec)
+    .err_rec_o      (send_err_rec),
+    .inject_i       (inject),
+    .inject_done_o  (send_inject_done)
   );
 
   // scheduler, framer and control packets
@@ -358,6 +430,7 @@ module thr_top
     .rst_ni          (rst_ni),
     .init_done_i     (init_done_q),
     .cfg_i           (cfg),
+    .pair_i          (pair),
     .newq_valid_i    (newq_valid),
     .newq_ready_o    (newq_ready),
     .newq_i          (newq),
@@ -383,6 +456,12 @@ module thr_top
     .tc_acked_valid_i(tc_acked_valid),
     .tc_acked_ep_i   (tc_acked_ep),
     .tc_acked_tick_i (tc_acked_tick),
+    .skip_valid_i    (skip_valid),
+    .skip_ready_o    (skip_ready),
+    .skip_i          (skip),
+    .rs_tx_valid_i   (rs_tx_valid),
+    .rs_tx_ready_o   (rs_tx_ready),
+    .rs_tx_i         (rs_tx),
     .chg_valid_i     (chg_valid),
     .chg_stream_i    (chg_stream),
     .mark_valid_i    (mark_valid),
@@ -407,8 +486,34 @@ module thr_top
     .nak_sent_o      (nak_sent),
     .tclose_sent_o   (tclose_sent),
     .rnr_sent_o      (rnr_sent),
+    .skip_sent_o     (skip_sent),
     .err_valid_o     (tx_err_valid),
     .err_rec_o       (tx_err_rec)
+  );
+
+  // pair handshakes and restarts
+  thr_resync u_resync (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .init_done_i         (init_done_q),
+    .cfg_i               (cfg),
+    .resync_req_valid_i  (resync_req_valid),
+    .resync_req_peer_i   (resync_req_peer),
+    .rs_rx_valid_i       (rs_rx_valid),
+    .rs_rx_i             (rs_rx),
+    .rs_tx_valid_o       (rs_tx_valid),
+    .rs_tx_ready_i       (rs_tx_ready),
+    .rs_tx_o             (rs_tx),
+    .send_restart_valid_o(send_restart_valid),
+    .send_restart_ready_i(send_restart_ready),
+    .send_restart_peer_o (send_restart_peer),
+    .send_restart_done_i (send_restart_done),
+    .rx_restart_valid_o  (rx_restart_valid),
+    .rx_restart_ready_i  (rx_restart_ready),
+    .rx_restart_peer_o   (rx_restart_peer),
+    .rx_restart_done_i   (rx_restart_done),
+    .pair_o              (pair),
+    .restarted_o         (pair_restarted)
   );
 
   // parser, receive contexts and tick tracker
@@ -419,6 +524,7 @@ module thr_top
     .init_done_o       (rx_init_done),
     .cfg_i             (cfg),
     .cur_tick_i        (cur_tick),
+    .pair_i            (pair),
     .tick_seen_i       (tick_seen),
     .link_rx_valid_i   (link_rx_valid_i),
     .link_rx_vc_i      (link_rx_vc_i),
@@ -428,6 +534,14 @@ module thr_top
     .ack_valid_o       (ack_valid),
     .ack_ready_i       (ack_ready),
     .ack_o             (ack),
+    .rnr_valid_o       (rnr_valid),
+    .rnr_o             (rnr),
+    .rs_rx_valid_o     (rs_rx_valid),
+    .rs_rx_o           (rs_rx),
+    .restart_valid_i   (rx_restart_valid),
+    .restart_ready_o   (rx_restart_ready),
+    .restart_peer_i    (rx_restart_peer),
+    .restart_done_o    (rx_restart_done),
     .pb_ack_o          (pb_ack),
     .ctrl_valid_o      (ctrl_valid),
     .ctrl_ready_i      (ctrl_ready),
@@ -449,6 +563,8 @@ module thr_top
     .rob_low_i         (rob_low),
     .rel_tick_i        (rel_tick),
     .closed_o          (closed),
+    .closed_error_o    (closed_error),
+    .skip_flag_o       (skip_flag),
     .pkt_rcvd_o        (pkt_rcvd),
     .flit_rcvd_o       (flit_rcvd),
     .rx_drop_valid_o   (rx_drop_valid),
@@ -458,13 +574,17 @@ module thr_top
     .nak_rcvd_o        (nak_rcvd),
     .tclose_rcvd_o     (tclose_rcvd),
     .rnr_rcvd_o        (rnr_rcvd),
+    .skip_rcvd_o       (skip_rcvd),
     .peer_fail_o       (peer_fail),
+    .rx_peer_failed_o  (rx_peer_failed),
     .ecc_cor_o         (rx_ecc_cor),
     .ecc_unc_o         (rx_ecc_unc),
     .parser_err_valid_o(parser_err_valid),
     .parser_err_rec_o  (parser_err_rec),
     .rx_err_valid_o    (rx_err_valid),
-    .rx_err_rec_o      (rx_err_rec)
+    .rx_err_rec_o      (rx_err_rec),
+    .inject_i          (inject),
+    .inject_done_o     (rx_inject_done)
   );
 
   // event-time reorder buffer and delivery
@@ -485,6 +605,8 @@ module thr_top
     .ev_ready_o     (rx_ev_ready),
     .ev_i           (rx_ev),
     .closed_i       (closed),
+    .closed_error_i (closed_error),
+    .skip_flag_i    (skip_flag),
     .rel_tick_o     (rel_tick),
     .rob_low_o      (rob_low),
     .rob_free_o     (rob_free),
@@ -501,7 +623,9 @@ module thr_top
     .ecc_cor_o      (rob_ecc_cor),
     .ecc_unc_o      (rob_ecc_unc),
     .err_valid_o    (rob_err_valid),
-    .err_rec_o      (rob_err_rec)
+    .err_rec_o      (rob_err_rec),
+    .inject_i       (inject),
+    .inject_done_o  (rob_inject_done)
   );
 
   // status
@@ -513,7 +637,11 @@ module thr_top
   assign status.vc1_credits  = vc1_credits;
   assign status.free_slots   = free_slots;
   assign status.rob_free     = rob_free;
-  assign status.pair_up      = '1;
+  always_comb begin
+    for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+      status.pair_up[peer] = pair[peer].up;
+    end
+  end
 
   // interrupt sources
   logic [NUM_INT-1:0] int_set;
@@ -549,21 +677,13 @@ module thr_top
     err_rec[ESRC_TX]        = tx_err_rec;
   end
 
-  // statistics increments
+  // statistics increments, the statistics add the ingress drops to STAT_EV_ACCEPTED and
+  // STAT_EV_DROPPED themselves
   thr_stat_inc_t stat_inc;
-  logic [STAT_INC_W-1:0] drop_count;
-
-  always_comb begin
-    drop_count = '0;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      drop_count = drop_count + STAT_INC_W'(core_drop_valid[core]);
-    end
-  end
 
   always_comb begin
     stat_inc                      = '0;
     stat_inc[STAT_EV_ACCEPTED]    = ing_accepted;
-    stat_inc[STAT_EV_DROPPED]     = drop_count;
     stat_inc[STAT_COPIES]         = STAT_INC_W'(mcast_copies);
     stat_inc[STAT_EMPTY_MAP]      = STAT_INC_W'(mcast_empty_map);
     stat_inc[STAT_PKT_CLOSED]     = STAT_INC_W'(pkt_closed);
@@ -602,6 +722,12 @@ module thr_top
     stat_inc[STAT_RNR_SENT]       = STAT_INC_W'(rnr_sent);
     stat_inc[STAT_RNR_RCVD]       = STAT_INC_W'(rnr_rcvd);
     stat_inc[STAT_STREAM_FAILS]   = STAT_INC_W'(send_stream_fail);
+    stat_inc[STAT_RX_PEER_FAILED] = STAT_INC_W'(rx_peer_failed);
+    stat_inc[STAT_SKIP_RCVD]      = STAT_INC_W'(skip_rcvd);
+    stat_inc[STAT_FAIL_DROPS]     = STAT_INC_W'(send_fail_drop);
+    stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_sent);
+    stat_inc[STAT_PAUSED_EXPIRY]  = STAT_INC_W'(send_paused_expiry);
+    stat_inc[STAT_RESYNCS]        = STAT_INC_W'(pair_restarted);
   end
 
   // registers, error log and statistics
@@ -636,7 +762,13 @@ module thr_top
     .err_rec_i        (err_rec),
     .stat_inc_i       (stat_inc),
     .core_drop_valid_i(core_drop_valid),
-    .core_drop_cause_i(core_drop_cause)
+    .core_drop_cause_i(core_drop_cause),
+    .inject_o         (inject),
+    .inject_done_i    (inject_done),
+    .stream_clear_valid_o (stream_clear_valid),
+    .stream_clear_stream_o(stream_clear_stream),
+    .resync_req_valid_o   (resync_req_valid),
+    .resync_req_peer_o    (resync_req_peer)
   );
 
 endmodule

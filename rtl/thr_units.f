@@ -9,6 +9,7 @@ send/thr_send_pkg.sv
 send/thr_send_dir.sv
 send/thr_send_admit.sv
 send/thr_send_ctx.sv
+send/thr_send_peer.sv
 send/thr_timer_wheel.sv
 send/thr_retx_buf.sv
 send/thr_send.sv
@@ -17,6 +18,7 @@ tx/thr_framer.sv
 tx/thr_ctrl_gen.sv
 tx/thr_tclose_build.sv
 tx/thr_tx.sv
+resync/thr_resync.sv
 rx/thr_rx_pkg.sv
 rx/thr_rx_inbuf.sv
 rx/thr_rx_parser.sv

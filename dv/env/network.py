@@ -116,6 +116,8 @@ class Router:
         self.discarded = 0
         self.chosen = []
         self.drop_if = []  # predicates (src, dst, packet, cycle) of packets to drop
+        self.drop_rules = []  # predicates (src, dst, packet) of well-formed packets to drop
+        self.dropped_by_rule = 0
 
     def error(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -238,6 +240,9 @@ class Router:
             return
         if any(rule(src, dst, pkt, self.cycle) for rule in self.drop_if):
             self.dropped[vc] += 1
+            return
+        if not pkt.errors and any(rule(src, dst, pkt) for rule in self.drop_rules):
+            self.dropped_by_rule += 1
             return
         faults = self.faults[vc]
         if faults.drop and self.rng.random() < faults.drop:

@@ -10,6 +10,7 @@ module thr_rx
     output logic                  init_done_o,
     input  thr_cfg_t              cfg_i,
     input  logic     [TICK_W-1:0] cur_tick_i,
+    input  thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
     // verilator lint_off UNUSEDSIGNAL
     // the tick is read through rel_tick_i
     input  logic                  tick_seen_i,
@@ -26,6 +27,18 @@ module thr_rx
     output logic        ack_valid_o,
     input  logic        ack_ready_i,
     output thr_ack_in_t ack_o,
+
+    // peer requests for the send side and the resync handshake
+    output logic        rnr_valid_o,
+    output thr_rnr_in_t rnr_o,
+    output logic        rs_rx_valid_o,
+    output thr_rs_msg_t rs_rx_o,
+
+    // restart of one peer
+    input  logic            restart_valid_i,
+    output logic            restart_ready_o,
+    input  logic [EP_W-1:0] restart_peer_i,
+    output logic            restart_done_o,
 
     // state offered to the transmit side
     output thr_pb_ack_t    [NUM_ENDPOINTS-1:0] pb_ack_o,
@@ -51,6 +64,8 @@ module thr_rx
     input  logic                         rob_low_i,
     input  logic            [TICK_W-1:0] rel_tick_i,
     output thr_tick_opt_t                closed_o,
+    output logic                         closed_error_o,
+    output logic                         skip_flag_o,
 
     // status
     output logic           pkt_rcvd_o,
@@ -62,13 +77,17 @@ module thr_rx
     output logic           nak_rcvd_o,
     output logic           tclose_rcvd_o,
     output logic           rnr_rcvd_o,
+    output logic           skip_rcvd_o,
     output logic           peer_fail_o,
+    output logic           rx_peer_failed_o,
     output logic           ecc_cor_o,
     output logic           ecc_unc_o,
     output logic           parser_err_valid_o,
     output thr_err_rec_t   parser_err_rec_o,
     output logic           rx_err_valid_o,
-    output thr_err_rec_t   rx_err_rec_o
+    output thr_err_rec_t   rx_err_rec_o,
+    input  thr_inject_t    inject_i,
+    output logic           inject_done_o
 );
 
   localparam int unsigned StreamDepth = 8;
@@ -89,6 +108,7 @@ module thr_rx
   logic                          ctrl_ack_valid;
   logic                          ctrl_ack_ready;
   thr_ack_in_t                   ctrl_ack;
+  logic           [ EPOCH_W-1:0] ctrl_ack_epoch;
   logic                          tc_hdr_valid;
   thr_rx_tc_hdr_t                tc_hdr;
   logic                          tc_row_valid;
@@ -97,6 +117,11 @@ module thr_rx
   logic           [    EP_W-1:0] tc_lock_peer;
   logic                          parser_drop_valid;
   thr_err_cause_e                parser_drop_cause;
+  logic                          epoch_drop_valid;
+  logic                          epoch_drop_ready;
+  logic                          skip_valid;
+  logic                          skip_ready;
+  thr_rx_skip_t                  skip;
 
   thr_rx_parser u_parser (
       .clk_i            (clk_i),
@@ -104,6 +129,7 @@ module thr_rx
       .init_done_i      (init_done_i),
       .cfg_i            (cfg_i),
       .cur_tick_i       (cur_tick_i),
+      .pair_i           (pair_i),
       .link_rx_valid_i  (link_rx_valid_i),
       .link_rx_vc_i     (link_rx_vc_i),
       .link_rx_last_i   (link_rx_last_i),
@@ -121,6 +147,14 @@ module thr_rx
       .ack_valid_o      (ctrl_ack_valid),
       .ack_ready_i      (ctrl_ack_ready),
       .ack_o            (ctrl_ack),
+      .ack_epoch_o      (ctrl_ack_epoch),
+      .rnr_valid_o      (rnr_valid_o),
+      .rnr_o            (rnr_o),
+      .rs_rx_valid_o    (rs_rx_valid_o),
+      .rs_rx_o          (rs_rx_o),
+      .skip_valid_o     (skip_valid),
+      .skip_ready_i     (skip_ready),
+      .skip_o           (skip),
       .tc_hdr_valid_o   (tc_hdr_valid),
       .tc_hdr_o         (tc_hdr),
       .tc_row_valid_o   (tc_row_valid),
@@ -138,10 +172,46 @@ module thr_rx
       .sack_rcvd_o      (sack_rcvd_o),
       .nak_rcvd_o       (nak_rcvd_o),
       .tclose_rcvd_o    (tclose_rcvd_o),
-      .rnr_rcvd_o       (rnr_rcvd_o)
+      .rnr_rcvd_o       (rnr_rcvd_o),
+      .skip_rcvd_o      (skip_rcvd_o),
+      .epoch_drop_valid_o(epoch_drop_valid),
+      .epoch_drop_ready_i(epoch_drop_ready)
   );
 
   assign parser_err_valid_o = parser_drop_valid;
+
+  // restart of one peer, taken by the contexts and the tracker together
+  logic            restart_start;
+  logic            restart_busy_q;
+  logic            ctx_restart_done;
+  logic            ctx_restart_seen_q;
+  logic            tracker_restart_done;
+  logic            tracker_restart_seen_q;
+  logic            restart_both;
+
+  assign restart_ready_o = !restart_busy_q;
+  assign restart_start = restart_valid_i && restart_ready_o;
+  assign restart_both = (ctx_restart_done || ctx_restart_seen_q) &&
+      (tracker_restart_done || tracker_restart_seen_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_busy_q <= 1'b0;
+      ctx_restart_seen_q <= 1'b0;
+      tracker_restart_seen_q <= 1'b0;
+    end else begin
+      if (restart_start) restart_busy_q <= 1'b1;
+      if (ctx_restart_done) ctx_restart_seen_q <= 1'b1;
+      if (tracker_restart_done) tracker_restart_seen_q <= 1'b1;
+      if (restart_both) begin
+        restart_busy_q <= 1'b0;
+        ctx_restart_seen_q <= 1'b0;
+        tracker_restart_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  assign restart_done_o = restart_both;
 
   // data front end and event streamer
   logic                              data_op_valid;
@@ -154,13 +224,16 @@ module thr_rx
   logic                              pb_valid;
   logic                              pb_ready;
   thr_ack_in_t                       pb;
+  logic           [       EPOCH_W-1:0] pb_epoch;
 
   thr_rx_data #(
       .STREAM_DEPTH(StreamDepth)
   ) u_data (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pair_i         (pair_i),
+      .restart_valid_i(restart_start),
+      .restart_peer_i (restart_peer_i),
       .good_i        (data_good),
       .ahead_min_i   (data_ahead_min),
       .ahead_max_i   (data_ahead_max),
@@ -180,6 +253,7 @@ module thr_rx
       .pb_valid_o    (pb_valid),
       .pb_ready_i    (pb_ready),
       .pb_o          (pb),
+      .pb_epoch_o    (pb_epoch),
       .ev_valid_o    (ev_valid_o),
       .ev_ready_i    (ev_ready_i),
       .ev_o          (ev_o)
@@ -200,6 +274,7 @@ module thr_rx
   logic                               ctx_drop_ready;
   thr_err_cause_e                     ctx_drop_cause;
   logic                               ctx_ecc_cor;
+  logic                               ctx_inject_done;
   logic                               ctx_ecc_unc;
   logic                               ctx_err_valid;
   thr_err_rec_t                       ctx_err_rec;
@@ -214,6 +289,14 @@ module thr_rx
       .cfg_i          (cfg_i),
       .cur_tick_i     (cur_tick_i),
       .rel_tick_i     (rel_tick_i),
+      .pair_i         (pair_i),
+      .skip_valid_i   (skip_valid),
+      .skip_ready_o   (skip_ready),
+      .skip_i         (skip),
+      .skip_flag_o    (skip_flag_o),
+      .restart_valid_i(restart_start),
+      .restart_peer_i (restart_peer_i),
+      .restart_done_o (ctx_restart_done),
       .data_valid_i   (data_op_valid),
       .data_ready_o   (data_op_ready),
       .data_op_i      (data_op),
@@ -247,15 +330,20 @@ module thr_rx
       .ecc_cor_o      (ctx_ecc_cor),
       .ecc_unc_o      (ctx_ecc_unc),
       .err_valid_o    (ctx_err_valid),
-      .err_rec_o      (ctx_err_rec)
+      .err_rec_o      (ctx_err_rec),
+      .inject_i       (inject_i),
+      .inject_done_o  (ctx_inject_done)
   );
 
   // tick tracker, receiving side
-  logic         tracker_init_done;
-  logic         tracker_ecc_cor;
-  logic         tracker_ecc_unc;
-  logic         tracker_err_valid;
-  thr_err_rec_t tracker_err_rec;
+  logic                             tracker_init_done;
+  logic                             tracker_ecc_cor;
+  logic                             tracker_ecc_unc;
+  logic                             tracker_inject_done;
+  logic                             tracker_err_valid;
+  logic                             tracker_err_ready;
+  thr_err_rec_t                     tracker_err_rec;
+  logic         [NUM_ENDPOINTS-1:0] peer_failed;
 
   thr_tick_tracker u_tracker (
       .clk_i          (clk_i),
@@ -279,30 +367,71 @@ module thr_rx
       .unstreamed_i   (unstreamed),
       .drain_o        (drain),
       .closed_o       (closed_o),
+      .closed_error_o (closed_error_o),
+      .peer_failed_o  (peer_failed),
+      .peer_fail_o    (peer_fail_o),
+      .restart_valid_i(restart_start),
+      .restart_peer_i (restart_peer_i),
+      .restart_done_o (tracker_restart_done),
       .tc_newest_o    (tc_newest_o),
       .tc_ack_due_o   (tc_ack_due_o),
       .tc_ack_clear_i (tc_ack_clear_i),
       .ecc_cor_o      (tracker_ecc_cor),
       .ecc_unc_o      (tracker_ecc_unc),
       .err_valid_o    (tracker_err_valid),
-      .err_rec_o      (tracker_err_rec)
+      .err_ready_i    (tracker_err_ready),
+      .err_rec_o      (tracker_err_rec),
+      .inject_i       (inject_i),
+      .inject_done_o  (tracker_inject_done)
   );
 
-  assign init_done_o = ctx_init_done && tracker_init_done;
-  assign peer_fail_o = 1'b0;
+  assign init_done_o   = ctx_init_done && tracker_init_done;
+  assign inject_done_o = ctx_inject_done || tracker_inject_done;
+
+  // packets admitted from a failed peer, the answer comes the cycle after the request is taken
+  logic            adm_taken_q;
+  logic [EP_W-1:0] adm_peer_q;
+  logic            peer_failed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adm_taken_q <= 1'b0;
+      adm_peer_q <= '0;
+      peer_failed_q <= 1'b0;
+    end else begin
+      adm_taken_q <= adm_valid_o && adm_ready_i;
+      if (adm_valid_o && adm_ready_i) adm_peer_q <= adm_o.peer;
+      peer_failed_q <= adm_rsp_valid_i && adm_rsp_i == ADM_OK && peer_failed[adm_peer_q];
+    end
+  end
+
+  assign rx_peer_failed_o = peer_failed_q;
 
   // acknowledgments to the send contexts, the two sources take turns and a choice holds
   // until it is taken
+  // An acknowledgment whose pair epoch has changed since it was checked is dropped unless it is
+  // already offered, so that one held back across a restart of the pair frees nothing.
   logic ack_turn_q;
   logic ack_hold_q;
   logic ack_hold_pb_q;
   logic ack_pick_pb;
+  logic ctrl_ack_drop;
+  logic ctrl_ack_live;
+  logic pb_drop;
+  logic pb_live;
 
-  assign ack_pick_pb = ack_hold_q ? ack_hold_pb_q : pb_valid && (!ctrl_ack_valid || ack_turn_q);
-  assign ack_valid_o = ctrl_ack_valid || pb_valid;
+  assign ctrl_ack_drop = ctrl_ack_valid && !(ack_hold_q && !ack_hold_pb_q) &&
+      ctrl_ack_epoch != pair_i[ctrl_ack.stream[EP_W-1:0]].epoch;
+  assign pb_drop = pb_valid && !(ack_hold_q && ack_hold_pb_q) &&
+      pb_epoch != pair_i[pb.stream[EP_W-1:0]].epoch;
+  assign ctrl_ack_live = ctrl_ack_valid && !ctrl_ack_drop;
+  assign pb_live = pb_valid && !pb_drop;
+
+  assign ack_pick_pb = ack_hold_q ? ack_hold_pb_q : pb_live && (!ctrl_ack_live || ack_turn_q);
+  assign ack_valid_o = ctrl_ack_live || pb_live;
   assign ack_o = ack_pick_pb ? pb : ctrl_ack;
-  assign pb_ready = ack_pick_pb && ack_ready_i;
-  assign ctrl_ack_ready = !ack_pick_pb && ack_ready_i;
+  assign pb_ready = ack_pick_pb && ack_ready_i || pb_drop;
+  assign ctrl_ack_ready = !ack_pick_pb && ack_ready_i || ctrl_ack_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,46 +447,43 @@ module thr_rx
     end
   end
 
-  // drop reports, the parser's cannot wait
-  assign rx_drop_valid_o = parser_drop_valid || ctx_drop_valid;
-  assign rx_drop_cause_o = parser_drop_valid ? parser_drop_cause : ctx_drop_cause;
-  assign ctx_drop_ready  = !parser_drop_valid;
+  // drop reports, the parser's verdict cannot wait
+  assign rx_drop_valid_o = parser_drop_valid || epoch_drop_valid || ctx_drop_valid;
+  always_comb begin
+    if (parser_drop_valid) rx_drop_cause_o = parser_drop_cause;
+    else if (epoch_drop_valid) rx_drop_cause_o = ERR_EPOCH;
+    else rx_drop_cause_o = ctx_drop_cause;
+  end
+  assign epoch_drop_ready = !parser_drop_valid;
+  assign ctx_drop_ready   = !parser_drop_valid && !epoch_drop_valid;
 
   // ecc events from both RAMs, a second one in the same cycle waits a cycle, and the reports
   // leave through registers
+  // tracker records wait while the contexts report
   logic         cor_held_q;
   logic         unc_held_q;
-  logic         err_held_q;
-  thr_err_rec_t err_held_rec_q;
-  logic         tracker_err_pending;
   logic         ecc_cor_q;
   logic         ecc_unc_q;
   logic         err_valid_q;
   thr_err_rec_t err_rec_q;
 
-  assign tracker_err_pending = tracker_err_valid || err_held_q;
+  assign tracker_err_ready = !ctx_err_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cor_held_q <= 1'b0;
-      unc_held_q <= 1'b0;
-      err_held_q <= 1'b0;
-      err_held_rec_q <= '0;
-      ecc_cor_q <= 1'b0;
-      ecc_unc_q <= 1'b0;
+      cor_held_q  <= 1'b0;
+      unc_held_q  <= 1'b0;
+      ecc_cor_q   <= 1'b0;
+      ecc_unc_q   <= 1'b0;
       err_valid_q <= 1'b0;
-      err_rec_q <= '0;
+      err_rec_q   <= '0;
     end else begin
-      cor_held_q <= 32'(ctx_ecc_cor) + 32'(tracker_ecc_cor) + 32'(cor_held_q) > 32'd1;
-      unc_held_q <= 32'(ctx_ecc_unc) + 32'(tracker_ecc_unc) + 32'(unc_held_q) > 32'd1;
-      err_held_q <= ctx_err_valid ? tracker_err_pending : err_held_q && tracker_err_valid;
-      if (!err_held_q || !ctx_err_valid) begin
-        err_held_rec_q <= tracker_err_rec;
-      end
+      cor_held_q  <= 32'(ctx_ecc_cor) + 32'(tracker_ecc_cor) + 32'(cor_held_q) > 32'd1;
+      unc_held_q  <= 32'(ctx_ecc_unc) + 32'(tracker_ecc_unc) + 32'(unc_held_q) > 32'd1;
       ecc_cor_q   <= ctx_ecc_cor || tracker_ecc_cor || cor_held_q;
       ecc_unc_q   <= ctx_ecc_unc || tracker_ecc_unc || unc_held_q;
-      err_valid_q <= ctx_err_valid || tracker_err_pending;
-      err_rec_q   <= ctx_err_valid ? ctx_err_rec : (err_held_q ? err_held_rec_q : tracker_err_rec);
+      err_valid_q <= ctx_err_valid || tracker_err_valid;
+      err_rec_q   <= ctx_err_valid ? ctx_err_rec : tracker_err_rec;
     end
   end
 
@@ -374,7 +500,8 @@ module thr_rx
   `THR_ASSERT(ev_lane_order, ev_valid_o[1] |-> ev_valid_o[0])
   `THR_ASSERT(no_close_with_events_out, ev_valid_o[0] |-> !closed_o.valid)
   `THR_ASSERT(no_close_at_acceptance, adm_rsp_valid_i && adm_rsp_i == ADM_OK |-> !closed_o.valid)
-  `THR_ASSERT(error_record_kept, !(ctx_err_valid && err_held_q && tracker_err_valid))
+  `THR_ASSERT(admission_answer_follows, adm_rsp_valid_i |-> adm_taken_q)
+  `THR_ASSERT(restart_done_when_busy, restart_done_o |-> restart_busy_q)
   // verilator lint_on SYNCASYNCNET
 
 endmodule
