@@ -141,8 +141,8 @@ and does not fail the test. Each waiver stands for an open case against the desi
 ======= ===================================================================================
 Counter Reason for the waiver
 ======= ===================================================================================
-0       Reads 1 to 336 below the transfers at the event ports at full size, also under
-        light offers, never at layout size
+0       Reads 1 to 1,645 below the transfers at the event ports at the full size, also
+        under light offers, never at the layout size
 5       Counts first transmissions only (the value of 4); the model counts every data
         packet sent, as 7 and 8 count everything sent
 9       Leaves out packets dropped by the CRC check; the model counts every packet in, as
@@ -216,7 +216,7 @@ test_duplicate_after_release       SACKs from b to a dropped until the copy   Ac
 test_sequence_wrap_gap             Stream preloaded at sequence 65,530, ten   Sequence wrap with
                                    packets, 65,534 dropped                    a gap across it
 test_rob_overload_rnr              TREADY of b high in 10% of the cycles for  Reorder overload,
-                                   12,000 cycles, every core of a sending     RNR obeyed
+                                   8,000 cycles, every core of a sending      RNR obeyed
                                    1 to 63 ticks ahead
 test_rob_full_retransmissions      As test_rob_overload_rnr, with 3% of the   Full reorder buffer
                                    data packets from a dropped                while
@@ -291,7 +291,7 @@ takes it, which is the edge after the router drives it. The specification's targ
 cycles for NAK recovery and 64 cycles for timeout recovery.
 
 The NAK tests drop the next new data packet of one stream from a to b in the network model,
-on cores 0 to 7 in turn. The next packet of the stream makes b send a NAK. The figure is the
+on the next core in each repetition. The next packet of the stream makes b send a NAK. The figure is the
 number of cycles from the edge at which a takes the last flit of the first NAK from b that
 names the dropped sequence to the edge at which the header of the same stream and sequence
 leaves a again. A retransmission before any NAK fails the test. In
@@ -316,8 +316,8 @@ recovery time. The timer wheel resolves the expiry to slots of 8 cycles, so the 
 carries an uncertainty of one slot either way. The figure is checked against 64 cycles plus
 this slot, 72 cycles.
 
-The recovery tests check delivery through the scoreboard at the end of each test. They do
-not compare the statistics counters.
+The recovery tests check delivery through the scoreboard and compare the counters at the end
+of each test.
 
 Protocol model cases
 ~~~~~~~~~~~~~~~~~~~~
@@ -386,7 +386,7 @@ other field zero. Ten full packets follow, sequences 65,530 to 65,535 and 0 to 3
 drops 65,534, the next packet brings a NAK, and the copy must leave a within the NAK target of
 32 cycles. Every event must be delivered exactly once.
 
-``test_rob_overload_rnr`` holds TREADY of b high in 10% of the cycles for 12,000 cycles while
+``test_rob_overload_rnr`` holds TREADY of b high in 10% of the cycles for 8,000 cycles while
 every core of a sends to b with delivery ticks 1 to 63 ahead, ticks every 300 cycles. The
 reorder buffer of b must refuse packets and b must send RNRs, or the case fails as not reached.
 After each RNR reaches a, no data header may leave a from 64 cycles after it until its pause
@@ -402,7 +402,8 @@ which the count rose.
 Results
 -------
 
-The table gives the status of the last run of each test on the current design.
+The table gives the status of the last run of each test. The full-size build ran every test,
+and the layout-size build the basic and reset modules, which pass there as well.
 
 ================================== ========== =========================================================
 Test                               Status     Note
@@ -410,92 +411,147 @@ Test                               Status     Note
 network and model tests            pass       22 tests, no simulator
 test_unicast_multicast             pass
 test_all_cores                     pass
-test_many_streams                  pass       failed on an earlier receive side, see below
+test_many_streams                  pass
 test_ticks_ahead                   pass
-test_delivery_backpressure         pass       failed on an earlier receive side, see below
+test_delivery_backpressure         pass
 test_minimum_credits               pass
 test_tick_wrap                     pass       ticks from 65,530 through zero
 test_top_random_init               pass
 test_reset_mid_traffic             pass
-test_r2_tick_with_64_open_packets  pass       full size
-test_r1_multicast_full_rate        pass       link of a at 0.975 flits per cycle, 1.393 copies per cycle
+test_r2_tick_with_64_open_packets  pass
+test_r1_multicast_full_rate        pass       link of a at 0.997 flits per cycle, 0.512 copies per cycle
 test_throughput                    pass       measurement only
-test_slow_ticks_far_ahead          pass       ``THR_LONG=1``
-test_goodput_lossy                 fails      ``THR_LONG=1``, 0.333 and 0.401 events per cycle delivered, no drain
-test_nak_recovery_light            pass       worst 20 cycles
-test_nak_recovery_control          pass       worst 19 cycles
-test_nak_recovery_new_data         pass       worst 27 cycles
+test_goodput_lossy_short           fails      0.781 and 0.804 events per cycle delivered, target 1.4
+test_nak_recovery_light            pass       worst 21 cycles
+test_nak_recovery_control          pass       worst 22 cycles
+test_nak_recovery_new_data         pass       worst 26 cycles
 test_timeout_recovery              pass       worst 31 cycles
-test_tick_close_behind_closes      fails,     worst 187 cycles against a bound of 141, see below
-                                   expected
-test_stale_tick_close              pass       no stale tick-close, 24 re-sends each way
+test_tick_close_behind_closes      fails,     288 to 800 cycles against a bound of 267, one tick-close
+                                   expected   not sent within 3,000 cycles
+test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends
+test_duplicate_after_release       pass       copy sent 2,793 cycles after its tick was delivered
+test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18 cycles
+test_rob_overload_rnr              fails      RNRs not obeyed, offers not drained
+test_rob_full_retransmissions      fails      offers not drained
+test_slow_ticks_far_ahead          pass       ``make test-long``
+test_goodput_lossy                 fails      ``make test-long``, 0.812 and 0.830 events per cycle
+test_goodput_lossless              fails      ``make test-long``, 0.829 and 0.816 events per cycle
+test_goodput_backpressure          pass       ``make test-long``, no refusal occurred
 ================================== ========== =========================================================
 
-Earlier receive-side versions released the first tick of a run (the first tick number plus
-one) while a packet below the tick-close requirement had arrived but had not yet written its
-events, so the events were counted as late (``STAT[23]``) and never delivered. The receive side
-now reports a tick closed only after accepted packets have streamed their events, and the tests
-that showed the loss pass.
-
-Measured rates at the layout size, from ``test_r1_multicast_full_rate`` and
-``test_throughput`` (``make test``), over 2,400 cycles after 600 cycles of warm-up, with
-1,200 offers per port:
+Measured rates at the full size, from ``test_r1_multicast_full_rate`` and ``test_throughput``
+(``make test``), over 2,400 cycles after 600 cycles of warm-up, with 300 offers per port:
 
 ================================== ================ ================ ==============
 Traffic                            Link flits/cycle Events in/cycle  Copies/cycle
 ================================== ================ ================ ==============
-Multicast to both, all cores of a  0.975            0.697            1.393
-Unicast both ways, all cores       0.972 each       1.743 each       1.743 each
+Multicast to both, all cores of a  0.997            0.256            0.512
+Unicast both ways, all cores       0.995 and 0.999  1.167 and 1.220  1.167 and 1.220
 ================================== ================ ================ ==============
 
 The link bound is 1 flit per cycle and the ingress to assembler budget is 1.75 events per
-cycle. With multicast to both endpoints, 16 streams are open and packets close by age (64
-cycles) before they are full, so headers take a larger share of the link and fewer copies
-fit.
+cycle. At the full size 64 streams (multicast) or 32 streams (unicast) share the link, and
+packets close by age (64 cycles) long before they hold 14 events, so headers take a large share
+of the link. The layout-size figures were 0.975 flits and 1.393 copies per cycle for multicast
+and 0.972 flits and 1.743 events per cycle for unicast.
 
-The recovery tests give these figures (``test_top_recovery``, ``make test``), in cycles:
+Goodput at the full size (``build/results/goodput_NAME.txt``), per direction, over the window:
+
+=============================== =========== =========== =========== =========== =========== ===========
+Row                             Lossy short Lossy short Lossy       Lossy       Lossless    Lossless
+                                a to b      b to a      a to b      b to a      a to b      b to a
+=============================== =========== =========== =========== =========== =========== ===========
+Delivered events/cycle          0.781       0.804       0.812       0.830       0.829       0.816
+Flits/cycle new data            0.820       0.813       0.826       0.829       0.832       0.833
+Flits/cycle retransmission      0.003       0.003       0.003       0.003       0           0
+Flits/cycle SACK                0.147       0.150       0.150       0.149       0.151       0.150
+Flits/cycle NAK                 0.001       0.001       0.001       0.001       0           0
+Flits/cycle TCLOSE              0.006       0.006       0.006       0.006       0.006       0.006
+Flits/cycle TC_ACK              0.002       0.002       0.001       0.001       0.002       0.002
+Flits/cycle idle                0.022       0.026       0.013       0.011       0.010       0.010
+Events per data packet          2.44        2.39        2.52        2.59        2.56        2.51
+NAKs                            17          16          76          91          0           0
+Expiries                        0           3           1           1           0           0
+RNRs                            0           0           0           0           0           0
+Refusals                        0           0           0           0           0           0
+=============================== =========== =========== =========== =========== =========== ===========
+
+The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles); the others
+are ``make test-long`` (100,016 cycles). In ``test_goodput_backpressure`` (``make test-long``)
+0.782 and 0.807 events per cycle were delivered, with 7 and 4 expiries and no RNR, refusal or
+stream failure. The offered load stayed below the 1.2 events per cycle that the delivery port
+of b carries at 60% ready, so the reorder buffer was never full. Every run drained and its
+counters matched. The target of 1.4 events per cycle is missed in every run by about 40%. The
+link is saturated, with 2.4 to 2.6 events in each data packet and SACKs taking 15% of the link.
+With 32 streams to one endpoint, a packet closed after 64 cycles holds about twice the goodput
+in events, and the 0.5 packets per cycle that the 32 streams close need half of one plus the
+goodput in flits per cycle, so the goodput cannot pass about 1.0 at the full size while every
+core offers (found by reasoning).
+
+The recovery tests give these figures at the full size (``test_top_recovery``, ``make test``),
+in cycles:
 
 ================================== ==== ===== ===== ========= ==========================
 Measurement                        Reps Worst Mean  Limit     Conditions met
 ================================== ==== ===== ===== ========= ==========================
-NAK, light traffic                 8    20    18.5  32
-NAK, tick-closes and SACKs         12   19    18.5  32        tick pulse near the NAK in
+NAK, light traffic                 8    21    19.8  32
+NAK, tick-closes and SACKs         12   22    19.8  32        tick pulse near the NAK in
                                                               all 12
-NAK, new data waiting              8    27    22.8  32        tick pulse near the NAK in
+NAK, new data waiting              8    26    22.1  32        tick pulse near the NAK in
                                                               all 8
-Timeout, lost final packet         8    31    27.5  64 + 8    acknowledgment 13 to 83
+NAK across the sequence wrap       1    18    18    32        ``test_sequence_wrap_gap``
+Timeout, lost final packet         32   31    25.2  64 + 8    acknowledgment 14 to 108
                                                               cycles after the first
                                                               transmission
 ================================== ==== ===== ===== ========= ==========================
 
 A tick pulse counts as near the NAK when it falls between 32 cycles before the NAK reaches a
-and the retransmission. Between the NAK and the retransmission up to four control packets
-and up to seven data packets left a; a tick-close did so in one repetition, with light
-traffic.
+and the retransmission.
 
-Tick-close latency from ``test_tick_close_behind_closes`` (``make test``), in cycles from the
-tick pulse to the first tick-close header out of a. Packets of the tick counts the data packets
-from a with the ended tick as emit tick, and after pulse those of them whose header left a
-after the pulse.
+Tick-close latency at the full size from ``test_tick_close_behind_closes`` (``make test``), in
+cycles from the tick pulse to the first tick-close header out of a, against a bound of 267.
+Packets of the tick counts the data packets from a with the ended tick as emit tick, and after
+pulse those of them whose header left a after the pulse.
 
-========== ===== ===== ===== ========== ===========
-Burst/core Lead  To a  To b  Packets of After pulse
-                             the tick
-========== ===== ===== ===== ========== ===========
-4          8     93    104   12         12
-4          30    84    92    18         10
-13         8     94    105   12         12
-13         30    175   181   58         26
-40         10    104   113   25         9
-40         40    170   179   116        28
-100        20    145   155   98         18
-100        60    173   187   228        32
-========== ===== ===== ===== ========== ===========
+========== ===== ======= ======= ========== ===========
+Burst/core Lead  To a    To b    Packets of After pulse
+                                 the tick
+========== ===== ======= ======= ========== ===========
+4          8     288     482     80         80
+4          30    530     569     211        122
+13         8     364     525     112        80
+13         30    626     800     519        150
+40         10    566     717     396        99
+40         40    > 3,000 not run
+========== ===== ======= ======= ========== ===========
 
 In ``test_stale_tick_close`` (``make test``) the control link from b to a was cut for 9,572
-cycles and 289 control packets were dropped. Each instance sent 60 tick-closes to the other for
-the first time and re-sent 24, for ticks 65,530 to 53, and no tick-close left later than the
-end of a newer tick.
+cycles and 282 control packets were dropped. Each instance sent 60 tick-closes to the other for
+the first time, a re-sent 19 and b 24, for ticks 65,530 to 53, and no tick-close left later than
+the end of a newer tick plus the allowance.
+
+Wall-clock times of the top-level tests (``make test``, four workers), measured on a shared
+8-core machine under a load average of about 30, so an idle runner takes less:
+
+================================== ============ ============================================
+pytest test                        Seconds      Contents
+================================== ============ ============================================
+test_top_corner                    998          four corner cases, full size
+test_top_basic_layout              860          basic module, layout size, with its build
+test_top_recovery                  561          four recovery tests, full size
+test_top_goodput                   512          20,000-cycle goodput run, full size
+test_top_model_cases               469          two model cases, full size
+test_top_basic                     417          basic module, full size
+test_top_perf                      340          two rate tests, full size
+test_top_reset_layout              75           layout size
+test_top_reset                     73           full size
+test_top_full_size                 44           review finding R2
+test_top_random_init               40           full size
+================================== ============ ============================================
+
+The whole top-level folder took 25 minutes of wall time on four workers under that load. The
+full-size build takes about three minutes when the machine is idle. The long runs took 521
+seconds (slow ticks), 940 (lossy), 1,241 (lossless) and 415 (backpressure).
 
 Planned tests
 -------------
@@ -517,48 +573,46 @@ Stream failure (R9)            Force a stream to the retry limit; the peer's nex
 Late stream-skip (S6)          A stream-skip that arrives after new packets of its stream;
                                the receiver must not move back, and nothing is lost or
                                delivered twice
-RNR pauses (R10)               Hold the receiver back by delivery backpressure until packets
-                               are refused; no stream fails and no expiry counts as a retry
 Peer timeout                   Stop a peer's tick-closes; the tick releases with the error
                                flag after the tick timeout, and the failure is logged
-Goodput under loss             ``test_goodput_lossy`` (``make test-long``), 1.4 events per
-                               cycle delivered with a 540-cycle round trip and one flit in
-                               1,000 corrupted
 ============================== ==============================================================
 
 Known issues
 ------------
 
-* ``test_goodput_lossy`` first stopped on the ``pending_room`` assertion of the ingress,
-  because tick markers piled up while the ingress was held back; the ingress now merges
-  markers of ticks without events. The test then runs its 100,000-cycle window, in which a
-  delivers 0.333 and b 0.401 events per cycle against the target of 1.4 (``make test-long``),
-  and afterwards the offers are not all taken within 50,000 cycles. The same collapse occurs
-  without corruption. Probes in a copy of the testbench showed the link saturated from the
-  start, the retransmit slots all in use by about 14,000 cycles, the release tick of the peer
-  falling 21 to 31 ticks behind, the reorder buffer at its limit for later ticks and refusing
-  packets, and the refused packets sent again only on timer expiries whose timeout keeps
-  doubling. RNR is sent but not obeyed, because the send-side pause is not built.
-* ``test_tick_close_behind_closes`` fails and is marked as an expected failure. With the
-  tick pulse 30 to 60 cycles into a burst, the first tick-close leaves a up to 187 cycles after
-  the pulse, against a bound of 141.
+* The goodput target of 1.4 events per cycle into each instance is missed at the full size:
+  0.78 to 0.83 events per cycle in ``test_goodput_lossy_short``, ``test_goodput_lossy`` and
+  ``test_goodput_lossless``, with the link saturated by data packets of 2.4 to 2.6 events and
+  SACKs taking 15% of it. By reasoning, packets closed by age on 32 streams cap the goodput
+  near 1.0 at the full size. Every run drains, so the collapse seen earlier at the layout size
+  is not reached.
+* ``test_goodput_backpressure`` passes but did not reach a refusal, because at that goodput
+  the delivery port of b is not the bottleneck at 60% ready.
+* ``test_rob_overload_rnr`` fails: a sends data to b inside RNR pauses (the send-side pause is
+  not built), and after the overload the offers do not drain within 200 ticks.
+  ``test_rob_full_retransmissions`` fails on the same stall. Both stay in ``make test``.
+* ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
+  size the first tick-close leaves a 288 to 800 cycles after the pulse against a bound of 267,
+  and with 40 events per core and the pulse 40 cycles into the burst none left within 3,000
+  cycles. At the layout size the worst was 187 against 141.
+* ``STAT[0]``, ``STAT[5]`` and ``STAT[9]`` are waived (see Statistics counters). ``STAT[0]``
+  reads up to 1,645 below the port transfers in the 100,000-cycle runs.
+* The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` only as a
+  lower bound and ``STAT[43]`` only as an upper bound, because the wire does not show which
+  packets were refused and which expiries happened.
+* The sequence-wrap case depends on the word layouts of the send and receive contexts and on
+  the names of the macro instances below them. It checks both on a known stream first and fails
+  if they have changed.
 * ``test_stale_tick_close`` starts the tick numbers near the wrap but runs 60 ticks, so a
   re-sent tick-close that lags by half the tick space is not reached.
-* The full-size build takes several minutes on a shared machine, so the top-level tests take
-  longer than four minutes in all when that build is not cached.
+* The top-level folder takes 25 minutes on four workers on a loaded shared machine, and the
+  whole ``make test`` more, so the 30-minute bound of CI is met only on a runner with less
+  load. The corner and goodput tests are the longest, and the failing overload cases run their
+  full drain.
 * Packet closing by age (64 cycles) and by the 64-open limit is not checked from the wire.
-* Early versions of the recovery tests, which compared the counters, read ``STAT[0]`` 1 to 69 below the number of events accepted at the ports,
-  although every event was delivered. The shortfall was largest with offers of 0.3 per
-  cycle or more on every port for several thousand cycles. No test covers it now.
-* The policer is tested only in the reference model. The top-level tests run with it disabled.
-* Sequence wrap at 65,535 is not reached by the top-level tests.
+* The policer is tested at the top level only by ``test_policer``; the other top-level tests
+  run with it disabled.
 * The release check uses the arrival of a packet at the port, not its acceptance, so a tick
   released between the two is caught only through the bin check.
 * A NAK is not checked against acknowledgments already sent, because a NAK may be queued
   behind a newer piggybacked acknowledgment.
-* At a reset the network model drops every packet still held to or from the instance. The
-  specification now says that a control packet with another epoch is dropped; the parser
-  does not do this yet, so a stale SACK after a reset could free a slot of the new run.
-* The packet codec is written twice, in the top-level model and in the receive-path model,
-  because each was written independently from the specification; they are to be merged into
-  one module.
