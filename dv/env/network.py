@@ -111,6 +111,8 @@ class Router:
         self.discarded = 0
         self.chosen = []
         self.drop_rules = []  # callables (src, dst, packet) -> True to drop the packet
+        self.bad_allowed = False  # a test expects damaged packets on a lossless network
+        self.bad_seen = 0
         self.dropped_by_rule = 0
 
     def error(self, message):
@@ -224,7 +226,9 @@ class Router:
         pkt = decode(flits, vc)
         for callback in self.on_sent:
             callback(src, pkt, self.cycle)
-        if pkt.errors and self.lossless:
+        if pkt.errors:
+            self.bad_seen += 1
+        if pkt.errors and self.lossless and not self.bad_allowed:
             self.error(f"{src}: {pkt}: {', '.join(pkt.errors)}")
         dst = get_bits(flits[0], 4, 6)
         if dst not in self.ports:

@@ -5,6 +5,7 @@ from .codec import (
     SEQ_MOD,
     TYPE_DATA,
     TYPE_SACK,
+    TYPE_SKIP,
     TYPE_TCLOSE,
     event_tick,
     seq_sub,
@@ -73,6 +74,7 @@ class Scoreboard:
         self.no_close_check = set()  # (peer, receiver)
         self.optional = {ep: {} for ep in models}
         self.error_ticks = {ep: [] for ep in models}
+        self.earlier_closes = {}  # (src, dst) -> ticks of tick-closes that arrived before this run
 
     def fail(self, message):
         self.errors.append(message)
@@ -163,7 +165,7 @@ class Scoreboard:
     def _tc_ack_sent(self, src, dst, tick):
         rec = self.closes.get((dst, src))
         seen = [t for _, t, _ in rec.history] if rec else []
-        if tick not in seen:
+        if tick not in seen and tick not in self.earlier_closes.get((dst, src), ()):
             self.fail(f"{src}: acknowledges tick-close {tick} of {dst} that never arrived")
 
     def packet_arrived(self, dst, pkt, time):
@@ -181,6 +183,12 @@ class Scoreboard:
             self.close_record(src, dst).history.append((time, pkt.body["tick"], dict(pkt.next_seqs)))
         elif pkt.ptype == TYPE_SACK:
             self._ack_arrived(dst, src, pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"])
+        elif pkt.ptype == TYPE_SKIP:
+            # a stream-skip counts every sequence before its next sequence as received
+            st = self.stream(src, pkt.body["core"], dst)
+            upto = unwrap(pkt.body["seq"], st.next_new)
+            for index in range(max(0, upto - 64), upto):
+                st.arrived.setdefault(index, time)
 
     def _ack_arrived(self, sender, receiver, core, ack, bitmap):
         """An acknowledgment from receiver for the stream (core, receiver) of sender."""

@@ -8,6 +8,7 @@ from cocotb.triggers import RisingEdge
 from dv.env.pair_env import (
     EP_A,
     EP_B,
+    GROUP_EMPTY,
     GROUP_TO_A,
     GROUP_TO_B,
     GROUP_TO_BOTH,
@@ -15,6 +16,10 @@ from dv.env.pair_env import (
     REG_INT_STATUS,
     REG_LOG_STATUS,
     REG_STAT,
+    REG_TBL_ADDR,
+    REG_TBL_CMD,
+    REG_TBL_DATA_HI,
+    REG_TBL_DATA_LO,
     PairEnv,
     bring_up,
 )
@@ -42,6 +47,7 @@ REG_LOG_DATA0 = 0x074
 REG_LOG_DATA1 = 0x078
 REG_LOG_POP = 0x07C
 REG_STREAM_CLEAR = 0x090
+REG_ECC_INJECT = 0x094
 REG_POLICE_CFG = 0x100
 REG_POLICE_PEAK = 0x104
 REG_POLICE_SUST = 0x108
@@ -50,13 +56,20 @@ INT_CORE_FLAG = 1 << 0
 INT_ERROR_LOGGED = 1 << 1
 INT_STREAM_FAIL = 1 << 2
 INT_PEER_FAIL = 1 << 3
+INT_ECC_UNCORR = 1 << 4
+INT_ECC_CORR = 1 << 5
+INT_LOG_OVERFLOW = 1 << 6
 INT_TICK_ERROR = 1 << 7
 
+CAUSE_EMPTY_MAP = 4
 CAUSE_RETRY_LIMIT = 17
+CAUSE_RETX_ECC = 18
 CAUSE_PEER_TIMEOUT = 20
 CAUSE_RESYNC_LOSS = 22
 CAUSE_STREAM_SKIP = 23
 
+STAT_ECC_CORRECTED = 24
+STAT_ECC_UNCORRECTED = 25
 STAT_TICKS_ERROR = 34
 STAT_STREAM_FAILURES = 37
 STAT_FAILED_STREAM_DROPS = 38
@@ -347,6 +360,10 @@ def new_run(env):
     """A fresh scoreboard for a new run of the pair; events of the old run may still arrive once."""
     old = env.scoreboard
     env.new_life()
+    for pair, record in old.closes.items():
+        earlier = env.scoreboard.earlier_closes.setdefault(pair, set())
+        earlier.update(old.earlier_closes.get(pair, ()))
+        earlier.update(t for _, t, _ in record.history)
     for ep in env.sides:
         optional = env.scoreboard.optional[ep]
         optional.update(old.optional[ep])
@@ -406,10 +423,12 @@ async def resync_case(dut, seed, both=False, second=False, drop=None):
     for task in tasks:
         await task
     await env.cycles(400)
-    assert env.scoreboard.delivered_ticks[EP_A], "a delivered nothing"
+    # checked at the end, so that a hang here does not hide the rest of the resync
+    problems = []
     last_a = env.last_delivered(EP_A)
     await env.cycles(3000)
-    assert env.last_delivered(EP_A) != last_a, "a stopped releasing while b was reset"
+    if env.last_delivered(EP_A) == last_a:
+        problems.append(f"a released nothing after tick {last_a} in 3,000 cycles while b was reset")
     await wait_pair_up(env)
     if drop:
         env.router.drop_rules.remove(drop)
@@ -428,6 +447,7 @@ async def resync_case(dut, seed, both=False, second=False, drop=None):
         env.offer_random(a, 30 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 4))
     await env.drain()
     restarts = await a.read(REG_STAT + 4 * STAT_PAIR_RESTARTS)
+    assert not problems, "; ".join(problems)
     return env, restarts
 
 
@@ -522,3 +542,145 @@ async def test_resync_two_resets_half_up(dut):
     env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
     env.offer_random(b, 20 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
     await env.drain()
+
+
+# error log and interrupt masks
+
+@cocotb.test()
+async def test_log_overflow_and_masks(dut):
+    env = await bring_up(dut, seed=63, layout=LAYOUT, period=400)
+    a = env.a
+    port = 2
+
+    # 20 events with an empty bitmap, one at a time, so that no two reports share a cycle
+    ids = []
+    for k in range(20):
+        a.queues[port].append(a.new_event(GROUP_EMPTY, 2, env.rng, core_neuron=k))
+        ids.append((port << 7) | GROUP_EMPTY)
+        await env.wait_until(lambda: not a.queues[port] and not a.valid >> port & 1, 2000, "offer taken")
+        await env.cycles(40)
+    assert a.model.empty_maps == 20, f"model counts {a.model.empty_maps} empty bitmaps"
+
+    status = await a.read(REG_LOG_STATUS)
+    assert (status & 0x1F, status >> 8 & 0xFF) == (16, 4), (
+        f"LOG_STATUS entries {status & 0x1F}, overflow {status >> 8 & 0xFF}, expected 16 and 4")
+    pending = await a.read(REG_INT_STATUS)
+    assert pending & (INT_ERROR_LOGGED | INT_LOG_OVERFLOW) == INT_ERROR_LOGGED | INT_LOG_OVERFLOW, (
+        f"INT_STATUS {pending:#x}")
+    log = await read_log(a)
+    assert [e[:2] for e in log] == [(CAUSE_EMPTY_MAP, i) for i in ids[:16]], f"log {log}"
+    assert await a.read(REG_LOG_STATUS) & 0x1F == 0
+
+    # irq_o follows INT_ENABLE and INT_STATUS one cycle later
+    assert int(a.sig["irq"].value) == 0, "irq_o high with INT_ENABLE clear"
+    await a.write(REG_INT_ENABLE, INT_LOG_OVERFLOW)
+    await env.cycles(2)
+    assert int(a.sig["irq"].value) == 1, "irq_o low with LOG_OVERFLOW pending and enabled"
+    await a.write(REG_INT_ENABLE, INT_TICK_ERROR)
+    await env.cycles(2)
+    assert int(a.sig["irq"].value) == 0, "irq_o high with only a clear bit enabled"
+    await a.write(REG_INT_ENABLE, 0xFF)
+    await a.write(REG_INT_STATUS, pending & ~INT_LOG_OVERFLOW)
+    await env.cycles(2)
+    assert await a.read(REG_INT_STATUS) == INT_LOG_OVERFLOW, "W1C cleared more or less than written"
+    assert int(a.sig["irq"].value) == 1
+    await a.write(REG_INT_STATUS, INT_LOG_OVERFLOW)
+    await env.cycles(2)
+    assert int(a.sig["irq"].value) == 0, "irq_o high after every status bit was cleared"
+    await env.drain()
+    await env.check_counters()
+
+
+# memory errors
+
+MEMORIES = ["MCAST", "RETX_DATA", "RETX_DESC", "SEND_CTX", "WHEEL_HD", "WHEEL_NX", "RX_CTX",
+            "TICK_REQ", "ROB_DATA", "ROB_LINK"]
+
+
+@cocotb.test()
+async def test_ecc_single_bit(dut):
+    """One corrected flip in each memory under traffic: nothing is lost, flagged or logged."""
+    env = await bring_up(dut, seed=65, layout=LAYOUT, period=400)
+    a, b = env.a, env.b
+    for side in (a, b):
+        side.p_valid = 0.3
+    missing = []
+    for mem, name in enumerate(MEMORIES):
+        side = a if mem % 2 == 0 else b
+        before = await side.read(REG_STAT + 4 * STAT_ECC_CORRECTED)
+        await side.write(REG_ECC_INJECT, mem)
+        armed = await side.read(REG_ECC_INJECT)
+        assert armed & 0x11F == 0x100 | mem, f"{name}: ECC_INJECT reads {armed:#x} after the write"
+        if name == "MCAST":
+            # the next table write takes the flip; the same bitmap is written again
+            await side.write(REG_TBL_DATA_LO, 1 << EP_B)
+            await side.write(REG_TBL_DATA_HI, 0)
+            await side.write(REG_TBL_ADDR, GROUP_TO_B)
+            await side.write(REG_TBL_CMD, 1)
+        env.offer_random(a, 10 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
+        env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
+        for _ in range(60):
+            if not await side.read(REG_ECC_INJECT) & 0x100:
+                break
+            await env.cycles(100)
+        else:
+            missing.append(f"{name}: still armed after 6,000 cycles of traffic")
+            continue
+        await env.wait_offers()
+        await env.cycles(3000)
+        after = await side.read(REG_STAT + 4 * STAT_ECC_CORRECTED)
+        if after == before:
+            missing.append(f"{name}: STAT[24] did not move")
+    await env.drain()
+    for side in (a, b):
+        pending = await side.read(REG_INT_STATUS)
+        if not pending & INT_ECC_CORR or pending & (INT_ECC_UNCORR | INT_ERROR_LOGGED):
+            missing.append(f"{side.ep}: INT_STATUS {pending:#x}")
+        uncorrected = await side.read(REG_STAT + 4 * STAT_ECC_UNCORRECTED)
+        if uncorrected:
+            missing.append(f"{side.ep}: STAT[25] reads {uncorrected}")
+    await env.check_counters()
+    assert not missing, "; ".join(missing)
+
+
+@cocotb.test()
+async def test_ecc_double_bit_retx_data(dut):
+    """A double flip in a retransmit row fails the stream of the slot; the peer drops the packet by CRC."""
+    env = await bring_up(dut, seed=67, layout=LAYOUT, period=400)
+    a, b = env.a, env.b
+    await b.write(REG_TICK_TIMEOUT, 1 << 23)
+    await a.write(REG_INT_ENABLE, INT_ECC_UNCORR | INT_STREAM_FAIL)
+    env.scoreboard.error_ok.add(EP_B)
+    env.router.bad_allowed = True
+    scoreboard = env.scoreboard
+    env.router.on_sent[:] = [lambda src, pkt, time: None if pkt.errors
+                             else scoreboard.packet_sent(src, pkt, time), env._count_flits]
+    await a.write(REG_ECC_INJECT, 1 | 0x10)
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 5))
+    await env.wait_until(lambda: int(a.sig["irq"].value) == 1, 20000, "ECC_UNCORR or STREAM_FAIL")
+    await env.cycles(200)
+
+    pending = await a.read(REG_INT_STATUS)
+    assert pending & INT_ECC_UNCORR and pending & INT_STREAM_FAIL, f"INT_STATUS {pending:#x}"
+    log = await read_log(a)
+    retx = [e for e in log if e[0] == CAUSE_RETX_ECC]
+    assert len(retx) == 1, f"log of a {log}"
+    bits = (env.sizes.endpoints - 1).bit_length()
+    core, dst = retx[0][1] >> bits, retx[0][1] & ((1 << bits) - 1)
+    assert dst == EP_B and core < env.sizes.cores, f"RETX_ECC id {retx[0][1]:#x}"
+    source = a.model.source_core(core)
+
+    def lost_on_stream():
+        env.scoreboard.excuse(EP_B, lambda e: event_fields(e)["core"] == source)
+        env.scoreboard.stream(EP_A, core, EP_B).queue.clear()
+
+    lost_on_stream()
+    uncorrected = await a.read(REG_STAT + 4 * STAT_ECC_UNCORRECTED)
+    assert uncorrected >= 1, f"STAT[25] of a reads {uncorrected}"
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 5))
+    await env.wait_offers()
+    lost_on_stream()
+    await env.drain()
+    crc = await b.read(REG_STAT + 4 * 11)
+    assert crc == env.router.bad_seen >= 1, (
+        f"STAT[11] of b reads {crc}, {env.router.bad_seen} damaged packets on the wire")
