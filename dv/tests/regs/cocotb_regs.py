@@ -571,8 +571,6 @@ async def statistics(dut):
     async def drive(cycles, max_inc, drop_prob):
         for _ in range(cycles):
             await FallingEdge(dut.clk_i)
-            incs = [rng.randint(0, max_inc) for _ in range(NUM_STATS)]
-            dut.stat_inc_i.value = sum(v << (STAT_INC_W * i) for i, v in enumerate(incs))
             valid, causes = 0, 0
             for c in range(env.cores):
                 if rng.random() < drop_prob:
@@ -580,8 +578,16 @@ async def statistics(dut):
                     valid |= 1 << c
                     causes |= cause << (2 * c)
                     drops[c][cause] = min(CORE_COUNT_MAX, drops[c][cause] + 1)
+            dropped = bin(valid).count("1")
+            incs = [rng.randint(0, max_inc) for _ in range(NUM_STATS)]
+            # a port stores or drops at most one event per cycle, and drops come from their own ports
+            incs[0] = rng.randint(0, env.cores - dropped)
+            incs[1] = 0
+            dut.stat_inc_i.value = sum(v << (STAT_INC_W * i) for i, v in enumerate(incs))
             dut.core_drop_valid_i.value = valid
             dut.core_drop_cause_i.value = causes
+            incs[0] += dropped
+            incs[1] = dropped
             for i, v in enumerate(incs):
                 stats[i] = (stats[i] + v) % STAT_MOD
         await FallingEdge(dut.clk_i)
@@ -805,3 +811,220 @@ async def software_requests(dut):
     for pattern in (0, (1 << env.endpoints) - 1, env.rng.getrandbits(env.endpoints)):
         env.set_status(pair_up=pattern)
         await env.check_model(["PAIR_UP_LO", "PAIR_UP_HI"])
+
+
+@cocotb.test()
+async def error_log_overflow_rules(dut):
+    """Reports and pops in one cycle, what a full log keeps, clearing the overflow count."""
+    env = Env(dut)
+    await env.start()
+    pop_offset = env.model.map["LOG_POP"].offset
+    serial = 0
+
+    def records(count):
+        nonlocal serial
+        recs = []
+        for _ in range(count):
+            serial += 1
+            recs.append((CAUSES["CRC"], serial, 0x1000 + serial))
+        return recs
+
+    def drive(valid, recs):
+        dut.err_cause_i.value = sum(r[0] << (5 * i) for i, r in enumerate(recs))
+        dut.err_id_i.value = sum(r[1] << (16 * i) for i, r in enumerate(recs))
+        dut.err_tick_i.value = sum(r[2] << (16 * i) for i, r in enumerate(recs))
+        dut.err_valid_i.value = valid
+
+    async def report(valid):
+        recs = records(NUM_ERR_SRC)
+        await FallingEdge(dut.clk_i)
+        drive(valid, recs)
+        await FallingEdge(dut.clk_i)
+        dut.err_valid_i.value = 0
+        return recs
+
+    async def status():
+        value = await env.read("LOG_STATUS")
+        return value & 0x1F, value >> 8 & 0xFF
+
+    async def head():
+        d0 = await env.read("LOG_DATA0")
+        return (d0 & 0x1F, d0 >> 16, await env.read("LOG_DATA1"))
+
+    async def pop_with_report(valid, data=0):
+        """A LOG_POP write with reports from the sources in valid in its access cycle."""
+        recs = records(NUM_ERR_SRC)
+        drive(0, recs)
+        pulse = cocotb.start_soon(env.pulse_in_access(pop_offset, dut.err_valid_i, valid))
+        await env.write("LOG_POP", data)
+        await pulse
+        return recs
+
+    # fill the log with one report per cycle, the first sixteen are kept
+    kept = []
+    for _ in range(LOG_DEPTH):
+        kept.append((await report(0b1))[0])
+    assert await status() == (LOG_DEPTH, 0)
+    lost = await report(0b100)
+    assert await status() == (LOG_DEPTH, 1), "a report to a full log was not counted"
+    assert await head() == kept[0], "a full log did not keep its oldest entry"
+
+    # a report in the cycle of a pop from a full log is lost, and the pop is taken
+    await pop_with_report(0b1)
+    kept.pop(0)
+    assert await status() == (LOG_DEPTH - 1, 2)
+    assert await head() == kept[0]
+
+    # with room, a report in the cycle of a pop is written
+    recs = await pop_with_report(0b10)
+    kept.pop(0)
+    kept.append(recs[1])
+    assert await status() == (LOG_DEPTH - 1, 2)
+
+    # several sources with room: the lowest is logged, the others counted
+    recs = await report(0b110100)
+    kept.append(recs[2])
+    assert await status() == (LOG_DEPTH, 4)
+    assert lost[2] not in kept
+
+    # clearing the count, also with a loss in the clearing cycle
+    await pop_with_report(0, data=1 << 8)
+    kept.pop(0)
+    assert await status() == (LOG_DEPTH - 1, 0)
+    await report(0b11)
+    assert await status() == (LOG_DEPTH, 1)
+    await pop_with_report(0b111, data=1 << 8)
+    assert await status() == (LOG_DEPTH - 1, 3), "losses in the clearing cycle were not counted"
+
+    # drain in order, then a pop of the empty log changes nothing
+    entries = (await status())[0]
+    for _ in range(entries):
+        await env.write("LOG_POP", 0)
+    assert await status() == (0, 3)
+    assert await head() == (0, 0, 0)
+    await env.write("LOG_POP", 0)
+    assert await status() == (0, 3)
+
+
+@cocotb.test()
+async def interrupt_masks(dut):
+    """Every status bit is set whatever INT_ENABLE holds, and only enabled bits drive irq_o."""
+    env = Env(dut)
+    await env.start()
+
+    async def irq_after(cycles=2):
+        await ClockCycles(dut.clk_i, cycles)
+        await FallingEdge(dut.clk_i)
+        return val(dut.irq_o)
+
+    async def log_report(sources):
+        await FallingEdge(dut.clk_i)
+        dut.err_cause_i.value = 0
+        dut.err_valid_i.value = sources
+        await FallingEdge(dut.clk_i)
+        dut.err_valid_i.value = 0
+
+    for enable in (0x00, 0xFF, 1 << INT_BITS["ERROR_LOGGED"], 1 << INT_BITS["LOG_OVERFLOW"],
+                   0xFF ^ (1 << INT_BITS["ERROR_LOGGED"]) ^ (1 << INT_BITS["LOG_OVERFLOW"])):
+        await env.write("INT_ENABLE", enable)
+        await env.write("INT_STATUS", 0xFF)
+        assert await irq_after() == 0
+
+        # a single report sets ERROR_LOGGED only
+        await log_report(0b1)
+        status = 1 << INT_BITS["ERROR_LOGGED"]
+        assert await env.read("INT_STATUS") == status
+        assert await irq_after() == int(bool(status & enable)), f"enable {enable:#x}"
+
+        # two at once also set LOG_OVERFLOW
+        await log_report(0b11)
+        status |= 1 << INT_BITS["LOG_OVERFLOW"]
+        assert await env.read("INT_STATUS") == status
+        assert await irq_after() == int(bool(status & enable)), f"enable {enable:#x}"
+
+        # clearing one bit leaves irq_o to the other
+        await env.write("INT_STATUS", 1 << INT_BITS["ERROR_LOGGED"])
+        status &= ~(1 << INT_BITS["ERROR_LOGGED"])
+        assert await env.read("INT_STATUS") == status
+        assert await irq_after() == int(bool(status & enable)), f"enable {enable:#x}"
+
+        # every external source, one at a time
+        for bit in range(NUM_INT):
+            await env.write("INT_STATUS", 0xFF)
+            await FallingEdge(dut.clk_i)
+            dut.int_set_i.value = 1 << bit
+            await FallingEdge(dut.clk_i)
+            dut.int_set_i.value = 0
+            assert await env.read("INT_STATUS") == 1 << bit
+            assert await irq_after() == (enable >> bit & 1), f"bit {bit}, enable {enable:#x}"
+        while (await env.read("LOG_STATUS")) & 0x1F:
+            await env.write("LOG_POP", 1 << 8)
+        await env.write("LOG_POP", 1 << 8)
+        assert await env.read("LOG_STATUS") == 0
+
+
+@cocotb.test()
+async def accepted_counts_drops(dut):
+    """STAT[0] counts every event accepted at the ports, the ones the port checks drop included."""
+    env = Env(dut)
+    await env.start()
+    rng = env.rng
+    ports = env.cores
+    accepted = dropped = 0
+    # heavy offers: most ports take an event in most cycles, and a share of them is dropped
+    for _ in range(500):
+        await FallingEdge(dut.clk_i)
+        taken = [c for c in range(ports) if rng.random() < 0.8]
+        drops = [c for c in taken if rng.random() < 0.1]
+        stored = len(taken) - len(drops)
+        dut.stat_inc_i.value = stored
+        dut.core_drop_valid_i.value = sum(1 << c for c in drops)
+        dut.core_drop_cause_i.value = sum(DROP_RANGE << (2 * c) for c in drops)
+        accepted += len(taken)
+        dropped += len(drops)
+    await FallingEdge(dut.clk_i)
+    dut.stat_inc_i.value = 0
+    dut.core_drop_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 3)
+    assert await env.read("STAT[1]") == dropped
+    got = await env.read("STAT[0]")
+    assert got == accepted, f"STAT[0] reads {got}, {accepted} events accepted ({dropped} dropped)"
+
+
+@cocotb.test()
+async def counter_read_timing(dut):
+    """A read holds every increment taken up to two cycles before the end of its setup phase."""
+    env = Env(dut)
+    await env.start()
+    index = 5
+    offset = env.model.map[f"STAT[{index}]"].offset
+    total = 0
+    for lead in range(1, 6):
+        # increments of 1, 2, 4, ... taken at the edges lead, lead - 1, ... before the setup end
+        await ClockCycles(dut.clk_i, 4)
+        await FallingEdge(dut.clk_i)
+        weights = {}
+        for edge in range(lead, -1, -1):
+            amount = 1 << (lead - edge)
+            dut.stat_inc_i.value = amount << (STAT_INC_W * index)
+            weights[edge] = amount
+            if edge == 0:
+                # setup phase ends at the next edge, that is at edge 0
+                dut.s_apb_psel.value = 1
+                dut.s_apb_penable.value = 0
+                dut.s_apb_pwrite.value = 0
+                dut.s_apb_paddr.value = offset
+            await FallingEdge(dut.clk_i)
+        dut.stat_inc_i.value = 0
+        dut.s_apb_penable.value = 1
+        await ReadOnly()
+        assert val(dut.s_apb_pready) == 1
+        got = val(dut.s_apb_prdata)
+        await FallingEdge(dut.clk_i)
+        dut.s_apb_psel.value = 0
+        dut.s_apb_penable.value = 0
+        expected = total + sum(w for edge, w in weights.items() if edge >= 2)
+        assert got == expected, f"lead {lead}: read {got}, expected {expected}"
+        total += sum(weights.values())
+        await ClockCycles(dut.clk_i, 3)
+        assert await env.read(f"STAT[{index}]") == total
