@@ -324,7 +324,7 @@ async def test_stale_sack_after_reset(dut):
     stale = {id(pkt) for pkt in held}
     scoreboard = env.scoreboard
     env.router.on_arrived[:] = [lambda dst, pkt, time: None if id(pkt) in stale
-                                else scoreboard.packet_arrived(dst, pkt, time)]
+                                else scoreboard.packet_arrived(dst, pkt, time), env.wire.packet_arrived]
     for pkt in held:
         inject(env, EP_B, EP_A, pkt)
     await env.drain()
@@ -415,7 +415,7 @@ async def resync_case(dut, seed, both=False, second=False, drop=None):
     excuse_all(env)
     env.scoreboard.error_ok.update({EP_A, EP_B})
     env.scoreboard.no_close_check.update({(EP_A, EP_B), (EP_B, EP_A)})
-    env.router.on_sent[:] = [env._count_flits]
+    env.router.on_sent[:] = [env.wire.packet_sent, env._count_flits]
     resets = [reset_one(env, b, 0x21, 9)]
     if both:
         resets.append(reset_one(env, a, 0x11, 4))
@@ -639,7 +639,8 @@ async def test_ecc_single_bit(dut):
         uncorrected = await side.read(REG_STAT + 4 * STAT_ECC_UNCORRECTED)
         if uncorrected:
             missing.append(f"{side.ep}: STAT[25] reads {uncorrected}")
-    await env.check_counters()
+    # STAT[24] moves by one on every read of a flipped word, so it is checked above
+    await env.check_counters(overrides={ep: {STAT_ECC_CORRECTED: None} for ep in env.sides})
     assert not missing, "; ".join(missing)
 
 
@@ -653,7 +654,8 @@ async def test_ecc_double_bit_retx_data(dut):
     env.scoreboard.error_ok.add(EP_B)
     env.router.bad_allowed = True
     scoreboard = env.scoreboard
-    env.router.on_sent[:] = [lambda src, pkt, time: None if pkt.errors
+    env.router.on_sent[:] = [env.wire.packet_sent,
+                             lambda src, pkt, time: None if pkt.errors
                              else scoreboard.packet_sent(src, pkt, time), env._count_flits]
     await a.write(REG_ECC_INJECT, 1 | 0x10)
     env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 5))

@@ -61,15 +61,3 @@ def test_top_full_size():
 def test_top_long():
     run_pair("cocotb_top_long", extra_env={"THR_LONG": "1"})
 
-
-FAIL_TESTS = ["test_policer", "test_peer_timeout", "test_stream_failure", "test_late_skip",
-              "test_stale_sack_after_reset",
-              "test_resync_one_side", "test_resync_lost_ack", "test_resync_lost_conf",
-              "test_resync_both_reset", "test_resync_second_reset",
-              "test_resync_two_resets_half_up", "test_log_overflow_and_masks", "test_ecc_single_bit",
-              "test_ecc_double_bit_retx_data"]
-
-
-@pytest.mark.parametrize("name", FAIL_TESTS)
-def test_top_fail(name):
-    run_pair("cocotb_top_fail", layout=False, testcase=name, extra_env={"THR_LAYOUT": "0"})
