@@ -752,8 +752,9 @@ request from two or more resets of the peer back, or one sent to the
 receiver before the receiver's own last reset, is therefore taken as new
 and would restart a pair that is up. The handshake relies on no resync
 packet staying in the network for longer than a reset and the
-configuration after it take, and on software not reusing a reset id with
-the same peer within 256 handshakes.
+configuration after it take, or than the time between two ``RESYNC``
+writes for the same pair, and on software not reusing a reset id with the
+same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
 expiry that finds the retry count at 7. Expiries that do not count (see
@@ -799,7 +800,8 @@ stream to the peer, sets the peer's streams to sequence 0 with no
 failure, retry or SKIP state, and logs one RESYNC_LOSS with the peer as
 id when any unacknowledged packet was freed. Until the pair is up again
 no data or retransmission is sent to the peer, as during a pause, and
-when it comes up the held packets are sent as at the end of a pause.
+acknowledgments from the peer, SKIP_ACK included, are discarded. When the
+pair comes up the held packets are sent as at the end of a pause.
 
 An RNR from a peer pauses new data and retransmissions to it (see
 Retransmission).
