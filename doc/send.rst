@@ -220,7 +220,7 @@ Backlog bound
 -------------
 
 The directory sums the flits, header included, of every parked or queued slot with ``fresh``
-set and ``excused`` clear, in two register stages. While the sum is 540 or more no new slot offer
+set and ``excused`` clear, in three register stages (8 slots, 32 slots, all). While the sum is 540 or more no new slot offer
 is started on ``slot_valid_o``, and an offer already shown is kept until it is taken. The bound
 is a total because the slot offer is shared: the assembler takes a slot before it knows the
 stream of the packet, so a bound per endpoint could only be enforced by holding back every

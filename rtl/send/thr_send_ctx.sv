@@ -408,7 +408,10 @@ module thr_send_ctx
 
   // Streams inserted in the wheel since its last flush carry the current generation, the others
   // are put back by the rebuild sweep.
+  // An insertion leaves the third stage a cycle after the second, so the second stage already
+  // uses the generation that a flush in this cycle starts.
   logic gen_q;
+  logic gen;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -417,6 +420,8 @@ module thr_send_ctx
       gen_q <= !gen_q;
     end
   end
+
+  assign gen = gen_q ^ rebuild_i;
 
   // U < N stays within half the sequence space, so an acknowledgment A is in (U, N] exactly
   // when A - U and N - A are both positive as signed numbers, with no compare after the
@@ -610,7 +615,7 @@ module thr_send_ctx
       end
 
       OP_REARM: begin
-        if (ctx.on_wheel && (ctx.gen != gen_q)) begin
+        if (ctx.on_wheel && (ctx.gen != gen)) begin
           s2_result.ins = 1'b1;
           s2_result.ins_time = past_restart[TIME_W-1] ? ctx.deadline : restart;
         end
@@ -653,11 +658,11 @@ module thr_send_ctx
       s2_result.match.all = 1'b1;
       s2_result.ecc_fail = 1'b1;
       s2_result.ctx.on_wheel = 1'b1;
-      s2_result.ctx.gen = gen_q;
+      s2_result.ctx.gen = gen;
     end
 
     if (s2_result.ins) begin
-      s2_result.ctx.gen = gen_q;
+      s2_result.ctx.gen = gen;
     end
   end
 

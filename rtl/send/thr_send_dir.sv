@@ -418,23 +418,37 @@ module thr_send_dir
 
   assign free_slots_o = free_slots_q;
 
-  // unsent backlog in two steps, flits of parked and queued packets not yet read once
+  // unsent backlog in three steps, flits of parked and queued packets not yet read once
+  localparam int unsigned PART = 8;
+  localparam int unsigned NUM_PARTS = NUM_SLOTS / PART;
+  localparam int unsigned PARTS_PER_GROUP = GROUP / PART;
+  localparam int unsigned PART_FLITS_W = $clog2(PART + 1) + NFLITS_W;
   localparam int unsigned GROUP_FLITS_W = GROUP_CNT_W + NFLITS_W;
+  logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_backlog_q;
   logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_backlog_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      part_backlog_q <= '0;
       group_backlog_q <= '0;
       backlog_full_q <= 1'b0;
     end else begin
+      for (int unsigned k = 0; k < NUM_PARTS; k++) begin
+        logic [PART_FLITS_W-1:0] sum;
+        sum = '0;
+        for (int unsigned i = k * PART; i < (k + 1) * PART; i++) begin
+          if ((dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED}) && dir_q[i].fresh
+              && !dir_q[i].excused) begin
+            sum += PART_FLITS_W'(dir_q[i].nflits) + 1'b1;
+          end
+        end
+        part_backlog_q[k] <= sum;
+      end
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
         logic [GROUP_FLITS_W-1:0] sum;
         sum = '0;
-        for (int unsigned i = g * GROUP; i < (g + 1) * GROUP; i++) begin
-          if ((dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED}) && dir_q[i].fresh
-              && !dir_q[i].excused) begin
-            sum += GROUP_FLITS_W'(dir_q[i].nflits) + 1'b1;
-          end
+        for (int unsigned k = g * PARTS_PER_GROUP; k < (g + 1) * PARTS_PER_GROUP; k++) begin
+          sum += GROUP_FLITS_W'(part_backlog_q[k]);
         end
         group_backlog_q[g] <= sum;
       end
