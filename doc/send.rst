@@ -4,7 +4,7 @@ Send side
 The send side (``thr_send``) keeps every packet that has been closed until a peer acknowledges
 it. It assigns stream sequences, decides which packets the window admits, offers them to the
 transmit scheduler, reads them back for the framer and retransmits them on a NAK or a timeout.
-It contains five blocks:
+It contains six blocks:
 
 * the directory and free list (``thr_send_dir``), one entry of state, stream, sequence and
   length per retransmit slot, in flops.
@@ -79,15 +79,15 @@ Send contexts
 A context holds N (next sequence), U (oldest unacknowledged sequence), the retry count, the
 deadline, the on-wheel bit, the failed bit, the SKIP-wait bit and the wheel generation of its
 last insertion. While the SKIP-wait bit is set the deadline is the time of the next SKIP
-request. The release point of parked
-packets is not stored, because it is always min(U + 32, N). The current timeout is not stored
-either. It is ``base_timeout`` shifted left by the retry count (at most 7), saturated at
+request. The release point of parked packets is not stored, because it is always
+min(U + 32, N). The current timeout is not stored either. It is ``base_timeout`` shifted left by the retry count (at most 7), saturated at
 2^20 - 1 cycles. Deadlines and the wheel use a 22-bit cycle count.
 
 Close, acknowledgment, sequence read and timer check requests wait in two-entry input queues.
 One operation per cycle is issued, in this priority: acknowledgment, timer check, peer control
-operation other than a rearm, close or marker, rearm, sequence read. A sequence read is held while a close is waiting, so it returns N after
-every close accepted before it, and possibly after closes accepted later. An operation is
+operation other than a rearm, close or marker, rearm, sequence read. A sequence read is held
+while a close is waiting, so it returns N after every close accepted before it, and possibly
+after closes accepted later. An operation is
 issued only while the new-data queue, the wheel's insertion queue and the SKIP queue have room
 for it and for every operation already in the pipeline, so the pipeline never stalls.
 
@@ -210,18 +210,20 @@ An acknowledgment whose endpoint's pair is not up is taken on ``ack_*`` and drop
 input queue, because it may come from before a restart of the pair and must not free a slot of
 the new epoch.
 
-The peer control issues one operation per cycle into the context pipeline: the 32 resume
-operations of an endpoint with a resume noted (lowest endpoint first), the 32 restart operations
-of a pair restart, or a clear from ``STREAM_CLEAR``. A restart is accepted only between the
-operations of other endpoints. ``restart_done_o`` pulses when the last restart operation leaves
+The peer control issues one operation per cycle into the context pipeline, in this priority:
+the 32 resume operations of an endpoint with a resume noted (lowest endpoint first) or the 32
+restart operations of a pair restart, a fail from the retransmit buffer, a clear from
+``STREAM_CLEAR``, and the rearm steps of a wheel rebuild. A restart is accepted only between
+the operations of other endpoints. ``restart_done_o`` pulses when the last restart operation leaves
 S3, and RESYNC_LOSS is logged then if any of the 32 streams had an unacknowledged packet.
 
 Backlog bound
 -------------
 
 The directory sums the flits, header included, of every parked or queued slot with ``fresh``
-set and ``excused`` clear, in three register stages (8 slots, 32 slots, all). While the sum is 540 or more no new slot offer
-is started on ``slot_valid_o``, and an offer already shown is kept until it is taken. The bound
+set and ``excused`` clear, in three register stages (8 slots, 32 slots, all). While the sum is
+540 or more no new slot offer is started on ``slot_valid_o``, and an offer already shown is kept
+until it is taken. The bound
 is a total because the slot offer is shared: the assembler takes a slot before it knows the
 stream of the packet, so a bound per endpoint could only be enforced by holding back every
 endpoint as well. Parked packets count because they are the backlog that grows when the link
@@ -307,15 +309,15 @@ timeout_o           pulse from S3 of the expiring timer check
 ecc_*, err_*        registered, one record per cycle. When several RAMs fail in one cycle the
                     retransmit buffer's error is logged and the others only pulse
                     ``ecc_unc_o``.
-stream_fail_o       pulse from S3 of the failing operation
+stream_fail_o       pulse one cycle after S3 of the failing operation
 rnr_*               one RNR per cycle, no ready
 skip_*              eight-entry queue
 stream_clear_*      two-entry queue, one write per cycle, no ready
 restart_*           ready while no per-peer operation is being issued, ``restart_done_o``
                     pulses after the last context write of the restart
 pair_i              registered before use
-paused_expiry_o,    one-cycle pulses from S3
-fail_drop_o
+paused_expiry_o     pulse from S3 of the expiring timer check
+fail_drop_o         events of the dropped packet, one cycle after S3 of its close
 =================== ========================================================================
 
 Recovery latencies
