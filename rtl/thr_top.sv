@@ -76,10 +76,8 @@ module thr_top
   assign link_down_o = !init_done_q;
 
   // resync requests from software, for the resync unit
-  // verilator lint_off UNUSEDSIGNAL
   logic            resync_req_valid;
   logic [EP_W-1:0] resync_req_peer;
-  // verilator lint_on UNUSEDSIGNAL
 
   // error injection
   thr_inject_t inject;
@@ -174,17 +172,10 @@ module thr_top
   // software clears and pair restarts of the send side
   logic                            stream_clear_valid;
   logic [STREAM_W-1:0]             stream_clear_stream;
-  // The resync unit does not drive these yet, so they are tied to their neutral values here.
   logic                            send_restart_valid;
   logic [EP_W-1:0]                 send_restart_peer;
-  // read by the resync unit once it has these ports
-  // verilator lint_off UNUSEDSIGNAL
   logic                            send_restart_ready;
   logic                            send_restart_done;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign send_restart_valid = 1'b0;
-  assign send_restart_peer = '0;
 
   // receive side to send and transmit
   logic                              ack_valid;
@@ -236,6 +227,7 @@ module thr_top
   logic             rob_low;
   logic [TICK_W-1:0] rel_tick;
   thr_tick_opt_t    closed;
+  logic             closed_error;
   logic [FREE_W-1:0] rob_free;
 
   // receive status
@@ -250,6 +242,7 @@ module thr_top
   logic           rnr_rcvd;
   logic           skip_rcvd;
   logic           peer_fail;
+  logic           rx_peer_failed;
   logic           rx_ecc_cor;
   logic           rx_ecc_unc;
   logic           parser_err_valid;
@@ -258,8 +251,6 @@ module thr_top
   thr_err_rec_t   rx_err_rec;
 
   // receive side to send side, resync and reorder buffer
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the send side, the resync handshake and the reorder buffer once they take them
   thr_pair_t [NUM_ENDPOINTS-1:0] pair;
   logic                          rnr_valid;
   thr_rnr_in_t                   rnr;
@@ -270,16 +261,9 @@ module thr_top
   logic [EP_W-1:0]               rx_restart_peer;
   logic                          rx_restart_done;
   logic                          skip_flag;
-  // verilator lint_on UNUSEDSIGNAL
 
-  // every pair up at EPOCH until the resync handshake drives them
-  for (genvar ep = 0; ep < NUM_ENDPOINTS; ep++) begin : g_pair
-    assign pair[ep].up = 1'b1;
-    assign pair[ep].epoch = cfg.epoch;
-  end
-
-  assign rx_restart_valid = 1'b0;
-  assign rx_restart_peer = '0;
+  // pair restarts counted
+  logic            pair_restarted;
 
   // reorder status
   logic [1:0]   delivered;
@@ -291,13 +275,6 @@ module thr_top
   logic         rob_err_valid;
   thr_err_rec_t rob_err_rec;
 
-  // tied until the resync unit drives them
-  assign rs_tx_valid = 1'b0;
-  assign rs_tx       = '0;
-
-  logic unused_ready;
-
-  assign unused_ready = rs_tx_ready;
 
   // ingress, policer, concentrator and queue
   thr_ingress u_ingress (
@@ -512,6 +489,31 @@ module thr_top
     .err_rec_o       (tx_err_rec)
   );
 
+  // pair handshakes and restarts
+  thr_resync u_resync (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .init_done_i         (init_done_q),
+    .cfg_i               (cfg),
+    .resync_req_valid_i  (resync_req_valid),
+    .resync_req_peer_i   (resync_req_peer),
+    .rs_rx_valid_i       (rs_rx_valid),
+    .rs_rx_i             (rs_rx),
+    .rs_tx_valid_o       (rs_tx_valid),
+    .rs_tx_ready_i       (rs_tx_ready),
+    .rs_tx_o             (rs_tx),
+    .send_restart_valid_o(send_restart_valid),
+    .send_restart_ready_i(send_restart_ready),
+    .send_restart_peer_o (send_restart_peer),
+    .send_restart_done_i (send_restart_done),
+    .rx_restart_valid_o  (rx_restart_valid),
+    .rx_restart_ready_i  (rx_restart_ready),
+    .rx_restart_peer_o   (rx_restart_peer),
+    .rx_restart_done_i   (rx_restart_done),
+    .pair_o              (pair),
+    .restarted_o         (pair_restarted)
+  );
+
   // parser, receive contexts and tick tracker
   thr_rx u_rx (
     .clk_i             (clk_i),
@@ -559,6 +561,7 @@ module thr_top
     .rob_low_i         (rob_low),
     .rel_tick_i        (rel_tick),
     .closed_o          (closed),
+    .closed_error_o    (closed_error),
     .skip_flag_o       (skip_flag),
     .pkt_rcvd_o        (pkt_rcvd),
     .flit_rcvd_o       (flit_rcvd),
@@ -571,6 +574,7 @@ module thr_top
     .rnr_rcvd_o        (rnr_rcvd),
     .skip_rcvd_o       (skip_rcvd),
     .peer_fail_o       (peer_fail),
+    .rx_peer_failed_o  (rx_peer_failed),
     .ecc_cor_o         (rx_ecc_cor),
     .ecc_unc_o         (rx_ecc_unc),
     .parser_err_valid_o(parser_err_valid),
@@ -599,6 +603,8 @@ module thr_top
     .ev_ready_o     (rx_ev_ready),
     .ev_i           (rx_ev),
     .closed_i       (closed),
+    .closed_error_i (closed_error),
+    .skip_flag_i    (skip_flag),
     .rel_tick_o     (rel_tick),
     .rob_low_o      (rob_low),
     .rob_free_o     (rob_free),
@@ -669,25 +675,17 @@ module thr_top
     err_rec[ESRC_TX]        = tx_err_rec;
   end
 
-  // statistics increments
+  // statistics increments, the statistics add the ingress drops to STAT_EV_ACCEPTED and
+  // STAT_EV_DROPPED themselves
   thr_stat_inc_t stat_inc;
-  logic [STAT_INC_W-1:0] drop_count;
-
-  always_comb begin
-    drop_count = '0;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      drop_count = drop_count + STAT_INC_W'(core_drop_valid[core]);
-    end
-  end
 
   always_comb begin
     stat_inc                      = '0;
     stat_inc[STAT_EV_ACCEPTED]    = ing_accepted;
-    stat_inc[STAT_EV_DROPPED]     = drop_count;
     stat_inc[STAT_COPIES]         = STAT_INC_W'(mcast_copies);
     stat_inc[STAT_EMPTY_MAP]      = STAT_INC_W'(mcast_empty_map);
     stat_inc[STAT_PKT_CLOSED]     = STAT_INC_W'(pkt_closed);
-    stat_inc[STAT_DATA_SENT]      = STAT_INC_W'(data_sent);
+    stat_inc[STAT_DATA_SENT]      = STAT_INC_W'(data_sent || retx_sent);
     stat_inc[STAT_RETX_SENT]      = STAT_INC_W'(retx_sent);
     stat_inc[STAT_CTRL_SENT]      = STAT_INC_W'(ctrl_sent);
     stat_inc[STAT_FLITS_SENT]     = STAT_INC_W'(flit_sent);
@@ -722,10 +720,12 @@ module thr_top
     stat_inc[STAT_RNR_SENT]       = STAT_INC_W'(rnr_sent);
     stat_inc[STAT_RNR_RCVD]       = STAT_INC_W'(rnr_rcvd);
     stat_inc[STAT_STREAM_FAILS]   = STAT_INC_W'(send_stream_fail);
+    stat_inc[STAT_RX_PEER_FAILED] = STAT_INC_W'(rx_peer_failed);
     stat_inc[STAT_SKIP_RCVD]      = STAT_INC_W'(skip_rcvd);
     stat_inc[STAT_FAIL_DROPS]     = STAT_INC_W'(send_fail_drop);
     stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_sent);
     stat_inc[STAT_PAUSED_EXPIRY]  = STAT_INC_W'(send_paused_expiry);
+    stat_inc[STAT_RESYNCS]        = STAT_INC_W'(pair_restarted);
   end
 
   // registers, error log and statistics
