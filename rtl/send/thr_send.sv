@@ -86,6 +86,7 @@ module thr_send
     output logic                    ecc_unc_o,
     output logic                    err_valid_o,
     output thr_err_rec_t            err_rec_o,
+    output logic                    err_lost_o,
     input  thr_inject_t             inject_i,
     output logic                    inject_done_o
 );
@@ -415,6 +416,8 @@ module thr_send
   logic         op_err_head_valid;
   thr_err_rec_t op_err_head;
   logic         op_err_pop;
+  logic         op_err_push_ready;
+  logic         lost_q;
 
   assign mem_err = buf_err_valid || ctx_unc || wheel_unc;
   assign op_err_pop = op_err_head_valid && !mem_err;
@@ -426,9 +429,7 @@ module thr_send
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(op_err_valid),
-      // verilator lint_off PINCONNECTEMPTY
-      .push_ready_o(),
-      // verilator lint_on PINCONNECTEMPTY
+      .push_ready_o(op_err_push_ready),
       .push_data_i (op_err_rec),
       .pop_valid_o (op_err_head_valid),
       .pop_ready_i (op_err_pop),
@@ -445,7 +446,11 @@ module thr_send
       cor_q <= 1'b0;
       unc_q <= 1'b0;
       fail_q <= 1'b0;
+      lost_q <= 1'b0;
     end else begin
+      // Two records lost in one cycle count once, because the log takes one loss per source.
+      lost_q <= (op_err_valid && !op_err_push_ready) || (buf_err_valid && (ctx_unc || wheel_unc))
+                || (ctx_unc && wheel_unc);
       cor_q <= buf_cor || ctx_cor || wheel_cor;
       unc_q <= buf_unc || ctx_unc || wheel_unc;
       fail_q <= fail;
@@ -466,6 +471,7 @@ module thr_send
   assign ecc_unc_o = unc_q;
   assign err_valid_o = err_valid_q;
   assign err_rec_o = err_rec_q;
+  assign err_lost_o = lost_q;
   assign stream_fail_o = fail_q;
 
   // checks

@@ -111,6 +111,7 @@ async def start(dut):
     dut.enable_i.value = 0
     dut.ins_valid_i.value = 0
     dut.flush_i.value = 0
+    dut.inject_i.value = 0
     dut.ins_stream_i.value = 0
     dut.ins_time_i.value = 0
     dut.due_ready_i.value = 0
@@ -173,6 +174,7 @@ async def drive(dut, model, cycles, rng, arm_p, rearm_p, cancel_p, ready_p, chec
     await FallingEdge(dut.clk_i)
     dut.ins_valid_i.value = 0
     dut.flush_i.value = 0
+    dut.inject_i.value = 0
     dut.due_ready_i.value = 0
 
 
