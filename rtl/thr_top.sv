@@ -418,6 +418,10 @@ module thr_top
     .ecc_unc_o      (send_ecc_unc),
     .err_valid_o    (send_err_valid),
     .err_rec_o      (send_err_rec),
+    // counted by the error log once its loss input has landed
+    // verilator lint_off PINCONNECTEMPTY
+    .err_lost_o     (),
+    // verilator lint_on PINCONNECTEMPTY
     .inject_i       (inject),
     .inject_done_o  (send_inject_done)
   );
