@@ -750,11 +750,14 @@ RS_CONF. A ``TC_RESEND`` of zero turns the repeats off.
 Reset ids are 8 bits and the receiver remembers two per peer. A copy of a
 request from two or more resets of the peer back, or one sent to the
 receiver before the receiver's own last reset, is therefore taken as new
-and would restart a pair that is up. The handshake relies on no resync
-packet staying in the network for longer than a reset and the
-configuration after it take, or than the time between two ``RESYNC``
-writes for the same pair, and on software not reusing a reset id with the
-same peer within 256 handshakes.
+and would restart a pair that is up. A data or control packet sent before
+a reset can likewise be taken into the new run when the new pair epoch
+equals its epoch, which happens when neither side was up since its last
+restart and ``EPOCH`` is written with the same value again. The handshake
+therefore relies on no packet staying in the network for longer than a
+reset and the configuration after it take, or than the time between two
+``RESYNC`` writes for the same pair, and on software not reusing a reset
+id with the same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
 expiry that finds the retry count at 7. Expiries that do not count (see
