@@ -135,7 +135,7 @@ Bring-up
 The bring-up handshake of two instances that are reset together takes one RS_REQ from the
 higher endpoint, its RS_ACK, one RS_REQ from the lower endpoint once its own request has
 closed, and an RS_ACK and RS_CONF each way. Each message crosses the control generator, the
-link and the parser of the peer, and is decided two cycles after the parser passes it on. No
+link and the parser of the peer, and is decided in the cycle after the parser passes it on. No
 target is set for its length, and no test in the suite measures it.
 
 Decisions
@@ -146,12 +146,14 @@ unit follows:
 
 * In a crossing of two new requests the endpoint with the higher id answers first, and the
   other defers the request until its own has closed. Without the deferral, a side could take
-  an answer from the peer while a stale flag said that it had already answered the peer, and
-  come up before it knew the peer's current reset id.
+  an answer while its answered flag still stood for an earlier life of the peer, and come up
+  before it knew the peer's current reset id. The side that answers while its own request is
+  open sends that request again at once, so the deferred request does not wait for a period
+  boundary.
 * The kept bit of RS_ACK says whether the sender has a request of its own open, which is what
-  the requester must know to wait for that request. An earlier rule that used the sender's
-  kept state there left a pair down for good after two resets in turn, because a side can
-  have closed its request without having been up.
+  the requester must know to wait for that request. The sender's kept state would not do,
+  because a side can have closed its request without having been up, and a requester waiting
+  for a request that never comes keeps the pair down.
 * A pair is restarted only when it has been up since its last restart, so a pair that has
   not carried data is never restarted twice, whatever the number of requests.
 * The epoch is incremented when the restart is decided, not when it ends.

@@ -124,7 +124,7 @@ PKT_TC_ACK already in the output register is dropped when a tick-close to the sa
 the acknowledgment, or when its due bit has fallen. The drop is decided into a flop, one cycle
 after the due bit falls, so that the grant does not wait for a select by peer. The receive side
 only lowers a due bit in answer to a clear from this unit, and a clear by a tick-close is seen
-in the cycle of its grant, so no stale PKT_TC_ACK is granted in practice.
+in the cycle of its grant, so by this reasoning no stale PKT_TC_ACK is granted.
 Whenever a control packet to peer p is granted and carries the current ``tc_newest_i[p]``,
 ``tc_ack_clear_o[p]`` pulses in the grant cycle, one cycle before the header appears on
 ``link_tx_flit_o``. The receive side must give a new due bit priority over the clear, and
