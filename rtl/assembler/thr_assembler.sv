@@ -200,6 +200,7 @@ module thr_assembler
   logic      [OPEN_ASM-1:0]                free_entries;
   logic      [OPEN_ASM-1:0]                free_pick;
   logic      [OPEN_ASM-1:0]                expired;
+  logic      [OPEN_ASM-1:0]                expiring;
   logic      [OPEN_ASM-1:0]                age_pick;
   logic      [OPEN_ASM-1:0]                sweep_pick;
   logic      [OPEN_ASM-1:0]                oldest_q;
@@ -241,7 +242,8 @@ module thr_assembler
     match_row_two  = |(match[0] & row_two);
     match_full_two = |(match[0] & full_two);
     for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-      expired[entry] = open_q[entry] && age_q[entry] >= AgeWidth'(ASM_AGE_LIMIT);
+      expired[entry]  = open_q[entry] && age_q[entry] >= AgeWidth'(ASM_AGE_LIMIT);
+      expiring[entry] = open_q[entry] && age_q[entry] >= AgeWidth'(ASM_AGE_LIMIT - 1);
     end
   end
 
@@ -290,8 +292,42 @@ module thr_assembler
       second_taken_q <= slot_take_o && (|(candidate_second & free_pick));
     end
   end
-  assign age_pick   = lowest_entry(expired);
-  assign sweep_pick = lowest_entry(open_q);
+
+  // age and sweep candidates
+  // The two lowest entries past their age in the next cycle, and the two lowest open ones, are
+  // found a cycle ahead, like the free candidates, and the one closed in that cycle is skipped.
+  // A candidate closed for another reason leaves a cycle without that close, and an entry opened
+  // in that cycle is swept a cycle later.
+  logic [  OPEN_ASM-1:0] age_first;
+  logic [  OPEN_ASM-1:0] age_second;
+  logic [  OPEN_ASM-1:0] sweep_first;
+  logic [  OPEN_ASM-1:0] sweep_second;
+  logic [  OPEN_ASM-1:0] age_first_q;
+  logic [  OPEN_ASM-1:0] age_second_q;
+  logic [  OPEN_ASM-1:0] sweep_first_q;
+  logic [  OPEN_ASM-1:0] sweep_second_q;
+  logic [EntryWidth-1:0] age_first_index_q;
+  logic [EntryWidth-1:0] age_second_index_q;
+  logic [EntryWidth-1:0] sweep_first_index_q;
+  logic [EntryWidth-1:0] sweep_second_index_q;
+  logic                  age_first_taken_q;
+  logic                  age_second_taken_q;
+  logic                  sweep_first_taken_q;
+  logic                  sweep_second_taken_q;
+  logic [EntryWidth-1:0] age_index;
+  logic [EntryWidth-1:0] sweep_index;
+
+  assign age_first = lowest_entry(expiring);
+  assign age_second = lowest_entry(expiring & ~age_first);
+  assign sweep_first = lowest_entry(open_q);
+  assign sweep_second = lowest_entry(open_q & ~sweep_first);
+
+  assign age_pick = open_q & (!age_first_taken_q ? age_first_q :
+                              age_second_taken_q ? '0 : age_second_q);
+  assign sweep_pick = open_q & (!sweep_first_taken_q ? sweep_first_q :
+                                sweep_second_taken_q ? '0 : sweep_second_q);
+  assign age_index = age_first_taken_q ? age_second_index_q : age_first_index_q;
+  assign sweep_index = sweep_first_taken_q ? sweep_second_index_q : sweep_first_index_q;
 
   // oldest open entry for eviction
   // Pairwise compares in two registered halves, the lower entry winning a
@@ -416,8 +452,6 @@ module thr_assembler
   logic        [           1:0][  OPEN_ASM-1:0] append_entry;
   logic        [           1:0][EntryWidth-1:0] append_index;
   logic        [           1:0][EntryWidth-1:0] match_index;
-  logic        [EntryWidth-1:0]                 age_index;
-  logic        [EntryWidth-1:0]                 sweep_index;
   logic        [EntryWidth-1:0]                 oldest_index;
   logic        [EntryWidth-1:0]                 close_first_index;
   logic        [           1:0][  PosWidth-1:0] append_pos;
@@ -433,8 +467,6 @@ module thr_assembler
   assign hit_a = |match[0];
   assign match_index[0] = entry_index(match[0]);
   assign match_index[1] = entry_index(match[1]);
-  assign age_index = entry_index(age_pick);
-  assign sweep_index = entry_index(sweep_pick);
   assign oldest_index = entry_index(oldest_q);
   assign hit_b = |match[1];
   assign same_stream = copy_a.stream == copy_b.stream;
@@ -470,7 +502,7 @@ module thr_assembler
     append_row = '0;
 
     // an entry about to be appended to is closed a cycle later instead
-    age_wanted = decide && (|expired) && !(head_valid[0] && copy_a.marker) &&
+    age_wanted = decide && (|age_pick) && !(head_valid[0] && copy_a.marker) &&
                  !(head_valid[0] && (|(match[0] & age_pick)));
     age_close = age_wanted && (!age_row || row_budget != '0);
     rows_taken = (RowCountWidth + 1)'(age_close && age_row);
@@ -479,7 +511,7 @@ module thr_assembler
     if (decide && head_valid[0] && !(age_wanted && !age_close)) begin
       if (copy_a.marker) begin
         if (|open_q) begin
-          sweep_close = !sweep_row || row_budget != '0;
+          sweep_close = (|sweep_pick) && (!sweep_row || row_budget != '0);
           rows_taken  = (RowCountWidth + 1)'(sweep_close && sweep_row);
         end else begin
           marker_done = 1'b1;
@@ -605,6 +637,36 @@ module thr_assembler
                      (hit_taken_a ? match[0] & full_one : '0) |
                      (same_taken_b ? match[0] & full_two : '0) |
                      (hit_taken_b ? match[1] & full_one : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_first_q <= '0;
+      age_second_q <= '0;
+      sweep_first_q <= '0;
+      sweep_second_q <= '0;
+      age_first_index_q <= '0;
+      age_second_index_q <= '0;
+      sweep_first_index_q <= '0;
+      sweep_second_index_q <= '0;
+      age_first_taken_q <= 1'b0;
+      age_second_taken_q <= 1'b0;
+      sweep_first_taken_q <= 1'b0;
+      sweep_second_taken_q <= 1'b0;
+    end else begin
+      age_first_q <= age_first;
+      age_second_q <= age_second;
+      sweep_first_q <= sweep_first;
+      sweep_second_q <= sweep_second;
+      age_first_index_q <= entry_index(age_first);
+      age_second_index_q <= entry_index(age_second);
+      sweep_first_index_q <= entry_index(sweep_first);
+      sweep_second_index_q <= entry_index(sweep_second);
+      age_first_taken_q <= age_close && (|(age_first & age_pick));
+      age_second_taken_q <= age_close && (|(age_second & age_pick));
+      sweep_first_taken_q <= sweep_close && (|(sweep_first & sweep_pick));
+      sweep_second_taken_q <= sweep_close && (|(sweep_second & sweep_pick));
+    end
+  end
 
   // stream match, a cycle ahead
   // Every copy that can sit in lane 0 or 1 next cycle (the four window slots and the two inputs)
@@ -1130,6 +1192,9 @@ module thr_assembler
   `THR_ASSERT(one_entry_per_stream_a, $onehot0(match[0]))
   `THR_ASSERT(one_entry_per_stream_b, $onehot0(match[1]))
   `THR_ASSERT(open_or_closing, (open_q & closing_q) == '0)
+  `THR_ASSERT(age_pick_expired, (age_pick & ~expired) == '0)
+  `THR_ASSERT(age_index_matches, age_pick == '0 || entry_index(age_pick) == age_index)
+  `THR_ASSERT(sweep_index_matches, sweep_pick == '0 || entry_index(sweep_pick) == sweep_index)
   `THR_ASSERT(
       appends_per_entry,
       append_one == (append[0] ? append_entry[0] : '0) && append_two == (append[1] ? append_entry[1] : '0))
