@@ -113,6 +113,12 @@ of the K registers of a set are taken, where L is four or the free queue
 entries if fewer. The grant count of a set is known in the cycle it enters,
 from the count of its registers, and is taken from the credits then.
 
+The lines are not rotated in the RTL. Each section finds the first active
+port at or after the offset, wrapping, by a search over the active ports
+twice over, where the first copy is masked to the ports at or after the
+offset. The mask is registered with the offset, so the search starts from
+flops. The result is the same as that of the tree of contention elements.
+
 Sections 0 and 1 decide a set in the cycle it enters. Their losers are
 registered, in line order with the offset of the set, and sections 2 and 3
 decide on them in the next cycle, as the delay elements between the
