@@ -104,16 +104,14 @@ The resync model (``resync.m``) has two instances, side 0 with the lower endpoin
 with the higher, and one network of three messages shared by both directions. A message can be
 delivered in any order, lost or duplicated. Either side can be reset at any point, at most twice
 in all, and takes a new ``RESET_ID`` (its last one plus one) and any ``EPOCH``. Boot is a reset of
-both sides. Each side holds its ``RESET_ID`` and ``EPOCH``, the pair epoch, the kept bit, whether
-the pair has been up since its last restart, its open request, the awaited RS_CONF (reset id and
-epoch), the wait for the peer's request after an answer with the kept bit clear, and the reset id
-of the last request it answered. The rules are those of the Resync and stream failure section of
-the specification: every RS_REQ is answered, a request with the last answered reset id is a
-repeat, a new one restarts a pair that has been up since its last restart, the answer's epoch is
-chosen by the kept bits and the higher endpoint, and the pair is up when no request is open, no
-RS_CONF is awaited and the wait for the peer's request is over. RS_REQ and RS_ACK are re-sent at
-any time while open, and RS_CONF answers every RS_ACK of the closed request. A side that is up
-sends data packets with its pair epoch.
+both sides. Each side holds its ``RESET_ID`` and ``EPOCH``, the pair epoch, whether the pair has
+been up since its last reset and since its last restart, its open request, the awaited RS_CONF
+(reset id and epoch), the wait for the peer's request after an answer with the kept bit clear,
+and the reset ids of the last two requests it answered. The rules are those of the Resync and
+stream failure section of the specification. RS_REQ and RS_ACK are re-sent at any time while open,
+RS_CONF answers every RS_ACK of the closed request, and a side that is up sends data packets with
+its pair epoch. As the specification requires, no resync packet outlives a reset, so every resync
+packet in the network is removed at a reset.
 
 Ghost state gives every side a run number, which changes when its sequence state is set to zero
 while it was not zero (a restart, or a reset after the pair had been up). Each side records the
@@ -126,69 +124,41 @@ peer run it last synchronized with. The checks are:
 * no side restarts twice for one reset of its peer,
 * from every state the pair can come up on both sides (``liveness``), and no state is stuck.
 
-The specification lets a copy of a request from two resets back be taken as new and leaves that
-case to software, so the model removes such copies at the reset that makes them two resets old.
-The ``resync_flush`` run removes every message to or from an instance at its reset instead, as the
-network model of the testbench does.
+The ``resync`` run keeps data packets in the network across a reset. The ``resync_flush`` run
+also removes them, as the network model of the testbench does. Only the relation of the boot
+values matters, so side 0 boots with reset id 0 and ``EPOCH`` 0, and side 1 with reset id 0 or 1
+and ``EPOCH`` 0 or 1.
+
+=============== ======================================== ============ ====== ======================
+Run             Data packets at a reset                  States       Time   Result
+=============== ======================================== ============ ====== ======================
+resync          kept                                     187,886      24 s   stale packet accepted
+resync_flush    removed                                  749,128      158 s  no error
+=============== ======================================== ============ ====== ======================
 
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-The ``resync`` run stops with the pair on two epochs after 4,546,814 states. Both sides
-start with reset id 0 and side 1 with ``EPOCH`` 0.
+The ``resync`` run finds a stale data packet accepted as new. Both sides boot and come up on
+epoch 0, taken from side 1's ``EPOCH``. Side 1 sends a data packet and is reset, and software
+writes ``EPOCH`` 0 again. Side 0 had not been up since its last restart, so it is not restarted,
+and it answers side 1's new request with the request's epoch, which is 0. When both sides are up,
+the data packet from before the reset arrives with epoch 0 and is accepted as the first packet of
+the new run, and the true first packet is then dropped as a duplicate. The epoch protects a run
+only when it differs from the epoch of every packet still in the network, and the specification
+bounds the stay of resync packets in the network but not that of data packets.
 
-1. Side 0 sends RS_REQ (id 0). Side 1 sends RS_REQ (id 0) twice, and the second copy is held in
-   the network.
-2. Side 0 answers side 1's request with RS_ACK (id 0, epoch 0, kept clear). Side 1 takes it,
-   closes its request, sends RS_CONF (id 0, epoch 0), which is held, and waits for a request of
-   side 0.
-3. Side 1 is reset. Its new reset id is 1 and its ``EPOCH`` is 1.
-4. Side 0's request (id 0) reaches side 1, which answers with epoch 1. Side 0 closes its own
-   request on that answer with epoch 1 and confirms. Side 1's new request (id 1) is answered by
-   side 0 with epoch 1, and side 1 comes up on epoch 1.
-5. The held copy of side 1's first request (id 0, from before its reset) reaches side 0. Its
-   reset id differs from the last one answered (1), so it is taken as new. Side 0 has not been up
-   since its last restart, so it is not restarted, but it takes the request's epoch 0 as the pair
-   epoch and awaits RS_CONF (id 0, epoch 0).
-6. The held RS_CONF (id 0, epoch 0) from step 2 reaches side 0 and ends the wait. Side 0 is up on
-   epoch 0 and side 1 on epoch 1. Every data packet is dropped as an epoch error on both sides and
-   nothing starts a new handshake.
+Two earlier forms of the rules failed in this model and were changed in the specification:
 
-A request from one reset back is inside what the specification covers. Two rules fail here: a
-request that is neither the last one answered nor newer than it is taken as new, and an RS_CONF
-from before the peer's reset ends a wait that a later request opened.
+* With one remembered reset id per pair, a request of the peer from one reset back was taken as
+  new after the next handshake, and an RS_CONF from before the peer's reset then ended the wait
+  that it had opened. The pair came up on two epochs.
+* With the kept bit of RS_ACK meaning "up since reset", a side whose request had been answered
+  but that had not yet been up answered with the kept bit clear. Its peer then waited for a
+  request that never came, and the pair stayed half up.
 
-The ``resync_flush`` run finds that the pair can stay half up, a liveness failure after
-1,612,384 states. Side 1 has reset id 1 and ``EPOCH`` 2 at boot.
-
-1. After boot each side answers the other's request, and side 0 comes up. Side 1 still awaits
-   an RS_CONF.
-2. Side 0 is reset (reset id 1). Side 1 has not been up since its last restart, so it is not
-   restarted. It answers with epoch 2 and the kept bit clear. Side 0 closes its request on that
-   answer and, because the kept bit is clear, waits for a request from side 1. Its RS_CONF brings
-   side 1 up.
-3. Side 1 is reset (reset id 2, ``EPOCH`` 1). Side 0 answers its request with epoch 1 and the
-   kept bit clear, because it has not been up since its own reset, and comes up on side 1's
-   RS_CONF.
-4. Side 1 took the answer with the kept bit clear, so it waits for a request from side 0. Side
-   0's request was closed in step 2, and none comes. Side 1 stays down and drops every data
-   packet of side 0.
-
-The rule that an answer with the kept bit clear comes from a peer with a request of its own open
-does not hold, because a side can have its request answered and still not have been up.
-
-Results
-~~~~~~~
-
-=============== ============================================ ============ ====== ==================
-Run             Network at a reset                           States       Time   Result
-=============== ============================================ ============ ====== ==================
-resync          requests from two resets back removed        4,546,814    121 s  pair on two epochs
-resync_flush    every message removed                        1,612,384    101 s  pair half up
-=============== ============================================ ============ ====== ==================
-
-The states and times were measured by ``make model`` on a shared machine. Both runs fail, so
-``make model`` fails until the handshake rules change.
+The states and times of the table were measured with the commands of ``make model`` (rumur,
+``cc -O2 -mcx16``, a 300 s limit) run for these two runs alone.
 
 What the models leave out
 -------------------------
@@ -197,8 +167,8 @@ What the models leave out
   retry limit and stream failure.
 * In the resync model: more than one peer, the ``RESYNC`` register and mask changes, the data
   sequences (a run number stands for them), the restart's freeing of slots, and timers (a
-  re-send is a nondeterministic choice). Reset ids do not wrap within the two resets, and the
-  epoch space is 4 instead of 16.
+  re-send is a nondeterministic choice). Reset ids do not wrap within the two resets, the epoch
+  space is 4 instead of 16, and there are at most two resets after boot.
 * More than one stream or peer, and the reorder buffer's bins. A packet stands for its events.
 * Real timer, coalescing and holdoff values. Each is a nondeterministic choice.
 * The read phase of a transmission, which is merged with the queued state.

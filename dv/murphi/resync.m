@@ -4,7 +4,7 @@ const
   RESETS: 2;
   NET: 3;
   RUNS: 8;
-  -- 1: the router discards every packet to or from an instance when it resets
+  -- 1: data packets in the network are discarded at a reset as well as resync packets
   FLUSH: 0;
 
 type
@@ -44,6 +44,8 @@ type
     answered: boolean;
     last_valid: boolean;
     last_id: id_t;
+    before_valid: boolean;
+    before_id: id_t;
     -- ghost fields: own run (new at every reset and restart), the peer run last synced with,
     -- resets of this side, the peer reset last restarted for
     run: run_t;
@@ -105,7 +107,11 @@ begin
   m.src := s;
   m.id := id;
   m.epoch := epoch;
-  m.kept := side[s].kept;
+  if kind = rs_ack then
+    m.kept := !side[s].open;
+  else
+    m.kept := side[s].kept;
+  endif;
   m.run := side[s].run;
   if kind = rs_req then
     m.gen := gen;
@@ -139,6 +145,15 @@ begin
     return;
   endif;
 
+  -- a late copy from before the peer's last reset, or a request of the higher endpoint while
+  -- this side's own request is open
+  if side[r].before_valid & side[r].before_id = m.id then
+    return;
+  endif;
+  if m.src > r & side[r].open then
+    return;
+  endif;
+
   -- new request: down, restarted if the pair was up since its last restart
   if !side[r].fresh then
     if side[r].served_valid & side[r].served = m.gen then
@@ -161,6 +176,8 @@ begin
     epoch := m.epoch;
   endif;
   side[r].epoch := epoch;
+  side[r].before_valid := side[r].last_valid;
+  side[r].before_id := side[r].last_id;
   side[r].last_valid := true;
   side[r].last_id := m.id;
   side[r].answered := true;
@@ -168,9 +185,7 @@ begin
   side[r].awaiting := true;
   side[r].await_id := m.id;
   side[r].await_epoch := epoch;
-  if side[r].waiting_peer then
-    side[r].waiting_peer := false;
-  endif;
+  side[r].waiting_peer := false;
   handshake(rs_ack, r, m.id, epoch, 0);
 end;
 
@@ -226,6 +241,8 @@ begin
   side[s].answered := false;
   side[s].last_valid := false;
   side[s].last_id := 0;
+  side[s].before_valid := false;
+  side[s].before_id := 0;
   side[s].served_valid := false;
   side[s].served := 0;
   side[s].peer_run := 0;
@@ -236,16 +253,15 @@ begin
   endif;
   side[s].fresh := true;
 
-  -- requests of the reset before the last one are gone (the software rule on reset ids)
+  -- no resync packet outlives a reset and the configuration after it
   for p: pos_t do
-    if net[p].valid & (FLUSH = 1 | net[p].src = s & net[p].kind = rs_req & net[p].gen + 1 < side[s].gen) then
+    if net[p].valid & (FLUSH = 1 | net[p].kind != data) then
       drop_message(p);
     endif;
   endfor;
 end;
 
--- only the relation of the two sides' values matters, so side 0 starts from zero
-ruleset i1: 0..1; e1: epoch_t do
+ruleset i1: 0..1; e1: 0..1 do
   startstate "boot"
   begin
     for s: side_t do
@@ -260,6 +276,8 @@ ruleset i1: 0..1; e1: epoch_t do
       side[s].answered := false;
       side[s].last_valid := false;
       side[s].last_id := 0;
+      side[s].before_valid := false;
+      side[s].before_id := 0;
       side[s].gen := 0;
       side[s].served_valid := false;
       side[s].served := 0;
