@@ -506,13 +506,15 @@ async def pair_up_bits(env):
 
 @cocotb.test()
 async def test_resync_two_resets_half_up(dut):
-    """The resync model's half-up case: a answers b with the kept bit clear after its own request closed."""
+    """Both sides reset in turn while the other still awaits a confirmation: the pair comes up."""
     env = PairEnv(dut, seed=61, layout=LAYOUT)
     await env.start()
     a, b = env.a, env.b
 
     # a's confirmations are lost, so b still waits for one when a is reset
-    no_conf = lambda src, dst, pkt: src == EP_A and pkt.ptype == TYPE_RS_CONF
+    def no_conf(src, dst, pkt):
+        return src == EP_A and pkt.ptype == TYPE_RS_CONF
+
     env.router.drop_rules.append(no_conf)
     await env.configure()
     env.start_ticks(1000, 400)
@@ -686,3 +688,48 @@ async def test_ecc_double_bit_retx_data(dut):
     crc = await b.read(REG_STAT + 4 * 11)
     assert crc == env.router.bad_seen >= 1, (
         f"STAT[11] of b reads {crc}, {env.router.bad_seen} damaged packets on the wire")
+
+
+@cocotb.test()
+async def test_resync_stale_data(dut):
+    """The resync model's stale-data case: a data packet from before b's reset must not enter the new run."""
+    env = PairEnv(dut, seed=69, layout=LAYOUT)
+    await env.start()
+    a, b = env.a, env.b
+
+    # b's confirmations never reach a, so a is not up when b is reset; b's data is held
+    held = []
+    def no_conf(src, dst, pkt):
+        return src == EP_B and pkt.ptype == TYPE_RS_CONF
+
+    def hold_data(src, dst, pkt):
+        return src == EP_B and dst == EP_A and pkt.ptype == TYPE_DATA and held.append(pkt) is None
+
+    env.router.drop_rules += [no_conf, hold_data]
+    await env.configure(epoch=3)
+    env.start_ticks(1000, 400)
+    await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
+    for _ in range(100):
+        up = await pair_up_bits(env)
+        if up[1] >> EP_A & 1:
+            break
+        await env.cycles(100)
+    assert up[1] >> EP_A & 1 and not up[0] >> EP_B & 1, f"PAIR_UP_LO a {up[0]:#x}, b {up[1]:#x}"
+    env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A], ahead=(1, 4))
+    await env.wait_until(lambda: held, 5000, "a data packet of b held")
+
+    excuse_all(env)
+    env.scoreboard.error_ok.update(env.sides)
+    env.scoreboard.no_close_check.update({(EP_A, EP_B), (EP_B, EP_A)})
+    env.router.drop_rules.clear()
+    await reset_one(env, b, 0x51, 3)
+    await wait_pair_up(env)
+    new_run(env)
+    await end_grace(env)
+
+    # the held packets from before the reset arrive ahead of b's first packets of the new run
+    for pkt in held:
+        inject(env, EP_B, EP_A, pkt)
+    await env.cycles(100)
+    env.offer_random(b, 20 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 4))
+    await env.drain()
