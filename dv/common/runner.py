@@ -73,7 +73,7 @@ def run(
     module_dir=None,
     plusargs=(),
 ):
-    """Build a unit with Verilator and run one cocotb test module against it."""
+    """Build a unit and run one cocotb test module against it; returns the results file."""
     all_sources, includes, all_defines = [], [str(RTL)], {}
     for filelist in filelists:
         s, i, d = read_filelist(filelist)
@@ -95,9 +95,8 @@ def run(
         hook = importlib.util.spec_from_file_location("team_sim", ROOT / "tools" / "team_sim.py")
         team_sim = importlib.util.module_from_spec(hook)
         hook.loader.exec_module(team_sim)
-        team_sim.run(top, unique, includes, all_defines, parameters or {}, test_module,
-                     BUILD / "team_sim" / name, env, seed, testcase, plusargs)
-        return
+        return team_sim.run(top, unique, includes, all_defines, parameters or {}, test_module,
+                            BUILD / "team_sim" / name, env, seed, testcase, plusargs)
 
     build_dir = BUILD / "sim" / name
     runner = get_runner(SIM)
@@ -134,3 +133,4 @@ def run(
     cases = list(ElementTree.parse(results).getroot().iter("testcase"))
     if not cases:
         raise RuntimeError(f"{test_module}: no test ran, see {results}")
+    return results
