@@ -2,7 +2,7 @@ import re
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
-from dv.common.runner import BUILD, ROOT, run
+from dv.common.runner import ROOT, run
 
 HERE = Path(__file__).parent
 RTL = ROOT / "rtl"
@@ -10,7 +10,7 @@ RTL = ROOT / "rtl"
 
 def test_resync():
     lines = (RTL / "resync" / "thr_resync.f").read_text().split()
-    run(
+    results = run(
         "resync_unit",
         "tb_resync",
         "cocotb_resync",
@@ -20,7 +20,7 @@ def test_resync():
     )
     # a module that fails to import leaves an empty result, which must not pass
     declared = len(re.findall(r"^@cocotb\.test\(", (HERE / "cocotb_resync.py").read_text(), re.M))
-    results = ET.parse(BUILD / "sim" / "resync_unit" / "test_resync.result.xml")
+    results = ET.parse(results)
     cases = results.getroot().findall(".//testcase")
     assert len(cases) == declared, f"{len(cases)} of {declared} test cases ran"
     failed = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]

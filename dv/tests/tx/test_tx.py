@@ -2,7 +2,7 @@ import re
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
-from dv.common.runner import BUILD, ROOT, run
+from dv.common.runner import ROOT, run
 
 HERE = Path(__file__).parent
 RTL = ROOT / "rtl"
@@ -16,7 +16,7 @@ def tx_sources():
 
 
 def test_tx():
-    run(
+    results = run(
         "tx_unit",
         "thr_tx",
         "cocotb_tx",
@@ -26,6 +26,6 @@ def test_tx():
     )
     # a module that fails to import leaves an empty result, which must not pass
     declared = len(re.findall(r"^@cocotb\.test\(", (HERE / "cocotb_tx.py").read_text(), re.M))
-    results = ET.parse(BUILD / "sim" / "tx_unit" / "test_tx.result.xml")
+    results = ET.parse(results)
     cases = results.getroot().findall(".//testcase")
     assert len(cases) == declared, f"{len(cases)} of {declared} test cases ran"
