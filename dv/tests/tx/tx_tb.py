@@ -138,9 +138,10 @@ class Bench:
 
     # setup
     async def start(self):
-        self.clock = Clock(self.dut.clk_i, 10, unit="ns")
-        self.clock.start()
+        self.dut.rst_ni.value = 0
         self.drive_idle()
+        self.clock = Clock(self.dut.clk_i, 10, unit="ns")
+        self.clock.start(start_high=False)
         await self.reset()
 
     def drive_idle(self):
