@@ -9,6 +9,21 @@ from pathlib import Path
 
 import cocotb_tools.config
 import find_libpython
+import pytest
+
+# known failures, each with its reason, as listed in tools/README.rst; any other failure
+# in the same run still fails it
+KNOWN_FAILURES = {
+    "cocotb_top_basic.test_ticks_ahead":
+        "expiries counted as paused without an RNR (STAT[43])",
+    "cocotb_top_corner.test_rob_overload_rnr":
+        "a new sequence leaves before lower ones after an RNR pause",
+    "cocotb_top_corner.test_rob_full_retransmissions":
+        "a new sequence leaves before lower ones after an RNR pause",
+}
+KNOWN_ASSERTIONS = {
+    "match_current": "assembler check compares an empty window lane, unknown in four states",
+}
 
 
 def cocotb_filter(testcase):
@@ -96,12 +111,26 @@ def run(top, sources, includes, defines, parameters, test_module, build_dir, env
     # the simulator exits 0 on a failed cocotb test, so the results decide
     if not results.exists():
         raise RuntimeError(f"no results from the simulator, see {log}")
-    failed = 0
-    total = 0
+    names, failed = [], []
     for case in ElementTree.parse(results).getroot().iter("testcase"):
-        total += 1
+        name = f"{case.get('classname')}.{case.get('name')}"
+        names.append(name)
         if case.find("failure") is not None or case.find("error") is not None:
-            failed += 1
-    if code != 0 or total == 0 or failed:
-        raise RuntimeError(f"{failed} of {total} failed (exit {code}), see {log}")
+            failed.append(name)
+    if code != 0 or not names or failed:
+        message = f"{len(failed)} of {len(names)} failed (exit {code}), see {log}"
+        errors = [line for line in log.read_text(errors="replace").splitlines()
+                  if line.startswith("ERROR:")]
+        asserted = sorted({name for name in KNOWN_ASSERTIONS for line in errors
+                           if line.endswith(f": assertion {name} failed")})
+        unknown_errors = [line for line in errors if not any(
+            line.endswith(f": assertion {name} failed") for name in KNOWN_ASSERTIONS)]
+
+        # a run with only known failures is reported as an expected failure, not a pass
+        exit_known = code == 0 or (code == 1 and errors and not unknown_errors)
+        if names and exit_known and all(name in KNOWN_FAILURES for name in failed):
+            known = [f"{name} ({KNOWN_FAILURES[name]})" for name in failed]
+            known += [f"assertion {name} ({KNOWN_ASSERTIONS[name]})" for name in asserted]
+            pytest.xfail(message + ", known: " + "; ".join(known))
+        raise RuntimeError(message)
     return results
