@@ -3,6 +3,7 @@ BUILDS  := full layout
 PYTEST  := python3 -m pytest
 SEED    ?= 1
 JOBS    ?= 4
+TEAM_JOBS ?= 3
 
 include tools/tools.mk
 
@@ -28,7 +29,7 @@ test-long: | build
 
 # the same tests on the team simulator, see tools/README.rst
 test-team: | build
-	THR_SIM=team THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider dv/tests
+	THR_SIM=team THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider -n $(TEAM_JOBS) --dist load dv/tests
 
 # whole-design elaboration with the synthesis front end
 elab: $(BUILDS:%=elab-%)
