@@ -37,8 +37,9 @@ of their delivery tick, on an AXI4-Stream port.
 ## Build and test
 
 The test command is `make test`. The CI script `.ci/run` installs the
-Python packages and runs `make lint`, `make elab`, `make test` and
-`make mutants`.
+system and Python packages and runs `make lint`, `make elab`, `make test`,
+`make test-team` and `make mutants`. With eight cores or more the team
+simulator runs beside the Verilator tests and the mutants.
 
 | Target | What it runs |
 | --- | --- |
@@ -47,7 +48,7 @@ Python packages and runs `make lint`, `make elab`, `make test` and
 | `make test` | Unit, receive-path and top-level cocotb tests on Verilator, fixed seeds, assertions on, four workers |
 | `make mutants` | 30 one-line RTL faults, each on a copy, against the test that must catch it |
 | `make test-long` | Long top-level runs (goodput under loss, slow ticks), outside CI |
-| `make test-team` | The same cocotb tests on the team simulator (tools/README.rst), outside CI |
+| `make test-team` | The same cocotb tests on the team simulator (tools/README.rst), three workers |
 | `make model` | The Murphi models of the link protocol, outside CI |
 | `make synth` | Full-size and layout-size synthesis at the slow corner, outside CI |
 | `make pnr` | Layout-size place and route to global route, outside CI |
