@@ -1271,7 +1271,9 @@ module thr_assembler
     end
   end
 
-  `THR_ASSERT(match_current, match_q == match_direct)
+  // a lane without a copy holds unknown data in four states
+  `THR_ASSERT(match_current_a, head_valid[0] |-> match_q[0] == match_direct[0])
+  `THR_ASSERT(match_current_b, head_valid[1] |-> match_q[1] == match_direct[1])
   `THR_ASSERT(slot_not_shared, slot_take_o |-> !slot_owned_q[slot_id_i])
   `THR_ASSERT(events_conserved, appended_q == closed_events_q + held_events)
   `THR_ASSERT(closed_not_empty, c1_take && !close_head.marker |-> c1_count != '0)
