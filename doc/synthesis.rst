@@ -18,9 +18,9 @@ layout 8 core ports, 32 endpoints (256 contexts   syn/thr_layout.f
 ====== ========================================== ================
 
 Reports are written to ``build/syn/full`` and ``build/syn/layout``. The
-target fails when synthesis fails, when a constraint cannot be applied, or
-when any endpoint has negative setup slack. The script and its options are
-listed in the tools README.
+target fails when synthesis fails, when a constraint cannot be applied, when
+a report cannot be read, or when any endpoint has negative setup slack. The
+script and its options are listed in the tools README.
 
 Constraints
 -----------
@@ -52,33 +52,117 @@ loads estimated from fan-out, before any buffering or repair by layout.
 ========================= =============== ===============
 Figure                    full            layout
 ========================= =============== ===============
-Cells                     596,050         459,099
-Registers                 124,803         95,947
-Cell area (um2)           188,537         119,259
-Worst setup slack (ps)    -0.2            -30
-Total negative slack (ps) -0.3            -184
-Failing endpoints         4               10
+Cells                     678,980         522,339
+Registers                 138,418         106,545
+Cell area (um2)           200,372         128,312
+Worst setup slack (ps)    -141            +78
+Total negative slack (ps) -25,725         0
+Failing endpoints         258             0
 ========================= =============== ===============
 
-The target is met at neither size, so ``make synth`` fails. The paths that
-remain are these:
+The layout build meets the target and the full build does not, so
+``make synth`` fails. The failing endpoints are grouped below by start
+and end register.
 
-========== ============================================= ===========================================
-Build      Start and end                                 Construct
-========== ============================================= ===========================================
-full       ``u_assembler/window_q`` to ``closing_q``     Close decision of the open packets from the
-           (4 endpoints, -0.2 ps)                        input window (assembler/thr_assembler.sv)
-layout     ``u_tx/u_ctrl_gen.out_peer_q`` to             Control header fields chosen by peer and
-           ``link_tx_flit_o`` (10 endpoints, -30 ps)     driven to the port without a register, with
-                                                         833 ps of output delay (tx/thr_framer.sv)
-========== ============================================= ===========================================
+====== ====================================================================== ========= =========
+Build  Start and end                                                          Endpoints Worst ps
+====== ====================================================================== ========= =========
+full   ``u_send/u_wheel.u_head_ram.init_active_q`` to ``u_send/u_ctx.s1_q[]`` 7         -141
+full   ``u_rx/u_data.u_pb.read_ptr_q[]`` to ``u_rx/u_tracker.row_q[]``        131       -122
+full   ``u_rx/u_data.u_pb.read_ptr_q[]`` to ``u_rx/u_parser.ack_q[]``         61        -111
+full   ``u_rx/u_data.u_pb.read_ptr_q[]`` to ``u_rx/u_tracker.hdr_q[]``        55        -93
+full   ``u_rx/u_data.u_pb.read_ptr_q[]`` to ``u_rx/u_parser.ack_epoch_q[]``   4         -77
+====== ====================================================================== ========= =========
+
+The receive paths start at the read pointer of the FIFO ``u_pb`` in the
+receive data unit. They leave ``u_rx`` on the acknowledge valid, pass the
+acknowledge ready logic of ``u_send`` and come back into ``u_rx``, where the
+pop fans out to the tracker and parser registers. The send path runs from
+the initialization flag of the head RAM of the timer wheel to the first
+stage of the send contexts. Both are listed among the known issues.
+
+Units
+-----
+
+The tables give each kept module from the run above. Registers are the
+flip-flop cells of the module, and its area includes its memory macros,
+whose share is given beside it. The row of the top level holds the few
+cells outside the units. Each run writes the same table to ``units.txt``
+beside its reports.
+
+Full size
+~~~~~~~~~
+
+=============== ========= ========= ====== =========== ============
+Unit            Cells     Registers Macros Area (um2)  Macros (um2)
+=============== ========= ========= ====== =========== ============
+ingress         60,786    12,642    0      9,132       0
+mcast           12,721    2,529     8      28,570      26,831
+assembler       124,842   23,202    0      18,424      0
+send            124,403   18,184    60     45,568      27,639
+tx              68,085    15,608    0      10,333      0
+rx              153,121   34,875    54     39,261      14,860
+reorder         99,745    22,930    12     43,284      27,932
+regs            23,255    6,111     0      3,998       0
+resync          11,974    2,336     0      1,799       0
+top level       48        1         0      5           0
+total           678,980   138,418   134    200,372     97,262
+=============== ========= ========= ====== =========== ============
+
+Layout size
+~~~~~~~~~~~
+
+=============== ========= ========= ====== =========== ============
+Unit            Cells     Registers Macros Area (um2)  Macros (um2)
+=============== ========= ========= ====== =========== ============
+ingress         30,041    7,102     0      4,417       0
+mcast           8,936     2,021     20     4,705       3,440
+assembler       122,025   22,971    0      18,084      0
+send            125,289   19,616    29     34,189      16,236
+tx              44,314    10,147    0      6,487       0
+rx              72,930    17,086    9      13,946      2,477
+reorder         99,848    22,930    12     43,334      27,932
+regs            12,642    3,461     0      2,206       0
+resync          6,273     1,210     0      940         0
+top level       41        1         0      4           0
+total           522,339   106,545   70     128,312     50,084
+=============== ========= ========= ====== =========== ============
+
+Arrays and memory macros
+------------------------
+
+Arrays above 4,096 bits are placed on the ASAP7 macros through the RAM
+wrappers, and smaller ones are kept in flops. The macros are single-port
+(``fakeram``) or have one read and one write port (``fakeregfile``), so an
+array can move to a macro only when every cycle needs at most one access, or
+one read and one write. The flop arrays above 4,096 bits in the netlists are
+listed below. None of them has an access pattern that a macro can serve, and
+each keeps its reason in the RTL. Nothing was moved, and no array was handed
+to another unit for that reason.
+
+========= ============== =========== =========== =======================================
+Unit      Array          Full        Layout      Accesses in one cycle
+========= ============== =========== =========== =======================================
+assembler staging rows   64 x 192    64 x 192    two writes to different entries, five
+                                                 reads (two flit CRC steps, two row
+                                                 writes, one close)
+reorder   bin staging    64 x 192    64 x 192    two writes to different bins, three
+                                                 reads (two lanes and delivery)
+send      slot directory 256 x 37    256 x 34    every entry compared with the match
+                                                 ports
+ingress   queue banks    4 x 16 x 81 4 x 16 x 79 four banks, each written by its own
+                                                 lane and each under the 4,096-bit rule
+========= ============== =========== =========== =======================================
+
+The receive parser's first buffer is 32 x 128 bits, exactly at the rule,
+and stays in flops.
 
 Retiming
 --------
 
 The first synthesis of the complete RTL failed at 3,459 endpoints at full
 size (worst -1,091 ps) and 986 at layout size (worst -411 ps). Two rounds
-of changes in the RTL brought it to the figures above:
+of changes in the RTL brought it to -0.2 ps and -30 ps:
 
 * the receive contexts drive the read address of their memory macros from
   a register, and the admission answer selects among precomputed outcomes;
@@ -95,6 +179,20 @@ of changes in the RTL brought it to the figures above:
   length a cycle after the pick;
 * the 16-byte CRC step is a constant matrix of balanced XOR trees.
 
+A third round cleared the assembler and ingress paths:
+
+* the assembler searches its stream CAM a cycle ahead, for every copy that
+  can be a lane in the next cycle, and registers the match;
+* the assembler forms its close set, its count increments and its pair flag
+  per entry from the branches taken, instead of behind the selected entry;
+* the knockout concentrator searches each section from a registered mask of
+  the lines at or after the offset, so that no line is rotated.
+
+Note that a change in one unit moves the slacks of others. After one
+merge that left the ingress RTL unchanged, the concentrator went from
+passing to -233 ps at full size. A path close to the period can therefore
+fail after any merge, and the figures hold only for the RTL measured.
+
 Layout
 ------
 
@@ -102,43 +200,66 @@ The layout-size netlist is placed and routed by the stock
 OpenROAD-flow-scripts with the settings in ``syn/config.mk``: the memory
 macros, the slow (WC) and fast (BC) corners, a core utilization of 40% and
 a placement density of 0.55. The flow reads the netlist and the SDC of
-synthesis and does not synthesize again. ``make pnr`` runs it to global
-route. Detailed route, GDS, the equivalence check of the routed netlist and
-the gate-level test have not been run.
+synthesis and does not synthesize again. ``make pnr`` synthesizes the layout
+build, copies its netlist to ``build/pnr/netlist``, so that a later
+synthesis cannot change it under a running layout, and runs the flow to
+global route. ``make pnr-route`` carries the same run on to detailed route
+without repeating the earlier stages.
 
-The figures below are from one run of ``make pnr`` on a layout-size netlist
-of 454,573 cells, synthesized from an earlier revision of the RTL than the
-table above.
+The block is laid out whole. The figures below are from one such run, on a
+layout-size netlist synthesized before the third round of retiming: 459,516
+cells and 96,175 registers, with a worst synthesis slack of -75 ps (the
+release tick into the receive contexts, since registered in the RTL). Four
+threads were used on a machine shared with other jobs.
 
-=============================================== ==================
-Figure                                          After global route
-=============================================== ==================
-Design area (um2)                               126,071
-Utilization                                     42%
-Worst setup slack, slow corner (ps)             +33
-Setup violations                                0
-Hold violations, fast corner                    1 (-0.01 ps)
-Slew, capacitance and fan-out violations        0
-Antenna violations                              0
-Total wire length (um)                          5,502,577
-Run time, floorplan to global route             22 minutes
-=============================================== ==================
+================================================= ==================
+Figure                                            Value
+================================================= ==================
+Design area (um2)                                 126,356
+Utilization                                       42%
+Worst setup slack after global route, WC (ps)     +28
+Setup violations after global route               0
+Hold violations after global route, BC            0
+Slew, capacitance and fan-out violations          0
+Antenna violations after global route             0
+Wire length after global route (um)               5,163,882
+Run time, floorplan to global route               55 minutes
+Peak memory to global route                       5.8 GB
+Detailed route run time                           22 minutes
+Wire length after detailed route (um)             4,107,385
+Design rule violations after detailed route       2,184
+Peak memory of detailed route                     7.3 GB
+================================================= ==================
 
-The hold violation is the input ``ev_data_i[394]`` into
-``u_ingress/port_event_q[394]``, where the 50 ps minimum input delay meets
-a clock tree of about 330 ps.
+The worst setup path after global route runs from ``ev_data_i`` through the
+tick range check of the ingress into the write enable of a port register
+(``u_ingress/port_event_q``), with the 833 ps input delay. Hold repair at
+the fast corner found 560 failing endpoints before it and none after.
+Clock tree synthesis took 25 of the 55 minutes.
 
-Every setup path that synthesis reported as failing in that netlist (worst
--361 ps) passed after placement, where the layout flow buffers and resizes
-cells and times wires by their placed length. The slacks of synthesis are
-therefore pessimistic, but this has been seen for one layout-size run only.
-The full-size build has not been laid out.
+Detailed route did not close. The router stopped after four rounds because
+the count of violations no longer fell (its lowest count was 675). The
+2,184 violations left are these:
+
+=========================== ========
+Kind                        Count
+=========================== ========
+Metal spacing               963
+End-of-line spacing         408
+End-of-line keep-out        379
+Short                       228
+Corner spacing              148
+Cut spacing                 54
+Cut short                   3
+Dead end                    1
+=========================== ========
+
+Timing after detailed route, the finishing stage, GDS, the equivalence
+check of the routed netlist and the gate-level test were not run. The
+netlists of the results above have not been laid out, and the full-size
+build has never been laid out.
 
 Synthesis warnings
 ------------------
 
-Synthesis warns of one read that can pass the end of an array
-(``stack_q`` in reorder/thr_reorder_free.sv, line 58). The read is made
-only while the stack count is not zero, so its index stays in range, but
-the netlist may return any value where simulation returns x if that
-guard were ever broken.
+The final runs of both builds gave no synthesis warning.
