@@ -209,8 +209,10 @@ without repeating the earlier stages.
 The block is laid out whole. The figures below are from one such run, on a
 layout-size netlist synthesized before the third round of retiming: 459,516
 cells and 96,175 registers, with a worst synthesis slack of -75 ps (the
-release tick into the receive contexts, since registered in the RTL). Four
-threads were used on a machine shared with other jobs.
+release tick into the receive contexts, since registered in the RTL). The
+run took the netlist of a ``make synth`` run instead of synthesizing again
+(``make pnr PNR_SYNTH='$(PNR_TAKE)'``) and was then carried on by ``make
+pnr-route``. Four threads were used on a machine shared with other jobs.
 
 ================================================= ==================
 Figure                                            Value
