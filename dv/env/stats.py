@@ -40,8 +40,6 @@ PAUSED_EXPIRIES = 43
 # counters whose mismatch is reported but does not fail a test, each with its open case
 WAIVED = {
     5: "counts first transmissions only, the model counts every data packet sent",
-    0: "reads below the transfers at the event ports at full size",
-    9: "leaves out packets dropped by the CRC check, the model counts every packet in",
 }
 
 # flit kinds of the goodput report
@@ -138,7 +136,7 @@ def expected(env, ep):
         6: port.retx_data,
         7: sum(n for kind, n in port.sent.items() if kind != TYPE_DATA),
         8: env.wire.flits_sent(ep),
-        9: port.received_packets,
+        9: port.received_packets - port.bad,
         10: port.received_flits,
         # a flipped bit always breaks the CRC, which is checked first
         11: port.bad,
@@ -193,10 +191,10 @@ def compare(env, ep, stats, overrides=None):
         failures.append(f"STAT[26] (timeouts) reads {stats[TIMEOUTS]}, below the "
                         f"{stats[RETRANSMISSIONS]} retransmissions less {port.nak_named} "
                         f"packets named by NAKs")
-    paused_limit = stats[TIMEOUTS] if stats[RNRS_RECEIVED] else 0
-    if stats[PAUSED_EXPIRIES] > paused_limit:
-        failures.append(f"STAT[43] (expiries while paused) reads {stats[PAUSED_EXPIRIES]}, "
-                        f"at most {paused_limit}")
+    # expiries in or just after a pause count in 43 instead of 26, so only a pause allows them
+    if stats[PAUSED_EXPIRIES] and not stats[RNRS_RECEIVED]:
+        failures.append(f"STAT[43] (expiries while paused) reads {stats[PAUSED_EXPIRIES]} "
+                        f"without an RNR received")
     return failures
 
 

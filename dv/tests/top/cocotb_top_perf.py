@@ -91,18 +91,23 @@ def record(text, name="throughput.txt"):
     print(text)
 
 
+async def measure(env, title):
+    """Rates over 2,400 cycles after 600 cycles of warm-up, written to the results file."""
+    await env.cycles(600)
+    window = Window(env)
+    await env.cycles(2400)
+    rates, cycles = window.rates()
+    record(table(title, rates, cycles) + "\n" + await occupancy(env))
+    return rates
+
+
 @cocotb.test()
 async def test_r1_multicast_full_rate(dut):
     env = await bring_up(dut, seed=31, layout=LAYOUT, period=600)
     for port in range(env.sizes.cores):
         for _ in range(offers_per_port(env)):
             env.a.offer(port, GROUP_TO_BOTH, env.rng.randint(2, 3), env.rng)
-    await env.cycles(600)
-    window = Window(env)
-    await env.cycles(2400)
-    rates, cycles = window.rates()
-    record(table("multicast to two endpoints from every core of a", rates, cycles) + "\n"
-           + await occupancy(env))
+    rates = await measure(env, "multicast to two endpoints from every core of a")
     a = rates[EP_A]
     assert a["flits"] >= LINK_SATURATED, (
         f"link of a carries {a['flits']:.3f} flits per cycle under full-rate multicast, "
@@ -118,11 +123,6 @@ async def test_throughput(dut):
         for _ in range(offers_per_port(env)):
             env.a.offer(port, GROUP_TO_B, env.rng.randint(2, 3), env.rng)
             env.b.offer(port, GROUP_TO_A, env.rng.randint(2, 3), env.rng)
-    await env.cycles(600)
-    window = Window(env)
-    await env.cycles(2400)
-    rates, cycles = window.rates()
-    record(table("unicast both ways, every core offering each cycle", rates, cycles) + "\n"
-           + await occupancy(env))
+    await measure(env, "unicast both ways, every core offering each cycle")
     await env.drain(limit=120000)
     await env.check_counters()

@@ -152,6 +152,16 @@ def record():
     print("\n".join(lines))
 
 
+async def conclude(env, kind, row, message):
+    """Record a table row, check it against its limit, then drain and check the counters."""
+    _rows[kind].append(row)
+    record()
+    _, values, limit, _ = row
+    assert max(values) <= limit, message
+    await env.drain()
+    await env.check_counters()
+
+
 async def keep_offering(env, depths):
     """Keep depth events waiting at every port of each side, so the offers never run dry."""
     while True:
@@ -230,13 +240,9 @@ async def nak_test(dut, seed, case, period, a_full, heavy_b, pulses=None):
     await env.cycles(300)
     values, with_pulse = await nak_case(env, probe, case, len(pulses or []) or NAK_REPS, pulses)
     offers.cancel()
-    _rows["nak"].append((case, values, NAK_TARGET, with_pulse))
-    record()
-    assert max(values) <= NAK_TARGET, (
-        f"{case}: a NAKed packet left again {max(values)} cycles after the NAK arrived, "
-        f"target {NAK_TARGET}")
-    await env.drain()
-    await env.check_counters()
+    await conclude(env, "nak", (case, values, NAK_TARGET, with_pulse),
+                   f"{case}: a NAKed packet left again {max(values)} cycles after the NAK "
+                   f"arrived, target {NAK_TARGET}")
 
 
 @cocotb.test()
@@ -297,10 +303,6 @@ async def test_timeout_recovery(dut):
         values.append(retx - expiry)
         spans.append(ack - first)
     limit = TIMEOUT_TARGET + WHEEL_STEP
-    _rows["timeout"].append(("lost final packet", values, limit, f"{min(spans)}-{max(spans)}"))
-    record()
-    assert max(values) <= limit, (
-        f"a lost final packet left again {max(values)} cycles after its reference expiry, "
-        f"target {TIMEOUT_TARGET} plus {WHEEL_STEP}")
-    await env.drain()
-    await env.check_counters()
+    await conclude(env, "timeout", ("lost final packet", values, limit, f"{min(spans)}-{max(spans)}"),
+                   f"a lost final packet left again {max(values)} cycles after its reference "
+                   f"expiry, target {TIMEOUT_TARGET} plus {WHEEL_STEP}")
