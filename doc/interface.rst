@@ -750,10 +750,14 @@ RS_CONF. A ``TC_RESEND`` of zero turns the repeats off.
 Reset ids are 8 bits and the receiver remembers two per peer. A copy of a
 request from two or more resets of the peer back, or one sent to the
 receiver before the receiver's own last reset, is therefore taken as new
-and would restart a pair that is up. The handshake relies on no resync
-packet staying in the network for longer than a reset and the
-configuration after it take, and on software not reusing a reset id with
-the same peer within 256 handshakes.
+and would restart a pair that is up. A data or control packet sent before
+a reset can likewise be taken into the new run when the new pair epoch
+equals its epoch, which happens when neither side was up since its last
+restart and ``EPOCH`` is written with the same value again. The handshake
+therefore relies on no packet staying in the network for longer than a
+reset and the configuration after it take, or than the time between two
+``RESYNC`` writes for the same pair, and on software not reusing a reset
+id with the same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
 expiry that finds the retry count at 7. Expiries that do not count (see
@@ -799,7 +803,8 @@ stream to the peer, sets the peer's streams to sequence 0 with no
 failure, retry or SKIP state, and logs one RESYNC_LOSS with the peer as
 id when any unacknowledged packet was freed. Until the pair is up again
 no data or retransmission is sent to the peer, as during a pause, and
-when it comes up the held packets are sent as at the end of a pause.
+acknowledgments from the peer, SKIP_ACK included, are discarded. When the
+pair comes up the held packets are sent as at the end of a pause.
 
 An RNR from a peer pauses new data and retransmissions to it (see
 Retransmission).
@@ -1019,8 +1024,10 @@ i   Counter                i   Counter                i   Counter
 
 ``STAT[0]`` counts every event accepted at the event ports, and
 ``STAT[1]`` the ones among them that the port checks dropped.
-``STAT[9]`` counts the packets that passed the parser checks. Those that
-failed count under their cause in ``STAT[11]`` to ``STAT[16]``.
+``STAT[5]`` counts every data packet sent, and ``STAT[6]`` the
+retransmissions among them. ``STAT[9]`` counts the packets that passed
+the parser checks. Those that failed count under their cause in
+``STAT[11]`` to ``STAT[16]``.
 ``STAT[24]`` and ``STAT[25]`` add one for each unit (multicast, send
 side, receive side, reorder buffer) and cycle in which the unit read a
 word with a corrected or an uncorrectable error.
@@ -1048,6 +1055,9 @@ and a report that is not written is lost and counted.
   report in that cycle is lost when the log held 16 entries before the
   pop, and is written when it held fewer. A pop of an empty log does
   nothing.
+* A unit that cannot pass on a report of its own (two in one cycle, or a
+  full queue of its own) flags the loss to the log, which counts it like
+  the others.
 * Every lost report adds one to ``LOG_STATUS.OVERFLOW``, which saturates
   at 255. A ``LOG_POP`` write with bit 8 set also clears the count, and
   the reports lost in that cycle are counted after the clear.

@@ -251,8 +251,6 @@ module thr_top
   thr_err_rec_t   rx_err_rec;
 
   // receive side to send side, resync and reorder buffer
-  // verilator lint_off UNUSEDSIGNAL
-  // read by the send side, the resync handshake and the reorder buffer once they take them
   thr_pair_t [NUM_ENDPOINTS-1:0] pair;
   logic                          rnr_valid;
   thr_rnr_in_t                   rnr;
@@ -262,9 +260,9 @@ module thr_top
   logic                          rx_restart_ready;
   logic [EP_W-1:0]               rx_restart_peer;
   logic                          rx_restart_done;
-  // verilator lint_on UNUSEDSIGNAL
   logic                          skip_flag;
 
+  // pair restarts counted
   logic            pair_restarted;
 
   // reorder status
@@ -420,6 +418,10 @@ module thr_top
     .ecc_unc_o      (send_ecc_unc),
     .err_valid_o    (send_err_valid),
     .err_rec_o      (send_err_rec),
+    // counted by the error log once its loss input has landed
+    // verilator lint_off PINCONNECTEMPTY
+    .err_lost_o     (),
+    // verilator lint_on PINCONNECTEMPTY
     .inject_i       (inject),
     .inject_done_o  (send_inject_done)
   );
@@ -659,6 +661,10 @@ module thr_top
   // error log sources
   logic [NUM_ERR_SRC-1:0]         err_valid;
   thr_err_rec_t [NUM_ERR_SRC-1:0] err_rec;
+  // a unit raises its bit for a report it had to drop itself, none does yet
+  logic [NUM_ERR_SRC-1:0]         err_lost;
+
+  assign err_lost = '0;
 
   always_comb begin
     err_valid               = '0;
@@ -687,7 +693,7 @@ module thr_top
     stat_inc[STAT_COPIES]         = STAT_INC_W'(mcast_copies);
     stat_inc[STAT_EMPTY_MAP]      = STAT_INC_W'(mcast_empty_map);
     stat_inc[STAT_PKT_CLOSED]     = STAT_INC_W'(pkt_closed);
-    stat_inc[STAT_DATA_SENT]      = STAT_INC_W'(data_sent);
+    stat_inc[STAT_DATA_SENT]      = STAT_INC_W'(data_sent || retx_sent);
     stat_inc[STAT_RETX_SENT]      = STAT_INC_W'(retx_sent);
     stat_inc[STAT_CTRL_SENT]      = STAT_INC_W'(ctrl_sent);
     stat_inc[STAT_FLITS_SENT]     = STAT_INC_W'(flit_sent);
@@ -760,6 +766,7 @@ module thr_top
     .irq_o            (irq_o),
     .err_valid_i      (err_valid),
     .err_rec_i        (err_rec),
+    .err_lost_i       (err_lost),
     .stat_inc_i       (stat_inc),
     .core_drop_valid_i(core_drop_valid),
     .core_drop_cause_i(core_drop_cause),

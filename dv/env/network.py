@@ -117,6 +117,8 @@ class Router:
         self.chosen = []
         self.drop_if = []  # predicates (src, dst, packet, cycle) of packets to drop
         self.drop_rules = []  # predicates (src, dst, packet) of well-formed packets to drop
+        self.bad_allowed = False  # a test expects damaged packets on a lossless network
+        self.bad_seen = 0
         self.dropped_by_rule = 0
 
     def error(self, message):
@@ -230,7 +232,9 @@ class Router:
         pkt = decode(flits, vc)
         for callback in self.on_sent:
             callback(src, pkt, self.cycle)
-        if pkt.errors and self.lossless:
+        if pkt.errors:
+            self.bad_seen += 1
+        if pkt.errors and self.lossless and not self.bad_allowed:
             self.error(f"{src}: {pkt}: {', '.join(pkt.errors)}")
         dst = get_bits(flits[0], 4, 6)
         if dst not in self.ports:

@@ -295,9 +295,13 @@ module thr_assembler
 
   // age and sweep candidates
   // The two lowest entries past their age in the next cycle, and the two lowest open ones, are
-  // found a cycle ahead. A candidate closed in that cycle is skipped for the second, so closes of
-  // either kind still go on every cycle. When both were closed, the next age close waits a cycle,
-  // and an entry opened in that cycle is swept a cycle later.
+  // found a cycle ahead, like the free candidates, and the one closed in that cycle is skipped.
+  // A candidate closed for another reason leaves a cycle without that close, and an entry opened
+  // in that cycle is swept a cycle later.
+  logic [  OPEN_ASM-1:0] age_first;
+  logic [  OPEN_ASM-1:0] age_second;
+  logic [  OPEN_ASM-1:0] sweep_first;
+  logic [  OPEN_ASM-1:0] sweep_second;
   logic [  OPEN_ASM-1:0] age_first_q;
   logic [  OPEN_ASM-1:0] age_second_q;
   logic [  OPEN_ASM-1:0] sweep_first_q;
@@ -306,12 +310,10 @@ module thr_assembler
   logic [EntryWidth-1:0] age_second_index_q;
   logic [EntryWidth-1:0] sweep_first_index_q;
   logic [EntryWidth-1:0] sweep_second_index_q;
-  logic [  OPEN_ASM-1:0] age_first;
-  logic [  OPEN_ASM-1:0] age_second;
-  logic [  OPEN_ASM-1:0] sweep_first;
-  logic [  OPEN_ASM-1:0] sweep_second;
-  logic                  age_first_open;
-  logic                  sweep_first_open;
+  logic                  age_first_taken_q;
+  logic                  age_second_taken_q;
+  logic                  sweep_first_taken_q;
+  logic                  sweep_second_taken_q;
   logic [EntryWidth-1:0] age_index;
   logic [EntryWidth-1:0] sweep_index;
 
@@ -320,34 +322,12 @@ module thr_assembler
   assign sweep_first = lowest_entry(open_q);
   assign sweep_second = lowest_entry(open_q & ~sweep_first);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_first_q <= '0;
-      age_second_q <= '0;
-      sweep_first_q <= '0;
-      sweep_second_q <= '0;
-      age_first_index_q <= '0;
-      age_second_index_q <= '0;
-      sweep_first_index_q <= '0;
-      sweep_second_index_q <= '0;
-    end else begin
-      age_first_q <= age_first;
-      age_second_q <= age_second;
-      sweep_first_q <= sweep_first;
-      sweep_second_q <= sweep_second;
-      age_first_index_q <= entry_index(age_first);
-      age_second_index_q <= entry_index(age_second);
-      sweep_first_index_q <= entry_index(sweep_first);
-      sweep_second_index_q <= entry_index(sweep_second);
-    end
-  end
-
-  assign age_first_open = |(age_first_q & open_q);
-  assign sweep_first_open = |(sweep_first_q & open_q);
-  assign age_pick = age_first_open ? age_first_q : age_second_q & open_q;
-  assign sweep_pick = sweep_first_open ? sweep_first_q : sweep_second_q & open_q;
-  assign age_index = age_first_open ? age_first_index_q : age_second_index_q;
-  assign sweep_index = sweep_first_open ? sweep_first_index_q : sweep_second_index_q;
+  assign age_pick = open_q & (!age_first_taken_q ? age_first_q :
+                              age_second_taken_q ? '0 : age_second_q);
+  assign sweep_pick = open_q & (!sweep_first_taken_q ? sweep_first_q :
+                                sweep_second_taken_q ? '0 : sweep_second_q);
+  assign age_index = age_first_taken_q ? age_second_index_q : age_first_index_q;
+  assign sweep_index = sweep_first_taken_q ? sweep_second_index_q : sweep_first_index_q;
 
   // oldest open entry for eviction
   // Pairwise compares in two registered halves, the lower entry winning a
@@ -467,6 +447,7 @@ module thr_assembler
   logic                                         hit_taken_a;
   logic                                         same_taken_b;
   logic                                         hit_taken_b;
+  logic                                         free_taken_b;
   logic        [           1:0]                 append;
   logic        [           1:0][  OPEN_ASM-1:0] append_entry;
   logic        [           1:0][EntryWidth-1:0] append_index;
@@ -513,6 +494,7 @@ module thr_assembler
     hit_taken_a = 1'b0;
     same_taken_b = 1'b0;
     hit_taken_b = 1'b0;
+    free_taken_b = 1'b0;
     append = '0;
     append_entry = '0;
     append_index = '0;
@@ -565,6 +547,7 @@ module thr_assembler
     if (go_a && head_valid[1] && !copy_a.marker && !copy_b.marker && !age_close) begin
       if (same_stream && open_a) begin
         go_b = 1'b1;
+        free_taken_b = 1'b1;
         append[1] = 1'b1;
         append_entry[1] = free_pick;
         append_index[1] = free_index;
@@ -597,6 +580,7 @@ module thr_assembler
         end
       end else if (!same_stream && !open_a && free_ready && slot_valid_i) begin
         go_b = 1'b1;
+        free_taken_b = 1'b1;
         open_b = 1'b1;
         append[1] = 1'b1;
         append_entry[1] = free_pick;
@@ -653,6 +637,36 @@ module thr_assembler
                      (hit_taken_a ? match[0] & full_one : '0) |
                      (same_taken_b ? match[0] & full_two : '0) |
                      (hit_taken_b ? match[1] & full_one : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_first_q <= '0;
+      age_second_q <= '0;
+      sweep_first_q <= '0;
+      sweep_second_q <= '0;
+      age_first_index_q <= '0;
+      age_second_index_q <= '0;
+      sweep_first_index_q <= '0;
+      sweep_second_index_q <= '0;
+      age_first_taken_q <= 1'b0;
+      age_second_taken_q <= 1'b0;
+      sweep_first_taken_q <= 1'b0;
+      sweep_second_taken_q <= 1'b0;
+    end else begin
+      age_first_q <= age_first;
+      age_second_q <= age_second;
+      sweep_first_q <= sweep_first;
+      sweep_second_q <= sweep_second;
+      age_first_index_q <= entry_index(age_first);
+      age_second_index_q <= entry_index(age_second);
+      sweep_first_index_q <= entry_index(sweep_first);
+      sweep_second_index_q <= entry_index(sweep_second);
+      age_first_taken_q <= age_close && (|(age_first & age_pick));
+      age_second_taken_q <= age_close && (|(age_second & age_pick));
+      sweep_first_taken_q <= sweep_close && (|(sweep_first & sweep_pick));
+      sweep_second_taken_q <= sweep_close && (|(sweep_second & sweep_pick));
+    end
+  end
 
   // stream match, a cycle ahead
   // Every copy that can sit in lane 0 or 1 next cycle (the four window slots and the two inputs)
@@ -807,7 +821,7 @@ module thr_assembler
     y_pos_q <= append_pos;
     y_row_q <= append_row;
     y_event_q <= {copy_b.ev, copy_a.ev};
-    y_pair_q <= append[1] && append_entry[1] == append_entry[0];
+    y_pair_q <= go_b && same_stream;
     y_port_entry_q <= port_entry;
     y_port_row_q <= port_row;
     y_port_fill_q <= port_fill;
@@ -922,6 +936,22 @@ module thr_assembler
   assign free_set = c1_take ? c1_entry : '0;
 
   // entry state
+  // The appends of each lane are formed per entry from the taken branches, so that the late lane
+  // decisions select among counts added ahead.
+  logic [ OPEN_ASM-1:0] append_one;
+  logic [ OPEN_ASM-1:0] append_two;
+  logic [NEVENTS_W-1:0] count_base [OPEN_ASM];
+
+  assign append_one = (hit_taken_a ? match[0] : '0) | (open_a ? free_pick : '0);
+  assign append_two = (free_taken_b ? free_pick : '0) | (same_taken_b ? match[0] : '0) |
+                      (hit_taken_b ? match[1] : '0);
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+      count_base[entry] = free_entries[entry] ? '0 : count_q[entry];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
@@ -934,9 +964,13 @@ module thr_assembler
       open_q <= (open_q | (slot_take_o ? free_pick : '0)) & ~close_set;
       closing_q <= (closing_q | close_set) & ~free_set;
       for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-        count_q[entry] <= (free_entries[entry] ? '0 : count_q[entry]) +
-                          NEVENTS_W'(append[0] && append_entry[0][entry]) +
-                          NEVENTS_W'(append[1] && append_entry[1][entry]);
+        if (append_one[entry] && append_two[entry]) begin
+          count_q[entry] <= count_base[entry] + NEVENTS_W'(2);
+        end else if (append_one[entry] || append_two[entry]) begin
+          count_q[entry] <= count_base[entry] + NEVENTS_W'(1);
+        end else begin
+          count_q[entry] <= count_base[entry];
+        end
         if (slot_take_o && free_pick[entry]) begin
           age_q[entry] <= AgeWidth'(1);
         end else if (open_q[entry] && age_q[entry] != AgeWidth'(ASM_AGE_LIMIT)) begin
@@ -1159,6 +1193,13 @@ module thr_assembler
   `THR_ASSERT(one_entry_per_stream_b, $onehot0(match[1]))
   `THR_ASSERT(open_or_closing, (open_q & closing_q) == '0)
   `THR_ASSERT(age_pick_expired, (age_pick & ~expired) == '0)
+  `THR_ASSERT(age_index_matches, age_pick == '0 || entry_index(age_pick) == age_index)
+  `THR_ASSERT(sweep_index_matches, sweep_pick == '0 || entry_index(sweep_pick) == sweep_index)
+  `THR_ASSERT(
+      appends_per_entry,
+      append_one == (append[0] ? append_entry[0] : '0) && append_two == (append[1] ? append_entry[1] : '0))
+  `THR_ASSERT(pair_same_entry,
+              (append[1] && append_entry[1] == append_entry[0]) == (go_b && same_stream))
   `THR_ASSERT(close_only_open, (close_set & ~open_q) == '0)
   `THR_ASSERT(free_only_closing, (free_set & ~closing_q) == '0)
   `THR_ASSERT(close_queue_room, y_push_valid_q[1] |-> close_push_ready[1])

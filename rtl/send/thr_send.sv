@@ -86,6 +86,7 @@ module thr_send
     output logic                    ecc_unc_o,
     output logic                    err_valid_o,
     output thr_err_rec_t            err_rec_o,
+    output logic                    err_lost_o,
     input  thr_inject_t             inject_i,
     output logic                    inject_done_o
 );
@@ -110,6 +111,9 @@ module thr_send
   logic                          peer_evt_blocked;
   logic      [NUM_ENDPOINTS-1:0] blocked;
   logic      [NUM_ENDPOINTS-1:0] quiet;
+  logic      [NUM_ENDPOINTS-1:0] pair_up;
+  logic                          ack_drop;
+  logic                          ctx_ack_ready;
   logic           [STREAM_W-1:0] admit_stream;
   logic           [   SEQ_W-1:0] admit_seq;
   logic                          admit_hit;
@@ -177,11 +181,24 @@ module thr_send
   logic                      peer_op_valid;
   logic                      peer_op_ready;
   thr_peer_op_t              peer_op;
+  logic                      wheel_cor;
+  logic                      wheel_unc;
+  logic                      buf_err_valid;
+  thr_err_rec_t              buf_err_rec;
   logic                      fail;
+  logic                      ecc_fail;
+  logic                      rebuild;
+  logic                      buf_fail;
+  logic       [STREAM_W-1:0] buf_fail_stream;
   logic                      drop_valid;
   logic       [  SLOT_W-1:0] drop_slot;
   logic                      op_err_valid;
   thr_err_rec_t              op_err_rec;
+
+  // An acknowledgment from a peer whose pair is down may be from before its restart, and it is
+  // taken and dropped so that it cannot free a slot of the new epoch.
+  assign ack_drop = !pair_up[ack_i.stream[EP_W-1:0]];
+  assign ack_ready_o = ack_drop ? init_done_i : ctx_ack_ready;
 
   // pauses, pair state and per-peer operations
   thr_send_peer u_peer (
@@ -197,8 +214,13 @@ module thr_send
       .restart_valid_i      (restart_valid_i),
       .restart_ready_o      (restart_ready_o),
       .restart_peer_i       (restart_peer_i),
+      .fail_valid_i         (buf_fail),
+      .fail_stream_i        (buf_fail_stream),
+      .rebuild_req_i        (wheel_unc || ecc_fail),
+      .rebuild_o            (rebuild),
       .blocked_o            (blocked),
       .quiet_o              (quiet),
+      .pair_up_o            (pair_up),
       .peer_evt_valid_o     (peer_evt),
       .peer_evt_peer_o      (peer_evt_peer),
       .peer_evt_blocked_o   (peer_evt_blocked),
@@ -217,8 +239,8 @@ module thr_send
       .close_valid_i  (close_valid_i),
       .close_ready_o  (close_ready_o),
       .close_i        (close_i),
-      .ack_valid_i    (ack_valid_i),
-      .ack_ready_o    (ack_ready_o),
+      .ack_valid_i    (ack_valid_i && !ack_drop),
+      .ack_ready_o    (ctx_ack_ready),
       .ack_i          (ack_i),
       .seq_rd_valid_i (seq_rd_valid_i),
       .seq_rd_ready_o (seq_rd_ready_o),
@@ -231,6 +253,7 @@ module thr_send
       .peer_op_i      (peer_op),
       .blocked_i      (blocked),
       .quiet_i        (quiet),
+      .rebuild_i      (rebuild),
       .close_wr_o     (close_wr),
       .match_o        (match),
       .admit_push_o   (admit_push),
@@ -250,6 +273,7 @@ module thr_send
       .skip_ready_i   (skip_ready_i),
       .skip_o         (skip_o),
       .fail_o         (fail),
+      .ecc_fail_o     (ecc_fail),
       .drop_valid_o   (drop_valid),
       .drop_slot_o    (drop_slot),
       .restart_done_o (restart_done_o),
@@ -289,9 +313,7 @@ module thr_send
   );
 
   // timer wheel
-  logic wheel_cor;
   logic wheel_inject_done;
-  logic wheel_unc;
 
   thr_timer_wheel u_wheel (
       .clk_i        (clk_i),
@@ -299,6 +321,7 @@ module thr_send
       .enable_i     (init_done_i),
       .init_done_o  (wheel_init_done),
       .now_o        (now),
+      .flush_i      (rebuild),
       .ins_valid_i  (ins_valid),
       // the contexts reserve room before they insert
       // verilator lint_off PINCONNECTEMPTY
@@ -320,8 +343,6 @@ module thr_send
   logic         buf_cor;
   logic         buf_inject_done;
   logic         buf_unc;
-  logic         buf_err_valid;
-  thr_err_rec_t buf_err_rec;
 
   thr_retx_buf u_buf (
       .clk_i          (clk_i),
@@ -359,6 +380,10 @@ module thr_send
 
   assign inject_done_o = ctx_inject_done || wheel_inject_done || buf_inject_done;
 
+  // an uncorrectable descriptor or row fails the stream of its slot
+  assign buf_fail = buf_err_valid && (buf_err_rec.cause == ERR_RETX_ECC);
+  assign buf_fail_stream = STREAM_W'(buf_err_rec.id);
+
   // events of packets closed on failed streams
   logic [NUM_SLOTS-1:0][NEVENTS_W-1:0] nevents_q;
   logic [NEVENTS_W-1:0]                fail_drop_q;
@@ -391,6 +416,8 @@ module thr_send
   logic         op_err_head_valid;
   thr_err_rec_t op_err_head;
   logic         op_err_pop;
+  logic         op_err_push_ready;
+  logic         lost_q;
 
   assign mem_err = buf_err_valid || ctx_unc || wheel_unc;
   assign op_err_pop = op_err_head_valid && !mem_err;
@@ -402,9 +429,7 @@ module thr_send
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(op_err_valid),
-      // verilator lint_off PINCONNECTEMPTY
-      .push_ready_o(),
-      // verilator lint_on PINCONNECTEMPTY
+      .push_ready_o(op_err_push_ready),
       .push_data_i (op_err_rec),
       .pop_valid_o (op_err_head_valid),
       .pop_ready_i (op_err_pop),
@@ -421,7 +446,11 @@ module thr_send
       cor_q <= 1'b0;
       unc_q <= 1'b0;
       fail_q <= 1'b0;
+      lost_q <= 1'b0;
     end else begin
+      // Two records lost in one cycle count once, because the log takes one loss per source.
+      lost_q <= (op_err_valid && !op_err_push_ready) || (buf_err_valid && (ctx_unc || wheel_unc))
+                || (ctx_unc && wheel_unc);
       cor_q <= buf_cor || ctx_cor || wheel_cor;
       unc_q <= buf_unc || ctx_unc || wheel_unc;
       fail_q <= fail;
@@ -442,6 +471,7 @@ module thr_send
   assign ecc_unc_o = unc_q;
   assign err_valid_o = err_valid_q;
   assign err_rec_o = err_rec_q;
+  assign err_lost_o = lost_q;
   assign stream_fail_o = fail_q;
 
   // checks
