@@ -136,16 +136,6 @@ the wire, so 17 and 20 are checked as a sum. Packets sent again at the end of an
 leave as new data, so once an RNR has reached the instance 5 and 6 are checked only as upper
 bounds. A test may set the value of a counter it knows exactly (the duplicate case sets 17).
 
-A mismatch of a waived counter is logged, appended to ``build/results/waived_counters.txt``
-and does not fail the test. Each waiver stands for an open case against the design.
-
-======= ===================================================================================
-Counter Reason for the waiver
-======= ===================================================================================
-5       Counts first transmissions only (the value of 4); the model counts every data
-        packet sent, as 7 and 8 count everything sent
-======= ===================================================================================
-
 Tests
 -----
 
@@ -592,8 +582,6 @@ Known issues
   size the first tick-close leaves a 288 to 800 cycles after the pulse against a bound of 267,
   and with 40 events per core and the pulse 40 cycles into the burst none left within 3,000
   cycles. At the layout size the worst was 187 against 141.
-* ``STAT[5]`` is waived (see Statistics counters) until the specification says whether it
-  counts retransmissions.
 * The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` only as a
   lower bound and ``STAT[43]`` only as zero without an RNR, because the wire does not show
   which packets were refused and which expiries happened.

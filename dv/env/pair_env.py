@@ -541,12 +541,8 @@ class PairEnv:
         for ep, side in self.sides.items():
             stats = await self.read_stats(side, range(stat_check.NUM_STATS))
             self.log.info(f"{ep}: counters " + " ".join(f"{i}:{v}" for i, v in stats.items() if v))
-            found, waived = stat_check.split_waived(
-                stat_check.compare(self, ep, stats, (overrides or {}).get(ep)))
-            failures += [f"{ep}: {m}" for m in found]
-            for message in waived:
-                self.log.warning(f"{ep}: waived counter: {message}")
-                stat_check.record_waived(f"{ep}: {message}")
+            failures += [f"{ep}: {m}" for m in stat_check.compare(self, ep, stats,
+                                                                  (overrides or {}).get(ep))]
             model = side.model
             for core in range(self.sizes.cores):
                 word0 = await side.read(REG_CORE_DROP + 8 * core)

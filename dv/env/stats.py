@@ -1,7 +1,6 @@
 from collections import Counter
 from dataclasses import dataclass, field
 
-from dv.common.runner import BUILD
 from dv.model.codec import (
     TYPE_DATA,
     TYPE_NAK,
@@ -36,11 +35,6 @@ TIMEOUTS = 26
 RETRANSMISSIONS = 6
 RNRS_RECEIVED = 36
 PAUSED_EXPIRIES = 43
-
-# counters whose mismatch is reported but does not fail a test, each with its open case
-WAIVED = {
-    5: "counts first transmissions only, the model counts every data packet sent",
-}
 
 # flit kinds of the goodput report
 KIND_NEW = "new data"
@@ -197,17 +191,3 @@ def compare(env, ep, stats, overrides=None):
                         f"without an RNR received")
     return failures
 
-
-def split_waived(failures):
-    """Failures that fail the test, and those of waived counters."""
-    def waived(message):
-        return any(message.startswith(f"STAT[{i}] ") for i in WAIVED)
-    return [m for m in failures if not waived(m)], [m for m in failures if waived(m)]
-
-
-def record_waived(message):
-    """Append a waived mismatch to the results file, so that it stays visible."""
-    folder = BUILD / "results"
-    folder.mkdir(parents=True, exist_ok=True)
-    with (folder / "waived_counters.txt").open("a") as handle:
-        handle.write(message + "\n")
