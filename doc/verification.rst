@@ -133,8 +133,8 @@ Counter                               Expected value
 
 Whether a data packet that was not accepted was a duplicate or was refused is not visible on
 the wire, so 17 and 20 are checked as a sum. Packets sent again at the end of an RNR pause
-leave as new data, so once an RNR has reached the instance 5 and 6 are checked only as upper
-bounds. A test may set the value of a counter it knows exactly (the duplicate case sets 17).
+are not retransmissions, so once an RNR has reached the instance 6 is checked only as an upper
+bound. A test may set the value of a counter it knows exactly (the duplicate case sets 17).
 
 Tests
 -----

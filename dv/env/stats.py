@@ -150,10 +150,10 @@ def expected(env, ep):
     }
     for index in (12, 13, 14, 15, 16, RX_EPOCH, RX_WINDOW, 23, 24, 25, 34, 37, 38, 41, 42):
         want[index] = 0
-    # packets sent again at the end of an RNR pause leave as new data, which the wire cannot tell
-    # from a retransmission, so these two are only bounded then
+    # packets sent again at the end of an RNR pause are not retransmissions, which the wire
+    # cannot tell apart, so the count is only bounded then
     if port.received[TYPE_RNR]:
-        del want[5], want[RETRANSMISSIONS]
+        del want[RETRANSMISSIONS]
     return want
 
 
@@ -167,11 +167,9 @@ def compare(env, ep, stats, overrides=None):
         if value is not None and stats[index] != value:
             failures.append(f"STAT[{index}] ({STAT_NAMES[index]}) reads {stats[index]}, "
                             f"expected {value}")
-    if RETRANSMISSIONS not in want:
-        sent = port.new_data + port.retx_data
-        if stats[RETRANSMISSIONS] > port.retx_data or stats[5] > sent:
-            failures.append(f"STAT[5] and STAT[6] read {stats[5]} and {stats[RETRANSMISSIONS]}, "
-                            f"at most {sent} and {port.retx_data}")
+    if RETRANSMISSIONS not in want and stats[RETRANSMISSIONS] > port.retx_data:
+        failures.append(f"STAT[6] (retransmissions) reads {stats[RETRANSMISSIONS]}, at most "
+                        f"{port.retx_data} repeated sequences")
 
     # every intact data packet that was not accepted is a duplicate or was refused
     classed = sum(stats[i] for i in (RX_DUPLICATE, RX_EPOCH, RX_WINDOW, RX_NO_ROOM))
