@@ -390,7 +390,10 @@ Results
 -------
 
 The table gives the status of the last run of each test. The full-size build ran every test,
-and the layout-size build the basic and reset modules, which pass there as well.
+and the layout-size build the basic and reset modules, which pass there as well. After the last
+merge of the design, ``test_r2_tick_with_64_open_packets``, ``test_all_cores``,
+``test_ticks_ahead``, ``test_nak_recovery_light``, ``test_timeout_recovery`` and the corner
+cases ran again with the results below; the other rows are from the run before it.
 
 ================================== ========== =========================================================
 Test                               Status     Note
@@ -606,7 +609,8 @@ Known issues
   which packets were refused and which expiries happened.
 * The sequence-wrap case depends on the word layouts of the send and receive contexts and on
   the names of the macro instances below them. It checks both on a known stream first and fails
-  if they have changed.
+  if they have changed, as it did once when the send context grew to 62 data bits. The known
+  widths are listed in the test.
 * ``test_stale_tick_close`` starts the tick numbers near the wrap but runs 60 ticks, so a
   re-sent tick-close that lags by half the tick space is not reached.
 * The top-level folder takes 32 minutes on four workers on a loaded shared machine, 20 of them

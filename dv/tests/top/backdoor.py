@@ -3,7 +3,7 @@ from itertools import combinations
 from dv.model.scoreboard import CheckError
 
 # data widths of the context words; the wider ones carry bits added since
-SEND_WIDTHS = (61, 60)
+SEND_WIDTHS = (62, 61, 60)
 RECEIVE_WIDTHS = (119, 117)
 # the receive context word is coded as two slices
 RECEIVE_LOW = 64
