@@ -126,7 +126,7 @@ Counter                               Expected value
 27 to 32, 35, 36, 39, 40              Packets of each type on the wire, into or out of the
                                       instance
 33 ticks released                     Ticks delivered
-43 expiries while paused              Zero without an RNR into the instance
+43 expiries while paused              Zero without an RNR into the instance or a pair restart
 12 to 16, 18, 19, 23 to 25, 34,       Zero
 37, 38, 41, 42
 ===================================== ============================================================
@@ -605,7 +605,7 @@ Known issues
   size the first tick-close leaves a 291 to 983 cycles after the pulse against a bound of 267.
   At the layout size the worst was 187 against 141.
 * The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` only as a
-  lower bound and ``STAT[43]`` only as zero without an RNR, because the wire does not show
+  lower bound and ``STAT[43]`` only as zero without an RNR or a restart, because the wire does not show
   which packets were refused and which expiries happened.
 * The sequence-wrap case depends on the word layouts of the send and receive contexts and on
   the names of the macro instances below them. It checks both on a known stream first and fails

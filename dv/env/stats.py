@@ -34,6 +34,7 @@ PACKETS_ACCEPTED = 21
 TIMEOUTS = 26
 RETRANSMISSIONS = 6
 RNRS_RECEIVED = 36
+PAIR_RESTARTS = 41
 PAUSED_EXPIRIES = 43
 
 # flit kinds of the goodput report
@@ -183,9 +184,10 @@ def compare(env, ep, stats, overrides=None):
         failures.append(f"STAT[26] (timeouts) reads {stats[TIMEOUTS]}, below the "
                         f"{stats[RETRANSMISSIONS]} retransmissions less {port.nak_named} "
                         f"packets named by NAKs")
-    # expiries in or just after a pause count in 43 instead of 26, so only a pause allows them
-    if stats[PAUSED_EXPIRIES] and not stats[RNRS_RECEIVED]:
+    # expiries in or just after a pause, or just after a pair came up again, count in 43 instead
+    # of 26, so only an RNR or a pair restart allows them
+    if stats[PAUSED_EXPIRIES] and not stats[RNRS_RECEIVED] and not stats[PAIR_RESTARTS]:
         failures.append(f"STAT[43] (expiries while paused) reads {stats[PAUSED_EXPIRIES]} "
-                        f"without an RNR received")
+                        f"without an RNR received or a pair restart")
     return failures
 
