@@ -278,7 +278,8 @@ takes it, which is the edge after the router drives it. The specification's targ
 cycles for NAK recovery and 64 cycles for timeout recovery.
 
 The NAK tests drop the next new data packet of one stream from a to b in the network model,
-on the next core in each repetition. The next packet of the stream makes b send a NAK. The figure is the
+on the next core in each repetition. The next packet of the stream makes b send a NAK.
+The figure is the
 number of cycles from the edge at which a takes the last flit of the first NAK from b that
 names the dropped sequence to the edge at which the header of the same stream and sequence
 leaves a again. A retransmission before any NAK fails the test. In
@@ -605,8 +606,8 @@ Known issues
   size the first tick-close leaves a 291 to 983 cycles after the pulse against a bound of 267.
   At the layout size the worst was 187 against 141.
 * The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` only as a
-  lower bound and ``STAT[43]`` only as zero without an RNR or a restart, because the wire does not show
-  which packets were refused and which expiries happened.
+  lower bound and ``STAT[43]`` only as zero without an RNR or a restart, because the wire
+  does not show which packets were refused and which expiries happened.
 * The sequence-wrap case depends on the word layouts of the send and receive contexts and on
   the names of the macro instances below them. It checks both on a known stream first and fails
   if they have changed, as it did once when the send context grew to 62 data bits. The known
