@@ -14,16 +14,11 @@ import pytest
 # known failures, each with its reason, as listed in tools/README.rst; any other failure
 # in the same run still fails it
 KNOWN_FAILURES = {
-    "cocotb_top_basic.test_ticks_ahead":
-        "STAT[43] counts expiries as paused with no RNR received",
-    "cocotb_top_corner.test_sequence_wrap_gap":
-        "the back door expects a send context of 60 or 61 data bits, the RTL has 62",
     "cocotb_top_fail.test_stream_failure": "a tick is delivered with the error flag",
     "cocotb_top_fail.test_late_skip": "a tick is delivered with the error flag",
 }
 
 KNOWN_ASSERTIONS = {
-    "match_current": "assembler check compares an empty window lane, unknown in four states",
 }
 
 
