@@ -410,6 +410,7 @@ Limitations
   new requirement of that context holds waits for the SKIP or for the peer timeout.
 * The STREAM_SKIP record holds the context and the current tick, not the skipped range.
 * An acknowledgment already offered on ``ack_o`` when the pair epoch changes is passed on. The
-  send side must discard the acknowledgments of a peer while it restarts that peer.
+  send side drops the acknowledgments of a peer whose pair is down, which covers it as long as
+  it is taken while the pair is down.
 * A restart while data of the peer is being decided has not been tested.
 * A packet whose last flit never comes holds its channel until reset.
