@@ -64,10 +64,11 @@ only while the register that a header needs is still full, or while the tracker 
 loading the record of the same peer that the tick-close would overwrite (at most six cycles for
 a record of four rows).
 
-SACK, NAK and SKIP_ACK keep the epoch of their header in the acknowledgment register, and
-piggybacked acknowledgments keep theirs in their queue. Where the two sources meet before
-``ack_o``, an entry whose epoch no longer matches ``pair_i`` of its peer is dropped, unless it
-is already offered, so an acknowledgment that waits there across a restart frees nothing.
+SACK, NAK and SKIP_ACK keep the epoch of their header in the acknowledgment register. An entry
+whose epoch no longer matches ``pair_i`` of its peer is dropped there unless it is already
+offered on ``ack_o``. The comparison is registered, so it acts one cycle after the pair epoch
+changes, because ``ack_valid_o`` and the send side's ready form one path within the cycle.
+Piggybacked acknowledgments are checked only as their header is read.
 
 Data front end
 --------------
@@ -409,8 +410,9 @@ Limitations
 * A lost context of an idle stream is not rebuilt until its sender sends a SKIP. A tick that a
   new requirement of that context holds waits for the SKIP or for the peer timeout.
 * The STREAM_SKIP record holds the context and the current tick, not the skipped range.
-* An acknowledgment already offered on ``ack_o`` when the pair epoch changes is passed on. The
-  send side drops the acknowledgments of a peer whose pair is down, which covers it as long as
-  it is taken while the pair is down.
+* An acknowledgment already offered on ``ack_o`` when the pair epoch changes, or taken within
+  a cycle of the change, is passed on, and so is a piggybacked acknowledgment that waits in its
+  queue. The send side drops the acknowledgments of a peer whose pair is down, which covers
+  them as long as they are taken while the pair is down.
 * A restart while data of the peer is being decided has not been tested.
 * A packet whose last flit never comes holds its channel until reset.

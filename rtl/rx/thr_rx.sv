@@ -224,7 +224,6 @@ module thr_rx
   logic                              pb_valid;
   logic                              pb_ready;
   thr_ack_in_t                       pb;
-  logic           [       EPOCH_W-1:0] pb_epoch;
 
   thr_rx_data #(
       .STREAM_DEPTH(StreamDepth)
@@ -253,7 +252,6 @@ module thr_rx
       .pb_valid_o    (pb_valid),
       .pb_ready_i    (pb_ready),
       .pb_o          (pb),
-      .pb_epoch_o    (pb_epoch),
       .ev_valid_o    (ev_valid_o),
       .ev_ready_i    (ev_ready_i),
       .ev_o          (ev_o)
@@ -409,28 +407,36 @@ module thr_rx
 
   // acknowledgments to the send contexts, the two sources take turns and a choice holds
   // until it is taken
-  // An acknowledgment whose pair epoch has changed since it was checked is dropped unless it is
-  // already offered, so that one held back across a restart of the pair frees nothing.
+  // A SACK, NAK or SKIP_ACK whose pair epoch has changed while it waited in the register is
+  // dropped unless it is already offered. The comparison is registered, because ack_valid_o
+  // reaches the send side and its ready comes back within the cycle. A new entry was checked
+  // as it was taken, so it starts as not stale.
   logic ack_turn_q;
   logic ack_hold_q;
   logic ack_hold_pb_q;
   logic ack_pick_pb;
+  logic ctrl_ack_stale_q;
   logic ctrl_ack_drop;
   logic ctrl_ack_live;
-  logic pb_drop;
-  logic pb_live;
 
-  assign ctrl_ack_drop = ctrl_ack_valid && !(ack_hold_q && !ack_hold_pb_q) &&
-      ctrl_ack_epoch != pair_i[ctrl_ack.stream[EP_W-1:0]].epoch;
-  assign pb_drop = pb_valid && !(ack_hold_q && ack_hold_pb_q) &&
-      pb_epoch != pair_i[pb.stream[EP_W-1:0]].epoch;
+  assign ctrl_ack_drop = ctrl_ack_valid && ctrl_ack_stale_q && !(ack_hold_q && !ack_hold_pb_q);
   assign ctrl_ack_live = ctrl_ack_valid && !ctrl_ack_drop;
-  assign pb_live = pb_valid && !pb_drop;
 
-  assign ack_pick_pb = ack_hold_q ? ack_hold_pb_q : pb_live && (!ctrl_ack_live || ack_turn_q);
-  assign ack_valid_o = ctrl_ack_live || pb_live;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_ack_stale_q <= 1'b0;
+    end else if (ctrl_ack_ready) begin
+      ctrl_ack_stale_q <= 1'b0;
+    end else begin
+      ctrl_ack_stale_q <= ctrl_ack_valid &&
+          ctrl_ack_epoch != pair_i[ctrl_ack.stream[EP_W-1:0]].epoch;
+    end
+  end
+
+  assign ack_pick_pb = ack_hold_q ? ack_hold_pb_q : pb_valid && (!ctrl_ack_live || ack_turn_q);
+  assign ack_valid_o = ctrl_ack_live || pb_valid;
   assign ack_o = ack_pick_pb ? pb : ctrl_ack;
-  assign pb_ready = ack_pick_pb && ack_ready_i || pb_drop;
+  assign pb_ready = ack_pick_pb && ack_ready_i;
   assign ctrl_ack_ready = !ack_pick_pb && ack_ready_i || ctrl_ack_drop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -38,10 +38,9 @@ module thr_rx_data
     output logic                              stream_done_o,
 
     // piggybacked acknowledgments
-    output logic               pb_valid_o,
-    input  logic               pb_ready_i,
-    output thr_ack_in_t        pb_o,
-    output logic [EPOCH_W-1:0] pb_epoch_o,
+    output logic        pb_valid_o,
+    input  logic        pb_ready_i,
+    output thr_ack_in_t pb_o,
 
     // events to the reorder buffer
     output logic       [1:0] ev_valid_o,
@@ -176,17 +175,17 @@ module thr_rx_data
   assign pb_entry.bitmap = '0;
 
   thr_fifo #(
-      .WIDTH($bits(thr_ack_in_t) + EPOCH_W),
+      .WIDTH($bits(thr_ack_in_t)),
       .DEPTH(PbDepth)
   ) u_pb (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(header_pop && pb_new),
       .push_ready_o(pb_push_ready),
-      .push_data_i ({pb_entry, hdr_op_q.epoch}),
+      .push_data_i (pb_entry),
       .pop_valid_o (pb_valid_o),
       .pop_ready_i (pb_ready_i),
-      .pop_data_o  ({pb_o, pb_epoch_o}),
+      .pop_data_o  (pb_o),
       // verilator lint_off PINCONNECTEMPTY
       .count_o     ()
       // verilator lint_on PINCONNECTEMPTY

@@ -610,7 +610,7 @@ async def rx_control_epoch_and_peer_requests(dut):
     assert newest(dut, 5) == (1, 3)
 
     # acknowledgments held in the buffer across a change of the pair epoch free nothing
-    # and so do piggybacked ones that wait behind the acknowledgment on offer
+    # piggybacked ones waiting behind the acknowledgment on offer are passed on
     bench.ack_ready_rate = 0.0
     for seq in (20, 21, 22):
         bench.send(sack_packet(LOCAL, 5, 2, seq))
@@ -626,7 +626,6 @@ async def rx_control_epoch_and_peer_requests(dut):
     late = [bench.expect_ctrl_ack.pop(), bench.expect_ctrl_ack.pop()]
     assert [entry[3] for entry in late] == [22, 21], late
     assert [entry[3] for entry in bench.expect_pb] == [30, 31], bench.expect_pb
-    bench.expect_pb.clear()
     bench.expect_ctrl_epoch += 2
     await bench.run(10)
     bench.ack_ready_rate = 1.0
