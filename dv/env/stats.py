@@ -1,7 +1,6 @@
 from collections import Counter
 from dataclasses import dataclass, field
 
-from dv.common.runner import BUILD
 from dv.model.codec import (
     TYPE_DATA,
     TYPE_NAK,
@@ -35,14 +34,8 @@ PACKETS_ACCEPTED = 21
 TIMEOUTS = 26
 RETRANSMISSIONS = 6
 RNRS_RECEIVED = 36
+PAIR_RESTARTS = 41
 PAUSED_EXPIRIES = 43
-
-# counters whose mismatch is reported but does not fail a test, each with its open case
-WAIVED = {
-    5: "counts first transmissions only, the model counts every data packet sent",
-    0: "reads below the transfers at the event ports at full size",
-    9: "leaves out packets dropped by the CRC check, the model counts every packet in",
-}
 
 # flit kinds of the goodput report
 KIND_NEW = "new data"
@@ -138,7 +131,7 @@ def expected(env, ep):
         6: port.retx_data,
         7: sum(n for kind, n in port.sent.items() if kind != TYPE_DATA),
         8: env.wire.flits_sent(ep),
-        9: port.received_packets,
+        9: port.received_packets - port.bad,
         10: port.received_flits,
         # a flipped bit always breaks the CRC, which is checked first
         11: port.bad,
@@ -158,10 +151,10 @@ def expected(env, ep):
     }
     for index in (12, 13, 14, 15, 16, RX_EPOCH, RX_WINDOW, 23, 24, 25, 34, 37, 38, 41, 42):
         want[index] = 0
-    # packets sent again at the end of an RNR pause leave as new data, which the wire cannot tell
-    # from a retransmission, so these two are only bounded then
+    # packets sent again at the end of an RNR pause are not retransmissions, which the wire
+    # cannot tell apart, so the count is only bounded then
     if port.received[TYPE_RNR]:
-        del want[5], want[RETRANSMISSIONS]
+        del want[RETRANSMISSIONS]
     return want
 
 
@@ -175,11 +168,9 @@ def compare(env, ep, stats, overrides=None):
         if value is not None and stats[index] != value:
             failures.append(f"STAT[{index}] ({STAT_NAMES[index]}) reads {stats[index]}, "
                             f"expected {value}")
-    if RETRANSMISSIONS not in want:
-        sent = port.new_data + port.retx_data
-        if stats[RETRANSMISSIONS] > port.retx_data or stats[5] > sent:
-            failures.append(f"STAT[5] and STAT[6] read {stats[5]} and {stats[RETRANSMISSIONS]}, "
-                            f"at most {sent} and {port.retx_data}")
+    if RETRANSMISSIONS not in want and stats[RETRANSMISSIONS] > port.retx_data:
+        failures.append(f"STAT[6] (retransmissions) reads {stats[RETRANSMISSIONS]}, at most "
+                        f"{port.retx_data} repeated sequences")
 
     # every intact data packet that was not accepted is a duplicate or was refused
     classed = sum(stats[i] for i in (RX_DUPLICATE, RX_EPOCH, RX_WINDOW, RX_NO_ROOM))
@@ -193,23 +184,10 @@ def compare(env, ep, stats, overrides=None):
         failures.append(f"STAT[26] (timeouts) reads {stats[TIMEOUTS]}, below the "
                         f"{stats[RETRANSMISSIONS]} retransmissions less {port.nak_named} "
                         f"packets named by NAKs")
-    paused_limit = stats[TIMEOUTS] if stats[RNRS_RECEIVED] else 0
-    if stats[PAUSED_EXPIRIES] > paused_limit:
-        failures.append(f"STAT[43] (expiries while paused) reads {stats[PAUSED_EXPIRIES]}, "
-                        f"at most {paused_limit}")
+    # expiries in or just after a pause, or just after a pair came up again, count in 43 instead
+    # of 26, so only an RNR or a pair restart allows them
+    if stats[PAUSED_EXPIRIES] and not stats[RNRS_RECEIVED] and not stats[PAIR_RESTARTS]:
+        failures.append(f"STAT[43] (expiries while paused) reads {stats[PAUSED_EXPIRIES]} "
+                        f"without an RNR received or a pair restart")
     return failures
 
-
-def split_waived(failures):
-    """Failures that fail the test, and those of waived counters."""
-    def waived(message):
-        return any(message.startswith(f"STAT[{i}] ") for i in WAIVED)
-    return [m for m in failures if not waived(m)], [m for m in failures if waived(m)]
-
-
-def record_waived(message):
-    """Append a waived mismatch to the results file, so that it stays visible."""
-    folder = BUILD / "results"
-    folder.mkdir(parents=True, exist_ok=True)
-    with (folder / "waived_counters.txt").open("a") as handle:
-        handle.write(message + "\n")
