@@ -423,7 +423,8 @@ A packet starts only when its channel holds credits for all its flits, so
 a packet never stops part way and data never blocks control. Control
 packets go before data at packet boundaries, except that while a
 retransmission waits, at most one one-flit control packet goes before it
-and tick-closes wait.
+and tick-closes wait. Neither rule holds control back while the waiting
+packet lacks the credits to start.
 
 Receive path
 ------------

@@ -85,8 +85,8 @@ At a packet boundary the next packet is granted in this order:
 
 While a retransmission waits (queued, being read or framed), at most one one-flit control
 packet goes ahead of it, and tick-closes are held. When the waiting data packet lacks VC0
-credits, one-flit control packets are not held, because the data packet could not leave
-anyway and VC1 must not depend on VC0.
+credits, neither one-flit control packets nor tick-closes are held, because the data packet
+could not leave anyway and VC1 must not depend on VC0.
 
 Nothing is requested or sent while ``init_done_i`` is low. The queues and the control request
 port accept entries during that time.

@@ -215,16 +215,20 @@ module thr_tx_sched
   logic              tclose_ok;
   logic              prefer_tclose_q;
 
-  assign data_credit_ok = credits_q[VC_DATA] > (CREDIT_W + 1)'(data_nflits_i);
+  assign data_credit_ok   = credits_q[VC_DATA] > (CREDIT_W + 1)'(data_nflits_i);
   assign tclose_credit_ok = credits_q[VC_CTRL] > (CREDIT_W + 1)'(tclose_nflits_i);
 
   // While a retransmission waits, one one-flit control packet may pass it and tick-closes
-  // wait. A data packet short of credits cannot leave anyway, so control is not held then.
+  // wait. A data packet short of credits cannot leave anyway, so control is not held then,
+  // tick-closes included, because VC1 must not wait for VC0 credits.
+  logic data_stalled;
+
+  assign data_stalled = data_ready_i && !data_credit_ok;
   assign data_ok = init_done_i && boundary_i && data_ready_i && data_credit_ok;
   assign ctrl_ok = init_done_i && boundary_i && ctrl_ready_i && (credits_q[VC_CTRL] != '0) &&
-      (!retx_waiting || !ctrl_passed_q || (data_ready_i && !data_credit_ok));
+      (!retx_waiting || !ctrl_passed_q || data_stalled);
   assign tclose_ok = init_done_i && boundary_i && tclose_ready_i && tclose_credit_ok &&
-      !retx_waiting;
+      (!retx_waiting || data_stalled);
 
   always_comb begin
     grant_data_o   = 1'b0;
@@ -289,7 +293,7 @@ module thr_tx_sched
               grant_data_o |-> credits_q[VC_DATA] >= (CREDIT_W + 1)'(data_nflits_i) + 1'b1)
   `THR_ASSERT(tclose_whole_credit,
               grant_tclose_o |-> credits_q[VC_CTRL] >= (CREDIT_W + 1)'(tclose_nflits_i) + 1'b1)
-  `THR_ASSERT(tclose_behind_retx, grant_tclose_o |-> !retx_waiting)
+  `THR_ASSERT(tclose_behind_retx, grant_tclose_o |-> !retx_waiting || data_stalled)
   `THR_ASSERT(discard_with_pop, discard_i |-> tag_pop_i)
   `THR_ASSERT(pop_with_tag, tag_pop_i |-> tag_valid_o)
   `THR_ASSERT(outstanding_floor,

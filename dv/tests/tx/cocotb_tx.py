@@ -213,16 +213,21 @@ async def ctrl_priority(dut):
 
 @cocotb.test()
 async def ctrl_without_vc0_credits(dut):
-    """A data stall on VC0 does not hold control packets back."""
+    """A data stall on VC0 holds back neither control packets nor tick-closes."""
     bench = Bench(dut, seed=16)
     bench.credits_init = (0, 16)
+    bench.cfg["sub_mask"] = 1 << 6
     await bench.start()
     bench.add_packet(1, "retx", nflits=2)
     bench.add_packet(2, "new", nflits=2)
     for i in range(10):
         bench.ctrl_item("PKT_RNR", i, pause=i)
+    for c in range(3):
+        bench.close_packet(c, 6)
+    bench.mark(5)
     await bench.run(100)
     assert len(bench.ctrl_sent_log) == 10
+    assert [t[2] for t in bench.tclose_log] == [5], bench.tclose_log
     assert not [p for p in bench.packets if p["vc"] == 0]
     bench.check()
 
