@@ -91,25 +91,37 @@ module thr_timer_wheel
 
   assign now_o = now_q;
 
-  // target slot, rounded up so that no stream is checked before its time
+  // Target slot, rounded up so that no stream is checked before its time. The two clamped times
+  // are kept rounded up in counters beside now, so that only one add and one subtract remain
+  // ahead of the slot mux.
+  logic       [TIME_W-1:0] now_up_q;
+  logic       [TIME_W-1:0] now_far_q;
   logic       [TIME_W-1:0] ahead;
-  logic       [TIME_W-1:0] target;
   // only the slot bits are kept
   // verilator lint_off UNUSEDSIGNAL
   logic       [TIME_W-1:0] target_up;
   // verilator lint_on UNUSEDSIGNAL
   ins_entry_t              ins_push;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_up_q <= RoundUp;
+      now_far_q <= MaxAhead + RoundUp;
+    end else if (running) begin
+      now_up_q <= now_up_q + 1'b1;
+      now_far_q <= now_far_q + 1'b1;
+    end
+  end
+
   always_comb begin
     ahead = ins_time_i - now_q;
     if (ahead[TIME_W-1]) begin
-      target = now_q;
+      target_up = now_up_q;
     end else if (ahead > MaxAhead) begin
-      target = now_q + MaxAhead;
+      target_up = now_far_q;
     end else begin
-      target = ins_time_i;
+      target_up = ins_time_i + RoundUp;
     end
-    target_up = target + RoundUp;
     ins_push.gen = gen_q;
     ins_push.stream = ins_stream_i;
     ins_push.slot = target_up[STEP_W+:WHEEL_AW];
@@ -409,6 +421,7 @@ module thr_timer_wheel
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_HANDSHAKE(due_handshake, due_valid_o, due_ready_i, due_stream_o)
   `THR_ASSERT(insert_has_room, ins_valid_i && !flush_i |-> ins_ready_o)
+  `THR_ASSERT(rounded_now, now_up_q == now_q + RoundUp && now_far_q == now_q + MaxAhead + RoundUp)
   `THR_ASSERT(walker_keeps_up, running |-> lag < WHEEL_AW'(MAX_LAG) || lag[WHEEL_AW-1])
   `THR_ASSERT(one_head_access, !(walk_step && ins_start))
   `THR_ASSERT(one_link_write, !(ins_rd_q && ins_direct))
