@@ -78,8 +78,8 @@ than the next sequence after the last close ahead of the marker.
 Sizes and results
 -----------------
 
-``make model`` runs five checks with rumur v2025.02.02 and a limit of 300 s each on one
-thread. The resync runs are listed with the resync model. The message model is run in two cut-down forms because the whole model (five slots,
+``make model`` runs four checks with rumur v2025.02.02 and a limit of 300 s each on one
+thread. The resync run is described with the resync model. The message model is run in two cut-down forms because the whole model (five slots,
 data link depth 2, tick-close on) did not finish within the limit. A run passes only if the
 checker finishes and reports no error.
 
@@ -124,29 +124,30 @@ peer run it last synchronized with. The checks are:
 * no side restarts twice for one reset of its peer,
 * from every state the pair can come up on both sides (``liveness``), and no state is stuck.
 
-The ``resync`` run keeps data packets in the network across a reset. The ``resync_flush`` run
-also removes them, as the network model of the testbench does. Only the relation of the boot
-values matters, so side 0 boots with reset id 0 and ``EPOCH`` 0, and side 1 with reset id 0 or 1
-and ``EPOCH`` 0 or 1.
+As the specification assumes, no packet outlives a reset and the configuration after it, so the
+model removes every message at a reset. Only the relation of the boot values matters, so side 0
+boots with reset id 0 and ``EPOCH`` 0, and side 1 with reset id 0 or 1 and ``EPOCH`` 0 or 1.
 
-=============== ======================================== ============ ====== ======================
-Run             Data packets at a reset                  States       Time   Result
-=============== ======================================== ============ ====== ======================
-resync          kept                                     187,886      24 s   stale packet accepted
-resync_flush    removed                                  749,128      158 s  no error
-=============== ======================================== ============ ====== ======================
+======== ============ ====== ========
+Run      States       Time   Result
+======== ============ ====== ========
+resync   749,128      158 s  no error
+======== ============ ====== ========
+
+The states and time were measured with the commands of ``make model`` (rumur, ``cc -O2
+-mcx16``, a 300 s limit) for this run alone, on a shared machine.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-The ``resync`` run finds a stale data packet accepted as new. Both sides boot and come up on
-epoch 0, taken from side 1's ``EPOCH``. Side 1 sends a data packet and is reset, and software
-writes ``EPOCH`` 0 again. Side 0 had not been up since its last restart, so it is not restarted,
-and it answers side 1's new request with the request's epoch, which is 0. When both sides are up,
-the data packet from before the reset arrives with epoch 0 and is accepted as the first packet of
-the new run, and the true first packet is then dropped as a duplicate. The epoch protects a run
-only when it differs from the epoch of every packet still in the network, and the specification
-bounds the stay of resync packets in the network but not that of data packets.
+With ``FLUSH`` set to 0, data packets stay in the network across a reset, and the model finds
+a stale data packet accepted as new after 187,886 states. Both sides boot and come up on epoch 0,
+taken from side 1's ``EPOCH``. Side 1 sends a data packet and is reset, and software writes
+``EPOCH`` 0 again. Side 0 had not been up since its last restart, so it is not restarted, and it
+answers side 1's new request with the request's epoch, which is 0. When both sides are up, the data
+packet from before the reset arrives with epoch 0 and is accepted as the first packet of the new
+run, and the true first packet is then dropped as a duplicate. This case is the reason why the
+specification bounds the stay of every packet in the network, not only of resync packets.
 
 Two earlier forms of the rules failed in this model and were changed in the specification:
 
@@ -156,9 +157,6 @@ Two earlier forms of the rules failed in this model and were changed in the spec
 * With the kept bit of RS_ACK meaning "up since reset", a side whose request had been answered
   but that had not yet been up answered with the kept bit clear. Its peer then waited for a
   request that never came, and the pair stayed half up.
-
-The states and times of the table were measured with the commands of ``make model`` (rumur,
-``cc -O2 -mcx16``, a 300 s limit) run for these two runs alone.
 
 What the models leave out
 -------------------------

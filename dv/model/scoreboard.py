@@ -4,6 +4,9 @@ from dataclasses import dataclass, field
 from .codec import (
     SEQ_MOD,
     TYPE_DATA,
+    TYPE_RS_ACK,
+    TYPE_RS_CONF,
+    TYPE_RS_REQ,
     TYPE_SACK,
     TYPE_SKIP,
     TYPE_TCLOSE,
@@ -74,6 +77,7 @@ class Scoreboard:
         self.no_close_check = set()  # (peer, receiver)
         self.optional = {ep: {} for ep in models}
         self.error_ticks = {ep: [] for ep in models}
+        self.pair_epochs = {}
         self.earlier_closes = {}  # (src, dst) -> ticks of tick-closes that arrived before this run
 
     def fail(self, message):
@@ -114,8 +118,15 @@ class Scoreboard:
         h = pkt.header
         if model is not None and h["src"] != model.local_ep:
             self.fail(f"{src}: packet with src {h['src']}")
-        if model is not None and h["epoch"] != model.epoch:
-            self.fail(f"{src}: packet with epoch {h['epoch']}, pair epoch {model.epoch}")
+        # the epoch of RS_REQ, RS_ACK and RS_CONF belongs to the handshake; the last answer or
+        # confirmation between two endpoints sets their pair epoch
+        pair = frozenset((src, h["dst"]))
+        if pkt.ptype in (TYPE_RS_ACK, TYPE_RS_CONF):
+            self.pair_epochs[pair] = h["epoch"]
+        elif pkt.ptype != TYPE_RS_REQ and model is not None:
+            epoch = self.pair_epochs.get(pair, model.epoch)
+            if h["epoch"] != epoch:
+                self.fail(f"{src}: packet with epoch {h['epoch']}, pair epoch {epoch}")
         if pkt.ptype == TYPE_DATA:
             self.packets["data"] += 1
             self._data_sent(src, pkt)

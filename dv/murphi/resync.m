@@ -4,8 +4,8 @@ const
   RESETS: 2;
   NET: 3;
   RUNS: 8;
-  -- 1: data packets in the network are discarded at a reset as well as resync packets
-  FLUSH: 0;
+  -- 1: no packet outlives a reset, as the specification assumes; 0: data packets can
+  FLUSH: 1;
 
 type
   side_t: 0..1;

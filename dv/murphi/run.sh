@@ -12,7 +12,6 @@ RUNS=(
   "tick_close sr_tick_close SLOTS=2 DATA_DEPTH=1"
   "pipelines rx_pipeline"
   "resync resync"
-  "resync_flush resync FLUSH=1"
 )
 
 for tool in rumur cc timeout; do

@@ -32,6 +32,7 @@ from dv.model.codec import (
     TYPE_SKIP,
     TYPE_TCLOSE,
     event_fields,
+    tick_sub,
 )
 from dv.model.refmodel import InstanceModel, PoliceConfig
 
@@ -261,8 +262,6 @@ async def stream_failure_case(dut, seed, hold_skip=False):
     lost_on_failed_stream()
     await a.write(REG_STREAM_CLEAR, failed_core << (env.sizes.endpoints - 1).bit_length() | EP_B)
     await env.cycles(200)
-    env.scoreboard.error_ok.discard(EP_B)
-    env.scoreboard.error_ticks[EP_B].clear()
     env.offer_random(a, 100, [GROUP_TO_B], ahead=(2, 6), ports=[failed_core])
     if hold_skip:
         # the first SKIP arrives after new packets of its stream: nothing moves back
@@ -271,7 +270,11 @@ async def stream_failure_case(dut, seed, hold_skip=False):
         await env.wait_until(lambda: len(stream.arrived) >= 3, 20000, "new packets of the cleared stream")
         inject(env, EP_A, EP_B, held[0])
     await env.drain()
-    assert env.scoreboard.delivered[EP_B] > 0
+
+    # the SKIP flags every bin not yet released when it is applied, and those only
+    flagged = env.scoreboard.error_ticks[EP_B]
+    late = [t for t in flagged if tick_sub(t, flagged[0]) > 64]
+    assert not late, f"ticks flagged more than 64 ticks after the first flagged one {flagged[0]}: {late}"
     return env
 
 
@@ -335,6 +338,7 @@ async def test_stale_sack_after_reset(dut):
 # resync
 
 GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B]}
+ALL_PAIRS = {(EP_A, EP_A), (EP_A, EP_B), (EP_B, EP_A), (EP_B, EP_B)}
 
 
 async def reset_one(env, side, reset_id, epoch, reset_cycles=20):
@@ -356,10 +360,20 @@ async def reset_one(env, side, reset_id, epoch, reset_cycles=20):
     await side.configure([EP_A, EP_B], [EP_A, EP_B], epoch, GROUPS)
 
 
-def new_run(env):
-    """A fresh scoreboard for a new run of the pair; events of the old run may still arrive once."""
+def new_run(env, kept=()):
+    """A fresh scoreboard for a new run of the pair; events of the old run may still arrive once.
+
+    The streams and tick-closes of an instance that kept its state to itself go on.
+    """
     old = env.scoreboard
     env.new_life()
+    for (src, core, dst), record in old.streams.items():
+        if src in kept and dst in kept:
+            env.scoreboard.streams[(src, core, dst)] = record
+    for (src, dst), record in old.closes.items():
+        if src in kept and dst in kept:
+            env.scoreboard.closes[(src, dst)] = record
+    env.scoreboard.pair_epochs.update(old.pair_epochs)
     for pair, record in old.closes.items():
         earlier = env.scoreboard.earlier_closes.setdefault(pair, set())
         earlier.update(old.earlier_closes.get(pair, ()))
@@ -370,13 +384,21 @@ def new_run(env):
         optional.update(old.expected[ep])
         env.sides[ep].model.release = None
     env.scoreboard.error_ok.update(env.sides)
-    env.scoreboard.no_close_check.update({(EP_A, EP_B), (EP_B, EP_A)})
+    env.scoreboard.no_close_check.update(ALL_PAIRS)
 
 
 async def end_grace(env, cycles=800):
     await env.cycles(cycles)
     env.scoreboard.error_ok.clear()
     env.scoreboard.no_close_check.clear()
+
+
+def handshake_epochs(env):
+    """While the scoreboard is off the wire, the pair epochs are still taken from the handshake."""
+    def sent(src, pkt, time):
+        if not pkt.errors and pkt.ptype in (TYPE_RS_ACK, TYPE_RS_CONF):
+            env.scoreboard.pair_epochs[frozenset((src, pkt.header["dst"]))] = pkt.header["epoch"]
+    return sent
 
 
 def excuse_all(env):
@@ -414,8 +436,8 @@ async def resync_case(dut, seed, both=False, second=False, drop=None):
     # mid-tick reset of b alone, or of both
     excuse_all(env)
     env.scoreboard.error_ok.update({EP_A, EP_B})
-    env.scoreboard.no_close_check.update({(EP_A, EP_B), (EP_B, EP_A)})
-    env.router.on_sent[:] = [env.wire.packet_sent, env._count_flits]
+    env.scoreboard.no_close_check.update(ALL_PAIRS)
+    env.router.on_sent[:] = [env.wire.packet_sent, env._count_flits, handshake_epochs(env)]
     resets = [reset_one(env, b, 0x21, 9)]
     if both:
         resets.append(reset_one(env, a, 0x11, 4))
@@ -434,7 +456,7 @@ async def resync_case(dut, seed, both=False, second=False, drop=None):
         env.router.drop_rules.remove(drop)
 
     # new run of the pair: every event accepted from here on is delivered once
-    new_run(env)
+    new_run(env, kept=() if both else (EP_A,))
     await end_grace(env)
     env.offer_random(a, 30 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
     env.offer_random(b, 30 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
@@ -442,7 +464,7 @@ async def resync_case(dut, seed, both=False, second=False, drop=None):
         await env.cycles(600)
         await reset_one(env, a, 0x12, 5)
         await wait_pair_up(env)
-        new_run(env)
+        new_run(env, kept=(EP_B,))
         await end_grace(env)
         env.offer_random(a, 30 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 4))
     await env.drain()
@@ -529,7 +551,7 @@ async def test_resync_two_resets_half_up(dut):
     env.router.drop_rules.remove(no_conf)
     excuse_all(env)
     env.scoreboard.error_ok.update(env.sides)
-    env.scoreboard.no_close_check.update({(EP_A, EP_B), (EP_B, EP_A)})
+    env.scoreboard.no_close_check.update(ALL_PAIRS)
     await reset_one(env, a, 0x31, 6)
     for _ in range(100):
         up = await pair_up_bits(env)
@@ -656,9 +678,19 @@ async def test_ecc_double_bit_retx_data(dut):
     env.scoreboard.error_ok.add(EP_B)
     env.router.bad_allowed = True
     scoreboard = env.scoreboard
-    env.router.on_sent[:] = [env.wire.packet_sent,
-                             lambda src, pkt, time: None if pkt.errors
-                             else scoreboard.packet_sent(src, pkt, time), env._count_flits]
+    def sent(src, pkt, time):
+        if not pkt.errors:
+            scoreboard.packet_sent(src, pkt, time)
+            return
+        # the damaged packet still takes its sequence and carries its events
+        h = pkt.header
+        stream = scoreboard.stream(src, h["core"], h["dst"])
+        stream.acks.close()
+        stream.next_new += 1
+        for _ in range(min(h["nevents"], len(stream.queue))):
+            stream.queue.popleft()
+
+    env.router.on_sent[:] = [env.wire.packet_sent, sent, env._count_flits]
     await a.write(REG_ECC_INJECT, 1 | 0x10)
     env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 5))
     await env.wait_until(lambda: int(a.sig["irq"].value) == 1, 20000, "ECC_UNCORR or STREAM_FAIL")
@@ -720,7 +752,7 @@ async def test_resync_stale_data(dut):
 
     excuse_all(env)
     env.scoreboard.error_ok.update(env.sides)
-    env.scoreboard.no_close_check.update({(EP_A, EP_B), (EP_B, EP_A)})
+    env.scoreboard.no_close_check.update(ALL_PAIRS)
     env.router.drop_rules.clear()
     await reset_one(env, b, 0x51, 3)
     await wait_pair_up(env)
