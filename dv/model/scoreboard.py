@@ -77,7 +77,8 @@ class Scoreboard:
         self.no_close_check = set()  # (peer, receiver)
         self.optional = {ep: {} for ep in models}
         self.error_ticks = {ep: [] for ep in models}
-        self.pair_epochs = {}
+        self.pair_epochs = {}  # None while a pair's epoch is not known
+        self.adopt = set()  # (src, dst) whose streams start at the first sequence seen
         self.earlier_closes = {}  # (src, dst) -> ticks of tick-closes that arrived before this run
 
     def fail(self, message):
@@ -125,7 +126,7 @@ class Scoreboard:
             self.pair_epochs[pair] = h["epoch"]
         elif pkt.ptype != TYPE_RS_REQ and model is not None:
             epoch = self.pair_epochs.get(pair, model.epoch)
-            if h["epoch"] != epoch:
+            if epoch is not None and h["epoch"] != epoch:
                 self.fail(f"{src}: packet with epoch {h['epoch']}, pair epoch {epoch}")
         if pkt.ptype == TYPE_DATA:
             self.packets["data"] += 1
@@ -140,6 +141,11 @@ class Scoreboard:
     def _data_sent(self, src, pkt):
         h = pkt.header
         st = self.stream(src, h["core"], h["dst"])
+        if (src, h["dst"]) in self.adopt and not st.sent:
+            # a stream restarted before this scoreboard saw its first packets
+            st.next_new = h["seq"]
+            st.acks.oldest = st.acks.next_seq = h["seq"]
+            st.ack_checked = st.release_checked = h["seq"]
         index = unwrap(h["seq"], st.next_new)
         events = tuple(pkt.events)
         if index < st.next_new:
