@@ -177,7 +177,9 @@ async def test_peer_timeout(dut):
     assert len(timeouts) == 1 and timeouts[0][1] == EP_B, f"log {log}"
     assert timeouts[0][2] in [(first_cut + k) % 65536 for k in range(-1, 3)], f"log {log}"
 
-    # rejoin: b's tick-closes pass again, later ticks carry no flag
+    # rejoin: b's tick-closes pass again, later ticks carry no flag; the timeout is raised
+    # first, because b's burst below would otherwise fail it again by the rule
+    await a.write(REG_TICK_TIMEOUT, 65536)
     cut[0] = False
     await env.cycles(4 * 400)
     env.scoreboard.no_close_check.discard((EP_B, EP_A))
