@@ -141,7 +141,7 @@ async def test_policer(dut):
 
 # peer failure
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_peer_timeout(dut):
     env = await bring_up(dut, seed=43, layout=LAYOUT, period=400)
     a, b = env.a, env.b
