@@ -800,8 +800,10 @@ stream to the peer, sets the peer's streams to sequence 0 with no
 failure, retry or SKIP state, and logs one RESYNC_LOSS with the peer as
 id when any unacknowledged packet was freed. Until the pair is up again
 no data or retransmission is sent to the peer, as during a pause, and
-acknowledgments from the peer, SKIP_ACK included, are discarded. When the
-pair comes up the held packets are sent as at the end of a pause.
+acknowledgments from the peer, SKIP_ACK included, are discarded. Expiries
+while the pair is down do not count. When the pair comes up the held
+packets are sent as at the end of a pause, and no quiet time of
+``BASE_TIMEOUT`` cycles follows.
 
 An RNR from a peer pauses new data and retransmissions to it (see
 Retransmission).

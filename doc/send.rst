@@ -198,8 +198,10 @@ Peer control
 
 Each endpoint has a pause counter and a quiet counter in flops. An RNR is registered and then
 compared with the pause counter of its endpoint, and a longer pause replaces it. The endpoint is
-blocked while its pause counter is not zero or its pair is not up (``pair_i``). When it stops
-being blocked its quiet counter is loaded with ``base_timeout`` and a resume is noted for it.
+blocked while its pause counter is not zero or its pair is not up (``pair_i``). When the pause
+counter reaches zero the quiet counter is loaded with ``base_timeout``, and when the endpoint
+stops being blocked a resume is noted for it. A pair that comes up loads no quiet time, because
+nothing was refused.
 The endpoint is quiet while it is blocked or its quiet counter is not zero.
 
 Every change of an endpoint's block is passed to the directory, one endpoint per cycle and two

@@ -112,6 +112,10 @@ module thr_send
   logic      [NUM_ENDPOINTS-1:0] blocked;
   logic      [NUM_ENDPOINTS-1:0] quiet;
   logic      [NUM_ENDPOINTS-1:0] pair_up;
+  logic      [NUM_ENDPOINTS-1:0] resume_pend;
+  logic                          walk_resume;
+  logic           [    EP_W-1:0] walk_peer;
+  logic           [  CORE_W-1:0] walk_core;
   logic                          ack_drop;
   logic                          ctx_ack_ready;
   logic           [STREAM_W-1:0] admit_stream;
@@ -221,6 +225,10 @@ module thr_send
       .blocked_o            (blocked),
       .quiet_o              (quiet),
       .pair_up_o            (pair_up),
+      .resume_pend_o        (resume_pend),
+      .walk_resume_o        (walk_resume),
+      .walk_peer_o          (walk_peer),
+      .walk_core_o          (walk_core),
       .peer_evt_valid_o     (peer_evt),
       .peer_evt_peer_o      (peer_evt_peer),
       .peer_evt_blocked_o   (peer_evt_blocked),
@@ -254,6 +262,10 @@ module thr_send
       .blocked_i      (blocked),
       .quiet_i        (quiet),
       .rebuild_i      (rebuild),
+      .resume_pend_i  (resume_pend),
+      .walk_resume_i  (walk_resume),
+      .walk_peer_i    (walk_peer),
+      .walk_core_i    (walk_core),
       .close_wr_o     (close_wr),
       .match_o        (match),
       .admit_push_o   (admit_push),

@@ -68,7 +68,7 @@ module thr_send_admit
   assign dir_seq_o = head.seq + offset_q;
 
   // An entry of a blocked endpoint is held in the directory and does not wait for the register.
-  assign blocked = blocked_i[head.stream[EP_W-1:0]];
+  assign blocked = blocked_i[head.stream[EP_W-1:0]] || head.hold;
   assign advance = head_valid && (blocked || !newq_valid_q || newq_ready_i);
   assign load = advance && !blocked && (!head.range || dir_hit_i);
   assign dir_take_o = advance && head.range && dir_hit_i;

@@ -33,6 +33,10 @@ module thr_send_ctx
     input  logic   [NUM_ENDPOINTS-1:0] blocked_i,
     input  logic   [NUM_ENDPOINTS-1:0] quiet_i,
     input  logic                       rebuild_i,
+    input  logic   [NUM_ENDPOINTS-1:0] resume_pend_i,
+    input  logic                       walk_resume_i,
+    input  logic                [EP_W-1:0] walk_peer_i,
+    input  logic              [CORE_W-1:0] walk_core_i,
 
     // directory
     output thr_close_wr_t  close_wr_o,
@@ -232,6 +236,7 @@ module thr_send_ctx
   logic          s2_blocked_q;
   logic          s2_quiet_q;
   logic          s2_unc_q;
+  logic          s2_wait_q;
 
   typedef struct packed {
     op_t               op;
@@ -324,6 +329,7 @@ module thr_send_ctx
       s2_blocked_q <= 1'b0;
       s2_quiet_q <= 1'b0;
       s2_unc_q <= 1'b0;
+      s2_wait_q <= 1'b0;
       s3_q <= '0;
       s4_write_q <= 1'b0;
       s4_stream_q <= '0;
@@ -335,6 +341,11 @@ module thr_send_ctx
       s2_fwd_q <= (s1_q.op != OP_NONE) && fwd[0];
       s2_blocked_q <= blocked_i[s1_q.stream[EP_W-1:0]];
       s2_quiet_q <= quiet_i[s1_q.stream[EP_W-1:0]];
+      // The end of a pause has not yet resent this stream, so its new packets wait behind the
+      // held ones. The walk goes up in core order, one operation per cycle.
+      s2_wait_q <= resume_pend_i[s1_q.stream[EP_W-1:0]]
+                   || (walk_resume_i && (walk_peer_i == s1_q.stream[EP_W-1:0])
+                       && (walk_core_i <= s1_q.stream[STREAM_W-1:EP_W]));
       // a forwarded word does not come from the RAM
       s2_unc_q <= ram_unc && (s1_q.op != OP_NONE) && (fwd == '0);
       s3_q <= s2_result;
@@ -461,6 +472,7 @@ module thr_send_ctx
     s2_result.ctx = ctx;
     s2_result.match.stream = s2_q.stream;
     s2_result.admit_entry.stream = s2_q.stream;
+    s2_result.admit_entry.hold = s2_wait_q;
     s2_result.expired = 1'b0;
 
     unique case (s2_q.op)
@@ -586,6 +598,7 @@ module thr_send_ctx
           s2_result.admit = 1'b1;
           s2_result.admit_entry.range = 1'b1;
           s2_result.admit_entry.resume = 1'b1;
+          s2_result.admit_entry.hold = 1'b0;
           s2_result.admit_entry.seq = ctx.unacked;
           s2_result.admit_entry.count = held_count;
         end

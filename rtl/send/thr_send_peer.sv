@@ -37,6 +37,10 @@ module thr_send_peer
     output logic [NUM_ENDPOINTS-1:0] blocked_o,
     output logic [NUM_ENDPOINTS-1:0] quiet_o,
     output logic [NUM_ENDPOINTS-1:0] pair_up_o,
+    output logic [NUM_ENDPOINTS-1:0] resume_pend_o,
+    output logic                     walk_resume_o,
+    output logic [         EP_W-1:0] walk_peer_o,
+    output logic [       CORE_W-1:0] walk_core_o,
     output logic                     peer_evt_valid_o,
     output logic [         EP_W-1:0] peer_evt_peer_o,
     output logic                     peer_evt_blocked_o,
@@ -77,7 +81,8 @@ module thr_send_peer
       blocked_d[p] = (pause_d[p] != '0) || !pair_up_q[p];
       ended[p] = blocked_q[p] && !blocked_d[p];
       began[p] = !blocked_q[p] && blocked_d[p];
-      if (ended[p]) begin
+      // only the end of an RNR pause opens a quiet time, a pair coming up saw no refusal
+      if ((pause_q[p] != '0) && (pause_d[p] == '0)) begin
         quiet_left_d[p] = cfg_i.base_timeout;
       end else if (quiet_left_q[p] != '0) begin
         quiet_left_d[p] = quiet_left_q[p] - 1'b1;
@@ -313,6 +318,10 @@ module thr_send_peer
 
   // the sweep op is not offered in the cycle of a new request, which starts it again
   assign op_valid_o = walk_q || fail_valid || clear_valid || (sweep_q && !rebuild_q);
+  assign resume_pend_o = resume_q;
+  assign walk_resume_o = walk_q && (walk_op_q == OP_RESUME);
+  assign walk_peer_o = walk_peer_q;
+  assign walk_core_o = walk_core_q;
   assign fail_pop = !walk_q && fail_valid && op_ready_i;
   assign clear_pop = !walk_q && !fail_valid && clear_valid && op_ready_i;
   assign sweep_go = !walk_q && !fail_valid && !clear_valid && sweep_q && !rebuild_q && op_ready_i;

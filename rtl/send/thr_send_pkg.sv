@@ -103,6 +103,7 @@ package thr_send_pkg;
   typedef struct packed {
     logic                range;
     logic                resume;
+    logic                hold;
     logic [SLOT_W-1:0]   slot;
     logic [NFLITS_W-1:0] nflits;
     logic [STREAM_W-1:0] stream;

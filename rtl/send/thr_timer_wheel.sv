@@ -79,7 +79,18 @@ module thr_timer_wheel
   logic [TIME_W-1:0] now_q;
 
   assign init_done_o = head_init_done && next_init_done;
-  assign running = enable_i && init_done_o;
+  // registered, because the end of the init sweep would otherwise reach the context issue
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= enable_i && init_done_o;
+    end
+  end
+
+  assign running = running_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

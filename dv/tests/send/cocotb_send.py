@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from send_tb import (ACK_CUM, ACK_NAK, ACK_SACK, ACK_SKIP, ERR_CTX_ECC, ERR_RESYNC_LOSS, ERR_RETRY_LIMIT,
-                     ERR_RETX_ECC, MEM_SEND_CTX, MEM_WHEEL_HD, NUM_SLOTS, PAIR_UP, PAIR_W, SEQ_MASK, WINDOW, SendTb,
+                     ERR_RETX_ECC, MEM_RETX_DATA, MEM_SEND_CTX, MEM_WHEEL_HD, NUM_SLOTS, PAIR_UP, PAIR_W, SEQ_MASK, WINDOW, SendTb,
                      peer_of)
 
 
@@ -733,7 +733,6 @@ async def ecc_ctx_fails_stream_and_rebuilds(dut):
     tb.send(tb.packet(other, 1))
     await wait_closes(tb, 3)
     await tb.drain()
-    sent_at = tb.cycle
 
     # N = 2 becomes 1 after flipping data bits 0 and 1
     tb.flip_stored_bits(dut.u_ctx.u_ctx_ram, s, [0, 1])
@@ -748,7 +747,8 @@ async def ecc_ctx_fails_stream_and_rebuilds(dut):
 
     # the other stream is still checked after the rebuild sweep
     assert await tb.run_until(lambda: tb.timeout_log, 600 + 2048 * 2 + 200)
-    assert tb.timeout_log[0] >= sent_at + 600
+    closed_at = [c[0] for c in tb.close_log if c[1] == "close" and c[2].stream == other][0]
+    assert tb.timeout_log[0] >= closed_at + 600
     await tb.run(20)
     assert len(tb.retxq_log) == 1
     assert await tb.run_until(lambda: len(tb.skip_log) >= 2, 2000)
@@ -816,3 +816,43 @@ async def ecc_injected_context_errors(dut):
     assert int(dut.free_slots_o.value) == NUM_SLOTS
     tb.seq_rsp_log.clear()
     tb.check()
+
+
+@cocotb.test()
+async def closes_at_pause_end_wait_for_resend(dut):
+    """Packets closed between the end of a pause and the resend of their stream leave after the
+    held ones, in sequence order (the bench model checks the order of new data)."""
+    tb = SendTb(dut, seed=35, base_timeout=4000)
+    await tb.start()
+    s = stream_of(31, 7)
+    for _ in range(3):
+        tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 3)
+    await tb.drain()
+    tb.rnr(7, 300)
+    await tb.run(4)
+    for _ in range(2):
+        tb.send(tb.packet(s, 1))
+    await tb.run(300 - 4 - 30)
+    for _ in range(8):
+        tb.send(tb.packet(s, 1))
+    assert await tb.run_until(lambda: tb.cycle > tb.pause.end[7] + 200, 1000)
+    await tb.drain()
+    assert newq_seqs(tb, s)[3:] == [0, 1, 2] + list(range(3, 13)), newq_seqs(tb, s)
+    await ack_all(tb, [s])
+    tb.check()
+
+
+@cocotb.test()
+async def ecc_injected_row_fails_stream(dut):
+    """A double error injected into a payload row goes out as read, is logged as RETX_ECC with the
+    stream and fails the stream."""
+    tb = SendTb(dut, seed=36)
+    await tb.start()
+    s = stream_of(9, 4)
+    tb.inject(MEM_RETX_DATA, 1)
+    tb.send(tb.packet(s, 2))
+    assert await tb.run_until(lambda: tb.fail_pulse_log, 300)
+    assert (ERR_RETX_ECC, s) in [(r["cause"], r["id"]) for _, r in tb.err_log]
+    # the damaged flit is expected to differ from the model's copy
+    assert all("differs" in e for e in tb.errors), tb.errors

@@ -259,6 +259,8 @@ async def flush_drops_everything(dut):
             dut.ins_time_i.value = (now + ins[1]) & TIME_MASK
         return now
 
+    while not int(dut.ins_space_o.value):
+        await cycle()
     for stream in range(8):
         await cycle(ins=(stream, 40 + 3 * stream))
     await cycle()
