@@ -423,7 +423,8 @@ A packet starts only when its channel holds credits for all its flits, so
 a packet never stops part way and data never blocks control. Control
 packets go before data at packet boundaries, except that while a
 retransmission waits, at most one one-flit control packet goes before it
-and tick-closes wait.
+and tick-closes wait. Neither rule holds control back while the waiting
+packet lacks the credits to start.
 
 Receive path
 ------------
@@ -750,11 +751,14 @@ RS_CONF. A ``TC_RESEND`` of zero turns the repeats off.
 Reset ids are 8 bits and the receiver remembers two per peer. A copy of a
 request from two or more resets of the peer back, or one sent to the
 receiver before the receiver's own last reset, is therefore taken as new
-and would restart a pair that is up. The handshake relies on no resync
-packet staying in the network for longer than a reset and the
-configuration after it take, or than the time between two ``RESYNC``
-writes for the same pair, and on software not reusing a reset id with the
-same peer within 256 handshakes.
+and would restart a pair that is up. A data or control packet sent before
+a reset can likewise be taken into the new run when the new pair epoch
+equals its epoch, which happens when neither side was up since its last
+restart and ``EPOCH`` is written with the same value again. The handshake
+therefore relies on no packet staying in the network for longer than a
+reset and the configuration after it take, or than the time between two
+``RESYNC`` writes for the same pair, and on software not reusing a reset
+id with the same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
 expiry that finds the retry count at 7. Expiries that do not count (see
@@ -1054,6 +1058,9 @@ and a report that is not written is lost and counted.
   report in that cycle is lost when the log held 16 entries before the
   pop, and is written when it held fewer. A pop of an empty log does
   nothing.
+* A unit that cannot pass on a report of its own (two in one cycle, or a
+  full queue of its own) flags the loss to the log, which counts it like
+  the others.
 * Every lost report adds one to ``LOG_STATUS.OVERFLOW``, which saturates
   at 255. A ``LOG_POP`` write with bit 8 set also clears the count, and
   the reports lost in that cycle are counted after the clear.
