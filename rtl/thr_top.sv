@@ -166,6 +166,7 @@ module thr_top
   logic                send_ecc_unc;
   logic                send_err_valid;
   thr_err_rec_t        send_err_rec;
+  logic                send_err_lost;
   logic                send_paused_expiry;
   logic [NEVENTS_W-1:0] send_fail_drop;
 
@@ -418,10 +419,7 @@ module thr_top
     .ecc_unc_o      (send_ecc_unc),
     .err_valid_o    (send_err_valid),
     .err_rec_o      (send_err_rec),
-    // counted by the error log once its loss input has landed
-    // verilator lint_off PINCONNECTEMPTY
-    .err_lost_o     (),
-    // verilator lint_on PINCONNECTEMPTY
+    .err_lost_o     (send_err_lost),
     .inject_i       (inject),
     .inject_done_o  (send_inject_done)
   );
@@ -661,10 +659,13 @@ module thr_top
   // error log sources
   logic [NUM_ERR_SRC-1:0]         err_valid;
   thr_err_rec_t [NUM_ERR_SRC-1:0] err_rec;
-  // a unit raises its bit for a report it had to drop itself, none does yet
+  // a unit raises its bit for a report it had to drop itself
   logic [NUM_ERR_SRC-1:0]         err_lost;
 
-  assign err_lost = '0;
+  always_comb begin
+    err_lost = '0;
+    err_lost[ESRC_SEND] = send_err_lost;
+  end
 
   always_comb begin
     err_valid               = '0;
