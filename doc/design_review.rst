@@ -91,7 +91,7 @@ run that covers it.
      - hang
      - Stream-skip packet on failure and on software clear, re-sent until
        acknowledged.
-     - dv/tests/top: test_stream_failure, test_ecc_double_bit_retx_data (failure by an uncorrectable retransmit row, expected failure, see the README known issues); test_peer_timeout for the tick timeout that the stream-skip avoids
+     - dv/tests/top: test_stream_failure, test_ecc_double_bit_retx_data (failure by an uncorrectable retransmit row); test_peer_timeout for the tick timeout that the stream-skip avoids
    * - R10
      - A packet refused because an event lies beyond the window raises no
        RNR, so its refusals count as retries and a healthy stream fails.

@@ -681,7 +681,7 @@ async def test_ecc_single_bit(dut):
     assert not missing, "; ".join(missing)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_ecc_double_bit_retx_data(dut):
     """A double flip in a retransmit row fails the stream of the slot; the peer drops the packet by CRC."""
     env = await bring_up(dut, seed=67, layout=LAYOUT, period=400)
