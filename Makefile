@@ -57,6 +57,30 @@ mutants: | build
 model:
 	bash dv/murphi/run.sh
 
+# proofs at small sizes, each task in its own folder under build/formal (doc/formal.rst)
+FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:records
+
+.PHONY: formal coverage
+
+formal: | build
+	@for run in $(FORMAL_TASKS); do \
+	  file=$${run%%:*}; task=$${run##*:}; \
+	  (cd dv/formal && sby -f -d ../../build/formal/$${file}_$$task $$file.sby $$task) > build/formal-$${file}_$$task.log 2>&1; \
+	  tail -n 1 build/formal-$${file}_$$task.log; \
+	  grep -q 'DONE (PASS, rc=0)\|DONE (FAIL, rc=0)' build/formal-$${file}_$$task.log || exit 1; \
+	done
+
+# line, branch and cover-point coverage of the unit tests, report in build/coverage/report
+COVERAGE_JOBS ?= 3
+coverage: | build
+	rm -rf build/coverage
+	THR_BUILD=$(CURDIR)/build/coverage THR_COVERAGE=$(CURDIR)/build/coverage/data THR_SEED=$(SEED) \
+	  $(PYTEST) -q -p no:cacheprovider -n $(COVERAGE_JOBS) --dist loadfile dv/tests --ignore=dv/tests/top; \
+	  status=$$?; \
+	  python3 dv/coverage/report.py build/coverage/data --out build/coverage/report > build/coverage/summary.txt; \
+	  report=$$?; cat build/coverage/summary.txt; \
+	  test $$status -eq 0 && test $$report -eq 0
+
 build:
 	mkdir -p build
 

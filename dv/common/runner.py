@@ -3,6 +3,7 @@ import importlib.util
 import xml.etree.ElementTree as ElementTree
 import os
 import random
+import time
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -101,8 +102,14 @@ def run(
     build_dir = BUILD / "sim" / name
     runner = get_runner(SIM)
     args = list(VERILATOR_ARGS) if SIM == "verilator" else []
+    plusargs = list(plusargs)
     if SIM == "verilator" and os.environ.get("THR_COVERAGE"):
         args += ["--coverage-line", "--coverage-user"]
+        # one data file per run, merged by dv/coverage/report.py
+        data = Path(os.environ["THR_COVERAGE"]).resolve()
+        data.mkdir(parents=True, exist_ok=True)
+        tag = f"{name}-{test_module}-{os.getpid()}-{time.monotonic_ns()}"
+        plusargs.append(f"+verilator+coverage+file+{data / tag}.dat")
     # test files of one build run on several workers, so the first one builds and the rest wait
     build_dir.parent.mkdir(parents=True, exist_ok=True)
     with (build_dir.parent / f"{name}.lock").open("w") as lock:
@@ -126,7 +133,7 @@ def run(
         seed=seed,
         testcase=testcase,
         extra_env=env,
-        plusargs=list(plusargs),
+        plusargs=plusargs,
     )
 
     # a module that fails to import runs no test and must not pass

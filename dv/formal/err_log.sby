@@ -1,0 +1,29 @@
+[tasks]
+count4
+count3
+records
+
+[options]
+count4: mode prove
+count4: depth 2
+count3: mode bmc
+count3: depth 4
+count3: expect fail
+records: mode bmc
+records: depth 6
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+count4: read_slang -DSYNTHESIS -I rtl -G OVF_W=4 --top err_log_props rtl/thr_pkg.sv rtl/common/thr_fifo.sv rtl/regs/thr_err_log.sv err_log_props.sv
+count3: read_slang -DSYNTHESIS -I rtl -G OVF_W=3 --top err_log_props rtl/thr_pkg.sv rtl/common/thr_fifo.sv rtl/regs/thr_err_log.sv err_log_props.sv
+records: read_slang -DSYNTHESIS -DCHECK_RECORDS -I rtl -G OVF_W=8 --top err_log_props rtl/thr_pkg.sv rtl/common/thr_fifo.sv rtl/regs/thr_err_log.sv err_log_props.sv
+prep -top err_log_props
+
+[files]
+rtl/thr_assert.svh ../../rtl/thr_assert.svh
+rtl/thr_pkg.sv ../../rtl/thr_pkg.sv
+rtl/common/thr_fifo.sv ../../rtl/common/thr_fifo.sv
+rtl/regs/thr_err_log.sv ../../rtl/regs/thr_err_log.sv
+err_log_props.sv
