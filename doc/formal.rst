@@ -1,0 +1,72 @@
+Formal proofs
+=============
+
+The proofs cover two units whose faults a random test reaches least easily: the common FIFO
+(``thr_fifo``), which carries every queue of the block, and the error log (``thr_err_log``),
+whose overflow count must account for every report it could not keep. Each proof pairs the
+unit with a small reference model in a wrapper under ``dv/formal``. The wrapper drives the
+unit's inputs freely after a reset in the first cycle and compares the unit with the model
+every cycle. SymbiYosys reads the RTL through Yosys with ``read_slang`` and ``SYNTHESIS``
+defined, so the RTL's own concurrent assertions are left out and the proofs rest on the
+wrapper's immediate assertions only.
+
+``make formal`` runs every task below, writes each run to ``build/formal/<file>_<task>`` and
+its log to ``build/formal-<file>_<task>.log``, and fails on any result other than the one
+expected. The whole target took 12 s on the shared machine.
+
+======== ======== ================= ========================= ============ ========
+File     Task     Size              Mode                      Result       Time
+======== ======== ================= ========================= ============ ========
+fifo     depth4   4 entries, 4 bits k-induction, depth 6      proved       < 1 s
+fifo     depth3   3 entries, 4 bits k-induction, depth 5      proved       1 s
+err_log  count4   16 entries,       k-induction, depth 2      proved       < 1 s
+                  4-bit count
+err_log  count3   16 entries,       bounded, depth 4          fails at     < 1 s
+                  3-bit count                                 step 3
+                                                              (expected)
+err_log  records  16 entries,       bounded, depth 6          no failure   6 s
+                  8-bit count                                 within 6
+======== ======== ================= ========================= ============ ========
+
+FIFO
+----
+
+The model is a queue with its head in slot zero. Each cycle the wrapper asserts that the
+fill level equals the model's, that ``push_ready_o`` and ``pop_valid_o`` follow from it, and
+that ``pop_data_o`` equals the model's head whenever ``pop_valid_o`` is high. Together these
+mean that nothing pushed is lost, nothing is returned twice and the order is kept. For the
+induction step the wrapper also asserts that both pointers stay below the depth, that their
+distance equals the fill level modulo the depth, and that each occupied slot of ``mem_q``
+holds the model's entry at the same position. Depth 3 is proved as well because the pointers
+of a depth other than a power of two have unused values.
+
+Error log
+---------
+
+The model keeps its own copy of the log and its own overflow count. Every report that is not
+logged adds one to the count: each valid report beyond the one that is logged, each report
+refused by a full log and each loss flagged on ``err_lost_i``. The count is cleared by
+``clear_overflow_i`` (losses in the clearing cycle count after the clear) and saturates at the
+counter's maximum. The wrapper asserts that the count, the overflow count,
+``logged_o`` and ``lost_o`` match the model. Task ``records`` also compares ``head_o`` and the
+stored records with the model, where a report in a cycle with several sources takes the record
+of the lowest source. The record check is bounded because the induction step over 16 records
+of the full width did not finish within 10 minutes. At depth 6 the log holds at most five
+records, so its full and overflowing states are reached only by the count tasks.
+
+Task ``count3`` fails and is kept with ``expect fail`` (see Known issues). The overflow count
+of the shipped register block is 8 bits wide, where the fault cannot occur.
+
+Known issues
+------------
+
+* ``err_log count3``: with a 3-bit overflow count the sum of the count and one cycle's losses
+  (up to 11 with six sources) no longer fits the counter width plus one bit. A saturated count
+  of 7 with 4 further losses becomes 1. The check passes unexpectedly once the sum is widened,
+  and the task must then be changed to ``mode prove``.
+* The credit counters of the transmit scheduler are not proved. Their bound depends on the
+  framer loading flits only after a grant, so a proof needs the framer or a model of it.
+* The properties exist only as immediate assertions in the wrappers. They are not yet written
+  as concurrent assertions and are not run on the simulator. The RTL's own assertions in the
+  FIFO and the error log cover part of them (``count_up``, ``count_down``, ``pointers_match_count``,
+  ``overflow_counts_losses``) and run in every simulation.
