@@ -35,6 +35,16 @@ def span(text):
     return lines
 
 
+def function_lines(path, function):
+    text = path.read_text().splitlines()
+    start = next((i for i, line in enumerate(text, 1)
+                  if re.search(rf"\bfunction\b.*\b{function}\s*\(", line)), None)
+    if start is None:
+        raise SystemExit(f"{path}: no function {function} to exclude")
+    end = next(i for i, line in enumerate(text, 1) if i > start and "endfunction" in line)
+    return set(range(start, end + 1))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data", type=Path, help="folder of per-run coverage files")
@@ -53,16 +63,20 @@ def main():
     subprocess.run(["verilator_coverage", "--annotate", str(args.out / "annotated"), str(merged)],
                    check=True, stdout=subprocess.DEVNULL)
 
-    excluded = []
+    excluded, excluded_lines = [], collections.defaultdict(set)
     for raw in (Path(__file__).parent / "exclusions.txt").read_text().splitlines():
         if raw.strip() and not raw.startswith("#"):
             pattern, _, reason = raw.partition(" ")
             if not reason.strip():
                 raise SystemExit(f"exclusion without a reason: {raw}")
-            excluded.append(pattern)
+            name, _, function = pattern.partition(":")
+            if function:
+                excluded_lines[name] |= function_lines(ROOT / name, function)
+            else:
+                excluded.append(name)
 
     lines = collections.defaultdict(dict)
-    branches = collections.defaultdict(list)
+    branches = collections.defaultdict(collections.Counter)
     covers = collections.Counter()
     for fields, count in read_points(merged):
         path = Path(fields["f"]).resolve()
@@ -73,11 +87,13 @@ def main():
         if not name.startswith("rtl/") or any(fnmatch.fnmatch(name, p) for p in excluded):
             continue
         kind = fields["t"]
+        if int(fields["l"]) in excluded_lines[name]:
+            continue
         if kind == "line":
-            for line in span(fields.get("S", fields["l"])):
+            for line in span(fields.get("S", fields["l"])) - excluded_lines[name]:
                 lines[name][line] = max(lines[name].get(line, 0), count)
         elif kind == "branch":
-            branches[name].append(count)
+            branches[name][(fields["l"], fields.get("n"), fields.get("o"))] += count
         elif kind == "user":
             covers[(name, int(fields["l"]), fields.get("o", "?"))] += count
         else:
@@ -91,7 +107,7 @@ def main():
     print(f"{'file':44} {'lines':>13} {'branches':>13}")
     for name in sorted(set(lines) | set(branches)):
         row = [sum(1 for c in lines[name].values() if c), len(lines[name]),
-               sum(1 for c in branches[name] if c), len(branches[name])]
+               sum(1 for c in branches[name].values() if c), len(branches[name])]
         unit = name.split("/")[1]
         for i in range(4):
             totals[i] += row[i]
