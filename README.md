@@ -37,8 +37,8 @@ of their delivery tick, on an AXI4-Stream port.
 ## Build and test
 
 The test command is `make test`. The CI script `.ci/run` installs the
-system and Python packages and runs `make lint`, `make elab`, `make test`,
-`make test-team` and `make mutants`. With eight cores or more the team
+system and Python packages and runs `make lint`, `make elab`,
+`make formal`, `make test`, `make test-team` and `make mutants`. With eight cores or more the team
 simulator runs beside the Verilator tests and the mutants.
 
 | Target | What it runs |
