@@ -616,3 +616,64 @@ Known issues
   released between the two is caught only through the bin check.
 * A NAK is not checked against acknowledgments already sent, because a NAK may be queued
   behind a newer piggybacked acknowledgment.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench with Verilator line, branch and user coverage
+(toggle coverage is off) in its own build folder, ``build/coverage``, and runs all test files
+of ``dv/tests`` except the top-level folder on three workers. Each simulation writes its own
+data file. ``dv/coverage/report.py`` merges them with ``verilator_coverage``, writes the
+annotated sources to ``build/coverage/report/annotated``, prints the figures below to
+``build/coverage/summary.txt`` and fails when lines or branches are below 90% in total. The
+target also fails when a test fails. Points are merged by source line, so a line or branch
+counts as hit when any parameter set of its module reached it. Lines are those on which
+Verilator places a statement block, not every line of the file.
+
+The last run took 27 minutes on the shared machine, most of it Verilator builds, and all
+61 tests passed.
+
+============ ========== ============ ========== ===============
+Unit         Lines      Hit          Branches   Hit
+============ ========== ============ ========== ===============
+assembler    349        98.0%        100        99.0%
+common       38         100.0%       48         100.0%
+ingress      135        100.0%       60         100.0%
+mcast        81         100.0%       54         100.0%
+regs         244        99.6%        58         100.0%
+reorder      238        98.7%        150        98.0%
+resync       112        100.0%       70         97.1%
+rx           377        99.2%        368        98.4%
+send         445        99.1%        248        95.6%
+tx           262        99.6%        144        99.3%
+package      10         80.0%        0          none
+total        2291       99.1%        1300       98.2%
+============ ========== ============ ========== ===============
+
+The figures cover the unit testbenches only. The top level (``thr_top``) and the transmit
+wrapper (``thr_tx``) are built by no unit testbench, so they are listed as absent and stay
+outside the total. The top-level tests were not run with coverage because of their length.
+Of the 111 cover points in the RTL, 99 were hit. These were not:
+
+========================================== =================================
+Cover point                                Unit
+========================================== =================================
+``evicted``                                assembler
+``row_write_waits_for_block``              reorder store
+``software_held``                          resync
+``tclose_locked``                          receive parser
+``replaced_pending``,                      tick tracker
+``replaced_while_picked``,
+``restart_while_working``
+``ack_dropped``                            control generator
+``read_tags_full``                         tick-close builder
+``new_queue_full``, ``retx_queue_full``,   transmit scheduler
+``tag_queue_full``
+========================================== =================================
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason:
+
+* The behavioural models of the memory macros, which the macros replace in layout.
+* The constant functions ``step_matrix`` (CRC step), ``best_macro`` (both RAM wrappers) and
+  ``build_columns`` (SECDED encoder and decoder), which run during elaboration only, so
+  Verilator reports them as never reached.

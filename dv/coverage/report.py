@@ -119,6 +119,12 @@ def main():
     line_pct, branch_pct = percent(totals[0], totals[1]), percent(totals[2], totals[3])
     print(f"{'total':44} {line_pct:6.1f}% {totals[1]:5} {branch_pct:6.1f}% {totals[3]:5}")
 
+    absent = sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").rglob("*.sv")
+                    if str(path.relative_to(ROOT)) not in set(lines) | set(branches)
+                    and not any(fnmatch.fnmatch(str(path.relative_to(ROOT)), p) for p in excluded))
+    for name in absent:
+        print(f"{name:44} not in the data, outside the total")
+
     missed = sorted(key for key, count in covers.items() if not count)
     print(f"\ncover points: {len(covers) - len(missed)} of {len(covers)} hit")
     for name, line, point in missed:
