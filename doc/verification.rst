@@ -630,8 +630,9 @@ target also fails when a test fails. Points are merged by source line, so a line
 counts as hit when any parameter set of its module reached it. Lines are those on which
 Verilator places a statement block, not every line of the file.
 
-The last run took 27 minutes on the shared machine, most of it Verilator builds, and all
-61 tests passed.
+The figures below come from one run (seed 1) of the commands of ``make coverage``, started
+one at a time. The test part took 27 minutes on the shared machine, most of it Verilator
+builds, and all 61 tests passed. The report part takes about 2 s.
 
 ============ ========== ============ ========== ===============
 Unit         Lines      Hit          Branches   Hit
