@@ -21,20 +21,22 @@ active-low asynchronous reset drive the whole block.
 Units
 -----
 
-================ ============================================================ ======================
-Unit             Contents                                                     Reference
-================ ============================================================ ======================
-thr_ingress      Port registers and checks, policer, knockout concentrator,   doc/ingress.rst
+================ ============================================================ ================================
+Unit             Contents                                                     Chapter
+================ ============================================================ ================================
+thr_ingress      Port registers and checks, policer, knockout concentrator,   Ingress
                  shifter and four-bank queue, tick register and markers
-thr_mcast        Two table copies through the ECC wrapper, duplicator         doc/transmit_front.rst
-thr_assembler    64-entry stream CAM, row staging, CRC residue, close queue   doc/transmit_front.rst
-thr_send         Send contexts, retransmit buffer and directory, timer wheel  doc/send.rst
-thr_tx           Scheduler, framer, control generator, tick-close builder     doc/transmit.rst
-thr_rx           Parser and input buffers, receive contexts, tick tracker     doc/receive.rst
-thr_reorder      Admission, bin staging and store, free list, delivery        doc/reorder.rst
-thr_regs         APB slave, register map, error log, statistics               doc/interface.rst
-common           FIFO, CRC step, SECDED, RAM and ECC wrappers, macro models   doc/memories.rst
-================ ============================================================ ======================
+thr_mcast        Two table copies through the ECC wrapper, duplicator         Multicast and packet assembly
+thr_assembler    64-entry stream CAM, row staging, CRC residue, close queue   Multicast and packet assembly
+thr_send         Send contexts, retransmit buffer and directory, timer        Send side
+                 wheel, per-peer pause and the unsent backlog bound
+thr_tx           Scheduler, framer, control generator, tick-close builder     Transmit back end
+thr_resync       Per-peer resync handshake, pair epochs and restarts          Resync unit
+thr_rx           Parser and input buffers, receive contexts, tick tracker     Receive path
+thr_reorder      Admission, bin staging and store, free list, delivery        Reorder buffer
+thr_regs         APB slave, register map, error log, statistics               Thrips-AER interface specification
+common           FIFO, CRC step, SECDED, RAM and ECC wrappers, macro models   Thrips-AER common blocks and memories
+================ ============================================================ ================================
 
 What passes between units
 -------------------------
@@ -63,7 +65,15 @@ thr_rx                thr_tx                 thr_ctrl_item_t        SACK, NAK an
 thr_rx                thr_tx                 per peer               Piggybacked acknowledgment, newest tick-close
 thr_rx                thr_reorder            thr_rob_adm_t          Admission request; answer one cycle later
 thr_rx                thr_reorder            thr_event_t x2         Events of admitted packets
-thr_rx                thr_reorder            thr_tick_opt_t         Tick closed by every configured peer
+thr_rx                thr_reorder            thr_tick_opt_t         Tick closed by every configured peer, error flag
+thr_rx                thr_send               thr_rnr_in_t           RNR received from a peer (pause)
+thr_send              thr_tx                 thr_skip_req_t         SKIP of a failed or cleared stream
+thr_rx                thr_resync             thr_rs_msg_t           RS_REQ, RS_ACK, RS_CONF received
+thr_resync            thr_tx                 thr_rs_msg_t           RS_REQ, RS_ACK, RS_CONF to send
+thr_resync            thr_send, thr_tx,      thr_pair_t per peer    Pair up and pair epoch
+                      thr_rx
+thr_resync            thr_send, thr_rx       peer                   Pair restart, answered when done
+thr_regs              every unit with ECC    thr_inject_t           Armed error injection
 ===================== ====================== ====================== ===============================================
 
 Memories
