@@ -81,6 +81,14 @@ the table, and m31 was drawn in its place from the receive unit:
 
    python3 dv/mutants/draw.py -n 1 --seed thrips-aer-3 rtl/rx/*.sv
 
+Later edits removed the old text of three rows: m07 and m09 (timer wheel) and m27 (knockout
+concentrator). They left the table, and three rows were drawn in their place from the send and
+ingress units, whose own tests pass:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py -n 3 --seed thrips-aer-4 rtl/send/*.sv rtl/ingress/*.sv
+
 The script checks that the old text is still on the drawn line. When later edits have moved the
 line, the row still applies where the old text stands exactly once in the file.
 
