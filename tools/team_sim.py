@@ -14,8 +14,6 @@ import pytest
 # known failures, each with its reason, as listed in tools/README.rst; any other failure
 # in the same run still fails it
 KNOWN_FAILURES = {
-    "cocotb_top_fail.test_ecc_double_bit_retx_data":
-        "passes here, but is marked as an expected failure from its Verilator runs",
 }
 
 KNOWN_ASSERTIONS = {
