@@ -414,11 +414,10 @@ test_r1_multicast_full_rate        pass       link of a at 0.998 flits per cycle
 test_throughput                    pass       measurement only
 test_goodput_lossy_short           fails,     0.808 and 0.825 events per cycle delivered, target 1.4
                                    expected
-test_nak_recovery_light            pass       worst 24 cycles
+test_nak_recovery_light            pass       worst 26 cycles
 test_nak_recovery_control          pass       worst 24 cycles
 test_nak_recovery_new_data         pass       worst 25 cycles
-test_timeout_recovery              fails,     first repetition 840 cycles late, the other 31 at most 31
-                                   expected
+test_timeout_recovery              pass       worst 32 cycles after the expiry
 test_tick_close_behind_closes      fails,     291 to 983 cycles against a bound of 267
                                    expected
 test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends
@@ -494,19 +493,21 @@ in cycles:
 ================================== ==== ===== ===== ========= ==========================
 Measurement                        Reps Worst Mean  Limit     Conditions met
 ================================== ==== ===== ===== ========= ==========================
-NAK, light traffic                 8    24    20.5  32
-NAK, tick-closes and SACKs         12   24    20.0  32        tick pulse near the NAK in
+NAK, light traffic                 8    26    20.6  32
+NAK, tick-closes and SACKs         12   24    20.1  32        tick pulse near the NAK in
                                                               all 12
-NAK, new data waiting              8    25    21.1  32        tick pulse near the NAK in
+NAK, new data waiting              8    25    21.2  32        tick pulse near the NAK in
                                                               all 8
 NAK across the sequence wrap       1    18    18    32        ``test_sequence_wrap_gap``
-Timeout, lost final packet         32   840   50.3  64 + 8    acknowledgment 12 to 88
+Timeout, lost final packet         32   32    26.8  64 + 8    acknowledgment 14 to 88
                                                               cycles after the first
                                                               transmission
 ================================== ==== ===== ===== ========= ==========================
 
-The first timeout repetition (core 0) took 840 cycles, the other 31 took 24 to 31. Before the
-send-side RNR pause was merged all 32 took 24 to 31 cycles.
+The recovery rows come from the last full ``make test`` run of the merged design. An earlier
+version of the send-side pause took the bring-up of a pair for the end of a pause, so the
+first timeout repetition waited 840 cycles; that was fixed, and every repetition now leaves
+within 32 cycles of its expiry.
 
 A tick pulse counts as near the NAK when it falls between 32 cycles before the NAK reaches a
 and the retransmission.
@@ -600,8 +601,6 @@ Known issues
   expected failures. After an RNR pause a sends a new sequence of a stream to b before lower
   ones that never left. Before the send-side pause was merged, a sent data inside the pauses
   and the offers did not drain within 200 ticks.
-* ``test_timeout_recovery`` fails and is marked as an expected failure: the first repetition
-  sends the lost packet 840 cycles after its reference expiry, the other 31 within 31 cycles.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
   size the first tick-close leaves a 291 to 983 cycles after the pulse against a bound of 267.
   At the layout size the worst was 187 against 141.

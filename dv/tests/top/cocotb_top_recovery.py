@@ -262,8 +262,7 @@ async def test_nak_recovery_new_data(dut):
                    pulses=list(range(0, 24, 3)))
 
 
-# the first repetition leaves 840 cycles after its reference expiry
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_timeout_recovery(dut):
     period = 400
     env = await bring_up(dut, seed=64, layout=LAYOUT, period=period)
