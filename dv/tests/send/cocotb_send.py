@@ -621,6 +621,31 @@ async def backlog_bound(dut):
 
 
 @cocotb.test()
+async def restarts_back_to_back(dut):
+    """A second restart waits while the first walks its peer's streams; both end, each with
+    its own done pulse, and both peers' streams start again at sequence 0."""
+    tb = SendTb(dut, seed=26)
+    await tb.start()
+    a = stream_of(1, 12)
+    b = stream_of(2, 13)
+    for s in (a, b):
+        for _ in range(2):
+            tb.send(tb.packet(s))
+    await wait_closes(tb, 4)
+    await tb.drain()
+    tb.restart(12)
+    tb.restart(13)
+    await tb.run(120)
+    assert len(tb.restart_done_log) == 2
+    tb.seq_read(a)
+    tb.seq_read(b)
+    await tb.drain()
+    assert [v for _, v, _ in tb.seq_rsp_log] == [0, 0]
+    await tb.run(8)
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
 async def pair_restart_and_pair_down(dut):
     """A pair restart frees the peer's slots, resets its streams to sequence 0 and logs one
     RESYNC_LOSS when packets were lost. A pair that is down holds its packets like a pause."""
