@@ -358,6 +358,12 @@ when a copy for a new stream finds 64 packets open (the oldest closes).
 All events of a packet have the same emit tick. Events keep their order
 within a stream.
 
+A packet that reaches its 64 cycles while the unsent backlog is at its
+bound (see Retransmission) stays open until the backlog falls below the
+bound, and closes then unless it has filled or closed for another reason
+first. A packet closed earlier would not leave sooner, and the wait lets
+it fill, so the link carries fuller packets under load.
+
 A packet takes the stream's next sequence when it closes. Sequences are
 16 bits and wrap. A stream may have 32 packets unacknowledged; a later
 packet waits until the window moves. A retransmit slot is held until an
@@ -413,8 +419,9 @@ the window, are bounded to 540 flits, header flits included, in total
 over all endpoints, which is one round trip of link time. Packets of an
 endpoint that is paused or whose pair is down do not count. While the
 bound is reached no new packet is opened, so further events wait at the
-event ports. Packets already open still close, so the backlog can exceed
-the bound by their flits. Nothing is dropped.
+event ports. Packets already open still close when full or at the end of
+a tick, so the backlog can exceed the bound by their flits, but they do
+not close by age (see Packets and sequences). Nothing is dropped.
 
 Scheduling
 ~~~~~~~~~~

@@ -150,7 +150,7 @@ Close reasons
 Reason       Rule
 ============ =================================================================
 full         the 14th event is appended
-age          64 cycles after the open; deferred while lane 0 appends to that packet or the row queue is full
+age          64 cycles after the open; deferred while lane 0 appends to that packet, the row queue is full or the send side holds the unsent backlog at its bound
 tick marker  every open assembler closes, one per cycle, then the marker enters the close queue
 eviction     a copy for a new stream finds no free and no closing assembler and none past its age; the oldest closes
 ============ =================================================================

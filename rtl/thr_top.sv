@@ -123,6 +123,7 @@ module thr_top
   logic              slot_valid;
   logic [SLOT_W-1:0] slot_id;
   logic              slot_take;
+  logic              age_hold;
   logic              row_wr_valid;
   logic              row_wr_ready;
   thr_row_wr_t       row_wr;
@@ -339,6 +340,7 @@ module thr_top
     .slot_valid_i   (slot_valid),
     .slot_id_i      (slot_id),
     .slot_take_o    (slot_take),
+    .age_hold_i     (age_hold),
     .row_wr_valid_o (row_wr_valid),
     .row_wr_ready_i (row_wr_ready),
     .row_wr_o       (row_wr),
@@ -410,6 +412,7 @@ module thr_top
     .skip_ready_i   (skip_ready),
     .skip_o         (skip),
     .free_slots_o   (free_slots),
+    .age_hold_o     (age_hold),
     .timeout_o      (send_timeout),
     .paused_expiry_o(send_paused_expiry),
     .fail_drop_o    (send_fail_drop),

@@ -18,6 +18,7 @@ module thr_assembler
     input  logic              slot_valid_i,
     input  logic [SLOT_W-1:0] slot_id_i,
     output logic              slot_take_o,
+    input  logic              age_hold_i,
 
     // retransmit buffer writes
     output logic         row_wr_valid_o,
@@ -322,7 +323,20 @@ module thr_assembler
   assign sweep_first = lowest_entry(open_q);
   assign sweep_second = lowest_entry(open_q & ~sweep_first);
 
-  assign age_pick = open_q & (!age_first_taken_q ? age_first_q :
+  // Age closes wait while the send side holds the unsent backlog at its bound. A packet closed
+  // then would not leave any sooner, and staying open lets it fill.
+  logic age_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_hold_q <= 1'b0;
+    end else begin
+      age_hold_q <= age_hold_i;
+    end
+  end
+
+  assign age_pick = age_hold_q ? '0 :
+                    open_q & (!age_first_taken_q ? age_first_q :
                               age_second_taken_q ? '0 : age_second_q);
   assign sweep_pick = open_q & (!sweep_first_taken_q ? sweep_first_q :
                                 sweep_second_taken_q ? '0 : sweep_second_q);

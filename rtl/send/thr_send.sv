@@ -78,6 +78,7 @@ module thr_send
 
     // status
     output logic         [SLOT_W:0] free_slots_o,
+    output logic                    age_hold_o,
     output logic                    timeout_o,
     output logic                    paused_expiry_o,
     output logic      [NEVENTS_W-1:0] fail_drop_o,
@@ -135,6 +136,7 @@ module thr_send
       .slot_id_o     (slot_id_o),
       .slot_take_i   (slot_take_i),
       .free_slots_o  (free_slots_o),
+      .age_hold_o    (age_hold_o),
       .close_wr_i    (close_wr),
       .match_i       (match),
       .admit_req_i   (admit_req),

@@ -13,6 +13,7 @@ module thr_send_dir
     output logic [SLOT_W-1:0] slot_id_o,
     input  logic              slot_take_i,
     output logic [  SLOT_W:0] free_slots_o,
+    output logic              age_hold_o,
 
     // context pipeline
     input thr_close_wr_t  close_wr_i,
@@ -417,6 +418,21 @@ module thr_send_dir
   endfunction
 
   assign free_slots_o = free_slots_q;
+
+  // age hold for the assembler
+  // Packets closed by age while the backlog is at its bound, or while fewer slots are free than
+  // assemblers could open, would not leave sooner and only take slots with few events each.
+  logic slots_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_low_q <= 1'b0;
+    end else begin
+      slots_low_q <= free_slots_q < (SLOT_W + 1)'(SLOTS_LOW);
+    end
+  end
+
+  assign age_hold_o = backlog_full_q || slots_low_q;
 
   // unsent backlog in three steps, flits of parked and queued packets not yet read once
   localparam int unsigned PART = 8;

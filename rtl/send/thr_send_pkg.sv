@@ -14,6 +14,7 @@ package thr_send_pkg;
   // unsent flits, header flits included, at which no new slot is offered
   parameter int unsigned BACKLOG_W = SLOT_W + 4;
   parameter logic [BACKLOG_W-1:0] BACKLOG_LIMIT = BACKLOG_W'(540);
+  parameter int unsigned SLOTS_LOW = OPEN_ASM / 2;
 
   typedef enum logic [2:0] {
     SLOT_FREE       = 3'd0,

@@ -43,7 +43,7 @@ class Bench:
         self.row_used = 0
         self.reset_free_list()
         for sig in ("in_valid_i", "in_copy_i", "slot_valid_i", "slot_id_i", "row_wr_ready_i",
-                    "desc_wr_ready_i", "close_ready_i"):
+                    "desc_wr_ready_i", "close_ready_i", "age_hold_i"):
             getattr(dut, sig).value = 0
         dut.cfg_i.value = 0
 
