@@ -236,6 +236,11 @@ that is down never holds back the other endpoints. An endpoint that stops acknow
 without an RNR still holds the others back once its parked packets reach the bound, until its
 streams fail.
 
+The directory also drives ``age_hold_o`` to the assembler, registered, while the sum is at the
+bound or fewer than 32 slots (half the open assemblers) are free. The assembler then holds its
+age closes, because a packet closed by age could not leave sooner and would take a slot with
+few events. Packets still close when full, at a tick marker or by eviction.
+
 New-data queue
 --------------
 
