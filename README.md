@@ -122,8 +122,8 @@ per virtual channel:
 | NAK recovery, full size: NAK in to retransmission out, worst of 28 | 32 cycles | 26 cycles | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst of 32 | 64 cycles | 32 cycles | `make test` (top, recovery) |
-| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 0.843 / 0.843 | `make test` (top, goodput) |
-| Goodput as above over 100,000 cycles, lossy / lossless, measured before the last send-side fixes | 1.4 events per cycle | 0.812 / 0.830 and 0.829 / 0.816 | `make test-long` |
+| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.248 / 1.257 | `make test` (top, goodput) |
+| Goodput as above over 100,000 cycles, lossy / lossless, measured before the age hold and the last send-side fixes | 1.4 events per cycle | 0.812 / 0.830 and 0.829 / 0.816 | `make test-long` |
 | Link use, full size, unicast both ways from every core | saturated | 0.997 flits per cycle | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | -120 ps at 61 endpoints / met | `make synth` |
 | Layout size, place and route on an earlier netlist (459,516 cells) | every net routed, no violation | global route: +28 ps setup, no violation; detailed route: 2,184 violations | `make pnr`, `make pnr-route` |
@@ -135,15 +135,14 @@ per virtual channel:
 
 ## Known issues
 
-- Goodput misses its target by far: 0.84 events per cycle into each
-  instance against 1.4 at full size. The link is saturated, but data packets
-  carry about 2.5 events, because with 32 streams to one peer each packet
-  closes by age (64 cycles) before it fills, and SACKs take 15% of the link.
-  Packets that close small also use up the 256 retransmit slots (33 to 40
-  free under load). Holding the age close while the backlog is at its bound
-  or slots run low was tried on a copy and is not in this landing.
-  `test_goodput_lossy_short`, `test_goodput_lossy` and
-  `test_goodput_lossless` are expected failures.
+- Goodput misses its target: 1.25 events per cycle into each instance
+  against 1.4 at full size over 20,000 cycles (`test_goodput_lossy_short`,
+  expected failure). The link is saturated; data packets carry about 8
+  events and SACKs take 11% of the link. With 32 streams to one peer a
+  packet fills slowly, and it closes at the next tick even when the age
+  close is held, so packets stay well short of 14 events. The two
+  100,000-cycle runs (`make test-long`, expected failures) were last measured
+  before the age hold, at 0.81 to 0.83.
 - Full-size synthesis fails at 61 endpoints, worst -120 ps (send side:
   pair rebuild to the context pipeline, pause to change set; receive side:
   the due scan), after three rounds of retiming (`make synth`,
