@@ -174,9 +174,7 @@ m03  common       data     drop_term            ``test_common.py::test_secded`` 
 m04  tx           control  hold_register        ``test_tx.py::test_tx``                    equivalent
 m05  tx           control  swap_eq_ne           ``test_tx.py::test_tx``                    killed
 m06  common       control  hold_register        ``test_common.py::test_ram_1p``            killed
-m07  timer_wheel  control  swap_and_or          ``test_timer_wheel.py::test_timer_wheel``  killed
 m08  reorder      control  off_by_one_compare   ``test_reorder.py::test_reorder``          killed
-m09  timer_wheel  control  swap_and_or          ``test_timer_wheel.py::test_timer_wheel``  killed
 m10  mcast        control  drop_term            ``test_mcast.py::test_mcast``              killed
 m11  mcast        control  change_bit_index     ``test_mcast.py::test_mcast``              killed
 m12  reorder      control  swap_add_sub         ``test_reorder.py::test_reorder``          killed
@@ -194,10 +192,12 @@ m23  rx           control  swap_and_or          ``test_rx.py::test_rx_contexts``
 m24  rx           control  off_by_one_constant  ``test_rx.py::test_rx_contexts``           killed
 m25  rx           control  off_by_one_constant  ``test_rx.py``                             killed
 m26  rx           control  invert_condition     ``test_rx.py::test_rx_contexts``           killed
-m27  ingress      data     change_bit_index     ``test_ingress.py::test_ingress``          killed
 m28  regs         data     hold_register        ``test_regs.py``                           killed
 m29  regs         data     swap_add_sub         ``test_regs.py``                           waived
 m31  rx           control  invert_condition     ``test_rx.py::test_rx_parser``             killed
+m32  ingress      control  invert_condition     ``test_ingress.py``                        killed
+m33  send         control  drop_term            ``test_send.py::test_send`` (filtered)     killed
+m34  timer_wheel  data     off_by_one_constant  ``test_timer_wheel.py::test_timer_wheel``  killed
 ===  ===========  =======  ===================  =========================================  ==========
 
 * m17 is waived. Equivalent at the ports. Every read of append_entry[lane] is qualified by append[lane], so the all-ones default reaches only registers that are read under the same qualifier. The eqy run of the assembler (6069 partitions) was stopped as too long for the run.
