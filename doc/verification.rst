@@ -412,7 +412,7 @@ test_reset_mid_traffic             pass
 test_r2_tick_with_64_open_packets  pass
 test_r1_multicast_full_rate        pass       link of a at 0.998 flits per cycle, 0.506 copies per cycle
 test_throughput                    pass       measurement only
-test_goodput_lossy_short           fails,     0.808 and 0.825 events per cycle delivered, target 1.4
+test_goodput_lossy_short           fails,     1.248 and 1.257 events per cycle delivered, target 1.4
                                    expected
 test_nak_recovery_light            pass       worst 26 cycles
 test_nak_recovery_control          pass       worst 24 cycles
@@ -457,35 +457,39 @@ Goodput at the full size (``build/results/goodput_NAME.txt``), per direction, ov
 Row                             Lossy short Lossy short Lossy       Lossy       Lossless    Lossless
                                 a to b      b to a      a to b      b to a      a to b      b to a
 =============================== =========== =========== =========== =========== =========== ===========
-Delivered events/cycle          0.808       0.825       0.812       0.830       0.829       0.816
-Flits/cycle new data            0.818       0.826       0.826       0.829       0.832       0.833
-Flits/cycle retransmission      0.004       0.003       0.003       0.003       0           0
-Flits/cycle SACK                0.149       0.145       0.150       0.149       0.151       0.150
+Delivered events/cycle          1.248       1.257       0.812       0.830       0.829       0.816
+Flits/cycle new data            0.857       0.861       0.826       0.829       0.832       0.833
+Flits/cycle retransmission      0.010       0.006       0.003       0.003       0           0
+Flits/cycle SACK                0.108       0.111       0.150       0.149       0.151       0.150
 Flits/cycle NAK                 0.001       0.001       0.001       0.001       0           0
 Flits/cycle TCLOSE              0.006       0.006       0.006       0.006       0.006       0.006
 Flits/cycle TC_ACK              0.002       0.002       0.001       0.001       0.002       0.002
-Flits/cycle idle                0.021       0.017       0.013       0.011       0.010       0.010
-Events per data packet          2.54        2.59        2.52        2.59        2.56        2.51
-NAKs                            18          18          76          91          0           0
-Expiries                        1           1           1           1           0           0
+Flits/cycle idle                0.016       0.014       0.013       0.011       0.010       0.010
+Events per data packet          8.05        8.03        2.52        2.59        2.56        2.51
+NAKs                            21          16          76          91          0           0
+Expiries                        12          4           1           1           0           0
 Expiries while paused           0           0           0           0           0           0
 RNRs                            0           0           0           0           0           0
 Refusals                        0           0           0           0           0           0
 Stream failures                 0           0           0           0           0           0
 =============================== =========== =========== =========== =========== =========== ===========
 
-The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles); the others
-are ``make test-long`` (100,016 cycles) and ran before the send-side RNR pause and the resync
-handshake were merged. In ``test_goodput_backpressure`` (``make test-long``)
+The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles), on the
+design with the age hold (age closes wait while the unsent backlog is at its bound or fewer
+than 32 retransmit slots are free). Before the age hold the same run delivered 0.843 events per
+cycle each way with 2.5 events in each data packet and SACKs taking 15% of the link. The others
+are ``make test-long`` (100,016 cycles) and ran before the send-side RNR pause, the resync
+handshake and the age hold were merged. In ``test_goodput_backpressure`` (``make test-long``)
 0.782 and 0.807 events per cycle were delivered, with 7 and 4 expiries and no RNR, refusal or
 stream failure. The offered load stayed below the 1.2 events per cycle that the delivery port
 of b carries at 60% ready, so the reorder buffer was never full. Every run drained and its
-counters matched. The target of 1.4 events per cycle is missed in every run by about 40%. The
-link is saturated, with 2.4 to 2.6 events in each data packet and SACKs taking 15% of the link.
-With 32 streams to one endpoint, a packet closed after 64 cycles holds about twice the goodput
-in events, and the 0.5 packets per cycle that the 32 streams close need half of one plus the
-goodput in flits per cycle, so the goodput cannot pass about 1.0 at the full size while every
-core offers (found by reasoning).
+counters matched. The target of 1.4 events per cycle is missed in every run. Without the age hold the
+link was saturated with 2.4 to 2.6 events in each data packet: with 32 streams to one endpoint,
+a packet closed after 64 cycles holds about twice the goodput in events, so the goodput cannot
+pass about 1.0 at the full size while every core offers (found by reasoning), and the small
+packets also used up the retransmit slots. With the age hold, packets carry about 8 events and
+the short run reaches 1.25; packets still close at every tick marker and SACKs take 11% of the
+link.
 
 The recovery tests give these figures at the full size (``test_top_recovery``, ``make test``),
 in cycles:
