@@ -45,19 +45,21 @@ port delays with them, are timed by the layout flow.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the RTL of this
-landing. Slacks come from the synthesis timer with ideal clocks and wire
-loads estimated from fan-out, before any buffering or repair by layout.
+The figures below were measured by ``make synth`` on the merged RTL of
+this landing before its last change (the assembler's age hold, one
+register and a gate on the age-close pick, which was not synthesized).
+Slacks come from the synthesis timer with ideal clocks and wire loads
+estimated from fan-out, before any buffering or repair by layout.
 
 ========================= =============== ===============
 Figure                    full            layout
 ========================= =============== ===============
-Cells                     678,980         522,339
-Registers                 138,418         106,545
-Cell area (um2)           200,372         128,312
-Worst setup slack (ps)    -141            +78
-Total negative slack (ps) -25,725         0
-Failing endpoints         258             0
+Cells                     679,790         522,611
+Registers                 138,429         106,556
+Cell area (um2)           200,427         128,280
+Worst setup slack (ps)    -120            0 (met)
+Total negative slack (ps) -1,792          0
+Failing endpoints         61              0
 ========================= =============== ===============
 
 The layout build meets the target and the full build does not, so
@@ -67,19 +69,20 @@ and end register.
 ====== ====================================================================== ========= =========
 Build  Start and end                                                          Endpoints Worst ps
 ====== ====================================================================== ========= =========
-full   ``u_send/u_wheel.u_head_ram.init_active_q`` to ``u_send/u_ctx.s1_q[]`` 7         -141
-full   ``u_rx/u_data.u_pb.read_ptr_q[]`` to ``u_rx/u_tracker.row_q[]``        131       -122
-full   ``u_rx/u_data.u_pb.read_ptr_q[]`` to ``u_rx/u_parser.ack_q[]``         61        -111
-full   ``u_rx/u_data.u_pb.read_ptr_q[]`` to ``u_rx/u_tracker.hdr_q[]``        55        -93
-full   ``u_rx/u_data.u_pb.read_ptr_q[]`` to ``u_rx/u_parser.ack_epoch_q[]``   4         -77
+full   ``u_send/u_peer.rebuild_q`` to ``u_send/u_ctx.s1_q[]``                 7         -120
+full   ``u_rx/u_ctx.u_due_scan.last_q[]`` to ``u_rx/u_ctx.u_due_scan.group_q[]`` 3      -111
+full   ``u_send/u_peer.pause_q[]`` to ``u_send/u_peer.change_q[]``            50        -27
+full   ``u_send/u_peer.pause_q[]`` to ``u_send/u_peer.resume_q[]``            1         -22
 ====== ====================================================================== ========= =========
 
-The receive paths start at the read pointer of the FIFO ``u_pb`` in the
-receive data unit. They leave ``u_rx`` on the acknowledge valid, pass the
-acknowledge ready logic of ``u_send`` and come back into ``u_rx``, where the
-pop fans out to the tracker and parser registers. The send path runs from
-the initialization flag of the head RAM of the timer wheel to the first
-stage of the send contexts. Both are listed among the known issues.
+The receive-side paths of the run before (acknowledgment loop through the
+send side, up to -122 ps at 251 endpoints) are gone after the receive
+designers registered the release tick and the acknowledgment pop. The
+remaining paths are in the send side's per-peer block (the wheel rebuild
+flag into the first context stage, and the pause state into the change
+and resume sets) and in the receive contexts' due scan. They are listed
+among the known issues. The per-unit tables below are from the run before
+this one.
 
 Units
 -----
