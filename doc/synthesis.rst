@@ -76,8 +76,7 @@ full   ``u_send/u_peer.pause_q[]`` to ``u_send/u_peer.resume_q[]``            1 
 ====== ====================================================================== ========= =========
 
 The receive-side paths of the run before (acknowledgment loop through the
-send side, up to -122 ps at 251 endpoints) are gone after the receive
-designers registered the release tick and the acknowledgment pop. The
+send side, up to -122 ps at 251 endpoints) no longer fail in this run. The
 remaining paths are in the send side's per-peer block (the wheel rebuild
 flag into the first context stage, and the pause state into the change
 and resume sets) and in the receive contexts' due scan. They are listed
