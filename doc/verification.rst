@@ -59,9 +59,8 @@ fails the test.
 Every instance is configured the same way: ``LOCAL_EP``, ``EPOCH`` (the same on both),
 ``SUB_MASK`` and ``PEER_MASK`` holding both endpoints, and four multicast groups per core
 (to b, to a, to both, and one empty entry), then ``CTRL.ENABLE``. The testbench then waits
-until ``PAIR_UP_LO`` of each instance shows both endpoints. While that register is not mapped
-(the resync handshake is not built) every pair is up and the wait is passed over with a
-warning.
+until ``PAIR_UP_LO`` of each instance shows both endpoints, that is, until the resync
+handshake of each pair has ended.
 
 Checks
 ------
@@ -566,38 +565,14 @@ The top-level folder without the failure tests took 32 minutes of wall time on f
 under that load, 20 of them waiting for the full-size build. The long runs took 521 seconds
 (slow ticks), 940 (lossy), 1,241 (lossless) and 415 (backpressure).
 
-Planned tests
--------------
-
-These tests belong to features that are specified but not built. They
-are written when the features land.
-
-============================== ==============================================================
-Case                           Test
-============================== ==============================================================
-Second reset of a peer (S1)    Reset a twice with a new reset id each time, with packets of
-                               one stream accepted by b in between; b must restart the pair
-                               on the second request and deliver the new packets
-Resync crossings (R8)          Crossing, lost and repeated resync requests, with both sides
-                               reset and with one side reset; the pair ends on one epoch
-Stream failure (R9)            Force a stream to the retry limit; the peer's next tick
-                               releases with the error flag without waiting for the tick
-                               timeout, and other cores' events are delivered
-Late stream-skip (S6)          A stream-skip that arrives after new packets of its stream;
-                               the receiver must not move back, and nothing is lost or
-                               delivered twice
-Peer timeout                   Stop a peer's tick-closes; the tick releases with the error
-                               flag after the tick timeout, and the failure is logged
-============================== ==============================================================
-
 Known issues
 ------------
 
 * The goodput target of 1.4 events per cycle into each instance is missed at the full size:
-  0.81 to 0.83 events per cycle in ``test_goodput_lossy_short``, ``test_goodput_lossy`` and
-  ``test_goodput_lossless``, with the link saturated by data packets of 2.4 to 2.6 events and
-  SACKs taking 15% of it. By reasoning, packets closed by age on 32 streams cap the goodput
-  near 1.0 at the full size. Every run drains, so the collapse seen earlier at the layout size
+  1.25 in ``test_goodput_lossy_short`` with the age hold, and 0.81 to 0.83 in
+  ``test_goodput_lossy`` and ``test_goodput_lossless``, which were last run before it. Without
+  the age hold, packets closed by age on 32 streams cap the goodput near 1.0 at the full size
+  (by reasoning). Every run drains, so the collapse seen earlier at the layout size
   is not reached. The three runs are marked as expected failures.
 * ``test_goodput_backpressure`` passes but did not reach a refusal, because at that goodput
   the delivery port of b is not the bottleneck at 60% ready.
