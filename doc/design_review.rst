@@ -98,7 +98,7 @@ run that covers it.
      - false stream failure
      - Every refused packet raises RNR to its sender; expiries while paused
        do not count.
-     - dv/tests/rx: rx_rnr_long_pause (every refusal raises RNR, also during a long hold); dv/tests/send: pause and quiet-expiry cases; dv/tests/top: test_rob_overload_rnr and test_rob_full_retransmissions (expected failures, see the README known issues); test_goodput_backpressure passes without reaching a refusal
+     - dv/tests/rx: rx_rnr_long_pause (every refusal raises RNR, also during a long hold); dv/tests/send: pause_holds_and_resends, paused_expiries_do_not_count; dv/tests/top: test_rob_overload_rnr and test_rob_full_retransmissions (expected failures, see the README known issues); test_goodput_backpressure passes without reaching a refusal
    * - R11
      - A concentrator check at its own boundary with fresh offers matches
        the binomial figure by construction.
