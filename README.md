@@ -195,6 +195,9 @@ per virtual channel:
   not in CI, to keep CI under 40 minutes.
 - On a 2-core machine `.ci/run` runs its steps one after another and would
   take more than 40 minutes.
+- The `duplicates` report still lists many same-shape pairs in rtl/ and
+  dv/ (package structs, port lists, the two RAM wrappers); only the repeated
+  packet codec was merged.
 - `thr_rx_ctx.sv` has about 1,090 lines, over the 600-line guide, and is not
   split.
 - Assembler: with copies to 24 streams the eight-row write queue overruns
