@@ -486,7 +486,7 @@ async def resync_case(dut, seed, both=False, second=False, drop=None):
     return env, restarts
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_resync_one_side(dut):
     env, restarts = await resync_case(dut, seed=51)
     assert restarts == 1, f"STAT[41] of a reads {restarts} after one reset of b"
@@ -509,7 +509,7 @@ async def test_resync_lost_ack(dut):
     assert restarts == 1, f"STAT[41] of a reads {restarts}, the repeated requests restarted again"
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_resync_lost_conf(dut):
     lost = [0]
 
