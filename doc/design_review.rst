@@ -84,7 +84,7 @@ run that covers it.
      - Three-way handshake; the side that kept state picks the new epoch;
        the reset side sends and accepts no data until done; repeats are
        answered without a restart.
-     - make model (resync model: resync_flush passes, resync accepts a stale data packet, see the protocol model chapter); dv/tests/top: test_resync_one_side, test_resync_lost_ack, test_resync_lost_conf, test_resync_both_reset, test_resync_two_resets_half_up, test_resync_stale_data (expected failures, see the README known issues)
+     - make model (resync model: resync_flush passes, resync accepts a stale data packet, see the protocol model chapter); dv/tests/top: test_resync_one_side and test_resync_lost_conf (pass); test_resync_lost_ack, test_resync_both_reset, test_resync_two_resets_half_up, test_resync_stale_data (expected failures, see the README known issues)
    * - R9
      - A failed stream is never reported to its receiver, so every later
        tick waits for the tick timeout and healthy cores are failed too.

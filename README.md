@@ -131,6 +131,7 @@ per virtual channel:
 | Resync model (one peer, two resets after boot, loss, duplication, reordering) | no error | 749,128 states, no error | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts | proved | proved by induction; records bounded at depth 6 | `make formal` |
 | Line / branch coverage of the unit tests | 90% | 99.1% / 98.2% | `make coverage` |
+| Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | passes (`test_resync_one_side`) | `make test` (top, fail) |
 | Team simulator | every folder passes | every folder passes | `make test-team` |
 
 ## Known issues
@@ -151,10 +152,13 @@ per virtual channel:
   shorts), on a netlist from before today's changes. The final netlists were
   not laid out; equivalence of a routed netlist and the gate-level test were
   not run, and no target runs the equivalence check.
-- The seven top-level resync tests (`test_resync_*`) are expected failures:
-  the scoreboard does not yet follow a pair through the handshake, and their
-  failures have not been split into testbench and design causes. The
-  requirements' corner case "a peer reset mid-tick" is therefore not shown.
+- Five of the seven top-level resync tests are expected failures
+  (`test_resync_lost_ack`, `test_resync_both_reset`,
+  `test_resync_second_reset`, `test_resync_two_resets_half_up`,
+  `test_resync_stale_data`): the scoreboard does not yet follow a pair
+  through every handshake, and their failures have not been split into
+  testbench and design causes. `test_resync_one_side` (a peer reset alone in
+  mid-tick with traffic both ways) and `test_resync_lost_conf` pass.
 - `test_rob_overload_rnr` and `test_rob_full_retransmissions` are expected
   failures: after an RNR pause a new sequence of a stream can leave before
   lower ones that never left, and data headers were seen inside a pause.
