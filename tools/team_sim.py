@@ -77,6 +77,9 @@ def run(top, sources, includes, defines, parameters, test_module, build_dir, env
     command += [f"-G{name}={value}" for name, value in parameters.items()]
     command += [str(source) for source in sources]
     start, notes = translate_plusargs(top, plusargs, seed)
+    # a netlist runs on the cell models without their timing
+    if env.get("THR_GATE") == "1":
+        start = ["-nospecify"] + start
     command = [str(part) for part in command + start]
 
     run_env = dict(os.environ)
