@@ -7,7 +7,7 @@ TEAM_JOBS ?= 3
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-team elab mutants model synth pnr pnr-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-long test-team elab mutants model synth pnr pnr-route pnr-reroute gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -49,6 +49,24 @@ pnr: | build
 # the last pnr run carried on to detailed route, without its earlier stages again
 pnr-route: | build
 	$(PNR_RUN) $(PNR_KEEP) route
+
+# global and detailed route again on the last run's clock tree, after a change of routing settings
+pnr-reroute: | build
+	$(PNR_RUN) $(PNR_KEEP) do-route
+
+# layout-size basic test on the synthesized netlist and on the routed one, outside CI
+GATE_CASES ?= test_tick_wrap
+GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TEST   = THR_SIM=team THR_SEED=$(SEED) THR_GATE_CELLS="$(GATE_CELLS)" THR_GATE_CASES=$(GATE_CASES) \
+              $(PYTEST) -q -p no:cacheprovider dv/gate
+
+gate: | build
+	THR_GATE_NETLIST=$(CURDIR)/build/syn/layout/thr_top.v THR_GATE_LABEL=synth $(GATE_TEST)
+
+gate-route: | build
+	$(PNR_RUN) $(PNR_KEEP) 5_route.odb.v
+	THR_GATE_NETLIST=$(PNR_RESULTS)/5_route.odb.v THR_GATE_LABEL=route $(GATE_TEST)
 
 # deliberate one-line RTL faults, each on its own copy (doc/mutants.rst)
 mutants: | build
