@@ -17,7 +17,8 @@ macros = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
 export ADDITIONAL_LEFS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# macros keep 8 um apart, so that the pins on their edges can be reached on M4 and M5
+export MACRO_PLACE_HALO = 8 8
 
 # slow and fast corners
 export CORNER       = WC
