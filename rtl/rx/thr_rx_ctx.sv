@@ -81,51 +81,9 @@ module thr_rx_ctx
 
   localparam int unsigned DropDepth = 8;
   localparam int unsigned CtrlDepth = 2;
-  localparam int unsigned InflightW = 3;
   localparam int unsigned DropCountW = $clog2(DropDepth + 1);
   localparam int unsigned CtrlCountW = $clog2(CtrlDepth + 1);
   localparam int unsigned UnstreamedW = $clog2(STREAM_DEPTH + 2);
-
-  typedef logic [NUM_RX_CTX-1:0] ctx_bits_t;
-
-  function automatic logic [DIST_W:0] trailing_ones(input logic [WINDOW-1:0] value);
-    logic [DIST_W:0] count;
-    count = (DIST_W + 1)'(WINDOW);
-    for (int index = WINDOW - 1; index >= 0; index--) begin
-      if (!value[index]) count = (DIST_W + 1)'(index);
-    end
-    return count;
-  endfunction
-
-  // missing sequences below the highest one received
-  function automatic logic [RECEIVED_W-1:0] missing_below_top(
-      input logic [RECEIVED_W-1:0] received);
-    logic [RECEIVED_W-1:0] missing;
-    logic                  seen;
-    seen = 1'b0;
-    for (int index = RECEIVED_W - 1; index >= 0; index--) begin
-      missing[index] = seen && !received[index];
-      seen = seen || received[index];
-    end
-    return missing;
-  endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic blocks_tick(input thr_rx_ctx_t ctx, input logic [TICK_W-1:0] tick);
-    if (ctx.lost) return ctx.lost_wait;
-    return seq_before(ctx.expected, ctx.required) &&
-        !(ctx.refused_valid && tick_before(tick, ctx.refused_tick));
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // status bitmaps, one bit per context
-  ctx_bits_t                       sack_due_q;
-  ctx_bits_t                       nak_due_q;
-  ctx_bits_t                       age_new_q;
-  ctx_bits_t                       age_old_q;
-  ctx_bits_t                       blocked_q;
-  ctx_bits_t                       guarded_q;
-  ctx_bits_t                       recheck_q;
 
   // pipeline registers
   logic                            r0_valid_q;
@@ -166,140 +124,88 @@ module thr_rx_ctx
   thr_rx_ctx_t                     s4_word;
   logic                            s4_accepted;
   logic                            s4_refused;
+  logic                            s4_data;
+  logic                            s4_build;
+  logic                            s4_skip;
+  logic                            s4_skipped;
+  logic                            s4_restart;
+  logic                            s4_item_push;
+  logic                            s4_item_due;
+  logic           [      EP_W-1:0] s4_peer;
 
-  // arbitration
-  logic           [ InflightW-1:0] data_inflight_q;
-  logic                            build_busy_q;
-  logic                            recheck_busy_q;
-  logic           [           1:0] turn_q;
+  // issue
   logic           [DropCountW-1:0] drop_count;
   logic           [CtrlCountW-1:0] ctrl_count;
   logic                            due_valid;
   logic           [  RX_CTX_W-1:0] due_ctx;
   logic                            recheck_valid;
   logic           [  RX_CTX_W-1:0] recheck_ctx;
-  logic                            data_ok;
-  logic                            build_ok;
   logic                            rnr_valid;
-  logic           [      EP_W-1:0] rnr_peer;
-  logic                            rnr_push;
-  logic                            recheck_ok;
-  logic                            skip_ok;
-  logic                            restart_ok;
   logic                            skip_log_q;
-  logic                            restart_busy_q;
-  logic                            restart_issue_q;
-  logic           [      EP_W-1:0] restart_peer_q;
-  logic           [    CORE_W-1:0] restart_core_q;
-  logic                            issue;
+  logic                            restart_issue;
+  logic           [  RX_CTX_W-1:0] restart_ctx;
+  logic                            build_busy;
   logic                            grant_data;
   logic                            grant_req;
   logic                            grant_build;
   logic                            grant_recheck;
   logic                            grant_skip;
   logic                            grant_restart;
+  logic                            issue_valid;
   thr_rx_op_t                      issue_op;
 
-  thr_rx_scan #(
-      .ENTRIES(NUM_RX_CTX)
-  ) u_due_scan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pending_i   (sack_due_q | nak_due_q),
-      .cand_valid_o(due_valid),
-      .cand_o      (due_ctx),
-      .take_i      (grant_build)
+  thr_rx_ctx_issue #(
+      .STREAM_DEPTH(STREAM_DEPTH),
+      .DROP_DEPTH  (DropDepth),
+      .CTRL_DEPTH  (CtrlDepth)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (init_done_i && !r0_stall),
+      .data_valid_i   (data_valid_i),
+      .data_op_i      (data_op_i),
+      .stream_count_i (stream_count_i),
+      .drop_count_i   (drop_count),
+      .req_valid_i    (req_valid_i),
+      .req_ctx_i      (req_ctx_i),
+      .req_seq_i      (req_seq_i),
+      .due_valid_i    (due_valid),
+      .due_ctx_i      (due_ctx),
+      .recheck_valid_i(recheck_valid),
+      .recheck_ctx_i  (recheck_ctx),
+      .skip_valid_i   (skip_valid_i),
+      .skip_i         (skip_i),
+      .skip_log_i     (skip_log_q),
+      .restart_issue_i(restart_issue),
+      .restart_ctx_i  (restart_ctx),
+      .ctrl_count_i   (ctrl_count),
+      .rnr_valid_i    (rnr_valid),
+      .grant_data_o   (grant_data),
+      .grant_req_o    (grant_req),
+      .grant_build_o  (grant_build),
+      .grant_recheck_o(grant_recheck),
+      .grant_skip_o   (grant_skip),
+      .grant_restart_o(grant_restart),
+      .issue_valid_o  (issue_valid),
+      .issue_op_o     (issue_op),
+      .data_out_i     (s4_data),
+      .build_out_i    (s4_build || s4_skip),
+      .recheck_out_i  (r4_valid_q && r4_op_q.kind == OP_EVAL),
+      .build_busy_o   (build_busy)
   );
 
-  thr_rx_scan #(
-      .ENTRIES(NUM_RX_CTX)
-  ) u_recheck_scan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pending_i   (recheck_q),
-      .cand_valid_o(recheck_valid),
-      .cand_o      (recheck_ctx),
-      .take_i      (grant_recheck)
+  thr_rx_ctx_restart u_restart (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (restart_valid_i),
+      .peer_i     (restart_peer_i),
+      .issue_o    (restart_issue),
+      .ctx_o      (restart_ctx),
+      .grant_i    (grant_restart),
+      .write_i    (s4_restart),
+      .write_ctx_i(r4_op_q.ctx),
+      .done_o     (restart_done_o)
   );
-
-  assign data_ok = data_valid_i &&
-      {1'b0, data_inflight_q} + (InflightW + 1)'(stream_count_i) < (InflightW + 1)'(STREAM_DEPTH) &&
-      {1'b0, data_inflight_q} + (InflightW + 1)'(drop_count) < (InflightW + 1)'(DropDepth);
-  assign build_ok = due_valid && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth) && !rnr_valid;
-  assign recheck_ok = recheck_valid && !recheck_busy_q;
-  assign skip_ok = skip_valid_i && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth) &&
-      !rnr_valid && !skip_log_q;
-  assign restart_ok = restart_issue_q;
-  assign issue = init_done_i && !r0_stall;
-
-  // Data goes first, but a waiting user of another kind gets every other slot, because a burst
-  // of one stream leaves only every other cycle free and would starve the control builder.
-  logic other_ok;
-  logic other_turn_q;
-
-  assign other_ok = req_valid_i || build_ok || recheck_ok || skip_ok || restart_ok;
-
-  // A restart takes every slot until its last context is issued. A stream-skip takes the place
-  // of a build, since both push one control item.
-  always_comb begin
-    grant_data = 1'b0;
-    grant_req = 1'b0;
-    grant_build = 1'b0;
-    grant_recheck = 1'b0;
-    grant_skip = 1'b0;
-    grant_restart = 1'b0;
-    if (issue) begin
-      if (restart_ok) begin
-        grant_restart = 1'b1;
-      end else if (data_ok && !(other_turn_q && other_ok)) begin
-        grant_data = 1'b1;
-      end else if (skip_ok) begin
-        grant_skip = 1'b1;
-      end else begin
-        unique case (turn_q)
-          2'd0: begin
-            if (req_valid_i) grant_req = 1'b1;
-            else if (build_ok) grant_build = 1'b1;
-            else if (recheck_ok) grant_recheck = 1'b1;
-          end
-          2'd1: begin
-            if (build_ok) grant_build = 1'b1;
-            else if (recheck_ok) grant_recheck = 1'b1;
-            else if (req_valid_i) grant_req = 1'b1;
-          end
-          default: begin
-            if (recheck_ok) grant_recheck = 1'b1;
-            else if (req_valid_i) grant_req = 1'b1;
-            else if (build_ok) grant_build = 1'b1;
-          end
-        endcase
-      end
-    end
-  end
-
-  always_comb begin
-    issue_op = '0;
-    if (grant_data) begin
-      issue_op = data_op_i;
-    end else if (grant_req) begin
-      issue_op.kind = OP_REQ;
-      issue_op.ctx  = req_ctx_i;
-      issue_op.seq  = req_seq_i;
-    end else if (grant_build) begin
-      issue_op.kind = OP_BUILD;
-      issue_op.ctx  = due_ctx;
-    end else if (grant_skip) begin
-      issue_op.kind = OP_SKIP;
-      issue_op.ctx  = {skip_i.peer, skip_i.core};
-      issue_op.seq  = skip_i.seq;
-    end else if (grant_restart) begin
-      issue_op.kind = OP_RESTART;
-      issue_op.ctx  = {restart_peer_q, restart_core_q};
-    end else begin
-      issue_op.kind = OP_EVAL;
-      issue_op.ctx  = recheck_ctx;
-    end
-  end
 
   assign data_ready_o = grant_data;
   assign req_ready_o = grant_req;
@@ -315,8 +221,7 @@ module thr_rx_ctx
       r0_valid_q <= 1'b0;
       r0_op_q <= '0;
     end else if (!r0_stall) begin
-      r0_valid_q <= grant_data || grant_req || grant_build || grant_recheck || grant_skip ||
-          grant_restart;
+      r0_valid_q <= issue_valid;
       r0_op_q <= issue_op;
     end
   end
@@ -419,82 +324,31 @@ module thr_rx_ctx
     end
   end
 
-  // stage 2: classify, with the word being written this cycle forwarded
-  // The word is classified as held, as written if admitted and as written if refused, and the
-  // admission answer picks one at the end, because it arrives late in the cycle.
-  function automatic thr_rx_dec_e classify(
-      input thr_rx_op_e kind, input logic [SEQ_W-1:0] seq, input logic stale,
-      input logic [SEQ_W-1:0] expected, input logic [RECEIVED_W-1:0] received,
-      input logic lost);
-    logic        [ SEQ_W-1:0] distance;
-    logic        [WINDOW-1:0] window;
-    thr_rx_dec_e              dec;
-    distance = seq - expected;
-    window = {1'b0, received};
-    dec = DEC_PASS;
-    if (kind == OP_SKIP) begin
-      if (lost || (distance != '0 && !distance[SEQ_W-1])) dec = DEC_SKIP;
-    end else if (kind == OP_DATA) begin
-      if (stale || lost) begin
-        dec = DEC_EPOCH;
-      end else if (distance == '0) begin
-        dec = DEC_CAND;
-      end else if (distance < SEQ_W'(WINDOW)) begin
-        dec = window[DIST_W'(distance-1'b1)] ? DEC_DUP : DEC_CAND;
-      end else if (distance[SEQ_W-1]) begin
-        dec = DEC_DUP;
-      end else begin
-        dec = DEC_WINDOW;
-      end
-    end
-    return dec;
-  endfunction
-
+  // stage 2: duplicate, window and epoch filter, with the word being written this cycle forwarded
   thr_rx_ctx_t              s2_ctx;
   thr_rx_dec_e              s2_dec;
-  thr_rx_dec_e              held_dec;
-  thr_rx_dec_e              ok_dec;
-  thr_rx_dec_e              refused_dec;
   logic        [DIST_W-1:0] s2_dist;
-  logic        [DIST_W-1:0] held_dist;
-  logic        [DIST_W-1:0] ok_dist;
-  logic        [DIST_W-1:0] refused_dist;
 
   // While the closure waits only for the streamer, data stays here, where it is not yet counted.
   assign r2_stall = r2_valid_q && (r3_stall || (r3_valid_q && r3_op_q.ctx == r2_op_q.ctx) ||
       (drain_i && r2_op_q.kind == OP_DATA));
-  assign s2_ctx = s4_hits_r2 ? s4_word : r2_ctx_q;
 
-  assign held_dec = classify(
-      r2_op_q.kind, r2_op_q.seq, r2_stale_q, r2_ctx_q.expected, r2_ctx_q.received, r2_ctx_q.lost
+  thr_rx_ctx_filter u_filter (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (r2_valid_q),
+      .op_i          (r2_op_q),
+      .stale_i       (r2_stale_q),
+      .held_i        (r2_ctx_q),
+      .forward_i     (s4_hits_r2),
+      .refused_i     (s4_refused),
+      .ok_word_i     (r4_ok_q),
+      .refused_word_i(r4_refused_q),
+      .write_word_i  (s4_word),
+      .ctx_o         (s2_ctx),
+      .dec_o         (s2_dec),
+      .dist_o        (s2_dist)
   );
-  assign ok_dec = classify(
-      r2_op_q.kind, r2_op_q.seq, r2_stale_q, r4_ok_q.expected, r4_ok_q.received, r4_ok_q.lost
-  );
-  assign refused_dec = classify(
-      r2_op_q.kind,
-      r2_op_q.seq,
-      r2_stale_q,
-      r4_refused_q.expected,
-      r4_refused_q.received,
-      r4_refused_q.lost
-  );
-  assign held_dist = DIST_W'(r2_op_q.seq - r2_ctx_q.expected);
-  assign ok_dist = DIST_W'(r2_op_q.seq - r4_ok_q.expected);
-  assign refused_dist = DIST_W'(r2_op_q.seq - r4_refused_q.expected);
-
-  always_comb begin
-    if (!s4_hits_r2) begin
-      s2_dec  = held_dec;
-      s2_dist = held_dist;
-    end else if (s4_refused) begin
-      s2_dec  = refused_dec;
-      s2_dist = refused_dist;
-    end else begin
-      s2_dec  = ok_dec;
-      s2_dist = ok_dist;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,10 +375,8 @@ module thr_rx_ctx
   logic                            s3_item_nak;
   logic                            s3_nak_stale;
   thr_ctrl_item_t                  s3_item;
-  logic           [    WINDOW-1:0] s3_window;
-  logic           [      DIST_W:0] s3_advance;
-  logic           [ ACK_COUNT_W:0] s3_count;
-  logic                            s3_recent_nak;
+  logic                            s3_sack_due;
+  logic                            s3_nak_due;
 
   assign r3_stall = r3_valid_q && r3_dec_q == DEC_CAND && !adm_ready_i;
   assign adm_valid_o = r3_valid_q && r3_dec_q == DEC_CAND;
@@ -534,87 +386,34 @@ module thr_rx_ctx
   assign adm_o.ahead_min = r3_op_q.ahead_min;
   assign adm_o.ahead_max = r3_op_q.ahead_max;
 
-  assign s3_window = {r3_ctx_q.received, 1'b1};
-  assign s3_advance = trailing_ones(s3_window);
-  assign s3_count = {1'b0, r3_ctx_q.sack_count} + 1'b1;
-  // a NAK made due for a gap that E has since left, with nothing received beyond the new E
-  assign s3_nak_stale = nak_due_q[r3_op_q.ctx] && r3_ctx_q.received == '0;
-  assign s3_recent_nak = r3_ctx_q.nak_valid && r3_ctx_q.nak_seq == r3_ctx_q.expected &&
-      (now_q - r3_ctx_q.nak_time) < cfg_i.nak_holdoff;
-
-  always_comb begin
-    s3_ok = r3_ctx_q;
-    s3_refused = r3_ctx_q;
-    s3_sack = 1'b0;
-    s3_nak = 1'b0;
-    s3_item_nak = nak_due_q[r3_op_q.ctx] && r3_ctx_q.received != '0;
-    s3_item = '0;
-    s3_item.ptype = s3_item_nak ? PKT_NAK : PKT_SACK;
-    s3_item.peer = r3_op_q.ctx[RX_CTX_W-1:CORE_W];
-    s3_item.core = r3_op_q.ctx[CORE_W-1:0];
-    s3_item.seq = r3_ctx_q.expected;
-    s3_item.bitmap = s3_item_nak ?
-        {1'b0, missing_below_top(r3_ctx_q.received)} : {1'b0, r3_ctx_q.received};
-    unique case (r3_op_q.kind)
-      OP_DATA: begin
-        if (r3_dec_q == DEC_DUP) begin
-          s3_sack = 1'b1;
-        end else if (r3_dec_q == DEC_CAND) begin
-          // accepted
-          if (r3_dist_q == '0) begin
-            s3_ok.expected = r3_ctx_q.expected + SEQ_W'(s3_advance);
-            s3_ok.received = RECEIVED_W'({1'b0, s3_window} >> (s3_advance + 1'b1));
-            s3_ok.refused_valid = 1'b0;
-          end else begin
-            s3_ok.received = r3_ctx_q.received | RECEIVED_W'(WINDOW'(1) << (r3_dist_q - 1'b1));
-            if (!s3_recent_nak) begin
-              s3_nak = 1'b1;
-              s3_ok.nak_valid = 1'b1;
-              s3_ok.nak_seq = r3_ctx_q.expected;
-              s3_ok.nak_time = now_q;
-            end
-          end
-          s3_ok.sack_count = s3_count[ACK_COUNT_W] ? '1 : s3_count[ACK_COUNT_W-1:0];
-          s3_sack = s3_count >= {1'b0, cfg_i.ack_count};
-          // refused
-          if (r3_dist_q == '0) begin
-            s3_refused.refused_valid = 1'b1;
-            s3_refused.refused_tick  = r3_op_q.emit_tick;
-          end
-        end
-      end
-      OP_REQ: begin
-        s3_ok.required = r3_op_q.seq;
-        if (r3_ctx_q.lost) s3_ok.lost_wait = 1'b1;
-      end
-      OP_SKIP: begin
-        s3_item.ptype  = PKT_SKIP_ACK;
-        s3_item.seq    = r3_op_q.seq;
-        s3_item.bitmap = '0;
-        if (r3_dec_q == DEC_SKIP) begin
-          s3_ok.expected = r3_op_q.seq;
-          s3_ok.received = '0;
-          s3_ok.refused_valid = 1'b0;
-          s3_ok.sack_count = '0;
-          s3_ok.nak_valid = 1'b0;
-          s3_ok.lost = 1'b0;
-          s3_ok.lost_wait = 1'b0;
-        end
-      end
-      OP_RESTART: s3_ok = '0;
-      OP_BUILD: begin
-        // The due bit may be older than E. The holdoff is kept for the E that is sent.
-        if (s3_item_nak) begin
-          s3_ok.nak_valid = 1'b1;
-          s3_ok.nak_seq   = r3_ctx_q.expected;
-          s3_ok.nak_time  = now_q;
-        end else if (sack_due_q[r3_op_q.ctx]) begin
-          s3_ok.sack_count = '0;
-        end
-      end
-      default: ;
-    endcase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
   end
+
+  thr_rx_ctx_update u_update (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i),
+      .now_i      (now_q),
+      .valid_i    (r3_valid_q),
+      .op_i       (r3_op_q),
+      .ctx_i      (r3_ctx_q),
+      .dec_i      (r3_dec_q),
+      .dist_i     (r3_dist_q),
+      .sack_due_i (s3_sack_due),
+      .nak_due_i  (s3_nak_due),
+      .ok_o       (s3_ok),
+      .refused_o  (s3_refused),
+      .sack_o     (s3_sack),
+      .nak_o      (s3_nak),
+      .item_nak_o (s3_item_nak),
+      .nak_stale_o(s3_nak_stale),
+      .item_o     (s3_item)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -643,17 +442,11 @@ module thr_rx_ctx
   end
 
   // stage 4: admission answer, write back
-  logic                      accepted_q;
-  logic                      s4_data;
-  logic                      s4_build;
-  logic                      s4_skip;
-  logic                      s4_skipped;
-  logic                      s4_restart;
-  logic                      s4_item_push;
-  logic                      s4_item_due;
-  logic                      s4_drop;
-  thr_err_cause_e            s4_cause;
-  logic           [EP_W-1:0] s4_peer;
+  logic           accepted_q;
+  logic           s4_sack_due;
+  logic           s4_nak_due;
+  logic           s4_drop;
+  thr_err_cause_e s4_cause;
 
   assign s4_data = r4_valid_q && r4_op_q.kind == OP_DATA;
   assign s4_build = r4_valid_q && r4_op_q.kind == OP_BUILD;
@@ -664,7 +457,7 @@ module thr_rx_ctx
   assign s4_refused = s4_data && r4_dec_q == DEC_CAND && adm_rsp_i != ADM_OK;
   assign s4_word = s4_refused ? r4_refused_q : r4_ok_q;
   assign s4_peer = r4_op_q.ctx[RX_CTX_W-1:CORE_W];
-  assign s4_item_due = r4_item_nak_q ? nak_due_q[r4_op_q.ctx] : sack_due_q[r4_op_q.ctx];
+  assign s4_item_due = r4_item_nak_q ? s4_nak_due : s4_sack_due;
   assign s4_item_push = (s4_build && s4_item_due && !r4_ok_q.lost) || s4_skip;
 
   always_comb begin
@@ -706,6 +499,49 @@ module thr_rx_ctx
   assign accepted_o = accepted_q;
   assign req_done_o = r4_valid_q && r4_op_q.kind == OP_REQ;
 
+  // due, age and blocked bits
+  logic sack_set;
+  logic age_set;
+  logic nak_set;
+  logic sack_clear;
+  logic nak_clear;
+
+  assign sack_set = s4_data && (r4_dec_q == DEC_DUP || (s4_accepted && r4_sack_q));
+  assign age_set = s4_accepted && !r4_sack_q;
+  assign nak_set = s4_accepted && r4_nak_q;
+  assign sack_clear = s4_build && (s4_item_due && !r4_item_nak_q || r4_ok_q.lost) ||
+      s4_skipped || s4_restart;
+  assign nak_clear = s4_build && (s4_item_due && r4_item_nak_q || r4_nak_stale_q ||
+      r4_ok_q.lost) || s4_skipped || s4_restart;
+
+  thr_rx_ctx_bits u_bits (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .rel_tick_i      (rel_tick_i),
+      .due_valid_o     (due_valid),
+      .due_ctx_o       (due_ctx),
+      .due_take_i      (grant_build),
+      .recheck_valid_o (recheck_valid),
+      .recheck_ctx_o   (recheck_ctx),
+      .recheck_take_i  (grant_recheck),
+      .look_ctx_i      (r3_op_q.ctx),
+      .look_sack_due_o (s3_sack_due),
+      .look_nak_due_o  (s3_nak_due),
+      .write_sack_due_o(s4_sack_due),
+      .write_nak_due_o (s4_nak_due),
+      .write_valid_i   (r4_valid_q),
+      .write_ctx_i     (r4_op_q.ctx),
+      .write_word_i    (s4_word),
+      .sack_set_i      (sack_set),
+      .age_set_i       (age_set),
+      .nak_set_i       (nak_set),
+      .sack_clear_i    (sack_clear),
+      .nak_clear_i     (nak_clear),
+      .peer_blocked_o  (peer_blocked_o),
+      .blocked_tick_o  (blocked_tick_o)
+  );
+
   // packets that may be accepted and still have events to hand over
   // A candidate is counted as it enters S3, two cycles before its blocked bit can change, so
   // the closure never sees its new state without the count.
@@ -724,30 +560,6 @@ module thr_rx_ctx
   end
 
   assign unstreamed_o = unstreamed_q != '0;
-
-  // occupancy of the pipeline per user
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      data_inflight_q <= '0;
-      build_busy_q <= 1'b0;
-      recheck_busy_q <= 1'b0;
-      turn_q <= '0;
-      other_turn_q <= 1'b0;
-    end else begin
-      data_inflight_q <= data_inflight_q + InflightW'(grant_data) - InflightW'(s4_data);
-      if (grant_build || grant_skip) build_busy_q <= 1'b1;
-      else if (s4_build || s4_skip) build_busy_q <= 1'b0;
-      if (grant_recheck) recheck_busy_q <= 1'b1;
-      else if (r4_valid_q && r4_op_q.kind == OP_EVAL) recheck_busy_q <= 1'b0;
-      if (grant_data) other_turn_q <= other_ok;
-      else if (grant_req || grant_build || grant_recheck || grant_skip || grant_restart) begin
-        other_turn_q <= 1'b0;
-      end
-      if (grant_req) turn_q <= 2'd1;
-      else if (grant_build) turn_q <= 2'd2;
-      else if (grant_recheck) turn_q <= 2'd0;
-    end
-  end
 
   // dropped packets wait here for the shared drop report
   logic [$bits(thr_err_cause_e)-1:0] drop_cause_bits;
@@ -772,37 +584,24 @@ module thr_rx_ctx
       .count_o     (drop_count)
   );
 
-  // built control items, and receiver-not-ready items between builds
-  thr_ctrl_item_t ctrl_push;
-
-  assign rnr_push = rnr_valid && !build_busy_q && ctrl_count < CtrlCountW'(CtrlDepth);
-
-  always_comb begin
-    ctrl_push = r4_item_q;
-    if (rnr_push) begin
-      ctrl_push       = '0;
-      ctrl_push.ptype = PKT_RNR;
-      ctrl_push.peer  = rnr_peer;
-      ctrl_push.pause = cfg_i.rnr_pause;
-    end
-  end
-
-  thr_fifo #(
-      .WIDTH($bits(thr_ctrl_item_t)),
+  // control items: acknowledgments, stream-skip answers and receiver-not-ready
+  thr_rx_ctrl_queue #(
       .DEPTH(CtrlDepth)
   ) u_ctrl (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(s4_item_push || rnr_push),
-      // a build is issued only with room for its item, and an rnr item only with no build out
-      // verilator lint_off PINCONNECTEMPTY
-      .push_ready_o(),
-      // verilator lint_on PINCONNECTEMPTY
-      .push_data_i (ctrl_push),
-      .pop_valid_o (ctrl_valid_o),
-      .pop_ready_i (ctrl_ready_i),
-      .pop_data_o  (ctrl_o),
-      .count_o     (ctrl_count)
+      .cfg_i       (cfg_i),
+      .build_busy_i(build_busy),
+      .build_out_i (s4_build || s4_skip),
+      .item_push_i (s4_item_push),
+      .item_i      (r4_item_q),
+      .count_o     (ctrl_count),
+      .rnr_set_i   (s4_refused || (s4_data && rob_low_i)),
+      .rnr_peer_i  (s4_peer),
+      .rnr_valid_o (rnr_valid),
+      .ctrl_valid_o(ctrl_valid_o),
+      .ctrl_ready_i(ctrl_ready_i),
+      .ctrl_o      (ctrl_o)
   );
 
   // piggyback state
@@ -824,179 +623,6 @@ module thr_rx_ctx
   end
 
   assign pb_ack_o = pb_ack_q;
-
-  // receiver-not-ready per peer
-  // A hold is timed from the cycle the item leaves on ctrl_o, since it may wait in the queue.
-  // Holds end in the order they began, so a queue of held peers with their stamps releases each
-  // one exactly rnr_pause cycles after its item left. Every peer is in the queue at most once.
-  logic [NUM_ENDPOINTS-1:0] rnr_due_q;
-  logic [NUM_ENDPOINTS-1:0] rnr_hold_q;
-  logic [      PAUSE_W-1:0] rnr_now_q;
-  logic                     rnr_set;
-  logic                     hold_valid;
-  logic [         EP_W-1:0] hold_peer;
-  logic [      PAUSE_W-1:0] hold_stamp;
-  logic                     hold_end;
-  logic                     rnr_sent;
-
-  assign rnr_set  = s4_refused || (s4_data && rob_low_i);
-  assign rnr_sent = ctrl_valid_o && ctrl_ready_i && ctrl_o.ptype == PKT_RNR;
-  assign hold_end = hold_valid && rnr_now_q - hold_stamp >= cfg_i.rnr_pause;
-
-  thr_rx_scan #(
-      .ENTRIES(NUM_ENDPOINTS),
-      .GROUP  (8)
-  ) u_rnr_scan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pending_i   (rnr_due_q & ~rnr_hold_q),
-      .cand_valid_o(rnr_valid),
-      .cand_o      (rnr_peer),
-      .take_i      (rnr_push)
-  );
-
-  thr_fifo #(
-      .WIDTH(EP_W + PAUSE_W),
-      .DEPTH(NUM_ENDPOINTS)
-  ) u_hold (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(rnr_sent),
-      // a held peer is never pushed again
-      // verilator lint_off PINCONNECTEMPTY
-      .push_ready_o(),
-      // verilator lint_on PINCONNECTEMPTY
-      .push_data_i ({ctrl_o.peer, rnr_now_q}),
-      .pop_valid_o (hold_valid),
-      .pop_ready_i (hold_end),
-      .pop_data_o  ({hold_peer, hold_stamp}),
-      // verilator lint_off PINCONNECTEMPTY
-      .count_o     ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rnr_due_q  <= '0;
-      rnr_hold_q <= '0;
-      rnr_now_q  <= '0;
-    end else begin
-      rnr_now_q <= rnr_now_q + 1'b1;
-      if (hold_end) begin
-        rnr_hold_q[hold_peer] <= 1'b0;
-      end
-      if (rnr_set) begin
-        rnr_due_q[s4_peer] <= 1'b1;
-      end
-      if (rnr_push) begin
-        rnr_due_q[rnr_peer]  <= 1'b0;
-        rnr_hold_q[rnr_peer] <= 1'b1;
-      end
-    end
-  end
-
-  // acknowledgment aging in two phases
-  logic [7:0] phase_count_q;
-  logic       phase_end;
-
-  assign phase_end = phase_count_q == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_count_q <= '0;
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-      if (phase_end) begin
-        phase_count_q <= (cfg_i.ack_age >> 1) == '0 ? '0 : (cfg_i.ack_age >> 1) - 1'b1;
-      end else begin
-        phase_count_q <= phase_count_q - 1'b1;
-      end
-    end
-  end
-
-  // bitmap updates
-  logic      [TICK_W-1:0] tick_now_q;
-  logic      [TICK_W-1:0] tick_now;
-  logic      [TICK_W-1:0] tick_q;
-  logic                   tick_changed;
-  ctx_bits_t              s4_onehot;
-  ctx_bits_t              sack_set;
-  ctx_bits_t              sack_clear;
-  ctx_bits_t              nak_set;
-  ctx_bits_t              nak_clear;
-  ctx_bits_t              age_set;
-  ctx_bits_t              newly_guarded;
-  logic                   s4_blocks;
-  logic                   s4_guarded;
-
-  // The tick under judgement is registered at the unit boundary, because the release tick
-  // arrives late from the reorder buffer and fans out to every context bit. The tracker matches
-  // the summary by the tick it carries, so the extra cycle only delays a release by one.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tick_now_q <= '1;
-    end else begin
-      tick_now_q <= rel_tick_i - 1'b1;
-    end
-  end
-
-  assign tick_now = tick_now_q;
-  assign tick_changed = tick_now != tick_q;
-  assign s4_onehot = r4_valid_q ? ctx_bits_t'(1) << r4_op_q.ctx : '0;
-  assign sack_set = (s4_data && (r4_dec_q == DEC_DUP || (s4_accepted && r4_sack_q))) ?
-      s4_onehot : '0;
-  assign age_set = (s4_accepted && !r4_sack_q) ? s4_onehot : '0;
-  assign nak_set = (s4_accepted && r4_nak_q) ? s4_onehot : '0;
-  assign sack_clear = (s4_build && (s4_item_due && !r4_item_nak_q || r4_ok_q.lost) ||
-      s4_skipped || s4_restart) ? s4_onehot : '0;
-  assign nak_clear = (s4_build && (s4_item_due && r4_item_nak_q || r4_nak_stale_q ||
-      r4_ok_q.lost) || s4_skipped || s4_restart) ? s4_onehot : '0;
-  assign s4_blocks = blocks_tick(s4_word, tick_now);
-  assign s4_guarded = !s4_word.lost && seq_before(s4_word.expected, s4_word.required) &&
-      s4_word.refused_valid;
-  assign newly_guarded = tick_changed ? guarded_q : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sack_due_q <= '0;
-      nak_due_q <= '0;
-      age_new_q <= '0;
-      age_old_q <= '0;
-      blocked_q <= '0;
-      guarded_q <= '0;
-      recheck_q <= '0;
-      tick_q <= '1;
-    end else begin
-      sack_due_q <= (sack_due_q | sack_set | (phase_end ? age_old_q : '0)) & ~sack_clear;
-      nak_due_q <= (nak_due_q | nak_set) & ~nak_clear;
-      age_new_q <= ((phase_end ? '0 : age_new_q) | age_set) & ~sack_clear;
-      age_old_q <= (phase_end ? age_new_q : age_old_q) & ~sack_clear;
-      blocked_q <= ((blocked_q | newly_guarded) & ~s4_onehot) | (s4_blocks ? s4_onehot : '0);
-      guarded_q <= (guarded_q & ~s4_onehot) | (s4_guarded ? s4_onehot : '0);
-      recheck_q <= (recheck_q | newly_guarded) & ~s4_onehot;
-      tick_q <= tick_now;
-    end
-  end
-
-  // per-peer summary, one cycle behind the bitmap and carrying the tick it was judged for
-  logic [NUM_ENDPOINTS-1:0] peer_blocked_q;
-  logic [       TICK_W-1:0] blocked_tick_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peer_blocked_q <= '1;
-      blocked_tick_q <= '0;
-    end else begin
-      for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
-        peer_blocked_q[peer] <= |blocked_q[peer*NUM_CORES+:NUM_CORES];
-      end
-      blocked_tick_q <= tick_q;
-    end
-  end
-
-  assign peer_blocked_o = peer_blocked_q;
-  assign blocked_tick_o = blocked_tick_q;
 
   // uncorrectable context words and applied stream-skips are logged
   // A stream-skip record waits while an ECC record goes first, and no other stream-skip is
@@ -1027,29 +653,6 @@ module thr_rx_ctx
   assign err_rec_o.id = LOG_ID_W'(s1_lost ? ram_err_addr : skip_log_ctx_q);
   assign err_rec_o.tick = cur_tick_i;
 
-  // restart of one peer, one context per issue slot
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restart_busy_q <= 1'b0;
-      restart_issue_q <= 1'b0;
-      restart_peer_q <= '0;
-      restart_core_q <= '0;
-    end else begin
-      if (restart_valid_i) begin
-        restart_busy_q <= 1'b1;
-        restart_issue_q <= 1'b1;
-        restart_peer_q <= restart_peer_i;
-        restart_core_q <= '0;
-      end else if (grant_restart) begin
-        restart_core_q <= restart_core_q + 1'b1;
-        if (restart_core_q == CORE_W'(NUM_CORES - 1)) restart_issue_q <= 1'b0;
-      end
-      if (restart_done_o) restart_busy_q <= 1'b0;
-    end
-  end
-
-  assign restart_done_o = s4_restart && r4_op_q.ctx[CORE_W-1:0] == CORE_W'(NUM_CORES - 1);
-
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_HANDSHAKE(adm_handshake, adm_valid_o, adm_ready_i, adm_o)
@@ -1057,18 +660,9 @@ module thr_rx_ctx
   `THR_ASSERT(events_after_ok,
               stream_valid_o && stream_o.accept |-> adm_rsp_valid_i && adm_rsp_i == ADM_OK)
   `THR_ASSERT(drop_fifo_room, s4_drop |-> drop_count < DropCountW'(DropDepth))
-  `THR_ASSERT(ctrl_fifo_room, s4_build || s4_skip |-> ctrl_count < CtrlCountW'(CtrlDepth))
-  `THR_ASSERT(one_ctrl_push, !(rnr_push && (s4_build || s4_skip)))
-  `THR_ASSERT(restart_one_at_a_time, restart_valid_i |-> !restart_busy_q)
   `THR_ASSERT(skip_log_kept, !(s4_skipped && skip_log_q))
-  `THR_ASSERT(rnr_not_held, rnr_push |-> !rnr_hold_q[rnr_peer])
-  `THR_ASSERT(hold_queued, hold_end |-> rnr_hold_q[hold_peer])
-  `THR_ASSERT(late_select_classifies, r2_valid_q |-> s2_dec == classify(
-                                      r2_op_q.kind, r2_op_q.seq, r2_stale_q, s2_ctx.expected,
-                                      s2_ctx.received, s2_ctx.lost))
   `THR_ASSERT(no_same_context_behind,
               r2_valid_q && !r2_stall && r3_valid_q |-> r3_op_q.ctx != r2_op_q.ctx)
-  `THR_ASSERT(data_inflight_bound, data_inflight_q <= InflightW'(5))
   `THR_ASSERT(unstreamed_bound, unstreamed_q <= UnstreamedW'(STREAM_DEPTH + 1))
   `THR_ASSERT(unstreamed_no_underflow,
               unstreamed_q == '0 |-> !s4_refused && !stream_done_i && !s4_accepted)
@@ -1082,13 +676,6 @@ module thr_rx_ctx
   `THR_COVER(skip_applied, s4_skipped)
   `THR_COVER(skip_not_applied, s4_skip && !s4_skipped)
   `THR_COVER(context_lost, s1_lost)
-  // verilator lint_on SYNCASYNCNET
-
-  // A dropped packet leaves its context as it was.
-  // verilator lint_off SYNCASYNCNET
-  `THR_ASSERT(
-      dropped_context_unchanged,
-      r3_valid_q && r3_op_q.kind inside {OP_DATA, OP_SKIP} && r3_dec_q inside {DEC_EPOCH, DEC_WINDOW, DEC_DUP, DEC_PASS} |-> s3_ok == r3_ctx_q)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

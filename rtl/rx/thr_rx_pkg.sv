@@ -225,4 +225,33 @@ package thr_rx_pkg;
     return err;
   endfunction
 
+  // decision on one context operation
+  function automatic thr_rx_dec_e classify(
+      input thr_rx_op_e kind, input logic [SEQ_W-1:0] seq, input logic stale,
+      input logic [SEQ_W-1:0] expected, input logic [RECEIVED_W-1:0] received,
+      input logic lost);
+    logic        [ SEQ_W-1:0] distance;
+    logic        [WINDOW-1:0] window;
+    thr_rx_dec_e              dec;
+    distance = seq - expected;
+    window = {1'b0, received};
+    dec = DEC_PASS;
+    if (kind == OP_SKIP) begin
+      if (lost || (distance != '0 && !distance[SEQ_W-1])) dec = DEC_SKIP;
+    end else if (kind == OP_DATA) begin
+      if (stale || lost) begin
+        dec = DEC_EPOCH;
+      end else if (distance == '0) begin
+        dec = DEC_CAND;
+      end else if (distance < SEQ_W'(WINDOW)) begin
+        dec = window[DIST_W'(distance-1'b1)] ? DEC_DUP : DEC_CAND;
+      end else if (distance[SEQ_W-1]) begin
+        dec = DEC_DUP;
+      end else begin
+        dec = DEC_WINDOW;
+      end
+    end
+    return dec;
+  endfunction
+
 endpackage

@@ -1,0 +1,199 @@
+`include "thr_assert.svh"
+
+module thr_rx_ctx_bits
+  import thr_pkg::*;
+  import thr_rx_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // the shared settings carry every unit's fields
+    input  thr_cfg_t                             cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [        TICK_W-1:0]     rel_tick_i,
+
+    // candidates for the control builder and the blocked-context recheck
+    output logic                                 due_valid_o,
+    output logic        [      RX_CTX_W-1:0]     due_ctx_o,
+    input  logic                                 due_take_i,
+    output logic                                 recheck_valid_o,
+    output logic        [      RX_CTX_W-1:0]     recheck_ctx_o,
+    input  logic                                 recheck_take_i,
+
+    // due bits of the context in the update stage and of the one being written
+    input  logic        [      RX_CTX_W-1:0]     look_ctx_i,
+    output logic                                 look_sack_due_o,
+    output logic                                 look_nak_due_o,
+    output logic                                 write_sack_due_o,
+    output logic                                 write_nak_due_o,
+
+    // write back
+    input  logic                                 write_valid_i,
+    input  logic        [      RX_CTX_W-1:0]     write_ctx_i,
+    input  thr_rx_ctx_t                          write_word_i,
+    input  logic                                 sack_set_i,
+    input  logic                                 age_set_i,
+    input  logic                                 nak_set_i,
+    input  logic                                 sack_clear_i,
+    input  logic                                 nak_clear_i,
+
+    // closure summary
+    output logic        [ NUM_ENDPOINTS-1:0]     peer_blocked_o,
+    output logic        [        TICK_W-1:0]     blocked_tick_o
+);
+
+  typedef logic [NUM_RX_CTX-1:0] ctx_bits_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic blocks_tick(input thr_rx_ctx_t ctx, input logic [TICK_W-1:0] tick);
+    if (ctx.lost) return ctx.lost_wait;
+    return seq_before(ctx.expected, ctx.required) &&
+        !(ctx.refused_valid && tick_before(tick, ctx.refused_tick));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // status bitmaps, one bit per context
+  ctx_bits_t sack_due_q;
+  ctx_bits_t nak_due_q;
+  ctx_bits_t age_new_q;
+  ctx_bits_t age_old_q;
+  ctx_bits_t blocked_q;
+  ctx_bits_t guarded_q;
+  ctx_bits_t recheck_q;
+
+  thr_rx_scan #(
+      .ENTRIES(NUM_RX_CTX)
+  ) u_due_scan (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pending_i   (sack_due_q | nak_due_q),
+      .cand_valid_o(due_valid_o),
+      .cand_o      (due_ctx_o),
+      .take_i      (due_take_i)
+  );
+
+  thr_rx_scan #(
+      .ENTRIES(NUM_RX_CTX)
+  ) u_recheck_scan (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pending_i   (recheck_q),
+      .cand_valid_o(recheck_valid_o),
+      .cand_o      (recheck_ctx_o),
+      .take_i      (recheck_take_i)
+  );
+
+  assign look_sack_due_o  = sack_due_q[look_ctx_i];
+  assign look_nak_due_o   = nak_due_q[look_ctx_i];
+  assign write_sack_due_o = sack_due_q[write_ctx_i];
+  assign write_nak_due_o  = nak_due_q[write_ctx_i];
+
+  // acknowledgment aging in two phases
+  logic [7:0] phase_count_q;
+  logic       phase_end;
+
+  assign phase_end = phase_count_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_count_q <= '0;
+    end else begin
+      if (phase_end) begin
+        phase_count_q <= (cfg_i.ack_age >> 1) == '0 ? '0 : (cfg_i.ack_age >> 1) - 1'b1;
+      end else begin
+        phase_count_q <= phase_count_q - 1'b1;
+      end
+    end
+  end
+
+  // bitmap updates
+  logic      [TICK_W-1:0] tick_now_q;
+  logic      [TICK_W-1:0] tick_now;
+  logic      [TICK_W-1:0] tick_q;
+  logic                   tick_changed;
+  ctx_bits_t              write_onehot;
+  ctx_bits_t              sack_set;
+  ctx_bits_t              sack_clear;
+  ctx_bits_t              nak_set;
+  ctx_bits_t              nak_clear;
+  ctx_bits_t              age_set;
+  ctx_bits_t              newly_guarded;
+  logic                   write_blocks;
+  logic                   write_guarded;
+
+  // The tick under judgement is registered at the unit boundary, because the release tick
+  // arrives late from the reorder buffer and fans out to every context bit. The tracker matches
+  // the summary by the tick it carries, so the extra cycle only delays a release by one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_now_q <= '1;
+    end else begin
+      tick_now_q <= rel_tick_i - 1'b1;
+    end
+  end
+
+  assign tick_now = tick_now_q;
+  assign tick_changed = tick_now != tick_q;
+  assign write_onehot = write_valid_i ? ctx_bits_t'(1) << write_ctx_i : '0;
+  assign sack_set = sack_set_i ? write_onehot : '0;
+  assign age_set = age_set_i ? write_onehot : '0;
+  assign nak_set = nak_set_i ? write_onehot : '0;
+  assign sack_clear = sack_clear_i ? write_onehot : '0;
+  assign nak_clear = nak_clear_i ? write_onehot : '0;
+  assign write_blocks = blocks_tick(write_word_i, tick_now);
+  assign write_guarded = !write_word_i.lost &&
+      seq_before(write_word_i.expected, write_word_i.required) && write_word_i.refused_valid;
+  assign newly_guarded = tick_changed ? guarded_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sack_due_q <= '0;
+      nak_due_q <= '0;
+      age_new_q <= '0;
+      age_old_q <= '0;
+      blocked_q <= '0;
+      guarded_q <= '0;
+      recheck_q <= '0;
+      tick_q <= '1;
+    end else begin
+      sack_due_q <= (sack_due_q | sack_set | (phase_end ? age_old_q : '0)) & ~sack_clear;
+      nak_due_q <= (nak_due_q | nak_set) & ~nak_clear;
+      age_new_q <= ((phase_end ? '0 : age_new_q) | age_set) & ~sack_clear;
+      age_old_q <= (phase_end ? age_new_q : age_old_q) & ~sack_clear;
+      blocked_q <= ((blocked_q | newly_guarded) & ~write_onehot) |
+          (write_blocks ? write_onehot : '0);
+      guarded_q <= (guarded_q & ~write_onehot) | (write_guarded ? write_onehot : '0);
+      recheck_q <= (recheck_q | newly_guarded) & ~write_onehot;
+      tick_q <= tick_now;
+    end
+  end
+
+  // per-peer summary, one cycle behind the bitmap and carrying the tick it was judged for
+  logic [NUM_ENDPOINTS-1:0] peer_blocked_q;
+  logic [       TICK_W-1:0] blocked_tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_blocked_q <= '1;
+      blocked_tick_q <= '0;
+    end else begin
+      for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+        peer_blocked_q[peer] <= |blocked_q[peer*NUM_CORES+:NUM_CORES];
+      end
+      blocked_tick_q <= tick_q;
+    end
+  end
+
+  assign peer_blocked_o = peer_blocked_q;
+  assign blocked_tick_o = blocked_tick_q;
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT(due_take_pending, due_take_i |-> sack_due_q[due_ctx_o] || nak_due_q[due_ctx_o])
+  `THR_ASSERT(recheck_take_pending, recheck_take_i |-> recheck_q[recheck_ctx_o])
+  `THR_ASSERT(set_apart_from_clear,
+              !((sack_set_i || nak_set_i || age_set_i) && (sack_clear_i || nak_clear_i)))
+  `THR_ASSERT(set_needs_write, sack_set_i || nak_set_i || age_set_i |-> write_valid_i)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
