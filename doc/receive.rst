@@ -11,7 +11,18 @@ the unit is built from these files:
 * ``thr_rx_parser`` splits the link into the two buffers and drains the control channel.
 * ``thr_rx_data`` reads data headers in place, filters piggybacked acknowledgments and streams
   the events of accepted packets.
-* ``thr_rx_ctx`` holds the receive contexts and decides every data packet.
+* ``thr_rx_ctx`` holds the receive contexts and their pipeline, and decides every data packet.
+  Its parts are in modules of their own:
+
+  * ``thr_rx_ctx_issue`` arbitrates between the six kinds of operation and counts what each
+    has in flight.
+  * ``thr_rx_ctx_restart`` steps a restart through the cores of one peer.
+  * ``thr_rx_ctx_filter`` classifies the operation in S2 (epoch, window, duplicate).
+  * ``thr_rx_ctx_update`` computes both outcomes of S3 and the SACK, NAK or SKIP_ACK item.
+  * ``thr_rx_ctx_bits`` keeps the status bitmaps, their scanners, the aging phases and the
+    per-peer closure summary.
+  * ``thr_rx_ctrl_queue`` holds the control queue and the receiver-not-ready state per peer.
+
 * ``thr_rx_scan`` finds the next set bit in a wide bitmap, two pipeline stages deep.
 * ``thr_tick_tracker`` keeps the tick-close records and the newest applied tick per peer, and
   computes the closure.
@@ -184,6 +195,13 @@ guarded          E is behind the requirement but the head was refused, so blocke
                  the tick
 recheck          A guarded context whose blocked bit must be computed again for a new tick
 ================ ============================================================================
+
+A scanner registers one bit per group of 32 contexts (8 peers for the receiver-not-ready
+scan) that has a bit set, and picks the first such group after the group it offered last, in
+rotation. The groups at or after that start point are kept as a registered mask and searched
+beside the whole set, so no rotation or add lies in the path to the chosen group. In the next
+cycle the lowest set bit of the chosen group is offered. A pick is taken at most every other
+cycle, because the cycle after a take offers nothing.
 
 A scanner over sack_due | nak_due offers one context at a time to the control builder. The
 build reads the context, forms a NAK (seq E, bitmap of the sequences missing below the highest
