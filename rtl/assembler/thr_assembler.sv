@@ -475,6 +475,12 @@ module thr_assembler
   close_item_t [           1:0]                 push_item;
   logic        [  OPEN_ASM-1:0]                 close_set;
   logic                                         age_row;
+  logic        [           1:0]                 age_live;
+  logic        [           1:0]                 age_any;
+  logic        [           1:0]                 age_partial;
+  logic        [           1:0]                 age_hit_a;
+  logic                                         age_found;
+  logic                                         age_match_a;
   logic                                         sweep_row;
   logic                                         evict_row;
 
@@ -485,7 +491,20 @@ module thr_assembler
   assign hit_b = |match[1];
   assign same_stream = copy_a.stream == copy_b.stream;
   assign count_after_a = match_count_next[0];
-  assign age_row = |(age_pick & partial);
+
+  // Reductions of the age pick are formed for both candidates from flops and chosen last, so
+  // that the taken and hold flags do not sit ahead of the 64-entry ORs on the lane decisions.
+  assign age_live[0] = !age_hold_q && !age_first_taken_q;
+  assign age_live[1] = !age_hold_q && age_first_taken_q && !age_second_taken_q;
+  assign age_any[0] = |(open_q & age_first_q);
+  assign age_any[1] = |(open_q & age_second_q);
+  assign age_partial[0] = |(open_q & age_first_q & partial);
+  assign age_partial[1] = |(open_q & age_second_q & partial);
+  assign age_hit_a[0] = |(open_q & age_first_q & match[0]);
+  assign age_hit_a[1] = |(open_q & age_second_q & match[0]);
+  assign age_found = |(age_live & age_any);
+  assign age_row = |(age_live & age_partial);
+  assign age_match_a = |(age_live & age_hit_a);
   assign sweep_row = |(sweep_pick & partial);
   assign evict_row = |(oldest_q & partial);
 
@@ -516,8 +535,8 @@ module thr_assembler
     append_row = '0;
 
     // an entry about to be appended to is closed a cycle later instead
-    age_wanted = decide && (|age_pick) && !(head_valid[0] && copy_a.marker) &&
-                 !(head_valid[0] && (|(match[0] & age_pick)));
+    age_wanted = decide && age_found && !(head_valid[0] && copy_a.marker) &&
+                 !(head_valid[0] && age_match_a);
     age_close = age_wanted && (!age_row || row_budget != '0);
     rows_taken = (RowCountWidth + 1)'(age_close && age_row);
 
@@ -1207,6 +1226,8 @@ module thr_assembler
   `THR_ASSERT(one_entry_per_stream_b, $onehot0(match[1]))
   `THR_ASSERT(open_or_closing, (open_q & closing_q) == '0)
   `THR_ASSERT(age_pick_expired, (age_pick & ~expired) == '0)
+  `THR_ASSERT(age_reductions, age_found == (|age_pick) && age_row == (|(age_pick & partial)) &&
+                              age_match_a == (|(match[0] & age_pick)))
   `THR_ASSERT(age_index_matches, age_pick == '0 || entry_index(age_pick) == age_index)
   `THR_ASSERT(sweep_index_matches, sweep_pick == '0 || entry_index(sweep_pick) == sweep_index)
   `THR_ASSERT(
