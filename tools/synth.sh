@@ -12,6 +12,7 @@ for build in "$@"; do
   mkdir -p "$out"
   rm -f "$out"/*.rpt "$out"/summary.txt "$out"/units.txt
   echo "synthesis: $build ($threads threads), log in build/syn/$build/synth.log"
+  begin=$(date +%s)
 
   if ! TMPDIR=${TMPDIR:-/tmp} gatesyn "$root/tools/synth.tcl" "$build" "$threads" > "$out/synth.log" 2>&1; then
     tail -20 "$out/synth.log"
@@ -37,6 +38,7 @@ for build in "$@"; do
     status=1
     continue
   fi
+  echo "synthesis: $build took $(( $(date +%s) - begin )) s"
   sed -n '1,/^$/p' "$out/summary.txt"
   grep -E '^(cells|registers|area)' "$out/results.rpt"
 

@@ -8,58 +8,31 @@ set top     thr_top
 
 file mkdir $out
 
-# libraries
-set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
-set cell_libs {}
-foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
-               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
-               SIMPLE_RVT_SS_nldm_211120.lib.gz} {
-  lappend cell_libs [file join $lib_dir asap7sc7p5t_$group]
-}
+source [file join $root tools design.tcl]
 
-# the cell libraries come first because the first file sets the time unit
-read_liberty $cell_libs
-read_liberty [lsort [glob [file join $lib_dir fake*.lib]]]
+read_libraries
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 set_thread_count $threads
 set_reset_inputs rst_ni
 
-# design
-proc read_list {list} {
-  set folder [file dirname $list]
-  set channel [open $list]
-  set words [regsub -all -line {//.*$} [read $channel] {}]
-  close $channel
-  foreach word $words {
-    if {[regexp {^\+incdir\+(.*)$} $word -> dirs]} {
-      foreach dir [split [string trimright $dirs +] +] {
-        read_rtl -include [file normalize [file join $folder $dir]]
-      }
-    } elseif {[regexp {^\+define\+(.*)$} $word -> names]} {
-      foreach name [split [string trimright $names +] +] {
-        read_rtl -define $name
-      }
-    } elseif {$word eq "-F"} {
-      set nested 1
-      continue
-    } elseif {[info exists nested]} {
-      unset nested
-      read_list [file normalize [file join $folder $word]]
-    } else {
-      read_rtl [file normalize [file join $folder $word]]
-    }
-  }
-}
+# a register stores the value of its source, never the complement, as the equivalence check needs
+set_design_rules -same_polarity
 
+# design
 read_rtl -top $top
 read_list [file join $root syn thr_$build.f]
-set_keep_hierarchy -ports thr_ingress thr_mcast thr_assembler thr_send thr_tx thr_rx thr_reorder thr_regs \
-  thr_resync
+set_keep_hierarchy -ports {*}$units
 link_design $top
 read_sdc [file join $root syn thr_top.sdc]
 
-synthesize -effort medium
+# inner stages guide the equivalence check and do not change the netlist
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  file delete -force [file join $out stages]
+  synthesize -effort medium -stages [file join $out stages]
+} else {
+  synthesize -effort medium
+}
 
 # netlist and reports
 write_netlist [file join $out $top.v]

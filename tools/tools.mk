@@ -27,3 +27,10 @@ PNR_RUN     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/confi
               WORK_HOME=$(CURDIR)/build/pnr NUM_CORES=4 \
               OPENROAD_EXE=$(or $(shell command -v $(PNR_TOOL)),$(error $(PNR_TOOL) not found)) \
               SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST)
+
+# equivalence of the layout-size netlist with the RTL, one job for each unit and one for the top
+# with its units as black boxes; only a proof passes
+EQUIV_THREADS ?= 4
+EQUIV_WALL    ?= 3600
+EQUIV_SYNTH = SYNTH_STAGES=1 SYNTH_SLACK=report $(SYNTH_RUN)
+EQUIV_RUN   = EQ_THREADS=$(EQUIV_THREADS) EQ_WALL=$(EQUIV_WALL) sh tools/eqcheck.sh
