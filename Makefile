@@ -7,7 +7,7 @@ TEAM_JOBS ?= 3
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-team elab mutants model synth pnr pnr-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-long test-team elab mutants model synth eqcheck pnr pnr-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -40,6 +40,11 @@ $(BUILDS:%=elab-%): elab-%: | build
 # full-size and layout-size synthesis at the slow corner, reports in build/syn
 synth: | build
 	$(SYNTH_RUN) full layout
+
+# layout-size netlist against the RTL, unit by unit, reports in build/syn/layout/eq
+eqcheck: | build
+	$(EQUIV_SYNTH) layout
+	$(EQUIV_RUN) layout
 
 # layout-size place and route to global route, outside CI
 pnr: | build
