@@ -3,7 +3,7 @@ import os
 from collections import deque
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from dv.env.pair_env import (
     EP_A,
@@ -583,7 +583,18 @@ async def test_resync_two_resets_half_up(dut):
 
 # error log and interrupt masks
 
-@cocotb.test(expect_fail=True)
+async def irq_after_write(env, side):
+    """irq_o at the end of the cycle after the write's access phase ends.
+
+    A write returns before the edge that ends its access phase, and a value read after a clock
+    edge is the one from before that edge, so the second edge is followed by ReadOnly.
+    """
+    await env.cycles(2)
+    await ReadOnly()
+    return int(side.sig["irq"].value)
+
+
+@cocotb.test()
 async def test_log_overflow_and_masks(dut):
     env = await bring_up(dut, seed=63, layout=LAYOUT, period=400)
     a = env.a
@@ -611,19 +622,15 @@ async def test_log_overflow_and_masks(dut):
     # irq_o follows INT_ENABLE and INT_STATUS one cycle later
     assert int(a.sig["irq"].value) == 0, "irq_o high with INT_ENABLE clear"
     await a.write(REG_INT_ENABLE, INT_LOG_OVERFLOW)
-    await env.cycles(2)
-    assert int(a.sig["irq"].value) == 1, "irq_o low with LOG_OVERFLOW pending and enabled"
+    assert await irq_after_write(env, a) == 1, "irq_o low with LOG_OVERFLOW pending and enabled"
     await a.write(REG_INT_ENABLE, INT_TICK_ERROR)
-    await env.cycles(2)
-    assert int(a.sig["irq"].value) == 0, "irq_o high with only a clear bit enabled"
+    assert await irq_after_write(env, a) == 0, "irq_o high with only a clear bit enabled"
     await a.write(REG_INT_ENABLE, 0xFF)
     await a.write(REG_INT_STATUS, pending & ~INT_LOG_OVERFLOW)
-    await env.cycles(2)
+    assert await irq_after_write(env, a) == 1, "irq_o low with LOG_OVERFLOW still pending"
     assert await a.read(REG_INT_STATUS) == INT_LOG_OVERFLOW, "W1C cleared more or less than written"
-    assert int(a.sig["irq"].value) == 1
     await a.write(REG_INT_STATUS, INT_LOG_OVERFLOW)
-    await env.cycles(2)
-    assert int(a.sig["irq"].value) == 0, "irq_o high after every status bit was cleared"
+    assert await irq_after_write(env, a) == 0, "irq_o high after every status bit was cleared"
     await env.drain()
     await env.check_counters()
 
