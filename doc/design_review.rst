@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by working concrete cases through
 it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and the budgets recomputed. A second review of the plan
-added cases S1 to S6. Each row gives the failing case as found, its
+added cases S1 to S6. Rows T1 and T2 were found later by the top-level
+memory error tests. Each row gives the failing case as found, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it.
 
@@ -91,7 +92,7 @@ run that covers it.
      - hang
      - Stream-skip packet on failure and on software clear, re-sent until
        acknowledged.
-     - dv/tests/top: test_stream_failure, test_ecc_double_bit_retx_data (failure by an uncorrectable retransmit row); test_peer_timeout for the tick timeout that the stream-skip avoids
+     - dv/tests/top: test_stream_failure, test_stream_clear_under_traffic (cleared while its core offers), test_ecc_double_bit_retx_data, test_ecc_double_bit_retx_desc (expected failure, see T1), test_ecc_double_bit_send_ctx and test_ecc_double_bit_rx_ctx (failures by uncorrectable memory words); test_peer_timeout for the tick timeout that the stream-skip avoids
    * - R10
      - A packet refused because an event lies beyond the window raises no
        RNR, so its refusals count as retries and a healthy stream fails.
@@ -165,4 +166,20 @@ run that covers it.
      - New data on the stream waits until the stream-skip is acknowledged,
        and a receiver applies a stream-skip only if it moves the expected
        sequence forward.
-     - dv/tests/top: test_late_skip (the first SKIP is held back until the cleared stream's new packets have arrived), test_stream_failure (re-sent SKIPs)
+     - dv/tests/top: test_late_skip (the first SKIP is held back until the cleared stream's new packets have arrived), test_stream_failure (re-sent SKIPs), test_stream_clear_under_traffic (new packets leave only after the SKIP of the clear is acknowledged)
+   * - T1
+     - One read of a retransmit descriptor with an uncorrectable error is
+       logged twice as RETX_ECC with the same stream and tick, while
+       ``STAT[25]`` counts one. The send chapter has the retransmit buffer
+       log the error and the transmit chapter has the framer log it too.
+     - lesser
+     - None yet. One of the two reports is to be dropped.
+     - dv/tests/top: test_ecc_double_bit_retx_desc (expected failure)
+   * - T2
+     - An uncorrectable timer wheel word is logged as CTX_ECC with id 0 and
+       tick 0, which reads as a context error of stream (core 0, endpoint 0).
+       The specification logs every double-bit error but gives no cause or id
+       for the wheel.
+     - lesser
+     - None yet. The cause and id are to be fixed in the specification.
+     - dv/tests/top: test_ecc_double_bit_wheel_head, test_ecc_double_bit_wheel_link (pass, any cause and id accepted)

@@ -386,6 +386,115 @@ the network during the overload, so that NAKed packets are sent again while b re
 ``STAT[20]`` of b every 200 cycles and fails unless a retransmission reaches b in an interval in
 which the count rose.
 
+Memory errors, error log and failed streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are in ``test_top_fail`` and ``test_top_ecc`` in ``make test``, one simulation per
+test at the full size.
+
+``test_policer`` gives three cores of a a traffic contract: core 0 a peak rate of 1/4, a
+sustained rate of 1/16 and a burst of 16, core 1 a peak depth of 4, a peak rate of 1/2, a
+sustained rate of 1/32 and a burst of 40, and core 2 the reset rates, so that every event
+conforms. Cores 0, 2 and 5 offer at random and core 1 in six bursts of 60 events, 900 to 2,400
+cycles apart. Cores 0 and 1 must have police drops and core 5 none, and ``CORE_FLAGS``,
+``CORE_DROP`` of every core and every counter must match the buckets of the reference model.
+
+``test_log_overflow_and_masks`` offers 20 events with an empty bitmap from core 2 of a, 40
+cycles apart, so that no two reports share a cycle. The log must hold the first 16 as
+EMPTY_MAP with their {core, neuron group}, ``LOG_STATUS`` must show 16 entries and an overflow
+count of 4, and ERROR_LOGGED and LOG_OVERFLOW must be pending. The test then checks ``irq_o``
+after writes of ``INT_ENABLE`` and ``INT_STATUS``. An APB write returns to the test before the
+clock edge that ends its access phase, and a signal read after a clock edge shows its value
+from before that edge, so ``irq_o`` is read in the ReadOnly phase of the second edge after the
+write returns. That is the end of the cycle in which the specification has ``irq_o`` follow the
+register.
+
+Each double-bit test arms two flips through ``ECC_INJECT`` in one memory of the instance that
+holds it while a offers to b from every core and b to a. It waits until ``ARMED`` clears, and
+then until ``irq_o`` rises with ECC_UNCORR enabled, which marks the first read of the damaged
+word. A word that is written again before it is read loses the flips unseen, which the
+specification allows, so the flips are armed again, up to three times. The test then checks
+the outcome below, offers eight more events per core each way, drains and compares the
+counters. ``STAT[25]`` must be at least 1 (exact where the table gives a number) and
+``STAT[34]`` must equal the ticks delivered with the error flag at each instance. When a
+stream has failed, ``STAT[37]`` must be 1 and ``STAT[4]`` and ``STAT[38]`` are left open,
+because packets that were closed but never sent are not visible on the wire.
+
+=================================== ========= ========================================================
+Test                                Memory    Outcome checked
+=================================== ========= ========================================================
+test_ecc_double_bit_mcast           MCAST     The flips are armed before a table write of (core 5,
+                                              group to b). Six events of that entry, 40 cycles apart,
+                                              are dropped, counted in ``STAT[3]`` and logged as
+                                              TABLE_ECC with the index. A ``TBL_CMD`` read returns zero
+                                              and is not logged, and ``STAT[25]`` is exactly 7. After
+                                              the entry is written again its events are delivered.
+test_ecc_double_bit_retx_data       RETX_DATA The packet leaves as read and b drops it by its CRC
+                                              (``STAT[11]``). One RETX_ECC names the stream, which
+                                              fails.
+test_ecc_double_bit_retx_desc       RETX_DESC No flit of the packet leaves. One RETX_ECC per
+                                              uncorrectable read names the stream, which fails
+                                              (STREAM_FAIL, ``STAT[37]``), and b applies its SKIP
+                                              (STREAM_SKIP). No tick is flagged more than 64 ticks
+                                              after the first flagged one.
+test_ecc_double_bit_send_ctx        SEND_CTX  The stream of the damaged word fails with one CTX_ECC
+                                              that names it, and its SKIP leaves.
+test_ecc_double_bit_wheel_head,     WHEEL_HD, ``BASE_TIMEOUT`` 300, and 3% of the data packets of a
+test_ecc_double_bit_wheel_link      WHEEL_NX  are dropped until 400 cycles after the read, so that
+                                              delivery depends on the timers. No stream fails, nothing
+                                              is lost and no tick is flagged. One log entry is
+                                              written per uncorrectable read.
+test_ecc_double_bit_rx_ctx          RX_CTX    ``BASE_TIMEOUT`` 64 on a, ``ACK_COUNT`` 1 and ``ACK_AGE``
+                                              16 on b. One CTX_ECC names the context {a, core}. The
+                                              same stream of a fails by RETRY_LIMIT, b applies its SKIP
+                                              (STREAM_SKIP with the context), and every tick that b
+                                              releases from the loss until 400 cycles after the SKIP
+                                              carries the error flag.
+test_ecc_double_bit_tick_req        TICK_REQ  ``TC_RESEND`` 256 on a. One CTX_ECC names peer a,
+                                              ``STAT[25]`` is 1, nothing is lost and no tick is
+                                              flagged.
+test_ecc_double_bit_rob_data        ROB_DATA  b drains, then every core of a sends two events for one
+                                              tick, so the first row written belongs to that bin.
+                                              Exactly one delivered word differs from an accepted copy,
+                                              in bits 1:0, in a flagged beat. Only that tick is
+                                              flagged, one ROB_ECC names a row (bit 15 clear),
+                                              ``STAT[25]`` is 1 and TICK_ERROR is pending.
+test_ecc_double_bit_rob_link        ROB_LINK  As above, with 64 events in the bin, so that the first
+                                              link written is one of its links. The tick ends early
+                                              with the flag and loses copies, only that tick is
+                                              flagged, one ROB_ECC names 0x8000 + block, and ``FREE``
+                                              shows 512 free reorder blocks after the sweep.
+=================================== ========= ========================================================
+
+The memory tests read the delivery port through their own frame handler. A tick's error flag is
+taken from its TLAST beat. The flag may rise inside a tick, but it must then stay set up to
+TLAST. A word in a flagged beat that differs from an accepted copy in bits 1:0 is taken as that
+copy, damaged. A failed stream may lose the copies that never left a and, after a lost receive
+context, those whose packet first arrived from the loss up to the SKIP. A data packet that skips
+sequences is accepted only on the failed stream. A SKIP counts every sequence before its own as
+received, because a failed stream can have many more packets parked than the 64 sequences that
+the scoreboard counts.
+
+``test_stream_clear_under_traffic`` sets ``BASE_TIMEOUT`` of a to 64 and drops every data packet
+of the stream (core 6, b) until the stream fails at the retry limit. Core 6 offers one event
+every 60 cycles throughout, and the other cores of a and every core of b offer as well. After
+the failure the drop ends, core 6 goes on offering for 1,500 cycles and the SKIP_ACK of the
+failure's SKIP must arrive. The stream number {core, endpoint} is then written to
+``STREAM_CLEAR`` while every core offers, and core 6 offers for 3,000 more cycles. The checks
+are these:
+
+* The log of a holds one RETRY_LIMIT naming the stream.
+* The SKIP after the clear carries the N of the failure's SKIP.
+* The first new packet of the stream has sequence N and leaves a after that SKIP's SKIP_ACK
+  has reached a.
+* Every copy accepted 200 cycles or more after the clear is delivered exactly once, in its bin.
+* No copy accepted from 200 cycles after the failure to 200 cycles before the clear leaves a.
+* ``STAT[38]`` lies between the number of copies accepted in that window and the number that
+  never left.
+
+The 200-cycle margins cover the packets that are open at the failure and at the clear, because
+the moment a packet closes is not visible at the ports.
+
 Results
 -------
 
@@ -393,7 +502,10 @@ The table gives the status of the last run of each test. The full-size build ran
 and the layout-size build the basic and reset modules, which pass there as well. After the last
 merge of the design, ``test_r2_tick_with_64_open_packets``, ``test_all_cores``,
 ``test_ticks_ahead``, ``test_nak_recovery_light``, ``test_timeout_recovery`` and the corner
-cases ran again with the results below; the other rows are from the run before it.
+cases ran again with the results below; the other rows are from the run before it. The rows
+from ``test_policer`` to ``test_stream_clear_under_traffic`` ran on the current design on
+Verilator, and ``test_log_overflow_and_masks`` and the ten tests of ``test_top_ecc`` also on the
+team simulator.
 
 ================================== ========== =========================================================
 Test                               Status     Note
@@ -426,6 +538,22 @@ test_rob_overload_rnr              fails,     after a pause a new sequence leave
                                    expected
 test_rob_full_retransmissions      fails,     the same
                                    expected
+test_policer                       pass
+test_log_overflow_and_masks        pass       ``irq_o`` read at the end of the cycle after each write
+test_ecc_single_bit                pass
+test_ecc_double_bit_retx_data      pass
+test_ecc_double_bit_mcast          pass       six lookups logged, ``STAT[25]`` 7
+test_ecc_double_bit_retx_desc      fails,     two RETX_ECC entries for one read of stream (16, 9)
+                                   expected
+test_ecc_double_bit_send_ctx       pass       stream (2, 9) failed with CTX_ECC, SKIP with sequence 2
+test_ecc_double_bit_wheel_head     pass       logged as CTX_ECC with id 0, 7 data packets dropped
+test_ecc_double_bit_wheel_link     pass       logged as CTX_ECC with id 0, 4 data packets dropped
+test_ecc_double_bit_rx_ctx         pass       context (a, 30) lost, SKIP at b 16,364 cycles later
+test_ecc_double_bit_tick_req       pass
+test_ecc_double_bit_rob_data       pass
+test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 copies lost
+test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
+                                              packet 307 cycles after the clear
 test_slow_ticks_far_ahead          pass       ``make test-long``
 test_goodput_lossy                 fails,     ``make test-long``, 0.812 and 0.830 events per cycle
                                    expected
@@ -561,6 +689,10 @@ test_top_full_size                 47           review finding R2
 test_top_random_init               46           full size
 ================================== ============ ============================================
 
+``test_top_ecc`` took 778 seconds on one worker with the build done, its ten simulations in
+turn, and 548 seconds on the team simulator with two workers, under a load average of about
+30.
+
 The top-level folder without the failure tests took 32 minutes of wall time on four workers
 under that load, 20 of them waiting for the full-size build. The long runs took 521 seconds
 (slow ticks), 940 (lossy), 1,241 (lossless) and 415 (backpressure).
@@ -598,6 +730,23 @@ Known issues
 * Packet closing by age (64 cycles) and by the 64-open limit is not checked from the wire.
 * The policer is tested at the top level only by ``test_policer``; the other top-level tests
   run with it disabled.
+* ``test_ecc_double_bit_retx_desc`` fails and is marked as an expected failure. One read of the
+  damaged descriptor gives two identical RETX_ECC entries while ``STAT[25]`` counts one
+  (design review T1). The rest of its checks pass.
+* The specification gives no log cause or id for an uncorrectable timer wheel word, and the
+  design logs CTX_ECC with id 0 (design review T2). The two wheel tests accept any single entry
+  per uncorrectable read.
+* Each memory is hit once, with one seed, wherever the next write lands. The multicast test
+  hits one lane pair of one entry, and the reorder link test is steered to a link inside a bin,
+  so the free-list case of a link error is tested only in the reorder unit tests.
+* The SKIP after a send context error carries N as read from the damaged word. Which field data
+  bits 0 and 1 hold is not given by the specification, so the test does not check that value.
+* Context ids in CTX_ECC entries of the receive contexts are read as {source endpoint, source
+  core}, which the specification does not spell out.
+* ``STAT[4]`` and ``STAT[38]`` are not checked in the double-bit tests that fail a stream, and
+  ``STAT[38]`` is checked only between bounds in ``test_stream_clear_under_traffic``.
+* While a receive context is lost, its own stream is left out of the release check; every tick
+  released from the loss until 400 cycles after the SKIP must carry the error flag instead.
 * The release check uses the arrival of a packet at the port, not its acceptance, so a tick
   released between the two is caught only through the bin check.
 * A NAK is not checked against acknowledgments already sent, because a NAK may be queued
