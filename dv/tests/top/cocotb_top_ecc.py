@@ -23,7 +23,6 @@ from cocotb_top_fail import (
     CAUSE_RETRY_LIMIT,
     CAUSE_RETX_ECC,
     CAUSE_STREAM_SKIP,
-    INT_ECC_CORR,
     INT_ECC_UNCORR,
     INT_ERROR_LOGGED,
     INT_PEER_FAIL,
@@ -52,10 +51,8 @@ CAUSE_TABLE_ECC = 5
 CAUSE_CTX_ECC = 19
 CAUSE_ROB_ECC = 21
 
-STAT_EMPTY_MAP = 3
 STAT_PACKETS_CLOSED = 4
 STAT_RX_EPOCH = 18
-PACKETS_ACCEPTED = 21
 
 ARMED = 0x100
 TWO_BITS = 0x10
@@ -88,9 +85,7 @@ class Watch:
     def __init__(self, env):
         self.env = env
         self.skips = []  # (cycle, src, core, dst, first missing index, index)
-        self.unsent = {}  # (src, core, dst) -> copies set aside
         self.damaged = []  # (endpoint, tick, copy as accepted)
-        self.mid_tick_flags = []  # (endpoint, tick, first flagged beat)
         self.lossy_ticks = False
         self.control = []  # (cycle, src, type, core, seq) of SKIP and SKIP_ACK on the wire
         self.arrivals = []  # (cycle, dst, type, core, seq) of SKIP and SKIP_ACK
@@ -125,7 +120,7 @@ class Watch:
         if first is None or not any(e == first for e, _ in st.queue):
             return
         while st.queue and st.queue[0][0] != first:
-            self.unsent.setdefault(key, []).append(st.queue.popleft()[0])
+            st.queue.popleft()
 
     def packet_arrived(self, dst, pkt, time):
         if pkt.ptype not in (TYPE_SKIP, TYPE_SKIP_ACK) or pkt.errors:
@@ -162,8 +157,6 @@ class Watch:
         if first is not None:
             if not all(flags[first:]):
                 env.fail(f"{ep}: error flag of tick {tick} drops before TLAST, beats {flags}")
-            if first:
-                self.mid_tick_flags.append((ep, tick, first))
             for beat in beats[first:]:
                 beat[0] = self._repair(ep, tick, beat[0], beat[1])
         side.beats += len(beats)
@@ -215,9 +208,7 @@ class Watch:
         never = self.never_sent(dst, model.source_core(core), model.chip)
         late = self.arrived_since(src, core, dst, since) if since is not None else (lambda e: False)
         env.scoreboard.excuse(dst, lambda e: never(e) or late(e))
-        st = env.scoreboard.stream(src, core, dst)
-        self.unsent.setdefault((src, core, dst), []).extend(e for e, _ in st.queue)
-        st.queue.clear()
+        env.scoreboard.stream(src, core, dst).queue.clear()
 
 
 async def arm(env, side, mem):
