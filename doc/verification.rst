@@ -504,8 +504,7 @@ merge of the design, ``test_r2_tick_with_64_open_packets``, ``test_all_cores``,
 ``test_ticks_ahead``, ``test_nak_recovery_light``, ``test_timeout_recovery`` and the corner
 cases ran again with the results below; the other rows are from the run before it. The rows
 from ``test_policer`` to ``test_stream_clear_under_traffic`` ran on the current design on
-Verilator, and ``test_log_overflow_and_masks`` and the ten tests of ``test_top_ecc`` also on the
-team simulator.
+Verilator and on the team simulator.
 
 ================================== ========== =========================================================
 Test                               Status     Note
