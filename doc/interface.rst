@@ -463,8 +463,9 @@ Credits are returned as the flits leave the receive buffer, also for a
 dropped packet.
 
 Each peer has a pair epoch and an up flag, which the resync handshake
-sets. Until the resync handshake is built the pair epoch is ``EPOCH`` and
-every pair is up.
+sets. After reset every pair is down and its pair epoch is 0 until the
+request to the peer opens, when ``EPOCH`` is loaded (see Resync and stream
+failure).
 
 Control packets that pass the checks are taken in arrival order. When a
 control packet other than RS_REQ, RS_ACK and RS_CONF is taken, its epoch
