@@ -721,9 +721,14 @@ two requests it answered.
   restart, so the pair epoch plus one when the pair was up), else the
   request's epoch if the request's kept bit is set, else the ``EPOCH`` of
   the endpoint with the higher id, which is the receiver's own if its
-  ``LOCAL_EP`` is higher and the request's epoch otherwise. The receiver
-  takes that epoch as the pair epoch, sends RS_ACK once the restart has
-  ended, and then waits for the RS_CONF of that reset id and epoch.
+  ``LOCAL_EP`` is higher and the request's epoch otherwise. When the
+  receiver has no request of its own open, still waits for the RS_CONF of
+  an earlier request, and that epoch equals its pair epoch, the answer
+  carries the pair epoch plus one instead. The peer may have come up on
+  the earlier answer and sent data with that epoch before its reset. The
+  receiver takes the epoch of the answer as the pair epoch, sends RS_ACK
+  once the restart has ended, and then waits for the RS_CONF of that reset
+  id and epoch.
 
 An RS_ACK with the instance's ``RESET_ID`` closes its open request. The
 instance takes the answer's epoch as the pair epoch and sends RS_CONF. An
@@ -761,12 +766,14 @@ request from two or more resets of the peer back, or one sent to the
 receiver before the receiver's own last reset, is therefore taken as new
 and would restart a pair that is up. A data or control packet sent before
 a reset can likewise be taken into the new run when the new pair epoch
-equals its epoch, which happens when neither side was up since its last
-restart and ``EPOCH`` is written with the same value again. The handshake
-therefore relies on no packet staying in the network for longer than a
-reset and the configuration after it take, or than the time between two
-``RESYNC`` writes for the same pair, and on software not reusing a reset
-id with the same peer within 256 handshakes.
+equals its epoch. This can still happen when both sides were reset, when
+the packet is from two or more resets of its sender back, or when the
+receiver opened a request of its own (a ``RESYNC`` write) while it waited
+for the confirmation, and ``EPOCH`` is written with a value used before.
+The handshake therefore relies on no packet staying in the network for
+longer than a reset and the configuration after it take, or than the time
+between two ``RESYNC`` writes for the same pair, and on software not
+reusing a reset id with the same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
 expiry that finds the retry count at 7. Expiries that do not count (see

@@ -79,7 +79,9 @@ RS_REQ    any other reset id, request open, peer higher   none (deferred)
 RS_REQ    any other reset id, otherwise                   previous id := their id, their id := reset id,
                                                           await, ack due and answered set, need cleared,
                                                           epoch chosen as in the specification; if dirty,
-                                                          restart set, dirty cleared and epoch plus one
+                                                          restart set, dirty cleared and epoch plus one;
+                                                          if await was set, request clear and the chosen
+                                                          epoch is the pair epoch, the pair epoch plus one
 RS_ACK    reset id = ``RESET_ID``, request open           request closed, epoch := packet epoch, conf due,
                                                           need := not kept bit of the packet and not answered
 RS_ACK    reset id = ``RESET_ID``, request closed, epoch  conf due
@@ -163,6 +165,11 @@ unit follows:
   by another RS_CONF.
 * The previous reset id is kept so that a late copy of a request from before the peer's last
   reset is ignored rather than taken as new.
+* A new request that finds the receiver awaiting an RS_CONF, with no request of its own open,
+  moves the epoch on by one where it would otherwise stay. The peer may have come up on the
+  unconfirmed answer and sent data on that epoch before its reset, and such data must not be
+  taken into the new run. A receiver with its own request open may be in a crossing, where the
+  two answers must agree, so it keeps the epoch of the rule.
 * The requester counts as up once its RS_CONF has been handed to the control generator, so
   that the RS_CONF is queued ahead of the first data packet.
 * A ``TC_RESEND`` of zero turns the repeats off, as it does for tick-closes.
@@ -195,6 +202,9 @@ Test                             Case
 ``resync_while_open``            ``RESYNC`` on one side while the other side's handshake after
                                  its reset is open: one epoch, at most one restart
 ``resend_period``                Requests to a silent peer repeat every ``TC_RESEND`` cycles
+``reset_while_awaiting``         The higher side is up while the lower still awaits its RS_CONF,
+                                 and the higher side is reset with the same ``EPOCH``: the new
+                                 pair epoch is the old one plus one, no restart
 ================================ ================================================================
 
 The message model of the handshake (``make model``, run ``resync_flush``, in which the router

@@ -4,7 +4,9 @@ const
   RESETS: 2;
   NET: 3;
   RUNS: 8;
-  -- 1: no packet outlives a reset, as the specification assumes; 0: data packets can
+  -- 1: no packet outlives a reset, as the specification assumes; 0: data packets can;
+  -- 2: only side 1 is reset after boot, and a data packet sent for the receiver's current run
+  -- outlives the next reset of its sender but no later one
   FLUSH: 1;
 
 type
@@ -137,7 +139,7 @@ begin
 end;
 
 procedure take_req(r: side_t; m: msg_t);
-var epoch: epoch_t;
+var epoch: epoch_t; before: epoch_t; awaited: boolean;
 begin
   if side[r].last_valid & side[r].last_id = m.id then
     handshake(rs_ack, r, m.id, side[r].epoch, 0);
@@ -155,6 +157,8 @@ begin
   endif;
 
   -- new request: down, restarted if the pair was up since its last restart
+  before := side[r].epoch;
+  awaited := side[r].awaiting & !side[r].open;
   if !side[r].fresh then
     if side[r].served_valid & side[r].served = m.gen then
       error "second restart for one reset";
@@ -174,6 +178,10 @@ begin
     epoch := side[r].epoch_reg;
   else
     epoch := m.epoch;
+  endif;
+  -- the peer may have come up on the answer still awaiting confirmation and sent data with it
+  if awaited & epoch = before then
+    epoch := (epoch + 1) % EPOCHS;
   endif;
   side[r].epoch := epoch;
   side[r].before_valid := side[r].last_valid;
@@ -255,7 +263,8 @@ begin
 
   -- no resync packet outlives a reset and the configuration after it
   for p: pos_t do
-    if net[p].valid & (FLUSH = 1 | net[p].kind != data) then
+    if net[p].valid & (FLUSH = 1 | net[p].kind != data |
+                       (FLUSH = 2 & (net[p].src != s | net[p].gen + 1 != side[s].gen))) then
       drop_message(p);
     endif;
   endfor;
@@ -313,7 +322,7 @@ ruleset s: side_t do
   end;
 
   rule "send data"
-    is_up(s) & room()
+    is_up(s) & room() & (FLUSH != 2 | side[s].peer_run = side[other(s)].run)
   ==>
   var m: msg_t;
   begin
@@ -323,12 +332,13 @@ ruleset s: side_t do
     m.epoch := side[s].epoch;
     m.run := side[s].run;
     m.peer_run := side[s].peer_run;
+    m.gen := side[s].gen;
     post(m);
   end;
 
   ruleset e: epoch_t do
     rule "reset"
-      resets < RESETS
+      resets < RESETS & (FLUSH != 2 | s = 1)
     ==>
     begin
       reset(s, e);

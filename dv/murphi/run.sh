@@ -12,6 +12,7 @@ RUNS=(
   "tick_close sr_tick_close SLOTS=2 DATA_DEPTH=1"
   "pipelines rx_pipeline"
   "resync resync"
+  "resync_one_side resync FLUSH=2"
 )
 
 for tool in rumur cc timeout; do

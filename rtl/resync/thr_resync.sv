@@ -142,6 +142,13 @@ module thr_resync
           end else begin
             action.epoch = cfg_i.epoch;
           end
+          // The peer may have come up on the answer whose confirmation is awaited, so its old
+          // data carries the pair epoch and must not match the new one. With a request of its
+          // own open this side may be in a crossing, where both answers must agree.
+          if (await_q[msg_q.peer] && !request_q[msg_q.peer] &&
+              (action.epoch == msg_peer_epoch)) begin
+            action.epoch = msg_peer_epoch + 1'b1;
+          end
         end
       end
       PKT_RS_ACK: begin

@@ -35,6 +35,7 @@ class Bench:
         self.resend = [RESEND, RESEND]
         self.loss = 0.0
         self.dup = 0.0
+        self.block = None
         self.delay = (5, 40)
         self.tx_ready = 0.8
         self.restart_delay = (1, 30)
@@ -127,6 +128,8 @@ class Bench:
                 self.sent.append((self.now, inst, dict(msg)))
                 if msg["peer"] == EP[1 - inst]:
                     copies = 0 if self.rng.random() < self.loss else 1
+                    if self.block and self.block(inst, msg):
+                        copies = 0
                     if copies and self.rng.random() < self.dup:
                         copies = 2
                     for _ in range(copies):
@@ -332,9 +335,14 @@ async def crossing_resets(dut):
     await bench.reset(0, 61, 9)
     await bench.until_up()
     await bench.run(2000)
-    # the first new request restarts b, the second finds the pair not yet up again
+    # The first new request restarts b and the second finds the pair not yet up again. When b
+    # answered the first one, a may have come up on that epoch, so the second answer moves on.
     assert len(bench.restarts[1]) == 1 and not bench.restarts[0], bench.restarts
-    assert bench.pair_epoch == [(epoch + 1) % 16] * 2, bench.pair_epoch
+    answered = any(i == 1 and m["ptype"] == bench.ptype["PKT_RS_ACK"] and m["reset_id"] == 60
+                   for _, i, m in bench.sent)
+    allowed = [(epoch + 2) % 16] if answered else [(epoch + 1) % 16, (epoch + 2) % 16]
+    assert bench.pair_epoch[0] == bench.pair_epoch[1], bench.pair_epoch
+    assert bench.pair_epoch[0] in allowed, (bench.pair_epoch, answered)
     assert all(bench.up)
     bench.check()
 
@@ -411,4 +419,31 @@ async def resync_while_open(dut):
     await bench.run(2000)
     assert all(bench.up) and bench.pair_epoch[0] == bench.pair_epoch[1], bench.pair_epoch
     assert len(bench.restarts[1]) <= 1 and not bench.restarts[0], bench.restarts
+    bench.check()
+
+
+@cocotb.test()
+async def reset_while_awaiting(dut):
+    """The higher side is up, the lower still awaits its RS_CONF, and the higher side is reset
+    with the same EPOCH: the new pair epoch differs from the one the old run sent data on."""
+    bench = Bench(dut, 19)
+    await bench.start()
+    conf = bench.ptype["PKT_RS_CONF"]
+    bench.block = lambda inst, msg: inst == 1 and msg["ptype"] == conf
+    bench.enable = [1, 1]
+    for _ in range(6000):
+        await bench.cycle()
+        if bench.up[1]:
+            break
+    await bench.run(500)
+    assert bench.up == [0, 1], bench.up
+    old = bench.pair_epoch[1]
+    assert bench.pair_epoch[0] == old == bench.epoch[1], bench.pair_epoch
+    bench.block = None
+    await bench.reset(1, 70, bench.epoch[1])
+    await bench.until_up()
+    await bench.run(1000)
+    new = (old + 1) % 16
+    assert all(bench.up) and bench.pair_epoch == [new, new], (bench.pair_epoch, new)
+    assert bench.restarts == [[], []], bench.restarts
     bench.check()
