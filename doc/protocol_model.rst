@@ -125,29 +125,40 @@ peer run it last synchronized with. The checks are:
 * from every state the pair can come up on both sides (``liveness``), and no state is stuck.
 
 As the specification assumes, no packet outlives a reset and the configuration after it, so the
-model removes every message at a reset. Only the relation of the boot values matters, so side 0
-boots with reset id 0 and ``EPOCH`` 0, and side 1 with reset id 0 or 1 and ``EPOCH`` 0 or 1.
+run ``resync`` removes every message at a reset. Only the relation of the boot values matters, so
+side 0 boots with reset id 0 and ``EPOCH`` 0, and side 1 with reset id 0 or 1 and ``EPOCH`` 0 or 1.
 
-======== ============ ====== ========
-Run      States       Time   Result
-======== ============ ====== ========
-resync   749,128      158 s  no error
-======== ============ ====== ========
+The run ``resync_one_side`` (``FLUSH`` set to 2) resets only side 1 after boot and lets a data
+packet that side 1 sent for side 0's current run stay in the network across the next reset of
+side 1, but not across a later one. It checks that the answer of a side that still awaits a
+confirmation never takes the new run onto the epoch of the old one.
 
-The states and time were measured with the commands of ``make model`` (rumur, ``cc -O2
--mcx16``, a 300 s limit) for this run alone, on a shared machine.
+================= ============ ====== ========
+Run               States       Time   Result
+================= ============ ====== ========
+resync            771,400      34 s   no error
+resync_one_side   114,872      5 s    no error
+================= ============ ====== ========
+
+The states and times were measured by ``make model`` (rumur, ``cc -O2 -mcx16``, a 300 s limit
+per run) on a shared machine.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-With ``FLUSH`` set to 0, data packets stay in the network across a reset, and the model finds
-a stale data packet accepted as new after 187,886 states. Both sides boot and come up on epoch 0,
-taken from side 1's ``EPOCH``. Side 1 sends a data packet and is reset, and software writes
-``EPOCH`` 0 again. Side 0 had not been up since its last restart, so it is not restarted, and it
-answers side 1's new request with the request's epoch, which is 0. When both sides are up, the data
-packet from before the reset arrives with epoch 0 and is accepted as the first packet of the new
-run, and the true first packet is then dropped as a duplicate. This case is the reason why the
-specification bounds the stay of every packet in the network, not only of resync packets.
+With ``FLUSH`` set to 0, data packets stay in the network across any number of resets, and the
+model finds a stale data packet accepted as new after 502,386 states. After boot side 1 is up on
+epoch 0 while side 0 still awaits side 1's RS_CONF. Side 1 sends a data packet and is reset twice,
+and software writes ``EPOCH`` 0 each time. Side 0 answers the first new request on epoch 1,
+because it still awaits a confirmation on epoch 0, and the second on the request's epoch 0, which
+the packet from two resets back carries.
+That packet is then accepted as the first packet of the new run, and the true first packet is
+dropped as a duplicate. This case is the reason why the specification bounds the stay of every
+packet in the network, not only of resync packets.
+
+Before the answer rule for a side that awaits a confirmation, ``resync_one_side`` found a stale
+packet after 36,672 states: side 0 awaits side 1's RS_CONF on epoch 0 while side 1 is up and
+sends data, side 1 is reset with ``EPOCH`` 0, and side 0 answers its new request on epoch 0.
 
 Two earlier forms of the rules failed in this model and were changed in the specification:
 

@@ -207,13 +207,13 @@ Test                             Case
                                  pair epoch is the old one plus one, no restart
 ================================ ================================================================
 
-The message model of the handshake (``make model``, run ``resync_flush``, in which the router
-discards every packet to or from an instance at its reset) found the two faults named above
-in earlier rules. The rules as written here were run on a copy of that model with the
-deferral and the kept bit of RS_ACK changed to match: 868,448 states, no invariant or
-liveness failure. With packets kept across a reset (run ``resync``) the model still finds a
-pair up on two epochs, from a request sent to an instance before its reset, which the
-specification excludes by the lifetime of resync packets.
+The message model of the handshake (``make model``, the protocol model chapter) found the two
+faults named above in earlier rules. Its run ``resync`` removes every packet at a reset, as the
+specification assumes, and finds no error. Its run ``resync_one_side`` keeps a data packet
+across the next reset of its sender and found the stale packet that the new epoch of an
+awaiting receiver now keeps out. With packets kept across any number of resets the model still
+finds a stale packet from two resets back, which the specification excludes by the lifetime of
+packets.
 
 Assertions
 ----------
