@@ -221,4 +221,5 @@ Assertions
 The unit checks its three handshakes, that a pair is up only while active and kept, that a
 restart bit is set for the peer being restarted and never while the pair is up, and that dirty
 implies kept. Covers mark crossing requests, repeats, late copies, restarts on request and by
-software, the wait for the peer's request and a held software request.
+software, the wait for the peer's request, a held software request and an answer that moves the
+epoch on.

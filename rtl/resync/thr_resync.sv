@@ -50,6 +50,7 @@ module thr_resync
     logic                  confirm;
     logic                  confirmed;
     logic                  set_epoch;
+    logic                  moved;
     logic [EPOCH_W-1:0]    epoch;
     logic [RESET_ID_W-1:0] reset_id;
   } action_t;
@@ -147,6 +148,7 @@ module thr_resync
           // own open this side may be in a crossing, where both answers must agree.
           if (await_q[msg_q.peer] && !request_q[msg_q.peer] &&
               (action.epoch == msg_peer_epoch)) begin
+            action.moved = 1'b1;
             action.epoch = msg_peer_epoch + 1'b1;
           end
         end
@@ -584,6 +586,7 @@ module thr_resync
   `THR_COVER(restart_on_request, msg_hit && action.restart)
   `THR_COVER(wait_for_peer_request, msg_hit && action.need)
   `THR_COVER(request_deferred, msg_hit && msg_q.ptype == PKT_RS_REQ && msg_defer)
+  `THR_COVER(awaiting_answer_moved, msg_hit && action.moved)
   `THR_COVER(software_restart, sw_take && dirty_q[sw_peer_q])
   `THR_COVER(software_held, sw_valid_q && !sw_take)
   // verilator lint_on SYNCASYNCNET
