@@ -62,27 +62,38 @@ module thr_send_peer
   logic        [NUM_ENDPOINTS-1:0][PAUSE_W-1:0] pause_d;
   logic        [NUM_ENDPOINTS-1:0][PAUSE_W-1:0] quiet_left_q;
   logic        [NUM_ENDPOINTS-1:0][PAUSE_W-1:0] quiet_left_d;
+  logic                                    rnr_pause_q;
+  logic        [NUM_ENDPOINTS-1:0]         pausing_q;
+  logic        [NUM_ENDPOINTS-1:0]         pausing_d;
+  logic        [NUM_ENDPOINTS-1:0]         long_q;
+  logic        [NUM_ENDPOINTS-1:0]         long_d;
   logic        [NUM_ENDPOINTS-1:0]         blocked_q;
   logic        [NUM_ENDPOINTS-1:0]         blocked_d;
   logic        [NUM_ENDPOINTS-1:0]         quiet_q;
   logic        [NUM_ENDPOINTS-1:0]         ended;
   logic        [NUM_ENDPOINTS-1:0]         began;
 
+  // The block is taken from flags registered beside the counter, so that it does not wait for
+  // the decrement and the compare. pausing_q is pause_q != 0 and long_q is pause_q > 1.
   always_comb begin
     for (int unsigned p = 0; p < NUM_ENDPOINTS; p++) begin
       logic [PAUSE_W-1:0] left;
+      logic               hit;
       left = (pause_q[p] != '0) ? pause_q[p] - 1'b1 : '0;
+      hit = rnr_valid_q && (rnr_q.peer == EP_W'(p));
       // the later end wins
-      if (rnr_valid_q && (rnr_q.peer == EP_W'(p)) && (rnr_q.pause > left)) begin
+      if (hit && (rnr_q.pause > left)) begin
         pause_d[p] = rnr_q.pause;
       end else begin
         pause_d[p] = left;
       end
-      blocked_d[p] = (pause_d[p] != '0) || !pair_up_q[p];
+      pausing_d[p] = (hit && rnr_pause_q) || long_q[p];
+      long_d[p] = pause_d[p] > PAUSE_W'(1);
+      blocked_d[p] = pausing_d[p] || !pair_up_q[p];
       ended[p] = blocked_q[p] && !blocked_d[p];
       began[p] = !blocked_q[p] && blocked_d[p];
       // only the end of an RNR pause opens a quiet time, a pair coming up saw no refusal
-      if ((pause_q[p] != '0) && (pause_d[p] == '0)) begin
+      if (pausing_q[p] && !pausing_d[p]) begin
         quiet_left_d[p] = cfg_i.base_timeout;
       end else if (quiet_left_q[p] != '0) begin
         quiet_left_d[p] = quiet_left_q[p] - 1'b1;
@@ -96,19 +107,25 @@ module thr_send_peer
     if (!rst_ni) begin
       rnr_valid_q <= 1'b0;
       rnr_q <= '0;
+      rnr_pause_q <= 1'b0;
       pair_up_q <= '1;
       pause_q <= '0;
+      pausing_q <= '0;
+      long_q <= '0;
       quiet_left_q <= '0;
       blocked_q <= '0;
       quiet_q <= '0;
     end else begin
       rnr_valid_q <= rnr_valid_i && enable_i;
       rnr_q <= rnr_i;
+      rnr_pause_q <= rnr_i.pause != '0;
       for (int unsigned p = 0; p < NUM_ENDPOINTS; p++) begin
         pair_up_q[p] <= pair_i[p].up;
         quiet_q[p] <= blocked_d[p] || (quiet_left_d[p] != '0);
       end
       pause_q <= pause_d;
+      pausing_q <= pausing_d;
+      long_q <= long_d;
       quiet_left_q <= quiet_left_d;
       blocked_q <= blocked_d;
     end
@@ -228,6 +245,8 @@ module thr_send_peer
   // the sweep again from stream 0.
   logic                rebuild_q;
   logic                sweep_q;
+  logic                sweep_d;
+  logic                sweep_offer_q;
   logic [STREAM_W-1:0] sweep_stream_q;
   logic                sweep_go;
   logic                sweep_last;
@@ -238,16 +257,28 @@ module thr_send_peer
     if (!rst_ni) begin
       rebuild_q <= 1'b0;
       sweep_q <= 1'b0;
+      sweep_offer_q <= 1'b0;
       sweep_stream_q <= '0;
     end else begin
       rebuild_q <= rebuild_req_i && enable_i;
+      sweep_q <= sweep_d;
+      sweep_offer_q <= sweep_d && !(rebuild_req_i && enable_i);
       if (rebuild_q) begin
-        sweep_q <= 1'b1;
         sweep_stream_q <= '0;
       end else if (sweep_go) begin
-        sweep_q <= !sweep_last;
         sweep_stream_q <= sweep_stream_q + 1'b1;
       end
+    end
+  end
+
+  // rebuild_q drives the wheel flush and has a large fan-out, so the offer of a sweep step is
+  // taken from a registered copy of sweep_q && !rebuild_q
+  always_comb begin
+    sweep_d = sweep_q;
+    if (rebuild_q) begin
+      sweep_d = 1'b1;
+    end else if (sweep_go) begin
+      sweep_d = !sweep_last;
     end
   end
 
@@ -317,14 +348,14 @@ module thr_send_peer
   end
 
   // the sweep op is not offered in the cycle of a new request, which starts it again
-  assign op_valid_o = walk_q || fail_valid || clear_valid || (sweep_q && !rebuild_q);
+  assign op_valid_o = walk_q || fail_valid || clear_valid || sweep_offer_q;
   assign resume_pend_o = resume_q;
   assign walk_resume_o = walk_q && (walk_op_q == OP_RESUME);
   assign walk_peer_o = walk_peer_q;
   assign walk_core_o = walk_core_q;
   assign fail_pop = !walk_q && fail_valid && op_ready_i;
   assign clear_pop = !walk_q && !fail_valid && clear_valid && op_ready_i;
-  assign sweep_go = !walk_q && !fail_valid && !clear_valid && sweep_q && !rebuild_q && op_ready_i;
+  assign sweep_go = !walk_q && !fail_valid && !clear_valid && sweep_offer_q && op_ready_i;
 
   // checks
   // verilator lint_off SYNCASYNCNET
@@ -333,6 +364,11 @@ module thr_send_peer
   `THR_ASSUME(restart_stable,
               restart_valid_i && !restart_ready_o |=> restart_valid_i && $stable(restart_peer_i))
   `THR_ASSERT(one_walk, restart_take |-> !walk_q)
+  `THR_ASSERT(sweep_offer_copy, sweep_offer_q == (sweep_q && !rebuild_q))
+  for (genvar p = 0; p < NUM_ENDPOINTS; p++) begin : gen_pause_checks
+    `THR_ASSERT(pausing_copy, pausing_q[p] == (pause_q[p] != '0))
+    `THR_ASSERT(long_copy, long_q[p] == (pause_q[p] > PAUSE_W'(1)))
+  end
   `THR_ASSERT_KNOWN(op_known, op_valid_o)
   // verilator lint_on SYNCASYNCNET
 
