@@ -250,6 +250,13 @@ with the release match, and each slot found moves to queued. New data of a strea
 leaves in sequence order. A slot freed by an acknowledgment is skipped. An entry whose endpoint
 is blocked moves its slot to held instead, without waiting for the ``newq_*`` register.
 
+The head of the queue is the only point where new data is checked against the block, so an entry
+is also held when its endpoint was blocked at any time after the context pipeline read its stream
+(S1), even if the block has ended by the time it reaches the head. The resend at the end of that
+block is issued after the entry and comes behind it in the queue, so the entry must not leave
+before the held packets of its stream. For the same reason an entry is held while the end of a
+block has been noted for its endpoint and the resume walk has not yet passed its stream.
+
 Timer wheel
 -----------
 

@@ -33,6 +33,7 @@ module thr_send_admit
 );
 
   localparam int unsigned DEPTH = 8;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
 
   logic                       head_valid;
   thr_admit_t                 head;
@@ -61,6 +62,38 @@ module thr_send_admit
       .count_o     (count_o)
   );
 
+  // Endpoint blocked at any time since the entry was queued. Such an entry is held even when
+  // the block has ended meanwhile, because the resend of its stream at the end of the block comes
+  // behind it in this queue and must not be overtaken.
+  logic [DEPTH-1:0][EP_W-1:0] peer_q;
+  logic [DEPTH-1:0]           seen_q;
+  logic [PTR_W-1:0]           write_ptr_q;
+  logic [PTR_W-1:0]           read_ptr_q;
+  logic                       push;
+
+  assign push = push_i && push_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_q <= '0;
+      seen_q <= '0;
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        seen_q[i] <= seen_q[i] || blocked_i[peer_q[i]];
+      end
+      if (push) begin
+        peer_q[write_ptr_q] <= push_entry_i.stream[EP_W-1:0];
+        seen_q[write_ptr_q] <= blocked_i[push_entry_i.stream[EP_W-1:0]];
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+    end
+  end
+
   // one sequence per cycle
   assign dir_req_o = head_valid && head.range;
   assign dir_resume_o = head.resume;
@@ -68,7 +101,7 @@ module thr_send_admit
   assign dir_seq_o = head.seq + offset_q;
 
   // An entry of a blocked endpoint is held in the directory and does not wait for the register.
-  assign blocked = blocked_i[head.stream[EP_W-1:0]] || head.hold;
+  assign blocked = blocked_i[head.stream[EP_W-1:0]] || head.hold || seen_q[read_ptr_q];
   assign advance = head_valid && (blocked || !newq_valid_q || newq_ready_i);
   assign load = advance && !blocked && (!head.range || dir_hit_i);
   assign dir_take_o = advance && head.range && dir_hit_i;
@@ -106,6 +139,7 @@ module thr_send_admit
   `THR_ASSERT_HANDSHAKE(newq_handshake, newq_valid_o, newq_ready_i, newq_o)
   `THR_ASSERT(no_overflow, push_i |-> push_ready)
   `THR_ASSERT(range_not_empty, push_i && push_entry_i.range |-> push_entry_i.count != '0)
+  `THR_ASSERT(seen_in_step, head_valid |-> peer_q[read_ptr_q] == head.stream[EP_W-1:0])
   // verilator lint_on SYNCASYNCNET
 
 endmodule

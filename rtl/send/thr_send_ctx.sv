@@ -472,7 +472,9 @@ module thr_send_ctx
     s2_result.ctx = ctx;
     s2_result.match.stream = s2_q.stream;
     s2_result.admit_entry.stream = s2_q.stream;
-    s2_result.admit_entry.hold = s2_wait_q;
+    // A close seen blocked here may reach the head of the new-data queue after the block has
+    // ended, and its stream's resend then comes behind it, so it is held as well.
+    s2_result.admit_entry.hold = s2_wait_q || s2_blocked_q;
     s2_result.expired = 1'b0;
 
     unique case (s2_q.op)
@@ -598,7 +600,7 @@ module thr_send_ctx
           s2_result.admit = 1'b1;
           s2_result.admit_entry.range = 1'b1;
           s2_result.admit_entry.resume = 1'b1;
-          s2_result.admit_entry.hold = 1'b0;
+          s2_result.admit_entry.hold = s2_blocked_q;
           s2_result.admit_entry.seq = ctx.unacked;
           s2_result.admit_entry.count = held_count;
         end

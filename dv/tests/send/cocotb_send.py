@@ -869,6 +869,67 @@ async def closes_at_pause_end_wait_for_resend(dut):
 
 
 @cocotb.test()
+async def close_seen_paused_waits_for_resend(dut):
+    """A close that the pipeline sees during a pause but that reaches the head of the new-data
+    queue only after the pause has ended is held, and leaves after the held packet before it."""
+    tb = SendTb(dut, seed=37, base_timeout=4000)
+    await tb.start()
+    s = stream_of(31, 7)
+    t = stream_of(2, 3)
+    tb.rnr(7, 120)
+    await tb.run(4)
+    tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 1)
+    await tb.run(10)
+    # the queue head waits behind a packet of another endpoint
+    tb.newq_ready = 0
+    tb.send(tb.packet(t, 1))
+    tb.send(tb.packet(t, 1))
+    await wait_closes(tb, 3)
+    tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 4)
+    assert tb.pause.paused(tb.cycle, 7)
+    assert await tb.run_until(lambda: tb.cycle > tb.pause.end[7] + 60, 1000)
+    tb.newq_ready = 1
+    await tb.drain()
+    assert newq_seqs(tb, s) == [0, 1], newq_seqs(tb, s)
+    await ack_all(tb, [s, t])
+    tb.check()
+
+
+@cocotb.test()
+async def queued_across_pause_waits_for_resend(dut):
+    """A pause begins and ends while a close waits in the new-data queue, and a lower sequence of
+    its stream was held meanwhile. The close is held too and leaves after that one."""
+    tb = SendTb(dut, seed=38, base_timeout=4000)
+    await tb.start()
+    s = stream_of(31, 7)
+    t = stream_of(2, 3)
+    tb.newq_ready = 0
+    tb.send(tb.packet(t, 1))
+    tb.send(tb.packet(t, 1))
+    tb.send(tb.packet(s, 1))
+    tb.send(tb.packet(t, 1))
+    tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 5)
+    await tb.run(10)
+    tb.rnr(7, 80)
+    await tb.run(10)
+    # one packet of t leaves, sequence 0 of s is held, the next packet of t stops the queue again
+    tb.newq_ready = 1
+    await tb.run(1)
+    tb.newq_ready = 0
+    await tb.run(10)
+    assert newq_seqs(tb, s) == [], newq_seqs(tb, s)
+    assert await tb.run_until(lambda: tb.cycle > tb.pause.end[7] + 60, 1000)
+    tb.newq_ready = 1
+    await tb.drain()
+    assert newq_seqs(tb, s) == [0, 1], newq_seqs(tb, s)
+    await ack_all(tb, [s, t])
+    tb.check()
+
+
+@cocotb.test()
 async def ecc_injected_row_fails_stream(dut):
     """A double error injected into a payload row goes out as read, is logged as RETX_ECC with the
     stream and fails the stream."""
