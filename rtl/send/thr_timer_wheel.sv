@@ -218,11 +218,18 @@ module thr_timer_wheel
   assign walk_read = walk_step && head_valid_q[walk_slot_q];
 
   // An insertion whose slot the walker has already read goes to the next slot to be read.
+  // Both head-valid lookups run beside the subtract and the compare, so that the read enable of
+  // the head RAM waits for one mux after them instead of a lookup at the chosen slot.
+  logic ins_late;
+  logic ins_slot_busy;
+
   assign ins_dist = ins_head.slot - walk_slot_q;
-  assign ins_slot = (ins_dist >= WHEEL_AW'(WHEEL_SLOTS - MAX_LAG)) ? walk_slot_q : ins_head.slot;
+  assign ins_late = ins_dist >= WHEEL_AW'(WHEEL_SLOTS - MAX_LAG);
+  assign ins_slot = ins_late ? walk_slot_q : ins_head.slot;
+  assign ins_slot_busy = ins_late ? head_valid_q[walk_slot_q] : head_valid_q[ins_head.slot];
   assign ins_start = running && !flush_i && !head_wr_q && !walk_step && ins_valid;
-  assign ins_read = ins_start && head_valid_q[ins_slot];
-  assign ins_direct = ins_start && !head_valid_q[ins_slot];
+  assign ins_read = ins_start && ins_slot_busy;
+  assign ins_direct = ins_start && !ins_slot_busy;
   assign ins_pop = ins_start;
 
   always_comb begin
