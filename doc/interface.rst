@@ -404,10 +404,14 @@ endpoints are not delayed.
 
 When the pause ends, the packets of every stream to p that are held, or
 that were sent and are still unacknowledged, are sent again at once,
-stream after stream from core 0 up and in sequence order within each
-stream. They leave as new data, are not counted as retransmissions, and
-change neither the retry count nor the timeout. A packet that is parked
-by the window stays parked.
+stream after stream and in sequence order within each stream. The first
+stream is that of the core after the last one whose packets were sent
+again at the end of an earlier pause of p, core 0 after reset, and the
+cores follow in rising order with a wrap from 31 to 0. A new pause that
+cuts the resend short thus lets the next one begin where it stopped.
+They leave as new data, are not counted as retransmissions, and change
+neither the retry count nor the timeout. A packet that is parked by the
+window stays parked.
 
 Refusals at the receiver are not losses. An expiry of a stream to p while
 p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,

@@ -220,6 +220,14 @@ restart operations of a pair restart, a fail from the retransmit buffer, a clear
 the operations of other endpoints. ``restart_done_o`` pulses when the last restart operation leaves
 S3, and RESYNC_LOSS is logged then if any of the 32 streams had an unacknowledged packet.
 
+A restart walk goes from core 0 to core 31. A resume walk starts at the core after the last one
+whose resend range loaded a packet into ``newq_*``, which is kept per endpoint (core 0 after
+reset), and wraps from 31 to 0. A peer whose refusals keep the pauses chained leaves only short
+gaps between them, and each gap resends only the first few packets of the walk. With a fixed
+start the streams of the high cores would never be resent, and the peer could wait for them
+forever to release a tick. The walk reports the cores it has not yet visited, so that the
+context pipeline can hold the new packets of those streams.
+
 Backlog bound
 -------------
 

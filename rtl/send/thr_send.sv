@@ -116,7 +116,9 @@ module thr_send
   logic      [NUM_ENDPOINTS-1:0] resume_pend;
   logic                          walk_resume;
   logic           [    EP_W-1:0] walk_peer;
-  logic           [  CORE_W-1:0] walk_core;
+  logic           [NUM_CORES-1:0] walk_left;
+  logic                          resent_valid;
+  logic           [STREAM_W-1:0] resent_stream;
   logic                          ack_drop;
   logic                          ctx_ack_ready;
   logic           [STREAM_W-1:0] admit_stream;
@@ -230,7 +232,9 @@ module thr_send
       .resume_pend_o        (resume_pend),
       .walk_resume_o        (walk_resume),
       .walk_peer_o          (walk_peer),
-      .walk_core_o          (walk_core),
+      .walk_left_o          (walk_left),
+      .resent_valid_i       (resent_valid),
+      .resent_stream_i      (resent_stream),
       .peer_evt_valid_o     (peer_evt),
       .peer_evt_peer_o      (peer_evt_peer),
       .peer_evt_blocked_o   (peer_evt_blocked),
@@ -267,7 +271,7 @@ module thr_send
       .resume_pend_i  (resume_pend),
       .walk_resume_i  (walk_resume),
       .walk_peer_i    (walk_peer),
-      .walk_core_i    (walk_core),
+      .walk_left_i    (walk_left),
       .close_wr_o     (close_wr),
       .match_o        (match),
       .admit_push_o   (admit_push),
@@ -323,7 +327,9 @@ module thr_send
       .hold_slot_o (hold_slot),
       .newq_valid_o(newq_valid_o),
       .newq_ready_i(newq_ready_i),
-      .newq_o      (newq_o)
+      .newq_o      (newq_o),
+      .resent_valid_o (resent_valid),
+      .resent_stream_o(resent_stream)
   );
 
   // timer wheel

@@ -29,7 +29,10 @@ module thr_send_admit
 
     output logic           newq_valid_o,
     input  logic           newq_ready_i,
-    output thr_txq_entry_t newq_o
+    output thr_txq_entry_t newq_o,
+
+    output logic                resent_valid_o,
+    output logic [STREAM_W-1:0] resent_stream_o
 );
 
   localparam int unsigned DEPTH = 8;
@@ -131,6 +134,8 @@ module thr_send_admit
     end
   end
 
+  assign resent_valid_o = load && head.resume;
+  assign resent_stream_o = head.stream;
   assign newq_valid_o = newq_valid_q;
   assign newq_o = newq_q;
 

@@ -36,7 +36,7 @@ module thr_send_ctx
     input  logic   [NUM_ENDPOINTS-1:0] resume_pend_i,
     input  logic                       walk_resume_i,
     input  logic                [EP_W-1:0] walk_peer_i,
-    input  logic              [CORE_W-1:0] walk_core_i,
+    input  logic           [NUM_CORES-1:0] walk_left_i,
 
     // directory
     output thr_close_wr_t  close_wr_o,
@@ -342,10 +342,10 @@ module thr_send_ctx
       s2_blocked_q <= blocked_i[s1_q.stream[EP_W-1:0]];
       s2_quiet_q <= quiet_i[s1_q.stream[EP_W-1:0]];
       // The end of a pause has not yet resent this stream, so its new packets wait behind the
-      // held ones. The walk goes up in core order, one operation per cycle.
+      // held ones. The walk visits one core per operation.
       s2_wait_q <= resume_pend_i[s1_q.stream[EP_W-1:0]]
                    || (walk_resume_i && (walk_peer_i == s1_q.stream[EP_W-1:0])
-                       && (walk_core_i <= s1_q.stream[STREAM_W-1:EP_W]));
+                       && walk_left_i[s1_q.stream[STREAM_W-1:EP_W]]);
       // a forwarded word does not come from the RAM
       s2_unc_q <= ram_unc && (s1_q.op != OP_NONE) && (fwd == '0);
       s3_q <= s2_result;

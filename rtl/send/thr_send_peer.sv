@@ -40,7 +40,11 @@ module thr_send_peer
     output logic [NUM_ENDPOINTS-1:0] resume_pend_o,
     output logic                     walk_resume_o,
     output logic [         EP_W-1:0] walk_peer_o,
-    output logic [       CORE_W-1:0] walk_core_o,
+    output logic [    NUM_CORES-1:0] walk_left_o,
+
+    // the stream of each resend entry that has sent a packet
+    input  logic                  resent_valid_i,
+    input  logic [STREAM_W-1:0]   resent_stream_i,
     output logic                     peer_evt_valid_o,
     output logic [         EP_W-1:0] peer_evt_peer_o,
     output logic                     peer_evt_blocked_o,
@@ -284,17 +288,32 @@ module thr_send_peer
 
   assign rebuild_o = rebuild_q;
 
-  // walk over the cores of one endpoint
-  logic                walk_q;
-  thr_ctx_op_e         walk_op_q;
-  logic [    EP_W-1:0] walk_peer_q;
-  logic [  CORE_W-1:0] walk_core_q;
-  logic                walk_last;
-  logic                walk_step;
-  logic                restart_take;
-  logic                resume_take;
+  // Start of the next resume walk of each endpoint, the core after the last one whose resend
+  // sent a packet. A pause that cuts every resend short would otherwise let the low cores take
+  // every gap between pauses, and the streams of the high cores would never be resent.
+  logic [NUM_ENDPOINTS-1:0][CORE_W-1:0] resume_first_q;
 
-  assign walk_last = walk_core_q == CORE_W'(NUM_CORES - 1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resume_first_q <= '0;
+    end else if (resent_valid_i) begin
+      resume_first_q[resent_stream_i[EP_W-1:0]] <= CORE_W'(resent_stream_i[STREAM_W-1:EP_W] + 1'b1);
+    end
+  end
+
+  // walk over the cores of one endpoint
+  logic                 walk_q;
+  thr_ctx_op_e          walk_op_q;
+  logic [     EP_W-1:0] walk_peer_q;
+  logic [   CORE_W-1:0] walk_core_q;
+  logic [   CORE_W-1:0] walk_first_q;
+  logic [NUM_CORES-1:0] walk_left_q;
+  logic                 walk_last;
+  logic                 walk_step;
+  logic                 restart_take;
+  logic                 resume_take;
+
+  assign walk_last = CORE_W'(walk_core_q + 1'b1) == walk_first_q;
   assign walk_step = walk_q && op_ready_i;
   assign restart_ready_o = enable_i && !walk_q;
   assign restart_take = restart_valid_i && restart_ready_o;
@@ -314,16 +333,21 @@ module thr_send_peer
       walk_op_q <= OP_NONE;
       walk_peer_q <= '0;
       walk_core_q <= '0;
+      walk_first_q <= '0;
+      walk_left_q <= '0;
     end else begin
       resume_q <= resume_d;
       if (restart_take || resume_take) begin
         walk_q <= 1'b1;
         walk_op_q <= restart_take ? OP_RESTART : OP_RESUME;
         walk_peer_q <= restart_take ? restart_peer_i : resume_peer;
-        walk_core_q <= '0;
+        walk_core_q <= restart_take ? '0 : resume_first_q[resume_peer];
+        walk_first_q <= restart_take ? '0 : resume_first_q[resume_peer];
+        walk_left_q <= '1;
       end else if (walk_step) begin
         walk_q <= !walk_last;
         walk_core_q <= walk_core_q + 1'b1;
+        walk_left_q[walk_core_q] <= 1'b0;
       end
     end
   end
@@ -352,7 +376,7 @@ module thr_send_peer
   assign resume_pend_o = resume_q;
   assign walk_resume_o = walk_q && (walk_op_q == OP_RESUME);
   assign walk_peer_o = walk_peer_q;
-  assign walk_core_o = walk_core_q;
+  assign walk_left_o = walk_left_q;
   assign fail_pop = !walk_q && fail_valid && op_ready_i;
   assign clear_pop = !walk_q && !fail_valid && clear_valid && op_ready_i;
   assign sweep_go = !walk_q && !fail_valid && !clear_valid && sweep_offer_q && op_ready_i;

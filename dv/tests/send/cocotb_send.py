@@ -930,6 +930,38 @@ async def queued_across_pause_waits_for_resend(dut):
 
 
 @cocotb.test()
+async def chained_pauses_rotate_the_resend(dut):
+    """A pause that cuts the resend short after the first packet of core 0; the resend at the end
+    of the next pause begins with the next core that has packets, not with core 0 again."""
+    tb = SendTb(dut, seed=39, base_timeout=6000)
+    await tb.start()
+    streams = [stream_of(c, 7) for c in (0, 10, 20)]
+    tb.rnr(7, 200)
+    await tb.run(4)
+    for s in streams:
+        for _ in range(3):
+            tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 9)
+    assert await tb.run_until(lambda: tb.cycle > tb.pause.end[7] - 10, 400)
+    # only the output register takes a packet in the gap between the two pauses
+    tb.newq_ready = 0
+    assert await tb.run_until(lambda: tb.cycle > tb.pause.end[7] + 40, 100)
+    tb.rnr(7, 100)
+    await tb.run(2)
+    end = tb.pause.end[7]
+    assert await tb.run_until(lambda: tb.cycle >= end, 200)
+    tb.newq_ready = 1
+    assert await tb.run_until(lambda: tb.cycle > end + 100, 200)
+    await tb.drain()
+    after = [(h[2], h[3]) for h in tb.history if h[1] == "newq" and h[0] > end]
+    assert after[0] == (streams[0], 0), after
+    assert after[1:4] == [(streams[1], q) for q in range(3)], after
+    assert after[4:7] == [(streams[2], q) for q in range(3)], after
+    await ack_all(tb, streams)
+    tb.check()
+
+
+@cocotb.test()
 async def ecc_injected_row_fails_stream(dut):
     """A double error injected into a payload row goes out as read, is logged as RETX_ECC with the
     stream and fails the stream."""
