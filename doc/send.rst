@@ -273,6 +273,8 @@ The wheel has 1,024 slot heads and a next pointer per stream, each in a single-p
 the next multiple of 8 cycles, so the stream is never checked before T. An insertion into a slot
 whose head is known empty writes the head in one cycle. Otherwise the head is read and written
 back with the new stream in front, and the old head goes into the stream's next pointer.
+Insertions wait in an eight-entry queue whose head is moved into a register before it is used,
+so an insertion reaches the head port two cycles after it is queued at the earliest.
 
 The cursor is the cycle count divided by 8. The walk reads the head of each slot the cursor has
 reached and walks its list at one stream per cycle into a four-entry due queue. The head of the

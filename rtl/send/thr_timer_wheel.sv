@@ -145,6 +145,9 @@ module thr_timer_wheel
   ins_entry_t                 ins_head;
   logic       [INS_CNT_W-1:0] ins_count;
   logic                       ins_push_ready;
+  logic                       ins_fifo_valid;
+  ins_entry_t                 ins_fifo_head;
+  logic                       ins_load;
 
   thr_fifo #(
       .WIDTH($bits(ins_entry_t)),
@@ -155,11 +158,28 @@ module thr_timer_wheel
       .push_valid_i(ins_valid_i && running && !flush_i),
       .push_ready_o(ins_push_ready),
       .push_data_i (ins_push),
-      .pop_valid_o (ins_queued),
-      .pop_ready_i (ins_pop || ins_stale),
-      .pop_data_o  (ins_head),
+      .pop_valid_o (ins_fifo_valid),
+      .pop_ready_i (ins_load),
+      .pop_data_o  (ins_fifo_head),
       .count_o     (ins_count)
   );
+
+  // The head of the queue is registered before it is compared with the walker and selects the
+  // head RAM's address and enable, because the queue's read mux ahead of that missed the macro
+  // setup at full size.
+  assign ins_load = ins_fifo_valid && (!ins_queued || ins_pop || ins_stale);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ins_queued <= 1'b0;
+      ins_head <= '0;
+    end else if (ins_load) begin
+      ins_queued <= 1'b1;
+      ins_head <= ins_fifo_head;
+    end else if (ins_pop || ins_stale) begin
+      ins_queued <= 1'b0;
+    end
+  end
 
   assign ins_stale = ins_queued && (ins_head.gen != gen_q);
   assign ins_valid = ins_queued && !ins_stale && !flush_i;
