@@ -383,3 +383,8 @@ Known issues
 * While an endpoint is paused its held packets keep their slots, so a long pause can use up the
   free slots and then holds back every endpoint until it ends.
 * The backlog bound does not limit packets that are already open in the assembler.
+* A pause is applied at the head of the new-data queue. Packets already handed to the
+  scheduler, up to the backlog bound of unsent flits, still leave during the pause.
+* A sequence read waits while a close is queued and behind every other operation, so the reads
+  of a tick-close can wait for the closes of the next tick.
+* An uncorrectable descriptor of a live slot is logged as RETX_ECC here and again by the framer.
