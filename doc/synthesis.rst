@@ -7,7 +7,9 @@ from their Liberty files, and the behavioural models in ``rtl/macros`` are
 not read. The file lists in ``syn/`` name the same sources as the lists in
 ``rtl/`` without those models. Every unit under ``thr_top`` is kept as a
 module of its own, so that cells, area and failing paths can be given per
-unit. ``make synth`` synthesizes two builds.
+unit. Every register stores the value of its source, never the complement,
+so that the netlist can be compared with the RTL (see Equivalence below).
+``make synth`` synthesizes two builds.
 
 ====== ========================================== ================
 Build  Size                                       File list
@@ -45,51 +47,62 @@ port delays with them, are timed by the layout flow.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the merged RTL of
-this landing before its last change (the assembler's age hold, one
-register and a gate on the age-close pick, which was not synthesized).
 Slacks come from the synthesis timer with ideal clocks and wire loads
-estimated from fan-out, before any buffering or repair by layout.
+estimated from fan-out, before any buffering or repair by layout. Three
+sets of runs were made today. The first is ``make synth`` on main at
+dc1dbbe, before the changes below. The second is on branch timing at
+03469ef (dc1dbbe with the assembler change of the fourth retiming round and
+registers kept in the polarity of their source): the full build by
+``make synth`` and the layout build by the synthesis step of
+``make eqcheck``, which runs the same script. The third is ``make synth``
+on main at 4b97061, which adds the retimed receive scans and the split
+receive contexts. The total negative slack of the first layout run was not
+kept.
 
-========================= =============== ===============
-Figure                    full            layout
-========================= =============== ===============
-Cells                     679,790         522,611
-Registers                 138,429         106,556
-Cell area (um2)           200,427         128,280
-Worst setup slack (ps)    -120            0 (met)
-Total negative slack (ps) -1,792          0
-Failing endpoints         61              0
-========================= =============== ===============
+========================= ========= ========= ========= ========= =========
+Figure                    full      layout    full      layout    full
+                          dc1dbbe   dc1dbbe   03469ef   03469ef   4b97061
+========================= ========= ========= ========= ========= =========
+Cells                     679,787   522,376   676,395   519,406   675,091
+Registers                 138,431   106,558   138,431   106,558   138,575
+Cell area (um2)           200,371   128,278   200,464   128,336   200,450
+Worst setup slack (ps)    -111      -155      -78       0 (met)   -78
+Total negative slack (ps) -2,612    not kept  -368      0         -391
+Failing endpoints         31        149       6         0         7
+========================= ========= ========= ========= ========= =========
 
-The layout build meets the target and the full build does not, so
-``make synth`` fails. The failing endpoints are grouped below by start
-and end register.
+The layout build of main at 4b97061 meets the target in the same
+``make synth`` run (519,853 cells, 106,581 registers, 128,366 um2, no
+failing endpoint), and its netlist is the one handed to layout.
 
-====== ====================================================================== ========= =========
-Build  Start and end                                                          Endpoints Worst ps
-====== ====================================================================== ========= =========
-full   ``u_send/u_peer.rebuild_q`` to ``u_send/u_ctx.s1_q[]``                 7         -120
-full   ``u_rx/u_ctx.u_due_scan.last_q[]`` to ``u_rx/u_ctx.u_due_scan.group_q[]`` 3      -111
-full   ``u_send/u_peer.pause_q[]`` to ``u_send/u_peer.change_q[]``            50        -27
-full   ``u_send/u_peer.pause_q[]`` to ``u_send/u_peer.resume_q[]``            1         -22
-====== ====================================================================== ========= =========
+The failing endpoints are grouped below by start and end register.
 
-The receive-side paths of the run before (acknowledgment loop through the
-send side, up to -122 ps at 251 endpoints) no longer fail in this run. The
-remaining paths are in the send side's per-peer block (the wheel rebuild
-flag into the first context stage, and the pause state into the change
-and resume sets) and in the receive contexts' due scan. They are listed
-among the known issues. The per-unit tables below are from the run before
-this one.
+====== ======= ================================================================================== ========= ========
+Build  Commit  Start and end                                                                      Endpoints Worst ps
+====== ======= ================================================================================== ========= ========
+full   dc1dbbe ``u_rx/u_ctx.u_due_scan.last_q[]`` to ``u_rx/u_ctx.u_due_scan.group_q[]``          3         -111
+full   dc1dbbe ``u_send/u_peer.pause_q[]`` to ``u_send/u_peer.change_q[]``                        27        -96
+full   dc1dbbe ``u_send/u_wheel.u_ins_fifo.read_ptr_q[]`` to the head RAM's read flop             1         -1
+layout dc1dbbe ``u_assembler/age_first_taken_q`` to ``u_assembler/count_q[][]``                   149       -155
+full   4b97061 ``u_send/u_wheel.u_ins_fifo.read_ptr_q[]`` to ``ce_in`` of the head RAM's macros   6         -78
+full   4b97061 ``u_rx/u_ctx.u_bits.u_recheck_scan.group_q[]`` to ``u_rx/u_data.u_meta.count_q[]`` 1         -23
+====== ======= ================================================================================== ========= ========
+
+The due scan and the assembler groups are gone. The send side's pause
+group did not fail in the two later full runs, although its RTL did not
+change, and in both the wheel path into the head RAM's chip enable misses
+by 78 ps. The receive path from the recheck scan into the data path's
+metadata count appeared with the split of the receive contexts. The full
+build therefore still fails, and ``make synth`` with it. The open groups
+are listed among the known issues.
 
 Units
 -----
 
-The tables give each kept module from the run above. Registers are the
-flip-flop cells of the module, and its area includes its memory macros,
-whose share is given beside it. The row of the top level holds the few
-cells outside the units. Each run writes the same table to ``units.txt``
+The tables give each kept module from the ``make synth`` run of main at
+4b97061. Registers are the flip-flop cells of the module, and its area
+includes its memory macros, whose share is given beside it. The row of the
+top level holds the few cells outside the units. Each run writes the same table to ``units.txt``
 beside its reports.
 
 Full size
@@ -98,17 +111,17 @@ Full size
 =============== ========= ========= ====== =========== ============
 Unit            Cells     Registers Macros Area (um2)  Macros (um2)
 =============== ========= ========= ====== =========== ============
-ingress         60,786    12,642    0      9,132       0
-mcast           12,721    2,529     8      28,570      26,831
-assembler       124,842   23,202    0      18,424      0
-send            124,403   18,184    60     45,568      27,639
-tx              68,085    15,608    0      10,333      0
-rx              153,121   34,875    54     39,261      14,860
-reorder         99,745    22,930    12     43,284      27,932
-regs            23,255    6,111     0      3,998       0
-resync          11,974    2,336     0      1,799       0
+ingress         60,701    12,642    0      9,155       0
+mcast           13,180    2,529     8      28,607      26,831
+assembler       123,078   23,203    0      18,388      0
+send            124,421   18,211    60     45,617      27,639
+tx              66,271    15,608    0      10,351      0
+rx              153,506   35,004    54     39,309      14,860
+reorder         99,131    22,930    12     43,229      27,932
+regs            22,815    6,111     0      3,995       0
+resync          11,940    2,336     0      1,796       0
 top level       48        1         0      5           0
-total           678,980   138,418   134    200,372     97,262
+total           675,091   138,575   134    200,450     97,262
 =============== ========= ========= ====== =========== ============
 
 Layout size
@@ -117,17 +130,17 @@ Layout size
 =============== ========= ========= ====== =========== ============
 Unit            Cells     Registers Macros Area (um2)  Macros (um2)
 =============== ========= ========= ====== =========== ============
-ingress         30,041    7,102     0      4,417       0
-mcast           8,936     2,021     20     4,705       3,440
-assembler       122,025   22,971    0      18,084      0
-send            125,289   19,616    29     34,189      16,236
-tx              44,314    10,147    0      6,487       0
-rx              72,930    17,086    9      13,946      2,477
-reorder         99,848    22,930    12     43,334      27,932
-regs            12,642    3,461     0      2,206       0
-resync          6,273     1,210     0      940         0
+ingress         30,784    7,102     0      4,472       0
+mcast           9,027     2,021     20     4,733       3,440
+assembler       120,543   22,972    0      18,050      0
+send            124,489   19,643    29     34,174      16,236
+tx              44,368    10,147    0      6,564       0
+rx              72,947    17,094    9      13,949      2,477
+reorder         99,151    22,930    12     43,275      27,932
+regs            12,215    3,461     0      2,206       0
+resync          6,288     1,210     0      940         0
 top level       41        1         0      4           0
-total           522,339   106,545   70     128,312     50,084
+total           519,853   106,581   70     128,366     50,084
 =============== ========= ========= ====== =========== ============
 
 Arrays and memory macros
@@ -190,10 +203,96 @@ A third round cleared the assembler and ingress paths:
 * the knockout concentrator searches each section from a registered mask of
   the lines at or after the offset, so that no line is rotated.
 
+A fourth round cleared the due scan and the layout-size assembler path
+that came with the age hold:
+
+* the receive scans search a registered mask of the groups after the last
+  pick beside the whole set, instead of rotating by the last pick;
+* the assembler forms the reductions of its age pick (any candidate, a
+  partial row, a match with lane 0) for both candidates from flops and
+  chooses between them last by the taken and hold flags.
+
 Note that a change in one unit moves the slacks of others. After one
 merge that left the ingress RTL unchanged, the concentrator went from
 passing to -233 ps at full size. A path close to the period can therefore
 fail after any merge, and the figures hold only for the RTL measured.
+
+Equivalence
+-----------
+
+``make eqcheck`` synthesizes the layout build again, with the inner stages
+of synthesis kept beside the netlist (the netlist is the same as that of
+``make synth``), and proves the netlist equal to the RTL. The whole block
+is too large for one check, so the check runs unit by unit. Each kept unit
+of the netlist is compared with a reference written from its own sources at
+the size of the build, and the top level is compared with a reference in
+which the units are black boxes, so that its glue logic and the wiring of
+every unit pin are checked. Units are kept with the ports of the text, so
+their pins are the same in both. Memory macros are compared at their pins.
+
+Each check proves that every power-up state of the netlist behaves, on
+``clk_i``, as some power-up state of the RTL, with registers free to be
+merged or moved by synthesis. Where the RTL holds an unknown value (five
+constants, in send, tx, rx and resync), the netlist has to agree whatever
+that value is. The design has one clock, so no clock crossing is
+involved. A check passes only with a proof. A difference, a check that ends without an answer
+within its wall-clock budget (3,600 s each, ``EQUIV_WALL``) or an input the
+checker refuses fails the target. Reports and a summary are written to
+``build/syn/layout/eq``.
+
+The stages of synthesis describe the whole block as one flattened module,
+so they guide none of these checks, and every check ran without them.
+
+The table gives the checks of two layout-size netlists. The netlist of
+branch timing at 03469ef comes from a ``make eqcheck`` run, which checked
+the first four units and was then stopped. The other six checks ran from
+the same hook of that target, on a copy of that netlist and a clone of
+03469ef. The netlist of main at 4b97061 comes from the ``make synth`` run
+above and was checked by the same hook. Every check that ran ended in a
+proof. Times are wall
+clock on the shared 8-core machine with a load average of 20 to 30, three
+or four threads each, so they are upper bounds. Memory is the peak of the
+checker.
+
+========== ======= ======== ======= =========== ====================
+Module     03469ef Wall (s) CPU (s) Memory (MB) 4b97061
+========== ======= ======== ======= =========== ====================
+ingress    proved  33       36      683         not run
+mcast      proved  9        9       488         not run
+assembler  proved  1,003    590     1,983       not run
+send       proved  2,124    1,434   2,590       not run
+tx         proved  358      138     1,004       not run
+rx         proved  825      322     1,220       proved (428 s)
+reorder    proved  633      342     1,870       not run
+regs       proved  66       31      606         not run
+resync     proved  8        6       180         not run
+top level  proved  4        2       153         proved (3 s)
+========== ======= ======== ======= =========== ====================
+
+The full-size netlist has not been checked. The layout-size checks of one
+netlist took 5,063 s one after another, and the full-size units are up to
+twice as large (the receive side has 153,506 cells against 72,947), so that
+check did not fit in the time available. The routed netlist has not been
+checked either.
+
+Run times
+---------
+
+Synthesis ran with four threads and the checks with three or four, on the
+shared 8-core machine with a load average of 20 to 40. Full-size
+synthesis of today's branches took from 193 s to 1,117 s under that load,
+so the times below are upper bounds.
+
+============================================= ========= ==========
+Run                                           Commit    Wall (s)
+============================================= ========= ==========
+``make synth``, both builds                   dc1dbbe   529
+``make synth``, full build                    03469ef   657
+``make eqcheck``, synthesis step              03469ef   about 360
+``make synth``, full build, stages written    4b97061   1,117
+``make synth``, layout build, stages written  4b97061   633
+``make eqcheck``, the ten checks in turn      03469ef   5,063
+============================================= ========= ==========
 
 Layout
 ------
