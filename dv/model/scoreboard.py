@@ -10,6 +10,7 @@ from .codec import (
     TYPE_SACK,
     TYPE_SKIP,
     TYPE_TCLOSE,
+    event_fields,
     event_tick,
     seq_sub,
     tick_after,
@@ -21,6 +22,12 @@ from .refmodel import SendStream
 
 class CheckError(AssertionError):
     pass
+
+
+def event_source(event):
+    """Endpoint that accepted an event, from the chip and core fields its sender wrote."""
+    fields = event_fields(event)
+    return fields["chip"] << 2 | fields["core"] >> 5
 
 
 def unwrap(seq, near):
@@ -80,6 +87,12 @@ class Scoreboard:
         self.pair_epochs = {}  # None while a pair's epoch is not known
         self.adopt = set()  # (src, dst) whose streams start at the first sequence seen
         self.earlier_closes = {}  # (src, dst) -> ticks of tick-closes that arrived before this run
+        # resync: pairs down since a reset, and the send streams that restart with them
+        self.down = set()  # frozenset pairs; copies accepted for them may be lost
+        self.restart_due = set()  # (src, dst): streams start at 0 after src's next resync message
+        self.loss_due = set()  # (src, dst): unacknowledged packets freed, RESYNC_LOSS owed
+        self.first_release_free = set()  # endpoints reset, their first tick may be any
+        self.flagged_losses = set()  # endpoints whose ticks delivered with the error flag may miss events
 
     def fail(self, message):
         self.errors.append(message)
@@ -104,8 +117,11 @@ class Scoreboard:
         if result.drop or result.empty_map:
             return
         for dst, event in result.copies:
-            if event in self.expected[dst]:
+            if event in self.expected[dst] or event in self.optional[dst]:
                 self.fail(f"stimulus reused event {event:#018x}")
+            if frozenset((ep, dst)) in self.down:
+                self.optional[dst][event] = 0
+                continue
             self.expected[dst][event] = 0
             self.pending[dst] += 1
             self.stream(ep, result.port, dst).queue.append((event, result.emit_tick))
@@ -122,12 +138,14 @@ class Scoreboard:
         # the epoch of RS_REQ, RS_ACK and RS_CONF belongs to the handshake; the last answer or
         # confirmation between two endpoints sets their pair epoch
         pair = frozenset((src, h["dst"]))
+        if pkt.ptype in (TYPE_RS_REQ, TYPE_RS_ACK, TYPE_RS_CONF):
+            self._resync_sent(src, h["dst"])
         if pkt.ptype in (TYPE_RS_ACK, TYPE_RS_CONF):
             self.pair_epochs[pair] = h["epoch"]
-        elif pkt.ptype != TYPE_RS_REQ and model is not None:
+        elif pkt.ptype != TYPE_RS_REQ and model is not None and pair not in self.down:
             epoch = self.pair_epochs.get(pair, model.epoch)
             if epoch is not None and h["epoch"] != epoch:
-                self.fail(f"{src}: packet with epoch {h['epoch']}, pair epoch {epoch}")
+                self.fail(f"{src}: {pkt} with epoch {h['epoch']}, pair epoch {epoch}")
         if pkt.ptype == TYPE_DATA:
             self.packets["data"] += 1
             self._data_sent(src, pkt)
@@ -190,6 +208,11 @@ class Scoreboard:
             return
         h = pkt.header
         src = h["src"]
+        pair_epoch = self.pair_epochs.get(frozenset((src, dst)))
+        if (pkt.ptype not in (TYPE_RS_REQ, TYPE_RS_ACK, TYPE_RS_CONF) and pair_epoch is not None
+                and h["epoch"] != pair_epoch):
+            # from a run before a reset or restart, dropped by the epoch check
+            return
         if pkt.ptype == TYPE_DATA:
             st = self.stream(src, h["core"], dst)
             index = unwrap(h["seq"], st.next_new)
@@ -209,6 +232,9 @@ class Scoreboard:
 
     def _ack_arrived(self, sender, receiver, core, ack, bitmap):
         """An acknowledgment from receiver for the stream (core, receiver) of sender."""
+        if frozenset((sender, receiver)) in self.down:
+            # it may belong to the run before a reset or restart
+            return
         st = self.stream(sender, core, receiver)
         upto = unwrap(ack, st.next_new)
         for index in range(max(st.ack_checked, upto - 64), upto):
@@ -232,11 +258,14 @@ class Scoreboard:
         done = self.delivered_ticks[ep]
         if done:
             want = (done[-1] + 1) % 65536
+        elif ep in self.first_release_free:
+            want = None
         else:
             want = model.release
         if want is not None and tick != want:
             self.fail(f"{ep}: tick {tick} delivered, tick {want} expected next")
         done.append(tick)
+        self.first_release_free.discard(ep)
         self.delivered_at[ep][tick] = time
         if error_flag:
             self.error_ticks[ep].append(tick)
@@ -332,6 +361,61 @@ class Scoreboard:
     def _lost_close(rec, tick):
         return all(number != tick for _, number, _ in rec.history)
 
+    # resync
+    def endpoint_reset(self, ep, model):
+        """ep was reset: what it held is lost, and its pairs are down until pair_up."""
+        self.models[ep] = model
+        self.delivered_ticks[ep] = []
+        self.first_release_free.add(ep)
+        for other in list(self.models):
+            self.pair_down(ep, other)
+        for other in list(self.models):
+            self.restart_due.discard((ep, other))
+            self._restart_streams(ep, other)
+
+    def pair_down(self, x, y):
+        """Copies between x and y accepted before the pair is up again may be lost, never repeated."""
+        self.down.add(frozenset((x, y)))
+        for src, dst in {(x, y), (y, x)}:
+            self.excuse(dst, lambda e, src=src: event_source(e) == src)
+            for (s, _, d), st in self.streams.items():
+                if (s, d) == (src, dst):
+                    st.queue.clear()
+            self.restart_due.add((src, dst))
+            self._cut_closes(src, dst)
+        self.pair_epochs[frozenset((x, y))] = None
+
+    def pair_up(self, x, y):
+        """The handshake of x and y has ended on both sides: later copies are delivered once.
+        Returns the pair epoch of the last RS_ACK or RS_CONF between them."""
+        pair = frozenset((x, y))
+        self.down.discard(pair)
+        for src, dst in {(x, y), (y, x)}:
+            if (src, dst) in self.restart_due:
+                self.fail(f"{src}: pair with {dst} up without a resync message from {src}")
+                self.restart_due.discard((src, dst))
+            self._cut_closes(src, dst)
+        return self.pair_epochs.get(pair)
+
+    def _resync_sent(self, src, dst):
+        # a restart ends before the first resync message of the restarted side leaves
+        if (src, dst) not in self.restart_due:
+            return
+        self.restart_due.discard((src, dst))
+        if any(st.acks.outstanding() for (s, _, d), st in self.streams.items() if (s, d) == (src, dst)):
+            self.loss_due.add((src, dst))
+        self._restart_streams(src, dst)
+
+    def _restart_streams(self, src, dst):
+        for key in [k for k in self.streams if (k[0], k[2]) == (src, dst)]:
+            del self.streams[key]
+
+    def _cut_closes(self, src, dst):
+        """Tick-closes of an earlier run no longer count for releases, but may still be acknowledged."""
+        record = self.closes.pop((src, dst), None)
+        if record:
+            self.earlier_closes.setdefault((src, dst), set()).update(t for _, t, _ in record.history)
+
     def excuse(self, ep, predicate):
         """Events that a failure may lose: taken out of the expected set, still delivered once at most."""
         table = self.expected[ep]
@@ -345,14 +429,19 @@ class Scoreboard:
         for ep, table in self.expected.items():
             done = self.delivered_ticks[ep]
             last = done[-1] if done else None
-            missing = [e for e, n in table.items() if n == 0
-                       and last is not None and not tick_after(event_tick(e), last)]
+            lost = [e for e, n in table.items() if n == 0
+                    and last is not None and not tick_after(event_tick(e), last)]
+            flagged = set(self.error_ticks[ep]) if ep in self.flagged_losses else set()
+            missing = [e for e in lost if event_tick(e) not in flagged]
+            if len(missing) < len(lost) and self.log:
+                self.log.info(f"{ep}: {len(lost) - len(missing)} events lost in ticks delivered "
+                              f"with the error flag")
             if missing:
                 self.fail(f"{ep}: {len(missing)} events never delivered in their tick, "
                           f"first {missing[0]:#018x} for tick {event_tick(missing[0])}, "
                           f"{self.trace(ep, missing[0])}")
-            if drained and self.pending[ep] - len(missing):
-                self.fail(f"{ep}: {self.pending[ep] - len(missing)} events still wait for later ticks")
+            if drained and self.pending[ep] - len(lost):
+                self.fail(f"{ep}: {self.pending[ep] - len(lost)} events still wait for later ticks")
         # a reset loses the copies that were accepted but not yet sent
         for (src, core, dst), st in self.streams.items() if drained else ():
             if st.queue:
