@@ -341,56 +341,64 @@ async def test_stale_sack_after_reset(dut):
 
 GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B]}
 ALL_PAIRS = {(EP_A, EP_A), (EP_A, EP_B), (EP_B, EP_A), (EP_B, EP_B)}
+BOTH = frozenset((EP_A, EP_B))
+
+
+def other_side(env, ep):
+    return env.b if ep == EP_A else env.a
 
 
 async def reset_one(env, side, reset_id, epoch, reset_cycles=20):
     """Reset one instance while the other keeps running, and set it up again."""
     env.in_reset = True
     side.sig["rst_n"].value = 0
-    for _ in range(reset_cycles):
-        await RisingEdge(env.dut.clk)
     side.model = InstanceModel(env.sizes, local_ep=side.ep)
     side.tick_seen = False
     side.queues = [deque() for _ in range(env.sizes.cores)]
     side.valid = 0
+    env.scoreboard.endpoint_reset(side.ep, side.model)
+    env.scoreboard.flagged_losses.update(env.sides)
+    env.scoreboard.error_ok.update(env.sides)
+    env.scoreboard.no_close_check.update(ALL_PAIRS)
+    env.logs[side.ep] = []
+    for _ in range(reset_cycles):
+        await RisingEdge(env.dut.clk)
     side.sig["rst_n"].value = 1
     env.in_reset = False
-    env.scoreboard.models[side.ep] = side.model
-    for ep in env.sides:
-        env.scoreboard.pair_epochs[frozenset((ep, side.ep))] = None
     await side.write(REG_RESET_ID, reset_id)
     await side.write(REG_TICK_TIMEOUT, 2000)
     await side.write(REG_TC_RESEND, 256)
     await side.configure([EP_A, EP_B], [EP_A, EP_B], epoch, GROUPS)
 
 
-def new_run(env, kept=()):
-    """A fresh scoreboard for a new run of the pair; events of the old run may still arrive once.
+async def pair_up_bits(env):
+    return [await s.read(REG_PAIR_UP_LO) for s in (env.a, env.b)]
 
-    The streams and tick-closes of an instance that kept its state to itself go on.
+
+async def pairs_up(env, epochs, limit=30000):
+    """Wait until both instances show both pairs up, then check the pair epochs that the
+    answer rule gives and start the exactly-once checks of the new run.
+
+    epochs maps (x, y) to the pair epoch of x and y.
     """
-    old = env.scoreboard
-    env.new_life()
-    for (src, core, dst), record in old.streams.items():
-        if src in kept and dst in kept:
-            env.scoreboard.streams[(src, core, dst)] = record
-    for (src, dst), record in old.closes.items():
-        if src in kept and dst in kept:
-            env.scoreboard.closes[(src, dst)] = record
-    env.scoreboard.pair_epochs.update(old.pair_epochs)
-    env.scoreboard.adopt.update((src, dst) for src in env.sides for dst in env.sides
-                                if src not in kept or dst not in kept)
-    for pair, record in old.closes.items():
-        earlier = env.scoreboard.earlier_closes.setdefault(pair, set())
-        earlier.update(old.earlier_closes.get(pair, ()))
-        earlier.update(t for _, t, _ in record.history)
-    for ep in env.sides:
-        optional = env.scoreboard.optional[ep]
-        optional.update(old.optional[ep])
-        optional.update(old.expected[ep])
-        env.sides[ep].model.release = None
-    env.scoreboard.error_ok.update(env.sides)
-    env.scoreboard.no_close_check.update(ALL_PAIRS)
+    want = 1 << EP_A | 1 << EP_B
+    for _ in range(limit // 100):
+        up = await pair_up_bits(env)
+        if all(bits & want == want for bits in up):
+            break
+        await env.cycles(100)
+    else:
+        raise AssertionError(f"pairs not up within {limit} cycles, PAIR_UP_LO a {up[0]:#x}, b {up[1]:#x}")
+    wrong = []
+    for pair in list(env.scoreboard.down):
+        x, y = min(pair), max(pair)
+        epoch = env.scoreboard.pair_up(x, y)
+        if (x, y) in epochs and epoch != epochs[(x, y)]:
+            wrong.append(f"pair ({x}, {y}) up at epoch {epoch}, expected {epochs[(x, y)]}")
+    assert not wrong, "; ".join(wrong)
+    for ep, side in env.sides.items():
+        env.logs[ep] += await read_log(side)
+    env.run_start = {ep: len(table) for ep, table in env.scoreboard.expected.items()}
 
 
 async def end_grace(env, cycles=800):
@@ -399,150 +407,146 @@ async def end_grace(env, cycles=800):
     env.scoreboard.no_close_check.clear()
 
 
-def handshake_epochs(env):
-    """While the scoreboard is off the wire, the pair epochs are still taken from the handshake."""
-    def sent(src, pkt, time):
-        if not pkt.errors and pkt.ptype in (TYPE_RS_ACK, TYPE_RS_CONF):
-            env.scoreboard.pair_epochs[frozenset((src, pkt.header["dst"]))] = pkt.header["epoch"]
-    return sent
+async def check_resync(env, restarts):
+    """Restart counts, and a RESYNC_LOSS record wherever a restart freed unacknowledged packets."""
+    problems = list(getattr(env, "problems", []))
+    for ep, side in env.sides.items():
+        env.logs[ep] += await read_log(side)
+        count = await side.read(REG_STAT + 4 * STAT_PAIR_RESTARTS)
+        if ep in restarts and count != restarts[ep]:
+            problems.append(f"STAT[41] of {ep} reads {count}, expected {restarts[ep]}")
+    new = {ep: len(table) - env.run_start[ep] for ep, table in env.scoreboard.expected.items()}
+    env.log.info(f"copies accepted and delivered after the last resync {new}, "
+                 f"RESYNC_LOSS owed by {sorted(env.scoreboard.loss_due)}")
+    if not sum(new.values()):
+        problems.append("no copy was accepted after the last resync")
+    for src, dst in env.scoreboard.loss_due:
+        if (CAUSE_RESYNC_LOSS, dst) not in [e[:2] for e in env.logs[src]]:
+            problems.append(f"{src} freed unacknowledged packets to {dst} at a restart and did not "
+                            f"log RESYNC_LOSS, log {env.logs[src]}")
+    assert not problems, "; ".join(problems)
 
 
-def excuse_all(env):
-    """Events in flight at a reset may be lost, never delivered twice."""
-    for ep in env.sides:
-        env.scoreboard.excuse(ep, lambda e: True)
-    for record in env.scoreboard.streams.values():
-        record.queue.clear()
+def offer_both(env, per_core):
+    env.offer_random(env.a, per_core * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
+    env.offer_random(env.b, per_core * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
 
 
-async def wait_pair_up(env, limit=30000):
-    for _ in range(limit // 100):
-        up = [await s.read(REG_PAIR_UP_LO) for s in (env.a, env.b)]
-        if up[0] >> EP_B & 1 and up[1] >> EP_A & 1:
-            return
-        await env.cycles(100)
-    raise AssertionError(f"pair not up within {limit} cycles, PAIR_UP_LO a {up[0]:#x}, b {up[1]:#x}")
-
-
-async def resync_case(dut, seed, both=False, second=False, drop=None):
+async def start_pair(dut, seed):
     env = await bring_up(dut, seed=seed, layout=LAYOUT, period=400)
-    a, b = env.a, env.b
-    for side in (a, b):
+    env.logs = {ep: [] for ep in env.sides}
+    env.problems = []
+    for side in env.sides.values():
         await side.write(REG_TICK_TIMEOUT, 2000)
         await side.write(REG_TC_RESEND, 256)
-    await wait_pair_up(env)
-    for side in (a, b):
+    await pairs_up(env, {})
+    for side in env.sides.values():
         side.p_valid = 0.5
-    env.offer_random(a, 40 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
-    env.offer_random(b, 40 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
+    return env
+
+
+async def resync_case(dut, seed, victim=EP_B, both=False, drop=None, epochs=None):
+    """A mid-tick reset of one instance, or of both, under traffic both ways, then a new run."""
+    env = await start_pair(dut, seed)
+    offer_both(env, 40)
     await env.cycles(1000 + 170)
     if drop:
         env.router.drop_rules.append(drop)
 
-    # mid-tick reset of b alone, or of both
-    excuse_all(env)
-    env.scoreboard.error_ok.update({EP_A, EP_B})
-    env.scoreboard.no_close_check.update(ALL_PAIRS)
-    kept = () if both else (EP_A,)
-
-    def kept_traffic(src, pkt, time):
-        if src in kept and pkt.header.get("dst") in kept:
-            env.scoreboard.packet_sent(src, pkt, time)
-
-    env.router.on_sent[:] = [env.wire.packet_sent, env._count_flits, handshake_epochs(env),
-                             kept_traffic]
-    resets = [reset_one(env, b, 0x21, 9)]
+    kept = other_side(env, victim)
+    resets = [reset_one(env, env.sides[victim], 0x21, 9)]
     if both:
-        resets.append(reset_one(env, a, 0x11, 4))
+        resets.append(reset_one(env, kept, 0x11, 4))
     tasks = [cocotb.start_soon(r) for r in resets]
     for task in tasks:
         await task
     await env.cycles(400)
-    # checked at the end, so that a hang here does not hide the rest of the resync
-    problems = []
-    last_a = env.last_delivered(EP_A)
-    await env.cycles(3000)
-    if env.last_delivered(EP_A) == last_a:
-        problems.append(f"a released nothing after tick {last_a} in 3,000 cycles while b was reset")
-    await wait_pair_up(env)
+    if not both:
+        # checked at the end, so that a hang here does not hide the rest of the resync
+        last = env.last_delivered(kept.ep)
+        await env.cycles(3000)
+        if env.last_delivered(kept.ep) == last:
+            env.problems.append(f"{kept.ep} released nothing after tick {last} in 3,000 cycles "
+                                f"while {victim} was reset")
+    await pairs_up(env, epochs or {})
     if drop:
         env.router.drop_rules.remove(drop)
-
-    # new run of the pair: every event accepted from here on is delivered once
-    new_run(env, kept=kept)
     await end_grace(env)
-    env.offer_random(a, 30 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
-    env.offer_random(b, 30 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
-    if second:
-        await env.cycles(600)
-        await reset_one(env, a, 0x12, 5)
-        await wait_pair_up(env)
-        new_run(env, kept=(EP_B,))
-        await end_grace(env)
-        env.offer_random(a, 30 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 4))
-    await env.drain()
-    restarts = await a.read(REG_STAT + 4 * STAT_PAIR_RESTARTS)
-    assert not problems, "; ".join(problems)
-    return env, restarts
+    offer_both(env, 30)
+    return env
+
+
+# pair epochs by the answer rule: the side that kept state answers with its epoch plus one
+ONE_SIDE_EPOCHS = {(EP_A, EP_B): 4, (EP_B, EP_B): 9}
 
 
 @cocotb.test()
 async def test_resync_one_side(dut):
-    env, restarts = await resync_case(dut, seed=51)
-    assert restarts == 1, f"STAT[41] of a reads {restarts} after one reset of b"
-    log = await read_log(env.a)
-    assert (CAUSE_RESYNC_LOSS, EP_B) in [e[:2] for e in log], f"log of a {log}"
+    env = await resync_case(dut, seed=51, epochs=ONE_SIDE_EPOCHS)
+    await env.drain()
+    await check_resync(env, {EP_A: 1, EP_B: 0})
+    assert (CAUSE_RESYNC_LOSS, EP_B) in [e[:2] for e in env.logs[EP_A]], f"log of a {env.logs[EP_A]}"
 
 
-@cocotb.test(expect_fail=True)
-async def test_resync_lost_ack(dut):
+def drop_first(ptype, count):
+    """Drop the first count messages of a type between a and b; each instance also runs a
+    handshake with itself, whose messages pass."""
     lost = [0]
 
-    def drop_first_ack(src, dst, pkt):
-        if pkt.ptype == TYPE_RS_ACK and lost[0] < 2:
+    def rule(src, dst, pkt):
+        if pkt.ptype == ptype and src != dst and lost[0] < count:
             lost[0] += 1
             return True
         return False
 
-    env, restarts = await resync_case(dut, seed=53, drop=drop_first_ack)
+    return rule, lost
+
+
+@cocotb.test()
+async def test_resync_lost_ack(dut):
+    rule, lost = drop_first(TYPE_RS_ACK, 2)
+    env = await resync_case(dut, seed=53, drop=rule, epochs=ONE_SIDE_EPOCHS)
+    await env.drain()
     assert lost[0] == 2, "no RS_ACK was dropped"
-    assert restarts == 1, f"STAT[41] of a reads {restarts}, the repeated requests restarted again"
+    await check_resync(env, {EP_A: 1, EP_B: 0})
 
 
 @cocotb.test()
 async def test_resync_lost_conf(dut):
-    lost = [0]
-
-    def drop_conf(src, dst, pkt):
-        if pkt.ptype == TYPE_RS_CONF and lost[0] < 2:
-            lost[0] += 1
-            return True
-        return False
-
-    env, restarts = await resync_case(dut, seed=55, drop=drop_conf)
+    rule, lost = drop_first(TYPE_RS_CONF, 2)
+    env = await resync_case(dut, seed=55, drop=rule, epochs=ONE_SIDE_EPOCHS)
+    await env.drain()
     assert lost[0] == 2, "no RS_CONF was dropped"
-    assert restarts == 1, f"STAT[41] of a reads {restarts}"
+    await check_resync(env, {EP_A: 1, EP_B: 0})
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_resync_both_reset(dut):
-    await resync_case(dut, seed=57, both=True)
+    """Both reset together: the requests cross, b answers first, both take b's EPOCH, no restart."""
+    env = await resync_case(dut, seed=57, both=True,
+                            epochs={(EP_A, EP_B): 9, (EP_A, EP_A): 4, (EP_B, EP_B): 9})
+    await env.drain()
+    await check_resync(env, {EP_A: 0, EP_B: 0})
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_resync_second_reset(dut):
-    env, restarts = await resync_case(dut, seed=59, second=True)
-    assert restarts >= 1, f"STAT[41] of a reads {restarts}"
+    """a reset, resync, traffic, then a reset again with a new reset id: b restarts again."""
+    env = await resync_case(dut, seed=59, victim=EP_A, epochs={(EP_A, EP_B): 4, (EP_A, EP_A): 9})
+    await env.cycles(600)
+    await reset_one(env, env.a, 0x22, 5)
+    await pairs_up(env, {(EP_A, EP_B): 5, (EP_A, EP_A): 5})
+    await end_grace(env)
+    offer_both(env, 30)
+    await env.drain()
+    await check_resync(env, {EP_B: 2})
 
 
-async def pair_up_bits(env):
-    return [await s.read(REG_PAIR_UP_LO) for s in (env.a, env.b)]
-
-
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_resync_two_resets_half_up(dut):
     """Both sides reset in turn while the other still awaits a confirmation: the pair comes up."""
     env = PairEnv(dut, seed=61, layout=LAYOUT)
+    env.logs = {ep: [] for ep in env.sides}
     await env.start()
     a, b = env.a, env.b
 
@@ -562,23 +566,73 @@ async def test_resync_two_resets_half_up(dut):
     assert up[0] >> EP_B & 1 and not up[1] >> EP_A & 1, f"PAIR_UP_LO a {up[0]:#x}, b {up[1]:#x}"
 
     env.router.drop_rules.remove(no_conf)
-    excuse_all(env)
-    env.scoreboard.error_ok.update(env.sides)
-    env.scoreboard.no_close_check.update(ALL_PAIRS)
     await reset_one(env, a, 0x31, 6)
     for _ in range(100):
         up = await pair_up_bits(env)
         if up[1] >> EP_A & 1:
             break
         await env.cycles(100)
+    assert up[1] >> EP_A & 1, f"b not up with a after a's reset, PAIR_UP_LO b {up[1]:#x}"
     await reset_one(env, b, 0x41, 1)
-    await wait_pair_up(env)
+    await pairs_up(env, {(EP_A, EP_B): 4, (EP_A, EP_A): 6, (EP_B, EP_B): 1})
 
-    new_run(env)
     await end_grace(env)
-    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
-    env.offer_random(b, 20 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
+    offer_both(env, 20)
     await env.drain()
+    await check_resync(env, {EP_A: 1, EP_B: 0})
+
+
+@cocotb.test()
+async def test_resync_stale_data(dut):
+    """Data from before b's reset arrives after the new handshake and must be dropped by its epoch.
+
+    b is reset with another EPOCH, so the new pair epoch differs from that of the held packets.
+    With the same EPOCH written again the specification lets such a packet into the new run.
+    """
+    env = PairEnv(dut, seed=69, layout=LAYOUT)
+    env.logs = {ep: [] for ep in env.sides}
+    await env.start()
+    a, b = env.a, env.b
+
+    # b's confirmations never reach a, so a is not up when b is reset; b's data is held
+    held = []
+
+    def no_conf(src, dst, pkt):
+        return src == EP_B and pkt.ptype == TYPE_RS_CONF
+
+    def hold_data(src, dst, pkt):
+        return src == EP_B and dst == EP_A and pkt.ptype == TYPE_DATA and held.append(pkt) is None
+
+    env.router.drop_rules += [no_conf, hold_data]
+    await env.configure(epoch=3)
+    env.start_ticks(1000, 400)
+    await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
+    for _ in range(100):
+        up = await pair_up_bits(env)
+        if up[1] >> EP_A & 1:
+            break
+        await env.cycles(100)
+    assert up[1] >> EP_A & 1 and not up[0] >> EP_B & 1, f"PAIR_UP_LO a {up[0]:#x}, b {up[1]:#x}"
+    env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A], ahead=(1, 4))
+    await env.wait_until(lambda: held, 5000, "a data packet of b held")
+
+    env.router.drop_rules.clear()
+    await reset_one(env, b, 0x51, 5)
+    await pairs_up(env, {(EP_A, EP_B): 5, (EP_B, EP_B): 5})
+    await end_grace(env)
+
+    # the held packets arrive ahead of b's first packets of the new run
+    scoreboard = env.scoreboard
+    for pkt in held:
+        inject(env, EP_B, EP_A, pkt)
+    await env.cycles(100)
+    env.offer_random(b, 20 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 4))
+    await env.drain()
+    taken = [e for pkt in held for e in pkt.events if scoreboard.optional[EP_A].get(e)]
+    assert not taken, f"{len(taken)} events of the held packets delivered, first {taken[0]:#018x}"
+    epoch_errors = await a.read(REG_STAT + 4 * 18)
+    assert epoch_errors >= len(held), f"STAT[18] of a reads {epoch_errors}, {len(held)} stale packets"
+    await check_resync(env, {EP_A: 0})
 
 
 # error log and interrupt masks
@@ -734,47 +788,3 @@ async def test_ecc_double_bit_retx_data(dut):
     assert crc == env.router.bad_seen >= 1, (
         f"STAT[11] of b reads {crc}, {env.router.bad_seen} damaged packets on the wire")
 
-
-@cocotb.test(expect_fail=True)
-async def test_resync_stale_data(dut):
-    """The resync model's stale-data case: a data packet from before b's reset must not enter the new run."""
-    env = PairEnv(dut, seed=69, layout=LAYOUT)
-    await env.start()
-    a, b = env.a, env.b
-
-    # b's confirmations never reach a, so a is not up when b is reset; b's data is held
-    held = []
-    def no_conf(src, dst, pkt):
-        return src == EP_B and pkt.ptype == TYPE_RS_CONF
-
-    def hold_data(src, dst, pkt):
-        return src == EP_B and dst == EP_A and pkt.ptype == TYPE_DATA and held.append(pkt) is None
-
-    env.router.drop_rules += [no_conf, hold_data]
-    await env.configure(epoch=3)
-    env.start_ticks(1000, 400)
-    await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
-    for _ in range(100):
-        up = await pair_up_bits(env)
-        if up[1] >> EP_A & 1:
-            break
-        await env.cycles(100)
-    assert up[1] >> EP_A & 1 and not up[0] >> EP_B & 1, f"PAIR_UP_LO a {up[0]:#x}, b {up[1]:#x}"
-    env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A], ahead=(1, 4))
-    await env.wait_until(lambda: held, 5000, "a data packet of b held")
-
-    excuse_all(env)
-    env.scoreboard.error_ok.update(env.sides)
-    env.scoreboard.no_close_check.update(ALL_PAIRS)
-    env.router.drop_rules.clear()
-    await reset_one(env, b, 0x51, 3)
-    await wait_pair_up(env)
-    new_run(env)
-    await end_grace(env)
-
-    # the held packets from before the reset arrive ahead of b's first packets of the new run
-    for pkt in held:
-        inject(env, EP_B, EP_A, pkt)
-    await env.cycles(100)
-    env.offer_random(b, 20 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 4))
-    await env.drain()
