@@ -49,6 +49,7 @@ REG_LOG_DATA1 = 0x078
 REG_LOG_POP = 0x07C
 REG_STREAM_CLEAR = 0x090
 REG_ECC_INJECT = 0x094
+REG_RESYNC = 0x098
 REG_POLICE_CFG = 0x100
 REG_POLICE_PEAK = 0x104
 REG_POLICE_SUST = 0x108
@@ -633,6 +634,31 @@ async def test_resync_stale_data(dut):
     epoch_errors = await a.read(REG_STAT + 4 * 18)
     assert epoch_errors >= len(held), f"STAT[18] of a reads {epoch_errors}, {len(held)} stale packets"
     await check_resync(env, {EP_A: 0})
+
+
+@cocotb.test()
+async def test_resync_software_crossing(dut):
+    """Both instances write RESYNC for each other at once under traffic: the requests cross,
+    each side restarts once, and both take the pair epoch plus one."""
+    env = await start_pair(dut, seed=71)
+    offer_both(env, 40)
+    await env.cycles(1000 + 170)
+
+    env.scoreboard.pair_down(EP_A, EP_B)
+    env.scoreboard.flagged_losses.update(env.sides)
+    env.scoreboard.error_ok.update(env.sides)
+    env.scoreboard.no_close_check.update(ALL_PAIRS)
+    await env.a.write(REG_RESET_ID, 0x61)
+    await env.b.write(REG_RESET_ID, 0x71)
+    writes = [cocotb.start_soon(side.write(REG_RESYNC, other_side(env, side.ep).ep))
+              for side in (env.a, env.b)]
+    for write in writes:
+        await write
+    await pairs_up(env, {(EP_A, EP_B): 4})
+    await end_grace(env)
+    offer_both(env, 30)
+    await env.drain()
+    await check_resync(env, {EP_A: 1, EP_B: 1})
 
 
 # error log and interrupt masks
