@@ -386,6 +386,77 @@ the network during the overload, so that NAKed packets are sent again while b re
 ``STAT[20]`` of b every 200 cycles and fails unless a retransmission reaches b in an interval in
 which the count rose.
 
+Resync tests
+~~~~~~~~~~~~
+
+The resync tests are part of ``test_top_fail`` in ``make test``. Every instance has both
+endpoints in ``SUB_MASK`` and ``PEER_MASK``, so it runs a handshake with the peer and one with
+itself. ``TICK_TIMEOUT`` is 2,000 and ``TC_RESEND`` 256 cycles. An instance is reset in
+mid-tick for 20 cycles while both instances offer events to both endpoints, and is then set up
+again with a new ``RESET_ID`` and ``EPOCH``.
+
+The scoreboard follows each pair through the handshake:
+
+* At the reset of an instance every pair it belongs to is down. Copies between the two
+  endpoints of a pair that is down, accepted before the reset or while it is down, may be lost
+  but are never delivered twice. The send streams of the reset instance start again at
+  sequence 0.
+* The send streams of the other instance to the reset one start again at sequence 0 with its
+  first resync message to it, because a restart ends before that message leaves. If the
+  scoreboard saw an unacknowledged data packet on those streams at that point, the instance
+  owes a RESYNC_LOSS record with the reset endpoint as id.
+* A packet that arrives with an epoch other than the pair epoch of the last RS_ACK or RS_CONF
+  counts as dropped by the epoch check. The epoch of packets sent on a pair that is down is not
+  checked, because a reset instance sends control packets with pair epoch 0 until its request
+  opens.
+* When ``PAIR_UP_LO`` of both instances shows both endpoints, the pair epochs are compared with
+  the answer rule of the specification. Copies accepted from then on must be delivered exactly
+  once in their tick. Error flags and releases without a tick-close of the restarted pair are
+  allowed for another 800 cycles.
+* Copies of the instance that kept its state to itself may be lost only in a tick delivered
+  with the error flag.
+* At the end ``STAT[41]`` of each instance must hold its restarts, and every RESYNC_LOSS owed
+  must be in the error log. The cycle watchdog of the testbench (20,000 cycles without a
+  transfer, flit or delivery) and a bound of 30,000 cycles for the pairs to come up catch a
+  hang.
+
+==================================== ================================================= ==================
+Test                                 Stimulus                                          Pair epochs, restarts
+==================================== ================================================= ==================
+test_resync_one_side                 b reset with ``EPOCH`` 9, traffic both ways       a-b 4, b-b 9;
+                                                                                       a 1, b 0
+test_resync_lost_ack                 As test_resync_one_side, the first two RS_ACKs    As above; the
+                                     between a and b lost                              repeats restart
+                                                                                       nothing
+test_resync_lost_conf                As test_resync_one_side, the first two RS_CONFs   As above
+                                     between a and b lost
+test_resync_both_reset               Both reset together, ``EPOCH`` 4 for a and 9 for  a-b 9, a-a 4, b-b 9;
+                                     b: the requests cross                             none
+test_resync_second_reset             a reset with ``EPOCH`` 9, resync, traffic, then   a-b 4 then 5;
+                                     a reset again with a new reset id and             b 2
+                                     ``EPOCH`` 5
+test_resync_two_resets_half_up       a's RS_CONFs lost from bring-up, so b still       a-b 4, a-a 6, b-b 1;
+                                     awaits one when a is reset; b reset once it is    a 1, b 0
+                                     up with a
+test_resync_stale_data               b's RS_CONFs lost, so only b is up; b's data to   a-b 5, b-b 5;
+                                     a held, b reset with ``EPOCH`` 5 instead of 3,    a 0
+                                     the held packets sent to a before b's new data
+test_resync_software_crossing        ``RESYNC`` written on both instances in the same  a-b 4;
+                                     cycle under traffic: software requests cross      a 1, b 1
+==================================== ================================================= ==================
+
+``test_resync_stale_data`` must find every held packet dropped by the epoch check (``STAT[18]``
+of a) and none of its events delivered. The specification lets a packet from before a reset
+into the new run when the new pair epoch equals its epoch, so the case with the same ``EPOCH``
+written again is outside the handshake's guarantee and has no test.
+
+At the full size all eight tests pass on Verilator (``make test``) and on the team simulator
+(``make test-team``). Every pair came up at the epoch that the answer rule gives, with the
+restart counts of the table. A RESYNC_LOSS record was owed and found in the one-side, lost
+RS_ACK, lost RS_CONF and second reset cases and on both sides in the software crossing. After
+the last resync 925 to 2,162 copies per endpoint were accepted and delivered exactly once (640
+to a and none to b in the stale data case, where only b sends).
+
 Results
 -------
 
@@ -596,6 +667,12 @@ Known issues
   for the full-size build, and the whole ``make test`` more, so the 30-minute bound of CI is met
   only on a runner with less load. It was not measured on an idle machine.
 * Packet closing by age (64 cycles) and by the 64-open limit is not checked from the wire.
+* While a peer is reset, the instance that kept its state sends nothing to itself until it
+  restarts the pair. In ``test_resync_one_side`` a built no tick-close for ten ticks, failed
+  itself by ``TICK_TIMEOUT`` and dropped 118 of its own events as late, in ticks delivered with
+  the error flag. The resync tests accept such losses in flagged ticks, so they do not catch a
+  loss of this kind that is reported. This is the hold-back by a peer that stops
+  acknowledging, listed in the README.
 * The policer is tested at the top level only by ``test_policer``; the other top-level tests
   run with it disabled.
 * The release check uses the arrival of a packet at the port, not its acceptance, so a tick
