@@ -342,7 +342,6 @@ async def test_stale_sack_after_reset(dut):
 
 GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B]}
 ALL_PAIRS = {(EP_A, EP_A), (EP_A, EP_B), (EP_B, EP_A), (EP_B, EP_B)}
-BOTH = frozenset((EP_A, EP_B))
 
 
 def other_side(env, ep):
