@@ -28,6 +28,7 @@ from dv.model.codec import (
     TYPE_DATA,
     TYPE_RS_ACK,
     TYPE_RS_CONF,
+    TYPE_RS_REQ,
     TYPE_SACK,
     TYPE_SKIP,
     TYPE_TCLOSE,
@@ -658,6 +659,56 @@ async def test_resync_software_crossing(dut):
     offer_both(env, 30)
     await env.drain()
     await check_resync(env, {EP_A: 1, EP_B: 1})
+
+
+@cocotb.test()
+async def test_resync_late_request(dut):
+    """A copy of a's request from before its last reset arrives after the next handshake and is
+    ignored; a repeat of the current request is answered again without a restart."""
+    held, last = [], []
+
+    def hold_first_request(src, dst, pkt):
+        if src == EP_A and dst == EP_B and pkt.ptype == TYPE_RS_REQ and not held:
+            held.append(pkt)
+            return True
+        return False
+
+    env = await resync_case(dut, seed=73, victim=EP_A, drop=hold_first_request,
+                            epochs={(EP_A, EP_B): 4, (EP_A, EP_A): 9})
+    assert held and held[0].body["reset_id"] == 0x21, f"held {[str(p) for p in held]}"
+
+    def requests_and_answers(src, pkt, time):
+        if pkt.errors:
+            return
+        if src == EP_A and pkt.header["dst"] == EP_B and pkt.ptype == TYPE_RS_REQ:
+            last[:] = [pkt]
+        if src == EP_B and pkt.header["dst"] == EP_A and pkt.ptype == TYPE_RS_ACK:
+            answers.append(time)
+
+    answers = []
+    env.router.on_sent.append(requests_and_answers)
+    await env.cycles(600)
+    await reset_one(env, env.a, 0x22, 5)
+    await pairs_up(env, {(EP_A, EP_B): 5, (EP_A, EP_A): 5})
+    await end_grace(env)
+    assert last and last[0].body["reset_id"] == 0x22, "no request of a's second reset seen"
+
+    # late copy first, then a repeat of the current request, each with traffic running
+    answers.clear()
+    offer_both(env, 20)
+    inject(env, EP_A, EP_B, held[0])
+    await env.cycles(400)
+    late = len(answers)
+    inject(env, EP_A, EP_B, last[0])
+    await env.cycles(400)
+    offer_both(env, 20)
+    await env.drain()
+    up = await pair_up_bits(env)
+    want = 1 << EP_A | 1 << EP_B
+    assert all(bits & want == want for bits in up), f"PAIR_UP_LO a {up[0]:#x}, b {up[1]:#x}"
+    assert late == 0, f"b answered the late copy of reset id 0x21 ({late} RS_ACKs)"
+    assert len(answers) == 1, f"b answered the repeated request with {len(answers)} RS_ACKs"
+    await check_resync(env, {EP_A: 0, EP_B: 2})
 
 
 # error log and interrupt masks
