@@ -443,6 +443,10 @@ test_resync_stale_data               b's RS_CONFs lost, so only b is up; b's dat
                                      the held packets sent to a before b's new data
 test_resync_software_crossing        ``RESYNC`` written on both instances in the same  a-b 4;
                                      cycle under traffic: software requests cross      a 1, b 1
+test_resync_late_request             As test_resync_second_reset, with the first copy  a-b 4 then 5;
+                                     of a's first RS_REQ held and sent to b after the  b 2
+                                     second handshake, then a copy of the current
+                                     RS_REQ: b must answer only the second, once
 ==================================== ================================================= ==================
 
 ``test_resync_stale_data`` must find every held packet dropped by the epoch check (``STAT[18]``
@@ -450,12 +454,12 @@ of a) and none of its events delivered. The specification lets a packet from bef
 into the new run when the new pair epoch equals its epoch, so the case with the same ``EPOCH``
 written again is outside the handshake's guarantee and has no test.
 
-At the full size all eight tests pass on Verilator (``make test``) and on the team simulator
+At the full size all nine tests pass on Verilator (``make test``) and on the team simulator
 (``make test-team``). Every pair came up at the epoch that the answer rule gives, with the
 restart counts of the table. A RESYNC_LOSS record was owed and found in the one-side, lost
-RS_ACK, lost RS_CONF and second reset cases and on both sides in the software crossing. After
-the last resync 925 to 2,162 copies per endpoint were accepted and delivered exactly once (640
-to a and none to b in the stale data case, where only b sends).
+RS_ACK, lost RS_CONF, second reset and late request cases, and on both sides in the software
+crossing. After the last resync 925 to 2,162 copies per endpoint were accepted and delivered
+exactly once (640 to a and none to b in the stale data case, where only b sends).
 
 Memory errors, error log and failed streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
