@@ -220,6 +220,14 @@ restart operations of a pair restart, a fail from the retransmit buffer, a clear
 the operations of other endpoints. ``restart_done_o`` pulses when the last restart operation leaves
 S3, and RESYNC_LOSS is logged then if any of the 32 streams had an unacknowledged packet.
 
+A restart walk goes from core 0 to core 31. A resume walk starts at the core after the last one
+whose resend range loaded a packet into ``newq_*``, which is kept per endpoint (core 0 after
+reset), and wraps from 31 to 0. A peer whose refusals keep the pauses chained leaves only short
+gaps between them, and each gap resends only the first few packets of the walk. With a fixed
+start the streams of the high cores would never be resent, and the peer could wait for them
+forever to release a tick. The walk reports the cores it has not yet visited, so that the
+context pipeline can hold the new packets of those streams.
+
 Backlog bound
 -------------
 
@@ -250,6 +258,13 @@ with the release match, and each slot found moves to queued. New data of a strea
 leaves in sequence order. A slot freed by an acknowledgment is skipped. An entry whose endpoint
 is blocked moves its slot to held instead, without waiting for the ``newq_*`` register.
 
+The head of the queue is the only point where new data is checked against the block, so an entry
+is also held when its endpoint was blocked at any time after the context pipeline read its stream
+(S1), even if the block has ended by the time it reaches the head. The resend at the end of that
+block is issued after the entry and comes behind it in the queue, so the entry must not leave
+before the held packets of its stream. For the same reason an entry is held while the end of a
+block has been noted for its endpoint and the resume walk has not yet passed its stream.
+
 Timer wheel
 -----------
 
@@ -258,6 +273,8 @@ The wheel has 1,024 slot heads and a next pointer per stream, each in a single-p
 the next multiple of 8 cycles, so the stream is never checked before T. An insertion into a slot
 whose head is known empty writes the head in one cycle. Otherwise the head is read and written
 back with the new stream in front, and the old head goes into the stream's next pointer.
+Insertions wait in an eight-entry queue whose head is moved into a register before it is used,
+so an insertion reaches the head port two cycles after it is queued at the earliest.
 
 The cursor is the cycle count divided by 8. The walk reads the head of each slot the cursor has
 reached and walks its list at one stream per cycle into a four-entry due queue. The head of the
@@ -366,3 +383,8 @@ Known issues
 * While an endpoint is paused its held packets keep their slots, so a long pause can use up the
   free slots and then holds back every endpoint until it ends.
 * The backlog bound does not limit packets that are already open in the assembler.
+* A pause is applied at the head of the new-data queue. Packets already handed to the
+  scheduler, up to the backlog bound of unsent flits, still leave during the pause.
+* A sequence read waits while a close is queued and behind every other operation, so the reads
+  of a tick-close can wait for the closes of the next tick.
+* An uncorrectable descriptor of a live slot is logged as RETX_ECC here and again by the framer.
