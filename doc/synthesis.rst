@@ -297,70 +297,185 @@ Run                                           Commit    Wall (s)
 Layout
 ------
 
-The layout-size netlist is placed and routed by the stock
-OpenROAD-flow-scripts with the settings in ``syn/config.mk``: the memory
-macros, the slow (WC) and fast (BC) corners, a core utilization of 40% and
-a placement density of 0.55. The flow reads the netlist and the SDC of
-synthesis and does not synthesize again. ``make pnr`` synthesizes the layout
-build, copies its netlist to ``build/pnr/netlist``, so that a later
-synthesis cannot change it under a running layout, and runs the flow to
-global route. ``make pnr-route`` carries the same run on to detailed route
-without repeating the earlier stages.
+The layout-size netlist is placed and routed whole by the stock
+OpenROAD-flow-scripts with the settings in ``syn/config.mk``. The flow reads
+the netlist and the SDC of synthesis and does not synthesize again.
 
-The block is laid out whole. The figures below are from one such run, on a
-layout-size netlist synthesized before the third round of retiming: 459,516
-cells and 96,175 registers, with a worst synthesis slack of -75 ps (the
-release tick into the receive contexts, since registered in the RTL). The
-run took the netlist of a ``make synth`` run instead of synthesizing again
-(``make pnr PNR_SYNTH='$(PNR_TAKE)'``) and was then carried on by ``make
-pnr-route``. Four threads were used on a machine shared with other jobs.
+=============================== ===============================================
+Setting                         Value
+=============================== ===============================================
+Platform                        ASAP7, RVT cells, the platform's memory macros
+Corners                         slow (WC) for setup, fast (BC) for hold
+Core utilization                40%
+Placement density               0.55
+Macro halo                      8 um (2 um in the first run below)
+Routing layers                  M2 to M7, clock nets from M4 (platform values)
+Detailed-route iterations       at most 64 (flow default)
+Router threads                  4
+=============================== ===============================================
 
-================================================= ==================
-Figure                                            Value
-================================================= ==================
-Design area (um2)                                 126,356
-Utilization                                       42%
-Worst setup slack after global route, WC (ps)     +28
-Setup violations after global route               0
-Hold violations after global route, BC            0
-Slew, capacitance and fan-out violations          0
-Antenna violations after global route             0
-Wire length after global route (um)               5,163,882
-Run time, floorplan to global route               55 minutes
-Peak memory to global route                       5.8 GB
-Detailed route run time                           22 minutes
-Wire length after detailed route (um)             4,107,385
-Design rule violations after detailed route       2,184
-Peak memory of detailed route                     7.3 GB
-================================================= ==================
+The macro placer keeps the halo on the edges that carry pins and lets edges
+without pins abut. Every pin of the ASAP7 macros sits on M4 along one
+vertical edge, at a pitch of 0.144 um, and the macro blocks M1 to M4 over
+its whole area, so each pin is reached on M4 from the channel beside that
+edge and taken up to M5 there.
 
-The worst setup path after global route runs from ``ev_data_i`` through the
-tick range check of the ingress into the write enable of a port register
-(``u_ingress/port_event_q``), with the 833 ps input delay. Hold repair at
-the fast corner found 560 failing endpoints before it and none after.
-Clock tree synthesis took 25 of the 55 minutes.
+=================================== =================================================
+Target                              Action
+=================================== =================================================
+``make pnr``                        Synthesizes the layout build, copies its netlist to
+                                    ``build/pnr/netlist`` so that a later synthesis
+                                    cannot change it under a running layout, and runs
+                                    the flow to global route
+``make pnr-route``                  Carries the last run on to detailed route without
+                                    its earlier stages
+``make pnr-reroute``                Global and detailed route again on the clock tree
+                                    of the last run, after a change of routing
+                                    settings alone
+``PNR_VARIANT=NAME``                Keeps a run's results, logs and reports apart under
+                                    ``build/pnr/*/asap7/thr_top/NAME`` (default
+                                    ``base``)
+``make gate``, ``make gate-route``  Gate-level test, described below
+=================================== =================================================
 
-Detailed route did not close. The router stopped after four rounds because
-the count of violations no longer fell (its lowest count was 675). The
-2,184 violations left are these:
+Runs
+~~~~
 
-=========================== ========
-Kind                        Count
-=========================== ========
-Metal spacing               963
-End-of-line spacing         408
-End-of-line keep-out        379
-Short                       228
-Corner spacing              148
-Cut spacing                 54
-Cut short                   3
-Dead end                    1
-=========================== ========
+Both runs laid out one netlist, from ``make pnr`` on main at dc1dbbe:
+522,376 cells, 106,558 registers and 128,278 um2 of cells. The synthesis
+timer gave it a worst slack of -155 ps at 149 endpoints, all in the
+assembler (its age pick into the count registers). Later netlists, which
+meet the target in synthesis, have not been laid out. The second run reused
+the netlist of the first (``PNR_SYNTH=true``). Four threads were used on a
+machine shared with other jobs, so the run times are upper bounds.
+
+===== ======================================= ============================================================
+Run   Settings                                Commands
+===== ======================================= ============================================================
+base  macro halo 2 um                         ``make pnr``, then ``make pnr-route``
+halo8 macro halo 8 um, and no timing repair   ``make pnr PNR_SYNTH=true PNR_VARIANT=halo8
+      after clock tree synthesis              SKIP_CTS_REPAIR_TIMING=1``, then ``make pnr-route
+                                              PNR_VARIANT=halo8``
+===== ======================================= ============================================================
+
+The timing repair after clock tree synthesis took 25 of the 30 minutes of
+that stage in the first run. The second run left it out so that it could
+finish in the time available, and relied on the repair after global route
+alone. The halo is the change aimed at the routing, but the hold buffers
+that the later repair added instead also change it, so the two runs do not
+measure the halo alone.
+
+Results
+~~~~~~~
+
+The figures were read from the flow's logs and reports of each run. Run
+times are wall-clock, floorplan to global route as the sum of the stages.
+
+================================================= ============= =============
+Figure                                            base          halo8
+================================================= ============= =============
+Design area (um2)                                 135,226       136,961
+Utilization                                       42%           43%
+Worst setup slack after global route, WC (ps)     +131          +354
+Setup violations after global route               0             0
+Hold endpoints repaired after global route, BC    1,133         13,178
+Hold violations after global route, BC            0             0
+Slew, capacitance and fan-out violations          0             0
+Antenna violations after global route             0             0
+Wire length after global route (um)               5,779,693     5,704,768
+Run time, floorplan to global route (minutes)     63            23
+Peak memory to global route (GB)                  6.4           6.4
+Detailed route run time (minutes)                 12            10
+Peak memory of detailed route (GB)                8.1           8.3
+Wire length after detailed route (um)             4,600,957     4,591,303
+Violations after detailed route                   1,590         384
+Nets left open after detailed route               3             0
+================================================= ============= =============
+
+The worst setup path after global route of the first run runs from
+``ev_data_i`` into ``u_ingress/drop_valid_q`` with the 833 ps input delay,
+and that of the second from the send side's admission FIFO into the slot
+directory (``u_send/u_dir.dir_q``). With no repair after clock tree
+synthesis, the second run left every hold fix to the repair after global
+route, which added 22,516 hold buffers. Neither route closed. In both the
+router stopped after four rounds because the count of violations no longer
+fell (the lowest counts were 638 and 176). The first run also left three
+nets open, so the flow wrote no routed design for it. The second run wrote
+one, with its violations.
+
+=========================== ============= =============
+Violation                   base          halo8
+=========================== ============= =============
+Metal spacing               613           161
+End-of-line keep-out        346           66
+Short                       301           97
+End-of-line spacing         192           53
+Cut spacing                 84            7
+Corner spacing              49            0
+Cut short                   2             0
+Open                        3             0
+Total                       1,590         384
+=========================== ============= =============
+
+In the first run 1,277 of the violations were on M4, and nearly all sat
+in the clusters of macros along the top and bottom edges of the die. The
+five places with the most violations in the router's list were all on the
+pin edges of ``fakeregfile_128x64`` macros, given as pins hemmed in by
+obstructions or supply wires, or as more nets than tracks. Three of them
+faced another macro 2.1 um away (at x = 387.7 um and x = 72.4 um). With a
+halo of 2 um the macro placer had set 56 pairs of macros side by side less
+than 4 um apart. Global route did not show this (18.7% of the routing resources used, 0.1% of the
+die above capacity), because its grid does not see the access to pins.
+
+With the 8 um halo only seven pairs stand closer than 4 um, all on edges
+without pins. The violations fell to a quarter, and 373 of the 384 left
+sit on the pin edges of two macros, the ``fakeregfile_128x64`` at
+x = 328.0 um and x = 344.5 um on the bottom edge of the die, which the
+router again gives as pins hemmed in by obstructions or supply wires. Those
+two face channels of 8.1 um, as does their neighbour at x = 361.0 um, which
+routed clean, so the width of the channel alone does not explain them. Each
+pin of the macro is a 24 nm square on M4 inside the macro's obstruction of
+M1 to M4 over its whole area, so every access ends beside that obstruction.
+The supply straps and the port pins in those two channels were not
+examined. The likely next steps are more room on the pin edges of those
+macros (a larger halo there, or placing them off the die edge) and a
+route with the supply straps kept out of the channels, but neither was
+tried.
+
+The ``halo8`` settings are those in ``syn/config.mk``. Its other change,
+no timing repair after clock tree synthesis, is given on the command line
+and is not part of the settings.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gate`` runs the layout-size basic test on the synthesized layout
+netlist (``build/syn/layout``) in place of the RTL of both instances of the
+pair testbench, on the team simulator. The test module
+(``dv/gate/cocotb_gate_basic.py``) runs each test of the RTL module
+unchanged, with its scoreboard and counter checks, and logs the simulated
+time every microsecond. The netlist starts from X and runs on the
+platform's cell models without their timing, and the memory macros run on
+the behavioural models of the RTL runs. ``GATE_CASES`` names the tests to
+run. The default is ``test_tick_wrap``, the test with the shortest run time
+at RTL (19 s of 210 s for the module on the team simulator, 18.8 us
+simulated). ``make gate-route`` has the router write the netlist of the
+routed design of the last run and runs the same test on it. A missing
+netlist or cell model fails either target.
+
+One run of ``make gate`` was made, beside the first layout run. The
+simulator grew to 9.4 GB and was ended by the kernel's out-of-memory
+handler after 51 minutes, before the progress log was added, so it gave no
+result and its simulated time is not known. The gate-level test has not
+passed on any netlist.
+
+Not run
+~~~~~~~
 
 Timing after detailed route, the finishing stage, GDS, the equivalence
-check of the routed netlist and the gate-level test were not run. The
-netlists of the results above have not been laid out, and the full-size
-build has never been laid out.
+check of a routed netlist and ``make gate-route`` were not run. The
+full-size build has never been laid out.
+
 
 Synthesis warnings
 ------------------
