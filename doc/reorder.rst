@@ -192,9 +192,15 @@ sweep then gives back every block that is neither owned, on the stack nor above 
 counter. It first drops the list once more, because a block may have been pushed onto it in the
 cycle of the error.
 
-The drain waits while the sweep runs, so the sweep is the only source of returned blocks and no
-block is given back twice. Rows are still written, from the stack and from the blocks the sweep
-returns. The sweep takes 1,024 cycles.
+The drain goes on while the sweep looks for the blocks of a cut list. It gives back only blocks
+of other bins, whose tags differ from the cut bin's because tick pulses are at least 64 cycles
+apart, so no block is given back twice. The free list takes one block per read cycle, so the
+sweep waits in a read cycle in which the drain gives a block back. The sweep takes 1,024 cycles
+and at most 1,280 with those waits. A list cut while a sweep runs is recorded, and its own sweep
+starts when the running one ends. The drain waits from that cut until the second sweep starts,
+and while the free list is rebuilt, because a block it gave back during a rebuild would look
+lost to the sweep. Rows are still written throughout, from the stack and from the blocks the
+sweep returns.
 
 ``rob_free_o`` is the number of free blocks and ``rob_low_o`` is high, one cycle later, while it
 is below ``rnr_threshold``.
@@ -255,6 +261,9 @@ drain_while_open       a 16-tick backlog drained while tick 17 is held open and 
                        arrive at the full rate
 link_ecc_by_injection  a double-bit error armed on the link RAM through ``inject_i`` lands in
                        the first link of a three-block bin, with the same outcome
+delivery_during_sweep  a bin cut by a bad link, followed by two ticks with events: both are
+                       delivered within 400 cycles of the cut while the sweep still runs, and
+                       every block comes back
 ====================== =======================================================================
 
 Every beat is also checked for zero lanes outside TKEEP.
@@ -285,5 +294,7 @@ When they do not, the buffer can fill with events admitted from the reserve for 
 The next packet that gates a release then finds no room and the buffer stops
 (``overload_without_rnr``).
 
-Delivery stops for the 1,024 cycles of a sweep after a link error, and events keep arriving
-meanwhile.
+Delivery stops during a sweep that rebuilds the free list (up to 1,024 cycles), and from a
+second cut list until the first list's sweep ends, so that second list's blocks can come back
+up to about 2,560 cycles after its error. Events keep arriving meanwhile. No test cuts two lists
+within one sweep.

@@ -116,6 +116,11 @@ module thr_reorder_store
   logic rebuild_hit_q;
   logic orphan_give;
   logic sweep_give;
+  logic drain_held;
+  logic next_q;
+  logic [TagW-1:0] next_tag_q;
+  logic [BLOCK_W-1:0] next_lost_block_q;
+  logic [TailRowsW-1:0] next_lost_rows_q;
   logic on_stack;
   logic list_landing;
   logic list_bad;
@@ -163,19 +168,24 @@ module thr_reorder_store
 
   assign row_pop_o = write_row;
 
-  // drain reads in read cycles, none while the sweep runs
+  // drain reads in read cycles
   // A bad link ends the bin after the block that holds it, because the next block is unknown.
+  // The drain goes on beside a sweep for orphans, but waits while a free list is rebuilt and
+  // while a second cut waits for its own sweep.
+  assign drain_held = sweep_q != SWEEP_IDLE && (sweep_q == SWEEP_DROP || rebuild_q || next_q);
+
   always_comb begin
     last_row   = cur_block_q == last_block_q && 32'(cur_index_q) + 1 == 32'(last_rows_q);
     block_end  = last_row || 32'(cur_index_q) == RowsPerBlock - 1;
     cut        = link_bad_q && block_end;
     drain_end  = last_row || cut;
-    read_row   = active_q && !write_phase_q && drain_credit_i && sweep_q == SWEEP_IDLE;
+    read_row   = active_q && !write_phase_q && drain_credit_i && !drain_held;
     read_link  = read_row && cur_index_q == '0 && cur_block_q != last_block_q;
     drain_give = read_row && block_end;
-    give       = drain_give || sweep_give;
-    give_block = sweep_give ? sweep_block_q : cur_block_q;
   end
+
+  assign give = drain_give || sweep_give;
+  assign give_block = sweep_give ? sweep_block_q : cur_block_q;
 
   // bin list updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -384,11 +394,14 @@ module thr_reorder_store
 
   // sweep over every block, one per read cycle
   // After a bad link in a drained list, the blocks still owned with that bin's tag are returned.
+  // The drain gives back only blocks of other bins meanwhile, whose tags differ because ticks are
+  // at least 64 cycles apart, and the sweep waits in a read cycle in which the drain gives one.
   // After a bad link in the free list, the list is dropped and every block that is neither owned,
-  // stacked nor fresh is returned. The drain waits meanwhile, so only the sweep gives blocks back.
+  // stacked nor fresh is returned. The drain waits then, because a block it gave back would look
+  // lost to the sweep.
   assign list_bad   = list_landing && link_unc_o;
   assign list_drop  = list_bad || sweep_q == SWEEP_DROP && !write_phase_q;
-  assign sweep_step = sweep_q == SWEEP_RUN && !write_phase_q;
+  assign sweep_step = sweep_q == SWEEP_RUN && !write_phase_q && !drain_give;
 
   always_comb begin
     on_stack = 1'b0;
@@ -429,6 +442,10 @@ module thr_reorder_store
       bad_tag_q <= '0;
       lost_block_q <= '0;
       lost_rows_q <= '0;
+      next_q <= 1'b0;
+      next_tag_q <= '0;
+      next_lost_block_q <= '0;
+      next_lost_rows_q <= '0;
     end else begin
       if (sweep_step) begin
         sweep_block_q <= sweep_block_q + 1'b1;
@@ -436,12 +453,26 @@ module thr_reorder_store
           sweep_q   <= SWEEP_IDLE;
           orphan_q  <= 1'b0;
           rebuild_q <= 1'b0;
+          if (next_q) begin
+            sweep_q <= SWEEP_RUN;
+            orphan_q <= 1'b1;
+            next_q <= 1'b0;
+            bad_tag_q <= next_tag_q;
+            lost_block_q <= next_lost_block_q;
+            lost_rows_q <= next_lost_rows_q;
+          end
         end
       end
       if (sweep_q == SWEEP_DROP && !write_phase_q) begin
         sweep_q <= SWEEP_RUN;
       end
-      if (read_row && cut) begin
+      // a cut during a sweep gets the next one
+      if (read_row && cut && sweep_q != SWEEP_IDLE) begin
+        next_q <= 1'b1;
+        next_tag_q <= drain_tag_q;
+        next_lost_block_q <= last_block_q;
+        next_lost_rows_q <= last_rows_q;
+      end else if (read_row && cut) begin
         sweep_q <= SWEEP_RUN;
         sweep_block_q <= '0;
         orphan_q <= 1'b1;
@@ -471,6 +502,8 @@ module thr_reorder_store
   `THR_ASSERT(block_taken_once, write_row && need_block |-> !used_q[take_block])
   `THR_ASSERT(block_given_once, drain_give |-> used_q[cur_block_q])
   `THR_ASSERT(one_giver, !(drain_give && sweep_give))
+  `THR_ASSERT(drain_gives_other_tags, drain_give && orphan_q |-> tag_q[cur_block_q] != bad_tag_q)
+  `THR_ASSERT(one_cut_waits, read_row && cut && sweep_q != SWEEP_IDLE |-> !next_q && !rebuild_q)
   `THR_ASSERT(orphan_still_owned, orphan_give |-> used_q[sweep_block_q])
   `THR_ASSERT(rebuild_block_free,
               sweep_give && !orphan_give |-> !used_q[sweep_block_q] && !on_stack)
@@ -479,6 +512,8 @@ module thr_reorder_store
   `THR_COVER(drain_cut_on_link_error, read_row && cut && !last_row)
   `THR_COVER(free_list_dropped, list_bad)
   `THR_COVER(sweep_returns_block, sweep_give)
+  `THR_COVER(drain_beside_sweep, read_row && sweep_q == SWEEP_RUN)
+  `THR_COVER(sweep_waits_for_drain, sweep_q == SWEEP_RUN && !write_phase_q && drain_give)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -963,6 +963,41 @@ async def link_ecc_in_bin(dut):
 
 
 @cocotb.test()
+async def delivery_during_sweep(dut):
+    """The ticks after a bin cut by a bad link are delivered while the sweep returns its blocks."""
+    tb = await start(dut, 28)
+    tb.tick_running = False
+    await tb.run(10)
+    now = tb.local_tick
+    dut.link_inj_mask_i.value = 0b101
+    dut.link_inj_enable_i.value = 1
+    await fill_tick(tb, now, now + 2, 4)
+    dut.link_inj_enable_i.value = 0
+    await fill_tick(tb, now, now + 3, 4)
+    await fill_tick(tb, now, now + 4, 2)
+    assert int(dut.rob_free_o.value) == ROB_BLOCKS - 10
+    tb.loss_ticks = {now + 2}
+    tb.tick_running = True
+    tb.tick_period = 64
+    while now + 2 not in tb.frame_ticks:
+        await tb.step()
+    cut = tb.cycle
+    assert tb.err_frames == [now + 2], f"error flag on ticks {tb.err_frames}"
+
+    # the next two ticks and their events leave before the sweep could have ended
+    while now + 4 not in tb.frame_ticks:
+        await tb.step()
+        assert tb.cycle - cut < 400, "delivery waited for the sweep"
+    assert int(dut.u_dut.u_store.sweep_q.value) != 0, "the sweep ended before the check"
+    await tb.run(2_200)
+    assert int(dut.rob_free_o.value) == ROB_BLOCKS, "blocks behind the bad link were not returned"
+    assert tb.err_frames == [now + 2], f"error flag on ticks {tb.err_frames}"
+    tb.loss_ticks = set()
+    await tb.drain()
+    tb.check_idle()
+
+
+@cocotb.test()
 async def link_ecc_in_free_list(dut):
     """A bad link in the free list drops the list, and the sweep finds its blocks again."""
     tb = await start(dut, 25)
