@@ -116,7 +116,10 @@ lost_wait        1     A requirement was written since the word was rebuilt
 Six kinds of operation share the pipeline, one issued per cycle: data decisions,
 requirement writes from the tick tracker, control builds, rechecks, stream-skips and
 restarts. A restart takes every issue slot until its last context is issued. Otherwise data
-goes first, but when another kind waits it takes every other issue slot. In those slots a
+goes first, but when another kind waits it takes every other issue slot. For builds and
+rechecks, waiting is judged from the group that the scanner has chosen, which comes from a
+flop, because the candidate itself is selected too late for the data grant. A slot can
+therefore stay empty when the chosen group has emptied since. In those slots a
 stream-skip goes first, and the other three take turns. A
 stream-skip takes the place of a build, because both push one item into the control queue, so
 it is issued only with room in the queue and no build in flight. The granted operation is

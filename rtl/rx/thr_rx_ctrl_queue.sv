@@ -88,12 +88,16 @@ module thr_rx_ctrl_queue
       .ENTRIES(NUM_ENDPOINTS),
       .GROUP  (8)
   ) u_rnr_scan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pending_i   (rnr_due_q & ~rnr_hold_q),
-      .cand_valid_o(rnr_valid),
-      .cand_o      (rnr_peer),
-      .take_i      (rnr_push)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pending_i    (rnr_due_q & ~rnr_hold_q),
+      .cand_valid_o (rnr_valid),
+      .cand_o       (rnr_peer),
+      // verilator lint_off PINCONNECTEMPTY
+      // only the candidate itself is used
+      .group_valid_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .take_i       (rnr_push)
   );
 
   thr_fifo #(

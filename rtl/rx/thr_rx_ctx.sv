@@ -138,8 +138,10 @@ module thr_rx_ctx
   logic           [CtrlCountW-1:0] ctrl_count;
   logic                            due_valid;
   logic           [  RX_CTX_W-1:0] due_ctx;
+  logic                            due_likely;
   logic                            recheck_valid;
   logic           [  RX_CTX_W-1:0] recheck_ctx;
+  logic                            recheck_likely;
   logic                            rnr_valid;
   logic                            skip_log_q;
   logic                            restart_issue;
@@ -169,10 +171,12 @@ module thr_rx_ctx
       .req_valid_i    (req_valid_i),
       .req_ctx_i      (req_ctx_i),
       .req_seq_i      (req_seq_i),
-      .due_valid_i    (due_valid),
-      .due_ctx_i      (due_ctx),
-      .recheck_valid_i(recheck_valid),
-      .recheck_ctx_i  (recheck_ctx),
+      .due_valid_i     (due_valid),
+      .due_ctx_i       (due_ctx),
+      .due_likely_i    (due_likely),
+      .recheck_valid_i (recheck_valid),
+      .recheck_ctx_i   (recheck_ctx),
+      .recheck_likely_i(recheck_likely),
       .skip_valid_i   (skip_valid_i),
       .skip_i         (skip_i),
       .skip_log_i     (skip_log_q),
@@ -521,9 +525,11 @@ module thr_rx_ctx
       .rel_tick_i      (rel_tick_i),
       .due_valid_o     (due_valid),
       .due_ctx_o       (due_ctx),
+      .due_likely_o    (due_likely),
       .due_take_i      (grant_build),
       .recheck_valid_o (recheck_valid),
       .recheck_ctx_o   (recheck_ctx),
+      .recheck_likely_o(recheck_likely),
       .recheck_take_i  (grant_recheck),
       .look_ctx_i      (r3_op_q.ctx),
       .look_sack_due_o (s3_sack_due),

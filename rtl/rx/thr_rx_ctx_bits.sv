@@ -15,9 +15,11 @@ module thr_rx_ctx_bits
     // candidates for the control builder and the blocked-context recheck
     output logic                                 due_valid_o,
     output logic        [      RX_CTX_W-1:0]     due_ctx_o,
+    output logic                                 due_likely_o,
     input  logic                                 due_take_i,
     output logic                                 recheck_valid_o,
     output logic        [      RX_CTX_W-1:0]     recheck_ctx_o,
+    output logic                                 recheck_likely_o,
     input  logic                                 recheck_take_i,
 
     // due bits of the context in the update stage and of the one being written
@@ -64,23 +66,25 @@ module thr_rx_ctx_bits
   thr_rx_scan #(
       .ENTRIES(NUM_RX_CTX)
   ) u_due_scan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pending_i   (sack_due_q | nak_due_q),
-      .cand_valid_o(due_valid_o),
-      .cand_o      (due_ctx_o),
-      .take_i      (due_take_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pending_i    (sack_due_q | nak_due_q),
+      .cand_valid_o (due_valid_o),
+      .cand_o       (due_ctx_o),
+      .group_valid_o(due_likely_o),
+      .take_i       (due_take_i)
   );
 
   thr_rx_scan #(
       .ENTRIES(NUM_RX_CTX)
   ) u_recheck_scan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pending_i   (recheck_q),
-      .cand_valid_o(recheck_valid_o),
-      .cand_o      (recheck_ctx_o),
-      .take_i      (recheck_take_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pending_i    (recheck_q),
+      .cand_valid_o (recheck_valid_o),
+      .cand_o       (recheck_ctx_o),
+      .group_valid_o(recheck_likely_o),
+      .take_i       (recheck_take_i)
   );
 
   assign look_sack_due_o  = sack_due_q[look_ctx_i];

@@ -25,8 +25,10 @@ module thr_rx_ctx_issue
     input  logic [       SEQ_W-1:0] req_seq_i,
     input  logic                    due_valid_i,
     input  logic [    RX_CTX_W-1:0] due_ctx_i,
+    input  logic                    due_likely_i,
     input  logic                    recheck_valid_i,
     input  logic [    RX_CTX_W-1:0] recheck_ctx_i,
+    input  logic                    recheck_likely_i,
     input  logic                    skip_valid_i,
     input  thr_rx_skip_t            skip_i,
     input  logic                    skip_log_i,
@@ -76,7 +78,12 @@ module thr_rx_ctx_issue
 
   // Data goes first, but a waiting user of another kind gets every other slot, because a burst
   // of one stream leaves only every other cycle free and would starve the control builder.
-  assign other_ok = req_valid_i || build_ok || recheck_ok || skip_ok || restart_issue_i;
+  // The scanners' early valids stand in for their candidates here, because the candidate
+  // select is too slow for the data grant. A slot is then left empty when a chosen group has
+  // emptied in the meantime.
+  assign other_ok = req_valid_i || restart_issue_i || skip_ok ||
+      due_likely_i && !build_busy_q && ctrl_count_i < CtrlCountW'(CTRL_DEPTH) && !rnr_valid_i ||
+      recheck_likely_i && !recheck_busy_q;
 
   // A restart takes every slot until its last context is issued. A stream-skip takes the place
   // of a build, since both push one control item.

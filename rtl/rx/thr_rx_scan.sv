@@ -10,6 +10,7 @@ module thr_rx_scan #(
     input  logic [ENTRIES-1:0] pending_i,
     output logic               cand_valid_o,
     output logic [ IndexW-1:0] cand_o,
+    output logic               group_valid_o,
     input  logic               take_i
 );
 
@@ -89,9 +90,14 @@ module thr_rx_scan #(
   assign cand_valid_o = group_valid_q && bits != '0;
   assign cand_o = {group_q, low};
 
+  // A group was chosen, but its bits may have cleared since. This comes straight from a flop,
+  // for users that only need to know whether a candidate is likely.
+  assign group_valid_o = group_valid_q;
+
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(take_only_candidate, take_i |-> cand_valid_o)
+  `THR_ASSERT(candidate_in_group, cand_valid_o |-> group_valid_o)
   `THR_ASSERT(candidate_pending, cand_valid_o |-> pending_i[cand_o])
   `THR_ASSERT(mask_from_start, from_start_q == ~((Groups'(1) << start_q) - 1'b1))
   // verilator lint_on SYNCASYNCNET

@@ -153,12 +153,15 @@ module thr_tick_tracker
       .ENTRIES(NUM_ENDPOINTS),
       .GROUP  (8)
   ) u_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pending_i   (pend_valid_q),
-      .cand_valid_o(pick_valid),
-      .cand_o      (pick_peer),
-      .take_i      (pick)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pending_i    (pend_valid_q),
+      .cand_valid_o (pick_valid),
+      .cand_o       (pick_peer),
+      // verilator lint_off PINCONNECTEMPTY
+      .group_valid_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .take_i       (pick)
   );
 
   assign pick = state_q == TRACK_IDLE && pick_valid;
@@ -478,12 +481,15 @@ module thr_tick_tracker
       .ENTRIES(NUM_ENDPOINTS),
       .GROUP  (8)
   ) u_fail_scan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pending_i   (fail_log_q),
-      .cand_valid_o(log_valid),
-      .cand_o      (log_peer),
-      .take_i      (log_take)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pending_i    (fail_log_q),
+      .cand_valid_o (log_valid),
+      .cand_o       (log_peer),
+      // verilator lint_off PINCONNECTEMPTY
+      .group_valid_o(),
+      // verilator lint_on PINCONNECTEMPTY
+      .take_i       (log_take)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
