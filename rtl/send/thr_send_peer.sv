@@ -40,7 +40,11 @@ module thr_send_peer
     output logic [NUM_ENDPOINTS-1:0] resume_pend_o,
     output logic                     walk_resume_o,
     output logic [         EP_W-1:0] walk_peer_o,
-    output logic [       CORE_W-1:0] walk_core_o,
+    output logic [    NUM_CORES-1:0] walk_left_o,
+
+    // the stream of each resend entry that has sent a packet
+    input  logic                  resent_valid_i,
+    input  logic [STREAM_W-1:0]   resent_stream_i,
     output logic                     peer_evt_valid_o,
     output logic [         EP_W-1:0] peer_evt_peer_o,
     output logic                     peer_evt_blocked_o,
@@ -62,27 +66,38 @@ module thr_send_peer
   logic        [NUM_ENDPOINTS-1:0][PAUSE_W-1:0] pause_d;
   logic        [NUM_ENDPOINTS-1:0][PAUSE_W-1:0] quiet_left_q;
   logic        [NUM_ENDPOINTS-1:0][PAUSE_W-1:0] quiet_left_d;
+  logic                                    rnr_pause_q;
+  logic        [NUM_ENDPOINTS-1:0]         pausing_q;
+  logic        [NUM_ENDPOINTS-1:0]         pausing_d;
+  logic        [NUM_ENDPOINTS-1:0]         long_q;
+  logic        [NUM_ENDPOINTS-1:0]         long_d;
   logic        [NUM_ENDPOINTS-1:0]         blocked_q;
   logic        [NUM_ENDPOINTS-1:0]         blocked_d;
   logic        [NUM_ENDPOINTS-1:0]         quiet_q;
   logic        [NUM_ENDPOINTS-1:0]         ended;
   logic        [NUM_ENDPOINTS-1:0]         began;
 
+  // The block is taken from flags registered beside the counter, so that it does not wait for
+  // the decrement and the compare. pausing_q is pause_q != 0 and long_q is pause_q > 1.
   always_comb begin
     for (int unsigned p = 0; p < NUM_ENDPOINTS; p++) begin
       logic [PAUSE_W-1:0] left;
+      logic               hit;
       left = (pause_q[p] != '0) ? pause_q[p] - 1'b1 : '0;
+      hit = rnr_valid_q && (rnr_q.peer == EP_W'(p));
       // the later end wins
-      if (rnr_valid_q && (rnr_q.peer == EP_W'(p)) && (rnr_q.pause > left)) begin
+      if (hit && (rnr_q.pause > left)) begin
         pause_d[p] = rnr_q.pause;
       end else begin
         pause_d[p] = left;
       end
-      blocked_d[p] = (pause_d[p] != '0) || !pair_up_q[p];
+      pausing_d[p] = (hit && rnr_pause_q) || long_q[p];
+      long_d[p] = pause_d[p] > PAUSE_W'(1);
+      blocked_d[p] = pausing_d[p] || !pair_up_q[p];
       ended[p] = blocked_q[p] && !blocked_d[p];
       began[p] = !blocked_q[p] && blocked_d[p];
       // only the end of an RNR pause opens a quiet time, a pair coming up saw no refusal
-      if ((pause_q[p] != '0) && (pause_d[p] == '0)) begin
+      if (pausing_q[p] && !pausing_d[p]) begin
         quiet_left_d[p] = cfg_i.base_timeout;
       end else if (quiet_left_q[p] != '0) begin
         quiet_left_d[p] = quiet_left_q[p] - 1'b1;
@@ -96,19 +111,25 @@ module thr_send_peer
     if (!rst_ni) begin
       rnr_valid_q <= 1'b0;
       rnr_q <= '0;
+      rnr_pause_q <= 1'b0;
       pair_up_q <= '1;
       pause_q <= '0;
+      pausing_q <= '0;
+      long_q <= '0;
       quiet_left_q <= '0;
       blocked_q <= '0;
       quiet_q <= '0;
     end else begin
       rnr_valid_q <= rnr_valid_i && enable_i;
       rnr_q <= rnr_i;
+      rnr_pause_q <= rnr_i.pause != '0;
       for (int unsigned p = 0; p < NUM_ENDPOINTS; p++) begin
         pair_up_q[p] <= pair_i[p].up;
         quiet_q[p] <= blocked_d[p] || (quiet_left_d[p] != '0);
       end
       pause_q <= pause_d;
+      pausing_q <= pausing_d;
+      long_q <= long_d;
       quiet_left_q <= quiet_left_d;
       blocked_q <= blocked_d;
     end
@@ -228,6 +249,8 @@ module thr_send_peer
   // the sweep again from stream 0.
   logic                rebuild_q;
   logic                sweep_q;
+  logic                sweep_d;
+  logic                sweep_offer_q;
   logic [STREAM_W-1:0] sweep_stream_q;
   logic                sweep_go;
   logic                sweep_last;
@@ -238,32 +261,59 @@ module thr_send_peer
     if (!rst_ni) begin
       rebuild_q <= 1'b0;
       sweep_q <= 1'b0;
+      sweep_offer_q <= 1'b0;
       sweep_stream_q <= '0;
     end else begin
       rebuild_q <= rebuild_req_i && enable_i;
+      sweep_q <= sweep_d;
+      sweep_offer_q <= sweep_d && !(rebuild_req_i && enable_i);
       if (rebuild_q) begin
-        sweep_q <= 1'b1;
         sweep_stream_q <= '0;
       end else if (sweep_go) begin
-        sweep_q <= !sweep_last;
         sweep_stream_q <= sweep_stream_q + 1'b1;
       end
     end
   end
 
+  // rebuild_q drives the wheel flush and has a large fan-out, so the offer of a sweep step is
+  // taken from a registered copy of sweep_q && !rebuild_q
+  always_comb begin
+    sweep_d = sweep_q;
+    if (rebuild_q) begin
+      sweep_d = 1'b1;
+    end else if (sweep_go) begin
+      sweep_d = !sweep_last;
+    end
+  end
+
   assign rebuild_o = rebuild_q;
 
-  // walk over the cores of one endpoint
-  logic                walk_q;
-  thr_ctx_op_e         walk_op_q;
-  logic [    EP_W-1:0] walk_peer_q;
-  logic [  CORE_W-1:0] walk_core_q;
-  logic                walk_last;
-  logic                walk_step;
-  logic                restart_take;
-  logic                resume_take;
+  // Start of the next resume walk of each endpoint, the core after the last one whose resend
+  // sent a packet. A pause that cuts every resend short would otherwise let the low cores take
+  // every gap between pauses, and the streams of the high cores would never be resent.
+  logic [NUM_ENDPOINTS-1:0][CORE_W-1:0] resume_first_q;
 
-  assign walk_last = walk_core_q == CORE_W'(NUM_CORES - 1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resume_first_q <= '0;
+    end else if (resent_valid_i) begin
+      resume_first_q[resent_stream_i[EP_W-1:0]] <= CORE_W'(resent_stream_i[STREAM_W-1:EP_W] + 1'b1);
+    end
+  end
+
+  // walk over the cores of one endpoint
+  logic                 walk_q;
+  thr_ctx_op_e          walk_op_q;
+  logic [     EP_W-1:0] walk_peer_q;
+  logic [   CORE_W-1:0] walk_core_q;
+  logic [   CORE_W-1:0] walk_first_q;
+  logic [NUM_CORES-1:0] walk_left_q;
+  logic                 walk_last;
+  logic                 walk_step;
+  logic                 restart_take;
+  logic                 resume_take;
+
+  assign walk_last = CORE_W'(walk_core_q + 1'b1) == walk_first_q;
   assign walk_step = walk_q && op_ready_i;
   assign restart_ready_o = enable_i && !walk_q;
   assign restart_take = restart_valid_i && restart_ready_o;
@@ -283,16 +333,21 @@ module thr_send_peer
       walk_op_q <= OP_NONE;
       walk_peer_q <= '0;
       walk_core_q <= '0;
+      walk_first_q <= '0;
+      walk_left_q <= '0;
     end else begin
       resume_q <= resume_d;
       if (restart_take || resume_take) begin
         walk_q <= 1'b1;
         walk_op_q <= restart_take ? OP_RESTART : OP_RESUME;
         walk_peer_q <= restart_take ? restart_peer_i : resume_peer;
-        walk_core_q <= '0;
+        walk_core_q <= restart_take ? '0 : resume_first_q[resume_peer];
+        walk_first_q <= restart_take ? '0 : resume_first_q[resume_peer];
+        walk_left_q <= '1;
       end else if (walk_step) begin
         walk_q <= !walk_last;
         walk_core_q <= walk_core_q + 1'b1;
+        walk_left_q[walk_core_q] <= 1'b0;
       end
     end
   end
@@ -317,14 +372,14 @@ module thr_send_peer
   end
 
   // the sweep op is not offered in the cycle of a new request, which starts it again
-  assign op_valid_o = walk_q || fail_valid || clear_valid || (sweep_q && !rebuild_q);
+  assign op_valid_o = walk_q || fail_valid || clear_valid || sweep_offer_q;
   assign resume_pend_o = resume_q;
   assign walk_resume_o = walk_q && (walk_op_q == OP_RESUME);
   assign walk_peer_o = walk_peer_q;
-  assign walk_core_o = walk_core_q;
+  assign walk_left_o = walk_left_q;
   assign fail_pop = !walk_q && fail_valid && op_ready_i;
   assign clear_pop = !walk_q && !fail_valid && clear_valid && op_ready_i;
-  assign sweep_go = !walk_q && !fail_valid && !clear_valid && sweep_q && !rebuild_q && op_ready_i;
+  assign sweep_go = !walk_q && !fail_valid && !clear_valid && sweep_offer_q && op_ready_i;
 
   // checks
   // verilator lint_off SYNCASYNCNET
@@ -333,6 +388,11 @@ module thr_send_peer
   `THR_ASSUME(restart_stable,
               restart_valid_i && !restart_ready_o |=> restart_valid_i && $stable(restart_peer_i))
   `THR_ASSERT(one_walk, restart_take |-> !walk_q)
+  `THR_ASSERT(sweep_offer_copy, sweep_offer_q == (sweep_q && !rebuild_q))
+  for (genvar p = 0; p < NUM_ENDPOINTS; p++) begin : gen_pause_checks
+    `THR_ASSERT(pausing_copy, pausing_q[p] == (pause_q[p] != '0))
+    `THR_ASSERT(long_copy, long_q[p] == (pause_q[p] > PAUSE_W'(1)))
+  end
   `THR_ASSERT_KNOWN(op_known, op_valid_o)
   // verilator lint_on SYNCASYNCNET
 
