@@ -463,11 +463,16 @@ simulated). ``make gate-route`` has the router write the netlist of the
 routed design of the last run and runs the same test on it. A missing
 netlist or cell model fails either target.
 
-One run of ``make gate`` was made, beside the first layout run. The
-simulator grew to 9.4 GB and was ended by the kernel's out-of-memory
-handler after 51 minutes, before the progress log was added, so it gave no
-result and its simulated time is not known. The gate-level test has not
-passed on any netlist.
+Two runs of ``make gate`` were made, and neither gave a result. The
+first, beside the first layout run, grew to 9.4 GB and was ended by the
+kernel's out-of-memory handler after 51 minutes. It had no progress log, so
+its simulated time is not known. The second ran after both layout runs
+with no other job of the layout beside it. It took 9 minutes to build and
+reach 1 us of simulated time, then about 5 minutes for each further
+microsecond, used up to 12.4 GB, and was stopped at 3 us of the 18.8 us of
+``test_tick_wrap`` after 21 minutes. At that rate the one test needs about
+100 minutes on this machine under load. The gate-level test has not passed
+on any netlist.
 
 Not run
 ~~~~~~~
