@@ -102,8 +102,8 @@ Units
 The tables give each kept module from the ``make synth`` run of main at
 4b97061. Registers are the flip-flop cells of the module, and its area
 includes its memory macros, whose share is given beside it. The row of the
-top level holds the few cells outside the units. Each run writes the same table to ``units.txt``
-beside its reports.
+top level holds the few cells outside the units. Each run writes the same
+table to ``units.txt`` beside its reports.
 
 Full size
 ~~~~~~~~~
