@@ -48,7 +48,7 @@ Results
 -------
 
 Slacks come from the synthesis timer with ideal clocks and wire loads
-estimated from fan-out, before any buffering or repair by layout. Three
+estimated from fan-out, before any buffering or repair by layout. Four
 sets of runs were made today. The first is ``make synth`` on main at
 dc1dbbe, before the changes below. The second is on branch timing at
 03469ef (dc1dbbe with the assembler change of the fourth retiming round and
@@ -56,20 +56,21 @@ registers kept in the polarity of their source): the full build by
 ``make synth`` and the layout build by the synthesis step of
 ``make eqcheck``, which runs the same script. The third is ``make synth``
 on main at 4b97061, which adds the retimed receive scans and the split
-receive contexts. The total negative slack of the first layout run was not
-kept.
+receive contexts, and again on main at 9b105b1, which adds the send side's
+registered wheel queue head and pause changes. The total negative slack of
+the first layout run was not kept.
 
-========================= ========= ========= ========= ========= =========
-Figure                    full      layout    full      layout    full
-                          dc1dbbe   dc1dbbe   03469ef   03469ef   4b97061
-========================= ========= ========= ========= ========= =========
-Cells                     679,787   522,376   676,395   519,406   675,091
-Registers                 138,431   106,558   138,431   106,558   138,575
-Cell area (um2)           200,371   128,278   200,464   128,336   200,450
-Worst setup slack (ps)    -111      -155      -78       0 (met)   -78
-Total negative slack (ps) -2,612    not kept  -368      0         -391
-Failing endpoints         31        149       6         0         7
-========================= ========= ========= ========= ========= =========
+========================= ========= ========= ========= ========= ========= =========
+Figure                    full      layout    full      layout    full      full
+                          dc1dbbe   dc1dbbe   03469ef   03469ef   4b97061   9b105b1
+========================= ========= ========= ========= ========= ========= =========
+Cells                     679,787   522,376   676,395   519,406   675,091   677,104
+Registers                 138,431   106,558   138,431   106,558   138,575   139,144
+Cell area (um2)           200,371   128,278   200,464   128,336   200,450   200,873
+Worst setup slack (ps)    -111      -155      -78       0 (met)   -78       -24
+Total negative slack (ps) -2,612    not kept  -368      0         -391      -25
+Failing endpoints         31        149       6         0         7         2
+========================= ========= ========= ========= ========= ========= =========
 
 The layout build of main at 4b97061 meets the target in the same
 ``make synth`` run (519,853 cells, 106,581 registers, 128,366 um2, no
@@ -86,15 +87,16 @@ full   dc1dbbe ``u_send/u_wheel.u_ins_fifo.read_ptr_q[]`` to the head RAM's read
 layout dc1dbbe ``u_assembler/age_first_taken_q`` to ``u_assembler/count_q[][]``                   149       -155
 full   4b97061 ``u_send/u_wheel.u_ins_fifo.read_ptr_q[]`` to ``ce_in`` of the head RAM's macros   6         -78
 full   4b97061 ``u_rx/u_ctx.u_bits.u_recheck_scan.group_q[]`` to ``u_rx/u_data.u_meta.count_q[]`` 1         -23
+full   9b105b1 ``u_rx/u_ctx.u_bits.u_recheck_scan.group_q[]`` to ``u_rx/u_data.u_meta.count_q[]`` 2         -24
 ====== ======= ================================================================================== ========= ========
 
 The due scan and the assembler groups are gone. The send side's pause
-group did not fail in the two later full runs, although its RTL did not
-change, and in both the wheel path into the head RAM's chip enable misses
-by 78 ps. The receive path from the recheck scan into the data path's
-metadata count appeared with the split of the receive contexts. The full
-build therefore still fails, and ``make synth`` with it. The open groups
-are listed among the known issues.
+group did not fail at 03469ef and 4b97061, although its RTL had not
+changed, while the wheel path into the head RAM's chip enable missed by
+78 ps. At 9b105b1 no send path fails. The receive path from the recheck
+scan into the data path's metadata count appeared with the split of the
+receive contexts and is the only one left at 9b105b1, so the full build
+still fails, and ``make synth`` with it.
 
 Units
 -----
@@ -257,15 +259,15 @@ checker.
 ========== ======= ======== ======= =========== ====================
 Module     03469ef Wall (s) CPU (s) Memory (MB) 4b97061
 ========== ======= ======== ======= =========== ====================
-ingress    proved  33       36      683         not run
-mcast      proved  9        9       488         not run
-assembler  proved  1,003    590     1,983       not run
+ingress    proved  33       36      683         proved (148 s)
+mcast      proved  9        9       488         proved (41 s)
+assembler  proved  1,003    590     1,983       proved (932 s)
 send       proved  2,124    1,434   2,590       not run
-tx         proved  358      138     1,004       not run
+tx         proved  358      138     1,004       proved (344 s)
 rx         proved  825      322     1,220       proved (428 s)
-reorder    proved  633      342     1,870       not run
-regs       proved  66       31      606         not run
-resync     proved  8        6       180         not run
+reorder    proved  633      342     1,870       proved (612 s)
+regs       proved  66       31      606         proved (100 s)
+resync     proved  8        6       180         proved (13 s)
 top level  proved  4        2       153         proved (3 s)
 ========== ======= ======== ======= =========== ====================
 
