@@ -72,9 +72,10 @@ Total negative slack (ps) -2,612    not kept  -368      0         -391      -25
 Failing endpoints         31        149       6         0         7         2
 ========================= ========= ========= ========= ========= ========= =========
 
-The layout build of main at 4b97061 meets the target in the same
-``make synth`` run (519,853 cells, 106,581 registers, 128,366 um2, no
-failing endpoint), and its netlist is the one handed to layout.
+The layout build meets the target in both ``make synth`` runs of main:
+519,853 cells, 106,581 registers and 128,366 um2 at 4b97061, and 521,419
+cells, 106,828 registers and 128,603 um2 at 9b105b1, with no failing
+endpoint. The netlist of 9b105b1 is the one handed to layout.
 
 The failing endpoints are grouped below by start and end register.
 
