@@ -251,8 +251,9 @@ branch timing at 03469ef comes from a ``make eqcheck`` run, which checked
 the first four units and was then stopped. The other six checks ran from
 the same hook of that target, on a copy of that netlist and a clone of
 03469ef. The netlist of main at 4b97061 comes from the ``make synth`` run
-above and was checked by the same hook. Every check that ran ended in a
-proof. Times are wall
+above and was checked by the same hook, in three runs side by side, whose
+wall times are given in parentheses. Every check of both netlists ended in
+a proof. The layout-size netlist of main at 9b105b1 has not been checked. Times are wall
 clock on the shared 8-core machine with a load average of 20 to 30, three
 or four threads each, so they are upper bounds. Memory is the peak of the
 checker.
@@ -263,7 +264,7 @@ Module     03469ef Wall (s) CPU (s) Memory (MB) 4b97061
 ingress    proved  33       36      683         proved (148 s)
 mcast      proved  9        9       488         proved (41 s)
 assembler  proved  1,003    590     1,983       proved (932 s)
-send       proved  2,124    1,434   2,590       not run
+send       proved  2,124    1,434   2,590       proved (2,215 s)
 tx         proved  358      138     1,004       proved (344 s)
 rx         proved  825      322     1,220       proved (428 s)
 reorder    proved  633      342     1,870       proved (612 s)
