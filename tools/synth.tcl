@@ -27,8 +27,9 @@ link_design $top
 read_sdc [file join $root syn thr_top.sdc]
 
 # inner stages guide the equivalence check and do not change the netlist
+# stages of an earlier run go, so that none sits beside a netlist it does not belong to
+file delete -force [file join $out stages]
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
-  file delete -force [file join $out stages]
   synthesize -effort medium -stages [file join $out stages]
 } else {
   synthesize -effort medium
