@@ -253,9 +253,9 @@ the same hook of that target, on a copy of that netlist and a clone of
 03469ef. The netlist of main at 4b97061 comes from the ``make synth`` run
 above and was checked by the same hook, in three runs side by side, whose
 wall times are given in parentheses. Every check of both netlists ended in
-a proof. The layout-size netlist of main at 9b105b1 has not been checked. Times are wall
-clock on the shared 8-core machine with a load average of 20 to 30, three
-or four threads each, so they are upper bounds. Memory is the peak of the
+a proof. The layout-size netlist of main at 9b105b1 has not been
+checked. Times are wall clock on the shared 8-core machine with a load
+average of 20 to 45, two to four threads each, so they are upper bounds. Memory is the peak of the
 checker.
 
 ========== ======= ======== ======= =========== ====================
