@@ -57,20 +57,22 @@ registers kept in the polarity of their source): the full build by
 ``make eqcheck``, which runs the same script. The third is ``make synth``
 on main at 4b97061, which adds the retimed receive scans and the split
 receive contexts, and again on main at 9b105b1, which adds the send side's
-registered wheel queue head and pause changes. The total negative slack of
+registered wheel queue head and pause changes. The full build of main at
+fe343b5, which adds the receive data grant from the scanners' chosen
+groups, was synthesized alone by the same script. The total negative slack of
 the first layout run was not kept.
 
-========================= ========= ========= ========= ========= ========= =========
-Figure                    full      layout    full      layout    full      full
-                          dc1dbbe   dc1dbbe   03469ef   03469ef   4b97061   9b105b1
-========================= ========= ========= ========= ========= ========= =========
-Cells                     679,787   522,376   676,395   519,406   675,091   677,104
-Registers                 138,431   106,558   138,431   106,558   138,575   139,144
-Cell area (um2)           200,371   128,278   200,464   128,336   200,450   200,873
-Worst setup slack (ps)    -111      -155      -78       0 (met)   -78       -24
-Total negative slack (ps) -2,612    not kept  -368      0         -391      -25
-Failing endpoints         31        149       6         0         7         2
-========================= ========= ========= ========= ========= ========= =========
+========================= ========= ========= ========= ========= ========= ========= =========
+Figure                    full      layout    full      layout    full      full      full
+                          dc1dbbe   dc1dbbe   03469ef   03469ef   4b97061   9b105b1   fe343b5
+========================= ========= ========= ========= ========= ========= ========= =========
+Cells                     679,787   522,376   676,395   519,406   675,091   677,104   678,913
+Registers                 138,431   106,558   138,431   106,558   138,575   139,144   139,164
+Cell area (um2)           200,371   128,278   200,464   128,336   200,450   200,873   200,903
+Worst setup slack (ps)    -111      -155      -78       0 (met)   -78       -24       -24
+Total negative slack (ps) -2,612    not kept  -368      0         -391      -25       -142
+Failing endpoints         31        149       6         0         7         2         8
+========================= ========= ========= ========= ========= ========= ========= =========
 
 The layout build meets the target in both ``make synth`` runs of main:
 519,853 cells, 106,581 registers and 128,366 um2 at 4b97061, and 521,419
@@ -89,6 +91,7 @@ layout dc1dbbe ``u_assembler/age_first_taken_q`` to ``u_assembler/count_q[][]`` 
 full   4b97061 ``u_send/u_wheel.u_ins_fifo.read_ptr_q[]`` to ``ce_in`` of the head RAM's macros   6         -78
 full   4b97061 ``u_rx/u_ctx.u_bits.u_recheck_scan.group_q[]`` to ``u_rx/u_data.u_meta.count_q[]`` 1         -23
 full   9b105b1 ``u_rx/u_ctx.u_bits.u_recheck_scan.group_q[]`` to ``u_rx/u_data.u_meta.count_q[]`` 2         -24
+full   fe343b5 ``u_rx/u_tracker.hdr_q[]`` to ``u_rx/u_tracker.pend_valid_q[]``                       8         -24
 ====== ======= ================================================================================== ========= ========
 
 The due scan and the assembler groups are gone. The send side's pause
@@ -96,8 +99,10 @@ group did not fail at 03469ef and 4b97061, although its RTL had not
 changed, while the wheel path into the head RAM's chip enable missed by
 78 ps. At 9b105b1 no send path fails. The receive path from the recheck
 scan into the data path's metadata count appeared with the split of the
-receive contexts and is the only one left at 9b105b1, so the full build
-still fails, and ``make synth`` with it.
+receive contexts and was the only one left at 9b105b1. At fe343b5 it is
+gone, and the tick tracker's path from the held header into its pending
+flags fails instead, so the full build still fails, and ``make synth``
+with it.
 
 Units
 -----
