@@ -74,10 +74,12 @@ Total negative slack (ps) -2,612    not kept  -368      0         -391      -25 
 Failing endpoints         31        149       6         0         7         2         8
 ========================= ========= ========= ========= ========= ========= ========= =========
 
-The layout build meets the target in both ``make synth`` runs of main:
-519,853 cells, 106,581 registers and 128,366 um2 at 4b97061, and 521,419
-cells, 106,828 registers and 128,603 um2 at 9b105b1, with no failing
-endpoint. The netlist of 9b105b1 is the one handed to layout.
+The layout build meets the target on every main measured, with no
+failing endpoint: 519,853 cells, 106,581 registers and 128,366 um2 at
+4b97061 and 521,419 cells, 106,828 registers and 128,603 um2 at 9b105b1
+(both ``make synth``), and 521,429 cells, 106,848 registers and 128,592 um2
+at fe343b5 (synthesized alone by the same script). The netlist of fe343b5
+is the one handed to layout.
 
 The failing endpoints are grouped below by start and end register.
 
@@ -258,8 +260,8 @@ the same hook of that target, on a copy of that netlist and a clone of
 03469ef. The netlist of main at 4b97061 comes from the ``make synth`` run
 above and was checked by the same hook, in three runs side by side, whose
 wall times are given in parentheses. Every check of both netlists ended in
-a proof. The layout-size netlist of main at 9b105b1 has not been
-checked. Times are wall clock on the shared 8-core machine with a load
+a proof. The layout-size netlists of main at 9b105b1 and fe343b5 have not
+been checked. Times are wall clock on the shared 8-core machine with a load
 average of 20 to 45, two to four threads each, so they are upper bounds. Memory is the peak of the
 checker.
 
