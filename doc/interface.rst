@@ -407,9 +407,9 @@ that were sent and are still unacknowledged, are sent again at once,
 stream after stream and in sequence order within each stream. The first
 stream is that of the core after the last one whose packets were sent
 again at the end of an earlier pause of p, core 0 after reset, and the
-cores follow in rising order with a wrap from 31 to 0. A new pause that
-cuts the resend short thus lets the next one begin where it stopped.
-They leave as new data, are not counted as retransmissions, and change
+cores follow in rising order with a wrap from 31 to 0, so a resend that a
+new pause cuts short is continued by the next one. The packets sent again
+leave as new data, are not counted as retransmissions, and change
 neither the retry count nor the timeout. A packet that is parked by the
 window stays parked.
 
