@@ -18,7 +18,7 @@ RETX_SLOTS = 256
 STAT_RX_DUPLICATE = 17
 STAT_NO_ROOM = 20
 
-# cycles an instance is given to stop sending after an RNR reaches it; the specification
+# cycles from an RNR at the link port of a to the start of its pause; the specification
 # gives no figure, this is the allowance of the testbench
 RNR_REACTION = 64
 OVERLOAD = 8000
@@ -85,20 +85,32 @@ async def test_duplicate_after_release(dut):
 class Overload:
     """Holds the delivery port of b back while every core of a sends to it far ahead."""
 
-    def __init__(self, env, probe):
+    def __init__(self, env):
         self.env = env
-        self.probe = probe
         self.rnrs = []  # (edge into a, pause)
         self.refusals = []  # (cycle, STAT[20] of b)
         self.sends = {}
         self.retx_in = []
+        self.data_out = []  # (cycle of the last flit, core, seq, newest event accepted at a)
+        self.accepted_at = {}
         env.router.on_arrived.append(self.arrived)
         env.router.on_sent.insert(0, self.sent)
+        accepted = env.scoreboard.accepted
+
+        def stamped(ep, result):
+            if ep == EP_A:
+                for _, event in result.copies:
+                    self.accepted_at[event] = env.cycle
+            accepted(ep, result)
+
+        env.scoreboard.accepted = stamped
 
     def sent(self, src, pkt, cycle):
         if src == EP_A and pkt.ptype == TYPE_DATA and not pkt.errors:
             key = self.key(pkt)
             self.sends[key] = self.sends.get(key, 0) + 1
+            newest = max((self.accepted_at.get(e, -1) for e in pkt.events), default=-1)
+            self.data_out.append((cycle, pkt.header["core"], pkt.header["seq"], newest))
 
     def key(self, pkt):
         h = pkt.header
@@ -131,13 +143,30 @@ class Overload:
         env.b.sink.set_pause_generator(None)
         env.b.sink.pause = False
 
+    def pauses(self):
+        """Spans in which a is paused by b for certain, RNRs that extend a pause merged."""
+        spans = []
+        for edge, pause in sorted(self.rnrs):
+            start, end = edge + RNR_REACTION, edge + pause
+            if spans and start <= spans[-1][1]:
+                spans[-1][1] = max(spans[-1][1], end)
+            elif start < end:
+                spans.append([start, end])
+        return spans
+
+    def inside_pauses(self):
+        """Data packets from a that ended inside a pause: (pause start, cycle, core, seq, newest
+        event accepted at a)."""
+        found = []
+        for start, end in self.pauses():
+            found += [(start, cycle, core, seq, newest) for cycle, core, seq, newest in self.data_out
+                      if start <= cycle < end]
+        return found
+
     def ignored(self):
-        """Data headers from a that left inside a pause, after the reaction allowance."""
-        heads = [edge for edge, vc, kind in self.probe.tx_heads if kind == TYPE_DATA]
-        late = []
-        for edge, pause in self.rnrs:
-            late += [(edge, pause, h) for h in heads if edge + RNR_REACTION <= h < edge + pause]
-        return late
+        """Packets that cannot have been handed to the scheduler before the pause, because they
+        hold an event accepted after it began. Packets queued before it may still leave."""
+        return [item for item in self.inside_pauses() if item[4] >= item[0]]
 
     def retx_while_refusing(self):
         """Retransmissions that reached b in a poll interval in which b refused packets."""
@@ -147,8 +176,7 @@ class Overload:
 
 async def overload_case(dut, seed, drop):
     env = await bring_up(dut, seed=seed, layout=False, period=300)
-    probe = LinkProbe(env)
-    overload = Overload(env, probe)
+    overload = Overload(env)
     rng = random.Random(seed)
     end = env.cycle + OVERLOAD
     if drop:
@@ -163,8 +191,11 @@ async def overload_case(dut, seed, drop):
              f"refusals at b {refused}, RNRs from b {rnrs}, RNRs into a {len(overload.rnrs)}, "
              f"retransmissions into b {len(overload.retx_in)}, of them while b refused "
              f"{overload.retx_while_refusing()}",
-             f"data headers from a inside a pause (more than {RNR_REACTION} cycles after the RNR): "
-             f"{len(late)}"] + [f"  RNR into a at {e}, pause {p}, data header at {h}" for e, p, h in late[:10]]
+             f"data packets from a inside a pause (from {RNR_REACTION} cycles after the RNR): "
+             f"{len(overload.inside_pauses())}, of them holding an event accepted after the pause "
+             f"began {len(late)}"] + [
+                 f"  pause from {start}, data (core {core}, seq {seq}) ended at {cycle}, holds an "
+                 f"event accepted at {newest}" for start, cycle, core, seq, newest in late[:10]]
     write_results(f"rob_overload{'_drops' if drop else ''}.txt", lines)
     if not refused or not rnrs:
         raise CheckError(f"the case was not reached: {refused} refusals and {rnrs} RNRs at b")
@@ -174,14 +205,16 @@ async def overload_case(dut, seed, drop):
     return overload, late
 
 
-# after a pause a new sequence leaves before lower ones that never left
+# a close slips out between two chained pauses, ahead of held lower sequences
 @cocotb.test(expect_fail=True)
 async def test_rob_overload_rnr(dut):
     """The reorder buffer of b fills; a must obey every RNR and no stream may fail."""
     _, late = await overload_case(dut, 83, drop=0.0)
     if late:
-        raise CheckError(f"{len(late)} data packets left a inside RNR pauses, first at {late[0][2]} "
-                         f"after an RNR at {late[0][0]} with pause {late[0][1]}")
+        start, cycle, core, seq, newest = late[0]
+        raise CheckError(f"{len(late)} data packets closed inside RNR pauses left a, first (core "
+                         f"{core}, seq {seq}) at {cycle} in the pause from {start} with an event "
+                         f"accepted at {newest}")
 
 
 # fails as test_rob_overload_rnr
