@@ -376,9 +376,15 @@ drops 65,534, the next packet brings a NAK, and the copy must leave a within the
 ``test_rob_overload_rnr`` holds TREADY of b high in 10% of the cycles for 8,000 cycles while
 every core of a sends to b with delivery ticks 1 to 63 ahead, ticks every 300 cycles. The
 reorder buffer of b must refuse packets and b must send RNRs, or the case fails as not reached.
-After each RNR reaches a, no data header may leave a from 64 cycles after it until its pause
-ends. The specification gives no reaction time, so the 64 cycles are an allowance of the
-testbench for packets already handed to the scheduler. Afterwards TREADY is held high, every
+A pause is taken to start 64 cycles after its RNR reaches a and to end when its stated
+length has passed from that edge; RNRs that arrive inside a pause extend it. The specification
+gives no time from the link port to the send side, so the 64 cycles are an allowance of the
+testbench. A packet already handed to the scheduler may still leave during the pause, and under
+overload the new-data queue holds up to the backlog bound of 540 flits, so data keeps leaving
+for hundreds of cycles after an RNR. The wire does not show when a packet closed, so the test
+fails only on a data packet that leaves inside a pause and holds an event accepted at a after
+the pause began, which cannot have been queued before it. The scoreboard also requires the
+first transmissions of each stream in sequence order. Afterwards TREADY is held high, every
 event must be delivered and no stream may fail.
 
 ``test_rob_full_retransmissions`` repeats this with 3% of the data packets from a dropped by
@@ -422,10 +428,11 @@ test_tick_close_behind_closes      fails,     291 to 983 cycles against a bound 
 test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends
 test_duplicate_after_release       pass       copy sent 2,793 cycles after its tick was delivered
 test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18 cycles
-test_rob_overload_rnr              fails,     after a pause a new sequence leaves before lower ones
-                                   expected
-test_rob_full_retransmissions      fails,     the same
-                                   expected
+test_rob_overload_rnr              fails,     a close leaves between two chained pauses ahead of
+                                   expected   held lower sequences; 25 refusals, 6 RNRs, 100 data
+                                              packets inside pauses, none closed after the pause began
+test_rob_full_retransmissions      fails,     the same; 72 refusals, 12 RNRs, 63 retransmissions
+                                   expected   into b while it refused
 test_slow_ticks_far_ahead          pass       ``make test-long``
 test_goodput_lossy                 fails,     ``make test-long``, 0.812 and 0.830 events per cycle
                                    expected
@@ -577,9 +584,14 @@ Known issues
 * ``test_goodput_backpressure`` passes but did not reach a refusal, because at that goodput
   the delivery port of b is not the bottleneck at 60% ready.
 * ``test_rob_overload_rnr`` and ``test_rob_full_retransmissions`` fail and are marked as
-  expected failures. After an RNR pause a sends a new sequence of a stream to b before lower
-  ones that never left. Before the send-side pause was merged, a sent data inside the pauses
-  and the offers did not drain within 200 ticks.
+  expected failures. b answers its refusals with an RNR every 516 cycles, so the pauses at a
+  follow each other with a gap of a few cycles. In that gap a packet of a stream that closed
+  after the packets held in the pause leaves ahead of them (for example core 3, sequence 59
+  before 54 to 58), and the held packets leave only after the next pause. The data seen inside
+  pauses is allowed by the specification, because every such packet holds only events accepted
+  before its pause began.
+* The pause check cannot see when a packet closed. A packet whose events were all accepted
+  before a pause but which closed during it, and then left inside the pause, is not caught.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
   size the first tick-close leaves a 291 to 983 cycles after the pulse against a bound of 267.
   At the layout size the worst was 187 against 141.
