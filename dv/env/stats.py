@@ -116,6 +116,32 @@ class WireCount:
         return sum(self.ports[ep].sent_flits.values())
 
 
+class PauseLog:
+    """RNRs that reached one endpoint intact, as (edge, pause), from the router's view."""
+
+    def __init__(self, router, ep):
+        self.ep = ep
+        self.rnrs = []
+        router.on_arrived.append(self.arrived)
+
+    def arrived(self, dst, pkt, edge):
+        if dst == self.ep and pkt.ptype == TYPE_RNR and not pkt.errors:
+            self.rnrs.append((edge, pkt.body["pause"]))
+
+    def spans(self, lead, tail=0):
+        """Spans [start, end) in which the endpoint is paused for certain, each from lead cycles
+        after its RNR to tail cycles after the pause ends; an RNR that arrives inside a span
+        extends it."""
+        spans = []
+        for edge, pause in sorted(self.rnrs):
+            start, end = edge + lead, edge + pause + tail
+            if spans and start <= spans[-1][1]:
+                spans[-1][1] = max(spans[-1][1], end)
+            elif start < end:
+                spans.append([start, end])
+        return spans
+
+
 def expected(env, ep):
     """Exact values of the counters of one instance that the model and the wire fix."""
     side = env.sides[ep]

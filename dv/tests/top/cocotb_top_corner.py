@@ -6,6 +6,7 @@ from cocotb.triggers import RisingEdge
 
 from dv.common.runner import BUILD
 from dv.env.pair_env import EP_A, EP_B, GROUP_TO_B, REG_FREE, REG_STAT, bring_up
+from dv.env.stats import PauseLog
 from dv.model.codec import MAX_EVENTS, SEQ_MOD, TYPE_DATA, TYPE_RNR, TYPE_SACK, event_tick
 from dv.model.scoreboard import CheckError, unwrap
 from backdoor import ReceiveContexts, SendContexts
@@ -87,7 +88,7 @@ class Overload:
 
     def __init__(self, env):
         self.env = env
-        self.rnrs = []  # (edge into a, pause)
+        self.pauses = PauseLog(env.router, EP_A)
         self.refusals = []  # (cycle, STAT[20] of b)
         self.sends = {}
         self.retx_in = []
@@ -118,11 +119,9 @@ class Overload:
         return h["core"], unwrap(h["seq"], st.next_new)
 
     def arrived(self, dst, pkt, edge):
-        if pkt.errors:
+        if pkt.errors or dst != EP_B or pkt.ptype != TYPE_DATA:
             return
-        if dst == EP_A and pkt.ptype == TYPE_RNR:
-            self.rnrs.append((edge, pkt.body["pause"]))
-        elif dst == EP_B and pkt.ptype == TYPE_DATA and self.sends.get(self.key(pkt), 0) > 1:
+        if self.sends.get(self.key(pkt), 0) > 1:
             self.retx_in.append(edge)
 
     async def run(self, cycles, busy=0.9):
@@ -143,22 +142,11 @@ class Overload:
         env.b.sink.set_pause_generator(None)
         env.b.sink.pause = False
 
-    def pauses(self):
-        """Spans in which a is paused by b for certain, RNRs that extend a pause merged."""
-        spans = []
-        for edge, pause in sorted(self.rnrs):
-            start, end = edge + RNR_REACTION, edge + pause
-            if spans and start <= spans[-1][1]:
-                spans[-1][1] = max(spans[-1][1], end)
-            elif start < end:
-                spans.append([start, end])
-        return spans
-
     def inside_pauses(self):
         """Data packets from a that ended inside a pause: (pause start, cycle, core, seq, newest
         event accepted at a)."""
         found = []
-        for start, end in self.pauses():
+        for start, end in self.pauses.spans(RNR_REACTION):
             found += [(start, cycle, core, seq, newest) for cycle, core, seq, newest in self.data_out
                       if start <= cycle < end]
         return found
@@ -188,7 +176,7 @@ async def overload_case(dut, seed, drop):
     late = overload.ignored()
     lines = [f"reorder buffer overload, TREADY of b high in 10% of the cycles for {OVERLOAD} cycles"
              f"{f', {drop:.0%} of the data packets from a dropped' if drop else ''}",
-             f"refusals at b {refused}, RNRs from b {rnrs}, RNRs into a {len(overload.rnrs)}, "
+             f"refusals at b {refused}, RNRs from b {rnrs}, RNRs into a {len(overload.pauses.rnrs)}, "
              f"retransmissions into b {len(overload.retx_in)}, of them while b refused "
              f"{overload.retx_while_refusing()}",
              f"data packets from a inside a pause (from {RNR_REACTION} cycles after the RNR): "
