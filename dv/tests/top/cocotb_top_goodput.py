@@ -3,9 +3,9 @@ import cocotb
 from goodput import SHORT_WINDOW, assert_goodput, goodput_run
 
 
-# goodput below the target, packets closed by age hold about 2.5 events at full size
+# goodput below the target at the full size
 @cocotb.test(expect_fail=True)
 async def test_goodput_lossy_short(dut):
-    _, rows = await goodput_run(dut, "lossy_short", 53, SHORT_WINDOW, lossy=True,
-                                title="goodput, 540-cycle round trip, one flit in 1,000 corrupted")
+    _, rows, _ = await goodput_run(dut, "lossy_short", 53, SHORT_WINDOW, lossy=True,
+                                   title="goodput, 540-cycle round trip, one flit in 1,000 corrupted")
     assert_goodput(rows)

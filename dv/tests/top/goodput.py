@@ -32,14 +32,14 @@ def link_faults(lossy):
     return [ChannelFaults(delay=HALF_ROUND_TRIP, corrupt_flit=flit_error) for _ in range(2)]
 
 
-async def feed(env, stop):
+async def feed(env, stop, ahead=(1, 2)):
     """Keep DEPTH offers waiting at every port of both instances until stop() holds."""
     groups = {env.a: GROUP_TO_B, env.b: GROUP_TO_A}
     while not stop():
         for side, group in groups.items():
             for port, queue in enumerate(side.queues):
                 while len(queue) < DEPTH:
-                    side.offer(port, group, env.rng.randint(1, 2), env.rng)
+                    side.offer(port, group, env.rng.randint(*ahead), env.rng)
         await RisingEdge(env.dut.clk)
 
 
@@ -119,27 +119,38 @@ class Report:
         return "\n".join(lines)
 
 
-async def goodput_run(dut, name, seed, window, lossy=True, busy_b=None, title=None):
+async def goodput_run(dut, name, seed, window, lossy=True, busy_b=None, title=None,
+                      ahead=(1, 2), watch=None, drain_ticks=66):
     """Both instances offer above the link rate for a window; returns the report rows, which
-    also go to build/results/goodput_NAME.txt."""
+    also go to build/results/goodput_NAME.txt.
+
+    watch, when given, is built from the environment before the window and its run(cycles)
+    is awaited in place of the window."""
     env = await bring_up(dut, seed=seed, layout=False, period=TICK_PERIOD,
                          faults=link_faults(lossy))
     if busy_b is not None:
         env.random_ready(env.b, busy_b)
+    watcher = watch(env) if watch else None
     done = []
-    feeder = cocotb.start_soon(feed(env, lambda: done))
+    feeder = cocotb.start_soon(feed(env, lambda: done, ahead))
     env.a.p_valid = env.b.p_valid = 1.0
     await env.cycles(WARM_UP)
     report = Report(env)
     await report.start()
-    await env.cycles(window)
+    if watcher:
+        await watcher.run(window)
+    else:
+        await env.cycles(window)
     rows = await report.stop()
     done.append(True)
     await feeder
-    record(report.text(title), f"goodput_{name}.txt")
-    await env.drain(limit=400000)
+    text = report.text(title)
+    if watcher:
+        text += "\n" + watcher.text()
+    record(text, f"goodput_{name}.txt")
+    await env.drain(ticks=drain_ticks, limit=400000)
     await env.check_counters()
-    return env, rows
+    return env, rows, watcher
 
 
 def assert_goodput(rows):
