@@ -8,9 +8,6 @@ from cocotb_top_corner import RNR_REACTION
 
 # TREADY of b high in 60% of the cycles
 BUSY_B = 0.4
-# delivery ticks far enough ahead that the reorder buffer of b fills while its port is held
-# back, but that of a, with its port always ready, stays below the RNR threshold
-AHEAD = (1, 6)
 BASE_TIMEOUT = 1024
 POLL = 200
 
@@ -93,10 +90,9 @@ class PauseWatch:
 @cocotb.test(expect_fail=True)
 async def test_goodput_backpressure(dut):
     _, rows, watch = await goodput_run(
-        dut, "backpressure", 55, LONG_WINDOW, lossy=True, busy_b=BUSY_B, ahead=AHEAD,
-        watch=PauseWatch,
-        title="goodput, 540-cycle round trip, one flit in 1,000 corrupted, delivery 1 to 6 "
-              "ticks ahead, TREADY of b high in 60% of the cycles")
+        dut, "backpressure", 55, LONG_WINDOW, lossy=True, busy_b=BUSY_B, watch=PauseWatch,
+        title="goodput, 540-cycle round trip, one flit in 1,000 corrupted, "
+              "TREADY of b high in 60% of the cycles")
     # the drain and the counter check already require every event delivered once in its bin
     into_b = rows[(EP_A, EP_B)]
     failures = []

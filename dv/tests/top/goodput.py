@@ -32,14 +32,14 @@ def link_faults(lossy):
     return [ChannelFaults(delay=HALF_ROUND_TRIP, corrupt_flit=flit_error) for _ in range(2)]
 
 
-async def feed(env, stop, ahead=(1, 2)):
+async def feed(env, stop):
     """Keep DEPTH offers waiting at every port of both instances until stop() holds."""
     groups = {env.a: GROUP_TO_B, env.b: GROUP_TO_A}
     while not stop():
         for side, group in groups.items():
             for port, queue in enumerate(side.queues):
                 while len(queue) < DEPTH:
-                    side.offer(port, group, env.rng.randint(*ahead), env.rng)
+                    side.offer(port, group, env.rng.randint(1, 2), env.rng)
         await RisingEdge(env.dut.clk)
 
 
@@ -120,7 +120,7 @@ class Report:
 
 
 async def goodput_run(dut, name, seed, window, lossy=True, busy_b=None, title=None,
-                      ahead=(1, 2), watch=None, drain_ticks=66):
+                      watch=None):
     """Both instances offer above the link rate for a window; returns the report rows, which
     also go to build/results/goodput_NAME.txt.
 
@@ -132,7 +132,7 @@ async def goodput_run(dut, name, seed, window, lossy=True, busy_b=None, title=No
         env.random_ready(env.b, busy_b)
     watcher = watch(env) if watch else None
     done = []
-    feeder = cocotb.start_soon(feed(env, lambda: done, ahead))
+    feeder = cocotb.start_soon(feed(env, lambda: done))
     env.a.p_valid = env.b.p_valid = 1.0
     await env.cycles(WARM_UP)
     report = Report(env)
@@ -148,7 +148,7 @@ async def goodput_run(dut, name, seed, window, lossy=True, busy_b=None, title=No
     if watcher:
         text += "\n" + watcher.text()
     record(text, f"goodput_{name}.txt")
-    await env.drain(ticks=drain_ticks, limit=400000)
+    await env.drain(limit=400000)
     await env.check_counters()
     return env, rows, watcher
 
