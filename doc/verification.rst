@@ -216,9 +216,10 @@ test_goodput_lossy                 ``make test-long``. Every core of both     Go
                                    corrupted, 100,000-cycle window
 test_goodput_lossless              ``make test-long``. As                     Goodput target
                                    test_goodput_lossy without corruption
-test_goodput_backpressure          ``make test-long``. As                     Refusals, RNR, no
-                                   test_goodput_lossy, TREADY of b high in    stream failure
-                                   60% of the cycles
+test_goodput_backpressure          ``make test-long``. As                     Review finding
+                                   test_goodput_lossy, TREADY of b high in    R10: refusals,
+                                   60% of the cycles                          RNR, no retry in a
+                                                                              pause
 ================================== ========================================== ==================
 
 The full-size suite runs the offers of the layout-size suite with two changes. The throughput
@@ -263,9 +264,20 @@ corrupted packets in                 Packets the network corrupted on the way to
 ==================================== ===========================================================
 
 ``test_goodput_backpressure`` runs the lossy conditions with TREADY of b high in 60% of the
-cycles. It must end with every event delivered and no stream failure (``STAT[37]`` zero), and
-expiries while paused must count in ``STAT[43]``, never as retries. It has no goodput target, because the delivery port of
-b carries at most 1.2 events per cycle.
+cycles, so that the delivery port of b carries at most 1.2 events per cycle, less than a offers.
+It has no goodput target. It checks review finding R10 under load:
+
+* b refuses packets (``STAT[20]`` of b) and sends RNRs during the window;
+* no stream fails in either direction (``STAT[37]``);
+* no expiry of a counts as a retry inside a pause: ``STAT[26]`` of a is read every 200
+  cycles, and it must not rise between two reads that both lie in a span from 64 cycles after
+  an RNR reaches a to ``BASE_TIMEOUT`` (1,024) cycles after its pause ends;
+* after the window every event is delivered exactly once in its bin and the counters match,
+  as in the other goodput runs.
+
+The report adds the RNRs into a, the cycles covered by pauses and their tails, and the
+expiries of a counted as retries and as paused. Packets sent again at the end of a pause
+appear in the retransmission row, because the wire cannot tell them from retransmissions.
 
 Recovery tests
 ~~~~~~~~~~~~~~
@@ -562,11 +574,12 @@ test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 cop
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
 test_slow_ticks_far_ahead          pass       ``make test-long``
-test_goodput_lossy                 fails,     ``make test-long``, 0.812 and 0.830 events per cycle
+test_goodput_lossy                 fails,     ``make test-long``, stops at cycle 84,300 on the
+                                   expected   sequence order after an RNR pause
+test_goodput_lossless              fails,     ``make test-long``, 1.318 and 1.321 events per cycle
                                    expected
-test_goodput_lossless              fails,     ``make test-long``, 0.829 and 0.816 events per cycle
-                                   expected
-test_goodput_backpressure          pass       ``make test-long``, no refusal occurred
+test_goodput_backpressure          fails,     ``make test-long``, refusals reached; stops at cycle
+                                   expected   19,450 on the sequence order after an RNR pause
 ================================== ========== =========================================================
 
 Measured rates at the full size, from ``test_r1_multicast_full_rate`` and ``test_throughput``
@@ -587,43 +600,77 @@ and 0.972 flits and 1.743 events per cycle for unicast.
 
 Goodput at the full size (``build/results/goodput_NAME.txt``), per direction, over the window:
 
-=============================== =========== =========== =========== =========== =========== ===========
-Row                             Lossy short Lossy short Lossy       Lossy       Lossless    Lossless
-                                a to b      b to a      a to b      b to a      a to b      b to a
-=============================== =========== =========== =========== =========== =========== ===========
-Delivered events/cycle          1.248       1.257       0.812       0.830       0.829       0.816
-Flits/cycle new data            0.857       0.861       0.826       0.829       0.832       0.833
-Flits/cycle retransmission      0.010       0.006       0.003       0.003       0           0
-Flits/cycle SACK                0.108       0.111       0.150       0.149       0.151       0.150
-Flits/cycle NAK                 0.001       0.001       0.001       0.001       0           0
-Flits/cycle TCLOSE              0.006       0.006       0.006       0.006       0.006       0.006
-Flits/cycle TC_ACK              0.002       0.002       0.001       0.001       0.002       0.002
-Flits/cycle idle                0.016       0.014       0.013       0.011       0.010       0.010
-Events per data packet          8.05        8.03        2.52        2.59        2.56        2.51
-NAKs                            21          16          76          91          0           0
-Expiries                        12          4           1           1           0           0
-Expiries while paused           0           0           0           0           0           0
-RNRs                            0           0           0           0           0           0
-Refusals                        0           0           0           0           0           0
-Stream failures                 0           0           0           0           0           0
-=============================== =========== =========== =========== =========== =========== ===========
+=============================== =========== =========== =========== ===========
+Row                             Lossy short Lossy short Lossless    Lossless
+                                a to b      b to a      a to b      b to a
+=============================== =========== =========== =========== ===========
+Delivered events/cycle          1.248       1.257       1.318       1.321
+Flits/cycle new data            0.857       0.861       0.861       0.862
+Flits/cycle retransmission      0.010       0.006       0           0
+Flits/cycle SACK                0.108       0.111       0.121       0.120
+Flits/cycle NAK                 0.001       0.001       0           0
+Flits/cycle TCLOSE              0.006       0.006       0.006       0.006
+Flits/cycle TC_ACK              0.002       0.002       0.002       0.002
+Flits/cycle idle                0.016       0.014       0.011       0.011
+Events per data packet          8.05        8.03        7.70        7.70
+NAKs                            21          16          0           0
+Expiries                        12          4           0           0
+Expiries while paused           0           0           0           0
+RNRs                            0           0           0           0
+Refusals                        0           0           0           0
+Stream failures                 0           0           0           0
+=============================== =========== =========== =========== ===========
 
-The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles), on the
-design with the age hold (age closes wait while the unsent backlog is at its bound or fewer
-than 32 retransmit slots are free). Before the age hold the same run delivered 0.843 events per
-cycle each way with 2.5 events in each data packet and SACKs taking 15% of the link. The others
-are ``make test-long`` (100,016 cycles) and ran before the send-side RNR pause, the resync
-handshake and the age hold were merged. In ``test_goodput_backpressure`` (``make test-long``)
-0.782 and 0.807 events per cycle were delivered, with 7 and 4 expiries and no RNR, refusal or
-stream failure. The offered load stayed below the 1.2 events per cycle that the delivery port
-of b carries at 60% ready, so the reorder buffer was never full. Every run drained and its
-counters matched. The target of 1.4 events per cycle is missed in every run. Without the age hold the
-link was saturated with 2.4 to 2.6 events in each data packet: with 32 streams to one endpoint,
-a packet closed after 64 cycles holds about twice the goodput in events, so the goodput cannot
-pass about 1.0 at the full size while every core offers (found by reasoning), and the small
-packets also used up the retransmit slots. With the age hold, packets carry about 8 events and
-the short run reaches 1.25; packets still close at every tick marker and SACKs take 11% of the
-link.
+The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles) and the
+lossless run is ``test_goodput_lossless`` (``make test-long``, 100,016 cycles). Both drained
+with every event delivered once and the counters matched, and both miss the target of 1.4
+events per cycle. ``test_goodput_lossy`` and ``test_goodput_backpressure`` (``make test-long``)
+stop on the sequence-order failure at the end of an RNR pause (see Known issues) at about
+cycle 84,300 and 19,450 of the test, before their report is written, so ``make test-long``
+gives no figure for them. The next table comes from measurement runs of the same two cases in
+which scoreboard failures are logged but do not stop the run. They are not make targets, and
+their drain was not checked.
+
+=============================== =========== =========== =========== ===========
+Row                             Lossy       Lossy       Back-       Back-
+                                                        pressure    pressure
+                                a to b      b to a      a to b      b to a
+=============================== =========== =========== =========== ===========
+Delivered events/cycle          0.898       0.962       0.323       0.338
+Flits/cycle new data            0.598       0.631       0.250       0.284
+Flits/cycle retransmission      0.117       0.113       0.269       0.241
+Flits/cycle SACK                0.065       0.066       0.024       0.019
+Flits/cycle NAK                 0.004       0.002       0.003       0.003
+Flits/cycle RNR                 0.001       0.001       0.001       0.001
+Flits/cycle TCLOSE              0.006       0.006       0.006       0.005
+Flits/cycle TC_ACK              0.002       0.002       0.002       0.002
+Flits/cycle idle                0.208       0.180       0.445       0.444
+Events per data packet          8.08        8.13        7.75        7.37
+NAKs                            227         367         313         303
+Expiries                        173         239         94          47
+Expiries while paused           1,083       979         2,415       2,432
+RNRs                            55          51          124         122
+Refusals                        2,114       1,817       5,529       5,322
+Stream failures                 0           0           0           0
+=============================== =========== =========== =========== ===========
+
+In the lossless run the link is saturated (1.1% idle). Each data packet carries 7.7 events in
+one header flit and 4.0 payload flits on average, so headers take 17% of the link, and SACKs
+take another 12%, about 0.7 SACK for every data packet. The 32 streams into one endpoint each
+send a packet about every 190 cycles, longer than ``ACK_AGE`` (128 cycles), and a data packet
+carries the acknowledgment of one stream only, so most packets are acknowledged by a SACK of
+their own. With 0.7 SACK flits per packet the link carries 1.4 events per cycle only with
+about 9.5 events or more in each packet (by arithmetic, not run). Before the age hold, packets
+closed by age held about 2.5 events and the goodput stayed near 0.83.
+
+In the lossy conditions the receiving reorder buffers refuse packets although both delivery
+ports are always ready, and the RNR pauses that follow leave the link idle for about a fifth
+of the cycles and resend every unacknowledged packet at their end. No refusal occurs in the
+first 20,000 cycles (the short run) or in the lossless run. With TREADY of b high in 60% of
+the cycles the same happens in both directions, and goodput falls to about a quarter of the
+lossless figure. In that measurement run the checks of review finding R10 hold: no stream
+failed, and of the 94 expiries of a counted as retries none fell inside a pause or its
+``BASE_TIMEOUT`` tail, which covered 88,648 of the 100,168 cycles.
 
 The recovery tests give these figures at the full size (``test_top_recovery``, ``make test``),
 in cycles:
@@ -701,20 +748,26 @@ turn, and 548 seconds on the team simulator with two workers, under a load avera
 30.
 
 The top-level folder without the failure tests took 32 minutes of wall time on four workers
-under that load, 20 of them waiting for the full-size build. The long runs took 521 seconds
-(slow ticks), 940 (lossy), 1,241 (lossless) and 415 (backpressure).
+under that load, 20 of them waiting for the full-size build. In the last ``make test-long``
+the long runs took 93 seconds (slow ticks), 295 (lossy, stopped on its failure), 434 (lossless)
+and 52 (backpressure, stopped on its failure).
 
 Known issues
 ------------
 
 * The goodput target of 1.4 events per cycle into each instance is missed at the full size:
-  1.25 in ``test_goodput_lossy_short`` with the age hold, and 0.81 to 0.83 in
-  ``test_goodput_lossy`` and ``test_goodput_lossless``, which were last run before it. Without
-  the age hold, packets closed by age on 32 streams cap the goodput near 1.0 at the full size
-  (by reasoning). Every run drains, so the collapse seen earlier at the layout size
-  is not reached. The three runs are marked as expected failures.
-* ``test_goodput_backpressure`` passes but did not reach a refusal, because at that goodput
-  the delivery port of b is not the bottleneck at 60% ready.
+  1.25 in ``test_goodput_lossy_short`` and 1.32 in ``test_goodput_lossless``, both with the
+  link saturated. Headers of packets with 7.7 to 8 events and about 0.7 SACK for each data
+  packet take close to 30% of the link. Both runs are marked as expected failures.
+* Under 1 flit in 1,000 corrupted, the reorder buffers refuse packets after the first 20,000
+  cycles although both delivery ports are always ready, and the RNR pauses cut the goodput to
+  0.90 and 0.96 (measurement run, not a make target). The cause of the refusals was not found.
+* With TREADY of b high in 60% of the cycles, refusals and RNR pauses occur in both directions
+  and the goodput falls to 0.32 and 0.34 events per cycle, with the link idle 44% of the time
+  (measurement run, not a make target).
+* ``test_goodput_lossy`` and ``test_goodput_backpressure`` fail on the sequence order at the
+  end of an RNR pause, as the overload tests below, and are marked as expected failures. They
+  stop before their report, so R10 under load is shown only by the measurement run.
 * ``test_rob_overload_rnr`` and ``test_rob_full_retransmissions`` fail and are marked as
   expected failures. b answers its refusals with an RNR every 516 cycles, so the pauses at a
   follow each other with a gap of a few cycles. In that gap a packet of a stream that closed
