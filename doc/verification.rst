@@ -749,8 +749,8 @@ turn, and 548 seconds on the team simulator with two workers, under a load avera
 
 The top-level folder without the failure tests took 32 minutes of wall time on four workers
 under that load, 20 of them waiting for the full-size build. In the last ``make test-long``
-the long runs took 93 seconds (slow ticks), 295 (lossy, stopped on its failure), 434 (lossless)
-and 52 (backpressure, stopped on its failure).
+the long runs took 271 seconds (slow ticks), 634 (lossy, stopped on its failure), 565 (lossless)
+and 51 (backpressure, stopped on its failure), under a load average of about 30.
 
 Known issues
 ------------
