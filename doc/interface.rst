@@ -404,10 +404,14 @@ endpoints are not delayed.
 
 When the pause ends, the packets of every stream to p that are held, or
 that were sent and are still unacknowledged, are sent again at once,
-stream after stream from core 0 up and in sequence order within each
-stream. They leave as new data, are not counted as retransmissions, and
-change neither the retry count nor the timeout. A packet that is parked
-by the window stays parked.
+stream after stream and in sequence order within each stream. The first
+stream is that of the core after the last one whose packets were sent
+again at the end of an earlier pause of p, core 0 after reset, and the
+cores follow in rising order with a wrap from 31 to 0. A new pause that
+cuts the resend short thus lets the next one begin where it stopped.
+They leave as new data, are not counted as retransmissions, and change
+neither the retry count nor the timeout. A packet that is parked by the
+window stays parked.
 
 Refusals at the receiver are not losses. An expiry of a stream to p while
 p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,
@@ -463,8 +467,9 @@ Credits are returned as the flits leave the receive buffer, also for a
 dropped packet.
 
 Each peer has a pair epoch and an up flag, which the resync handshake
-sets. Until the resync handshake is built the pair epoch is ``EPOCH`` and
-every pair is up.
+sets. After reset every pair is down and its pair epoch is 0 until the
+request to the peer opens, when ``EPOCH`` is loaded (see Resync and stream
+failure).
 
 Control packets that pass the checks are taken in arrival order. When a
 control packet other than RS_REQ, RS_ACK and RS_CONF is taken, its epoch
@@ -720,9 +725,14 @@ two requests it answered.
   restart, so the pair epoch plus one when the pair was up), else the
   request's epoch if the request's kept bit is set, else the ``EPOCH`` of
   the endpoint with the higher id, which is the receiver's own if its
-  ``LOCAL_EP`` is higher and the request's epoch otherwise. The receiver
-  takes that epoch as the pair epoch, sends RS_ACK once the restart has
-  ended, and then waits for the RS_CONF of that reset id and epoch.
+  ``LOCAL_EP`` is higher and the request's epoch otherwise. When the
+  receiver has no request of its own open, still waits for the RS_CONF of
+  an earlier request, and that epoch equals its pair epoch, the answer
+  carries the pair epoch plus one instead. The peer may have come up on
+  the earlier answer and sent data with that epoch before its reset. The
+  receiver takes the epoch of the answer as the pair epoch, sends RS_ACK
+  once the restart has ended, and then waits for the RS_CONF of that reset
+  id and epoch.
 
 An RS_ACK with the instance's ``RESET_ID`` closes its open request. The
 instance takes the answer's epoch as the pair epoch and sends RS_CONF. An
@@ -760,12 +770,14 @@ request from two or more resets of the peer back, or one sent to the
 receiver before the receiver's own last reset, is therefore taken as new
 and would restart a pair that is up. A data or control packet sent before
 a reset can likewise be taken into the new run when the new pair epoch
-equals its epoch, which happens when neither side was up since its last
-restart and ``EPOCH`` is written with the same value again. The handshake
-therefore relies on no packet staying in the network for longer than a
-reset and the configuration after it take, or than the time between two
-``RESYNC`` writes for the same pair, and on software not reusing a reset
-id with the same peer within 256 handshakes.
+equals its epoch. This can still happen when both sides were reset, when
+the packet is from two or more resets of its sender back, or when the
+receiver opened a request of its own (a ``RESYNC`` write) while it waited
+for the confirmation, and ``EPOCH`` is written with a value used before.
+The handshake therefore relies on no packet staying in the network for
+longer than a reset and the configuration after it take, or than the time
+between two ``RESYNC`` writes for the same pair, and on software not
+reusing a reset id with the same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
 expiry that finds the retry count at 7. Expiries that do not count (see
