@@ -626,11 +626,12 @@ test_tick_close_behind_closes      fails,     291 to 983 cycles against a bound 
 test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends
 test_duplicate_after_release       pass       copy sent 2,793 cycles after its tick was delivered
 test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18 cycles
-test_rob_overload_rnr              fails,     a close leaves between two chained pauses ahead of
-                                   expected   held lower sequences; 25 refusals, 6 RNRs, 100 data
-                                              packets inside pauses, none closed after the pause began
-test_rob_full_retransmissions      fails,     the same; 72 refusals, 12 RNRs, 63 retransmissions
-                                   expected   into b while it refused
+test_rob_overload_rnr              fails,     74 refusals, 6 RNRs, 126 data packets inside pauses,
+                                   expected   none closed after the pause began; the drain stalls
+                                              with 6,187 events undelivered
+test_rob_full_retransmissions      fails,     67 refusals, 12 RNRs, 10 retransmissions into b while
+                                   expected   it refused; the drain stalls with 3,774 events
+                                              undelivered
 test_policer                       pass
 test_log_overflow_and_masks        pass       ``irq_o`` read at the end of the cycle after each write
 test_ecc_single_bit                pass
@@ -843,10 +844,11 @@ Known issues
   end of an RNR pause, as the overload tests below, and are marked as expected failures. They
   stop before their report, so R10 under load is shown only by the measurement run.
 * ``test_rob_overload_rnr`` and ``test_rob_full_retransmissions`` fail and are marked as
-  expected failures. b answers its refusals with an RNR every 516 cycles, so the pauses at a
-  follow each other with a gap of a few cycles. In that gap a packet of a stream that closed
-  after the packets held in the pause leaves ahead of them (for example core 3, sequence 59
-  before 54 to 58), and the held packets leave only after the next pause. The data seen inside
+  expected failures. After the overload, with TREADY of b held high, b keeps refusing packets
+  and delivers almost nothing in the 200 ticks of the drain: 985 and 56 events delivered in the
+  whole test, 6,187 and 3,774 still waiting, and in the second case a has accepted copies that
+  it never sends. The cause has not been split into send and receive parts. The sequence-order
+  failure between chained pauses that these tests showed before is fixed. The data seen inside
   pauses is allowed by the specification, because every such packet holds only events accepted
   before its pause began.
 * The pause check cannot see when a packet closed. A packet whose events were all accepted

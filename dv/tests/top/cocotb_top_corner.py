@@ -193,7 +193,7 @@ async def overload_case(dut, seed, drop):
     return overload, late
 
 
-# a close slips out between two chained pauses, ahead of held lower sequences
+# after the overload b keeps refusing and most events are never delivered
 @cocotb.test(expect_fail=True)
 async def test_rob_overload_rnr(dut):
     """The reorder buffer of b fills; a must obey every RNR and no stream may fail."""
