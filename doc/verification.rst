@@ -649,8 +649,8 @@ test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 cop
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
 test_slow_ticks_far_ahead          pass       ``make test-long``
-test_goodput_lossy                 fails,     ``make test-long``, stops at cycle 84,300 on the
-                                   expected   sequence order after an RNR pause
+test_goodput_lossy                 fails,     ``make test-long``, 0.826 and 0.924 events per cycle,
+                                   expected   2,529 and 2,051 refusals
 test_goodput_lossless              fails,     ``make test-long``, 1.318 and 1.321 events per cycle
                                    expected
 test_goodput_backpressure          fails,     ``make test-long``, refusals reached; stops at cycle
@@ -675,59 +675,60 @@ and 0.972 flits and 1.743 events per cycle for unicast.
 
 Goodput at the full size (``build/results/goodput_NAME.txt``), per direction, over the window:
 
-=============================== =========== =========== =========== ===========
-Row                             Lossy short Lossy short Lossless    Lossless
-                                a to b      b to a      a to b      b to a
-=============================== =========== =========== =========== ===========
-Delivered events/cycle          1.248       1.257       1.318       1.321
-Flits/cycle new data            0.857       0.861       0.861       0.862
-Flits/cycle retransmission      0.010       0.006       0           0
-Flits/cycle SACK                0.108       0.111       0.121       0.120
-Flits/cycle NAK                 0.001       0.001       0           0
-Flits/cycle TCLOSE              0.006       0.006       0.006       0.006
-Flits/cycle TC_ACK              0.002       0.002       0.002       0.002
-Flits/cycle idle                0.016       0.014       0.011       0.011
-Events per data packet          8.05        8.03        7.70        7.70
-NAKs                            21          16          0           0
-Expiries                        12          4           0           0
-Expiries while paused           0           0           0           0
-RNRs                            0           0           0           0
-Refusals                        0           0           0           0
-Stream failures                 0           0           0           0
-=============================== =========== =========== =========== ===========
+=============================== =========== =========== =========== =========== =========== ===========
+Row                             Lossy short Lossy short Lossless    Lossless    Lossy       Lossy
+                                a to b      b to a      a to b      b to a      a to b      b to a
+=============================== =========== =========== =========== =========== =========== ===========
+Delivered events/cycle          1.248       1.257       1.318       1.321       0.826       0.924
+Flits/cycle new data            0.857       0.861       0.861       0.862       0.557       0.610
+Flits/cycle retransmission      0.010       0.006       0           0           0.140       0.127
+Flits/cycle SACK                0.108       0.111       0.121       0.120       0.063       0.055
+Flits/cycle NAK                 0.001       0.001       0           0           0.005       0.004
+Flits/cycle RNR                 0           0           0           0           0.001       0.001
+Flits/cycle TCLOSE              0.006       0.006       0.006       0.006       0.006       0.006
+Flits/cycle TC_ACK              0.002       0.002       0.002       0.002       0.002       0.002
+Flits/cycle idle                0.016       0.014       0.011       0.011       0.227       0.196
+Events per data packet          8.05        8.03        7.70        7.70        8.46        8.20
+NAKs                            21          16          0           0           362         494
+Expiries                        12          4           0           0           109         166
+Expiries while paused           0           0           0           0           1,401       1,214
+RNRs                            0           0           0           0           71          58
+Refusals                        0           0           0           0           2,529       2,051
+Stream failures                 0           0           0           0           0           0
+=============================== =========== =========== =========== =========== =========== ===========
 
-The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles) and the
-lossless run is ``test_goodput_lossless`` (``make test-long``, 100,016 cycles). Both drained
-with every event delivered once and the counters matched, and both miss the target of 1.4
-events per cycle. ``test_goodput_lossy`` and ``test_goodput_backpressure`` (``make test-long``)
-stop on the sequence-order failure at the end of an RNR pause (see Known issues) at about
-cycle 84,300 and 19,450 of the test, before their report is written, so ``make test-long``
-gives no figure for them. The next table comes from measurement runs of the same two cases in
-which scoreboard failures are logged but do not stop the run. They are not make targets, and
-their drain was not checked.
+The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles), and the
+lossless and lossy runs are ``test_goodput_lossless`` and ``test_goodput_lossy`` (``make
+test-long``, 100,016 cycles; the lossy run was last run on its own on the current design).
+Every run drained with every event delivered once and the counters matched, and every run
+misses the target of 1.4 events per cycle. ``test_goodput_backpressure`` (``make test-long``)
+stopped on the sequence-order failure at the end of an RNR pause before that failure was fixed,
+before its report was written. The next table comes from a measurement run of it in which
+scoreboard failures were logged but did not stop the run. It is not a make target, and its
+drain was not checked.
 
-=============================== =========== =========== =========== ===========
-Row                             Lossy       Lossy       Back-       Back-
-                                                        pressure    pressure
-                                a to b      b to a      a to b      b to a
-=============================== =========== =========== =========== ===========
-Delivered events/cycle          0.898       0.962       0.323       0.338
-Flits/cycle new data            0.598       0.631       0.250       0.284
-Flits/cycle retransmission      0.117       0.113       0.269       0.241
-Flits/cycle SACK                0.065       0.066       0.024       0.019
-Flits/cycle NAK                 0.004       0.002       0.003       0.003
-Flits/cycle RNR                 0.001       0.001       0.001       0.001
-Flits/cycle TCLOSE              0.006       0.006       0.006       0.005
-Flits/cycle TC_ACK              0.002       0.002       0.002       0.002
-Flits/cycle idle                0.208       0.180       0.445       0.444
-Events per data packet          8.08        8.13        7.75        7.37
-NAKs                            227         367         313         303
-Expiries                        173         239         94          47
-Expiries while paused           1,083       979         2,415       2,432
-RNRs                            55          51          124         122
-Refusals                        2,114       1,817       5,529       5,322
-Stream failures                 0           0           0           0
-=============================== =========== =========== =========== ===========
+=============================== =========== ===========
+Row                             Back-       Back-
+                                pressure    pressure
+                                a to b      b to a
+=============================== =========== ===========
+Delivered events/cycle          0.323       0.338
+Flits/cycle new data            0.250       0.284
+Flits/cycle retransmission      0.269       0.241
+Flits/cycle SACK                0.024       0.019
+Flits/cycle NAK                 0.003       0.003
+Flits/cycle RNR                 0.001       0.001
+Flits/cycle TCLOSE              0.006       0.005
+Flits/cycle TC_ACK              0.002       0.002
+Flits/cycle idle                0.445       0.444
+Events per data packet          7.75        7.37
+NAKs                            313         303
+Expiries                        94          47
+Expiries while paused           2,415       2,432
+RNRs                            124         122
+Refusals                        5,529       5,322
+Stream failures                 0           0
+=============================== =========== ===========
 
 In the lossless run the link is saturated (1.1% idle). Each data packet carries 7.7 events in
 one header flit and 4.0 payload flits on average, so headers take 17% of the link, and SACKs
@@ -738,9 +739,9 @@ their own. With 0.7 SACK flits per packet the link carries 1.4 events per cycle 
 about 9.5 events or more in each packet (by arithmetic, not run). Before the age hold, packets
 closed by age held about 2.5 events and the goodput stayed near 0.83.
 
-In the lossy conditions the receiving reorder buffers refuse packets although both delivery
-ports are always ready, and the RNR pauses that follow leave the link idle for about a fifth
-of the cycles and resend every unacknowledged packet at their end. No refusal occurs in the
+In the lossy run the receiving reorder buffers refuse packets although both delivery ports
+are always ready, and the RNR pauses that follow leave the link idle for about a fifth of the
+cycles and resend every unacknowledged packet at their end. No refusal occurs in the
 first 20,000 cycles (the short run) or in the lossless run. With TREADY of b high in 60% of
 the cycles the same happens in both directions, and goodput falls to about a quarter of the
 lossless figure. In that measurement run the checks of review finding R10 hold: no stream
@@ -824,25 +825,23 @@ turn, and 548 seconds on the team simulator with two workers, under a load avera
 
 The top-level folder without the failure tests took 32 minutes of wall time on four workers
 under that load, 20 of them waiting for the full-size build. In the last ``make test-long``
-the long runs took 271 seconds (slow ticks), 634 (lossy, stopped on its failure), 565 (lossless)
-and 51 (backpressure, stopped on its failure), under a load average of about 30.
+the long runs took 271 seconds (slow ticks), 634 (lossy, stopped on a failure since fixed), 565
+(lossless) and 51 (backpressure, likewise stopped), under a load average of about 30.
 
 Known issues
 ------------
 
 * The goodput target of 1.4 events per cycle into each instance is missed at the full size:
-  1.25 in ``test_goodput_lossy_short`` and 1.32 in ``test_goodput_lossless``, both with the
-  link saturated. Headers of packets with 7.7 to 8 events and about 0.7 SACK for each data
-  packet take close to 30% of the link. Both runs are marked as expected failures.
+  1.25 in ``test_goodput_lossy_short``, 1.32 in ``test_goodput_lossless`` and 0.83 and 0.92 in
+  ``test_goodput_lossy``. Without refusals the link is saturated, and headers of packets with
+  7.7 to 8 events and about 0.7 SACK for each data packet take close to 30% of it. The three
+  runs are marked as expected failures.
 * Under 1 flit in 1,000 corrupted, the reorder buffers refuse packets after the first 20,000
-  cycles although both delivery ports are always ready, and the RNR pauses cut the goodput to
-  0.90 and 0.96 (measurement run, not a make target). The cause of the refusals was not found.
+  cycles although both delivery ports are always ready, and the RNR pauses leave the link idle
+  a fifth of the time in ``test_goodput_lossy``. The cause of the refusals was not found.
 * With TREADY of b high in 60% of the cycles, refusals and RNR pauses occur in both directions
   and the goodput falls to 0.32 and 0.34 events per cycle, with the link idle 44% of the time
   (measurement run, not a make target).
-* ``test_goodput_lossy`` and ``test_goodput_backpressure`` fail on the sequence order at the
-  end of an RNR pause, as the overload tests below, and are marked as expected failures. They
-  stop before their report, so R10 under load is shown only by the measurement run.
 * ``test_rob_overload_rnr`` and ``test_rob_full_retransmissions`` fail and are marked as
   expected failures. After the overload, with TREADY of b held high, b keeps refusing packets
   and delivers almost nothing in the 200 ticks of the drain: 985 and 56 events delivered in the
