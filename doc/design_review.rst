@@ -99,7 +99,7 @@ run that covers it.
      - false stream failure
      - Every refused packet raises RNR to its sender; expiries while paused
        do not count.
-     - dv/tests/rx: rx_rnr_long_pause (every refusal raises RNR, also during a long hold); dv/tests/send: pause_holds_and_resends, paused_expiries_do_not_count; dv/tests/top: test_rob_overload_rnr, test_rob_full_retransmissions and test_goodput_backpressure (expected failures on the sequence order at the end of a pause, see the README known issues). test_goodput_backpressure reaches refusals at TREADY 0.6 and checks that no stream fails and that no expiry counts as a retry inside a pause; in a measurement run with the order failure logged instead of stopping the run, b refused 5,529 packets and sent 124 RNRs, no stream failed and none of the 94 retries of a fell inside a pause or its BASE_TIMEOUT tail
+     - dv/tests/rx: rx_rnr_long_pause (every refusal raises RNR, also during a long hold); dv/tests/send: pause_holds_and_resends, paused_expiries_do_not_count; dv/tests/top: test_rob_overload_rnr, test_rob_full_retransmissions and test_goodput_backpressure (expected failures: the drain stalls after the refusals, see the README known issues). In the window of test_goodput_backpressure, at TREADY 0.6, b refused 5,924 packets and sent 131 RNRs, no stream failed and none of the 27 retries of a fell inside a pause or its BASE_TIMEOUT tail
    * - R11
      - A concentrator check at its own boundary with fresh offers matches
        the binomial figure by construction.

@@ -653,8 +653,8 @@ test_goodput_lossy                 fails,     ``make test-long``, 0.826 and 0.92
                                    expected   2,529 and 2,051 refusals
 test_goodput_lossless              fails,     ``make test-long``, 1.318 and 1.321 events per cycle
                                    expected
-test_goodput_backpressure          fails,     ``make test-long``, refusals reached; stops at cycle
-                                   expected   19,450 on the sequence order after an RNR pause
+test_goodput_backpressure          fails,     ``make test-long``, 5,924 refusals and 131 RNRs, R10
+                                   expected   checks pass; 4,273 events undelivered in the drain
 ================================== ========== =========================================================
 
 Measured rates at the full size, from ``test_r1_multicast_full_rate`` and ``test_throughput``
@@ -701,32 +701,30 @@ The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycle
 lossless and lossy runs are ``test_goodput_lossless`` and ``test_goodput_lossy`` (``make
 test-long``, 100,016 cycles; the lossy run was last run on its own on the current design).
 Every run drained with every event delivered once and the counters matched, and every run
-misses the target of 1.4 events per cycle. ``test_goodput_backpressure`` (``make test-long``)
-stopped on the sequence-order failure at the end of an RNR pause before that failure was fixed,
-before its report was written. The next table comes from a measurement run of it in which
-scoreboard failures were logged but did not stop the run. It is not a make target, and its
-drain was not checked.
+misses the target of 1.4 events per cycle. ``test_goodput_backpressure`` (``make test-long``,
+last run on its own on the current design) reached refusals in its window but failed in the
+drain, with 4,273 events from a never delivered at b (see Known issues). Its window gave:
 
 =============================== =========== ===========
 Row                             Back-       Back-
                                 pressure    pressure
                                 a to b      b to a
 =============================== =========== ===========
-Delivered events/cycle          0.323       0.338
-Flits/cycle new data            0.250       0.284
-Flits/cycle retransmission      0.269       0.241
-Flits/cycle SACK                0.024       0.019
-Flits/cycle NAK                 0.003       0.003
+Delivered events/cycle          0.240       0.895
+Flits/cycle new data            0.193       0.609
+Flits/cycle retransmission      0.265       0.133
+Flits/cycle SACK                0.066       0.017
+Flits/cycle NAK                 0.002       0.002
 Flits/cycle RNR                 0.001       0.001
-Flits/cycle TCLOSE              0.006       0.005
+Flits/cycle TCLOSE              0.005       0.006
 Flits/cycle TC_ACK              0.002       0.002
-Flits/cycle idle                0.445       0.444
-Events per data packet          7.75        7.37
-NAKs                            313         303
-Expiries                        94          47
-Expiries while paused           2,415       2,432
-RNRs                            124         122
-Refusals                        5,529       5,322
+Flits/cycle idle                0.466       0.229
+Events per data packet          7.20        7.83
+NAKs                            234         212
+Expiries                        27          148
+Expiries while paused           2,538       1,056
+RNRs                            131         56
+Refusals                        5,924       2,482
 Stream failures                 0           0
 =============================== =========== ===========
 
@@ -743,10 +741,10 @@ In the lossy run the receiving reorder buffers refuse packets although both deli
 are always ready, and the RNR pauses that follow leave the link idle for about a fifth of the
 cycles and resend every unacknowledged packet at their end. No refusal occurs in the
 first 20,000 cycles (the short run) or in the lossless run. With TREADY of b high in 60% of
-the cycles the same happens in both directions, and goodput falls to about a quarter of the
-lossless figure. In that measurement run the checks of review finding R10 hold: no stream
-failed, and of the 94 expiries of a counted as retries none fell inside a pause or its
-``BASE_TIMEOUT`` tail, which covered 88,648 of the 100,168 cycles.
+the cycles, goodput into b falls to 0.24 events per cycle with the link from a idle 47% of the
+time. The window checks of review finding R10 hold: b refused 5,924 packets and sent 131 RNRs,
+no stream failed, and none of the 27 expiries of a counted as retries fell inside a pause or
+its ``BASE_TIMEOUT`` tail, which covered 91,134 of the 100,168 cycles.
 
 The recovery tests give these figures at the full size (``test_top_recovery``, ``make test``),
 in cycles:
@@ -839,9 +837,11 @@ Known issues
 * Under 1 flit in 1,000 corrupted, the reorder buffers refuse packets after the first 20,000
   cycles although both delivery ports are always ready, and the RNR pauses leave the link idle
   a fifth of the time in ``test_goodput_lossy``. The cause of the refusals was not found.
-* With TREADY of b high in 60% of the cycles, refusals and RNR pauses occur in both directions
-  and the goodput falls to 0.32 and 0.34 events per cycle, with the link idle 44% of the time
-  (measurement run, not a make target).
+* ``test_goodput_backpressure`` fails and is marked as an expected failure. With TREADY of b
+  high in 60% of the cycles, goodput into b falls to 0.24 events per cycle with the link idle
+  47% of the time, and after the window 4,273 events are never delivered, as in the overload
+  tests. Its R10 checks in the window pass. At the end ``STAT[22]`` of b read 27,181 against
+  27,171 events seen by the scoreboard (not investigated).
 * ``test_rob_overload_rnr`` and ``test_rob_full_retransmissions`` fail and are marked as
   expected failures. After the overload, with TREADY of b held high, b keeps refusing packets
   and delivers almost nothing in the 200 ticks of the drain: 985 and 56 events delivered in the

@@ -86,7 +86,7 @@ class PauseWatch:
             f"retries inside a pause or its tail {sum(n for _, _, n in late)}"])
 
 
-# fails as test_rob_overload_rnr, on sequence order after chained pauses
+# the drain stalls after the refusals, as in test_rob_overload_rnr
 @cocotb.test(expect_fail=True)
 async def test_goodput_backpressure(dut):
     _, rows, watch = await goodput_run(
