@@ -846,8 +846,12 @@ Known issues
   expected failures. After the overload, with TREADY of b held high, b keeps refusing packets
   and delivers almost nothing in the 200 ticks of the drain: 985 and 56 events delivered in the
   whole test, 6,187 and 3,774 still waiting, and in the second case a has accepted copies that
-  it never sends. The cause has not been split into send and receive parts. The sequence-order
-  failure between chained pauses that these tests showed before is fixed. The data seen inside
+  it never sends. By reading (not probed), the reserve admits packets emitted before the
+  release tick whatever their delivery ticks, so events up to 63 ticks ahead can use it up; the
+  packet that gates the next release then finds no room each time it is resent and no bin
+  drains. A different resend order at the end of a pause was tried on the send side and did
+  not remove the stall. The sequence-order failure between chained pauses that these tests
+  showed before is fixed. The data seen inside
   pauses is allowed by the specification, because every such packet holds only events accepted
   before its pause began.
 * The pause check cannot see when a packet closed. A packet whose events were all accepted
