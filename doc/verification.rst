@@ -216,9 +216,10 @@ test_goodput_lossy                 ``make test-long``. Every core of both     Go
                                    corrupted, 100,000-cycle window
 test_goodput_lossless              ``make test-long``. As                     Goodput target
                                    test_goodput_lossy without corruption
-test_goodput_backpressure          ``make test-long``. As                     Refusals, RNR, no
-                                   test_goodput_lossy, TREADY of b high in    stream failure
-                                   60% of the cycles
+test_goodput_backpressure          ``make test-long``. As                     Review finding
+                                   test_goodput_lossy, TREADY of b high in    R10: refusals,
+                                   60% of the cycles                          RNR, no retry in a
+                                                                              pause
 ================================== ========================================== ==================
 
 The full-size suite runs the offers of the layout-size suite with two changes. The throughput
@@ -263,9 +264,20 @@ corrupted packets in                 Packets the network corrupted on the way to
 ==================================== ===========================================================
 
 ``test_goodput_backpressure`` runs the lossy conditions with TREADY of b high in 60% of the
-cycles. It must end with every event delivered and no stream failure (``STAT[37]`` zero), and
-expiries while paused must count in ``STAT[43]``, never as retries. It has no goodput target, because the delivery port of
-b carries at most 1.2 events per cycle.
+cycles, so that the delivery port of b carries at most 1.2 events per cycle, less than a offers.
+It has no goodput target. It checks review finding R10 under load:
+
+* b refuses packets (``STAT[20]`` of b) and sends RNRs during the window;
+* no stream fails in either direction (``STAT[37]``);
+* no expiry of a counts as a retry inside a pause: ``STAT[26]`` of a is read every 200
+  cycles, and it must not rise between two reads that both lie in a span from 64 cycles after
+  an RNR reaches a to ``BASE_TIMEOUT`` (1,024) cycles after its pause ends;
+* after the window every event is delivered exactly once in its bin and the counters match,
+  as in the other goodput runs.
+
+The report adds the RNRs into a, the cycles covered by pauses and their tails, and the
+expiries of a counted as retries and as paused. Packets sent again at the end of a pause
+appear in the retransmission row, because the wire cannot tell them from retransmissions.
 
 Recovery tests
 ~~~~~~~~~~~~~~
@@ -376,9 +388,15 @@ drops 65,534, the next packet brings a NAK, and the copy must leave a within the
 ``test_rob_overload_rnr`` holds TREADY of b high in 10% of the cycles for 8,000 cycles while
 every core of a sends to b with delivery ticks 1 to 63 ahead, ticks every 300 cycles. The
 reorder buffer of b must refuse packets and b must send RNRs, or the case fails as not reached.
-After each RNR reaches a, no data header may leave a from 64 cycles after it until its pause
-ends. The specification gives no reaction time, so the 64 cycles are an allowance of the
-testbench for packets already handed to the scheduler. Afterwards TREADY is held high, every
+A pause is taken to start 64 cycles after its RNR reaches a and to end when its stated
+length has passed from that edge; RNRs that arrive inside a pause extend it. The specification
+gives no time from the link port to the send side, so the 64 cycles are an allowance of the
+testbench. A packet already handed to the scheduler may still leave during the pause, and under
+overload the new-data queue holds up to the backlog bound of 540 flits, so data keeps leaving
+for hundreds of cycles after an RNR. The wire does not show when a packet closed, so the test
+fails only on a data packet that leaves inside a pause and holds an event accepted at a after
+the pause began, which cannot have been queued before it. The scoreboard also requires the
+first transmissions of each stream in sequence order. Afterwards TREADY is held high, every
 event must be delivered and no stream may fail.
 
 ``test_rob_full_retransmissions`` repeats this with 3% of the data packets from a dropped by
@@ -608,10 +626,12 @@ test_tick_close_behind_closes      fails,     291 to 983 cycles against a bound 
 test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends
 test_duplicate_after_release       pass       copy sent 2,793 cycles after its tick was delivered
 test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18 cycles
-test_rob_overload_rnr              fails,     after a pause a new sequence leaves before lower ones
-                                   expected
-test_rob_full_retransmissions      fails,     the same
-                                   expected
+test_rob_overload_rnr              fails,     74 refusals, 6 RNRs, 126 data packets inside pauses,
+                                   expected   none closed after the pause began; the drain stalls
+                                              with 6,187 events undelivered
+test_rob_full_retransmissions      fails,     67 refusals, 12 RNRs, 10 retransmissions into b while
+                                   expected   it refused; the drain stalls with 3,774 events
+                                              undelivered
 test_policer                       pass
 test_log_overflow_and_masks        pass       ``irq_o`` read at the end of the cycle after each write
 test_ecc_single_bit                pass
@@ -629,11 +649,12 @@ test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 cop
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
 test_slow_ticks_far_ahead          pass       ``make test-long``
-test_goodput_lossy                 fails,     ``make test-long``, 0.812 and 0.830 events per cycle
+test_goodput_lossy                 fails,     ``make test-long``, 0.826 and 0.924 events per cycle,
+                                   expected   2,529 and 2,051 refusals
+test_goodput_lossless              fails,     ``make test-long``, 1.318 and 1.321 events per cycle
                                    expected
-test_goodput_lossless              fails,     ``make test-long``, 0.829 and 0.816 events per cycle
-                                   expected
-test_goodput_backpressure          pass       ``make test-long``, no refusal occurred
+test_goodput_backpressure          fails,     ``make test-long``, 5,924 refusals and 131 RNRs, R10
+                                   expected   checks pass; 4,273 events undelivered in the drain
 ================================== ========== =========================================================
 
 Measured rates at the full size, from ``test_r1_multicast_full_rate`` and ``test_throughput``
@@ -655,42 +676,75 @@ and 0.972 flits and 1.743 events per cycle for unicast.
 Goodput at the full size (``build/results/goodput_NAME.txt``), per direction, over the window:
 
 =============================== =========== =========== =========== =========== =========== ===========
-Row                             Lossy short Lossy short Lossy       Lossy       Lossless    Lossless
+Row                             Lossy short Lossy short Lossless    Lossless    Lossy       Lossy
                                 a to b      b to a      a to b      b to a      a to b      b to a
 =============================== =========== =========== =========== =========== =========== ===========
-Delivered events/cycle          1.248       1.257       0.812       0.830       0.829       0.816
-Flits/cycle new data            0.857       0.861       0.826       0.829       0.832       0.833
-Flits/cycle retransmission      0.010       0.006       0.003       0.003       0           0
-Flits/cycle SACK                0.108       0.111       0.150       0.149       0.151       0.150
-Flits/cycle NAK                 0.001       0.001       0.001       0.001       0           0
+Delivered events/cycle          1.248       1.257       1.318       1.321       0.826       0.924
+Flits/cycle new data            0.857       0.861       0.861       0.862       0.557       0.610
+Flits/cycle retransmission      0.010       0.006       0           0           0.140       0.127
+Flits/cycle SACK                0.108       0.111       0.121       0.120       0.063       0.055
+Flits/cycle NAK                 0.001       0.001       0           0           0.005       0.004
+Flits/cycle RNR                 0           0           0           0           0.001       0.001
 Flits/cycle TCLOSE              0.006       0.006       0.006       0.006       0.006       0.006
-Flits/cycle TC_ACK              0.002       0.002       0.001       0.001       0.002       0.002
-Flits/cycle idle                0.016       0.014       0.013       0.011       0.010       0.010
-Events per data packet          8.05        8.03        2.52        2.59        2.56        2.51
-NAKs                            21          16          76          91          0           0
-Expiries                        12          4           1           1           0           0
-Expiries while paused           0           0           0           0           0           0
-RNRs                            0           0           0           0           0           0
-Refusals                        0           0           0           0           0           0
+Flits/cycle TC_ACK              0.002       0.002       0.002       0.002       0.002       0.002
+Flits/cycle idle                0.016       0.014       0.011       0.011       0.227       0.196
+Events per data packet          8.05        8.03        7.70        7.70        8.46        8.20
+NAKs                            21          16          0           0           362         494
+Expiries                        12          4           0           0           109         166
+Expiries while paused           0           0           0           0           1,401       1,214
+RNRs                            0           0           0           0           71          58
+Refusals                        0           0           0           0           2,529       2,051
 Stream failures                 0           0           0           0           0           0
 =============================== =========== =========== =========== =========== =========== ===========
 
-The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles), on the
-design with the age hold (age closes wait while the unsent backlog is at its bound or fewer
-than 32 retransmit slots are free). Before the age hold the same run delivered 0.843 events per
-cycle each way with 2.5 events in each data packet and SACKs taking 15% of the link. The others
-are ``make test-long`` (100,016 cycles) and ran before the send-side RNR pause, the resync
-handshake and the age hold were merged. In ``test_goodput_backpressure`` (``make test-long``)
-0.782 and 0.807 events per cycle were delivered, with 7 and 4 expiries and no RNR, refusal or
-stream failure. The offered load stayed below the 1.2 events per cycle that the delivery port
-of b carries at 60% ready, so the reorder buffer was never full. Every run drained and its
-counters matched. The target of 1.4 events per cycle is missed in every run. Without the age hold the
-link was saturated with 2.4 to 2.6 events in each data packet: with 32 streams to one endpoint,
-a packet closed after 64 cycles holds about twice the goodput in events, so the goodput cannot
-pass about 1.0 at the full size while every core offers (found by reasoning), and the small
-packets also used up the retransmit slots. With the age hold, packets carry about 8 events and
-the short run reaches 1.25; packets still close at every tick marker and SACKs take 11% of the
-link.
+The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles), and the
+lossless and lossy runs are ``test_goodput_lossless`` and ``test_goodput_lossy`` (``make
+test-long``, 100,016 cycles; the lossy run was last run on its own on the current design).
+Every run drained with every event delivered once and the counters matched, and every run
+misses the target of 1.4 events per cycle. ``test_goodput_backpressure`` (``make test-long``,
+last run on its own on the current design) reached refusals in its window but failed in the
+drain, with 4,273 events from a never delivered at b (see Known issues). Its window gave:
+
+=============================== =========== ===========
+Row                             Back-       Back-
+                                pressure    pressure
+                                a to b      b to a
+=============================== =========== ===========
+Delivered events/cycle          0.240       0.895
+Flits/cycle new data            0.193       0.609
+Flits/cycle retransmission      0.265       0.133
+Flits/cycle SACK                0.066       0.017
+Flits/cycle NAK                 0.002       0.002
+Flits/cycle RNR                 0.001       0.001
+Flits/cycle TCLOSE              0.005       0.006
+Flits/cycle TC_ACK              0.002       0.002
+Flits/cycle idle                0.466       0.229
+Events per data packet          7.20        7.83
+NAKs                            234         212
+Expiries                        27          148
+Expiries while paused           2,538       1,056
+RNRs                            131         56
+Refusals                        5,924       2,482
+Stream failures                 0           0
+=============================== =========== ===========
+
+In the lossless run the link is saturated (1.1% idle). Each data packet carries 7.7 events in
+one header flit and 4.0 payload flits on average, so headers take 17% of the link, and SACKs
+take another 12%, about 0.7 SACK for every data packet. The 32 streams into one endpoint each
+send a packet about every 190 cycles, longer than ``ACK_AGE`` (128 cycles), and a data packet
+carries the acknowledgment of one stream only, so most packets are acknowledged by a SACK of
+their own. With 0.7 SACK flits per packet the link carries 1.4 events per cycle only with
+about 9.5 events or more in each packet (by arithmetic, not run). Before the age hold, packets
+closed by age held about 2.5 events and the goodput stayed near 0.83.
+
+In the lossy run the receiving reorder buffers refuse packets although both delivery ports
+are always ready, and the RNR pauses that follow leave the link idle for about a fifth of the
+cycles and resend every unacknowledged packet at their end. No refusal occurs in the
+first 20,000 cycles (the short run) or in the lossless run. With TREADY of b high in 60% of
+the cycles, goodput into b falls to 0.24 events per cycle with the link from a idle 47% of the
+time. The window checks of review finding R10 hold: b refused 5,924 packets and sent 131 RNRs,
+no stream failed, and none of the 27 expiries of a counted as retries fell inside a pause or
+its ``BASE_TIMEOUT`` tail, which covered 91,134 of the 100,168 cycles.
 
 The recovery tests give these figures at the full size (``test_top_recovery``, ``make test``),
 in cycles:
@@ -768,24 +822,40 @@ turn, and 548 seconds on the team simulator with two workers, under a load avera
 30.
 
 The top-level folder without the failure tests took 32 minutes of wall time on four workers
-under that load, 20 of them waiting for the full-size build. The long runs took 521 seconds
-(slow ticks), 940 (lossy), 1,241 (lossless) and 415 (backpressure).
+under that load, 20 of them waiting for the full-size build. In the last ``make test-long``
+the long runs took 271 seconds (slow ticks), 634 (lossy, stopped on a failure since fixed), 565
+(lossless) and 51 (backpressure, likewise stopped), under a load average of about 30.
 
 Known issues
 ------------
 
 * The goodput target of 1.4 events per cycle into each instance is missed at the full size:
-  1.25 in ``test_goodput_lossy_short`` with the age hold, and 0.81 to 0.83 in
-  ``test_goodput_lossy`` and ``test_goodput_lossless``, which were last run before it. Without
-  the age hold, packets closed by age on 32 streams cap the goodput near 1.0 at the full size
-  (by reasoning). Every run drains, so the collapse seen earlier at the layout size
-  is not reached. The three runs are marked as expected failures.
-* ``test_goodput_backpressure`` passes but did not reach a refusal, because at that goodput
-  the delivery port of b is not the bottleneck at 60% ready.
+  1.25 in ``test_goodput_lossy_short``, 1.32 in ``test_goodput_lossless`` and 0.83 and 0.92 in
+  ``test_goodput_lossy``. Without refusals the link is saturated, and headers of packets with
+  7.7 to 8 events and about 0.7 SACK for each data packet take close to 30% of it. The three
+  runs are marked as expected failures.
+* Under 1 flit in 1,000 corrupted, the reorder buffers refuse packets after the first 20,000
+  cycles although both delivery ports are always ready, and the RNR pauses leave the link idle
+  a fifth of the time in ``test_goodput_lossy``. The cause of the refusals was not found.
+* ``test_goodput_backpressure`` fails and is marked as an expected failure. With TREADY of b
+  high in 60% of the cycles, goodput into b falls to 0.24 events per cycle with the link idle
+  47% of the time, and after the window 4,273 events are never delivered, as in the overload
+  tests. Its R10 checks in the window pass. At the end ``STAT[22]`` of b read 27,181 against
+  27,171 events seen by the scoreboard (not investigated).
 * ``test_rob_overload_rnr`` and ``test_rob_full_retransmissions`` fail and are marked as
-  expected failures. After an RNR pause a sends a new sequence of a stream to b before lower
-  ones that never left. Before the send-side pause was merged, a sent data inside the pauses
-  and the offers did not drain within 200 ticks.
+  expected failures. After the overload, with TREADY of b held high, b keeps refusing packets
+  and delivers almost nothing in the 200 ticks of the drain: 985 and 56 events delivered in the
+  whole test, 6,187 and 3,774 still waiting, and in the second case a has accepted copies that
+  it never sends. By reading (not probed), the reserve admits packets emitted before the
+  release tick whatever their delivery ticks, so events up to 63 ticks ahead can use it up; the
+  packet that gates the next release then finds no room each time it is resent and no bin
+  drains. A different resend order at the end of a pause was tried on the send side and did
+  not remove the stall. The sequence-order failure between chained pauses that these tests
+  showed before is fixed. The data seen inside
+  pauses is allowed by the specification, because every such packet holds only events accepted
+  before its pause began.
+* The pause check cannot see when a packet closed. A packet whose events were all accepted
+  before a pause but which closed during it, and then left inside the pause, is not caught.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
   size the first tick-close leaves a 291 to 983 cycles after the pulse against a bound of 267.
   At the layout size the worst was 187 against 141.
