@@ -61,8 +61,8 @@ Known issues
 ------------
 
 * ``err_log count3``: with a 3-bit overflow count the sum of the count and one cycle's losses
-  (up to 11 with six sources) no longer fits the counter width plus one bit. A saturated count
-  of 7 with 4 further losses becomes 1. The check passes unexpectedly once the sum is widened,
+  (up to 9 with five sources) no longer fits the counter width plus one bit. A saturated count
+  of 7 with 9 further losses becomes 0. The check passes unexpectedly once the sum is widened,
   and the task must then be changed to ``mode prove``.
 * The credit counters of the transmit scheduler are not proved. Their bound depends on the
   framer loading flits only after a grant, so a proof needs the framer or a model of it.

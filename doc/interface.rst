@@ -1068,8 +1068,8 @@ at most one error per cycle. The log writes at most one report per cycle,
 and a report that is not written is lost and counted.
 
 * When several units report in one cycle, the lowest source in the order
-  multicast, parser, receive contexts, reorder buffer, send contexts,
-  transmit is written and the others are lost.
+  multicast, parser, receive contexts, reorder buffer, send contexts is
+  written and the others are lost.
 * While the log holds 16 entries every report is lost. The log keeps its
   16 oldest entries and never overwrites one.
 * A write to ``LOG_POP`` removes the oldest entry at the end of its access
@@ -1103,7 +1103,7 @@ No. Cause            Logged by              id
 11  SOURCE           parser                 src field
 16  LATE_EVENT       reorder buffer         {event chip, event core}
 17  RETRY_LIMIT      send contexts          stream
-18  RETX_ECC         send contexts, framer  stream
+18  RETX_ECC         send contexts          stream
 19  CTX_ECC          receive contexts       context
 19  CTX_ECC          tick tracker           peer
 19  CTX_ECC          send contexts          stream

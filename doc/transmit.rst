@@ -53,14 +53,14 @@ Packets of the information are handled as follows:
      - header and payload are sent, ``data_sent_o`` or ``retx_sent_o`` pulses
    * - 1
      - 1
-     - nothing is sent and no credit is used, ERR_RETX_ECC is logged
+     - nothing is sent and no credit is used
    * - 0
      - any
      - nothing is sent, no credit is used and nothing is logged
 
-The send side must deliver no payload flits for a slot that is not sent. The error record
-carries the stream as its id and the emission tick read from the descriptor, which may itself
-be corrupt.
+The send side must deliver no payload flits for a slot that is not sent. The framer logs
+nothing for a dropped slot, because the retransmit buffer has already logged RETX_ECC for the
+same read and failed the stream.
 
 Link and credits
 ----------------

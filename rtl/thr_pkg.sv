@@ -89,7 +89,7 @@ package thr_pkg;
   parameter int unsigned CORE_CNT_W = 16;
   parameter int unsigned LOG_DEPTH = 16;
   parameter int unsigned LOG_ID_W = 16;
-  parameter int unsigned NUM_ERR_SRC = 6;
+  parameter int unsigned NUM_ERR_SRC = 5;
 
   // event as seen on the event ports and in payload flits
   typedef struct packed {
@@ -391,8 +391,7 @@ package thr_pkg;
     ESRC_PARSER  = 3'd1,
     ESRC_RX      = 3'd2,
     ESRC_REORDER = 3'd3,
-    ESRC_SEND    = 3'd4,
-    ESRC_TX      = 3'd5
+    ESRC_SEND    = 3'd4
   } thr_err_src_e;
 
   // per-core drop causes at ingress

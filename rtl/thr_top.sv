@@ -214,8 +214,6 @@ module thr_top
   logic              tclose_sent;
   logic              rnr_sent;
   logic              skip_sent;
-  logic              tx_err_valid;
-  thr_err_rec_t      tx_err_rec;
 
   // receive side to reorder buffer
   logic             adm_valid;
@@ -489,9 +487,7 @@ module thr_top
     .nak_sent_o      (nak_sent),
     .tclose_sent_o   (tclose_sent),
     .rnr_sent_o      (rnr_sent),
-    .skip_sent_o     (skip_sent),
-    .err_valid_o     (tx_err_valid),
-    .err_rec_o       (tx_err_rec)
+    .skip_sent_o     (skip_sent)
   );
 
   // pair handshakes and restarts
@@ -683,8 +679,6 @@ module thr_top
     err_rec[ESRC_REORDER]   = rob_err_rec;
     err_valid[ESRC_SEND]    = send_err_valid;
     err_rec[ESRC_SEND]      = send_err_rec;
-    err_valid[ESRC_TX]      = tx_err_valid;
-    err_rec[ESRC_TX]        = tx_err_rec;
   end
 
   // statistics increments, the statistics add the ingress drops to STAT_EV_ACCEPTED and

@@ -52,17 +52,15 @@ module thr_framer
     output logic [FLIT_W-1:0] link_tx_flit_o,
 
     // status
-    output logic         data_sent_o,
-    output logic         retx_sent_o,
-    output logic         ctrl_sent_o,
-    output logic         flit_sent_o,
-    output logic         sack_sent_o,
-    output logic         nak_sent_o,
-    output logic         tclose_sent_o,
-    output logic         rnr_sent_o,
-    output logic         skip_sent_o,
-    output logic         err_valid_o,
-    output thr_err_rec_t err_rec_o
+    output logic data_sent_o,
+    output logic retx_sent_o,
+    output logic ctrl_sent_o,
+    output logic flit_sent_o,
+    output logic sack_sent_o,
+    output logic nak_sent_o,
+    output logic tclose_sent_o,
+    output logic rnr_sent_o,
+    output logic skip_sent_o
 );
 
   localparam int unsigned FlitCountW = $clog2(FLIT_DEPTH + 1);
@@ -135,21 +133,6 @@ module thr_framer
     if (info_take && info_keep) begin
       hdr_q     <= hdr_fields;
       hdr_q.crc <= ~hdr_crc_state;
-    end
-  end
-
-  // uncorrectable descriptor, logged and dropped
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_o <= 1'b0;
-      err_rec_o   <= '0;
-    end else begin
-      err_valid_o <= info_take && info_ecc;
-      if (info_take && info_ecc) begin
-        err_rec_o.cause <= ERR_RETX_ECC;
-        err_rec_o.id    <= LOG_ID_W'(rd_info_i.stream);
-        err_rec_o.tick  <= rd_info_i.desc.emit_tick;
-      end
     end
   end
 

@@ -69,19 +69,17 @@ module thr_tx
     input  logic [NUM_VC-1:0] link_tx_credit_i,
 
     // status
-    output logic         [CREDIT_W:0] vc0_credits_o,
-    output logic         [CREDIT_W:0] vc1_credits_o,
-    output logic                      data_sent_o,
-    output logic                      retx_sent_o,
-    output logic                      ctrl_sent_o,
-    output logic                      flit_sent_o,
-    output logic                      sack_sent_o,
-    output logic                      nak_sent_o,
-    output logic                      tclose_sent_o,
-    output logic                      rnr_sent_o,
-    output logic                      skip_sent_o,
-    output logic                      err_valid_o,
-    output thr_err_rec_t              err_rec_o
+    output logic [CREDIT_W:0] vc0_credits_o,
+    output logic [CREDIT_W:0] vc1_credits_o,
+    output logic              data_sent_o,
+    output logic              retx_sent_o,
+    output logic              ctrl_sent_o,
+    output logic              flit_sent_o,
+    output logic              sack_sent_o,
+    output logic              nak_sent_o,
+    output logic              tclose_sent_o,
+    output logic              rnr_sent_o,
+    output logic              skip_sent_o
 );
 
   // scheduler and framer interface
@@ -197,9 +195,7 @@ module thr_tx
       .nak_sent_o     (nak_sent_o),
       .tclose_sent_o  (tclose_sent_o),
       .rnr_sent_o     (rnr_sent_o),
-      .skip_sent_o    (skip_sent_o),
-      .err_valid_o    (err_valid_o),
-      .err_rec_o      (err_rec_o)
+      .skip_sent_o    (skip_sent_o)
   );
 
   thr_ctrl_gen u_ctrl_gen (

@@ -31,7 +31,7 @@ from regs_model import (
 )
 
 SIZE = os.environ.get("THR_REGS_SIZE", "full")
-NUM_ERR_SRC = 6
+NUM_ERR_SRC = 5
 STAT_INC_W = 6
 WATCHDOG_CYCLES = 200_000
 SEED = 7
@@ -883,7 +883,7 @@ async def error_log_overflow_rules(dut):
     assert await status() == (LOG_DEPTH - 1, 2)
 
     # several sources with room: the lowest is logged, the others counted
-    recs = await report(0b110100)
+    recs = await report(0b11100)
     kept.append(recs[2])
     assert await status() == (LOG_DEPTH, 4)
     assert lost[2] not in kept
@@ -899,7 +899,7 @@ async def error_log_overflow_rules(dut):
 
     # a report a unit dropped itself counts as a loss, with and without its own record
     await FallingEdge(dut.clk_i)
-    dut.err_lost_i.value = 0b100001
+    dut.err_lost_i.value = 0b10001
     await FallingEdge(dut.clk_i)
     dut.err_lost_i.value = 0
     assert await status() == (LOG_DEPTH - 1, 5)

@@ -413,7 +413,7 @@ async def test_ecc_double_bit_mcast(dut):
 
 # send side
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_ecc_double_bit_retx_desc(dut):
     """A bad descriptor sends nothing and fails its stream; the SKIP lets b release again."""
     name = "RETX_DESC"

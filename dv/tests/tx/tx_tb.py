@@ -112,7 +112,6 @@ class Bench:
         self.starts = []
         self.packets = []
         self.flit_cycles = 0
-        self.err_log = []
         self.stat_counts = {}
         self.seq = {}
         self.chg_events = deque()
@@ -466,9 +465,7 @@ class Bench:
             self.seq_rsp_q.append((max(prev + 1, now + rng.randint(*self.seq_lat)), value))
             self.seq_reads.append((now, core, ep, value))
 
-        # errors and statistics
-        if int(d.err_valid_o.value):
-            self.err_log.append((now, self.pkg.unpack("thr_err_rec_t", int(d.err_rec_o.value))))
+        # statistics
         for name in ["data_sent_o", "retx_sent_o", "ctrl_sent_o", "flit_sent_o", "sack_sent_o",
                      "nak_sent_o", "tclose_sent_o", "rnr_sent_o", "skip_sent_o"]:
             if int(getattr(d, name).value):
