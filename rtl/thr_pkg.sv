@@ -376,7 +376,8 @@ package thr_pkg;
     ERR_ROB_ECC      = 5'd21,
     ERR_RESYNC_LOSS  = 5'd22,
     ERR_STREAM_SKIP  = 5'd23,
-    ERR_BUF_OVERFLOW = 5'd24
+    ERR_BUF_OVERFLOW = 5'd24,
+    ERR_WHEEL_ECC    = 5'd25
   } thr_err_cause_e;
 
   typedef struct packed {
