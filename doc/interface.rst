@@ -813,10 +813,15 @@ Memory errors on the send side have these outcomes:
 * An uncorrectable error in a send context fails the stream with
   CTX_ECC. Its slots are freed whatever their sequence, and the SKIP
   carries the next sequence as read from the damaged word.
-* An uncorrectable error in the timer wheel is counted. The streams of
-  the damaged list are found again by a sweep of every context, which
-  puts each stream with unacknowledged packets or a SKIP to send back on
-  the wheel, so no stream is left without a timer.
+* An uncorrectable error in the timer wheel is counted and logged as
+  WHEEL_ECC with tick 0. The id is the wheel slot for a slot head word,
+  and 0x8000 plus the stream for a stream's link word. Both words of one
+  cycle give one record, that of the head word. The streams of the
+  damaged list are found again by a sweep of every context, which puts
+  each stream with unacknowledged packets or a SKIP to send back on the
+  wheel. No stream is left without a timer and no stream fails. Note
+  that the current design still logs this error as CTX_ECC with id 0 and
+  tick 0, which reads as a context error of stream (core 0, endpoint 0).
 
 When a resync restarts a pair, the send side frees every slot of a
 stream to the peer, sets the peer's streams to sequence 0 with no
@@ -1111,6 +1116,7 @@ No. Cause            Logged by              id
 21  ROB_ECC          reorder buffer         data row, or 0x8000 + block for a link
 22  RESYNC_LOSS      send contexts          peer
 23  STREAM_SKIP      receive contexts       context
+25  WHEEL_ECC        send contexts          wheel slot, or 0x8000 + stream for a link
 === ================ ====================== ================================
 
 Causes 1 to 3 (ingress) and 12 to 15 (duplicate, epoch, window, no room)

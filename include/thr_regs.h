@@ -375,6 +375,7 @@
 #define THR_CAUSE_ROB_ECC      21u
 #define THR_CAUSE_RESYNC_LOSS  22u
 #define THR_CAUSE_STREAM_SKIP  23u
+#define THR_CAUSE_WHEEL_ECC    25u
 
 /* statistics indices */
 #define THR_STAT_IDX_EV_ACCEPTED    0u

@@ -55,6 +55,7 @@ CAUSES = {
     "ROB_ECC": 21,
     "RESYNC_LOSS": 22,
     "STREAM_SKIP": 23,
+    "WHEEL_ECC": 25,
 }
 
 # per-core drop causes, in the order of CORE_DROP0 low, CORE_DROP0 high, CORE_DROP1 low
