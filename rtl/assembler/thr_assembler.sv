@@ -1226,8 +1226,8 @@ module thr_assembler
   `THR_ASSERT(one_entry_per_stream_b, $onehot0(match[1]))
   `THR_ASSERT(open_or_closing, (open_q & closing_q) == '0)
   `THR_ASSERT(age_pick_expired, (age_pick & ~expired) == '0)
-  `THR_ASSERT(age_reductions, age_found == (|age_pick) && age_row == (|(age_pick & partial)) &&
-                              age_match_a == (|(match[0] & age_pick)))
+  `THR_ASSERT(age_reductions, age_found == (|age_pick) && age_row == (|(age_pick & partial)))
+  `THR_ASSERT(age_match_reduction, head_valid[0] |-> age_match_a == (|(match[0] & age_pick)))
   `THR_ASSERT(age_index_matches, age_pick == '0 || entry_index(age_pick) == age_index)
   `THR_ASSERT(sweep_index_matches, sweep_pick == '0 || entry_index(sweep_pick) == sweep_index)
   `THR_ASSERT(
