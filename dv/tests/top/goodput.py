@@ -119,27 +119,38 @@ class Report:
         return "\n".join(lines)
 
 
-async def goodput_run(dut, name, seed, window, lossy=True, busy_b=None, title=None):
+async def goodput_run(dut, name, seed, window, lossy=True, busy_b=None, title=None,
+                      watch=None):
     """Both instances offer above the link rate for a window; returns the report rows, which
-    also go to build/results/goodput_NAME.txt."""
+    also go to build/results/goodput_NAME.txt.
+
+    watch, when given, is built from the environment before the window and its run(cycles)
+    is awaited in place of the window."""
     env = await bring_up(dut, seed=seed, layout=False, period=TICK_PERIOD,
                          faults=link_faults(lossy))
     if busy_b is not None:
         env.random_ready(env.b, busy_b)
+    watcher = watch(env) if watch else None
     done = []
     feeder = cocotb.start_soon(feed(env, lambda: done))
     env.a.p_valid = env.b.p_valid = 1.0
     await env.cycles(WARM_UP)
     report = Report(env)
     await report.start()
-    await env.cycles(window)
+    if watcher:
+        await watcher.run(window)
+    else:
+        await env.cycles(window)
     rows = await report.stop()
     done.append(True)
     await feeder
-    record(report.text(title), f"goodput_{name}.txt")
+    text = report.text(title)
+    if watcher:
+        text += "\n" + watcher.text()
+    record(text, f"goodput_{name}.txt")
     await env.drain(limit=400000)
     await env.check_counters()
-    return env, rows
+    return env, rows, watcher
 
 
 def assert_goodput(rows):
