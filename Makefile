@@ -52,12 +52,20 @@ pnr: | build
 	$(PNR_RUN) grt
 
 # the last pnr run carried on to detailed route, without its earlier stages again
+# detailed route fails on any design-rule violation left in its report
+PNR_DRC = build/pnr/reports/asap7/thr_top/$(PNR_VARIANT)/5_route_drc.rpt
+PNR_DRC_CHECK = test -f $(PNR_DRC) || { echo "missing $(PNR_DRC)"; exit 1; }; \
+	count=$$(grep -c '^violation type' $(PNR_DRC)); \
+	echo "detailed route: $$count design-rule violations"; test "$$count" -eq 0
+
 pnr-route: | build
 	$(PNR_RUN) $(PNR_KEEP) route
+	@$(PNR_DRC_CHECK)
 
 # global and detailed route again on the last run's clock tree, after a change of routing settings
 pnr-reroute: | build
 	$(PNR_RUN) $(PNR_KEEP) do-route
+	@$(PNR_DRC_CHECK)
 
 # layout-size basic test on the synthesized netlist and on the routed one, outside CI
 GATE_CASES ?= test_tick_wrap
