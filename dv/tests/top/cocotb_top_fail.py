@@ -575,7 +575,7 @@ async def test_resync_two_resets_half_up(dut):
         await env.cycles(100)
     assert up[1] >> EP_A & 1, f"b not up with a after a's reset, PAIR_UP_LO b {up[1]:#x}"
     await reset_one(env, b, 0x41, 1)
-    await pairs_up(env, {(EP_A, EP_B): 4, (EP_A, EP_A): 6, (EP_B, EP_B): 1})
+    await pairs_up(env, {(EP_A, EP_B): 5, (EP_A, EP_A): 6, (EP_B, EP_B): 1})
 
     await end_grace(env)
     offer_both(env, 20)
@@ -583,14 +583,10 @@ async def test_resync_two_resets_half_up(dut):
     await check_resync(env, {EP_A: 1, EP_B: 0})
 
 
-@cocotb.test()
-async def test_resync_stale_data(dut):
-    """Data from before b's reset arrives after the new handshake and must be dropped by its epoch.
-
-    b is reset with another EPOCH, so the new pair epoch differs from that of the held packets.
-    With the same EPOCH written again the specification lets such a packet into the new run.
-    """
-    env = PairEnv(dut, seed=69, layout=LAYOUT)
+async def stale_data_case(dut, seed, epoch, pair_epoch):
+    """The resync model's stale-data case: data from before b's reset arrives after the new
+    handshake and must be dropped by its epoch."""
+    env = PairEnv(dut, seed=seed, layout=LAYOUT)
     env.logs = {ep: [] for ep in env.sides}
     await env.start()
     a, b = env.a, env.b
@@ -618,8 +614,8 @@ async def test_resync_stale_data(dut):
     await env.wait_until(lambda: held, 5000, "a data packet of b held")
 
     env.router.drop_rules.clear()
-    await reset_one(env, b, 0x51, 5)
-    await pairs_up(env, {(EP_A, EP_B): 5, (EP_B, EP_B): 5})
+    await reset_one(env, b, 0x51, epoch)
+    await pairs_up(env, {(EP_A, EP_B): pair_epoch, (EP_B, EP_B): epoch})
     await end_grace(env)
 
     # the held packets arrive ahead of b's first packets of the new run
@@ -634,6 +630,18 @@ async def test_resync_stale_data(dut):
     epoch_errors = await a.read(REG_STAT + 4 * 18)
     assert epoch_errors >= len(held), f"STAT[18] of a reads {epoch_errors}, {len(held)} stale packets"
     await check_resync(env, {EP_A: 0})
+
+
+@cocotb.test()
+async def test_resync_stale_data(dut):
+    """b is reset with the same EPOCH: a still awaits b's confirmation on that epoch, so it
+    answers on the next one."""
+    await stale_data_case(dut, seed=69, epoch=3, pair_epoch=4)
+
+
+@cocotb.test()
+async def test_resync_stale_data_new_epoch(dut):
+    await stale_data_case(dut, seed=75, epoch=5, pair_epoch=5)
 
 
 @cocotb.test()
