@@ -435,12 +435,14 @@ test_resync_both_reset               Both reset together, ``EPOCH`` 4 for a and 
 test_resync_second_reset             a reset with ``EPOCH`` 9, resync, traffic, then   a-b 4 then 5;
                                      a reset again with a new reset id and             b 2
                                      ``EPOCH`` 5
-test_resync_two_resets_half_up       a's RS_CONFs lost from bring-up, so b still       a-b 4, a-a 6, b-b 1;
-                                     awaits one when a is reset; b reset once it is    a 1, b 0
-                                     up with a
-test_resync_stale_data               b's RS_CONFs lost, so only b is up; b's data to   a-b 5, b-b 5;
-                                     a held, b reset with ``EPOCH`` 5 instead of 3,    a 0
-                                     the held packets sent to a before b's new data
+test_resync_two_resets_half_up       a's RS_CONFs lost from bring-up, so b still       a-b 5, a-a 6, b-b 1;
+                                     awaits one on epoch 3 when a is reset and         a 1, b 0
+                                     answers on 4; b reset once it is up with a
+test_resync_stale_data               b's RS_CONFs lost, so only b is up; b's data to   a-b 4, b-b 3;
+                                     a held, b reset with the same ``EPOCH`` 3, the    a 0
+                                     held packets sent to a before b's new data
+test_resync_stale_data_new_epoch     As test_resync_stale_data, b reset with           a-b 5, b-b 5;
+                                     ``EPOCH`` 5                                       a 0
 test_resync_software_crossing        ``RESYNC`` written on both instances in the same  a-b 4;
                                      cycle under traffic: software requests cross      a 1, b 1
 test_resync_late_request             As test_resync_second_reset, with the first copy  a-b 4 then 5;
@@ -449,16 +451,18 @@ test_resync_late_request             As test_resync_second_reset, with the first
                                      RS_REQ: b must answer only the second, once
 ==================================== ================================================= ==================
 
-``test_resync_stale_data`` must find every held packet dropped by the epoch check (``STAT[18]``
-of a) and none of its events delivered. The specification lets a packet from before a reset
-into the new run when the new pair epoch equals its epoch, so the case with the same ``EPOCH``
-written again is outside the handshake's guarantee and has no test.
+The two stale data tests must find every held packet dropped by the epoch check (``STAT[18]``
+of a) and none of its events delivered. In the first, a still awaits b's RS_CONF on epoch 3 when
+b's new request arrives, so it answers on epoch 4. The specification still lets an old packet
+into the new run when its epoch comes round again after both sides were reset, after two or
+more resets of its sender, or after a ``RESYNC`` write while a confirmation was awaited. Those
+cases are outside the handshake's guarantee and have no test.
 
-At the full size all nine tests pass on Verilator (``make test``) and on the team simulator
+At the full size all ten tests pass on Verilator (``make test``) and on the team simulator
 (``make test-team``). Every pair came up at the epoch that the answer rule gives, with the
 restart counts of the table. A RESYNC_LOSS record was owed and found in the one-side, lost
 RS_ACK, lost RS_CONF, second reset and late request cases, and on both sides in the software
-crossing. After the last resync 925 to 2,162 copies per endpoint were accepted and delivered
+crossing. After the last resync 925 to 2,155 copies per endpoint were accepted and delivered
 exactly once (640 to a and none to b in the stale data case, where only b sends).
 
 Memory errors, error log and failed streams
@@ -804,7 +808,7 @@ Known issues
 * Packet closing by age (64 cycles) and by the 64-open limit is not checked from the wire.
 * While a peer is reset, the instance that kept its state sends nothing to itself until it
   restarts the pair. In ``test_resync_one_side`` a built no tick-close for ten ticks, failed
-  itself by ``TICK_TIMEOUT`` and dropped 118 of its own events as late, in ticks delivered with
+  itself by ``TICK_TIMEOUT`` and dropped 108 of its own events as late, in ticks delivered with
   the error flag. The resync tests accept such losses in flagged ticks, so they do not catch a
   loss of this kind that is reported. This is the hold-back by a peer that stops
   acknowledging, listed in the README.
