@@ -21,7 +21,7 @@ $(BUILDS:%=lint-%): lint-%: | build
 
 # unit and top-level tests
 test: | build
-	THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider -n $(JOBS) --dist loadfile dv/tests
+	THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider -n $(JOBS) --dist load dv/tests
 
 # long top-level runs (goodput under loss, slow ticks), outside CI
 test-long: | build

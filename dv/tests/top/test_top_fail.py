@@ -15,4 +15,5 @@ FAIL_TESTS = ["test_policer", "test_peer_timeout", "test_stream_failure", "test_
 
 @pytest.mark.parametrize("name", FAIL_TESTS)
 def test_top_fail(name):
-    run_pair("cocotb_top_fail", layout=False, testcase=name, extra_env={"THR_LAYOUT": "0"})
+    run_pair("cocotb_top_fail", layout=False, testcase=name, extra_env={"THR_LAYOUT": "0"},
+             folder=f"fail_{name}")
