@@ -130,15 +130,24 @@ module thr_tick_tracker
   end
 
   // incoming record, kept only if newer than both the applied and the pending one
-  logic [EP_W-1:0] hdr_peer;
-  logic            hdr_keep;
+  // The tick is compared with every peer's ticks at once and the peer picks a result bit,
+  // because selecting the peer's ticks before the compare missed timing at full size.
+  logic [         EP_W-1:0] hdr_peer;
+  logic                     hdr_keep;
+  logic [NUM_ENDPOINTS-1:0] after_applied;
+  logic [NUM_ENDPOINTS-1:0] after_pending;
 
   assign hdr_peer = hdr_q.peer;
-  assign hdr_keep = !restart_mask[hdr_peer] && (!applied_valid_q[hdr_peer] || tick_before(
-      applied_tick_q[hdr_peer], hdr_q.tick
-  )) && (!pend_valid_q[hdr_peer] || tick_before(
-      pend_tick_q[hdr_peer], hdr_q.tick
-  ));
+
+  always_comb begin
+    for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+      after_applied[peer] = !applied_valid_q[peer] ||
+          tick_before(applied_tick_q[peer], hdr_q.tick);
+      after_pending[peer] = !pend_valid_q[peer] || tick_before(pend_tick_q[peer], hdr_q.tick);
+    end
+  end
+
+  assign hdr_keep = !restart_mask[hdr_peer] && after_applied[hdr_peer] && after_pending[hdr_peer];
 
   // pick among pending peers
   // The picked peer is registered, and its record is read in the select cycle. A record that
