@@ -428,9 +428,11 @@ Limitations
 * The context error test flips bits in the RAM model's array, so it depends on the hierarchy
   of the RAM wrapper's macro tiling. The tick-close record RAM's errors are tested in the
   receive-path testbench, by forcing the wrapper's flip mask.
-* A lost context of an idle stream is not rebuilt until its sender sends a SKIP. A tick that a
+* A lost context of an idle stream is not rebuilt until its sender sends a SKIP, as the
+  interface document's rules for memory errors in the receive contexts require. A tick that a
   new requirement of that context holds waits for the SKIP or for the peer timeout.
-* The STREAM_SKIP record holds the context and the current tick, not the skipped range.
+* The STREAM_SKIP record holds the context and the current tick, as the error-log table of the
+  interface document gives it, and not the skipped range, for which the record has no field.
 * An acknowledgment already offered on ``ack_o`` when the pair epoch changes, or taken within
   a cycle of the change, is passed on, and so is a piggybacked acknowledgment that waits in its
   queue. The send side drops the acknowledgments of a peer whose pair is down, which covers
