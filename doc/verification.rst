@@ -848,8 +848,9 @@ Known issues
   whole test, 6,187 and 3,774 still waiting, and in the second case a has accepted copies that
   it never sends. By reading (not probed), the reserve admits packets emitted before the
   release tick whatever their delivery ticks, so events up to 63 ticks ahead can use it up; the
-  packet that gates the next release then finds no room each time it is resent and no bin
-  drains. A different resend order at the end of a pause was tried on the send side and did
+  packet that gates the next release then finds no room most times it is resent, and b, held
+  below ``RNR_THRESHOLD`` free blocks, answers every data packet with an RNR. A probe on the
+  send side saw the release move about one tick per 6,000 cycles. A different resend order at the end of a pause was tried on the send side and did
   not remove the stall. The sequence-order failure between chained pauses that these tests
   showed before is fixed. The data seen inside
   pauses is allowed by the specification, because every such packet holds only events accepted
