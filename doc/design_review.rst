@@ -92,7 +92,7 @@ run that covers it.
      - hang
      - Stream-skip packet on failure and on software clear, re-sent until
        acknowledged.
-     - dv/tests/top: test_stream_failure, test_stream_clear_under_traffic (cleared while its core offers), test_ecc_double_bit_retx_data, test_ecc_double_bit_retx_desc (expected failure, see T1), test_ecc_double_bit_send_ctx and test_ecc_double_bit_rx_ctx (failures by uncorrectable memory words); test_peer_timeout for the tick timeout that the stream-skip avoids
+     - dv/tests/top: test_stream_failure, test_stream_clear_under_traffic (cleared while its core offers), test_ecc_double_bit_retx_data, test_ecc_double_bit_retx_desc, test_ecc_double_bit_send_ctx and test_ecc_double_bit_rx_ctx (failures by uncorrectable memory words); test_peer_timeout for the tick timeout that the stream-skip avoids
    * - R10
      - A packet refused because an event lies beyond the window raises no
        RNR, so its refusals count as retries and a healthy stream fails.
@@ -173,13 +173,16 @@ run that covers it.
        ``STAT[25]`` counts one. The send chapter has the retransmit buffer
        log the error and the transmit chapter has the framer log it too.
      - lesser
-     - None yet. One of the two reports is to be dropped.
-     - dv/tests/top: test_ecc_double_bit_retx_desc (expected failure)
+     - The framer's report is removed, and the retransmit buffer alone logs
+       the error.
+     - dv/tests/top: test_ecc_double_bit_retx_desc
    * - T2
      - An uncorrectable timer wheel word is logged as CTX_ECC with id 0 and
        tick 0, which reads as a context error of stream (core 0, endpoint 0).
        The specification logs every double-bit error but gives no cause or id
        for the wheel.
      - lesser
-     - None yet. The cause and id are to be fixed in the specification.
-     - dv/tests/top: test_ecc_double_bit_wheel_head, test_ecc_double_bit_wheel_link (pass, any cause and id accepted)
+     - The specification gives the cause WHEEL_ECC, with the slot of a head
+       word or 0x8000 plus the stream of a link word as id, and the send
+       side logs it so.
+     - dv/tests/top: test_ecc_double_bit_wheel_head, test_ecc_double_bit_wheel_link

@@ -819,9 +819,7 @@ Memory errors on the send side have these outcomes:
   cycle give one record, that of the head word. The streams of the
   damaged list are found again by a sweep of every context, which puts
   each stream with unacknowledged packets or a SKIP to send back on the
-  wheel. No stream is left without a timer and no stream fails. Note
-  that the current design still logs this error as CTX_ECC with id 0 and
-  tick 0, which reads as a context error of stream (core 0, endpoint 0).
+  wheel. No stream is left without a timer and no stream fails.
 
 When a resync restarts a pair, the send side frees every slot of a
 stream to the peer, sets the peer's streams to sequence 0 with no

@@ -387,4 +387,3 @@ Known issues
   scheduler, up to the backlog bound of unsent flits, still leave during the pause.
 * A sequence read waits while a close is queued and behind every other operation, so the reads
   of a tick-close can wait for the closes of the next tick.
-* An uncorrectable descriptor of a live slot is logged as RETX_ECC here and again by the framer.

@@ -641,11 +641,10 @@ test_log_overflow_and_masks        pass       ``irq_o`` read at the end of the c
 test_ecc_single_bit                pass
 test_ecc_double_bit_retx_data      pass
 test_ecc_double_bit_mcast          pass       six lookups logged, ``STAT[25]`` 7
-test_ecc_double_bit_retx_desc      fails,     two RETX_ECC entries for one read of stream (16, 9)
-                                   expected
+test_ecc_double_bit_retx_desc      pass       one RETX_ECC entry per read, ``STAT[25]`` counts one
 test_ecc_double_bit_send_ctx       pass       stream (2, 9) failed with CTX_ECC, SKIP with sequence 2
-test_ecc_double_bit_wheel_head     pass       logged as CTX_ECC with id 0, 7 data packets dropped
-test_ecc_double_bit_wheel_link     pass       logged as CTX_ECC with id 0, 4 data packets dropped
+test_ecc_double_bit_wheel_head     pass       one WHEEL_ECC record per read, with the slot
+test_ecc_double_bit_wheel_link     pass       one WHEEL_ECC record per read, 0x8000 plus the stream
 test_ecc_double_bit_rx_ctx         pass       context (a, 30) lost, SKIP at b 16,364 cycles later
 test_ecc_double_bit_tick_req       pass
 test_ecc_double_bit_rob_data       pass
@@ -885,12 +884,6 @@ Known issues
   acknowledging, listed in the README.
 * The policer is tested at the top level only by ``test_policer``; the other top-level tests
   run with it disabled.
-* ``test_ecc_double_bit_retx_desc`` fails and is marked as an expected failure. One read of the
-  damaged descriptor gives two identical RETX_ECC entries while ``STAT[25]`` counts one
-  (design review T1). The rest of its checks pass.
-* The specification gives no log cause or id for an uncorrectable timer wheel word, and the
-  design logs CTX_ECC with id 0 (design review T2). The two wheel tests accept any single entry
-  per uncorrectable read.
 * Each memory is hit once, with one seed, wherever the next write lands. The multicast test
   hits one lane pair of one entry, and the reorder link test is steered to a link inside a bin,
   so the free-list case of a link error is tested only in the reorder unit tests.

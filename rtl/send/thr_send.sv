@@ -191,6 +191,9 @@ module thr_send
   thr_peer_op_t              peer_op;
   logic                      wheel_cor;
   logic                      wheel_unc;
+  logic                      wheel_head_unc;
+  logic       [WHEEL_AW-1:0] wheel_head_addr;
+  logic       [STREAM_W-1:0] wheel_link_addr;
   logic                      buf_err_valid;
   thr_err_rec_t              buf_err_rec;
   logic                      fail;
@@ -336,27 +339,31 @@ module thr_send
   logic wheel_inject_done;
 
   thr_timer_wheel u_wheel (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (init_done_i),
-      .init_done_o  (wheel_init_done),
-      .now_o        (now),
-      .flush_i      (rebuild),
-      .ins_valid_i  (ins_valid),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (init_done_i),
+      .init_done_o    (wheel_init_done),
+      .now_o          (now),
+      .flush_i        (rebuild),
+      .ins_valid_i    (ins_valid),
       // the contexts reserve room before they insert
       // verilator lint_off PINCONNECTEMPTY
-      .ins_ready_o  (),
+      .ins_ready_o    (),
       // verilator lint_on PINCONNECTEMPTY
-      .ins_space_o  (ins_space),
-      .ins_stream_i (ins_stream),
-      .ins_time_i   (ins_time),
-      .due_valid_o  (due_valid),
-      .due_ready_i  (due_ready),
-      .due_stream_o (due_stream),
-      .ecc_cor_o    (wheel_cor),
-      .ecc_unc_o    (wheel_unc),
-      .inject_i     (inject_i),
-      .inject_done_o(wheel_inject_done)
+      .ins_space_o    (ins_space),
+      .ins_stream_i   (ins_stream),
+      .ins_time_i     (ins_time),
+      .due_valid_o    (due_valid),
+      .due_ready_i    (due_ready),
+      .due_stream_o   (due_stream),
+      .ecc_cor_o      (wheel_cor),
+      .ecc_unc_o      (wheel_unc),
+      // uncorrectable word, for the log record
+      .ecc_head_unc_o (wheel_head_unc),
+      .ecc_head_addr_o(wheel_head_addr),
+      .ecc_link_addr_o(wheel_link_addr),
+      .inject_i       (inject_i),
+      .inject_done_o  (wheel_inject_done)
   );
 
   // retransmit data and descriptors
@@ -426,6 +433,7 @@ module thr_send
   // Errors of several memories in one cycle are logged once, retransmit buffer first. Failure and
   // restart records wait behind them in a queue.
   localparam int unsigned OP_ERR_DEPTH = 4;
+  localparam logic [LOG_ID_W-1:0] WheelLinkId = 16'h8000;
 
   logic         err_valid_q;
   thr_err_rec_t err_rec_q;
@@ -477,9 +485,14 @@ module thr_send
       err_valid_q <= mem_err || op_err_head_valid;
       if (buf_err_valid) begin
         err_rec_q <= buf_err_rec;
-      end else if (mem_err) begin
+      end else if (ctx_unc) begin
         err_rec_q.cause <= ERR_CTX_ECC;
-        err_rec_q.id <= ctx_unc ? LOG_ID_W'(ctx_err_stream) : '0;
+        err_rec_q.id <= LOG_ID_W'(ctx_err_stream);
+        err_rec_q.tick <= '0;
+      end else if (wheel_unc) begin
+        err_rec_q.cause <= ERR_WHEEL_ECC;
+        err_rec_q.id <= wheel_head_unc ? LOG_ID_W'(wheel_head_addr) :
+                        LOG_ID_W'(WheelLinkId) | LOG_ID_W'(wheel_link_addr);
         err_rec_q.tick <= '0;
       end else begin
         err_rec_q <= op_err_head;

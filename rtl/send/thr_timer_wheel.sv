@@ -30,6 +30,10 @@ module thr_timer_wheel
 
     output logic ecc_cor_o,
     output logic ecc_unc_o,
+    // the word behind an uncorrectable error: a slot head, else a stream's link
+    output logic ecc_head_unc_o,
+    output logic [WHEEL_AW-1:0] ecc_head_addr_o,
+    output logic [SW-1:0] ecc_link_addr_o,
     input thr_inject_t inject_i,
     output logic inject_done_o
 );
@@ -378,9 +382,7 @@ module thr_timer_wheel
       .wr_data_i  (head_wr_data),
       .err_cor_o  (head_cor),
       .err_unc_o  (head_unc),
-      // verilator lint_off PINCONNECTEMPTY
-      .err_addr_o (),
-      // verilator lint_on PINCONNECTEMPTY
+      .err_addr_o (ecc_head_addr_o),
       .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_WHEEL_HD),
       .inj_two_i  (inject_i.two_bits),
       .inj_done_o (head_inject_done)
@@ -402,9 +404,7 @@ module thr_timer_wheel
       .wr_data_i  (link_wr_data_q),
       .err_cor_o  (next_cor),
       .err_unc_o  (next_unc),
-      // verilator lint_off PINCONNECTEMPTY
-      .err_addr_o (),
-      // verilator lint_on PINCONNECTEMPTY
+      .err_addr_o (ecc_link_addr_o),
       .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_WHEEL_NX),
       .inj_two_i  (inject_i.two_bits),
       .inj_done_o (next_inject_done)
@@ -414,6 +414,7 @@ module thr_timer_wheel
 
   assign ecc_cor_o = head_cor || next_cor;
   assign ecc_unc_o = head_unc || next_unc;
+  assign ecc_head_unc_o = head_unc;
 
   // due streams
   due_entry_t due_push;

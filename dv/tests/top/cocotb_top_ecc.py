@@ -49,6 +49,8 @@ REG_ACK_CTRL = 0x034
 
 CAUSE_TABLE_ECC = 5
 CAUSE_CTX_ECC = 19
+CAUSE_WHEEL_ECC = 25
+WHEEL_LINK_ID = 0x8000
 CAUSE_ROB_ECC = 21
 
 STAT_PACKETS_CLOSED = 4
@@ -496,10 +498,15 @@ async def wheel_case(dut, seed, name):
     await check_pending(a, INT_ECC_UNCORR, INT_STREAM_FAIL | INT_TICK_ERROR | INT_PEER_FAIL)
     log = await read_log(a)
     env.log.info(f"{name}: log of a {log}, {lost[0]} data packets lost in the network")
-    # every double-bit error is logged, but no cause or id is given for the wheel, so only the
-    # count of entries is checked
+    # one WHEEL_ECC record per uncorrectable read, with the slot of a head word or 0x8000 plus
+    # the stream of a link word
     reads = await uncorrected(a)
     assert len(log) == reads, f"log of a {log} for {reads} uncorrectable reads"
+    assert all(e[0] == CAUSE_WHEEL_ECC for e in log), f"log of a {log}"
+    if name == "WHEEL_HD":
+        assert all(e[1] < WHEEL_LINK_ID for e in log), f"log of a {log}"
+    else:
+        assert all(e[1] & WHEEL_LINK_ID for e in log), f"log of a {log}"
     assert not [e for e in log if e[0] in (CAUSE_RETRY_LIMIT, CAUSE_RETX_ECC)], f"log of a {log}"
     await finish(env, watch)
     assert not env.scoreboard.error_ticks[EP_B], f"ticks flagged {env.scoreboard.error_ticks[EP_B]}"

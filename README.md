@@ -58,7 +58,9 @@ mutants.
 | `make test-long` | Long top-level runs (goodput under loss and backpressure, slow ticks), outside CI |
 | `make model` | The Murphi models of the link protocol and the resync handshake, outside CI |
 | `make synth` | Full-size and layout-size synthesis at the slow corner, outside CI |
-| `make pnr`, `make pnr-route` | Layout-size place and route to global route, then on to detailed route, outside CI |
+| `make eqcheck` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
+| `make pnr`, `make pnr-route`, `make pnr-reroute` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, outside CI |
+| `make gate`, `make gate-route` | The layout-size basic test on the synthesized or the routed netlist on the team simulator, outside CI |
 
 Requirements: Verilator 5.052, slang, SymbiYosys, Python 3.11 with cocotb
 2.1, cocotbext-axi, cocotbext-apb, SciPy, pytest and pytest-xdist, rumur
@@ -123,70 +125,100 @@ per virtual channel:
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst of 32 | 64 cycles | 32 cycles | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.248 / 1.257 | `make test` (top, goodput) |
-| Goodput as above over 100,000 cycles, lossy / lossless, measured before the age hold and the last send-side fixes | 1.4 events per cycle | 0.812 / 0.830 and 0.829 / 0.816 | `make test-long` |
+| Goodput as above over 100,000 cycles, lossless, delivered into b / a | 1.4 events per cycle | 1.318 / 1.321 | `make test-long` |
+| Goodput as above over 100,000 cycles, lossy, delivered into b / a | 1.4 events per cycle | 0.826 / 0.924 | the lossy test of `make test-long`, run on its own |
 | Link use, full size, unicast both ways from every core | saturated | 0.997 flits per cycle | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | -120 ps at 61 endpoints / met | `make synth` |
-| Layout size, place and route on an earlier netlist (459,516 cells) | every net routed, no violation | global route: +28 ps setup, no violation; detailed route: 2,184 violations | `make pnr`, `make pnr-route` |
+| Layout size, place and route of an earlier netlist (522,376 cells), 8 um macro halo | every net routed, no violation | global route: +354 ps setup, no violation; detailed route: every net routed, 384 violations | `make pnr`, `make pnr-route` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | proved, on the netlist of an earlier merge | `make eqcheck` |
+| Gate-level basic test, layout size | passes | not finished (about 100 minutes and 12 GB needed) | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | see doc/mutants.rst | `make mutants` |
-| Resync model (one peer, two resets after boot, loss, duplication, reordering) | no error | 749,128 states, no error | `make model` |
+| Resync model (one peer, two resets after boot, loss, duplication, reordering), and one side reset alone | no error | 771,400 and 114,872 states, no error | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts | proved | proved by induction; records bounded at depth 6 | `make formal` |
-| Line / branch coverage of the unit tests | 90% | 99.1% / 98.2% | `make coverage` |
-| Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | passes (`test_resync_one_side`) | `make test` (top, fail) |
+| Line / branch coverage of the unit tests, measured before the last merges | 90% | 99.1% / 98.2% | `make coverage` |
+| Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | passes (`test_resync_one_side`), as do the other nine resync tests | `make test` (top, fail) |
+| Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten | `make test` (top, ecc) |
 | Team simulator | every folder passes | every folder passes | `make test-team` |
 
 ## Known issues
 
-- Goodput misses its target: 1.25 events per cycle into each instance
-  against 1.4 at full size over 20,000 cycles (`test_goodput_lossy_short`,
-  expected failure). The link is saturated; data packets carry about 8
-  events and SACKs take 11% of the link. With 32 streams to one peer a
-  packet fills slowly, and it closes at the next tick even when the age
-  close is held, so packets stay well short of 14 events. The two
-  100,000-cycle runs (`make test-long`, expected failures) were last measured
-  before the age hold, at 0.81 to 0.83.
-- Full-size synthesis fails at 61 endpoints, worst -120 ps (send side:
-  pair rebuild to the context pipeline, pause to change set; receive side:
-  the due scan), after three rounds of retiming (`make synth`,
-  doc/synthesis.rst). The layout size meets timing.
-- The layout-size detailed route ends with 2,184 design-rule violations (228
-  shorts), on a netlist from before today's changes. The final netlists were
-  not laid out; equivalence of a routed netlist and the gate-level test were
-  not run, and no target runs the equivalence check.
-- Five of the seven top-level resync tests are expected failures
-  (`test_resync_lost_ack`, `test_resync_both_reset`,
-  `test_resync_second_reset`, `test_resync_two_resets_half_up`,
-  `test_resync_stale_data`): the scoreboard does not yet follow a pair
-  through every handshake, and their failures have not been split into
-  testbench and design causes. `test_resync_one_side` (a peer reset alone in
-  mid-tick with traffic both ways) and `test_resync_lost_conf` pass.
-- `test_rob_overload_rnr` and `test_rob_full_retransmissions` are expected
-  failures: after an RNR pause a new sequence of a stream can leave before
-  lower ones that never left, and data headers were seen inside a pause.
-- `test_log_overflow_and_masks` is an expected failure: `irq_o` stays low with
-  LOG_OVERFLOW set in both `INT_STATUS` and `INT_ENABLE`; the log contents
-  and overflow count match the model.
+- Goodput misses its target of 1.4 events per cycle into each instance at
+  full size: 1.248 / 1.257 over 20,000 cycles with loss
+  (`test_goodput_lossy_short`, `make test`), 1.318 / 1.321 over 100,000
+  cycles without loss and 0.826 / 0.924 with loss (`make test-long`), all
+  expected failures. Without refusals the link is saturated and about 30%
+  of it is overhead: headers of packets averaging 7.7 events take 17% and
+  SACKs 12% (0.7 per data packet, because each of the 32 streams into one
+  endpoint sends a packet only every 190 cycles, longer than the
+  acknowledgment age, and a data packet carries one stream's
+  acknowledgment). With loss, the reorder buffers refuse packets even with
+  both delivery ports ready, and the RNR pauses leave the link idle a fifth
+  of the time; the cause of those refusals is not found.
+- `test_rob_overload_rnr`, `test_rob_full_retransmissions` and
+  `test_goodput_backpressure` are expected failures: after an overload the
+  receiver keeps refusing and releases about one tick per 6,000 cycles, so
+  events still wait at the end. The reading (not probed) is that
+  far-ahead events hold the reorder blocks, the receiver stays near its RNR
+  threshold and keeps the sender paused. The order failure at the end of a
+  pause is fixed. In `test_goodput_backpressure`, STAT[22] of b read 27,181
+  against 27,171 events seen by the scoreboard (not investigated).
+- The overload pause check cannot see when a packet closed, so a packet
+  closed in a pause from events accepted before it, and sent inside the
+  pause, is not caught. Packets already queued for the scheduler (up to the
+  540-flit backlog) still leave during a pause, as the specification allows.
+- Full-size synthesis failed at 8 endpoints, worst -24 ps (tick tracker,
+  header tick to pending flags), on the merge before the tracker's last
+  change, which was not synthesized at full size before landing. The layout
+  size meets timing (`make synth`, doc/synthesis.rst). Paths close to the
+  period move after unrelated merges.
+- Layout-size detailed route does not close: 384 violations with an 8 um
+  macro halo, 373 of them at the pin edges of two 128x64 register-file
+  macros on the bottom die edge (`make pnr`, `make pnr-route`). That run
+  skipped the timing repair after clock tree synthesis (command line only)
+  and laid out an earlier netlist; later netlists were not laid out.
+  Timing after detailed route, GDS and the routed-netlist equivalence were
+  not run.
+- Equivalence was proved for the layout-size netlist of an earlier merge
+  (`make eqcheck`, about 1.5 hours, not in CI); the later netlists, the
+  full-size netlist and a routed netlist were not checked. Five constant X
+  values are checked as free.
+- The gate-level test (`make gate`) has not finished on any netlist: it
+  needs about 100 minutes and 12 GB, and could not run beside the router.
 - `test_tick_close_behind_closes` is an expected failure: at full size the
-  first tick-close leaves 291 to 983 cycles after the tick pulse against a
-  bound of 267.
-- `test_goodput_backpressure` passes without reaching a refusal, so no
-  top-level test shows R10 (refusals never counted as retries) under load.
-- Double-bit errors are tested at the top level only in the retransmit
-  rows; the other memories are tested at unit level.
-- The handshake relies on no packet outliving a reset plus configuration;
-  a model run that keeps packets across a reset finds stale data accepted.
-  Data that overtakes RS_CONF is dropped and waits for its timeout, and
-  restarts run one peer at a time.
-- During a long RNR pause the held packets keep their slots and can hold
-  back every peer; a peer that stops acknowledging without an RNR holds the
-  others back once its parked packets reach the backlog bound.
+  first tick-close leaves up to 822 cycles after the tick pulse against a
+  bound of 267. Sequence reads come last in the send-context pipeline
+  (behind acknowledgments and closes), the assembler closes one packet per
+  two cycles, and heavy bursts hold the front back.
+- While a peer is reset, the instance that kept its state sends nothing to
+  itself until it restarts the pair: in `test_resync_one_side` it failed
+  itself by `TICK_TIMEOUT` and dropped 108 of its own events in flagged
+  ticks. Packets to a down peer keep their slots and the backlog bound and
+  hold back other traffic, and during a long RNR pause the held packets can
+  hold back every peer.
+- The resync tests accept lost events in ticks delivered with the error
+  flag, and the scoreboard relaxes the epoch, release and flag checks for
+  800 cycles after a pair comes up. An old packet can still enter a new run
+  when its epoch comes round again (both sides reset, two or more resets of
+  its sender, or a `RESYNC` write while a confirmation is awaited), as the
+  specification allows; there is no test of it. Data that overtakes RS_CONF
+  is dropped and waits for its timeout, and restarts run one peer at a time.
+- Each memory's double-bit test hits it once, with one seed, wherever the
+  next write lands; the free-list case of a reorder link error is tested at
+  unit level only. The double-bit tests that fail a stream do not check
+  STAT[4] or STAT[38], and the SKIP after a send-context error carries the
+  sequence read from the damaged word, unchecked.
 - A context error seen by an operation that takes its word from the
-  pipeline is logged but fails nothing, and the SKIP after a context error
-  carries the damaged next sequence.
-- A lost receive context of an idle stream stays lost until its sender sends
-  a SKIP, and the STREAM_SKIP record holds the context, not the skipped
-  range.
-- After an uncorrectable reorder link error, delivery stops for the 1,024
-  cycles of the block sweep.
+  pipeline is logged but fails nothing.
+- As specified, a lost receive context of an idle stream stays lost until
+  its sender sends a SKIP, and the STREAM_SKIP record holds the context,
+  not the skipped range.
+- Reorder buffer: delivery stops while the free list is rebuilt after a link
+  error (up to 1,024 cycles), and a second cut list waits for the first
+  one's sweep, so its blocks can return up to about 2,560 cycles after the
+  error, above the 2,048 of the specification. No test cuts two lists in
+  one sweep.
+- The receive data grant can leave an issue slot empty when the chosen
+  scanner group has emptied; the effect on throughput was not measured.
 - `ECC_INJECT` cannot be cancelled, STAT[24] and STAT[25] count one per unit
   per cycle, and a bad multicast entry logs once per event that looks it up.
 - Two reports lost in one cycle in the send side count once in the overflow.
@@ -195,15 +227,17 @@ per virtual channel:
 - The error-log record proof is bounded at depth 6; the transmit credit
   counters have no proof, and the proved properties are not yet run as
   concurrent SVA on the team simulator.
+- `make model`: the window and tick-close runs hit their 300-second limit
+  on a loaded machine in the last run, so the target failed there; the two
+  resync runs passed.
 - `make coverage` (27 minutes, unit tests only, 12 cover points not hit) is
-  not in CI, to keep CI under 40 minutes.
+  not in CI, to keep CI under 40 minutes, and was not re-run after the last
+  merges.
 - On a 2-core machine `.ci/run` runs its steps one after another and would
   take more than 40 minutes.
 - The `duplicates` report still lists many same-shape pairs in rtl/ and
-  dv/ (package structs, port lists, the two RAM wrappers); only the repeated
-  packet codec was merged.
-- `thr_rx_ctx.sv` has about 1,090 lines, over the 600-line guide, and is not
-  split.
+  dv/ (package structs, port lists, the two RAM wrappers, the memory error
+  tests' per-memory checks).
 - Assembler: with copies to 24 streams the eight-row write queue overruns
   (`link_rate_many_streams`, expected failure); eviction is not reached at
   these sizes, because age closes come first; finding age candidates a
