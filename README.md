@@ -128,7 +128,7 @@ per virtual channel:
 | Goodput as above over 100,000 cycles, lossless, delivered into b / a | 1.4 events per cycle | 1.318 / 1.321 | `make test-long` |
 | Goodput as above over 100,000 cycles, lossy, delivered into b / a | 1.4 events per cycle | 0.826 / 0.924 | the lossy test of `make test-long`, run on its own |
 | Link use, full size, unicast both ways from every core | saturated | 0.997 flits per cycle | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | -120 ps at 61 endpoints / met | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | -22 ps at 8 endpoints / met (layout size on an earlier merge) | `make synth` |
 | Layout size, place and route of an earlier netlist (522,376 cells), 8 um macro halo | every net routed, no violation | global route: +354 ps setup, no violation; detailed route: every net routed, 384 violations | `make pnr`, `make pnr-route` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | proved, on the netlist of an earlier merge | `make eqcheck` |
 | Gate-level basic test, layout size | passes | not finished (about 100 minutes and 12 GB needed) | `make gate` |
@@ -166,11 +166,12 @@ per virtual channel:
   closed in a pause from events accepted before it, and sent inside the
   pause, is not caught. Packets already queued for the scheduler (up to the
   540-flit backlog) still leave during a pause, as the specification allows.
-- Full-size synthesis failed at 8 endpoints, worst -24 ps (tick tracker,
-  header tick to pending flags), on the merge before the tracker's last
-  change, which was not synthesized at full size before landing. The layout
-  size meets timing (`make synth`, doc/synthesis.rst). Paths close to the
-  period move after unrelated merges.
+- Full-size synthesis fails at 8 endpoints, worst -22 ps, all in the tick
+  tracker (header tick compared with every peer's ticks, then the peer's
+  pending flag), after two retiming attempts on that path; the layout size
+  met timing on an earlier merge (`make synth`, doc/synthesis.rst). The
+  last change (the timer wheel's error record) was not synthesized. Paths
+  close to the period move after unrelated merges.
 - Layout-size detailed route does not close: 384 violations with an 8 um
   macro halo, 373 of them at the pin edges of two 128x64 register-file
   macros on the bottom die edge (`make pnr`, `make pnr-route`). That run
