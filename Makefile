@@ -7,7 +7,7 @@ TEAM_JOBS ?= 3
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-team elab mutants model synth eqcheck pnr pnr-route pnr-reroute gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-long test-team elab mutants model synth equiv pnr pnr-route pnr-reroute gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -42,7 +42,7 @@ synth: | build
 	$(SYNTH_RUN) full layout
 
 # layout-size netlist against the RTL, unit by unit, reports in build/syn/layout/eq
-eqcheck: | build
+equiv: | build
 	$(EQUIV_SYNTH) layout
 	$(EQUIV_RUN) layout
 

@@ -54,7 +54,7 @@ dc1dbbe, before the changes below. The second is on branch timing at
 03469ef (dc1dbbe with the assembler change of the fourth retiming round and
 registers kept in the polarity of their source): the full build by
 ``make synth`` and the layout build by the synthesis step of
-``make eqcheck``, which runs the same script. The third is ``make synth``
+``make equiv``, which runs the same script. The third is ``make synth``
 on main at 4b97061, which adds the retimed receive scans and the split
 receive contexts, and again on main at 9b105b1, which adds the send side's
 registered wheel queue head and pause changes. The full build of main at
@@ -230,7 +230,7 @@ fail after any merge, and the figures hold only for the RTL measured.
 Equivalence
 -----------
 
-``make eqcheck`` synthesizes the layout build again, with the inner stages
+``make equiv`` synthesizes the layout build again, with the inner stages
 of synthesis kept beside the netlist (the netlist is the same as that of
 ``make synth``), and proves the netlist equal to the RTL. The whole block
 is too large for one check, so the check runs unit by unit. Each kept unit
@@ -254,7 +254,7 @@ The stages of synthesis describe the whole block as one flattened module,
 so they guide none of these checks, and every check ran without them.
 
 The table gives the checks of two layout-size netlists. The netlist of
-branch timing at 03469ef comes from a ``make eqcheck`` run, which checked
+commit 03469ef comes from a ``make equiv`` run, which checked
 the first four units and was then stopped. The other six checks ran from
 the same hook of that target, on a copy of that netlist and a clone of
 03469ef. The netlist of main at 4b97061 comes from the ``make synth`` run
@@ -299,10 +299,10 @@ Run                                           Commit    Wall (s)
 ============================================= ========= ==========
 ``make synth``, both builds                   dc1dbbe   529
 ``make synth``, full build                    03469ef   657
-``make eqcheck``, synthesis step              03469ef   about 360
+``make equiv``, synthesis step              03469ef   about 360
 ``make synth``, full build, stages written    4b97061   1,117
 ``make synth``, layout build, stages written  4b97061   633
-``make eqcheck``, the ten checks in turn      03469ef   5,063
+``make equiv``, the ten checks in turn      03469ef   5,063
 ============================================= ========= ==========
 
 Layout

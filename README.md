@@ -58,7 +58,7 @@ mutants.
 | `make test-long` | Long top-level runs (goodput under loss and backpressure, slow ticks), outside CI |
 | `make model` | The Murphi models of the link protocol and the resync handshake, outside CI |
 | `make synth` | Full-size and layout-size synthesis at the slow corner, outside CI |
-| `make eqcheck` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
+| `make equiv` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
 | `make pnr`, `make pnr-route`, `make pnr-reroute` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, outside CI |
 | `make gate`, `make gate-route` | The layout-size basic test on the synthesized or the routed netlist on the team simulator, outside CI |
 
@@ -130,7 +130,7 @@ per virtual channel:
 | Link use, full size, unicast both ways from every core | saturated | 0.997 flits per cycle | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | -22 ps at 8 endpoints / met (layout size on an earlier merge) | `make synth` |
 | Layout size, place and route of an earlier netlist (522,376 cells), 8 um macro halo | every net routed, no violation | global route: +354 ps setup, no violation; detailed route: every net routed, 384 violations | `make pnr`, `make pnr-route` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | proved, on the netlist of an earlier merge | `make eqcheck` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | proved, on the netlist of an earlier merge | `make equiv` |
 | Gate-level basic test, layout size | passes | not finished (about 100 minutes and 12 GB needed) | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | see doc/mutants.rst | `make mutants` |
 | Resync model (one peer, two resets after boot, loss, duplication, reordering), and one side reset alone | no error | 771,400 and 114,872 states, no error | `make model` |
@@ -180,7 +180,7 @@ per virtual channel:
   Timing after detailed route, GDS and the routed-netlist equivalence were
   not run.
 - Equivalence was proved for the layout-size netlist of an earlier merge
-  (`make eqcheck`, about 1.5 hours, not in CI); the later netlists, the
+  (`make equiv`, about 1.5 hours, not in CI); the later netlists, the
   full-size netlist and a routed netlist were not checked. Five constant X
   values are checked as free.
 - The gate-level test (`make gate`) has not finished on any netlist: it
