@@ -49,8 +49,8 @@ Results
 
 Slacks come from the synthesis timer with ideal clocks and wire loads
 estimated from fan-out, before any buffering or repair by layout. Four
-sets of runs were made today. The first is ``make synth`` on main at
-dc1dbbe, before the changes below. The second is on branch timing at
+sets of runs were made. The first is ``make synth`` on main at
+dc1dbbe, before the changes below. The second is at commit
 03469ef (dc1dbbe with the assembler change of the fourth retiming round and
 registers kept in the polarity of their source): the full build by
 ``make synth`` and the layout build by the synthesis step of
@@ -291,7 +291,7 @@ Run times
 
 Synthesis ran with four threads and the checks with three or four, on the
 shared 8-core machine with a load average of 20 to 40. Full-size
-synthesis of today's branches took from 193 s to 1,117 s under that load,
+synthesis of the commits above took from 193 s to 1,117 s under that load,
 so the times below are upper bounds.
 
 ============================================= ========= ==========
