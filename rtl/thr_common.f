@@ -1,4 +1,5 @@
 +incdir+.
+common/thr_ecc_pkg.sv
 common/thr_fifo.sv
 common/thr_crc32_step.sv
 common/thr_secded_enc.sv

@@ -1,6 +1,7 @@
 +incdir+../rtl
 +incdir+../rtl/common
 ../rtl/thr_pkg.sv
+../rtl/common/thr_ecc_pkg.sv
 ../rtl/common/thr_fifo.sv
 ../rtl/common/thr_crc32_step.sv
 ../rtl/common/thr_secded_enc.sv

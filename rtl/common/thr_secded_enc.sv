@@ -9,24 +9,8 @@ module thr_secded_enc #(
     output logic [CODE_W-1:0] code_o
 );
 
-  // hsiao columns, weight 3 first, then 5 and 7
-  function automatic logic [DATA_W*CHECK_W-1:0] build_columns();
-    logic [DATA_W*CHECK_W-1:0] columns;
-    int unsigned found;
-    columns = '0;
-    found   = 0;
-    for (int unsigned weight = 3; weight <= CHECK_W; weight += 2) begin
-      for (int unsigned value = 0; value < (1 << CHECK_W); value++) begin
-        if (unsigned'($countones(value)) == weight && found < DATA_W) begin
-          columns[found*CHECK_W+:CHECK_W] = CHECK_W'(value);
-          found++;
-        end
-      end
-    end
-    return columns;
-  endfunction
-
-  localparam logic [DATA_W*CHECK_W-1:0] Columns = build_columns();
+  localparam logic [DATA_W*CHECK_W-1:0] Columns =
+      (DATA_W * CHECK_W)'(thr_ecc_pkg::secded_columns(DATA_W, CHECK_W));
 
   logic [CHECK_W-1:0] check;
 
