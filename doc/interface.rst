@@ -253,7 +253,7 @@ Type  Name      Flits   Body (bit positions in the header flit)
 ===== ========= ======= ==============================================================
 2     SACK      1       41:37 core, 57:42 cumulative sequence A, 89:58 bitmap
 3     NAK       1       41:37 core, 57:42 first missing sequence F, 89:58 missing bitmap
-4     RNR       1       52:37 pause in cycles
+4     RNR       1       52:37 pause in cycles, 68:53 release tick T
 5     TCLOSE    1 to 5  52:37 tick, 84:53 core mask, 87:85 payload flits
 6     TC_ACK    1       none (carries only the tc_ack fields)
 7     RS_REQ    1       44:37 reset id, 48:45 epoch, 49 state kept
@@ -521,7 +521,8 @@ When a packet arrives beyond a gap, a NAK for the gap (first missing
 sequence E and the missing bitmap) is sent once, and the same E is not
 NAKed again within ``NAK_HOLDOFF`` cycles.
 
-An RNR carries ``RNR_PAUSE`` as its pause. A peer is sent at most one RNR
+An RNR carries ``RNR_PAUSE`` as its pause and, as T, the value of
+``RELEASE_TICK`` in the cycle the RNR is built. A peer is sent at most one RNR
 per ``RNR_PAUSE`` cycles. A cause seen within that time is kept and
 answered by an RNR when the time ends, so every refused packet is
 followed by an RNR to its sender, however long the pause.

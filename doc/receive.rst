@@ -66,7 +66,7 @@ The control drain reads one committed flit per cycle. The header's epoch is comp
 RS_CONF is dropped there with its payload rows, and its epoch error waits in a one-entry
 register for the shared drop report. SACK, NAK and SKIP_ACK go to an output register towards
 ``ack_o`` (SKIP_ACK as ``ACK_SKIP``). A SKIP goes to a one-entry register towards the context
-pipeline. RNR leaves on ``rnr_valid_o`` and resync messages on ``rs_rx_valid_o``, both
+pipeline. RNR leaves with its pause and release tick on ``rnr_valid_o`` and resync messages on ``rs_rx_valid_o``, both
 registered pulses without backpressure. The ``tc_ack`` fields of every control header that is
 not stale and not a resync message, and the received-packet pulses, leave through registers one
 cycle after the header is read. A tick-close header and its payload rows are passed to the tick
@@ -230,8 +230,9 @@ Receiver not ready
 ------------------
 
 Each peer has a due bit and a hold bit. A second scanner offers the due peers that are not
-held. The item (type RNR, the peer, pause ``rnr_pause``) enters the same two-entry queue on
-``ctrl_o``, in a cycle with room and no build in flight. A build waits while an RNR item is
+held. The item (type RNR, the peer, pause ``rnr_pause``, release tick ``rel_tick_i``)
+enters the same two-entry queue on ``ctrl_o``, in a cycle with room and no build in flight.
+The release tick is taken in the cycle the item is queued, not when it leaves. A build waits while an RNR item is
 offered. Queuing the item clears the due bit and sets the hold bit. When the item leaves on
 ``ctrl_o``, the peer and the cycle count enter a queue of held peers. Holds end in the order
 they began, so only the head of that queue is compared, and its hold bit is cleared once
@@ -387,11 +388,15 @@ rx_restart                       Every context of the peer back to E = 0 within
                                  ``NUM_CORES`` + 12 cycles, the other peer unchanged
 rx_rnr_long_pause                Refusals spread over a pause of 1,500 cycles, each followed by
                                  an RNR once the pause ends
+rx_rnr_release_tick              With ``rel_tick_i`` advancing every cycle across the wrap, each
+                                 RNR carries the release tick of the cycle it was queued in,
+                                 with ``ctrl_ready_i`` always high and at random
 ================================ ===============================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with
 the model as it appears. An RNR item must name a peer that was refused or sent while
-``rob_low_i`` was high, carry ``rnr_pause`` and come no sooner than ``rnr_pause`` cycles after
+``rob_low_i`` was high, carry ``rnr_pause`` and the release tick of its build cycle (exactly
+when the queue was empty before it, else one seen since the last RNR to the peer), and come no sooner than ``rnr_pause`` cycles after
 the previous one to that peer, and every refusal must be followed by one. The SACK and NAK contents must match a state the model's context has
 passed through.
 

@@ -203,7 +203,8 @@ lost to the sweep. Rows are still written throughout, from the stack and from th
 sweep returns.
 
 ``rob_free_o`` is the number of free blocks and ``rob_low_o`` is high, one cycle later, while it
-is below ``rnr_threshold``.
+is below ``rnr_threshold``. The receive contexts copy ``rel_tick_o`` into each RNR they build, so
+that the sender can tell the packets that may still use the reserve from those that are paused.
 
 Reset
 -----

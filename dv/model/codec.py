@@ -76,7 +76,7 @@ CTRL_HDR_FIELDS = COMMON_HDR_FIELDS + (
 )
 
 ACK_BODY_FIELDS = (("core", 37, 5), ("seq", 42, 16), ("bitmap", 58, 32))
-RNR_BODY_FIELDS = (("pause", 37, 16),)
+RNR_BODY_FIELDS = (("pause", 37, 16), ("release_tick", 53, 16))
 TCLOSE_BODY_FIELDS = (("tick", 37, 16), ("mask", 53, 32), ("nflits", 85, 3))
 RESYNC_BODY_FIELDS = (("reset_id", 37, 8), ("new_epoch", 45, 4), ("kept", 49, 1))
 SKIP_BODY_FIELDS = (("core", 37, 5), ("seq", 42, 16))
@@ -365,9 +365,10 @@ def ack_packet(ptype, dst, src, epoch, core, seq, bitmap, tc_ack=None):
     return Frame(VC_CTRL, flits, ptype, src, dict(core=core, seq=seq, bitmap=bitmap, tc_ack=tc_ack))
 
 
-def rnr_packet(dst, src, epoch, pause, tc_ack=None):
-    flits = _ctrl_frame(TYPE_RNR, dst, src, epoch, tc_ack, pause=pause)
-    return Frame(VC_CTRL, flits, TYPE_RNR, src, dict(pause=pause, tc_ack=tc_ack))
+def rnr_packet(dst, src, epoch, pause, tc_ack=None, release_tick=0):
+    flits = _ctrl_frame(TYPE_RNR, dst, src, epoch, tc_ack, pause=pause, release_tick=release_tick)
+    return Frame(VC_CTRL, flits, TYPE_RNR, src,
+                 dict(pause=pause, release_tick=release_tick, tc_ack=tc_ack))
 
 
 def tc_ack_packet(dst, src, epoch, tick):

@@ -13,6 +13,7 @@ module thr_rx_ctrl_queue
     // the shared settings carry every unit's fields
     input  thr_cfg_t              cfg_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic     [  TICK_W-1:0] rel_tick_i,
 
     // built items
     input  logic                  build_busy_i,
@@ -46,6 +47,7 @@ module thr_rx_ctrl_queue
       ctrl_push.ptype = PKT_RNR;
       ctrl_push.peer  = rnr_peer;
       ctrl_push.pause = cfg_i.rnr_pause;
+      ctrl_push.release_tick = rel_tick_i;
     end
   end
 

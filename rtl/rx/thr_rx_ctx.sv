@@ -597,6 +597,7 @@ module thr_rx_ctx
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .cfg_i       (cfg_i),
+      .rel_tick_i  (rel_tick_i),
       .build_busy_i(build_busy),
       .build_out_i (s4_build || s4_skip),
       .item_push_i (s4_item_push),

@@ -358,6 +358,7 @@ module thr_rx_parser
       rnr_valid_q <= header_good && ctrl_hdr.ptype == PKT_RNR;
       rnr_q.peer <= hdr_peer;
       rnr_q.pause <= rnr_body.pause;
+      rnr_q.release_tick <= rnr_body.release_tick;
       rs_valid_q <= header_good && is_resync;
       rs_q.ptype <= ctrl_hdr.ptype;
       rs_q.peer <= hdr_peer;

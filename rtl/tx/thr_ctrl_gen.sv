@@ -267,6 +267,7 @@ module thr_ctrl_gen
     ack_body.bitmap  = item.bitmap;
     rnr_body         = '0;
     rnr_body.pause   = item.pause;
+    rnr_body.release_tick = item.release_tick;
     skip_body        = '0;
     skip_body.core   = skip_core;
     skip_body.seq    = skip_seq;

@@ -596,7 +596,7 @@ async def rx_control_epoch_and_peer_requests(dut):
     # stale SACK, RNR, tick-close with payload and SKIP_ACK, each with a tc_ack
     for epoch in (EPOCH + 1, EPOCH):
         bench.send(sack_packet(LOCAL, 5, 1, 7, 0x5, epoch=epoch, tc_ack=11))
-        bench.send(rnr_packet(LOCAL, 7, 300, epoch=epoch))
+        bench.send(rnr_packet(LOCAL, 7, 300, release_tick=0xBEEF, epoch=epoch))
         bench.send(tclose_packet(LOCAL, 5, 3, {c: 2 + c for c in range(NUM_CORES)}, epoch=epoch,
                                  tc_ack=12))
         bench.send(skip_packet(LOCAL, 7, 2, 44, ack=True, epoch=epoch))
@@ -605,7 +605,7 @@ async def rx_control_epoch_and_peer_requests(dut):
     bench.send(rs_packet(PKT_RS_ACK, LOCAL, 7, 0xA5, 3, 0, epoch=EPOCH))
     await settle(bench, 20)
     assert bench.counts["drops"].get(ERR["EPOCH"]) == 4, bench.counts
-    assert [got for _, got in bench.rnr_out] == [{"pause": 300, "peer": 7}]
+    assert [got for _, got in bench.rnr_out] == [{"release_tick": 0xBEEF, "pause": 300, "peer": 7}]
     assert bench.tc_acked == [(5, 11), (5, 12)], bench.tc_acked
     assert newest(dut, 5) == (1, 3)
 
@@ -775,3 +775,30 @@ async def rx_rnr_long_pause(dut):
     assert bench.counts["drops"].get(ERR["ROB_FULL"]) == refusals
 
 
+
+
+@cocotb.test()
+async def rx_rnr_release_tick(dut):
+    """Every RNR carries the release tick of the cycle it was built in, across the tick wrap."""
+    pause = 40
+    bench = Bench(dut, random.Random(35), dict(CFG, rnr_pause=pause))
+    await bench.start()
+    bench.rel_tick = 0xFFC0
+    bench.rel_tick_advance = 1
+    for round_index in range(6):
+        bench.refuse_next.append(ADM_ROOM)
+        bench.send(data(5, 0, 0))
+        await bench.run(pause + 20)
+    bench.rob_low = True
+    bench.ctrl_ready_rate = 0.5
+    for seq in range(6):
+        bench.send(data(6, 1, seq))
+        await bench.run(pause // 2)
+    bench.rob_low = False
+    bench.ctrl_ready_rate = 1.0
+    await settle(bench, pause + SWEEP_SLACK)
+    ticks = bench.rnr_release_ticks
+    assert len(rnr_items(bench, 5)) == 6 and len(rnr_items(bench, 6)) >= 2, ticks
+    assert len(set(ticks)) == len(ticks), ticks
+    assert bench.rnr_exact >= 6, bench.rnr_exact
+    assert any(tick < 0x100 for tick in ticks) and any(tick >= 0xFF00 for tick in ticks), ticks

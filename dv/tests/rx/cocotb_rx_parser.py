@@ -75,7 +75,7 @@ def bad_packets():
                       "FIELD"),
         lambda s: bad(sack_packet(LOCAL, 5, 8, 3), "FIELD"),
         lambda s: bad(ctrl_packet(PKT_TC_ACK, LOCAL, 5, body=1 << 40), "FIELD"),
-        lambda s: bad(ctrl_packet(PKT_RNR, LOCAL, 5, body=pack([(10, 16), (1, 43)])),
+        lambda s: bad(ctrl_packet(PKT_RNR, LOCAL, 5, body=pack([(10, 16), (7, 16), (1, 27)])),
                       "FIELD"),
         lambda s: bad(tclose_packet(LOCAL, 5, 9, {0: 3}, extra_mask=1 << 8), "FIELD"),
         lambda s: bad(tclose_packet(LOCAL, 5, 9, {0: 3}, slot_junk=1), "FIELD"),

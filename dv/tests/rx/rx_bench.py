@@ -136,9 +136,9 @@ def skip_packet(dst, src, core, seq, ack=False, **kw):
     return pkt
 
 
-def rnr_packet(dst, src, pause, **kw):
-    pkt = ctrl_packet(PKT_RNR, dst, src, pause, **kw)
-    pkt.info.update(pause=pause)
+def rnr_packet(dst, src, pause, release_tick=0, **kw):
+    pkt = ctrl_packet(PKT_RNR, dst, src, pack([(pause, 16), (release_tick, 16)]), **kw)
+    pkt.info.update(pause=pause, release_tick=release_tick)
     return pkt
 
 
@@ -181,12 +181,12 @@ def cfg_word(local_ep=3, epoch=DEFAULT_EPOCH, sub_mask=0, peer_mask=0, ack_count
 
 
 ACK_FIELDS = [("bitmap", 32), ("seq", 16), ("ep", EP_W), ("core", CORE_W), ("kind", 2)]
-CTRL_FIELDS = [("pause", 16), ("bitmap", 32), ("seq", 16), ("core", CORE_W), ("peer", EP_W),
+CTRL_FIELDS = [("release_tick", 16), ("pause", 16), ("bitmap", 32), ("seq", 16), ("core", CORE_W), ("peer", EP_W),
                ("ptype", 4)]
 ADM_FIELDS = [("ahead_max", 6), ("ahead_min", 6), ("emit_tick", 16), ("nevents", 4),
               ("peer", EP_W)]
 ERR_FIELDS = [("tick", 16), ("id", 16), ("cause", 5)]
-RNR_FIELDS = [("pause", 16), ("peer", EP_W)]
+RNR_FIELDS = [("release_tick", 16), ("pause", 16), ("peer", EP_W)]
 RS_FIELDS = [("kept", 1), ("epoch", 4), ("reset_id", 8), ("peer", EP_W), ("ptype", 4)]
 
 
@@ -271,6 +271,8 @@ class Bench:
         self.refuse_next = deque()
         self.idle_rate = 0.0
         self.rel_tick = 1
+        self.rel_tick_advance = 0
+        self.rel_driven = {}
         self.cur_tick = 0
         self.allow_ctx_errors = False
         self.reset_state()
@@ -322,6 +324,9 @@ class Bench:
         self.restart_req = None
         self.restart_done = []
         self.rnr_out = []
+        self.rnr_release_ticks = []
+        self.rnr_exact = 0
+        self.ctrl_valid_before = False
         self.inject = 0
         self.inject_done = []
 
@@ -384,6 +389,7 @@ class Bench:
         dut.rob_low_i.value = 0
         self.rob_low = False
         dut.rel_tick_i.value = self.rel_tick
+        self.rel_driven[self.cycle] = self.rel_tick
         dut.cur_tick_i.value = self.cur_tick
         dut.tick_seen_i.value = 0
         dut.restart_valid_i.value = 0
@@ -432,7 +438,8 @@ class Bench:
             self.expect_ctrl_epoch += 1
             return
         if ptype == PKT_RNR:
-            self.expect_rnr.append({"pause": pkt.info["body"] & 0xFFFF, "peer": pkt.src})
+            self.expect_rnr.append({"release_tick": (pkt.info["body"] >> 16) & 0xFFFF,
+                                    "pause": pkt.info["body"] & 0xFFFF, "peer": pkt.src})
         elif ptype in RS_TYPES:
             self.expect_rs.append({"kept": pkt.info["kept"], "epoch": pkt.info["rs_epoch"],
                                    "reset_id": pkt.info["reset_id"], "peer": pkt.src,
@@ -625,6 +632,7 @@ class Bench:
             self.check_ctrl_item(item)
             self.ctrl_items.append((self.cycle, item))
             self.counts["ctrl"] += 1
+        self.ctrl_valid_before = bool(int(dut.ctrl_valid_o.value))
 
         # drops and logs
         if int(dut.rx_drop_valid_o.value):
@@ -669,7 +677,9 @@ class Bench:
         closed = int(dut.closed_o.value)
         self.closed_log.append(((closed >> 16) & 1, closed & 0xFFFF))
 
+        self.rel_tick = (self.rel_tick + self.rel_tick_advance) % SEQ_MOD
         dut.rel_tick_i.value = self.rel_tick
+        self.rel_driven[self.cycle] = self.rel_tick
         dut.cur_tick_i.value = self.cur_tick
         await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
@@ -688,12 +698,25 @@ class Bench:
         assert (item["core"], item["seq"], item["bitmap"]) == (0, 0, 0), item
         assert peer in self.rnr_cause, f"RNR to peer {peer} that was never refused"
         last = self.rnr_last.get(peer)
+        self.check_release_tick(item, 0 if last is None else last)
         assert last is None or self.cycle - last >= pause, \
             f"RNR to peer {peer} {self.cycle - last} cycles after the last one, pause {pause}"
         self.rnr_last[peer] = self.cycle
         owed = self.rnr_owed.get(peer)
         if owed is not None and owed < self.cycle:
             del self.rnr_owed[peer]
+
+    def check_release_tick(self, item, since):
+        """The release tick of the build cycle. An item that shows on an empty ctrl_o was built
+        in the cycle before, others in a cycle since the last RNR to the peer."""
+        if not self.ctrl_valid_before:
+            want = self.rel_driven[self.cycle - 1]
+            assert item["release_tick"] == want, f"RNR {item}, release tick {want} at its build"
+            self.rnr_exact += 1
+        else:
+            seen = {self.rel_driven[c] for c in range(since, self.cycle) if c in self.rel_driven}
+            assert item["release_tick"] in seen, f"RNR {item}, release ticks since {since}: {seen}"
+        self.rnr_release_ticks.append(item["release_tick"])
 
     def check_ctrl_item(self, item):
         peer, core = item["peer"], item["core"]
@@ -703,10 +726,11 @@ class Bench:
         if item["ptype"] == PKT_SKIP_ACK:
             assert self.expect_skip_ack, f"unexpected SKIP_ACK {item}"
             want = self.expect_skip_ack.popleft()
-            assert (peer, core, item["seq"], item["bitmap"], item["pause"]) == (*want, 0, 0), \
+            assert (peer, core, item["seq"], item["bitmap"], item["pause"],
+                    item["release_tick"]) == (*want, 0, 0, 0), \
                 f"SKIP_ACK {item}, expected {want}"
             return
-        assert item["pause"] == 0
+        assert item["pause"] == 0 and item["release_tick"] == 0
         ctx = self.ctx(peer, core)
         if item["ptype"] == PKT_SACK:
             key = (item["seq"], item["bitmap"])
