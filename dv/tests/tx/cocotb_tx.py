@@ -334,6 +334,51 @@ async def tclose_masks(dut):
 
 
 @cocotb.test()
+async def tclose_silent_peer(dut):
+    """A peer that never acknowledges, as while its pair is down or it is reset, gets a rebuild
+    every resend period listing every changed core, and every other peer still gets the
+    tick-close of each tick before the next tick ends."""
+    bench = Bench(dut, seed=24)
+    silent, others = 50, [3, 21]
+    peers = others + [silent]
+    bench.cfg["sub_mask"] = sum(1 << e for e in peers)
+    bench.cfg["tc_resend"] = 100
+    bench.silent = {silent}
+    bench.peer_delay = (20, 60)
+    period = 150
+    await bench.start()
+    rng = bench.rng
+    marks = {}
+    for tick in range(1, 25):
+        for _ in range(rng.randint(4, 40)):
+            bench.close_packet(rng.randrange(32), rng.choice(peers))
+        bench.mark(tick)
+        marks[tick] = bench.now
+        await bench.run(period)
+    await bench.run(400)
+
+    late, worst = [], 0
+    for tick, start in marks.items():
+        for e in others:
+            first = min((t for t, d, k, _, _ in bench.tclose_log if d == e and k == tick), default=None)
+            if first is None or first - start >= period:
+                late.append((tick, e, None if first is None else first - start))
+            else:
+                worst = max(worst, first - start)
+    dut._log.info(f"mark to first tick-close of an answering peer, worst {worst} cycles")
+    assert not late, f"tick-closes missing or later than one tick: {late}"
+    assert all(bench.peer_newest.get(e) == 24 for e in others), bench.peer_newest
+    to_silent = [t for t in bench.tclose_log if t[1] == silent]
+    last_copies = [t for t in to_silent if t[2] == 24]
+    assert len(to_silent) > len(marks) and len(last_copies) >= 3, \
+        f"{len(to_silent)} tick-closes to the silent peer, {len(last_copies)} of the last tick"
+    listed = {c for c in range(32) if to_silent[-1][3] >> c & 1}
+    changed = {c for c, e in bench.seq if e == silent and bench.seq[(c, e)]}
+    assert listed == changed, (sorted(listed), sorted(changed))
+    bench.check()
+
+
+@cocotb.test()
 async def tclose_hazard(dut):
     """A core changed between a build and its rebuild is listed in the next tick."""
     bench = Bench(dut, seed=19)

@@ -67,6 +67,7 @@ class Bench:
         self.credits_init = (32, 16)
         self.ack_drop = 0.0
         self.tclose_drop = 0.0
+        self.silent = set()
         self.peer_delay = (5, 5)
         self.ack_delay = None
         self.check_pb_window = True
@@ -674,7 +675,7 @@ class Bench:
         if any(seqs[len(cores):]):
             self.error("unused sequence fields not zero")
         self.tclose_log.append((start, dst, body["tick"], mask, listed))
-        if self.rng.random() >= self.tclose_drop:
+        if dst not in self.silent and self.rng.random() >= self.tclose_drop:
             delay = self.rng.randint(*self.peer_delay)
             self.peer_channel.append((self.now + delay, dst, body["tick"], listed))
 
