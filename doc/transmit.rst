@@ -58,6 +58,11 @@ Packets of the information are handled as follows:
      - any
      - nothing is sent, no credit is used and nothing is logged
 
+Each data header that carries a piggybacked acknowledgment is reported to the receive side
+on ``ack_carried_*`` in the cycle in which the header is on ``link_tx_flit_o``. The report
+holds the destination as ``peer`` and the header's ``ack_core`` and ``ack_seq``, so the receive
+side knows which acknowledgment has left and need not send it again in a SACK.
+
 The send side must deliver no payload flits for a slot that is not sent. The framer logs
 nothing for a dropped slot, because the retransmit buffer has already logged RETX_ECC for the
 same read and failed the stream.
@@ -157,6 +162,11 @@ unacknowledged, the tick-close is rebuilt from the current A[e] with the same ti
 ``tc_resend`` cycles have passed since the previous copy started on the link. A rebuild never
 clears B[e]. A ``tc_resend`` of zero turns resending off.
 
+A peer that never acknowledges, because its pair is down or it has been reset, is rebuilt
+every ``tc_resend`` cycles with every core changed since its last acknowledgment, up to 32
+sequence reads each time. The builds of the other peers are not held, but such a rebuild takes
+a buffer and the read port while it runs and so delays them (see Measured results).
+
 Because the sequences are read after the marker, a tick-close may list sequences of packets
 from later ticks. This delays a release at the peer and never releases a tick early.
 
@@ -210,6 +220,10 @@ payload flit three cycles later.
    * - ``retxq`` push to header among control, SKIP, resync and tick-close traffic
      - 22 cycles
      - 15 cycles (worst seen)
+   * - marker to the first tick-close of each answering peer, one of three peers silent, marks
+       every 150 cycles, ``tc_resend`` 100
+     - before the next marker
+     - 107 cycles (worst seen)
 
 The 22-cycle target is this unit's share of the 32 cycles from a NAK's arrival to the
 retransmission leaving.
@@ -221,9 +235,12 @@ Besides the figures above, the unit test checks every header field and CRC of ev
 type against the specification with zlib, the pair epoch of each destination in data,
 control and tick-close headers (``pair_epoch_change``, ``framer_fields``), the order and fields
 of SKIP, SKIP_ACK and resync packets and the rotation among their queues
-(``ctrl_new_types``), and the one-packet rule for these types ahead of a waiting
-retransmission (``ctrl_priority``). In every test the router port is read before and after the
-inputs change in each cycle, and a change between clock edges fails the test.
+(``ctrl_new_types``), the one-packet rule for these types ahead of a waiting
+retransmission (``ctrl_priority``), the report of every piggybacked acknowledgment against
+the header that carries it (``framer_fields``), and the rebuilds for a peer that never
+acknowledges beside the tick-closes of the others (``tclose_silent_peer``). In every test the
+router port is read before and after the inputs change in each cycle, and a change between
+clock edges fails the test.
 
 Assertions
 ----------
