@@ -975,13 +975,17 @@ PSLVERR.
 Error injection
 ~~~~~~~~~~~~~~~
 
-A write to ``ECC_INJECT`` arms a request that flips one data bit
-(``TWO_BITS`` = 0) or two data bits (``TWO_BITS`` = 1) of the next word
-written to the memory ``MEM``. ``ARMED`` reads as 1 until that write has
-happened and clears by itself. A write while ``ARMED`` is 1 is ignored, and
-a write with ``MEM`` above 9 is refused with PSLVERR. Bit 8 of the written
-value is ignored. A request stays armed until the memory is written or the
-block is reset.
+A write to ``ECC_INJECT`` while ``ARMED`` is 0 arms a request that flips
+one data bit (``TWO_BITS`` = 0) or two data bits (``TWO_BITS`` = 1) of the
+next word written to the memory ``MEM``. Bit 8 of the written value is
+ignored then. ``ARMED`` reads as 1 until that write has happened and clears
+by itself. While ``ARMED`` is 1, a write with bit 8 clear cancels the
+request: ``ARMED`` clears and ``MEM`` and ``TWO_BITS`` keep their values. A
+write with bit 8 set is ignored. A cancel takes effect from the cycle after
+its access phase, so a memory written in that access cycle still takes the
+flip. A write with ``MEM`` above 9 is refused with PSLVERR, a cancel
+included. A request stays armed until the memory is written, the request is
+cancelled or the block is reset.
 
 === ========= ==================================================
 MEM Memory    Contents

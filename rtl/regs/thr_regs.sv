@@ -355,6 +355,8 @@ module thr_regs
   logic                                resync_valid_q;
   thr_inject_t                         inject_d;
   thr_inject_t                         inject_q;
+  logic                                inject_cancel_d;
+  logic                                inject_cancel_q;
 
   logic                                log_pop;
   logic                                log_clear_overflow;
@@ -502,6 +504,7 @@ module thr_regs
     resync_peer_d = resync_peer_q;
     resync_valid_d = 1'b0;
     inject_d = inject_q;
+    inject_cancel_d = 1'b0;
     log_pop = 1'b0;
     log_clear_overflow = 1'b0;
 
@@ -552,6 +555,9 @@ module thr_regs
             inject_d.armed    = 1'b1;
             inject_d.mem      = thr_mem_e'(pwdata_i[3:0]);
             inject_d.two_bits = pwdata_i[4];
+          end else if (!pwdata_i[8]) begin
+            inject_d.armed  = 1'b0;
+            inject_cancel_d = 1'b1;
           end
         end
         REG_POLICE_CFG: begin
@@ -632,6 +638,7 @@ module thr_regs
       resync_peer_q        <= '0;
       resync_valid_q       <= 1'b0;
       inject_q             <= '{armed: 1'b0, mem: MEM_MCAST, two_bits: 1'b0};
+      inject_cancel_q      <= 1'b0;
     end else begin
       live_q               <= 1'b1;
       cfg_q                <= cfg_d;
@@ -648,6 +655,7 @@ module thr_regs
       resync_peer_q        <= resync_peer_d;
       resync_valid_q       <= resync_valid_d;
       inject_q             <= inject_d;
+      inject_cancel_q      <= inject_cancel_d;
     end
   end
 
@@ -720,7 +728,9 @@ module thr_regs
   `THR_ASSERT(tbl_rsp_two_after, tbl_rsp_valid_i |-> $past
                                  (tbl_req_valid_o && tbl_req_ready_i && !tbl_req_write_o, 2))
   `THR_ASSERT(error_never_waits, access && access_error_q |-> pready_o)
-  `THR_ASSERT(inject_done_when_armed, inject_done_i |-> inject_q.armed)
+  // a memory written in the access cycle of a cancel still takes the flip and reports it
+  `THR_ASSERT(inject_done_when_armed, inject_done_i |-> inject_q.armed || inject_cancel_q)
+  `THR_COVER(inject_cancelled, inject_cancel_q)
   `THR_COVER(tbl_read_done, tbl_state_q == TBL_RSP && tbl_rsp_valid_i)
   `THR_COVER(int_set_and_clear, |(int_set & int_clear))
   // verilator lint_on SYNCASYNCNET

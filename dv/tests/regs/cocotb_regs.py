@@ -749,8 +749,8 @@ async def ecc_inject(dut):
         await env.write("ECC_INJECT", mem | (two << 4) | (env.rng.getrandbits(1) << 8)
                         | (env.rng.getrandbits(16) << 16))
         await check(mem, two, 1)
-        # a second write while armed changes nothing
-        await env.write("ECC_INJECT", ((mem + 1) % NUM_MEMS) | ((1 - two) << 4))
+        # a second write with ARMED set changes nothing
+        await env.write("ECC_INJECT", ((mem + 1) % NUM_MEMS) | ((1 - two) << 4) | 0x100)
         await check(mem, two, 1)
         await ClockCycles(dut.clk_i, env.rng.randint(0, 20))
         await done_pulse()
@@ -767,6 +767,50 @@ async def ecc_inject(dut):
     await env.apb.write(offset, 5)
     await pulse
     await check(3, 0, 0)
+
+
+@cocotb.test()
+async def ecc_inject_cancel(dut):
+    """A write with ARMED clear cancels an armed request and keeps MEM and TWO_BITS; a done
+    pulse in the cycle after the cancel is taken quietly, and the request can be armed again."""
+    env = Env(dut)
+    await env.start()
+    offset = env.model.map["ECC_INJECT"].offset
+
+    async def check(mem, two, armed):
+        assert await env.read("ECC_INJECT") == mem | (two << 4) | (armed << 8)
+        await FallingEdge(dut.clk_i)
+        assert (val(dut.inject_armed_o), val(dut.inject_mem_o), val(dut.inject_two_o)) == (
+            armed, mem, two)
+
+    for mem in range(NUM_MEMS):
+        two = env.rng.getrandbits(1)
+        await env.write("ECC_INJECT", mem | (two << 4))
+        await check(mem, two, 1)
+        await ClockCycles(dut.clk_i, env.rng.randint(0, 10))
+        await env.write("ECC_INJECT", ((mem + 3) % NUM_MEMS) | ((1 - two) << 4))
+        await check(mem, two, 0)
+        # a write of the cancelled state arms again
+        await env.write("ECC_INJECT", mem | (two << 4))
+        await check(mem, two, 1)
+        await env.write("ECC_INJECT", 0)
+        await check(mem, two, 0)
+
+    # the memory written in the access cycle of the cancel reports its flip one cycle later
+    await env.write("ECC_INJECT", 6 | 0x10)
+    await check(6, 1, 1)
+    await FallingEdge(dut.clk_i)
+    write = cocotb.start_soon(env.apb.write(offset, 0))
+    while not (val(dut.s_apb_psel) and val(dut.s_apb_penable)):
+        await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.inject_done_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.inject_done_i.value = 0
+    await write
+    await check(6, 1, 0)
+    await env.write("ECC_INJECT", 2)
+    await check(2, 0, 1)
 
 
 @cocotb.test()

@@ -211,6 +211,8 @@ class RegModel:
         if name == "ECC_INJECT":
             if not self.values[name] >> 8 & 1:
                 self.values[name] = (data & 0x1F) | 0x100
+            elif not data >> 8 & 1:
+                self.values[name] &= 0x1F
         elif reg.access == RW:
             self.values[name] = data & reg.mask
         elif reg.access == W1C:
