@@ -90,7 +90,7 @@ model:
 	bash dv/murphi/run.sh
 
 # proofs at small sizes, each task in its own folder under build/formal (doc/formal.rst)
-FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:records \
+FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:count2 err_log:records \
 	tx_credit:typical tx_credit:minimum tx_credit:reach
 
 .PHONY: formal coverage

@@ -13,7 +13,7 @@ wrapper's immediate assertions only.
 
 ``make formal`` runs every task below, writes each run to ``build/formal/<file>_<task>`` and
 its log to ``build/formal-<file>_<task>.log``, and fails on any result other than the one
-expected. The whole target took 50 s on the shared machine.
+expected. The whole target took 112 s on the shared machine under load.
 
 ========== ======== ================= ========================= ============ ========
 File       Task     Size              Mode                      Result       Time
@@ -22,9 +22,10 @@ fifo       depth4   4 entries, 4 bits k-induction, depth 6      proved       < 1
 fifo       depth3   3 entries, 4 bits k-induction, depth 5      proved       1 s
 err_log    count4   16 entries,       k-induction, depth 2      proved       < 1 s
                     4-bit count
-err_log    count3   16 entries,       bounded, depth 4          fails at     < 1 s
-                    3-bit count                                 step 3
-                                                                (expected)
+err_log    count3   16 entries,       k-induction, depth 2      proved       < 1 s
+                    3-bit count
+err_log    count2   16 entries,       k-induction, depth 2      proved       < 1 s
+                    2-bit count
 err_log    records  16 entries,       bounded, depth 6          no failure   6 s
                     8-bit count                                 within 6
 tx_credit  typical  router of 32 and  k-induction, depth 8      proved       7 s
@@ -61,8 +62,10 @@ of the lowest source. The record check is bounded because the induction step ove
 of the full width did not finish within 10 minutes. At depth 6 the log holds at most five
 records, so its full and overflowing states are reached only by the count tasks.
 
-Task ``count3`` fails and is kept with ``expect fail`` (see Known issues). The overflow count
-of the shipped register block is 8 bits wide, where the fault cannot occur.
+Tasks ``count3`` and ``count2`` build the overflow count narrower than the loss count of one
+cycle (up to 9 with five sources). The sum in the log is as wide as the wider of the two plus
+one bit, so a saturated count stays saturated however many reports are lost. The shipped
+register block uses 8 bits.
 
 Transmit credits
 ----------------
@@ -95,10 +98,6 @@ control grant with every credit of VC1 at hand, and a data packet held back for 
 Known issues
 ------------
 
-* ``err_log count3``: with a 3-bit overflow count the sum of the count and one cycle's losses
-  (up to 9 with five sources) no longer fits the counter width plus one bit. A saturated count
-  of 7 with 9 further losses becomes 0. The check passes unexpectedly once the sum is widened,
-  and the task must then be changed to ``mode prove``.
 * The credit proof counts a flit when the framer loads it, one cycle before it is on the
   router port, and the router model is a bound on the router, not the network model of the
   top-level tests.

@@ -28,8 +28,11 @@ module thr_err_log
 
   localparam int unsigned RecW = $bits(thr_err_rec_t);
   localparam int unsigned SrcCountW = $clog2(2 * NUM_ERR_SRC + 1);
-  localparam int unsigned OvfSumW = LOG_OVF_W + 1;
+  // The sum is wide enough for a full count plus every source's losses of one cycle, also
+  // when the count is built narrower than the loss count.
+  localparam int unsigned OvfSumW = (LOG_OVF_W > SrcCountW ? LOG_OVF_W : SrcCountW) + 1;
   localparam logic [LOG_OVF_W-1:0] OvfMax = '1;
+  localparam logic [OvfSumW-1:0] OvfSumMax = OvfSumW'(OvfMax);
 
   logic                         push_valid;
   logic                         push_ready;
@@ -81,7 +84,7 @@ module thr_err_log
 
   assign lost = (push_valid && push_ready) ? reports - 1'b1 : reports;
   assign overflow_sum = (clear_overflow_i ? '0 : OvfSumW'(overflow_q)) + OvfSumW'(lost);
-  assign overflow_d = overflow_sum[LOG_OVF_W] ? OvfMax : overflow_sum[LOG_OVF_W-1:0];
+  assign overflow_d = (overflow_sum > OvfSumMax) ? OvfMax : overflow_sum[LOG_OVF_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
