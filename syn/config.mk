@@ -17,8 +17,12 @@ macros = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
 export ADDITIONAL_LEFS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-# macros keep 8 um apart, so that the pins on their edges can be reached on M4 and M5
-export MACRO_PLACE_HALO = 8 8
+# every pin edge of a macro keeps 12 um of channel in front of it, 24 um where
+# two pin edges face each other, and the build fails after macro placement
+# where one has less
+export MACRO_PLACE_HALO    = 12 12
+export MACRO_PIN_ROOM      = 12
+export POST_MACRO_PLACE_TCL = $(syn_dir)macro_room.tcl
 
 # slow and fast corners
 export CORNER       = WC
@@ -27,5 +31,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
+# the margin keeps the macros off the die edge, where the ports are placed
 export CORE_UTILIZATION = 40
+export CORE_MARGIN      = 12
 export PLACE_DENSITY    = 0.55
