@@ -7,7 +7,7 @@ TEAM_JOBS ?= 3
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-team elab mutants model synth equiv pnr pnr-route pnr-reroute gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-long test-team elab mutants model synth equiv pnr pnr-route pnr-reroute pnr-finish gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -66,6 +66,10 @@ pnr-route: | build
 pnr-reroute: | build
 	$(PNR_RUN) $(PNR_KEEP) do-route
 	@$(PNR_DRC_CHECK)
+
+# timing of the routed design with extracted wires, and the GDS with the cells merged in
+pnr-finish: | build
+	$(PNR_RUN) $(PNR_KEEP) finish
 
 # layout-size basic test on the synthesized netlist and on the routed one, outside CI
 GATE_CASES ?= test_tick_wrap
