@@ -17,12 +17,17 @@ macros = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
 export ADDITIONAL_LEFS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-# every pin edge of a macro keeps 12 um of channel in front of it, 24 um where
-# two pin edges face each other, and the build fails after macro placement
-# where one has less
+# the halo leaves 12 um in front of every macro pin edge and 24 um between two
+# pin edges that face each other; after placement the pins are centred on the
+# M5 tracks (up to 24 nm across), and the build fails where an edge has less
+# than 11.5 um, or 23 um
 export MACRO_PLACE_HALO    = 12 12
-export MACRO_PIN_ROOM      = 12
-export POST_MACRO_PLACE_TCL = $(syn_dir)macro_room.tcl
+export MACRO_PIN_ROOM      = 11.5
+export POST_MACRO_PLACE_TCL = $(syn_dir)macro_post.tcl
+# rows start 8 um beside a macro, so that no cell, rail or rail via stands
+# next to its pins
+export MACRO_ROWS_HALO_X   = 8
+export MACRO_ROWS_HALO_Y   = 2
 
 # slow and fast corners
 export CORNER       = WC
