@@ -24,10 +24,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO    = 12 12
 export MACRO_PIN_ROOM      = 11.5
 export POST_MACRO_PLACE_TCL = $(syn_dir)macro_post.tcl
-# rows start 8 um beside a macro, so that no cell, rail or rail via stands
-# next to its pins
-export MACRO_ROWS_HALO_X   = 8
-export MACRO_ROWS_HALO_Y   = 2
 
 # slow and fast corners
 export CORNER       = WC
