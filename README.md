@@ -59,7 +59,7 @@ mutants.
 | `make model` | The Murphi models of the link protocol and the resync handshake, outside CI |
 | `make synth` | Full-size and layout-size synthesis at the slow corner, outside CI |
 | `make equiv` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
-| `make pnr`, `make pnr-route`, `make pnr-reroute` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, outside CI |
+| `make pnr`, `make pnr-route`, `make pnr-reroute`, `make pnr-finish` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, then the final timing report and the GDS, outside CI |
 | `make gate`, `make gate-route` | The layout-size basic test on the synthesized or the routed netlist on the team simulator, outside CI |
 
 Requirements: Verilator 5.052, slang, SymbiYosys, Python 3.11 with cocotb
