@@ -167,19 +167,24 @@ def stream_of(core, ep):
     return (core << 6) | ep
 
 
+async def sustained_rate(bench):
+    """Copies taken per cycle until five or fewer wait, and the cycles measured."""
+    await bench.run(5)
+    begin = len(bench.accepted_per_cycle)
+    while len(bench.queue) > 5:
+        await bench.step()
+    window = bench.accepted_per_cycle[begin:]
+    return sum(window) / len(window), len(window)
+
+
 @cocotb.test()
 async def full_close(dut):
     """14 events fill a packet; two copies per cycle to one stream are sustained."""
     bench = await start(dut, 1)
     stream = stream_of(3, 17)
     bench.send(stream, 0x10, 14 * 40 + 5)
-    await bench.run(5)
-    begin = len(bench.accepted_per_cycle)
-    while len(bench.queue) > 5:
-        await bench.step()
-    window = bench.accepted_per_cycle[begin:]
-    rate = sum(window) / len(window)
-    dut._log.info("one stream: %.3f copies per cycle over %d cycles", rate, len(window))
+    rate, cycles = await sustained_rate(bench)
+    dut._log.info("one stream: %.3f copies per cycle over %d cycles", rate, cycles)
     assert rate >= 1.95, f"one stream sustained {rate:.3f} copies per cycle"
     await bench.drain()
     sizes = [p["n"] for p in bench.check.packets if not p["marker"]]
@@ -194,13 +199,8 @@ async def two_streams(dut):
     for _ in range(14 * 40):
         bench.send(a, 0x22)
         bench.send(b, 0x22)
-    await bench.run(5)
-    begin = len(bench.accepted_per_cycle)
-    while len(bench.queue) > 5:
-        await bench.step()
-    window = bench.accepted_per_cycle[begin:]
-    rate = sum(window) / len(window)
-    dut._log.info("two streams: %.3f copies per cycle over %d cycles", rate, len(window))
+    rate, cycles = await sustained_rate(bench)
+    dut._log.info("two streams: %.3f copies per cycle over %d cycles", rate, cycles)
     assert rate >= 1.9, f"two streams sustained {rate:.3f} copies per cycle"
     await bench.drain()
     sizes = [p["n"] for p in bench.check.packets if not p["marker"]]
