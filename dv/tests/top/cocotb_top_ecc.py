@@ -267,6 +267,15 @@ def feeder(env, side, group, per_core=1):
     return feed
 
 
+async def traffic_then_inject(env, side, name, limit):
+    """Traffic both ways, then a double flip in the memory of name, read under a's feed."""
+    feed = feeder(env, env.a, GROUP_TO_B)
+    env.offer_random(env.b, 10 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 5))
+    feed()
+    await env.cycles(300)
+    return await inject(env, side, MEMORIES.index(name), feed, limit)
+
+
 async def drain(env, before_finish, ticks=66, period=100):
     """As the environment's drain, with the losses of a failure excused once nothing more
     can leave."""
@@ -415,20 +424,21 @@ async def test_ecc_double_bit_mcast(dut):
 
 # send side
 
+async def send_side_failure(dut, seed, name):
+    env, watch, _ = await setup(dut, seed, name)
+    await env.a.write(REG_INT_ENABLE, INT_ECC_UNCORR | INT_STREAM_FAIL)
+    env.scoreboard.error_ok.add(EP_B)
+    await traffic_then_inject(env, env.a, name, 6000)
+    await env.cycles(200)
+    return env, watch
+
+
 @cocotb.test()
 async def test_ecc_double_bit_retx_desc(dut):
     """A bad descriptor sends nothing and fails its stream; the SKIP lets b release again."""
     name = "RETX_DESC"
-    env, watch, side = await setup(dut, 73, name)
+    env, watch = await send_side_failure(dut, 73, name)
     a, b = env.a, env.b
-    await a.write(REG_INT_ENABLE, INT_ECC_UNCORR | INT_STREAM_FAIL)
-    env.scoreboard.error_ok.add(EP_B)
-    feed = feeder(env, a, GROUP_TO_B)
-    env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 5))
-    feed()
-    await env.cycles(300)
-    await inject(env, a, MEMORIES.index(name), feed, 6000)
-    await env.cycles(200)
 
     await check_pending(a, INT_ECC_UNCORR | INT_STREAM_FAIL, 0)
     log = await read_log(a)
@@ -448,16 +458,8 @@ async def test_ecc_double_bit_retx_desc(dut):
 async def test_ecc_double_bit_send_ctx(dut):
     """A bad send context fails its stream with CTX_ECC; the SKIP carries N as read."""
     name = "SEND_CTX"
-    env, watch, side = await setup(dut, 75, name)
-    a, b = env.a, env.b
-    await a.write(REG_INT_ENABLE, INT_ECC_UNCORR | INT_STREAM_FAIL)
-    env.scoreboard.error_ok.add(EP_B)
-    feed = feeder(env, a, GROUP_TO_B)
-    env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 5))
-    feed()
-    await env.cycles(300)
-    await inject(env, a, MEMORIES.index(name), feed, 6000)
-    await env.cycles(200)
+    env, watch = await send_side_failure(dut, 75, name)
+    a = env.a
 
     pending = await a.read(REG_INT_STATUS)
     log = await read_log(a)
@@ -477,7 +479,7 @@ async def wheel_case(dut, seed, name):
     nothing is lost, no stream fails and no tick is flagged. A few data packets are lost in
     the network, so that delivery depends on the timers."""
     env, watch, side = await setup(dut, seed, name)
-    a, b = env.a, env.b
+    a = env.a
     await a.write(REG_BASE_TIMEOUT, 300)
     lost = [0]
 
@@ -488,11 +490,7 @@ async def wheel_case(dut, seed, name):
         return False
 
     env.router.drop_rules.append(drop_some)
-    feed = feeder(env, a, GROUP_TO_B)
-    env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 5))
-    feed()
-    await env.cycles(300)
-    await inject(env, a, MEMORIES.index(name), feed, 8000)
+    await traffic_then_inject(env, a, name, 8000)
     await env.cycles(400)
     env.router.drop_rules.remove(drop_some)
     await check_pending(a, INT_ECC_UNCORR, INT_STREAM_FAIL | INT_TICK_ERROR | INT_PEER_FAIL)
@@ -534,11 +532,7 @@ async def test_ecc_double_bit_rx_ctx(dut):
     await b.write(REG_ACK_CTRL, 1 | 16 << 8)
     await a.write(REG_INT_ENABLE, INT_STREAM_FAIL)
     env.scoreboard.error_ok.add(EP_B)
-    feed = feeder(env, a, GROUP_TO_B)
-    env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 5))
-    feed()
-    await env.cycles(300)
-    seen = await inject(env, b, MEMORIES.index(name), feed, 6000)
+    seen = await traffic_then_inject(env, b, name, 6000)
     since = seen - 64
 
     log = await read_log(b)
@@ -587,11 +581,7 @@ async def test_ecc_double_bit_tick_req(dut):
     env, watch, side = await setup(dut, 83, name)
     a, b = env.a, env.b
     await a.write(REG_TC_RESEND, 256)
-    feed = feeder(env, a, GROUP_TO_B)
-    env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 5))
-    feed()
-    await env.cycles(300)
-    await inject(env, b, MEMORIES.index(name), feed, 4000)
+    await traffic_then_inject(env, b, name, 4000)
     await env.cycles(1000)
     log = await read_log(b)
     assert [e[:2] for e in log] == [(CAUSE_CTX_ECC, EP_A)], f"log of b {log}"
@@ -614,11 +604,8 @@ async def quiet_then_burst(env, feed_group, ahead=3, per_core=2):
             a.queues[port].append(a.new_event(feed_group, ahead, env.rng))
 
 
-@cocotb.test()
-async def test_ecc_double_bit_rob_data(dut):
-    """A bad reorder row is delivered as read with the error flag from its beat on."""
-    name = "ROB_DATA"
-    env, watch, side = await setup(dut, 85, name)
+async def burst_then_inject(env, name):
+    """A double flip in the reorder memory of name, written by one tick's burst from a."""
     a, b = env.a, env.b
     a.p_valid = 1.0
     env.scoreboard.error_ok.add(EP_B)
@@ -627,6 +614,15 @@ async def test_ecc_double_bit_rob_data(dut):
     await arm(env, b, MEMORIES.index(name))
     await wait_written(env, b, MEMORIES.index(name), lambda: None)
     await wait_irq(env, b, lambda: None, 4000, name)
+
+
+@cocotb.test()
+async def test_ecc_double_bit_rob_data(dut):
+    """A bad reorder row is delivered as read with the error flag from its beat on."""
+    name = "ROB_DATA"
+    env, watch, side = await setup(dut, 85, name)
+    b = env.b
+    await burst_then_inject(env, name)
     await env.cycles(200)
     log = await read_log(b)
     rows = [e for e in log if e[0] == CAUSE_ROB_ECC]
@@ -648,15 +644,9 @@ async def test_ecc_double_bit_rob_link(dut):
     every block and later ticks are whole."""
     name = "ROB_LINK"
     env, watch, side = await setup(dut, 87, name)
-    a, b = env.a, env.b
-    a.p_valid = 1.0
-    env.scoreboard.error_ok.add(EP_B)
+    b = env.b
     watch.lossy_ticks = True
-    env.offer_random(a, 4 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 5))
-    await quiet_then_burst(env, GROUP_TO_B)
-    await arm(env, b, MEMORIES.index(name))
-    await wait_written(env, b, MEMORIES.index(name), lambda: None)
-    await wait_irq(env, b, lambda: None, 4000, name)
+    await burst_then_inject(env, name)
     await env.cycles(2500)
     log = await read_log(b)
     links = [e for e in log if e[0] == CAUSE_ROB_ECC]
