@@ -2,11 +2,12 @@ Protocol models
 ===============
 
 The link protocol of one stream and the pipelines that hold its state are model-checked with
-rumur before the context RTL is written. There are three Murphi models in ``dv/murphi``. The
+rumur before the context RTL is written. There are four Murphi models in ``dv/murphi``. The
 message model (``sr_tick_close.m``) has a sender and a receiver joined by lossy reordering
 links. The cycle model (``rx_pipeline.m``) has the receive-context pipeline and the send-side
-close queue, clock by clock. The resync model (``resync.m``) has the handshake that sets the pair epoch after a reset.
-``make model`` runs all three. It runs outside CI.
+close queue, clock by clock. The resync model (``resync.m``) has the handshake that sets the
+pair epoch after a reset. The RNR model (``rnr_pause.m``) has one stream, the reorder buffer of
+its receiver and the receiver-not-ready pause. ``make model`` runs all four. It runs outside CI.
 
 Message model
 -------------
@@ -78,24 +79,41 @@ than the next sequence after the last close ahead of the marker.
 Sizes and results
 -----------------
 
-``make model`` runs four checks with rumur v2025.02.02 and a limit of 300 s each on one
-thread. The resync run is described with the resync model. The message model is run in two cut-down forms because the whole model (five slots,
-data link depth 2, tick-close on) did not finish within the limit. A run passes only if the
-checker finishes and reports no error.
+``make model`` runs each check on one thread with a limit of 300 s of wall time, and a run
+passes only if the checker finishes and reports no error. The machine is shared, and under a
+load of eight parallel jobs a run gets between a tenth and a sixth of a core. The message model
+is therefore run in two cut-down forms, each sized to need about 15 s of processor time, so
+that it ends within the limit even with a tenth of a core.
 
 ============ ============================================================ ============ ========
 Run          Size                                                         States       Time
 ============ ============================================================ ============ ========
-window       message model, window 4, five slots, sequence space 16,      1,448,744    176 s
+window       message model, window 3, four slots, sequence space 16,      140,678      95 s
              no tick-close or refusal
-tick_close   message model, window 4, two slots, data link depth 1,       3,707,844    228 s
-             ticks modulo 8, at most two ticks open
-pipelines    cycle model, both sides                                      269,331      20 s
+tick_close   message model, window 3, two slots, data link depth 1,       328,130      82 s
+             at most two messages in transit, acknowledgments in SACK
+             and NAK only (``PIGGYBACK`` 0), ticks modulo 8, at most two
+             ticks open
+pipelines    cycle model, both sides                                      269,331      132 s
 ============ ============================================================ ============ ========
 
-The window run covers selective repeat with parking and reordering of data packets. The
-tick_close run covers tick-close loss, re-send and reordering, the refusal rule and the newest-tick
-rule, with at most two packets held. The times were measured by ``make model`` and include the liveness pass.
+The window run covers selective repeat with parking (four slots against a window of three) and
+reordering of data packets, with three messages in transit. The tick_close run covers
+tick-close loss, re-send and reordering, the refusal rule and the newest-tick rule, with at most
+two packets held. Its reverse link still carries SACKs and NAKs, so the piggybacked
+acknowledgment, which the window run covers, is left out there.
+
+The earlier sizes, window 4 with five slots and the tick_close run with window 4, three
+messages in transit and piggybacked acknowledgments, had 1,448,744 and 3,707,844 states. Run
+alone on the loaded machine, the first took 191 s of processor time and 1,296 s of wall time,
+and the second had reached 900,000 states after 288 s when it was stopped. Both ran past the limit in
+``make model``. Window 3 with four slots takes 13.6 s of processor time, and the tick_close
+run 15.4 s (``/usr/bin/time`` on the verifiers built by ``make model``).
+
+The times in the tables of this chapter are wall times from one run of ``make model`` under a
+load average of about 40, in which all eight runs passed. The whole target took 15 minutes of
+wall time and 3 minutes 23 s of processor time. The run rnr_at_u was repeated alone after its
+pause rule was corrected, under the same load.
 
 Resync model
 ------------
@@ -136,12 +154,13 @@ confirmation never takes the new run onto the epoch of the old one.
 ================= ============ ====== ========
 Run               States       Time   Result
 ================= ============ ====== ========
-resync            771,400      34 s   no error
-resync_one_side   114,872      5 s    no error
+resync            771,400      166 s  no error
+resync_one_side   114,872      17 s   no error
 ================= ============ ====== ========
 
 The states and times were measured by ``make model`` (rumur, ``cc -O2 -mcx16``, a 300 s limit
-per run) on a shared machine.
+per run) in the run described under Sizes and results. The resync run is the closest to the
+limit, at 34 s when the machine was idle.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -169,11 +188,104 @@ Two earlier forms of the rules failed in this model and were changed in the spec
   but that had not yet been up answered with the kept bit clear. Its peer then waited for a
   request that never came, and the pair stayed half up.
 
+RNR model
+---------
+
+The RNR model (``rnr_pause.m``) checks that a receiver cannot be stopped by its own pauses. It
+has one stream from a to b. The sender closes two packets, each at its current tick, with its
+events either in the next bin or, far ahead, in the bin after that. It sends queued packets in
+sequence order, sends the packet at ``U`` again on a timer expiry and takes cumulative
+acknowledgments. The receiver accepts packets in sequence order only. Its reorder buffer holds
+two blocks, one per packet, with a reserve of one block and an RNR threshold of two free
+blocks. A packet is admitted when the free blocks hold it and the reserve, or hold it alone and
+the packet was emitted before the release tick ``R``. Bin ``R`` is released when the sender's
+tick has reached ``R`` and every packet emitted before ``R`` has been accepted. This stands for
+the tick-close exchange, which the message model checks. Every packet is closed by tick 2, and
+the ticks go on until every bin is released. Data packets, acknowledgments and RNRs can be
+lost. The data link holds one packet, so data packets are not reordered.
+
+The receiver raises an RNR when a data packet arrives while fewer than the threshold of blocks
+are free, and when it refuses a packet. The RNR carries ``R``. When it reaches the sender, the
+sender is paused, and the stored release tick ``T`` is raised to the RNR's value when that is
+later. ``EXEMPT`` selects the rule:
+
+====== ====================================================================================
+EXEMPT Packets that pass the pause
+====== ====================================================================================
+0      none (the rule before the exemption)
+1      those emitted before ``T``: they leave as new data, an expiry at ``U`` sends them
+       again, and an RNR that raises ``T`` sends again at once those that the raise made
+       exempt and that were sent and are not acknowledged (all of them at the first RNR)
+2      as 1, and the packet at ``U`` as well, which every RNR sends again when it was sent
+       and is not acknowledged
+====== ====================================================================================
+
+At the end of a pause every queued packet, and every one sent and not acknowledged, is sent
+again. How long a pause lasts is set by ``CHAIN``:
+
+===== ===================================================================================
+CHAIN A pause ends
+===== ===================================================================================
+0     once no RNR is due at the receiver and none is in flight, that is, as soon as
+      nothing could renew it. Pauses follow each other without a gap.
+1     only when the receiver has at least the threshold of free blocks. The receiver can
+      send an RNR at any time while it has fewer, so the chain of pauses need not end.
+2     once no RNR is due or in flight and the receiver has at least the threshold of
+      free blocks. The receiver sends an RNR only for a cause, as in the design. A lost
+      RNR then ends nothing, which is worse than the design, where the pause times out.
+===== ===================================================================================
+
+The checks are:
+
+* no packet is acknowledged before it has been accepted,
+* no event arrives for a bin that has been released,
+* no bin is released while a packet emitted before its tick has not been accepted,
+* from every reachable state, a state can be reached in which every tick is released and
+  every packet acknowledged (a rumur ``liveness`` property). After that state the run starts
+  again, so no state is stuck.
+
+============ ===================================== ============ ========
+Run          Rule, pause                           States       Time
+============ ===================================== ============ ========
+rnr          EXEMPT 1, CHAIN 0                     831,883      33 s
+rnr_chain    EXEMPT 1, CHAIN 1                     684,906      27 s
+rnr_at_u     EXEMPT 2, CHAIN 2                     581,228      33 s
+============ ===================================== ============ ========
+
+Without the exemption (``EXEMPT`` 0) and with ``CHAIN`` 1, the liveness property fails after
+625,275 states. Packet 0 is emitted in tick 0 with its events in bin 2 and is accepted, so one
+block is free and the receiver is below its threshold. Packet 1 is emitted in tick 1 and not yet
+sent. Once bin 1 is released, packet 1 holds back bin 2. A copy of packet 0 arrives and its RNR
+pauses the sender. Packet 1 now waits for the end of the pause, which needs a free block, which
+needs the release of bin 2. This is the stop of the overload drain. It can be run with
+``bash dv/murphi/run.sh "rnr_old rnr_pause EXEMPT=0 CHAIN=1"``. With ``CHAIN`` 0 the old rule
+passes (791,019 states): when a pause ends, the oldest packet goes first, and that is the one
+that holds back the release. In the design a short gap between two pauses lets only a few
+packets out and the streams take turns, so the old rule can hold the release for many pauses.
+The model has one stream and no gap length, so it shows the stop only for a chain without end.
+
+With ``EXEMPT`` 1, ``T`` can be older than ``R``. A packet emitted in tick ``R`` is refused
+while ``R`` is current and is not exempt under the RNR of that time. After the release of ``R``
+it holds back the next release, but it is exempt only once an RNR carries the new ``R``. The
+receiver of ``rnr_chain`` can send such an RNR at any time. With ``CHAIN`` 2 it needs a cause,
+and the model reaches a deadlock after 80,760 states: packet 1, emitted in tick 1, is refused
+while ``R`` is 1, its RNR carries 1, packet 0 is acknowledged and bin 1 is released. Nothing is
+left to send, so no RNR follows. In the design the pause then ends after ``RNR_PAUSE`` cycles,
+so the release waits for the end of a pause once per tick while the receiver stays below its
+threshold. With ``EXEMPT`` 2 the waiting packet is the one at ``U`` and passes, and
+``rnr_at_u`` finds no error. With more than one stream, a packet behind ``U`` of its stream can
+still wait in this way, which the model does not show.
+
 What the models leave out
 -------------------------
 
 * In the message and cycle models: epoch resync, stream-skip, receiver-not-ready pauses, the
   retry limit and stream failure.
+* In the RNR model: more than one stream and the order of streams in a resend, NAKs,
+  selective acknowledgment and out-of-order acceptance, real pause and timer lengths, the
+  rate limit of one RNR per ``RNR_PAUSE`` cycles, the quiet time after a pause, the retry
+  count, the reorder window, events of one packet in more than one bin, and the wrap of tick
+  numbers (``T`` is compared without it).
 * In the resync model: more than one peer, the ``RESYNC`` register and mask changes, the data
   sequences (a run number stands for them), the restart's freeing of slots, and timers (a
   re-send is a nondeterministic choice). Reset ids do not wrap within the two resets, the epoch
@@ -251,6 +363,7 @@ Running
 ``make model`` calls ``dv/murphi/run.sh``, which copies each model into ``build/murphi``, sets
 the constants of the run, generates the verifier with rumur, compiles it with
 ``cc -O2 -mcx16`` and runs it under ``timeout``. It prints the state count and time of each run
-and exits non-zero if any run fails, times out or prints no result. ``MODEL_TIME_LIMIT``
+and exits non-zero if any run fails, times out or prints no result. Runs given as arguments
+(name, model and constants in one word each) replace the list. ``MODEL_TIME_LIMIT``
 changes the limit and ``MODEL_DIR`` the output folder. rumur comes from the Debian package of
 the same name.

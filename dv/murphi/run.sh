@@ -8,12 +8,20 @@ mkdir -p "$out"
 
 # run name, model, constants overridden for the run
 RUNS=(
-  "window sr_tick_close TICK_CLOSE=0"
-  "tick_close sr_tick_close SLOTS=2 DATA_DEPTH=1"
+  "window sr_tick_close TICK_CLOSE=0 WINDOW=3 SLOTS=4"
+  "tick_close sr_tick_close SLOTS=2 DATA_DEPTH=1 WINDOW=3 IN_TRANSIT=2 PIGGYBACK=0"
   "pipelines rx_pipeline"
   "resync resync"
   "resync_one_side resync FLUSH=2"
+  "rnr rnr_pause"
+  "rnr_chain rnr_pause CHAIN=1"
+  "rnr_at_u rnr_pause EXEMPT=2 CHAIN=2"
 )
+
+# runs given on the command line replace the list, e.g. "rnr_old rnr_pause EXEMPT=0 CHAIN=1"
+if [ "$#" -gt 0 ]; then
+  RUNS=("$@")
+fi
 
 for tool in rumur cc timeout; do
   if ! command -v "$tool" > /dev/null; then

@@ -7,6 +7,7 @@ const
   TICK_HALF: 4;
   LAG: 2;
   TICK_CLOSE: 1;
+  PIGGYBACK: 1;
   DATA_DEPTH: 2;
   ACK_DEPTH: 1;
   CLOSE_DEPTH: 2;
@@ -720,7 +721,7 @@ end;
 
 ruleset p: ack_pos_t do
   rule "send piggybacked ack"
-    !ack_link[p].valid & in_transit() < IN_TRANSIT
+    PIGGYBACK = 1 & !ack_link[p].valid & in_transit() < IN_TRANSIT
   ==>
   begin
     ack_link[p].valid := true;
