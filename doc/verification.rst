@@ -913,47 +913,66 @@ target also fails when a test fails. Points are merged by source line, so a line
 counts as hit when any parameter set of its module reached it. Lines are those on which
 Verilator places a statement block, not every line of the file.
 
-The figures below come from one run (seed 1) of the commands of ``make coverage``, started
-one at a time. The test part took 27 minutes on the shared machine, most of it Verilator
-builds, and all 61 tests passed. The report part takes about 2 s.
+The figures below come from one run of ``make coverage`` (seed 1) on the main line with the
+timer wheel's error record. The test part took 63 minutes on the shared machine under a load of
+about 25, most of it Verilator builds, and all 61 tests passed. The report part takes about 2 s.
 
 ============ ========== ============ ========== ===============
 Unit         Lines      Hit          Branches   Hit
 ============ ========== ============ ========== ===============
-assembler    349        98.0%        100        99.0%
+assembler    350        98.0%        104        98.1%
 common       38         100.0%       48         100.0%
 ingress      135        100.0%       60         100.0%
 mcast        81         100.0%       54         100.0%
 regs         244        99.6%        58         100.0%
-reorder      238        98.7%        150        98.0%
-resync       112        100.0%       70         97.1%
-rx           377        99.2%        368        98.4%
-send         445        99.1%        248        95.6%
-tx           262        99.6%        144        99.3%
+reorder      241        96.7%        152        97.4%
+resync       112        100.0%       72         97.2%
+rx           396        99.2%        368        98.4%
+send         477        99.2%        272        96.0%
+tx           261        99.6%        140        99.3%
 package      10         80.0%        0          none
-total        2291       99.1%        1300       98.2%
+total        2345       98.9%        1328       98.0%
 ============ ========== ============ ========== ===============
 
-The figures cover the unit testbenches only. The top level (``thr_top``) and the transmit
-wrapper (``thr_tx``) are built by no unit testbench, so they are listed as absent and stay
-outside the total. The top-level tests were not run with coverage because of their length.
-Of the 111 cover points in the RTL, 99 were hit. These were not:
+The figures cover the unit testbenches only. The top level (``thr_top``), the transmit wrapper
+(``thr_tx``) and the send-side package (``thr_send_pkg``) are built by no unit testbench, so
+they are listed as absent and stay outside the total. The top-level tests were not run with
+coverage because of their length. Reorder lines fell from 98.7% in the previous run to 96.7%.
+The lowest files are the reorder admission (88.9% of lines), the reorder store (90.6% of
+lines) and the send context (88.7% of branches). The misses are marked in the annotated sources
+in ``build/coverage/report/annotated``, which were not examined further.
 
-========================================== =================================
-Cover point                                Unit
-========================================== =================================
-``evicted``                                assembler
-``row_write_waits_for_block``              reorder store
-``software_held``                          resync
-``tclose_locked``                          receive parser
-``replaced_pending``,                      tick tracker
-``replaced_while_picked``,
-``restart_while_working``
-``ack_dropped``                            control generator
-``read_tags_full``                         tick-close builder
-``new_queue_full``, ``retx_queue_full``,   transmit scheduler
-``tag_queue_full``
-========================================== =================================
+Of the 114 cover points in the RTL, 102 were hit. The reasons below for those not hit come
+from the unit chapters and the unit tests. The cover conditions in the RTL were not read.
+
+=========================================== ====================== ==========================================
+Cover point                                 Unit                   Reason
+=========================================== ====================== ==========================================
+``evicted``                                 assembler              Age closes come first at the tested
+                                                                   sizes, so no open packet is evicted.
+``row_write_waits_for_block``               reorder store          Admission keeps room for every event it
+                                                                   takes, so in the unit tests a row never
+                                                                   finds the free stack empty.
+``software_held``                           resync                 No unit test holds a ``RESYNC`` request
+                                                                   while the peer's handshake is open.
+``tclose_locked``                           receive parser         Not established.
+``replaced_pending``,                       tick tracker           No test sends a newer tick-close of a
+``replaced_while_picked``                                          peer in the cycle its pending record is
+                                                                   chosen or loaded.
+``restart_while_working``                   tick tracker           A restart while the tracker works on the
+                                                                   peer is not tested (receive chapter).
+``ack_dropped``                             control generator      No tx test lowers a due bit or sends a
+                                                                   tick-close while a TC_ACK to the same
+                                                                   peer waits in the output register.
+``read_tags_full``                          tick-close builder     The tx bench answers sequence reads
+                                                                   before eight are outstanding.
+``new_queue_full``, ``retx_queue_full``     transmit scheduler     Each queue holds ``NUM_SLOTS`` entries and
+                                                                   a slot is queued at most once, so these
+                                                                   are not reachable.
+``tag_queue_full``                          transmit scheduler     Not driven by the tx tests; whether the
+                                                                   prefetch limit makes it unreachable was
+                                                                   not established.
+=========================================== ====================== ==========================================
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason:
 
