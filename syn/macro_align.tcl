@@ -1,11 +1,9 @@
-# pins of the macros centred on the tracks of the layer above them
+# macro pins set against the tracks of the layer above them
 # The macro placer puts the pins on the tracks of their own layer (M4) but
-# leaves the tracks of the layer above (M5) anywhere across them. Where an M5
-# track falls just inside the pin edge, the router drops the via there and its
-# M4 landing comes too close to the ends of the macro's own supply stripes
-# (corner, end-of-line and spacing violations along the whole pin edge). Each
-# macro is moved across by less than half a track pitch, so that the M5 track
-# passes through the centre of its pins.
+# leaves the tracks of the layer above (M5) anywhere across them. Each macro
+# is moved across by less than half a track pitch, so that the nearest M5
+# track over the macro lies MACRO_PIN_TRACK_INSET um beyond the inner end of
+# its pins; a negative value puts it inside the pins, -0.012 on their centre.
 
 set block [ord::get_db_block]
 set tech [[ord::get_db] getTech]
@@ -19,27 +17,34 @@ proc upper_tracks {block tech pin_layer} {
   return [list $origin $pitch]
 }
 
+set inset [expr {round($::env(MACRO_PIN_TRACK_INSET) * [$block getDbUnitsPerMicron])}]
+
 set moved 0
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] getType] ne "BLOCK"} {
     continue
   }
-  set centre {}
+  set box [$inst getBBox]
+  set target {}
   foreach iterm [$inst getITerms] {
     if {[$iterm getSigType] ne "SIGNAL"} {
       continue
     }
     set pin [$iterm getBBox]
-    set centre [expr {([$pin xMin] + [$pin xMax]) / 2}]
+    if {[$pin xMin] <= [$box xMin]} {
+      set target [expr {[$pin xMax] + $inset}]
+    } else {
+      set target [expr {[$pin xMin] - $inset}]
+    }
     set layer [[lindex [[$iterm getMTerm] getMPins] 0] getGeometry]
     set pin_layer [[lindex $layer 0] getTechLayer]
     break
   }
-  if {$centre eq ""} {
+  if {$target eq ""} {
     continue
   }
   lassign [upper_tracks $block $tech $pin_layer] origin pitch
-  set shift [expr {($origin - $centre) % $pitch}]
+  set shift [expr {($origin - $target) % $pitch}]
   if {$shift > $pitch / 2} {
     set shift [expr {$shift - $pitch}]
   }
@@ -53,4 +58,4 @@ foreach inst [$block getInsts] {
   $inst setPlacementStatus $status
   incr moved
 }
-puts "macro pins centred on the upper tracks: $moved macros moved"
+puts "macro pins set against the upper tracks: $moved macros moved"

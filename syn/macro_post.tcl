@@ -1,4 +1,7 @@
-# after macro placement: pins onto the upper tracks, then the room check
+# after macro placement: pins against the upper tracks where an inset is
+# given, then the room check
 set macro_scripts [file dirname [file normalize [info script]]]
-source $macro_scripts/macro_align.tcl
+if {[info exists ::env(MACRO_PIN_TRACK_INSET)]} {
+  source $macro_scripts/macro_align.tcl
+}
 source $macro_scripts/macro_room.tcl
