@@ -18,11 +18,13 @@ export ADDITIONAL_LEFS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lef/$(macro).
 export ADDITIONAL_LIBS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 # the halo leaves 12 um in front of every macro pin edge and 24 um between two
-# pin edges that face each other; the build fails after macro placement
-# where an edge has less than 11.5 um, or 23 um, since the optional move of
-# the macros against the M5 tracks (MACRO_PIN_TRACK_INSET) takes up to 24 nm
-export MACRO_PLACE_HALO    = 12 12
-export MACRO_PIN_ROOM      = 11.5
+# pin edges that face each other; after placement each macro moves across by
+# up to 24 nm, so that the nearest M5 track over it lies 4 nm beyond the
+# inner end of its pins, and the build fails where an edge has less than
+# 11.5 um, or 23 um
+export MACRO_PLACE_HALO      = 12 12
+export MACRO_PIN_TRACK_INSET = 0.004
+export MACRO_PIN_ROOM        = 11.5
 export POST_MACRO_PLACE_TCL = $(syn_dir)macro_post.tcl
 
 # slow and fast corners
