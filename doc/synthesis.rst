@@ -318,18 +318,40 @@ Setting                         Value
 Platform                        ASAP7, RVT cells, the platform's memory macros
 Corners                         slow (WC) for setup, fast (BC) for hold
 Core utilization                40%
+Core margin                     12 um on each side (1 um, the flow default, in
+                                the first two runs below)
 Placement density               0.55
-Macro halo                      8 um (2 um in the first run below)
+Macro halo                      12 um (2 um and 8 um in the first two runs)
+Room in front of a pin edge     at least 11.5 um, 23 um between two pin
+                                edges (checked after macro placement)
+Macro move against M5 tracks    off (``MACRO_PIN_TRACK_INSET`` not set)
 Routing layers                  M2 to M7, clock nets from M4 (platform values)
 Detailed-route iterations       at most 64 (flow default)
 Router threads                  4
 =============================== ===============================================
 
-The macro placer keeps the halo on the edges that carry pins and lets edges
-without pins abut. Every pin of the ASAP7 macros sits on M4 along one
-vertical edge, at a pitch of 0.144 um, and the macro blocks M1 to M4 over
-its whole area, so each pin is reached on M4 from the channel beside that
-edge and taken up to M5 there.
+Every pin of the ASAP7 macros sits on M4 along one vertical edge, at a
+pitch of 0.144 um, and the macro blocks M1 to M4 over its whole area, so
+each pin is reached on M4 from the channel beside that edge and taken up
+to M5 there. The macro placer keeps the halo in front of pin edges, so two
+pin edges that face each other stand twice the halo apart, and it stacks
+edges without pins as close as 0.27 um. It also sets every macro so that
+its pins lie on the M4 tracks, but leaves the M5 tracks anywhere across
+them. Where ``MACRO_PIN_TRACK_INSET`` is set, ``syn/macro_align.tcl`` then
+moves each macro across by at most 24 nm, so that the nearest M5 track over
+the macro lies that far beyond the inner end of its pins (the shift and
+inset4 runs below). The core margin keeps the macros at least 12 um from
+the die edge, along which the ports are placed.
+
+``syn/macro_room.tcl`` runs right after macro placement and that move
+(both from ``syn/macro_post.tcl``) and fails the build
+where a pin edge has less room in front of it than ``MACRO_PIN_ROOM``
+(11.5 um), or less than twice that where the macro in front has pins on the
+facing edge. Only the span of the pins counts, and the room is measured to
+the die edge or to the nearest macro in that span. Each edge, its room and
+what stands in front of it are written to ``2_2_macro_room.rpt`` among the
+reports of the run. The script can also read a saved design named by
+``MACRO_ROOM_DB``.
 
 =================================== =================================================
 Target                              Action
@@ -339,10 +361,14 @@ Target                              Action
                                     cannot change it under a running layout, and runs
                                     the flow to global route
 ``make pnr-route``                  Carries the last run on to detailed route without
-                                    its earlier stages
+                                    its earlier stages, and fails on any design-rule
+                                    violation left
 ``make pnr-reroute``                Global and detailed route again on the clock tree
                                     of the last run, after a change of routing
                                     settings alone
+``make pnr-finish``                 Carries the routed design on to the final report
+                                    (timing with extracted wires) and the GDS, which
+                                    KLayout merges with the cells' own GDS
 ``PNR_VARIANT=NAME``                Keeps a run's results, logs and reports apart under
                                     ``build/pnr/*/asap7/thr_top/NAME`` (default
                                     ``base``)
@@ -352,110 +378,163 @@ Target                              Action
 Runs
 ~~~~
 
-Both runs laid out one netlist, from ``make pnr`` on main at dc1dbbe:
-522,376 cells, 106,558 registers and 128,278 um2 of cells. The synthesis
-timer gave it a worst slack of -155 ps at 149 endpoints, all in the
-assembler (its age pick into the count registers). Later netlists, which
-meet the target in synthesis, have not been laid out. The second run reused
-the netlist of the first (``PNR_SYNTH=true``). Four threads were used on a
-machine shared with other jobs, so the run times are upper bounds.
+The first two runs laid out the netlist of ``make pnr`` on main at
+dc1dbbe: 522,376 cells, 106,558 registers and 128,278 um2 of cells, with a
+worst slack in synthesis of -155 ps at 149 endpoints, all in the assembler.
+The second reused the netlist of the first (``PNR_SYNTH=true``). The last
+two lay out the layout-size netlist of main at d19136e, synthesized by the
+layout half of ``make synth`` (``tools/synth.sh layout``): 521,730 cells,
+106,844 registers and 128,566 um2, with no failing endpoint in synthesis.
+It was copied to ``build/pnr/netlist`` and room12 was started with
+``PNR_SYNTH=true``. Four threads were used on a machine shared with other
+jobs, so the run times are upper bounds.
 
-===== ======================================= ============================================================
-Run   Settings                                Commands
-===== ======================================= ============================================================
-base  macro halo 2 um                         ``make pnr``, then ``make pnr-route``
-halo8 macro halo 8 um, and no timing repair   ``make pnr PNR_SYNTH=true PNR_VARIANT=halo8
-      after clock tree synthesis              SKIP_CTS_REPAIR_TIMING=1``, then ``make pnr-route
-                                              PNR_VARIANT=halo8``
-===== ======================================= ============================================================
+====== ========================================= ============================================================
+Run    Settings                                  Commands
+====== ========================================= ============================================================
+base   macro halo 2 um                           ``make pnr``, then ``make pnr-route``
+halo8  macro halo 8 um, and no timing repair     ``make pnr PNR_SYNTH=true PNR_VARIANT=halo8
+       after clock tree synthesis                SKIP_CTS_REPAIR_TIMING=1``, then ``make pnr-route
+                                                 PNR_VARIANT=halo8``
+room12 macro halo 12 um, core margin 12 um,      ``make pnr PNR_SYNTH=true PNR_VARIANT=room12``, then
+       pin-edge room checked                     ``make pnr-route PNR_VARIANT=room12`` and ``make
+                                                 pnr-finish PNR_VARIANT=room12``
+shift  the clock tree of room12, with every      ``syn/macro_align.tcl`` with an inset of -0.012 um on
+       macro moved across so that an M5 track    room12's ``4_cts.odb``, then ``make pnr-reroute
+       runs through the centre of its pins       PNR_VARIANT=shift``
+inset4 as shift, with the nearest M5 track over  the same with an inset of 0.004 um and
+       the macro 4 nm beyond the inner end of    ``PNR_VARIANT=inset4``, then ``make pnr-finish
+       the pins                                  PNR_VARIANT=inset4``
+====== ========================================= ============================================================
 
 The timing repair after clock tree synthesis took 25 of the 30 minutes of
-that stage in the first run. The second run left it out so that it could
-finish in the time available, and relied on the repair after global route
-alone. The halo is the change aimed at the routing, but the hold buffers
-that the later repair added instead also change it, so the two runs do not
-measure the halo alone.
+that stage in the first run, and the second run left it out so that it
+could finish in the time available. Room12 repairs timing after clock tree
+synthesis again. The first three runs each changed more than one setting,
+so none of them measures one setting alone. Shift and inset4 change only the
+place of the macros, by at most 24 nm, and route again from the clock tree
+of room12 (global route and its timing repair included).
 
 Results
 ~~~~~~~
 
 The figures were read from the flow's logs and reports of each run. Run
 times are wall-clock, floorplan to global route as the sum of the stages.
+Slacks after global route come from the flow's estimate of the wires of
+global route.
 
-================================================= ============= =============
-Figure                                            base          halo8
-================================================= ============= =============
-Design area (um2)                                 135,226       136,961
-Utilization                                       42%           43%
-Worst setup slack after global route, WC (ps)     +131          +354
-Setup violations after global route               0             0
-Hold endpoints repaired after global route, BC    1,133         13,178
-Hold violations after global route, BC            0             0
-Slew, capacitance and fan-out violations          0             0
-Antenna violations after global route             0             0
-Wire length after global route (um)               5,779,693     5,704,768
-Run time, floorplan to global route (minutes)     63            23
-Peak memory to global route (GB)                  6.4           6.4
-Detailed route run time (minutes)                 12            10
-Peak memory of detailed route (GB)                8.1           8.3
-Wire length after detailed route (um)             4,600,957     4,591,303
-Violations after detailed route                   1,590         384
-Nets left open after detailed route               3             0
-================================================= ============= =============
+================================================= ========= ========= ========= =========== ===========
+Figure                                            base      halo8     room12    shift       inset4
+================================================= ========= ========= ========= =========== ===========
+Design area (um2)                                 135,226   136,961   136,594   136,623     136,605
+Utilization                                       42%       43%       42%       42%         42%
+Worst setup slack after global route, WC (ps)     +131      +354      -0.4      +12.5       +9.0
+Setup violations after global route               0         0         1         0           0
+Worst hold slack after global route, BC (ps)      not kept  not kept  -0.03     +0.03       +0.01
+Hold violations after global route, BC            0         0         1         0           0
+Hold buffers, repair after clock tree synthesis   not kept  none      17,809    room12's    room12's
+Hold endpoints repaired after global route, BC    1,133     13,178    576       574         575
+Hold buffers, repair after global route           not kept  22,516    2,014     2,293       2,122
+Wire length after global route (um)               5,779,693 5,704,768 5,863,249 5,863,391   5,863,557
+Run time, floorplan to global route (minutes)     63        23        48        11          10
+Peak memory to global route (GB)                  6.4       6.4       6.6       6.4         6.4
+Detailed route run time (minutes)                 12        10        12        12, stopped 12
+Peak memory of detailed route (GB)                8.1       8.3       8.0       8.0         7.9
+Wire length after detailed route (um)             4,600,957 4,591,303 4,677,414 none        4,677,411
+Violations after detailed route                   1,590     384       751       2,661 (4th) 0
+Nets left open after detailed route               3         0         0         not known   0
+================================================= ========= ========= ========= =========== ===========
 
 The worst setup path after global route of the first run runs from
 ``ev_data_i`` into ``u_ingress/drop_valid_q`` with the 833 ps input delay,
 and that of the second from the send side's admission FIFO into the slot
-directory (``u_send/u_dir.dir_q``). With no repair after clock tree
-synthesis, the second run left every hold fix to the repair after global
-route, which added 22,516 hold buffers. Neither route closed. In both the
-router stopped after four rounds because the count of violations no longer
-fell (the lowest counts were 638 and 176). The first run also left three
-nets open, so the flow wrote no routed design for it. The second run wrote
-one, with its violations.
+directory (``u_send/u_dir.dir_q``). In room12 the one setup violation runs
+from ``ev_data_i[26]`` into ``u_ingress/port_event_q[5]`` and the one hold
+violation from ``ev_data_i[240]`` into ``u_ingress/port_event_q[240]``, both
+port paths. The hold buffers after clock tree synthesis are summed over the
+passes of that repair. Shift and inset4 kept the clock tree of room12 with
+those buffers, and their run times to global route are those of the global
+route stage alone, which ends in the same timing repair. After it neither
+had a setup or hold violation. The check of ``make pnr-reroute`` passed for
+inset4 (``detailed route: 0 design-rule violations``).
 
-=========================== ============= =============
-Violation                   base          halo8
-=========================== ============= =============
-Metal spacing               613           161
-End-of-line keep-out        346           66
-Short                       301           97
-End-of-line spacing         192           53
-Cut spacing                 84            7
-Corner spacing              49            0
-Cut short                   2             0
-Open                        3             0
-Total                       1,590         384
-=========================== ============= =============
+=========================== ========= ========= ========= =========
+Violation                   base      halo8     room12    inset4
+=========================== ========= ========= ========= =========
+Metal spacing               613       161       268       0
+End-of-line spacing         192       53        233       0
+End-of-line keep-out        346       66        123       0
+Corner spacing              49        0         106       0
+Cut spacing                 84        7         11        0
+Short                       301       97        10        0
+Cut short                   2         0         0         0
+Open                        3         0         0         0
+Total                       1,590     384       751       0
+=========================== ========= ========= ========= =========
 
 In the first run 1,277 of the violations were on M4, and nearly all sat
 in the clusters of macros along the top and bottom edges of the die. The
 five places with the most violations in the router's list were all on the
-pin edges of ``fakeregfile_128x64`` macros, given as pins hemmed in by
-obstructions or supply wires, or as more nets than tracks. Three of them
-faced another macro 2.1 um away (at x = 387.7 um and x = 72.4 um). With a
-halo of 2 um the macro placer had set 56 pairs of macros side by side less
-than 4 um apart. Global route did not show this (18.7% of the routing resources used, 0.1% of the
+pin edges of ``fakeregfile_128x64`` macros. With a halo of 2 um the macro
+placer had set 56 pairs of macros side by side less than 4 um apart. Global
+route did not show this (18.7% of the routing resources used, 0.1% of the
 die above capacity), because its grid does not see the access to pins.
+With the 8 um halo 373 of the 384 violations sat on the pin edges of two
+``fakeregfile_128x64`` macros on the bottom edge of the die, which the
+router gave as pins hemmed in by obstructions or supply wires.
 
-With the 8 um halo only seven pairs stand closer than 4 um, all on edges
-without pins. The violations fell to a quarter, and 373 of the 384 left
-sit on the pin edges of two macros, the ``fakeregfile_128x64`` at
-x = 328.0 um and x = 344.5 um on the bottom edge of the die, which the
-router again gives as pins hemmed in by obstructions or supply wires. Those
-two face channels of 8.1 um, as does their neighbour at x = 361.0 um, which
-routed clean, so the width of the channel alone does not explain them. Each
-pin of the macro is a 24 nm square on M4 inside the macro's obstruction of
-M1 to M4 over its whole area, so every access ends beside that obstruction.
-The supply straps and the port pins in those two channels were not
-examined. The likely next steps are more room on the pin edges of those
-macros (a larger halo there, or placing them off the die edge) and a
-route with the supply straps kept out of the channels, but neither was
-tried.
+In room12 every pin edge had at least 12.13 um in front of it, 17 pairs of
+pin edges faced each other at 24.0 um, and three edges faced the die edge
+at 24.04 um. The route still did not close. The router reached 288
+violations after its fifth round and ended with 751, all on M4, V4, M5 and
+V5 at the pin edges of four ``fakeregfile_128x64`` macros: 362 at
+x = 293.7 um and 323 at x = 334.7 um on the top edge of the core, 57 at
+x = 205.0 um and 9 at x = 298.8 um on its bottom edge. Thirteen other
+macros of the same kind routed clean. Nearly every violation lies between
+the M4 landing of a via at a pin and the end of one of the macro's own M4
+supply stripes, which stop 48 nm inside the pin edge. The pins are 24 nm
+squares on the M4 tracks, but the M5 tracks fall anywhere across them. At
+the two worst macros the nearest M5 track over the macro lay 26 to 28 nm
+beyond the inner end of the pins, and another passed 2 to 4 nm inside their
+outer end. At nine of the thirteen clean macros the nearest track over the
+macro lay 2 to 10 nm beyond the inner end of the pins, but so it did at the
+macro with 57 violations, so the place of the tracks is a likely cause and
+not a proven one.
 
-The ``halo8`` settings are those in ``syn/config.mk``. Its other change,
-no timing repair after clock tree synthesis, is given on the command line
-and is not part of the settings.
+Shift moved each macro across by less than half a track (at most 24 nm),
+so that an M5 track runs through the centre of every pin (7,810 pins), and
+routed again from the clock tree of room12. Global route and its timing
+repair met setup and hold. The detailed route went worse: after its fourth
+round 2,661 violations were left against 949 in room12, 2,350 of them at 15
+of the 17 register-file macros (92 to 250 each), and it was stopped in its
+fifth round to free the machine for the next run. A track through the
+centre of the pins is therefore no cure.
+
+Inset4 moved each macro instead so that the nearest M5 track over the macro
+lies 4 nm beyond the inner end of every pin, the place found at most clean
+macros of room12 (``MACRO_PIN_TRACK_INSET`` of 0.004 um), and routed again
+in the same way. Global route and its repair met setup and hold, and the
+detailed route closed: 129 violations were left after its sixth round, 41
+after its eighth, and none at the end, with no open net and no antenna
+violation. The macro with 57 violations in room12 kept most of the late
+ones (63 after the sixth round) before they were cleared.
+
+With ``MACRO_PIN_TRACK_INSET`` set to 0.004 um in ``syn/config.mk``, the
+flow makes the same move right after macro placement, before the rows, the
+supply grid and the cells are laid out around the macros, so ``make pnr``
+now differs from inset4 in that order. That flow has not been run to the
+end, so a clean route of it is expected from inset4 but not shown. A run
+of the whole flow with the centred pins of shift in the hook reached global
+placement and was stopped when shift went worse.
+
+The extraction of the final report refused the routed design of room12
+because of its 11 shorts, so ``make pnr-finish`` stopped there and no
+timing after detailed route was reported for it. Its GDS was then merged by
+KLayout through the flow's own ``gds`` target, the last step of
+``make pnr-finish``, called with the same variables: 11 minutes, 3.7 GB at
+most, 889 MB of GDS. The platform has no GDS of its memory macros, so they
+are left as empty cells (``GDS_ALLOW_EMPTY``), and KLayout found no other
+cell without a layout.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -477,19 +556,25 @@ netlist or cell model fails either target.
 Two runs of ``make gate`` were made, and neither gave a result. The
 first, beside the first layout run, grew to 9.4 GB and was ended by the
 kernel's out-of-memory handler after 51 minutes. It had no progress log, so
-its simulated time is not known. The second ran after both layout runs
+its simulated time is not known. The second ran after the first two layout runs
 with no other job of the layout beside it. It took 9 minutes to build and
 reach 1 us of simulated time, then about 5 minutes for each further
 microsecond, used up to 12.4 GB, and was stopped at 3 us of the 18.8 us of
 ``test_tick_wrap`` after 21 minutes. At that rate the one test needs about
-100 minutes on this machine under load. The gate-level test has not passed
-on any netlist.
+100 minutes on this machine under load. No gate-level run was made on the
+netlist of d19136e, because the layout runs and the other jobs on the
+machine left 5 to 11 GB free, less than the 12.4 GB it needs. The
+gate-level test has not passed on any netlist.
 
 Not run
 ~~~~~~~
 
-Timing after detailed route, the finishing stage, GDS, the equivalence
-check of a routed netlist and ``make gate-route`` were not run. The
+The whole flow with the committed settings has not been run to the end
+(inset4 moved the macros after clock tree synthesis by hand). The
+equivalence check of a routed netlist and ``make gate-route`` were not
+run. The final report of inset4, with its timing after detailed route on
+extracted wires, and its GDS (``make pnr-finish``) had not ended when these
+figures were taken. The
 full-size build has never been laid out.
 
 
