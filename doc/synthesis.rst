@@ -324,7 +324,8 @@ Placement density               0.55
 Macro halo                      12 um (2 um and 8 um in the first two runs)
 Room in front of a pin edge     at least 11.5 um, 23 um between two pin
                                 edges (checked after macro placement)
-Macro move against M5 tracks    off (``MACRO_PIN_TRACK_INSET`` not set)
+Macro move against M5 tracks    nearest track 4 nm beyond the inner end of
+                                the pins (``MACRO_PIN_TRACK_INSET``, 0.004 um)
 Routing layers                  M2 to M7, clock nets from M4 (platform values)
 Detailed-route iterations       at most 64 (flow default)
 Router threads                  4
