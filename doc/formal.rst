@@ -13,7 +13,8 @@ wrapper's immediate assertions only.
 
 ``make formal`` runs every task below, writes each run to ``build/formal/<file>_<task>`` and
 its log to ``build/formal-<file>_<task>.log``, and fails on any result other than the one
-expected. The whole target took 112 s on the shared machine under load.
+expected. The whole target took 386 s on the shared machine under load, 333 s of them in task
+``records``, whose row gives its process time.
 
 ========== ======== ================= ========================= ============ ========
 File       Task     Size              Mode                      Result       Time
@@ -26,8 +27,8 @@ err_log    count3   16 entries,       k-induction, depth 2      proved       < 1
                     3-bit count
 err_log    count2   16 entries,       k-induction, depth 2      proved       < 1 s
                     2-bit count
-err_log    records  16 entries,       bounded, depth 6          no failure   6 s
-                    8-bit count                                 within 6
+err_log    records  16 entries,       k-induction, depth 2      proved       71 s
+                    8-bit count
 tx_credit  typical  router of 32 and  k-induction, depth 8      proved       7 s
                     16 credits
 tx_credit  minimum  router of 8 and   k-induction, depth 8      proved       6 s
@@ -58,9 +59,8 @@ refused by a full log and each loss flagged on ``err_lost_i``. The count is clea
 counter's maximum. The wrapper asserts that the count, the overflow count,
 ``logged_o`` and ``lost_o`` match the model. Task ``records`` also compares ``head_o`` and the
 stored records with the model, where a report in a cycle with several sources takes the record
-of the lowest source. The record check is bounded because the induction step over 16 records
-of the full width did not finish within 10 minutes. At depth 6 the log holds at most five
-records, so its full and overflowing states are reached only by the count tasks.
+of the lowest source. With the stored records held to the model it is 2-inductive, so it
+covers the full and the overflowing log as well.
 
 Tasks ``count3`` and ``count2`` build the overflow count narrower than the loss count of one
 cycle (up to 9 with five sources). The sum in the log is as wide as the wider of the two plus

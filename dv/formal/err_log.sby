@@ -11,8 +11,8 @@ count3: mode prove
 count3: depth 2
 count2: mode prove
 count2: depth 2
-records: mode bmc
-records: depth 6
+records: mode prove
+records: depth 2
 
 [engines]
 smtbmc bitwuzla
