@@ -929,18 +929,24 @@ async def fill_tick(tb, emit, tick, packets):
     await tb.run(20)
 
 
-@cocotb.test()
-async def link_ecc_in_bin(dut):
-    """A bad link in a bin's list ends the tick with the error flag and returns the lost blocks."""
-    tb = await start(dut, 24)
+async def bad_links_in_bin(dut, seed):
+    """Ticks stopped, then four packets for tick now + 2 whose every link written has two
+    flipped bits."""
+    tb = await start(dut, seed)
     tb.tick_running = False
     await tb.run(10)
     now = tb.local_tick
-    # every link written while the bin of tick now + 2 grows has two flipped bits
     dut.link_inj_mask_i.value = 0b101
     dut.link_inj_enable_i.value = 1
     await fill_tick(tb, now, now + 2, 4)
     dut.link_inj_enable_i.value = 0
+    return tb, now
+
+
+@cocotb.test()
+async def link_ecc_in_bin(dut):
+    """A bad link in a bin's list ends the tick with the error flag and returns the lost blocks."""
+    tb, now = await bad_links_in_bin(dut, 24)
     assert int(dut.rob_free_o.value) == ROB_BLOCKS - 4
     tb.loss_ticks = {now + 2}
     tb.tick_running = True
@@ -965,14 +971,7 @@ async def link_ecc_in_bin(dut):
 @cocotb.test()
 async def delivery_during_sweep(dut):
     """The ticks after a bin cut by a bad link are delivered while the sweep returns its blocks."""
-    tb = await start(dut, 28)
-    tb.tick_running = False
-    await tb.run(10)
-    now = tb.local_tick
-    dut.link_inj_mask_i.value = 0b101
-    dut.link_inj_enable_i.value = 1
-    await fill_tick(tb, now, now + 2, 4)
-    dut.link_inj_enable_i.value = 0
+    tb, now = await bad_links_in_bin(dut, 28)
     await fill_tick(tb, now, now + 3, 4)
     await fill_tick(tb, now, now + 4, 2)
     assert int(dut.rob_free_o.value) == ROB_BLOCKS - 10
