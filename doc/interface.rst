@@ -395,28 +395,49 @@ the specification's recovery targets.
 
 An RNR from endpoint p pauses every stream to p for the number of cycles
 it states, counted from the cycle after the RNR reaches the send side. An
-RNR whose pause would end earlier than the one in force is ignored, so
-the later end wins. While p is paused no packet to p is chosen for
-transmission: new data for p is held, and an expiry or a NAK of a stream
-to p sends nothing. A packet already handed to the scheduler, and a
-retransmission chosen before the RNR, still goes out. Packets to other
-endpoints are not delayed.
+RNR whose pause would end earlier than the one in force leaves the pause
+unchanged, so the later end wins. While p is paused no packet to p is
+chosen for transmission unless it is exempt (see below): new data for p
+is held, and an expiry or a NAK of a stream to p sends nothing. A packet already
+handed to the scheduler, and a retransmission chosen before the RNR,
+still goes out. Packets to other endpoints are not delayed.
+
+An RNR also carries the release tick T of the receiver that sent it. The
+send side keeps the T of the newest RNR from p. An RNR whose T lies before
+the kept one (kept T - T modulo 2^16 in 1 to 32,767) leaves it unchanged,
+so a late RNR never lowers it. The kept T is forgotten when p stops being
+quiet, that is, ``BASE_TIMEOUT`` cycles after its pause ended, and the
+next RNR from p sets it afresh. A packet to p is exempt when its emit
+tick e lies before the kept T, that is, when T - e modulo 2^16 is 1 to
+32,767. Only these packets may use the receiver's reserve, and only they
+can hold back its next release, so a pause that held them back could stop
+the receiver's release altogether.
+
+The pause of p does not apply to an exempt packet. Its new data leaves, a
+NAK sends it again, and an expiry whose packet at U is exempt sends that
+packet again (see below). When an RNR with a pause other than zero
+arrives from p, every exempt packet to p that is held, or that was sent
+and is still unacknowledged, is sent again at once, in the same order as
+at the end of a pause. Packets emitted at or after T are paused as
+before.
 
 When the pause ends, the packets of every stream to p that are held, or
 that were sent and are still unacknowledged, are sent again at once,
 stream after stream and in sequence order within each stream. The first
 stream is that of the core after the last one whose packets were sent
-again at the end of an earlier pause of p, core 0 after reset, and the
-cores follow in rising order with a wrap from 31 to 0, so a resend that a
-new pause cuts short is continued by the next one. The packets sent again
+again by an earlier resend to p (at the end of a pause or at an RNR),
+core 0 after reset, and the cores follow in rising order with a wrap
+from 31 to 0, so a resend that a new pause cuts short is continued by
+the next one. The packets sent again
 leave as new data, are not counted as retransmissions, and change
 neither the retry count nor the timeout. A packet that is parked by the
 window stays parked.
 
 Refusals at the receiver are not losses. An expiry of a stream to p while
 p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,
-sends nothing, leaves the retry count and the timeout unchanged, restarts
-the timer at ``BASE_TIMEOUT`` and counts in STAT[43] instead of STAT[26].
+leaves the retry count and the timeout unchanged, restarts the timer at
+``BASE_TIMEOUT`` and counts in STAT[43] instead of STAT[26]. It sends the
+packet at U again when that packet is exempt, and nothing otherwise.
 
 Packets that are closed and have not yet been sent, queued or parked by
 the window, are bounded to 540 flits, header flits included, in total
@@ -825,8 +846,8 @@ When a resync restarts a pair, the send side frees every slot of a
 stream to the peer, sets the peer's streams to sequence 0 with no
 failure, retry or SKIP state, and logs one RESYNC_LOSS with the peer as
 id when any unacknowledged packet was freed. Until the pair is up again
-no data or retransmission is sent to the peer, as during a pause, and
-acknowledgments from the peer, SKIP_ACK included, are discarded. Expiries
+no data or retransmission is sent to the peer, exempt packets included,
+and acknowledgments from the peer, SKIP_ACK included, are discarded. Expiries
 while the pair is down do not count. When the pair comes up the held
 packets are sent as at the end of a pause, and no quiet time of
 ``BASE_TIMEOUT`` cycles follows.
