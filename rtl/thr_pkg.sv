@@ -157,7 +157,8 @@ package thr_pkg;
   } thr_ack_body_t;
 
   typedef struct packed {
-    logic [42:0]        reserved;
+    logic [26:0]        reserved;
+    logic [TICK_W-1:0]  release_tick;
     logic [PAUSE_W-1:0] pause;
   } thr_rnr_body_t;
 
@@ -278,6 +279,7 @@ package thr_pkg;
     logic [SEQ_W-1:0]    seq;
     logic [WINDOW-1:0]   bitmap;
     logic [PAUSE_W-1:0]  pause;
+    logic [TICK_W-1:0]   release_tick;
   } thr_ctrl_item_t;
 
   typedef struct packed {
@@ -289,6 +291,7 @@ package thr_pkg;
   typedef struct packed {
     logic [EP_W-1:0]    peer;
     logic [PAUSE_W-1:0] pause;
+    logic [TICK_W-1:0]  release_tick;
   } thr_rnr_in_t;
 
   // stream-skip request of a failed or cleared stream, for the control generator
