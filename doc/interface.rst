@@ -415,10 +415,10 @@ the receiver's release altogether.
 
 The pause of p does not apply to an exempt packet. Its new data leaves, a
 NAK sends it again, and an expiry whose packet at U is exempt sends that
-packet again (see below). When an RNR with a pause other than zero
-arrives from p, every exempt packet to p that is held, or that was sent
-and is still unacknowledged, is sent again at once, in the same order as
-at the end of a pause. Packets emitted at or after T are paused as
+packet again (see below). When an RNR from p arrives and p is paused
+after it, every exempt packet to p that is held, or that was sent and is
+still unacknowledged, is sent again at once, in the same order as at the
+end of a pause. Packets emitted at or after T are paused as
 before.
 
 When the pause ends, the packets of every stream to p that are held, or
