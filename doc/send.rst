@@ -6,8 +6,8 @@ it. It assigns stream sequences, decides which packets the window admits, offers
 transmit scheduler, reads them back for the framer and retransmits them on a NAK or a timeout.
 It contains six blocks:
 
-* the directory and free list (``thr_send_dir``), one entry of state, stream, sequence and
-  length per retransmit slot, in flops.
+* the directory and free list (``thr_send_dir``), one entry of state, stream, sequence, length
+  and emit tick per retransmit slot, in flops.
 * the send contexts (``thr_send_ctx``), one word per stream in a one-read one-write RAM behind a
   read-modify-write pipeline.
 * the new-data queue (``thr_send_admit``), which keeps new packets in close order.
@@ -40,7 +40,11 @@ slot stays queued until its read ends, and is then freed. ``retx_pending`` marks
 for retransmission that is not yet on ``retxq_*``. An acknowledgment frees such a slot at once,
 because nothing outside the directory points at it. ``fresh`` marks a packet that has not yet
 been read for its first transmission, and ``excused`` a slot of an endpoint that was blocked
-when the slot was closed or when the block last changed.
+when the slot was closed or when the block last changed. ``exempt`` marks a slot whose emit tick
+lies before the release tick kept for its endpoint (see Peer control). It is set at the close
+and set again for every slot of the endpoint when a new release tick arrives. It is only read
+together with the endpoint's ``exempt_ok`` bit, so a flag left over from a forgotten tick has no
+effect.
 
 The free list is the set of free entries. The slots are searched in eight groups of 32. Each
 group registers its lowest free slot that is not already held, and every cycle the lowest group
@@ -62,8 +66,8 @@ Every cycle the directory answers two matches over all entries:
   sequences before it, a SACK adds its bitmap at base A + 1, a NAK uses base F with the mask
   {bitmap, 1}, and a timer expiry uses base U with a mask of 1. Acknowledgments free or mark the
   covered slots. NAKs and expiries move covered in-flight slots to queued with
-  ``retx_pending``. A slot already queued is not queued again, so each listed packet goes out
-  once.
+  ``retx_pending``, only the exempt ones when the request says so. A slot already queued is not
+  queued again, so each listed packet goes out once.
 * the release match looks up one (stream, sequence) for the new-data queue, a parked slot for a
   window release, or a held or in-flight slot for a resend at the end of a pause.
 
@@ -128,8 +132,9 @@ ACK_CUM      taken when 0 < A - U <= N - U, otherwise ignored. U becomes A, the 
              at ``base_timeout`` and the retry count is cleared. Parked sequences from
              U + 32 up to min(A + 32, N) are released.
 ACK_SACK     as ACK_CUM. The bitmap also frees its slots when A equals U.
-ACK_NAK      no change. The listed in-flight packets are queued for retransmission, unless
-             the endpoint is paused.
+ACK_NAK      no change. The listed in-flight packets are queued for retransmission. While
+             the endpoint is paused only the exempt ones are, and none while its pair is
+             down or its release tick is not settled.
 ACK_SKIP     taken when a SKIP is awaited and A equals U. The SKIP-wait bit is cleared. On a
              stream that is not failed the timer restarts and parked sequences from U up to
              min(U + 32, N) are released.
@@ -139,12 +144,14 @@ timer check  a stream with nothing unacknowledged and no SKIP awaited leaves the
              again and its deadline becomes now + ``tc_resend``. A stream whose endpoint is
              quiet (paused, or its pause ended less than ``base_timeout`` ago) is inserted at
              now + ``base_timeout`` with nothing else changed and pulses
-             ``paused_expiry_o``. A stream at retry count 7 fails. Otherwise the packet with
+             ``paused_expiry_o``, and its packet at U is queued if it is exempt and in
+             flight. A stream at retry count 7 fails. Otherwise the packet with
              sequence U is queued, a retry is counted, the deadline becomes now plus the
              doubled timeout, the stream is inserted at now + ``base_timeout`` and
              ``timeout_o`` pulses.
-resume       at the end of a pause. A range from U to min(U + 32, N) enters the new-data
-             queue, which sends every held or in-flight slot in it again.
+resume       at the end of a pause or at an RNR. A range from U to min(U + 32, N) enters
+             the new-data queue, which sends every held or in-flight slot in it again,
+             or only the exempt ones while the endpoint is paused.
 clear        a failed stream is cleared, awaits a SKIP, asks for it and goes on the wheel
              with its deadline at now + ``tc_resend``. Other streams are left as they are.
 restart      the stream is set to N = U = 0 with no failure, retry or SKIP state, and every
@@ -204,10 +211,22 @@ stops being blocked a resume is noted for it. A pair that comes up loads no quie
 nothing was refused.
 The endpoint is quiet while it is blocked or its quiet counter is not zero.
 
+Each endpoint also keeps the release tick of its newest RNR and a valid bit (64 x 17 flops). An
+RNR replaces the kept tick unless its own tick lies before it, and the valid bit clears when
+the endpoint is no longer quiet. Every RNR sends its endpoint and the resulting tick to the
+directory one cycle later, which sets ``exempt`` again on every slot of the endpoint. The
+per-endpoint ``exempt_ok`` bit is the valid bit delayed by one cycle, so a tick taken afresh
+exempts nothing until the directory flags have caught up. A tick that rises while valid only
+widens the set of exempt slots, so the one-cycle lag of the flags can hold a packet that is
+already exempt but never release one that is not. An RNR that leaves its endpoint paused
+also notes a resume, and the resulting walk sends the exempt packets of the endpoint again.
+A pair that is down holds every packet, exempt or not.
+
 Every change of an endpoint's block is passed to the directory, one endpoint per cycle and two
 cycles late, so that a NAK, expiry or close still in the context pipeline is caught. The
 directory sets or clears ``excused`` on every slot of the endpoint, and when the endpoint has
-become blocked, its retransmissions that are not yet on ``retxq_*`` go back to in flight.
+become blocked, its retransmissions that are not yet on ``retxq_*`` go back to in flight,
+except those that are exempt while the endpoint's pair is up and its tick settled.
 
 An acknowledgment whose endpoint's pair is not up is taken on ``ack_*`` and dropped before the
 input queue, because it may come from before a restart of the pair and must not free a slot of
@@ -262,8 +281,17 @@ The head of the queue is the only point where new data is checked against the bl
 is also held when its endpoint was blocked at any time after the context pipeline read its stream
 (S1), even if the block has ended by the time it reaches the head. The resend at the end of that
 block is issued after the entry and comes behind it in the queue, so the entry must not leave
-before the held packets of its stream. For the same reason an entry is held while the end of a
-block has been noted for its endpoint and the resume walk has not yet passed its stream.
+before the held packets of its stream. For the same reason an entry is held while a resume has
+been noted for its endpoint and the resume walk has not yet passed its stream.
+
+An exempt entry is not held by the pause. A close entry carries its exemption from S2, worked
+out from the release tick and ``exempt_ok`` read at S1 together with the resume state. A slot
+found by a range uses its directory flag. An exempt entry is still held while its pair is down
+or was down since S1, and while a resume walk has not yet passed its stream. Emit ticks rise
+with the sequence within a stream, so the packets before an exempt one are exempt as well, and
+a held one among them only exists when its exemption came with a later RNR. That RNR noted a
+resume, so the entry either waits for the walk or finds the walk's range ahead of it in the
+queue, and new data still leaves in sequence order.
 
 Timer wheel
 -----------
@@ -387,3 +415,8 @@ Known issues
   scheduler, up to the backlog bound of unsent flits, still leave during the pause.
 * A sequence read waits while a close is queued and behind every other operation, so the reads
   of a tick-close can wait for the closes of the next tick.
+* Exempt slots of a paused endpoint stay excused from the backlog bound, although their new data
+  leaves during the pause.
+* Every RNR that leaves its endpoint paused starts a walk over the 32 streams of that endpoint,
+  which sends every exempt packet in flight again. The load this adds under chained RNRs was not
+  measured at unit level.

@@ -110,6 +110,10 @@ module thr_send
   logic                          peer_evt;
   logic           [    EP_W-1:0] peer_evt_peer;
   logic                          peer_evt_blocked;
+  logic                          peer_evt_exempt;
+  thr_tick_evt_t                 tick_evt;
+  logic      [NUM_ENDPOINTS-1:0][TICK_W-1:0] release_tick;
+  logic      [NUM_ENDPOINTS-1:0] exempt_ok;
   logic      [NUM_ENDPOINTS-1:0] blocked;
   logic      [NUM_ENDPOINTS-1:0] quiet;
   logic      [NUM_ENDPOINTS-1:0] pair_up;
@@ -126,6 +130,7 @@ module thr_send
   logic                          admit_hit;
   logic           [  SLOT_W-1:0] admit_slot;
   logic           [NFLITS_W-1:0] admit_nflits;
+  logic                          admit_exempt;
   logic                          admit_take;
   logic           [  SLOT_W-1:0] lookup_slot;
   thr_dir_entry_t                lookup;
@@ -152,6 +157,7 @@ module thr_send
       .admit_hit_o   (admit_hit),
       .admit_slot_o  (admit_slot),
       .admit_nflits_o(admit_nflits),
+      .admit_exempt_o(admit_exempt),
       .admit_take_i  (admit_take),
       .admit_hold_i  (admit_hold),
       .hold_i        (hold),
@@ -159,6 +165,8 @@ module thr_send
       .peer_evt_i        (peer_evt),
       .peer_evt_peer_i   (peer_evt_peer),
       .peer_evt_blocked_i(peer_evt_blocked),
+      .peer_evt_exempt_i (peer_evt_exempt),
+      .tick_evt_i        (tick_evt),
       .retxq_valid_o (retxq_valid_o),
       .retxq_ready_i (retxq_ready_i),
       .retxq_o       (retxq_o),
@@ -232,6 +240,9 @@ module thr_send
       .blocked_o            (blocked),
       .quiet_o              (quiet),
       .pair_up_o            (pair_up),
+      .release_tick_o       (release_tick),
+      .exempt_ok_o          (exempt_ok),
+      .tick_evt_o           (tick_evt),
       .resume_pend_o        (resume_pend),
       .walk_resume_o        (walk_resume),
       .walk_peer_o          (walk_peer),
@@ -241,6 +252,7 @@ module thr_send
       .peer_evt_valid_o     (peer_evt),
       .peer_evt_peer_o      (peer_evt_peer),
       .peer_evt_blocked_o   (peer_evt_blocked),
+      .peer_evt_exempt_o    (peer_evt_exempt),
       .op_valid_o           (peer_op_valid),
       .op_ready_i           (peer_op_ready),
       .op_o                 (peer_op)
@@ -270,6 +282,9 @@ module thr_send
       .peer_op_i      (peer_op),
       .blocked_i      (blocked),
       .quiet_i        (quiet),
+      .pair_up_i      (pair_up),
+      .release_tick_i (release_tick),
+      .exempt_ok_i    (exempt_ok),
       .rebuild_i      (rebuild),
       .resume_pend_i  (resume_pend),
       .walk_resume_i  (walk_resume),
@@ -317,6 +332,8 @@ module thr_send
       .push_entry_i(admit_entry),
       .count_o     (admit_count),
       .blocked_i   (blocked),
+      .up_i        (pair_up),
+      .exempt_ok_i (exempt_ok),
       .dir_req_o   (admit_req),
       .dir_resume_o(admit_resume),
       .dir_stream_o(admit_stream),
@@ -324,6 +341,7 @@ module thr_send
       .dir_hit_i   (admit_hit),
       .dir_slot_i  (admit_slot),
       .dir_nflits_i(admit_nflits),
+      .dir_exempt_i(admit_exempt),
       .dir_take_o  (admit_take),
       .dir_hold_o  (admit_hold),
       .hold_o      (hold),

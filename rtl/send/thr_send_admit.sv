@@ -13,6 +13,8 @@ module thr_send_admit
     output logic       [3:0] count_o,
 
     input logic [NUM_ENDPOINTS-1:0] blocked_i,
+    input logic [NUM_ENDPOINTS-1:0] up_i,
+    input logic [NUM_ENDPOINTS-1:0] exempt_ok_i,
 
     // release of parked slots by (stream, sequence)
     output logic                dir_req_o,
@@ -22,6 +24,7 @@ module thr_send_admit
     input  logic                dir_hit_i,
     input  logic [  SLOT_W-1:0] dir_slot_i,
     input  logic [NFLITS_W-1:0] dir_nflits_i,
+    input  logic                dir_exempt_i,
     output logic                dir_take_o,
     output logic                dir_hold_o,
     output logic                hold_o,
@@ -46,6 +49,8 @@ module thr_send_admit
   logic                       last;
   logic                       load;
   logic                       blocked;
+  logic                       exempt;
+  logic [EP_W-1:0]            head_peer;
   logic                       advance;
   logic                       newq_valid_q;
   thr_txq_entry_t             newq_q;
@@ -67,9 +72,11 @@ module thr_send_admit
 
   // Endpoint blocked at any time since the entry was queued. Such an entry is held even when
   // the block has ended meanwhile, because the resend of its stream at the end of the block comes
-  // behind it in this queue and must not be overtaken.
+  // behind it in this queue and must not be overtaken. An exempt packet is held only by a pair
+  // that went down.
   logic [DEPTH-1:0][EP_W-1:0] peer_q;
   logic [DEPTH-1:0]           seen_q;
+  logic [DEPTH-1:0]           seen_down_q;
   logic [PTR_W-1:0]           write_ptr_q;
   logic [PTR_W-1:0]           read_ptr_q;
   logic                       push;
@@ -80,15 +87,18 @@ module thr_send_admit
     if (!rst_ni) begin
       peer_q <= '0;
       seen_q <= '0;
+      seen_down_q <= '0;
       write_ptr_q <= '0;
       read_ptr_q <= '0;
     end else begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
         seen_q[i] <= seen_q[i] || blocked_i[peer_q[i]];
+        seen_down_q[i] <= seen_down_q[i] || !up_i[peer_q[i]];
       end
       if (push) begin
         peer_q[write_ptr_q] <= push_entry_i.stream[EP_W-1:0];
         seen_q[write_ptr_q] <= blocked_i[push_entry_i.stream[EP_W-1:0]];
+        seen_down_q[write_ptr_q] <= !up_i[push_entry_i.stream[EP_W-1:0]];
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       if (pop) begin
@@ -104,7 +114,13 @@ module thr_send_admit
   assign dir_seq_o = head.seq + offset_q;
 
   // An entry of a blocked endpoint is held in the directory and does not wait for the register.
-  assign blocked = blocked_i[head.stream[EP_W-1:0]] || head.hold || seen_q[read_ptr_q];
+  // The pause does not hold an exempt packet, but the order behind a resend still does.
+  assign head_peer = head.stream[EP_W-1:0];
+  assign exempt = head.range ? dir_exempt_i && exempt_ok_i[head_peer] && up_i[head_peer]
+                             : head.exempt;
+  assign blocked = head.hold
+                   || (exempt ? !up_i[head_peer] || head.down || seen_down_q[read_ptr_q]
+                              : blocked_i[head_peer] || head.blocked || seen_q[read_ptr_q]);
   assign advance = head_valid && (blocked || !newq_valid_q || newq_ready_i);
   assign load = advance && !blocked && (!head.range || dir_hit_i);
   assign dir_take_o = advance && head.range && dir_hit_i;

@@ -32,6 +32,9 @@ module thr_send_ctx
     input  thr_peer_op_t               peer_op_i,
     input  logic   [NUM_ENDPOINTS-1:0] blocked_i,
     input  logic   [NUM_ENDPOINTS-1:0] quiet_i,
+    input  logic   [NUM_ENDPOINTS-1:0] pair_up_i,
+    input  logic   [NUM_ENDPOINTS-1:0][TICK_W-1:0] release_tick_i,
+    input  logic   [NUM_ENDPOINTS-1:0] exempt_ok_i,
     input  logic                       rebuild_i,
     input  logic   [NUM_ENDPOINTS-1:0] resume_pend_i,
     input  logic                       walk_resume_i,
@@ -235,6 +238,9 @@ module thr_send_ctx
   logic          s2_fwd_q;
   logic          s2_blocked_q;
   logic          s2_quiet_q;
+  logic          s2_down_q;
+  logic          s2_exempt_ok_q;
+  logic [TICK_W-1:0] s2_tick_q;
   logic          s2_unc_q;
   logic          s2_wait_q;
 
@@ -328,6 +334,9 @@ module thr_send_ctx
       s2_fwd_q <= 1'b0;
       s2_blocked_q <= 1'b0;
       s2_quiet_q <= 1'b0;
+      s2_down_q <= 1'b0;
+      s2_exempt_ok_q <= 1'b0;
+      s2_tick_q <= '0;
       s2_unc_q <= 1'b0;
       s2_wait_q <= 1'b0;
       s3_q <= '0;
@@ -341,6 +350,11 @@ module thr_send_ctx
       s2_fwd_q <= (s1_q.op != OP_NONE) && fwd[0];
       s2_blocked_q <= blocked_i[s1_q.stream[EP_W-1:0]];
       s2_quiet_q <= quiet_i[s1_q.stream[EP_W-1:0]];
+      s2_down_q <= !pair_up_i[s1_q.stream[EP_W-1:0]];
+      // sampled with the resend state below, so a close that sees a newer release tick also sees
+      // the resend that the RNR noted
+      s2_exempt_ok_q <= exempt_ok_i[s1_q.stream[EP_W-1:0]] && pair_up_i[s1_q.stream[EP_W-1:0]];
+      s2_tick_q <= release_tick_i[s1_q.stream[EP_W-1:0]];
       // The end of a pause has not yet resent this stream, so its new packets wait behind the
       // held ones. The walk visits one core per operation.
       s2_wait_q <= resume_pend_i[s1_q.stream[EP_W-1:0]]
@@ -474,7 +488,9 @@ module thr_send_ctx
     s2_result.admit_entry.stream = s2_q.stream;
     // A close seen blocked here may reach the head of the new-data queue after the block has
     // ended, and its stream's resend then comes behind it, so it is held as well.
-    s2_result.admit_entry.hold = s2_wait_q || s2_blocked_q;
+    s2_result.admit_entry.hold = s2_wait_q;
+    s2_result.admit_entry.blocked = s2_blocked_q;
+    s2_result.admit_entry.down = s2_down_q;
     s2_result.expired = 1'b0;
 
     unique case (s2_q.op)
@@ -485,6 +501,8 @@ module thr_send_ctx
         s2_result.close_wr.seq = ctx.next;
         s2_result.close_wr.nflits = s2_q.close.nflits;
         s2_result.close_wr.excused = s2_blocked_q;
+        s2_result.close_wr.emit_tick = s2_q.close.tick;
+        s2_result.close_wr.release_tick = s2_tick_q;
         if (ctx.failed) begin
           s2_result.close_wr.drop = 1'b1;
           s2_result.drop = 1'b1;
@@ -494,6 +512,7 @@ module thr_send_ctx
           s2_result.admit = (next_off < Window) && !ctx.skip_wait;
         end
         s2_result.admit_entry.range = 1'b0;
+        s2_result.admit_entry.exempt = s2_exempt_ok_q && tick_before(s2_q.close.tick, s2_tick_q);
         s2_result.admit_entry.slot = s2_q.close.slot;
         s2_result.admit_entry.nflits = s2_q.close.nflits;
         s2_result.admit_entry.seq = ctx.next;
@@ -514,7 +533,8 @@ module thr_send_ctx
         s2_result.match.below = 1'b1;
         unique case (s2_q.ack.kind)
           ACK_NAK: begin
-            s2_result.match.valid  = !s2_blocked_q;
+            s2_result.match.valid  = !s2_blocked_q || s2_exempt_ok_q;
+            s2_result.match.exempt_only = s2_blocked_q;
             s2_result.match.action = MATCH_RETX;
             s2_result.match.below  = 1'b0;
             s2_result.match.mask   = {s2_q.ack.bitmap, 1'b1};
@@ -574,7 +594,12 @@ module thr_send_ctx
           s2_result.ins = 1'b1;
           s2_result.ins_time = resend;
         end else if (s2_quiet_q) begin
-          // refusals are not losses
+          // refusals are not losses, and only an exempt packet at U is sent again
+          s2_result.match.valid = s2_exempt_ok_q;
+          s2_result.match.action = MATCH_RETX;
+          s2_result.match.base = ctx.unacked;
+          s2_result.match.mask = MATCH_W'(1);
+          s2_result.match.exempt_only = 1'b1;
           s2_result.paused_expiry = 1'b1;
           s2_result.ctx.deadline = restart;
           s2_result.ins = 1'b1;
@@ -600,7 +625,7 @@ module thr_send_ctx
           s2_result.admit = 1'b1;
           s2_result.admit_entry.range = 1'b1;
           s2_result.admit_entry.resume = 1'b1;
-          s2_result.admit_entry.hold = s2_blocked_q;
+          s2_result.admit_entry.hold = 1'b0;
           s2_result.admit_entry.seq = ctx.unacked;
           s2_result.admit_entry.count = held_count;
         end

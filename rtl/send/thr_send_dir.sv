@@ -27,6 +27,7 @@ module thr_send_dir
     output logic                admit_hit_o,
     output logic [  SLOT_W-1:0] admit_slot_o,
     output logic [NFLITS_W-1:0] admit_nflits_o,
+    output logic                admit_exempt_o,
     input  logic                admit_take_i,
     input  logic                admit_hold_i,
     input  logic                hold_i,
@@ -34,6 +35,8 @@ module thr_send_dir
     input  logic                peer_evt_i,
     input  logic [    EP_W-1:0] peer_evt_peer_i,
     input  logic                peer_evt_blocked_i,
+    input  logic                peer_evt_exempt_i,
+    input  thr_tick_evt_t       tick_evt_i,
 
     // retransmissions
     output logic           retxq_valid_o,
@@ -56,7 +59,7 @@ module thr_send_dir
   localparam int unsigned GROUP_INDEX_W = $clog2(GROUP);
   localparam int unsigned OFFER_DEPTH = 4;
 
-  // The directory stays in flops (256 x 35 bits) because every entry is compared with the match
+  // The directory stays in flops (256 x 52 bits) because every entry is compared with the match
   // ports in every cycle, which no RAM macro allows.
   thr_dir_entry_t [NUM_SLOTS-1:0] dir_d, dir_q;
 
@@ -85,7 +88,8 @@ module thr_send_dir
       admit_hit[i] = admit_req_i && admit_state && (dir_q[i].stream == admit_stream_i)
                      && (dir_q[i].seq == admit_seq_i);
       ack_hit[i] = covered && (match_i.action == MATCH_FREE);
-      retx_hit[i] = covered && (match_i.action == MATCH_RETX) && (dir_q[i].state == SLOT_IN_FLIGHT);
+      retx_hit[i] = covered && (match_i.action == MATCH_RETX) && (dir_q[i].state == SLOT_IN_FLIGHT)
+                    && (!match_i.exempt_only || dir_q[i].exempt);
       is_free[i] = dir_q[i].state == SLOT_FREE;
       is_pending[i] = dir_q[i].retx_pending;
     end
@@ -95,10 +99,12 @@ module thr_send_dir
     admit_hit_o = |admit_hit;
     admit_slot_o = '0;
     admit_nflits_o = '0;
+    admit_exempt_o = 1'b0;
     for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
       if (admit_hit[i]) begin
         admit_slot_o |= SLOT_W'(i);
         admit_nflits_o |= dir_q[i].nflits;
+        admit_exempt_o |= dir_q[i].exempt;
       end
     end
   end
@@ -274,6 +280,29 @@ module thr_send_dir
   assign retxq_valid_o = retxq_valid_q;
   assign retxq_o = retxq_q;
 
+  // The close carries the release tick that its endpoint had two cycles before it reaches the
+  // directory. A newer tick from the event of this cycle or of the cycle before is used instead,
+  // because the event that brought it has passed the slot by.
+  thr_tick_evt_t     tick_evt_q;
+  logic [TICK_W-1:0] close_tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_evt_q <= '0;
+    end else begin
+      tick_evt_q <= tick_evt_i;
+    end
+  end
+
+  always_comb begin
+    close_tick = close_wr_i.release_tick;
+    if (tick_evt_i.valid && (tick_evt_i.peer == close_wr_i.stream[EP_W-1:0])) begin
+      close_tick = tick_evt_i.tick;
+    end else if (tick_evt_q.valid && (tick_evt_q.peer == close_wr_i.stream[EP_W-1:0])) begin
+      close_tick = tick_evt_q.tick;
+    end
+  end
+
   // entry updates
   always_comb begin
     dir_d = dir_q;
@@ -303,6 +332,8 @@ module thr_send_dir
         dir_d[i].retx_pending = 1'b0;
         dir_d[i].fresh = !close_wr_i.drop;
         dir_d[i].excused = close_wr_i.excused;
+        dir_d[i].emit_tick = close_wr_i.emit_tick;
+        dir_d[i].exempt = tick_before(close_wr_i.emit_tick, close_tick);
         dir_d[i].stream = close_wr_i.stream;
         dir_d[i].seq = close_wr_i.seq;
         dir_d[i].nflits = close_wr_i.nflits;
@@ -323,10 +354,16 @@ module thr_send_dir
       if (peer_evt_i && (dir_q[i].stream[EP_W-1:0] == peer_evt_peer_i)
           && !(close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i)))) begin
         dir_d[i].excused = peer_evt_blocked_i;
-        if (peer_evt_blocked_i && dir_q[i].retx_pending && !retx_pop[i]) begin
+        if (peer_evt_blocked_i && dir_q[i].retx_pending && !retx_pop[i]
+            && !(peer_evt_exempt_i && dir_q[i].exempt)) begin
           dir_d[i].state = SLOT_IN_FLIGHT;
           dir_d[i].retx_pending = 1'b0;
         end
+      end
+
+      if (tick_evt_i.valid && (dir_q[i].stream[EP_W-1:0] == tick_evt_i.peer)
+          && !(close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i)))) begin
+        dir_d[i].exempt = tick_before(dir_q[i].emit_tick, tick_evt_i.tick);
       end
 
       if (take_here) begin

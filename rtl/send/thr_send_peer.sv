@@ -37,6 +37,9 @@ module thr_send_peer
     output logic [NUM_ENDPOINTS-1:0] blocked_o,
     output logic [NUM_ENDPOINTS-1:0] quiet_o,
     output logic [NUM_ENDPOINTS-1:0] pair_up_o,
+    output logic [NUM_ENDPOINTS-1:0][TICK_W-1:0] release_tick_o,
+    output logic [NUM_ENDPOINTS-1:0] exempt_ok_o,
+    output thr_tick_evt_t            tick_evt_o,
     output logic [NUM_ENDPOINTS-1:0] resume_pend_o,
     output logic                     walk_resume_o,
     output logic [         EP_W-1:0] walk_peer_o,
@@ -48,6 +51,7 @@ module thr_send_peer
     output logic                     peer_evt_valid_o,
     output logic [         EP_W-1:0] peer_evt_peer_o,
     output logic                     peer_evt_blocked_o,
+    output logic                     peer_evt_exempt_o,
 
     // context operations
     output logic         op_valid_o,
@@ -76,6 +80,7 @@ module thr_send_peer
   logic        [NUM_ENDPOINTS-1:0]         quiet_q;
   logic        [NUM_ENDPOINTS-1:0]         ended;
   logic        [NUM_ENDPOINTS-1:0]         began;
+  logic        [NUM_ENDPOINTS-1:0]         rnr_resend;
 
   // The block is taken from flags registered beside the counter, so that it does not wait for
   // the decrement and the compare. pausing_q is pause_q != 0 and long_q is pause_q > 1.
@@ -96,6 +101,8 @@ module thr_send_peer
       blocked_d[p] = pausing_d[p] || !pair_up_q[p];
       ended[p] = blocked_q[p] && !blocked_d[p];
       began[p] = !blocked_q[p] && blocked_d[p];
+      // an RNR that leaves the endpoint paused resends its exempt packets
+      rnr_resend[p] = hit && pausing_d[p];
       // only the end of an RNR pause opens a quiet time, a pair coming up saw no refusal
       if (pausing_q[p] && !pausing_d[p]) begin
         quiet_left_d[p] = cfg_i.base_timeout;
@@ -139,6 +146,47 @@ module thr_send_peer
   assign pair_up_o = pair_up_q;
   assign quiet_o = quiet_q;
 
+  // Release tick of the newest RNR of each endpoint. An older tick never replaces it, and it is
+  // forgotten once the endpoint is no longer quiet. The exempt flags in the directory follow a
+  // new tick one cycle late, so exempt_ok_q lags the valid bit by a cycle, and a tick taken
+  // afresh exempts nothing until the flags have caught up.
+  logic [NUM_ENDPOINTS-1:0][TICK_W-1:0] tick_q;
+  logic [NUM_ENDPOINTS-1:0]             tick_valid_q;
+  logic [NUM_ENDPOINTS-1:0]             exempt_ok_q;
+  logic [TICK_W-1:0]                    tick_kept;
+  logic [TICK_W-1:0]                    tick_new;
+  thr_tick_evt_t                        tick_evt_q;
+
+  assign tick_kept = tick_q[rnr_q.peer];
+  assign tick_new = (tick_valid_q[rnr_q.peer] && tick_before(rnr_q.release_tick, tick_kept))
+                    ? tick_kept : rnr_q.release_tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= '0;
+      tick_valid_q <= '0;
+      exempt_ok_q <= '0;
+      tick_evt_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_ENDPOINTS; p++) begin
+        if (rnr_valid_q && (rnr_q.peer == EP_W'(p))) begin
+          tick_q[p] <= tick_new;
+          tick_valid_q[p] <= 1'b1;
+        end else if (!quiet_q[p]) begin
+          tick_valid_q[p] <= 1'b0;
+        end
+      end
+      exempt_ok_q <= tick_valid_q;
+      tick_evt_q.valid <= rnr_valid_q;
+      tick_evt_q.peer <= rnr_q.peer;
+      tick_evt_q.tick <= tick_new;
+    end
+  end
+
+  assign release_tick_o = tick_q;
+  assign exempt_ok_o = exempt_ok_q;
+  assign tick_evt_o = tick_evt_q;
+
   // changes of the block for the directory, one endpoint per cycle
   // They reach the directory two cycles late, so that a match or close issued from the context
   // pipeline before the change was visible there is caught as well. The state sent is the one at
@@ -150,6 +198,7 @@ module thr_send_peer
   logic [              1:0] evt_valid_q;
   logic [1:0][EP_W-1:0]     evt_peer_q;
   logic [              1:0] evt_blocked_q;
+  logic [              1:0] evt_exempt_q;
 
   always_comb begin
     change_peer = '0;
@@ -171,19 +220,22 @@ module thr_send_peer
       evt_valid_q <= '0;
       evt_peer_q <= '0;
       evt_blocked_q <= '0;
+      evt_exempt_q <= '0;
     end else begin
       change_q <= change_d;
       evt_valid_q <= {evt_valid_q[0], change_pick};
       evt_peer_q <= {evt_peer_q[0], change_peer};
       evt_blocked_q <= {evt_blocked_q[0], blocked_q[change_peer]};
+      evt_exempt_q <= {evt_exempt_q[0], exempt_ok_q[change_peer] && pair_up_q[change_peer]};
     end
   end
 
   assign peer_evt_valid_o = evt_valid_q[1];
   assign peer_evt_peer_o = evt_peer_q[1];
   assign peer_evt_blocked_o = evt_blocked_q[1];
+  assign peer_evt_exempt_o = evt_exempt_q[1];
 
-  // resumes noted at the end of a block
+  // resends noted at the end of a block and at an RNR
   logic [NUM_ENDPOINTS-1:0] resume_q;
   logic [NUM_ENDPOINTS-1:0] resume_d;
   logic                     resume_any;
@@ -320,9 +372,9 @@ module thr_send_peer
   assign resume_take = enable_i && !walk_q && !restart_valid_i && resume_any;
 
   always_comb begin
-    resume_d = resume_q | ended;
+    resume_d = resume_q | ended | rnr_resend;
     if (resume_take) begin
-      resume_d[resume_peer] = ended[resume_peer];
+      resume_d[resume_peer] = ended[resume_peer] || rnr_resend[resume_peer];
     end
   end
 

@@ -32,6 +32,8 @@ package thr_send_pkg;
     logic                retx_pending;
     logic                fresh;
     logic                excused;
+    logic                exempt;
+    logic [TICK_W-1:0]   emit_tick;
     logic [STREAM_W-1:0] stream;
     logic [SEQ_W-1:0]    seq;
     logic [NFLITS_W-1:0] nflits;
@@ -85,6 +87,7 @@ package thr_send_pkg;
     logic [SEQ_W-1:0]    base;
     logic                all;
     logic                below;
+    logic                exempt_only;
     logic [MATCH_W-1:0]  mask;
   } thr_match_req_t;
 
@@ -95,6 +98,8 @@ package thr_send_pkg;
     logic                admit;
     logic                drop;
     logic                excused;
+    logic [TICK_W-1:0]   emit_tick;
+    logic [TICK_W-1:0]   release_tick;
     logic [STREAM_W-1:0] stream;
     logic [SEQ_W-1:0]    seq;
     logic [NFLITS_W-1:0] nflits;
@@ -105,11 +110,21 @@ package thr_send_pkg;
     logic                range;
     logic                resume;
     logic                hold;
+    logic                blocked;
+    logic                down;
+    logic                exempt;
     logic [SLOT_W-1:0]   slot;
     logic [NFLITS_W-1:0] nflits;
     logic [STREAM_W-1:0] stream;
     logic [SEQ_W-1:0]    seq;
     logic [SEQ_W-1:0]    count;
   } thr_admit_t;
+
+  // release tick of an endpoint's newest RNR, for the directory's exempt flags
+  typedef struct packed {
+    logic              valid;
+    logic [EP_W-1:0]   peer;
+    logic [TICK_W-1:0] tick;
+  } thr_tick_evt_t;
 
 endpackage

@@ -974,3 +974,125 @@ async def ecc_injected_row_fails_stream(dut):
     assert (ERR_RETX_ECC, s) in [(r["cause"], r["id"]) for _, r in tb.err_log]
     # the damaged flit is expected to differ from the model's copy
     assert all("differs" in e for e in tb.errors), tb.errors
+
+
+def newq_after(tb, after):
+    return [(h[2], h[3]) for h in tb.history if h[1] == "newq" and h[0] > after]
+
+
+@cocotb.test()
+async def exempt_new_data_leaves_in_pause(dut):
+    """New data emitted before the release tick of the RNR leaves inside the pause, and a packet
+    emitted at that tick or later is held until the pause ends."""
+    tb = SendTb(dut, seed=41, base_timeout=4000)
+    await tb.start()
+    s = stream_of(4, 5)
+    tb.rnr(5, 1500, tick=10)
+    await tb.run(60)
+    paused_at = tb.cycle
+    for tick in (8, 9, 9, 10, 12):
+        tb.send(tb.packet(s, 1, tick=tick))
+    await wait_closes(tb, 5)
+    await tb.run(200)
+    assert tb.pause.paused(tb.cycle, 5)
+    assert newq_seqs(tb, s, paused_at) == [0, 1, 2], newq_seqs(tb, s)
+    # the end of the pause sends 0 to 2 again before 3 and 4
+    assert await tb.run_until(lambda: 4 in newq_seqs(tb, s), 2000)
+    assert newq_seqs(tb, s, tb.pause.end[5] - 1) == [0, 1, 2, 3, 4], newq_seqs(tb, s)
+    first_late = [h[0] for h in tb.history if h[1] == "newq" and h[2] == s and h[3] == 3][0]
+    assert first_late >= tb.pause.end[5], (first_late, tb.pause.end[5])
+    await tb.drain()
+    await ack_all(tb, [s])
+    tb.check()
+
+
+@cocotb.test()
+async def exempt_nak_and_expiry_in_pause(dut):
+    """Inside a pause a NAK sends an exempt packet again, and an expiry whose packet at U is exempt
+    sends it again without a retry: the first counted expiry after the pause has the base timeout
+    doubled once."""
+    base = 300
+    tb = SendTb(dut, seed=42, base_timeout=base)
+    await tb.start()
+    s = stream_of(6, 9)
+    for _ in range(3):
+        tb.send(tb.packet(s, 2, tick=20))
+    await wait_closes(tb, 3)
+    await tb.drain(200)
+    pause = 2000
+    tb.rnr(9, pause, tick=21)
+    await tb.run(100)
+    # the RNR has sent the three packets again at once
+    assert [q for _, st, q in tb.resend_log if st == s] == [0, 1, 2], tb.resend_log
+    await tb.drain(200)
+    tb.ack(s, 1, ACK_NAK, 0b1)
+    await tb.run(60)
+    nak_retx = [h[3] for h in tb.history if h[1] == "retxq" and h[2] == s]
+    assert nak_retx == [1, 2], nak_retx
+    end = tb.pause.end[9]
+    assert await tb.run_until(lambda: tb.cycle >= end - 10, pause)
+    expiry_retx = [h for h in tb.history if h[1] == "retxq" and h[2] == s and h[3] == 0]
+    assert len(expiry_retx) >= 4, expiry_retx
+    assert not tb.timeout_log, tb.timeout_log
+    assert len(tb.paused_expiry_log) >= 4, tb.paused_expiry_log
+    assert await tb.run_until(lambda: len(tb.timeout_log) >= 2, 5 * base + 2000)
+    first, second = tb.timeout_log[:2]
+    assert 2 * base - 8 <= second - first <= 2 * base + 32, tb.timeout_log
+    await ack_all(tb, [s])
+    tb.check()
+
+
+@cocotb.test()
+async def rnr_resends_exempt_in_order(dut):
+    """An RNR whose release tick makes held and in-flight packets exempt sends them again at once,
+    stream after stream and in sequence order, while the later packets stay held."""
+    tb = SendTb(dut, seed=43, base_timeout=6000)
+    await tb.start()
+    a = stream_of(2, 7)
+    b = stream_of(5, 7)
+    for s in (a, a, b):
+        tb.send(tb.packet(s, 1, tick=30))
+    await wait_closes(tb, 3)
+    await tb.drain(200)
+    tb.rnr(7, 3000, tick=30)
+    await tb.run(60)
+    for s, tick in ((a, 30), (b, 30), (b, 31), (a, 33)):
+        tb.send(tb.packet(s, 1, tick=tick))
+    await wait_closes(tb, 7)
+    await tb.run(100)
+    mark = tb.cycle
+    assert newq_after(tb, tb.rnr_log[-1][0]) == [], newq_after(tb, 0)
+    tb.rnr(7, 3000, tick=32)
+    await tb.run(200)
+    assert newq_after(tb, mark) == [(a, 0), (a, 1), (a, 2), (b, 0), (b, 1), (b, 2)], newq_after(tb, mark)
+    assert tb.pause.paused(tb.cycle, 7)
+    assert await tb.run_until(lambda: (a, 3) in newq_after(tb, mark), 4000)
+    late = [h[0] for h in tb.history if h[1] == "newq" and (h[2], h[3]) == (a, 3)][0]
+    assert late >= tb.pause.end[7]
+    await tb.drain()
+    await ack_all(tb, [a, b])
+    tb.check()
+
+
+@cocotb.test()
+async def older_release_tick_does_not_lower(dut):
+    """A later RNR with an older release tick leaves the kept tick as it was, so a packet exempt
+    under the newer tick still leaves inside the pause."""
+    tb = SendTb(dut, seed=44, base_timeout=4000)
+    await tb.start()
+    s = stream_of(9, 2)
+    tb.rnr(2, 2000, tick=50)
+    await tb.run(40)
+    tb.rnr(2, 2000, tick=45)
+    await tb.run(60)
+    mark = tb.cycle
+    tb.send(tb.packet(s, 1, tick=47))
+    tb.send(tb.packet(s, 1, tick=50))
+    await wait_closes(tb, 2)
+    await tb.run(200)
+    assert tb.pause.paused(tb.cycle, 2)
+    assert newq_seqs(tb, s, mark) == [0], newq_seqs(tb, s)
+    assert await tb.run_until(lambda: len(newq_seqs(tb, s)) == 2, 3000)
+    await tb.drain()
+    await ack_all(tb, [s])
+    tb.check()

@@ -50,7 +50,7 @@ DESC_T = [("nflits", 3), ("nevents", 4), ("crc", 32), ("emit_tick", 16)]
 DESC_WR_T = [("slot", SLOT_W), ("desc", 55)]
 TXQ_T = [("slot", SLOT_W), ("nflits", 3)]
 INFO_T = [("live", 1), ("ecc_err", 1), ("stream", STREAM_W), ("seq", SEQ_W), ("desc", 55)]
-RNR_T = [("peer", EP_W), ("pause", 16)]
+RNR_T = [("peer", EP_W), ("pause", 16), ("release_tick", 16)]
 SKIP_T = [("stream", STREAM_W), ("seq", SEQ_W)]
 ERR_T = [("cause", 5), ("id", 16), ("tick", 16)]
 ERR_RETRY_LIMIT, ERR_RETX_ECC, ERR_CTX_ECC, ERR_RESYNC_LOSS = 17, 18, 19, 22
@@ -72,8 +72,13 @@ class PauseModel:
         self.base_timeout = base_timeout
         self.start = {}
         self.end = {}
+        self.tick = {}
 
-    def rnr(self, cycle, peer, pause):
+    def rnr(self, cycle, peer, pause, tick=0):
+        # the release tick is kept while the endpoint is quiet and never lowered
+        kept = self.tick.get(peer) if self.quiet(cycle, peer) else None
+        if kept is None or not tick_before(tick, kept):
+            self.tick[peer] = tick
         if cycle >= self.end.get(peer, 0):
             self.start[peer] = cycle
             self.end[peer] = cycle + pause
@@ -85,6 +90,13 @@ class PauseModel:
 
     def quiet(self, cycle, peer):
         return peer in self.end and self.start[peer] <= cycle < self.end[peer] + self.base_timeout
+
+    def exempt(self, cycle, peer, emit_tick):
+        return self.quiet(cycle, peer) and tick_before(emit_tick, self.tick[peer])
+
+
+def tick_before(a, b):
+    return 0 < ((b - a) & 0xFFFF) < 0x8000
 
 
 class Packet:
@@ -272,8 +284,8 @@ class SendTb:
         """Arm the error injection of one memory until its next write has taken it."""
         self.dut.inject_i.value = (1 << 5) | (mem << 1) | two_bits
 
-    def rnr(self, peer, pause):
-        self.rnrs.append((peer, pause))
+    def rnr(self, peer, pause, tick=0):
+        self.rnrs.append((peer, pause, tick))
 
     def clear(self, stream):
         self.clears.append(stream)
@@ -383,10 +395,10 @@ class SendTb:
 
         # pauses, clears and restarts
         if self.rnrs:
-            peer, pause = self.rnrs.popleft()
+            peer, pause, tick = self.rnrs.popleft()
             dut.rnr_valid_i.value = 1
-            dut.rnr_i.value = pack(RNR_T, dict(peer=peer, pause=pause))
-            self.pause.rnr(self.cycle, peer, pause)
+            dut.rnr_i.value = pack(RNR_T, dict(peer=peer, pause=pause, release_tick=tick))
+            self.pause.rnr(self.cycle, peer, pause, tick)
             self.rnr_log.append((self.cycle, peer, pause))
         else:
             dut.rnr_valid_i.value = 0
@@ -584,11 +596,11 @@ class SendTb:
         if pkt is not None:
             self.history.append((self.cycle, "newq", pkt.stream, pkt.seq, slot))
             # the output register may hold one packet when the pause begins
-            if self.pause.paused(self.cycle, peer_of(pkt.stream)):
+            if self.paused_for(pkt):
                 self.errors.append(f"cycle {self.cycle}: newq slot {slot} to paused endpoint "
                                    f"{peer_of(pkt.stream)}")
             if self.slot_state[slot] == "sent" and not pkt.acked:
-                # sent again at the end of a pause
+                # sent again at the end of a pause or at an RNR
                 self.resend_log.append((self.cycle, pkt.stream, pkt.seq))
                 self.slot_state[slot] = "queued"
                 self.read_queue.append(slot)
@@ -612,6 +624,10 @@ class SendTb:
         if self.ack_on_send == pkt.stream:
             self.ack(pkt.stream, (pkt.seq + 1) & SEQ_MASK)
 
+    def paused_for(self, pkt):
+        peer = peer_of(pkt.stream)
+        return self.pause.paused(self.cycle, peer) and not self.pause.exempt(self.cycle, peer, pkt.tick)
+
     def on_retxq(self, entry):
         slot = entry["slot"]
         pkt = self.packets.get(slot)
@@ -621,7 +637,7 @@ class SendTb:
         if pkt is None or not pkt.sent or self.slot_state[slot] not in ("sent",):
             self.errors.append(f"cycle {self.cycle}: retxq slot {slot} not in flight")
             return
-        if self.pause.paused(self.cycle, peer_of(pkt.stream)):
+        if self.paused_for(pkt):
             self.errors.append(f"cycle {self.cycle}: retxq slot {slot} to paused endpoint")
         if entry["nflits"] != len(pkt.flits):
             self.errors.append(f"cycle {self.cycle}: retxq slot {slot} nflits {entry['nflits']}")
