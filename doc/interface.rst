@@ -415,11 +415,17 @@ the receiver's release altogether.
 
 The pause of p does not apply to an exempt packet. Its new data leaves, a
 NAK sends it again, and an expiry whose packet at U is exempt sends that
-packet again (see below). When an RNR from p arrives and p is paused
-after it, every exempt packet to p that is held, or that was sent and is
-still unacknowledged, is sent again at once, in the same order as at the
-end of a pause. Packets emitted at or after T are paused as
+packet again (see below). Packets emitted at or after T are paused as
 before.
+
+When an RNR from p raises the kept T from T_old to T_new and p is paused
+after it, the packets to p emitted at or after T_old and before T_new
+that are held, or that were sent and are still unacknowledged, are sent
+again at once, in the same order as at the end of a pause. When no T was
+kept, every exempt packet counts. An RNR that does not raise T sends
+nothing again. Packets emitted before T_old were exempt already, and a
+loss among them is repaired by NAK and expiry, so chained RNRs do not
+send the same packets again and again.
 
 When the pause ends, the packets of every stream to p that are held, or
 that were sent and are still unacknowledged, are sent again at once,
