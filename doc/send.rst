@@ -42,9 +42,11 @@ because nothing outside the directory points at it. ``fresh`` marks a packet tha
 been read for its first transmission, and ``excused`` a slot of an endpoint that was blocked
 when the slot was closed or when the block last changed. ``exempt`` marks a slot whose emit tick
 lies before the release tick kept for its endpoint (see Peer control). It is set at the close
-and set again for every slot of the endpoint when a new release tick arrives. It is only read
-together with the endpoint's ``exempt_ok`` bit, so a flag left over from a forgotten tick has no
-effect.
+and set again for every slot of the endpoint when an RNR raises the release tick. It is only
+read together with the endpoint's ``exempt_ok`` bit, so a flag left over from a forgotten tick
+has no effect. ``renew`` marks a held or in-flight slot that the last raise made exempt (every
+exempt one when no tick was kept before). It is cleared when the slot is queued for any
+transmission, so a second raise before the resend walk has reached the slot keeps the mark.
 
 The free list is the set of free entries. The slots are searched in eight groups of 32. Each
 group registers its lowest free slot that is not already held, and every cycle the lowest group
@@ -149,9 +151,10 @@ timer check  a stream with nothing unacknowledged and no SKIP awaited leaves the
              sequence U is queued, a retry is counted, the deadline becomes now plus the
              doubled timeout, the stream is inserted at now + ``base_timeout`` and
              ``timeout_o`` pulses.
-resume       at the end of a pause or at an RNR. A range from U to min(U + 32, N) enters
-             the new-data queue, which sends every held or in-flight slot in it again,
-             or only the exempt ones while the endpoint is paused.
+resume       at the end of a pause or at an RNR that raised the release tick. A range from
+             U to min(U + 32, N) enters the new-data queue, which sends every held or
+             in-flight slot in it again, or while the endpoint is paused only the exempt
+             ones that are held or marked ``renew``.
 clear        a failed stream is cleared, awaits a SKIP, asks for it and goes on the wheel
              with its deadline at now + ``tc_resend``. Other streams are left as they are.
 restart      the stream is set to N = U = 0 with no failure, retry or SKIP state, and every
@@ -212,15 +215,17 @@ nothing was refused.
 The endpoint is quiet while it is blocked or its quiet counter is not zero.
 
 Each endpoint also keeps the release tick of its newest RNR and a valid bit (64 x 17 flops). An
-RNR replaces the kept tick unless its own tick lies before it, and the valid bit clears when
-the endpoint is no longer quiet. Every RNR sends its endpoint and the resulting tick to the
-directory one cycle later, which sets ``exempt`` again on every slot of the endpoint. The
+RNR raises the kept tick when its own tick lies after it or no tick is kept, and the valid bit
+clears when the endpoint is no longer quiet. A raise sends the endpoint and the new tick to the
+directory one cycle later, which sets ``exempt`` and ``renew`` on the slots of the endpoint. The
 per-endpoint ``exempt_ok`` bit is the valid bit delayed by one cycle, so a tick taken afresh
 exempts nothing until the directory flags have caught up. A tick that rises while valid only
 widens the set of exempt slots, so the one-cycle lag of the flags can hold a packet that is
-already exempt but never release one that is not. An RNR that leaves its endpoint paused
-also notes a resume, and the resulting walk sends the exempt packets of the endpoint again.
-A pair that is down holds every packet, exempt or not.
+already exempt but never release one that is not. An RNR that raises the tick and leaves its
+endpoint paused also notes a resume. While the endpoint is paused, the range of that walk sends
+a found slot again when it is exempt and either held or marked ``renew``. An exempt slot in
+flight without the mark stays in flight, and a slot that is not exempt is moved to held. A pair
+that is down holds every packet, exempt or not.
 
 Every change of an endpoint's block is passed to the directory, one endpoint per cycle and two
 cycles late, so that a NAK, expiry or close still in the context pipeline is caught. The
@@ -417,6 +422,9 @@ Known issues
   of a tick-close can wait for the closes of the next tick.
 * Exempt slots of a paused endpoint stay excused from the backlog bound, although their new data
   leaves during the pause.
-* Every RNR that leaves its endpoint paused starts a walk over the 32 streams of that endpoint,
-  which sends every exempt packet in flight again. The load this adds under chained RNRs was not
-  measured at unit level.
+* Every RNR that raises the release tick of a paused endpoint starts a walk over the 32 streams
+  of that endpoint, even when no packet was made exempt. The load this adds under chained RNRs
+  was not measured at unit level.
+* The ``renew`` mark of an RNR whose pause was zero and which found its endpoint not paused is
+  kept until the slot is next queued, so a later resend walk in a pause can send such a slot
+  again once more (found by reasoning, no test).

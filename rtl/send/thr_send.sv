@@ -131,6 +131,8 @@ module thr_send
   logic           [  SLOT_W-1:0] admit_slot;
   logic           [NFLITS_W-1:0] admit_nflits;
   logic                          admit_exempt;
+  logic                          admit_renew;
+  logic                          admit_in_flight;
   logic                          admit_take;
   logic           [  SLOT_W-1:0] lookup_slot;
   thr_dir_entry_t                lookup;
@@ -158,6 +160,8 @@ module thr_send
       .admit_slot_o  (admit_slot),
       .admit_nflits_o(admit_nflits),
       .admit_exempt_o(admit_exempt),
+      .admit_renew_o (admit_renew),
+      .admit_in_flight_o(admit_in_flight),
       .admit_take_i  (admit_take),
       .admit_hold_i  (admit_hold),
       .hold_i        (hold),
@@ -342,6 +346,8 @@ module thr_send
       .dir_slot_i  (admit_slot),
       .dir_nflits_i(admit_nflits),
       .dir_exempt_i(admit_exempt),
+      .dir_renew_i (admit_renew),
+      .dir_in_flight_i(admit_in_flight),
       .dir_take_o  (admit_take),
       .dir_hold_o  (admit_hold),
       .hold_o      (hold),

@@ -25,6 +25,8 @@ module thr_send_admit
     input  logic [  SLOT_W-1:0] dir_slot_i,
     input  logic [NFLITS_W-1:0] dir_nflits_i,
     input  logic                dir_exempt_i,
+    input  logic                dir_renew_i,
+    input  logic                dir_in_flight_i,
     output logic                dir_take_o,
     output logic                dir_hold_o,
     output logic                hold_o,
@@ -50,6 +52,9 @@ module thr_send_admit
   logic                       load;
   logic                       blocked;
   logic                       exempt;
+  logic                       exempt_hold;
+  logic                       paused;
+  logic                       skip;
   logic [EP_W-1:0]            head_peer;
   logic                       advance;
   logic                       newq_valid_q;
@@ -118,12 +123,17 @@ module thr_send_admit
   assign head_peer = head.stream[EP_W-1:0];
   assign exempt = head.range ? dir_exempt_i && exempt_ok_i[head_peer] && up_i[head_peer]
                              : head.exempt;
-  assign blocked = head.hold
-                   || (exempt ? !up_i[head_peer] || head.down || seen_down_q[read_ptr_q]
-                              : blocked_i[head_peer] || head.blocked || seen_q[read_ptr_q]);
+  assign exempt_hold = !up_i[head_peer] || head.down || seen_down_q[read_ptr_q];
+  assign paused = blocked_i[head_peer] || head.blocked || seen_q[read_ptr_q];
+  assign blocked = head.hold || (exempt ? exempt_hold : paused);
+
+  // During a pause the resend of an RNR sends an exempt slot in flight only when that RNR made
+  // it exempt. The others stay in flight for NAKs and expiries.
+  assign skip = head.resume && exempt && !head.hold && !exempt_hold && paused && dir_in_flight_i
+                && !dir_renew_i;
   assign advance = head_valid && (blocked || !newq_valid_q || newq_ready_i);
-  assign load = advance && !blocked && (!head.range || dir_hit_i);
-  assign dir_take_o = advance && head.range && dir_hit_i;
+  assign load = advance && !blocked && (!head.range || (dir_hit_i && !skip));
+  assign dir_take_o = advance && head.range && dir_hit_i && !skip;
   assign dir_hold_o = blocked;
   assign hold_o = advance && !head.range && blocked;
   assign hold_slot_o = head.slot;

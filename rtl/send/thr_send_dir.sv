@@ -28,6 +28,8 @@ module thr_send_dir
     output logic [  SLOT_W-1:0] admit_slot_o,
     output logic [NFLITS_W-1:0] admit_nflits_o,
     output logic                admit_exempt_o,
+    output logic                admit_renew_o,
+    output logic                admit_in_flight_o,
     input  logic                admit_take_i,
     input  logic                admit_hold_i,
     input  logic                hold_i,
@@ -100,11 +102,15 @@ module thr_send_dir
     admit_slot_o = '0;
     admit_nflits_o = '0;
     admit_exempt_o = 1'b0;
+    admit_renew_o = 1'b0;
+    admit_in_flight_o = 1'b0;
     for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
       if (admit_hit[i]) begin
         admit_slot_o |= SLOT_W'(i);
         admit_nflits_o |= dir_q[i].nflits;
         admit_exempt_o |= dir_q[i].exempt;
+        admit_renew_o |= dir_q[i].renew;
+        admit_in_flight_o |= dir_q[i].state == SLOT_IN_FLIGHT;
       end
     end
   end
@@ -334,6 +340,7 @@ module thr_send_dir
         dir_d[i].excused = close_wr_i.excused;
         dir_d[i].emit_tick = close_wr_i.emit_tick;
         dir_d[i].exempt = tick_before(close_wr_i.emit_tick, close_tick);
+        dir_d[i].renew = 1'b0;
         dir_d[i].stream = close_wr_i.stream;
         dir_d[i].seq = close_wr_i.seq;
         dir_d[i].nflits = close_wr_i.nflits;
@@ -343,6 +350,7 @@ module thr_send_dir
       if (retx_hit[i] && !take_here) begin
         dir_d[i].state = SLOT_QUEUED;
         dir_d[i].retx_pending = 1'b1;
+        dir_d[i].renew = 1'b0;
       end
 
       if (retx_pop[i]) begin
@@ -361,13 +369,23 @@ module thr_send_dir
         end
       end
 
+      // A slot held or in flight that the raised tick makes exempt is marked for the resend of
+      // that RNR. The mark stays until the slot is queued, so a later RNR that raises the tick
+      // again before the walk has passed the slot does not lose it.
       if (tick_evt_i.valid && (dir_q[i].stream[EP_W-1:0] == tick_evt_i.peer)
           && !(close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i)))) begin
-        dir_d[i].exempt = tick_before(dir_q[i].emit_tick, tick_evt_i.tick);
+        logic now_exempt;
+        now_exempt = tick_before(dir_q[i].emit_tick, tick_evt_i.tick);
+        dir_d[i].exempt = now_exempt;
+        if (now_exempt && (tick_evt_i.fresh || !dir_q[i].exempt)
+            && (dir_q[i].state inside {SLOT_HELD, SLOT_IN_FLIGHT})) begin
+          dir_d[i].renew = 1'b1;
+        end
       end
 
       if (take_here) begin
         dir_d[i].state = admit_hold_i ? SLOT_HELD : SLOT_QUEUED;
+        dir_d[i].renew = 1'b0;
       end
 
       if (hold_here) begin

@@ -81,6 +81,7 @@ module thr_send_peer
   logic        [NUM_ENDPOINTS-1:0]         ended;
   logic        [NUM_ENDPOINTS-1:0]         began;
   logic        [NUM_ENDPOINTS-1:0]         rnr_resend;
+  logic                                    raised;
 
   // The block is taken from flags registered beside the counter, so that it does not wait for
   // the decrement and the compare. pausing_q is pause_q != 0 and long_q is pause_q > 1.
@@ -101,8 +102,9 @@ module thr_send_peer
       blocked_d[p] = pausing_d[p] || !pair_up_q[p];
       ended[p] = blocked_q[p] && !blocked_d[p];
       began[p] = !blocked_q[p] && blocked_d[p];
-      // an RNR that leaves the endpoint paused resends its exempt packets
-      rnr_resend[p] = hit && pausing_d[p];
+      // an RNR that raises the release tick and leaves the endpoint paused resends the packets
+      // that it made exempt
+      rnr_resend[p] = hit && pausing_d[p] && raised;
       // only the end of an RNR pause opens a quiet time, a pair coming up saw no refusal
       if (pausing_q[p] && !pausing_d[p]) begin
         quiet_left_d[p] = cfg_i.base_timeout;
@@ -146,7 +148,7 @@ module thr_send_peer
   assign pair_up_o = pair_up_q;
   assign quiet_o = quiet_q;
 
-  // Release tick of the newest RNR of each endpoint. An older tick never replaces it, and it is
+  // Release tick of the newest RNR of each endpoint. Only a later tick replaces it, and it is
   // forgotten once the endpoint is no longer quiet. The exempt flags in the directory follow a
   // new tick one cycle late, so exempt_ok_q lags the valid bit by a cycle, and a tick taken
   // afresh exempts nothing until the flags have caught up.
@@ -158,8 +160,8 @@ module thr_send_peer
   thr_tick_evt_t                        tick_evt_q;
 
   assign tick_kept = tick_q[rnr_q.peer];
-  assign tick_new = (tick_valid_q[rnr_q.peer] && tick_before(rnr_q.release_tick, tick_kept))
-                    ? tick_kept : rnr_q.release_tick;
+  assign raised = !tick_valid_q[rnr_q.peer] || tick_before(tick_kept, rnr_q.release_tick);
+  assign tick_new = raised ? rnr_q.release_tick : tick_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,7 +179,8 @@ module thr_send_peer
         end
       end
       exempt_ok_q <= tick_valid_q;
-      tick_evt_q.valid <= rnr_valid_q;
+      tick_evt_q.valid <= rnr_valid_q && raised;
+      tick_evt_q.fresh <= !tick_valid_q[rnr_q.peer];
       tick_evt_q.peer <= rnr_q.peer;
       tick_evt_q.tick <= tick_new;
     end

@@ -33,6 +33,7 @@ package thr_send_pkg;
     logic                fresh;
     logic                excused;
     logic                exempt;
+    logic                renew;
     logic [TICK_W-1:0]   emit_tick;
     logic [STREAM_W-1:0] stream;
     logic [SEQ_W-1:0]    seq;
@@ -120,9 +121,10 @@ package thr_send_pkg;
     logic [SEQ_W-1:0]    count;
   } thr_admit_t;
 
-  // release tick of an endpoint's newest RNR, for the directory's exempt flags
+  // release tick raised by an RNR, for the directory's exempt flags, fresh when none was kept
   typedef struct packed {
     logic              valid;
+    logic              fresh;
     logic [EP_W-1:0]   peer;
     logic [TICK_W-1:0] tick;
   } thr_tick_evt_t;

@@ -1096,3 +1096,38 @@ async def older_release_tick_does_not_lower(dut):
     await tb.drain()
     await ack_all(tb, [s])
     tb.check()
+
+
+@cocotb.test()
+async def rnr_resends_only_newly_exempt(dut):
+    """An RNR that does not raise the release tick sends nothing again, and one that raises it
+    sends again only the packets emitted between the old and the new tick."""
+    tb = SendTb(dut, seed=45, base_timeout=6000)
+    await tb.start()
+    s = stream_of(6, 11)
+    for _ in range(2):
+        tb.send(tb.packet(s, 1, tick=20))
+    await wait_closes(tb, 2)
+    await tb.drain(200)
+    tb.rnr(11, 3000, tick=21)
+    await tb.run(100)
+    assert [q for _, st, q in tb.resend_log if st == s] == [0, 1], tb.resend_log
+    await tb.drain(200)
+    for _ in range(2):
+        tb.send(tb.packet(s, 1, tick=22))
+    await wait_closes(tb, 4)
+    await tb.run(100)
+    mark = tb.cycle
+    tb.rnr(11, 3000, tick=21)
+    await tb.run(100)
+    assert newq_after(tb, mark) == [], newq_after(tb, mark)
+    mark = tb.cycle
+    tb.rnr(11, 3000, tick=23)
+    await tb.run(100)
+    assert newq_after(tb, mark) == [(s, 2), (s, 3)], newq_after(tb, mark)
+    assert tb.pause.paused(tb.cycle, 11)
+    await tb.drain(200)
+    assert await tb.run_until(lambda: tb.cycle > tb.pause.end[11] + 100, 4000)
+    await tb.drain()
+    await ack_all(tb, [s])
+    tb.check()
