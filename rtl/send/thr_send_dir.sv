@@ -289,14 +289,20 @@ module thr_send_dir
   // The close carries the release tick that its endpoint had two cycles before it reaches the
   // directory. A newer tick from the event of this cycle or of the cycle before is used instead,
   // because the event that brought it has passed the slot by.
-  thr_tick_evt_t     tick_evt_q;
+  logic              last_evt_valid_q;
+  logic [EP_W-1:0]   last_evt_peer_q;
+  logic [TICK_W-1:0] last_evt_tick_q;
   logic [TICK_W-1:0] close_tick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tick_evt_q <= '0;
+      last_evt_valid_q <= 1'b0;
+      last_evt_peer_q <= '0;
+      last_evt_tick_q <= '0;
     end else begin
-      tick_evt_q <= tick_evt_i;
+      last_evt_valid_q <= tick_evt_i.valid;
+      last_evt_peer_q <= tick_evt_i.peer;
+      last_evt_tick_q <= tick_evt_i.tick;
     end
   end
 
@@ -304,8 +310,8 @@ module thr_send_dir
     close_tick = close_wr_i.release_tick;
     if (tick_evt_i.valid && (tick_evt_i.peer == close_wr_i.stream[EP_W-1:0])) begin
       close_tick = tick_evt_i.tick;
-    end else if (tick_evt_q.valid && (tick_evt_q.peer == close_wr_i.stream[EP_W-1:0])) begin
-      close_tick = tick_evt_q.tick;
+    end else if (last_evt_valid_q && (last_evt_peer_q == close_wr_i.stream[EP_W-1:0])) begin
+      close_tick = last_evt_tick_q;
     end
   end
 
@@ -317,10 +323,12 @@ module thr_send_dir
       logic discard_here;
       logic hold_here;
       logic take_here;
+      logic now_exempt;
       done_here = done_i && (done_slot_i == SLOT_W'(i));
       discard_here = discard_i && (discard_slot_i == SLOT_W'(i));
       hold_here = hold_i && (hold_slot_i == SLOT_W'(i));
       take_here = admit_take_i && admit_hit[i];
+      now_exempt = tick_before(dir_q[i].emit_tick, tick_evt_i.tick);
 
       if (take_q && (take_slot_q == SLOT_W'(i))) begin
         dir_d[i].state = SLOT_ASSEMBLING;
@@ -374,8 +382,6 @@ module thr_send_dir
       // again before the walk has passed the slot does not lose it.
       if (tick_evt_i.valid && (dir_q[i].stream[EP_W-1:0] == tick_evt_i.peer)
           && !(close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i)))) begin
-        logic now_exempt;
-        now_exempt = tick_before(dir_q[i].emit_tick, tick_evt_i.tick);
         dir_d[i].exempt = now_exempt;
         if (now_exempt && (tick_evt_i.fresh || !dir_q[i].exempt)
             && (dir_q[i].state inside {SLOT_HELD, SLOT_IN_FLIGHT})) begin
