@@ -104,7 +104,10 @@ module thr_send
   thr_match_req_t                match;
   logic                          admit_req;
   logic                          admit_resume;
-  logic                          admit_hold;
+  logic                          admit_wait;
+  logic                          admit_paused;
+  logic                          admit_exempt_hold;
+  logic                          admit_exempt_ok;
   logic                          hold;
   logic           [  SLOT_W-1:0] hold_slot;
   logic                          peer_evt;
@@ -133,7 +136,7 @@ module thr_send
   logic                          admit_exempt;
   logic                          admit_renew;
   logic                          admit_in_flight;
-  logic                          admit_take;
+  logic                          admit_go;
   logic           [  SLOT_W-1:0] lookup_slot;
   thr_dir_entry_t                lookup;
   logic                          discard;
@@ -162,8 +165,11 @@ module thr_send
       .admit_exempt_o(admit_exempt),
       .admit_renew_o (admit_renew),
       .admit_in_flight_o(admit_in_flight),
-      .admit_take_i  (admit_take),
-      .admit_hold_i  (admit_hold),
+      .admit_go_i    (admit_go),
+      .admit_wait_i  (admit_wait),
+      .admit_paused_i(admit_paused),
+      .admit_exempt_hold_i(admit_exempt_hold),
+      .admit_exempt_ok_i(admit_exempt_ok),
       .hold_i        (hold),
       .hold_slot_i   (hold_slot),
       .peer_evt_i        (peer_evt),
@@ -348,8 +354,11 @@ module thr_send
       .dir_exempt_i(admit_exempt),
       .dir_renew_i (admit_renew),
       .dir_in_flight_i(admit_in_flight),
-      .dir_take_o  (admit_take),
-      .dir_hold_o  (admit_hold),
+      .dir_go_o    (admit_go),
+      .dir_wait_o  (admit_wait),
+      .dir_paused_o(admit_paused),
+      .dir_exempt_hold_o(admit_exempt_hold),
+      .dir_exempt_ok_o(admit_exempt_ok),
       .hold_o      (hold),
       .hold_slot_o (hold_slot),
       .newq_valid_o(newq_valid_o),

@@ -27,8 +27,11 @@ module thr_send_admit
     input  logic                dir_exempt_i,
     input  logic                dir_renew_i,
     input  logic                dir_in_flight_i,
-    output logic                dir_take_o,
-    output logic                dir_hold_o,
+    output logic                dir_go_o,
+    output logic                dir_wait_o,
+    output logic                dir_paused_o,
+    output logic                dir_exempt_hold_o,
+    output logic                dir_exempt_ok_o,
     output logic                hold_o,
     output logic [  SLOT_W-1:0] hold_slot_o,
 
@@ -53,8 +56,10 @@ module thr_send_admit
   logic                       blocked;
   logic                       exempt;
   logic                       exempt_hold;
+  logic                       exempt_ok;
   logic                       paused;
   logic                       skip;
+  logic                       all_held;
   logic [EP_W-1:0]            head_peer;
   logic                       advance;
   logic                       newq_valid_q;
@@ -121,8 +126,8 @@ module thr_send_admit
   // An entry of a blocked endpoint is held in the directory and does not wait for the register.
   // The pause does not hold an exempt packet, but the order behind a resend still does.
   assign head_peer = head.stream[EP_W-1:0];
-  assign exempt = head.range ? dir_exempt_i && exempt_ok_i[head_peer] && up_i[head_peer]
-                             : head.exempt;
+  assign exempt_ok = exempt_ok_i[head_peer] && up_i[head_peer];
+  assign exempt = head.range ? dir_exempt_i && exempt_ok : head.exempt;
   assign exempt_hold = !up_i[head_peer] || head.down || seen_down_q[read_ptr_q];
   assign paused = blocked_i[head_peer] || head.blocked || seen_q[read_ptr_q];
   assign blocked = head.hold || (exempt ? exempt_hold : paused);
@@ -131,10 +136,17 @@ module thr_send_admit
   // it exempt. The others stay in flight for NAKs and expiries.
   assign skip = head.resume && exempt && !head.hold && !exempt_hold && paused && dir_in_flight_i
                 && !dir_renew_i;
-  assign advance = head_valid && (blocked || !newq_valid_q || newq_ready_i);
+  // A range waits for room in the register unless every slot it finds is held, because the
+  // directory decides each slot from its own flags and the search result must not reach here.
+  // A pair that is down holds exempt slots too, and it also counts as paused.
+  assign all_held = head.hold || exempt_hold;
+  assign advance = head_valid && ((head.range ? all_held : blocked) || !newq_valid_q || newq_ready_i);
   assign load = advance && !blocked && (!head.range || (dir_hit_i && !skip));
-  assign dir_take_o = advance && head.range && dir_hit_i && !skip;
-  assign dir_hold_o = blocked;
+  assign dir_go_o = advance && head.range;
+  assign dir_wait_o = head.hold;
+  assign dir_paused_o = paused;
+  assign dir_exempt_hold_o = exempt_hold;
+  assign dir_exempt_ok_o = exempt_ok;
   assign hold_o = advance && !head.range && blocked;
   assign hold_slot_o = head.slot;
   assign last = !head.range || (offset_q + 1'b1 == head.count);

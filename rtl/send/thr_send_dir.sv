@@ -30,8 +30,11 @@ module thr_send_dir
     output logic                admit_exempt_o,
     output logic                admit_renew_o,
     output logic                admit_in_flight_o,
-    input  logic                admit_take_i,
-    input  logic                admit_hold_i,
+    input  logic                admit_go_i,
+    input  logic                admit_wait_i,
+    input  logic                admit_paused_i,
+    input  logic                admit_exempt_hold_i,
+    input  logic                admit_exempt_ok_i,
     input  logic                hold_i,
     input  logic [  SLOT_W-1:0] hold_slot_i,
     input  logic                peer_evt_i,
@@ -71,6 +74,8 @@ module thr_send_dir
   logic [NUM_SLOTS-1:0] is_free;
   logic [NUM_SLOTS-1:0] is_pending;
   logic [NUM_SLOTS-1:0] retx_pop;
+  logic [NUM_SLOTS-1:0] slot_blocked;
+  logic [NUM_SLOTS-1:0] slot_skip;
 
   // match ports
   always_comb begin
@@ -89,6 +94,13 @@ module thr_send_dir
                                    : (dir_q[i].state == SLOT_PARKED);
       admit_hit[i] = admit_req_i && admit_state && (dir_q[i].stream == admit_stream_i)
                      && (dir_q[i].seq == admit_seq_i);
+      // the hold decision of the new-data queue for this slot, made here so that it does not
+      // wait for the search over every slot
+      slot_blocked[i] = admit_wait_i
+                        || ((dir_q[i].exempt && admit_exempt_ok_i) ? admit_exempt_hold_i
+                                                                    : admit_paused_i);
+      slot_skip[i] = admit_resume_i && dir_q[i].exempt && admit_exempt_ok_i && !slot_blocked[i]
+                     && admit_paused_i && (dir_q[i].state == SLOT_IN_FLIGHT) && !dir_q[i].renew;
       ack_hit[i] = covered && (match_i.action == MATCH_FREE);
       retx_hit[i] = covered && (match_i.action == MATCH_RETX) && (dir_q[i].state == SLOT_IN_FLIGHT)
                     && (!match_i.exempt_only || dir_q[i].exempt);
@@ -249,26 +261,34 @@ module thr_send_dir
   assign slot_id_o = offer_slot;
 
   // retransmit queue head
-  logic                        retxq_valid_q;
-  thr_txq_entry_t              retxq_q;
-  logic                        retx_load;
-  logic           [SLOT_W-1:0] retx_slot;
+  // The lowest pending slot is found with a prefix OR of log depth, because a plain priority
+  // loop over 256 slots is built as a ripple that does not fit the period.
+  logic                          retxq_valid_q;
+  thr_txq_entry_t                retxq_q;
+  logic                          retx_load;
+  logic           [NUM_SLOTS-1:0] retx_below;
+  logic           [NUM_SLOTS-1:0] retx_first;
+  logic           [   SLOT_W-1:0] retx_slot;
+  logic           [ NFLITS_W-1:0] retx_nflits;
 
   always_comb begin
+    retx_below = is_pending << 1;
+    for (int unsigned step = 1; step < NUM_SLOTS; step <<= 1) begin
+      retx_below |= retx_below << step;
+    end
+    retx_first = is_pending & ~retx_below;
     retx_slot = '0;
-    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
-      if (is_pending[i]) begin
-        retx_slot = SLOT_W'(i);
+    retx_nflits = '0;
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      if (retx_first[i]) begin
+        retx_slot |= SLOT_W'(i);
+        retx_nflits |= dir_q[i].nflits;
       end
     end
   end
 
   assign retx_load = (|is_pending) && (!retxq_valid_q || retxq_ready_i);
-
-  always_comb begin
-    retx_pop = '0;
-    retx_pop[retx_slot] = retx_load;
-  end
+  assign retx_pop = retx_load ? retx_first : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,7 +297,7 @@ module thr_send_dir
     end else if (retx_load) begin
       retxq_valid_q  <= 1'b1;
       retxq_q.slot   <= retx_slot;
-      retxq_q.nflits <= dir_q[retx_slot].nflits;
+      retxq_q.nflits <= retx_nflits;
     end else if (retxq_ready_i) begin
       retxq_valid_q <= 1'b0;
     end
@@ -327,7 +347,7 @@ module thr_send_dir
       done_here = done_i && (done_slot_i == SLOT_W'(i));
       discard_here = discard_i && (discard_slot_i == SLOT_W'(i));
       hold_here = hold_i && (hold_slot_i == SLOT_W'(i));
-      take_here = admit_take_i && admit_hit[i];
+      take_here = admit_go_i && admit_hit[i] && !slot_skip[i];
       now_exempt = tick_before(dir_q[i].emit_tick, tick_evt_i.tick);
 
       if (take_q && (take_slot_q == SLOT_W'(i))) begin
@@ -390,7 +410,7 @@ module thr_send_dir
       end
 
       if (take_here) begin
-        dir_d[i].state = admit_hold_i ? SLOT_HELD : SLOT_QUEUED;
+        dir_d[i].state = slot_blocked[i] ? SLOT_HELD : SLOT_QUEUED;
         dir_d[i].renew = 1'b0;
       end
 
@@ -404,7 +424,7 @@ module thr_send_dir
       if (ack_hit[i]) begin
         unique case (dir_q[i].state)
           SLOT_PARKED, SLOT_HELD, SLOT_IN_FLIGHT: begin
-            if (take_here && !admit_hold_i) begin
+            if (take_here && !slot_blocked[i]) begin
               dir_d[i].acked = 1'b1;
             end else begin
               dir_d[i].state = SLOT_FREE;
@@ -558,7 +578,8 @@ module thr_send_dir
   `THR_ASSERT(done_while_queued, done_i |-> dir_q[done_slot_i].state == SLOT_QUEUED)
   `THR_ASSERT(discard_while_queued, discard_i |-> dir_q[discard_slot_i].state == SLOT_QUEUED)
   `THR_ASSERT(admit_single, $onehot0(admit_hit))
-  `THR_ASSERT(admit_take_hit, admit_take_i |-> admit_hit_o)
+  `THR_ASSERT(admit_go_range, admit_go_i |-> admit_req_i)
+  `THR_ASSERT(retx_first_onehot, $onehot0(retx_first))
   `THR_ASSERT(retx_queued_only, retxq_valid_o |-> dir_q[retxq_o.slot].state != SLOT_FREE)
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_entry_checks
