@@ -76,8 +76,8 @@ Every cycle the directory answers two matches over all entries:
 A failure or a pair restart frees every slot of a stream with base N and all sequences before
 it. A failure after an uncorrectable context error matches on the stream alone.
 
-A priority encoder moves one ``retx_pending`` slot per cycle into the ``retxq_*`` output
-register, lowest slot first.
+One ``retx_pending`` slot per cycle moves into the ``retxq_*`` output register, lowest slot
+first. The lowest one is found with a prefix OR of log depth over the 256 slots.
 
 Send contexts
 -------------
@@ -291,7 +291,10 @@ been noted for its endpoint and the resume walk has not yet passed its stream.
 
 An exempt entry is not held by the pause. A close entry carries its exemption from S2, worked
 out from the release tick and ``exempt_ok`` read at S1 together with the resume state. A slot
-found by a range uses its directory flag. An exempt entry is still held while its pair is down
+found by a range uses its directory flag. The hold or skip of a found slot is decided in the
+directory from the slot's own flags and the entry's bits, so the search result never reaches the
+queue's advance. A range therefore waits for room in the ``newq_*`` register unless every slot
+it finds is held for certain. An exempt entry is still held while its pair is down
 or was down since S1, and while a resume walk has not yet passed its stream. Emit ticks rise
 with the sequence within a stream, so the packets before an exempt one are exempt as well, and
 a held one among them only exists when its exemption came with a later RNR. That RNR noted a
@@ -425,6 +428,9 @@ Known issues
 * Every RNR that raises the release tick of a paused endpoint starts a walk over the 32 streams
   of that endpoint, even when no packet was made exempt. The load this adds under chained RNRs
   was not measured at unit level.
+* A range of the new-data queue waits for room in the ``newq_*`` register during a pause even
+  when every slot it finds is then held, so a scheduler that does not take new data slows the
+  resend walks of paused endpoints.
 * The ``renew`` mark of an RNR whose pause was zero and which found its endpoint not paused is
   kept until the slot is next queued, so a later resend walk in a pause can send such a slot
   again once more (found by reasoning, no test).
