@@ -413,19 +413,25 @@ tick e lies before the kept T, that is, when T - e modulo 2^16 is 1 to
 can hold back its next release, so a pause that held them back could stop
 the receiver's release altogether.
 
+The packet at U of every stream to p is exempt as well, whatever its
+emit tick. The receiver can judge a context only after it has seen the
+packet at its expected sequence, accepted or refused, and only one packet
+per stream is exempt in this way, so the load it adds is bounded.
+
 The pause of p does not apply to an exempt packet. Its new data leaves, a
-NAK sends it again, and an expiry whose packet at U is exempt sends that
-packet again (see below). Packets emitted at or after T are paused as
-before.
+NAK sends it again, and an expiry sends the packet at U again (see
+below). Other packets emitted at or after T are paused as before.
 
 When an RNR from p raises the kept T from T_old to T_new and p is paused
 after it, the packets to p emitted at or after T_old and before T_new
 that are held, or that were sent and are still unacknowledged, are sent
 again at once, in the same order as at the end of a pause. When no T was
-kept, every exempt packet counts. An RNR that does not raise T sends
-nothing again. Packets emitted before T_old were exempt already, and a
-loss among them is repaired by NAK and expiry, so chained RNRs do not
-send the same packets again and again.
+kept, every exempt packet counts. Every RNR from p that leaves p paused,
+whether it raises T or not, also sends again the packet at U of every
+stream to p that is held, or that was sent and is still unacknowledged.
+Packets emitted before T_old were exempt already, and a loss among them
+is repaired by NAK and expiry, so chained RNRs do not send the same
+packets again and again.
 
 When the pause ends, the packets of every stream to p that are held, or
 that were sent and are still unacknowledged, are sent again at once,
@@ -443,7 +449,7 @@ Refusals at the receiver are not losses. An expiry of a stream to p while
 p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,
 leaves the retry count and the timeout unchanged, restarts the timer at
 ``BASE_TIMEOUT`` and counts in STAT[43] instead of STAT[26]. It sends the
-packet at U again when that packet is exempt, and nothing otherwise.
+packet at U again, which is exempt.
 
 Packets that are closed and have not yet been sent, queued or parked by
 the window, are bounded to 540 flits, header flits included, in total
