@@ -135,8 +135,9 @@ ACK_CUM      taken when 0 < A - U <= N - U, otherwise ignored. U becomes A, the 
              U + 32 up to min(A + 32, N) are released.
 ACK_SACK     as ACK_CUM. The bitmap also frees its slots when A equals U.
 ACK_NAK      no change. The listed in-flight packets are queued for retransmission. While
-             the endpoint is paused only the exempt ones are, and none while its pair is
-             down or its release tick is not settled.
+             the endpoint is paused only the exempt ones are (the packet at U when the NAK
+             begins at U, the others only while the release tick is settled), and none
+             while its pair is down.
 ACK_SKIP     taken when a SKIP is awaited and A equals U. The SKIP-wait bit is cleared. On a
              stream that is not failed the timer restarts and parked sequences from U up to
              min(U + 32, N) are released.
@@ -146,15 +147,15 @@ timer check  a stream with nothing unacknowledged and no SKIP awaited leaves the
              again and its deadline becomes now + ``tc_resend``. A stream whose endpoint is
              quiet (paused, or its pause ended less than ``base_timeout`` ago) is inserted at
              now + ``base_timeout`` with nothing else changed and pulses
-             ``paused_expiry_o``, and its packet at U is queued if it is exempt and in
-             flight. A stream at retry count 7 fails. Otherwise the packet with
+             ``paused_expiry_o``, and its packet at U is queued if it is in flight and
+             the pair is up. A stream at retry count 7 fails. Otherwise the packet with
              sequence U is queued, a retry is counted, the deadline becomes now plus the
              doubled timeout, the stream is inserted at now + ``base_timeout`` and
              ``timeout_o`` pulses.
-resume       at the end of a pause or at an RNR that raised the release tick. A range from
-             U to min(U + 32, N) enters the new-data queue, which sends every held or
-             in-flight slot in it again, or while the endpoint is paused only the exempt
-             ones that are held or marked ``renew``.
+resume       at the end of a pause or at an RNR. A range from U to min(U + 32, N) enters
+             the new-data queue, which sends every held or in-flight slot in it again, or
+             while the endpoint is paused the packet at U and the exempt slots that are
+             held or marked ``renew``.
 clear        a failed stream is cleared, awaits a SKIP, asks for it and goes on the wheel
              with its deadline at now + ``tc_resend``. Other streams are left as they are.
 restart      the stream is set to N = U = 0 with no failure, retry or SKIP state, and every
@@ -221,11 +222,11 @@ directory one cycle later, which sets ``exempt`` and ``renew`` on the slots of t
 per-endpoint ``exempt_ok`` bit is the valid bit delayed by one cycle, so a tick taken afresh
 exempts nothing until the directory flags have caught up. A tick that rises while valid only
 widens the set of exempt slots, so the one-cycle lag of the flags can hold a packet that is
-already exempt but never release one that is not. An RNR that raises the tick and leaves its
-endpoint paused also notes a resume. While the endpoint is paused, the range of that walk sends
-a found slot again when it is exempt and either held or marked ``renew``. An exempt slot in
-flight without the mark stays in flight, and a slot that is not exempt is moved to held. A pair
-that is down holds every packet, exempt or not.
+already exempt but never release one that is not. Every RNR that leaves its endpoint paused
+also notes a resume. While the endpoint is paused, the range of that walk sends its first slot
+(the packet at U) again, and any other slot that is exempt and either held or marked ``renew``.
+An exempt slot in flight without the mark stays in flight, and a slot that is not exempt is
+moved to held. A pair that is down holds every packet, exempt or not.
 
 Every change of an endpoint's block is passed to the directory, one endpoint per cycle and two
 cycles late, so that a NAK, expiry or close still in the context pipeline is caught. The
@@ -290,8 +291,9 @@ before the held packets of its stream. For the same reason an entry is held whil
 been noted for its endpoint and the resume walk has not yet passed its stream.
 
 An exempt entry is not held by the pause. A close entry carries its exemption from S2, worked
-out from the release tick and ``exempt_ok`` read at S1 together with the resume state. A slot
-found by a range uses its directory flag. The hold or skip of a found slot is decided in the
+out from the release tick and ``exempt_ok`` read at S1 together with the resume state, and a
+close that finds its stream idle is the packet at U and exempt in any case. A slot found by a
+range uses its directory flag, and the first slot of a resend range is the packet at U. The hold or skip of a found slot is decided in the
 directory from the slot's own flags and the entry's bits, so the search result never reaches the
 queue's advance. A range therefore waits for room in the ``newq_*`` register unless every slot
 it finds is held for certain. An exempt entry is still held while its pair is down
@@ -425,9 +427,13 @@ Known issues
   of a tick-close can wait for the closes of the next tick.
 * Exempt slots of a paused endpoint stay excused from the backlog bound, although their new data
   leaves during the pause.
-* Every RNR that raises the release tick of a paused endpoint starts a walk over the 32 streams
-  of that endpoint, even when no packet was made exempt. The load this adds under chained RNRs
-  was not measured at unit level.
+* Every RNR that leaves its endpoint paused starts a walk over the 32 streams of that endpoint,
+  which sends the packet at U of each stream again. The load this adds under chained RNRs was
+  not measured at unit level.
+* A walk noted by an RNR but processed after the pause has ended sends every held or in-flight
+  packet again, as the end of the pause does, so chained pauses can send packets twice
+  (``chained_pauses_rotate_the_resend``, expected failure: the order after the second pause is
+  no longer that of one rotated walk).
 * A range of the new-data queue waits for room in the ``newq_*`` register during a pause even
   when every slot it finds is then held, so a scheduler that does not take new data slows the
   resend walks of paused endpoints.

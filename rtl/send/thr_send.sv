@@ -108,6 +108,7 @@ module thr_send
   logic                          admit_paused;
   logic                          admit_exempt_hold;
   logic                          admit_exempt_ok;
+  logic                          admit_first;
   logic                          hold;
   logic           [  SLOT_W-1:0] hold_slot;
   logic                          peer_evt;
@@ -170,6 +171,7 @@ module thr_send
       .admit_paused_i(admit_paused),
       .admit_exempt_hold_i(admit_exempt_hold),
       .admit_exempt_ok_i(admit_exempt_ok),
+      .admit_first_i (admit_first),
       .hold_i        (hold),
       .hold_slot_i   (hold_slot),
       .peer_evt_i        (peer_evt),
@@ -359,6 +361,7 @@ module thr_send
       .dir_paused_o(admit_paused),
       .dir_exempt_hold_o(admit_exempt_hold),
       .dir_exempt_ok_o(admit_exempt_ok),
+      .dir_first_o (admit_first),
       .hold_o      (hold),
       .hold_slot_o (hold_slot),
       .newq_valid_o(newq_valid_o),

@@ -32,6 +32,7 @@ module thr_send_admit
     output logic                dir_paused_o,
     output logic                dir_exempt_hold_o,
     output logic                dir_exempt_ok_o,
+    output logic                dir_first_o,
     output logic                hold_o,
     output logic [  SLOT_W-1:0] hold_slot_o,
 
@@ -60,6 +61,7 @@ module thr_send_admit
   logic                       paused;
   logic                       skip;
   logic                       all_held;
+  logic                       first;
   logic [EP_W-1:0]            head_peer;
   logic                       advance;
   logic                       newq_valid_q;
@@ -127,15 +129,17 @@ module thr_send_admit
   // The pause does not hold an exempt packet, but the order behind a resend still does.
   assign head_peer = head.stream[EP_W-1:0];
   assign exempt_ok = exempt_ok_i[head_peer] && up_i[head_peer];
-  assign exempt = head.range ? dir_exempt_i && exempt_ok : head.exempt;
+  // the first sequence of a resend range is the packet at U, which is exempt
+  assign first = head.resume && (offset_q == '0);
+  assign exempt = head.range ? first || (dir_exempt_i && exempt_ok) : head.exempt;
   assign exempt_hold = !up_i[head_peer] || head.down || seen_down_q[read_ptr_q];
   assign paused = blocked_i[head_peer] || head.blocked || seen_q[read_ptr_q];
   assign blocked = head.hold || (exempt ? exempt_hold : paused);
 
   // During a pause the resend of an RNR sends an exempt slot in flight only when that RNR made
   // it exempt. The others stay in flight for NAKs and expiries.
-  assign skip = head.resume && exempt && !head.hold && !exempt_hold && paused && dir_in_flight_i
-                && !dir_renew_i;
+  assign skip = head.resume && !first && exempt && !head.hold && !exempt_hold && paused
+                && dir_in_flight_i && !dir_renew_i;
   // A range waits for room in the register unless every slot it finds is held, because the
   // directory decides each slot from its own flags and the search result must not reach here.
   // A pair that is down holds exempt slots too, and it also counts as paused.
@@ -147,6 +151,7 @@ module thr_send_admit
   assign dir_paused_o = paused;
   assign dir_exempt_hold_o = exempt_hold;
   assign dir_exempt_ok_o = exempt_ok;
+  assign dir_first_o = first;
   assign hold_o = advance && !head.range && blocked;
   assign hold_slot_o = head.slot;
   assign last = !head.range || (offset_q + 1'b1 == head.count);

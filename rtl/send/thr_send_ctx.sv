@@ -512,7 +512,9 @@ module thr_send_ctx
           s2_result.admit = (next_off < Window) && !ctx.skip_wait;
         end
         s2_result.admit_entry.range = 1'b0;
-        s2_result.admit_entry.exempt = s2_exempt_ok_q && tick_before(s2_q.close.tick, s2_tick_q);
+        // a packet that finds its stream idle is the packet at U
+        s2_result.admit_entry.exempt = (s2_exempt_ok_q && tick_before(s2_q.close.tick, s2_tick_q))
+                                       || (idle && !s2_down_q);
         s2_result.admit_entry.slot = s2_q.close.slot;
         s2_result.admit_entry.nflits = s2_q.close.nflits;
         s2_result.admit_entry.seq = ctx.next;
@@ -533,8 +535,11 @@ module thr_send_ctx
         s2_result.match.below = 1'b1;
         unique case (s2_q.ack.kind)
           ACK_NAK: begin
-            s2_result.match.valid  = !s2_blocked_q || s2_exempt_ok_q;
+            s2_result.match.valid  = !s2_blocked_q
+                                     || (!s2_down_q && (s2_exempt_ok_q || ack_at_unacked));
             s2_result.match.exempt_only = s2_blocked_q;
+            s2_result.match.flags_ok = s2_exempt_ok_q;
+            s2_result.match.first_free = ack_at_unacked;
             s2_result.match.action = MATCH_RETX;
             s2_result.match.below  = 1'b0;
             s2_result.match.mask   = {s2_q.ack.bitmap, 1'b1};
@@ -594,12 +599,13 @@ module thr_send_ctx
           s2_result.ins = 1'b1;
           s2_result.ins_time = resend;
         end else if (s2_quiet_q) begin
-          // refusals are not losses, and only an exempt packet at U is sent again
-          s2_result.match.valid = s2_exempt_ok_q;
+          // refusals are not losses, and the packet at U is sent again, which is exempt
+          s2_result.match.valid = !s2_down_q;
           s2_result.match.action = MATCH_RETX;
           s2_result.match.base = ctx.unacked;
           s2_result.match.mask = MATCH_W'(1);
           s2_result.match.exempt_only = 1'b1;
+          s2_result.match.first_free = 1'b1;
           s2_result.paused_expiry = 1'b1;
           s2_result.ctx.deadline = restart;
           s2_result.ins = 1'b1;

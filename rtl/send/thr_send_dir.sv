@@ -35,6 +35,7 @@ module thr_send_dir
     input  logic                admit_paused_i,
     input  logic                admit_exempt_hold_i,
     input  logic                admit_exempt_ok_i,
+    input  logic                admit_first_i,
     input  logic                hold_i,
     input  logic [  SLOT_W-1:0] hold_slot_i,
     input  logic                peer_evt_i,
@@ -85,6 +86,7 @@ module thr_send_dir
       logic             in_mask;
       logic             covered;
       logic             admit_state;
+      logic             slot_exempt;
       live = dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT, SLOT_HELD};
       offset = dir_q[i].seq - match_i.base;
       in_mask = (offset < SEQ_W'(MATCH_W)) && match_i.mask[offset[$clog2(MATCH_W)-1:0]];
@@ -96,14 +98,14 @@ module thr_send_dir
                      && (dir_q[i].seq == admit_seq_i);
       // the hold decision of the new-data queue for this slot, made here so that it does not
       // wait for the search over every slot
-      slot_blocked[i] = admit_wait_i
-                        || ((dir_q[i].exempt && admit_exempt_ok_i) ? admit_exempt_hold_i
-                                                                    : admit_paused_i);
-      slot_skip[i] = admit_resume_i && dir_q[i].exempt && admit_exempt_ok_i && !slot_blocked[i]
+      slot_exempt = admit_first_i || (dir_q[i].exempt && admit_exempt_ok_i);
+      slot_blocked[i] = admit_wait_i || (slot_exempt ? admit_exempt_hold_i : admit_paused_i);
+      slot_skip[i] = admit_resume_i && !admit_first_i && slot_exempt && !slot_blocked[i]
                      && admit_paused_i && (dir_q[i].state == SLOT_IN_FLIGHT) && !dir_q[i].renew;
       ack_hit[i] = covered && (match_i.action == MATCH_FREE);
       retx_hit[i] = covered && (match_i.action == MATCH_RETX) && (dir_q[i].state == SLOT_IN_FLIGHT)
-                    && (!match_i.exempt_only || dir_q[i].exempt);
+                    && (!match_i.exempt_only || (match_i.flags_ok && dir_q[i].exempt)
+                        || (match_i.first_free && (offset == '0)));
       is_free[i] = dir_q[i].state == SLOT_FREE;
       is_pending[i] = dir_q[i].retx_pending;
     end

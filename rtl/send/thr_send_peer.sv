@@ -102,9 +102,9 @@ module thr_send_peer
       blocked_d[p] = pausing_d[p] || !pair_up_q[p];
       ended[p] = blocked_q[p] && !blocked_d[p];
       began[p] = !blocked_q[p] && blocked_d[p];
-      // an RNR that raises the release tick and leaves the endpoint paused resends the packets
-      // that it made exempt
-      rnr_resend[p] = hit && pausing_d[p] && raised;
+      // an RNR that leaves the endpoint paused resends the packet at U of each stream, and the
+      // packets that its raise of the release tick made exempt
+      rnr_resend[p] = hit && pausing_d[p];
       // only the end of an RNR pause opens a quiet time, a pair coming up saw no refusal
       if (pausing_q[p] && !pausing_d[p]) begin
         quiet_left_d[p] = cfg_i.base_timeout;

@@ -89,6 +89,8 @@ package thr_send_pkg;
     logic                all;
     logic                below;
     logic                exempt_only;
+    logic                flags_ok;
+    logic                first_free;
     logic [MATCH_W-1:0]  mask;
   } thr_match_req_t;
 

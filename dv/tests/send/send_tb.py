@@ -625,8 +625,11 @@ class SendTb:
             self.ack(pkt.stream, (pkt.seq + 1) & SEQ_MASK)
 
     def paused_for(self, pkt):
+        """The pause holds a packet unless it is exempt by its emit tick or is the packet at U."""
         peer = peer_of(pkt.stream)
-        return self.pause.paused(self.cycle, peer) and not self.pause.exempt(self.cycle, peer, pkt.tick)
+        at_unacked = pkt.seq == self.unacked.get(pkt.stream, 0)
+        return (self.pause.paused(self.cycle, peer) and not at_unacked
+                and not self.pause.exempt(self.cycle, peer, pkt.tick))
 
     def on_retxq(self, entry):
         slot = entry["slot"]
