@@ -430,6 +430,10 @@ Known issues
 * Every RNR that leaves its endpoint paused starts a walk over the 32 streams of that endpoint,
   which sends the packet at U of each stream again. The load this adds under chained RNRs was
   not measured at unit level.
+* A held packet that becomes the packet at U when an acknowledgment moves U is not released at
+  once. It leaves with the resend of the next RNR from its endpoint or at the end of the pause,
+  and a paused expiry does not send it, because the expiry match takes only packets in flight
+  (found by reasoning, no test).
 * A walk noted by an RNR but processed after the pause has ended sends every held or in-flight
   packet again, as the end of the pause does, so chained pauses can send packets twice
   (``chained_pauses_rotate_the_resend``, expected failure: the order after the second pause is
