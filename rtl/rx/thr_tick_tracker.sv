@@ -107,9 +107,7 @@ module thr_tick_tracker
   assign restart_work = restart_valid_i && restart_peer_i == work_peer_q;
 
   // incoming records, registered
-  // The drain's buffer read and the keep decision do not fit one cycle together. The lock
-  // covers the select cycle as well, so a row registered here never lands in a record being
-  // loaded.
+  // The drain's buffer read and the keep decision do not fit one cycle together.
   logic           hdr_valid_q;
   thr_rx_tc_hdr_t hdr_q;
   logic           row_valid_q;
@@ -129,25 +127,102 @@ module thr_tick_tracker
     end
   end
 
-  // incoming record, kept only if newer than both the applied and the pending one
-  // The tick is compared with every peer's ticks at once and the peer picks a result bit,
-  // because selecting the peer's ticks before the compare missed timing at full size.
-  logic [         EP_W-1:0] hdr_peer;
-  logic                     hdr_keep;
-  logic [NUM_ENDPOINTS-1:0] after_applied;
-  logic [NUM_ENDPOINTS-1:0] after_pending;
-
-  assign hdr_peer = hdr_q.peer;
+  // keep decision in two stages
+  // The tick is compared with every peer's ticks in the first cycle, and the peer selects its
+  // result bits in the second, because compare, select and write together missed timing at full
+  // size. Rows take the same extra cycle, so they still follow the keep of their header. Every
+  // update that lands at the end of the compare cycle for the same peer is forwarded but a pick,
+  // so that a header is judged against the record picked in that cycle as well.
+  logic                               check_valid_q;
+  thr_rx_tc_hdr_t                     check_q;
+  logic                               check_row_valid_q;
+  thr_rx_tc_row_t                     check_row_q;
+  logic           [NUM_ENDPOINTS-1:0] after_applied;
+  logic           [NUM_ENDPOINTS-1:0] after_pending;
+  logic           [NUM_ENDPOINTS-1:0] after_applied_q;
+  logic           [NUM_ENDPOINTS-1:0] after_pending_q;
+  logic           [       TICK_W-1:0] copy_tick_q;
 
   always_comb begin
     for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
-      after_applied[peer] = !applied_valid_q[peer] ||
-          tick_before(applied_tick_q[peer], hdr_q.tick);
+      after_applied[peer] = !applied_valid_q[peer] || tick_before(applied_tick_q[peer], hdr_q.tick);
       after_pending[peer] = !pend_valid_q[peer] || tick_before(pend_tick_q[peer], hdr_q.tick);
     end
   end
 
-  assign hdr_keep = !restart_mask[hdr_peer] && after_applied[hdr_peer] && after_pending[hdr_peer];
+  // updates at the end of the compare cycle
+  logic row_sets_pending;
+  logic finish_applies;
+
+  assign row_sets_pending = check_row_valid_q && copy_keep_q && check_row_q.last &&
+      !restart_mask[copy_peer_q];
+  assign finish_applies = state_q == TRACK_FINISH && inflight_q == '0;
+
+  logic fwd_restart_q;
+  logic fwd_row_q;
+  logic fwd_row_newer_q;
+  logic fwd_check_q;
+  logic fwd_check_open_q;
+  logic fwd_finish_q;
+  logic fwd_finish_newer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+      check_q <= '0;
+      check_row_valid_q <= 1'b0;
+      check_row_q <= '0;
+      after_applied_q <= '0;
+      after_pending_q <= '0;
+      fwd_restart_q <= 1'b0;
+      fwd_row_q <= 1'b0;
+      fwd_row_newer_q <= 1'b0;
+      fwd_check_q <= 1'b0;
+      fwd_check_open_q <= 1'b0;
+      fwd_finish_q <= 1'b0;
+      fwd_finish_newer_q <= 1'b0;
+    end else begin
+      check_valid_q <= hdr_valid_q;
+      check_row_valid_q <= row_valid_q;
+      if (row_valid_q) check_row_q <= row_q;
+      if (hdr_valid_q) begin
+        check_q <= hdr_q;
+        after_applied_q <= after_applied;
+        after_pending_q <= after_pending;
+        fwd_restart_q <= restart_valid_i && restart_peer_i == hdr_q.peer;
+        fwd_row_q <= row_sets_pending && copy_peer_q == hdr_q.peer;
+        fwd_row_newer_q <= tick_before(copy_tick_q, hdr_q.tick);
+        fwd_check_q <= check_valid_q && check_q.peer == hdr_q.peer;
+        fwd_check_open_q <= !check_q.last || tick_before(check_q.tick, hdr_q.tick);
+        fwd_finish_q <= finish_applies && work_peer_q == hdr_q.peer;
+        fwd_finish_newer_q <= tick_before(work_tick_q, hdr_q.tick);
+      end
+    end
+  end
+
+  // A header of the same peer in the second stage during the compare cycle counts only if it
+  // was kept, which copy_keep_q holds by now. A last row and such a header never meet in one
+  // cycle, because a record's rows come before the next header.
+  logic [EP_W-1:0] hdr_peer;
+  logic            hdr_keep;
+  logic            keep_applied;
+  logic            keep_pending;
+
+  assign hdr_peer = check_q.peer;
+
+  always_comb begin
+    if (fwd_restart_q) begin
+      keep_applied = 1'b1;
+      keep_pending = 1'b1;
+    end else begin
+      keep_applied = fwd_finish_q ? fwd_finish_newer_q : after_applied_q[hdr_peer];
+      if (fwd_row_q) keep_pending = fwd_row_newer_q;
+      else if (fwd_check_q && copy_keep_q) keep_pending = fwd_check_open_q;
+      else keep_pending = after_pending_q[hdr_peer];
+    end
+  end
+
+  assign hdr_keep = !restart_mask[hdr_peer] && keep_applied && keep_pending;
 
   // pick among pending peers
   // The picked peer is registered, and its record is read in the select cycle. A record that
@@ -179,6 +254,13 @@ module thr_tick_tracker
   );
   assign select_listed = LISTED_W'($countones(pend_mask_q[work_peer_q]));
 
+  // The lock covers the select and load cycles. A header kept in the select cycle passed the
+  // drain before the lock, so its first row may land in the first read, and the record is left
+  // for the next pick instead.
+  logic select_replaced;
+
+  assign select_replaced = check_valid_q && hdr_keep && hdr_peer == work_peer_q;
+
   // row RAM
   logic                 ram_rd_req;
   logic [TC_ADDR_W-1:0] ram_rd_addr;
@@ -194,8 +276,8 @@ module thr_tick_tracker
 
   assign ram_rd_req  = state_q == TRACK_LOAD && read_count_q < work_rows_q;
   assign ram_rd_addr = {work_peer_q, TC_ROW_W'(read_count_q)};
-  assign ram_wr_req  = row_valid_q && copy_keep_q;
-  assign ram_wr_addr = {copy_peer_q, row_q.row};
+  assign ram_wr_req  = check_row_valid_q && copy_keep_q;
+  assign ram_wr_addr = {copy_peer_q, check_row_q.row};
 
   thr_ecc_ram #(
       .WORDS   (TC_WORDS),
@@ -210,7 +292,7 @@ module thr_tick_tracker
       .rd_data_o  (ram_rd_data),
       .wr_req_i   (ram_wr_req),
       .wr_addr_i  (ram_wr_addr),
-      .wr_data_i  (row_q.data),
+      .wr_data_i  (check_row_q.data),
       .err_cor_o  (ram_cor),
       .err_unc_o  (ram_unc),
       .err_addr_o (ram_err_addr),
@@ -227,28 +309,31 @@ module thr_tick_tracker
       pend_mask_q <= '0;
       copy_keep_q <= 1'b0;
       copy_peer_q <= '0;
+      copy_tick_q <= '0;
       ack_due_q <= '0;
     end else begin
       ack_due_q <= ack_due_q & ~tc_ack_clear_i & ~restart_mask;
       if (pick) begin
         pend_valid_q[pick_peer] <= 1'b0;
       end
-      if (hdr_valid_q) begin
+      if (check_valid_q) begin
         ack_due_q[hdr_peer] <= 1'b1;
         copy_keep_q <= hdr_keep;
         copy_peer_q <= hdr_peer;
         if (hdr_keep) begin
-          pend_valid_q[hdr_peer] <= hdr_q.last;
-          pend_tick_q[hdr_peer]  <= hdr_q.tick;
-          pend_mask_q[hdr_peer]  <= hdr_q.mask;
+          pend_valid_q[hdr_peer] <= check_q.last;
+          pend_tick_q[hdr_peer] <= check_q.tick;
+          pend_mask_q[hdr_peer] <= check_q.mask;
+          copy_tick_q <= check_q.tick;
         end
       end
-      if (row_valid_q && copy_keep_q && row_q.last && !restart_mask[copy_peer_q]) begin
+      if (row_sets_pending) begin
         pend_valid_q[copy_peer_q] <= 1'b1;
       end
+      // a header in this cycle already left out a restarted peer, and its rows are the next
       if (restart_valid_i) begin
         pend_valid_q[restart_peer_i] <= 1'b0;
-        if (copy_peer_q == restart_peer_i) copy_keep_q <= 1'b0;
+        if (!check_valid_q && copy_peer_q == restart_peer_i) copy_keep_q <= 1'b0;
       end
     end
   end
@@ -300,7 +385,7 @@ module thr_tick_tracker
         TRACK_IDLE: begin
           if (pick) begin
             work_peer_q <= pick_peer;
-            select_stale_q <= hdr_valid_q && hdr_keep && hdr_peer == pick_peer ||
+            select_stale_q <= check_valid_q && hdr_keep && hdr_peer == pick_peer ||
                 restart_mask[pick_peer];
             state_q <= TRACK_SELECT;
           end
@@ -313,7 +398,7 @@ module thr_tick_tracker
           read_count_q <= '0;
           load_count_q <= '0;
           slot_q <= '0;
-          if (select_stale_q || !select_newer) begin
+          if (select_stale_q || select_replaced || !select_newer) begin
             state_q <= TRACK_IDLE;
           end else if (pend_mask_q[work_peer_q] == '0) begin
             state_q <= TRACK_FINISH;
@@ -566,14 +651,18 @@ module thr_tick_tracker
   `THR_ASSERT(inflight_bound, inflight_q <= InflightW'(5))
   `THR_ASSERT(done_only_inflight, req_done_i |-> inflight_q != '0)
   `THR_ASSERT(rows_only_copying,
-              row_valid_q && copy_keep_q |-> !(state_q == TRACK_LOAD && work_peer_q == copy_peer_q))
+              ram_wr_req |-> !(state_q == TRACK_LOAD && work_peer_q == copy_peer_q))
   `THR_ASSERT(
       applied_only_grows,
       state_q == TRACK_FINISH && inflight_q == '0 && applied_valid_q[work_peer_q] |-> tick_before(
       applied_tick_q[work_peer_q], work_tick_q))
   `THR_ASSERT_HANDSHAKE(req_handshake, req_valid_o, req_ready_i, {req_ctx_o, req_seq_o})
-  `THR_COVER(replaced_pending, hdr_valid_q && hdr_keep && pend_valid_q[hdr_peer])
-  `THR_COVER(stale_record_ignored, hdr_valid_q && !hdr_keep)
+  `THR_COVER(replaced_pending, check_valid_q && hdr_keep && pend_valid_q[hdr_peer])
+  `THR_COVER(stale_record_ignored, check_valid_q && !hdr_keep)
+  `THR_COVER(same_peer_back_to_back, check_valid_q && fwd_check_q)
+  `THR_COVER(same_peer_after_last_row, check_valid_q && fwd_row_q)
+  `THR_COVER(header_during_apply, check_valid_q && fwd_finish_q)
+  `THR_COVER(replaced_in_select, state_q == TRACK_SELECT && select_replaced)
   `THR_COVER(replaced_while_picked, state_q == TRACK_SELECT && select_stale_q)
   `THR_COVER(peer_failed, fail_now != '0)
   `THR_COVER(peer_rejoined, rejoin != '0)

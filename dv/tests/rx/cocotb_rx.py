@@ -483,6 +483,73 @@ async def rx_random_with_reset(dut):
                   bench.counts)
 
 
+class TrackerCases:
+    """Counts the tracker's same-peer cases of the two-stage keep decision."""
+
+    def __init__(self, dut):
+        self.tracker = dut.u_tracker
+        self.counts = {"back_to_back": 0, "after_last_row": 0}
+
+    async def steps(self, bench, cycles):
+        for _ in range(cycles):
+            await bench.step()
+            tracker = self.tracker
+            if int(tracker.check_valid_q.value):
+                self.counts["back_to_back"] += int(tracker.fwd_check_q.value)
+                self.counts["after_last_row"] += int(tracker.fwd_row_q.value)
+
+    async def burst(self, bench, packets, cycles=80):
+        """Queue the packets behind two held acknowledgments, so they leave the drain together."""
+        bench.ack_ready_rate = 0.0
+        bench.send(sack_packet(LOCAL, 5, 2, 40, epoch=EPOCH))
+        bench.send(sack_packet(LOCAL, 5, 2, 41, epoch=EPOCH))
+        for packet in packets:
+            bench.send(packet)
+        await self.steps(bench, 30)
+        bench.ack_ready_rate = 1.0
+        await self.steps(bench, cycles)
+
+
+@cocotb.test()
+async def rx_tick_close_back_to_back(dut):
+    """Tick-closes of one peer in consecutive cycles: only a newer one replaces the record."""
+    bench = Bench(dut, random.Random(29), CFG)
+    await bench.start()
+    cases = TrackerCases(dut)
+    bench.rel_tick = 1
+
+    # an older header right behind a newer one, then a repeat of the same tick
+    await cases.burst(bench, [tclose_packet(LOCAL, 5, 1, {}), tclose_packet(LOCAL, 5, 0, {0: 4}),
+                              tclose_packet(LOCAL, 5, 1, {0: 4}), tclose_packet(LOCAL, 6, 1, {})])
+    assert cases.counts["back_to_back"] >= 1, cases.counts
+    assert newest(dut, 5) == (1, 1) and newest(dut, 6) == (1, 1)
+    bench.rel_tick = 2
+    assert await wait_closed(bench, 1, 60)
+
+    # an older header right behind the last row of a newer record
+    await cases.burst(bench, [tclose_packet(LOCAL, 5, 3, {0: 2}),
+                              tclose_packet(LOCAL, 5, 2, {0: 9}), tclose_packet(LOCAL, 6, 3, {})])
+    assert cases.counts["after_last_row"] >= 1, cases.counts
+    assert newest(dut, 5) == (1, 3)
+    bench.rel_tick = 4
+    bench.send(data(5, 0, 0, emit=2))
+    await never_closed(bench, 3, 60)
+    bench.send(data(5, 0, 1, emit=2))
+    assert await wait_closed(bench, 3, 60)
+
+    # newer headers right behind a header and behind a last row replace the record
+    back_to_back = cases.counts["back_to_back"]
+    after_last_row = cases.counts["after_last_row"]
+    await cases.burst(bench, [tclose_packet(LOCAL, 5, 4, {}), tclose_packet(LOCAL, 5, 5, {0: 2}),
+                              tclose_packet(LOCAL, 5, 6, {}), tclose_packet(LOCAL, 6, 6, {})])
+    assert cases.counts["back_to_back"] > back_to_back, cases.counts
+    assert cases.counts["after_last_row"] > after_last_row, cases.counts
+    assert newest(dut, 5) == (1, 6)
+    bench.rel_tick = 7
+    assert await wait_closed(bench, 6, 60)
+    await settle(bench, 20)
+
+
 @cocotb.test()
 async def rx_context_ecc(dut):
     """A single-bit error in a context is corrected. A double one is logged with the context,

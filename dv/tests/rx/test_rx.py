@@ -39,6 +39,7 @@ def test_rx_contexts():
 
 def test_rx_full_size():
     # records of up to four rows only exist with 32 cores, and a restart walks every core
-    run_rx("cocotb_rx", testcase=["rx_tick_close_every_core", "rx_tick_close", "rx_context_ecc",
+    run_rx("cocotb_rx", testcase=["rx_tick_close_every_core", "rx_tick_close",
+                                  "rx_tick_close_back_to_back", "rx_context_ecc",
                                   "rx_context_ecc_injection", "rx_control_epoch_and_peer_requests",
                                   "rx_stream_skip", "rx_restart"], full=True)
