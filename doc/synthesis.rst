@@ -106,6 +106,30 @@ gone, and the tick tracker's path from the held header into its pending
 flags fails instead, so the full build still fails, and ``make synth``
 with it.
 
+Main at d19136e, which adds the timer wheel's error record, was
+synthesized by ``make synth`` (the layout build first, then the full
+build, each by the same script), and the tick tracker's path still failed
+at full size. The commit c017166 (d19136e with the tick tracker's keep
+decision split into two stages, see Retiming) was synthesized at full size
+by the same script, and every endpoint meets the target.
+
+========================= ========= ========= =========
+Figure                    full      layout    full
+                          d19136e   d19136e   c017166
+========================= ========= ========= =========
+Cells                     679,823   521,730   684,964
+Registers                 139,158   106,844   139,498
+Cell area (um2)           200,936   128,566   201,669
+Worst setup slack (ps)    -22       0 (met)   0 (met)
+Total negative slack (ps) -125      0         0
+Failing endpoints         8         0         0
+========================= ========= ========= =========
+
+The 8 failing endpoints of d19136e all run from
+``u_rx/u_tracker.hdr_q[]`` to ``u_rx/u_tracker.pend_valid_q[]``. The
+layout-size netlist of d19136e is the one handed to layout. The split adds
+340 registers and 4,749 cells to the receive side at full size.
+
 Units
 -----
 
@@ -221,6 +245,17 @@ that came with the age hold:
 * the assembler forms the reductions of its age pick (any candidate, a
   partial row, a match with lane 0) for both candidates from flops and
   chooses between them last by the taken and hold flags.
+
+A fifth round cleared the tick tracker at full size:
+
+* the tracker compares a tick-close header's tick with every peer's
+  applied and pending ticks in one cycle and registers the result bits,
+  and selects the peer's bits and writes its pending record in the next.
+  The rows of the record take the same extra cycle. Updates that land at
+  the end of the compare cycle for the same peer (a header kept in the
+  second stage, the last row of a record, a tick applied, a restart) are
+  forwarded, and a header of the same peer kept in the select cycle
+  replaces the picked record before it is loaded.
 
 Note that a change in one unit moves the slacks of others. After one
 merge that left the ingress RTL unchanged, the concentrator went from
