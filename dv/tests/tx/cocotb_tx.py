@@ -60,6 +60,7 @@ async def framer_fields(dut):
     await bench.run(60)
     assert int(dut.vc0_credits_o.value) == 32 and int(dut.vc1_credits_o.value) == 16
     assert bench.stat_counts.get("flit_sent_o") == bench.flit_cycles
+    assert bench.pb_reports >= 10, f"{bench.pb_reports} piggybacked acknowledgments reported"
     bench.check()
 
 
@@ -239,7 +240,7 @@ async def ctrl_formats(dut):
         ptype = rng.choice(["PKT_SACK", "PKT_NAK", "PKT_RNR"])
         bench.ctrl_item(ptype, rng.randrange(64), core=rng.randrange(32),
                         seq=rng.getrandbits(16), bitmap=rng.getrandbits(32),
-                        pause=rng.getrandbits(16))
+                        pause=rng.getrandbits(16), release_tick=rng.getrandbits(16))
         if i % 3 == 0:
             bench.set_newest(rng.randrange(64), rng.getrandbits(16), due=rng.random() < 0.5)
         await bench.run(rng.randint(0, 4))
@@ -250,7 +251,10 @@ async def ctrl_formats(dut):
         assert bench.ptype[name] == item["ptype"] and dst == item["peer"]
         if name == "PKT_RNR":
             body = bench.pkg.unpack("thr_rnr_body_t", h["body"])
-            assert body == dict(reserved=0, pause=item["pause"]), body
+            want = dict(reserved=0, pause=item["pause"])
+            if "release_tick" in body:
+                want["release_tick"] = item["release_tick"]
+            assert body == want, body
         else:
             body = bench.pkg.unpack("thr_ack_body_t", h["body"])
             assert body == dict(reserved=0, bitmap=item["bitmap"], seq=item["seq"],
@@ -326,6 +330,51 @@ async def tclose_masks(dut):
     assert sorted({t[1] for t in last}) == peers and all(t[3] == 0 for t in last), last
     assert len(bench.seq_reads) == reads
     assert bench.applied, "no tick-close was applied"
+    bench.check()
+
+
+@cocotb.test()
+async def tclose_silent_peer(dut):
+    """A peer that never acknowledges, as while its pair is down or it is reset, gets a rebuild
+    every resend period listing every changed core, and every other peer still gets the
+    tick-close of each tick before the next tick ends."""
+    bench = Bench(dut, seed=24)
+    silent, others = 50, [3, 21]
+    peers = others + [silent]
+    bench.cfg["sub_mask"] = sum(1 << e for e in peers)
+    bench.cfg["tc_resend"] = 100
+    bench.silent = {silent}
+    bench.peer_delay = (20, 60)
+    period = 150
+    await bench.start()
+    rng = bench.rng
+    marks = {}
+    for tick in range(1, 25):
+        for _ in range(rng.randint(4, 40)):
+            bench.close_packet(rng.randrange(32), rng.choice(peers))
+        bench.mark(tick)
+        marks[tick] = bench.now
+        await bench.run(period)
+    await bench.run(400)
+
+    late, worst = [], 0
+    for tick, start in marks.items():
+        for e in others:
+            first = min((t for t, d, k, _, _ in bench.tclose_log if d == e and k == tick), default=None)
+            if first is None or first - start >= period:
+                late.append((tick, e, None if first is None else first - start))
+            else:
+                worst = max(worst, first - start)
+    dut._log.info(f"mark to first tick-close of an answering peer, worst {worst} cycles")
+    assert not late, f"tick-closes missing or later than one tick: {late}"
+    assert all(bench.peer_newest.get(e) == 24 for e in others), bench.peer_newest
+    to_silent = [t for t in bench.tclose_log if t[1] == silent]
+    last_copies = [t for t in to_silent if t[2] == 24]
+    assert len(to_silent) > len(marks) and len(last_copies) >= 3, \
+        f"{len(to_silent)} tick-closes to the silent peer, {len(last_copies)} of the last tick"
+    listed = {c for c in range(32) if to_silent[-1][3] >> c & 1}
+    changed = {c for c, e in bench.seq if e == silent and bench.seq[(c, e)]}
+    assert listed == changed, (sorted(listed), sorted(changed))
     bench.check()
 
 
