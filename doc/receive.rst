@@ -257,9 +257,19 @@ applied tick and the pending tick of its peer. It then replaces the pending reco
 becomes valid again with the last row. Every tick-close header sets ``tc_ack_due_o`` of its
 peer until ``tc_ack_clear_i`` clears it.
 
+The decision takes two cycles after the header register. In the first, the tick is compared with
+the applied and pending ticks of every peer and the results are registered. In the second, the
+results of the header's peer are selected and the record is written. Rows pass through the same
+two registers, so they still follow the decision on their header. A change of the same peer's
+state at the end of the compare cycle is forwarded into the decision: a header kept in the
+cycle before, the last row of a record, a tick applied or a restart. A record chosen in the
+compare cycle still counts as pending there, so a header that is not newer than the record
+being worked off is dropped.
+
 The tracker takes one pending record at a time, chosen by a scanner. The chosen peer is
 registered, and its record is read in the next cycle. A record that a tick-close replaced in the
-cycle of the choice is left pending for a later choice. The tracker checks the tick again
+cycle of the choice or in the next one is left pending for a later choice, because the rows of
+the new record can reach the RAM in the first read cycle. The tracker checks the tick again
 against the newest applied one, loads the rows into flops (the control drain waits for the same
 peer during the load), issues one requirement write per listed core in ascending core order,
 and sets the newest applied tick once the last write has left S4. The context pipeline holds at
