@@ -138,6 +138,8 @@ class Receiver:
         self.rnr_due = {}
         self.check_rnr = True
         self.rnr_seen = Counter()
+        self.rnr_mark = {}
+        self.mark = 0
 
     def error(self, message):
         self.errors.append(message)
@@ -207,6 +209,7 @@ class Receiver:
         self.pending_parser[key] -= 1
 
     def data_outcome(self, cause, mark, rel_tick, rob_free, reserve):
+        self.mark = mark
         if not self.pending_data:
             self.error(f"outcome {CAUSE_NAMES.get(cause, cause)} with no data packet outstanding")
             return
@@ -236,7 +239,12 @@ class Receiver:
         if cause == ERR_ROB_FULL:
             self.counts[ERR_ROB_FULL] += 1
             if self.check_rnr:
-                self.rnr_due.setdefault(sent.peer, mark)
+                # a peer gets one RNR per pause, so a refusal inside the pause is answered when it ends
+                due = mark
+                last = self.rnr_mark.get(sent.peer)
+                if last is not None and mark - last < self.settings["rnr_pause"]:
+                    due = last + self.settings["rnr_pause"]
+                self.rnr_due.setdefault(sent.peer, due)
             if not beyond and room >= REFUSAL_SLACK:
                 self.error(f"{label}: refused with {rob_free} free blocks, reserve {reserve}, "
                            f"emit tick {sent.emit_tick % TICK_MOD}, release tick {rel_tick}")
@@ -291,6 +299,7 @@ class Receiver:
         """cycle is the clock count, used only for the NAK holdoff."""
         if ptype == codec.TYPE_RNR:
             self.rnr_seen[peer] += 1
+            self.rnr_mark[peer] = self.mark
             if pause != self.settings["rnr_pause"]:
                 self.error(f"RNR to peer {peer} pauses {pause} cycles, expected {self.settings['rnr_pause']}")
             self.rnr_due.pop(peer, None)
@@ -327,6 +336,7 @@ class Receiver:
             self.error(f"unexpected control request type {ptype}")
 
     def check_requests(self, mark):
+        self.mark = mark
         """Requests the block owes, measured in cycles with the transmit side ready."""
 
         def ready_cycles(since):
@@ -425,5 +435,6 @@ class Receiver:
         self.tc_acked_expected.clear()
         self.stored.clear()
         self.rnr_due.clear()
+        self.rnr_mark.clear()
         self.next_delivery = None
         self.first_tick = None

@@ -396,7 +396,9 @@ class RxPathEnv:
                 stream.packets.pop(sent.seq)
                 self.queue(Item(peer.packet(sent), "walk"))
             sent_count += batch
-            await ClockCycles(self.dut.clk_i, 2 * batch + 20)
+            # the path only just keeps up with one-event packets at 2 * batch + 20 cycles a tick,
+            # and one cycle less failed the walk, so the pace leaves ten cycles of slack
+            await ClockCycles(self.dut.clk_i, 2 * batch + 30)
             self.next_tick()
         await ClockCycles(self.dut.clk_i, 300)
         self.next_tick()
