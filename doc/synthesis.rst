@@ -111,19 +111,22 @@ synthesized by ``make synth`` (the layout build first, then the full
 build, each by the same script), and the tick tracker's path still failed
 at full size. The commit c017166 (d19136e with the tick tracker's keep
 decision split into two stages, see Retiming) was synthesized at full size
-by the same script, and every endpoint meets the target.
+by the same script, and every endpoint meets the target. So does b942943,
+the same change merged with main at 102aa68 (the RNR release tick on the
+receive side, the shared SECDED columns and the framer's acknowledgment
+report).
 
-========================= ========= ========= =========
-Figure                    full      layout    full
-                          d19136e   d19136e   c017166
-========================= ========= ========= =========
-Cells                     679,823   521,730   684,964
-Registers                 139,158   106,844   139,498
-Cell area (um2)           200,936   128,566   201,669
-Worst setup slack (ps)    -22       0 (met)   0 (met)
-Total negative slack (ps) -125      0         0
-Failing endpoints         8         0         0
-========================= ========= ========= =========
+========================= ========= ========= ========= =========
+Figure                    full      layout    full      full
+                          d19136e   d19136e   c017166   b942943
+========================= ========= ========= ========= =========
+Cells                     679,823   521,730   684,964   684,381
+Registers                 139,158   106,844   139,498   139,637
+Cell area (um2)           200,936   128,566   201,669   201,568
+Worst setup slack (ps)    -22       0 (met)   0 (met)   0 (met)
+Total negative slack (ps) -125      0         0         0
+Failing endpoints         8         0         0         0
+========================= ========= ========= ========= =========
 
 The 8 failing endpoints of d19136e all run from
 ``u_rx/u_tracker.hdr_q[]`` to ``u_rx/u_tracker.pend_valid_q[]``. The
