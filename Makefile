@@ -7,7 +7,7 @@ TEAM_JOBS ?= 3
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-team elab mutants model synth equiv pnr pnr-route pnr-reroute gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-long test-team elab mutants model synth equiv pnr pnr-route pnr-reroute pnr-finish gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -67,6 +67,10 @@ pnr-reroute: | build
 	$(PNR_RUN) $(PNR_KEEP) do-route
 	@$(PNR_DRC_CHECK)
 
+# timing of the routed design with extracted wires, and the GDS with the cells merged in
+pnr-finish: | build
+	$(PNR_RUN) $(PNR_KEEP) finish
+
 # layout-size basic test on the synthesized netlist and on the routed one, outside CI
 GATE_CASES ?= test_tick_wrap
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
@@ -90,7 +94,7 @@ model:
 	bash dv/murphi/run.sh
 
 # proofs at small sizes, each task in its own folder under build/formal (doc/formal.rst)
-FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:records \
+FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:count2 err_log:records \
 	tx_credit:typical tx_credit:minimum tx_credit:reach
 
 .PHONY: formal coverage
