@@ -20,6 +20,9 @@ from .codec import (
 from .refmodel import SendStream
 
 
+CLOSE_APPLY_CYCLES = 64
+
+
 class CheckError(AssertionError):
     pass
 
@@ -59,6 +62,7 @@ class CloseRecord:
 
     history: list = field(default_factory=list)  # (time, tick, next_seqs)
     sent_ticks: set = field(default_factory=set)
+    seen: set = field(default_factory=set)  # ticks of every tick-close that arrived, applied or not
 
 
 class Scoreboard:
@@ -93,6 +97,17 @@ class Scoreboard:
         self.loss_due = set()  # (src, dst): unacknowledged packets freed, RESYNC_LOSS owed
         self.first_release_free = set()  # endpoints reset, their first tick may be any
         self.flagged_losses = set()  # endpoints whose ticks delivered with the error flag may miss events
+        self.kept_own = set()  # endpoints whose copies to themselves no error flag excuses
+        # peer failure by TICK_TIMEOUT: a flagged release of these endpoints needs a peer that may
+        # have failed, and is not checked against tick-closes
+        self.timeout_flags = set()
+        self.tick_timeout = {}  # endpoint -> TICK_TIMEOUT
+        self.reset_ids = {}  # endpoint -> RESET_ID
+        # (peer, receiver) -> pair epoch of the tick-closes the receiver applies, None from the
+        # receiver's restart until its answer gives the epoch
+        self.close_epoch = {}
+        self.close_pending = {}  # (peer, receiver) -> (epoch, entry) that arrived while it was None
+        self.close_cut_due = set()  # (peer, receiver): tick-closes cut at the receiver's restart
 
     def fail(self, message):
         self.errors.append(message)
@@ -139,7 +154,7 @@ class Scoreboard:
         # confirmation between two endpoints sets their pair epoch
         pair = frozenset((src, h["dst"]))
         if pkt.ptype in (TYPE_RS_REQ, TYPE_RS_ACK, TYPE_RS_CONF):
-            self._resync_sent(src, h["dst"])
+            self._resync_sent(src, h["dst"], pkt)
         if pkt.ptype in (TYPE_RS_ACK, TYPE_RS_CONF):
             self.pair_epochs[pair] = h["epoch"]
         elif pkt.ptype != TYPE_RS_REQ and model is not None and pair not in self.down:
@@ -199,7 +214,7 @@ class Scoreboard:
 
     def _tc_ack_sent(self, src, dst, tick):
         rec = self.closes.get((dst, src))
-        seen = [t for _, t, _ in rec.history] if rec else []
+        seen = rec.seen if rec else ()
         if tick not in seen and tick not in self.earlier_closes.get((dst, src), ()):
             self.fail(f"{src}: acknowledges tick-close {tick} of {dst} that never arrived")
 
@@ -220,7 +235,22 @@ class Scoreboard:
             if h["ack_valid"]:
                 self._ack_arrived(dst, src, h["ack_core"], h["ack_seq"], None)
         elif pkt.ptype == TYPE_TCLOSE:
-            self.close_record(src, dst).history.append((time, pkt.body["tick"], dict(pkt.next_seqs)))
+            rec = self.close_record(src, dst)
+            rec.seen.add(pkt.body["tick"])
+            entry = (time, pkt.body["tick"], dict(pkt.next_seqs))
+            epoch = self.close_epoch.get((src, dst), h["epoch"])
+            if epoch is None:
+                self.close_pending.setdefault((src, dst), []).append((h["epoch"], entry))
+            elif h["epoch"] == epoch:
+                rec.history.append(entry)
+        elif pkt.ptype == TYPE_RS_ACK and pkt.body["reset_id"] == self.reset_ids.get(dst, 0):
+            # the requester takes the answer's epoch
+            self.close_epoch[(src, dst)] = pkt.body["new_epoch"]
+        elif pkt.ptype == TYPE_RS_REQ and (src, dst) in self.close_cut_due:
+            # the new request restarts the pair at the receiver
+            self.close_cut_due.discard((src, dst))
+            self._cut_closes(src, dst)
+            self.close_epoch[(src, dst)] = None
         elif pkt.ptype == TYPE_SACK:
             self._ack_arrived(dst, src, pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"])
         elif pkt.ptype == TYPE_SKIP:
@@ -269,7 +299,9 @@ class Scoreboard:
         self.delivered_at[ep][tick] = time
         if error_flag:
             self.error_ticks[ep].append(tick)
-            if ep not in self.error_ok:
+            if ep in self.timeout_flags:
+                self._check_flag(ep, tick, time)
+            elif ep not in self.error_ok:
                 self.fail(f"{ep}: tick {tick} delivered with the error flag")
 
         if len(beats) > 1 and any(b[1] == 0 for b in beats):
@@ -292,7 +324,8 @@ class Scoreboard:
         local = [t for when, t in self.tick_times[ep] if when <= time]
         if not local or tick_after(tick, local[-1]):
             self.fail(f"{ep}: tick {tick} delivered before the local tick reached it")
-        self._check_release(ep, tick, time)
+        if not (error_flag and ep in self.timeout_flags):
+            self._check_release(ep, tick, time)
 
     def _event_delivered(self, ep, tick, event):
         if event not in self.expected[ep] and event in self.optional[ep]:
@@ -361,6 +394,31 @@ class Scoreboard:
     def _lost_close(rec, tick):
         return all(number != tick for _, number, _ in rec.history)
 
+    def _check_flag(self, ep, tick, time):
+        """A flag on bin t+1 needs a peer that may be failed when it is released: one without a
+        tick-close for t-1 or later before the pulse of t+1 (it has not rejoined), or any peer
+        once the bin can have waited TICK_TIMEOUT cycles since the pulse of t."""
+        model = self.models[ep]
+        pulses = {number: when for when, number in self.tick_times[ep] if when <= time}
+        pulse_end, pulse_before = pulses.get(tick), pulses.get((tick - 1) % 65536)
+        timeout = self.tick_timeout.get(ep, 65536)
+        if pulse_end is None or pulse_before is None or timeout == 0 or time - pulse_before >= timeout:
+            return
+        # the tick tracker's latency from arrival to applied tick-close is not specified
+        applied_by = pulse_end - CLOSE_APPLY_CYCLES
+        closed = []
+        for peer in range(64):
+            if not model.peer_mask >> peer & 1:
+                continue
+            rec = self.closes.get((peer, ep))
+            ticks = [number for when, number, _ in (rec.history if rec else []) if when < applied_by]
+            if not any(tick_at_or_after(number, (tick - 2) % 65536) for number in ticks):
+                return
+            closed.append(peer)
+        self.fail(f"{ep}: tick {tick} delivered with the error flag {time - pulse_before} cycles after "
+                  f"the pulse of tick {(tick - 1) % 65536}, although peers {closed} had closed tick "
+                  f"{(tick - 2) % 65536} before the pulse of tick {tick}")
+
     # resync
     def endpoint_reset(self, ep, model):
         """ep was reset: what it held is lost, and its pairs are down until pair_up."""
@@ -368,13 +426,31 @@ class Scoreboard:
         self.delivered_ticks[ep] = []
         self.first_release_free.add(ep)
         for other in list(self.models):
-            self.pair_down(ep, other)
+            self.pair_down(ep, other, cleared={ep})
+            self.close_epoch[(other, ep)] = 0
         for other in list(self.models):
             self.restart_due.discard((ep, other))
             self._restart_streams(ep, other)
 
-    def pair_down(self, x, y):
-        """Copies between x and y accepted before the pair is up again may be lost, never repeated."""
+    def request_opened(self, ep, epoch):
+        """CTRL.ENABLE after ep's reset loads EPOCH as the pair epoch of every pair not yet up."""
+        for other in list(self.models):
+            self.close_epoch[(other, ep)] = epoch
+
+    def pair_restarted(self, x, y):
+        """A RESYNC write restarted the pair on both sides: the pair epoch moves on by one."""
+        epoch = self.pair_epochs.get(frozenset((x, y)))
+        self.pair_down(x, y, cleared={x, y})
+        if epoch is not None:
+            for key in {(x, y), (y, x)}:
+                self.close_epoch[key] = (epoch + 1) % 16
+
+    def pair_down(self, x, y, cleared=()):
+        """Copies between x and y accepted before the pair is up again may be lost, never repeated.
+
+        The tick-close state of the endpoints in cleared is cleared now, that of the others when
+        the peer's new request arrives and restarts the pair there.
+        """
         self.down.add(frozenset((x, y)))
         for src, dst in {(x, y), (y, x)}:
             self.excuse(dst, lambda e, src=src: event_source(e) == src)
@@ -382,7 +458,15 @@ class Scoreboard:
                 if (s, d) == (src, dst):
                     st.queue.clear()
             self.restart_due.add((src, dst))
-            self._cut_closes(src, dst)
+            if dst in cleared:
+                self._cut_closes(src, dst)
+                self.close_cut_due.discard((src, dst))
+            else:
+                # the old run's packets are excused, so only the ticks of its tick-closes still count
+                rec = self.closes.get((src, dst))
+                if rec:
+                    rec.history = [(when, number, {}) for when, number, _ in rec.history]
+                self.close_cut_due.add((src, dst))
         self.pair_epochs[frozenset((x, y))] = None
 
     def pair_up(self, x, y):
@@ -394,10 +478,17 @@ class Scoreboard:
             if (src, dst) in self.restart_due:
                 self.fail(f"{src}: pair with {dst} up without a resync message from {src}")
                 self.restart_due.discard((src, dst))
-            self._cut_closes(src, dst)
         return self.pair_epochs.get(pair)
 
-    def _resync_sent(self, src, dst):
+    def _resync_sent(self, src, dst, pkt):
+        if pkt.ptype == TYPE_RS_ACK:
+            # the answerer takes the answer's epoch, and applied the tick-closes of that epoch
+            # that arrived since its restart
+            epoch = pkt.body["new_epoch"]
+            if self.close_epoch.get((dst, src), 0) is None:
+                rec = self.close_record(dst, src)
+                rec.history += [entry for e, entry in self.close_pending.pop((dst, src), []) if e == epoch]
+            self.close_epoch[(dst, src)] = epoch
         # a restart ends before the first resync message of the restarted side leaves
         if (src, dst) not in self.restart_due:
             return
@@ -413,8 +504,9 @@ class Scoreboard:
     def _cut_closes(self, src, dst):
         """Tick-closes of an earlier run no longer count for releases, but may still be acknowledged."""
         record = self.closes.pop((src, dst), None)
+        self.close_pending.pop((src, dst), None)
         if record:
-            self.earlier_closes.setdefault((src, dst), set()).update(t for _, t, _ in record.history)
+            self.earlier_closes.setdefault((src, dst), set()).update(record.seen)
 
     def excuse(self, ep, predicate):
         """Events that a failure may lose: taken out of the expected set, still delivered once at most."""
@@ -432,7 +524,8 @@ class Scoreboard:
             lost = [e for e, n in table.items() if n == 0
                     and last is not None and not tick_after(event_tick(e), last)]
             flagged = set(self.error_ticks[ep]) if ep in self.flagged_losses else set()
-            missing = [e for e in lost if event_tick(e) not in flagged]
+            missing = [e for e in lost if event_tick(e) not in flagged
+                       or ep in self.kept_own and event_source(e) == ep]
             if len(missing) < len(lost) and self.log:
                 self.log.info(f"{ep}: {len(lost) - len(missing)} events lost in ticks delivered "
                               f"with the error flag")
