@@ -33,9 +33,12 @@ from dv.model.codec import (
     TYPE_SKIP,
     TYPE_TCLOSE,
     event_fields,
+    event_tick,
+    tick_at_or_after,
     tick_sub,
 )
 from dv.model.refmodel import InstanceModel, PoliceConfig
+from dv.model.scoreboard import event_source
 
 LAYOUT = os.environ.get("THR_LAYOUT", "0") == "1"
 
@@ -342,7 +345,6 @@ async def test_stale_sack_after_reset(dut):
 # resync
 
 GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B]}
-ALL_PAIRS = {(EP_A, EP_A), (EP_A, EP_B), (EP_B, EP_A), (EP_B, EP_B)}
 
 
 def other_side(env, ep):
@@ -357,19 +359,23 @@ async def reset_one(env, side, reset_id, epoch, reset_cycles=20):
     side.tick_seen = False
     side.queues = [deque() for _ in range(env.sizes.cores)]
     side.valid = 0
-    env.scoreboard.endpoint_reset(side.ep, side.model)
-    env.scoreboard.flagged_losses.update(env.sides)
-    env.scoreboard.error_ok.update(env.sides)
-    env.scoreboard.no_close_check.update(ALL_PAIRS)
+    scoreboard = env.scoreboard
+    scoreboard.endpoint_reset(side.ep, side.model)
+    scoreboard.flagged_losses.update(env.sides)
+    scoreboard.timeout_flags.update(env.sides)
+    scoreboard.tick_timeout[side.ep] = 65536
     env.logs[side.ep] = []
     for _ in range(reset_cycles):
         await RisingEdge(env.dut.clk)
     side.sig["rst_n"].value = 1
     env.in_reset = False
     await side.write(REG_RESET_ID, reset_id)
+    scoreboard.reset_ids[side.ep] = reset_id
     await side.write(REG_TICK_TIMEOUT, 2000)
+    scoreboard.tick_timeout[side.ep] = 2000
     await side.write(REG_TC_RESEND, 256)
     await side.configure([EP_A, EP_B], [EP_A, EP_B], epoch, GROUPS)
+    scoreboard.request_opened(side.ep, epoch)
 
 
 async def pair_up_bits(env):
@@ -400,12 +406,6 @@ async def pairs_up(env, epochs, limit=30000):
     for ep, side in env.sides.items():
         env.logs[ep] += await read_log(side)
     env.run_start = {ep: len(table) for ep, table in env.scoreboard.expected.items()}
-
-
-async def end_grace(env, cycles=800):
-    await env.cycles(cycles)
-    env.scoreboard.error_ok.clear()
-    env.scoreboard.no_close_check.clear()
 
 
 async def check_resync(env, restarts):
@@ -439,6 +439,7 @@ async def start_pair(dut, seed):
     env.problems = []
     for side in env.sides.values():
         await side.write(REG_TICK_TIMEOUT, 2000)
+        env.scoreboard.tick_timeout[side.ep] = 2000
         await side.write(REG_TC_RESEND, 256)
     await pairs_up(env, {})
     for side in env.sides.values():
@@ -472,7 +473,6 @@ async def resync_case(dut, seed, victim=EP_B, both=False, drop=None, epochs=None
     await pairs_up(env, epochs or {})
     if drop:
         env.router.drop_rules.remove(drop)
-    await end_grace(env)
     offer_both(env, 30)
     return env
 
@@ -487,6 +487,47 @@ async def test_resync_one_side(dut):
     await env.drain()
     await check_resync(env, {EP_A: 1, EP_B: 0})
     assert (CAUSE_RESYNC_LOSS, EP_B) in [e[:2] for e in env.logs[EP_A]], f"log of a {env.logs[EP_A]}"
+
+
+@cocotb.test(expect_fail=True)
+async def test_resync_own_traffic(dut):
+    """b reset under traffic: a's copies to itself, offered while b is down, are delivered
+    exactly once, and a never fails itself."""
+    env = await start_pair(dut, seed=77)
+    a, b = env.a, env.b
+    env.scoreboard.kept_own.add(EP_A)
+    own_closes = []
+
+    def own_close(dst, pkt, time):
+        if dst == EP_A and not pkt.errors and pkt.ptype == TYPE_TCLOSE and pkt.header["src"] == EP_A:
+            own_closes.append((time, pkt.body["tick"]))
+
+    env.router.on_arrived.append(own_close)
+    offer_both(env, 40)
+    await env.cycles(1000 + 170)
+    reset_at = env.cycle
+    await reset_one(env, b, 0x21, 9)
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_A], ahead=(1, 4))
+    await pairs_up(env, ONE_SIDE_EPOCHS)
+    up_at = env.cycle
+    offer_both(env, 20)
+
+    problems = []
+    try:
+        await env.drain()
+    except AssertionError as error:
+        problems.append(str(error))
+    env.logs[EP_A] += await read_log(a)
+    own_fail = [e for e in env.logs[EP_A] if e[:2] == (CAUSE_PEER_TIMEOUT, EP_A)]
+    if own_fail:
+        problems.append(f"a failed itself by TICK_TIMEOUT, records (cause, id, tick) {own_fail}")
+    arrivals = [time for time, _ in own_closes if reset_at <= time <= up_at]
+    edges = [reset_at] + arrivals + [up_at]
+    gap = max(later - earlier for earlier, later in zip(edges, edges[1:]))
+    env.log.info(f"b reset at cycle {reset_at}, pairs up by cycle {up_at}, {len(arrivals)} tick-closes "
+                 f"of a to itself in between, longest gap {gap} cycles, ticks flagged at a "
+                 f"{env.scoreboard.error_ticks[EP_A]}")
+    assert not problems, "; ".join(problems)
 
 
 def drop_first(ptype, count):
@@ -537,7 +578,6 @@ async def test_resync_second_reset(dut):
     await env.cycles(600)
     await reset_one(env, env.a, 0x22, 5)
     await pairs_up(env, {(EP_A, EP_B): 5, (EP_A, EP_A): 5})
-    await end_grace(env)
     offer_both(env, 30)
     await env.drain()
     await check_resync(env, {EP_B: 2})
@@ -577,7 +617,6 @@ async def test_resync_two_resets_half_up(dut):
     await reset_one(env, b, 0x41, 1)
     await pairs_up(env, {(EP_A, EP_B): 5, (EP_A, EP_A): 6, (EP_B, EP_B): 1})
 
-    await end_grace(env)
     offer_both(env, 20)
     await env.drain()
     await check_resync(env, {EP_A: 1, EP_B: 0})
@@ -616,7 +655,6 @@ async def stale_data_case(dut, seed, epoch, pair_epoch):
     env.router.drop_rules.clear()
     await reset_one(env, b, 0x51, epoch)
     await pairs_up(env, {(EP_A, EP_B): pair_epoch, (EP_B, EP_B): epoch})
-    await end_grace(env)
 
     # the held packets arrive ahead of b's first packets of the new run
     scoreboard = env.scoreboard
@@ -652,18 +690,17 @@ async def test_resync_software_crossing(dut):
     offer_both(env, 40)
     await env.cycles(1000 + 170)
 
-    env.scoreboard.pair_down(EP_A, EP_B)
-    env.scoreboard.flagged_losses.update(env.sides)
-    env.scoreboard.error_ok.update(env.sides)
-    env.scoreboard.no_close_check.update(ALL_PAIRS)
     await env.a.write(REG_RESET_ID, 0x61)
     await env.b.write(REG_RESET_ID, 0x71)
+    env.scoreboard.reset_ids.update({EP_A: 0x61, EP_B: 0x71})
+    env.scoreboard.pair_restarted(EP_A, EP_B)
+    env.scoreboard.flagged_losses.update(env.sides)
+    env.scoreboard.timeout_flags.update(env.sides)
     writes = [cocotb.start_soon(side.write(REG_RESYNC, other_side(env, side.ep).ep))
               for side in (env.a, env.b)]
     for write in writes:
         await write
     await pairs_up(env, {(EP_A, EP_B): 4})
-    await end_grace(env)
     offer_both(env, 30)
     await env.drain()
     await check_resync(env, {EP_A: 1, EP_B: 1})
@@ -698,7 +735,6 @@ async def test_resync_late_request(dut):
     await env.cycles(600)
     await reset_one(env, env.a, 0x22, 5)
     await pairs_up(env, {(EP_A, EP_B): 5, (EP_A, EP_A): 5})
-    await end_grace(env)
     assert last and last[0].body["reset_id"] == 0x22, "no request of a's second reset seen"
 
     # late copy first, then a repeat of the current request, each with traffic running
@@ -717,6 +753,106 @@ async def test_resync_late_request(dut):
     assert late == 0, f"b answered the late copy of reset id 0x21 ({late} RS_ACKs)"
     assert len(answers) == 1, f"b answered the repeated request with {len(answers)} RS_ACKs"
     await check_resync(env, {EP_A: 0, EP_B: 2})
+
+
+STAT_EPOCH_ERRORS = 18
+
+
+@cocotb.test()
+async def test_resync_epoch_wrap(dut):
+    """A data packet of b held in the link while a restarts the pair by RESYNC 16 times: a copy
+    sent in after 15 restarts is dropped by the epoch check, and one sent in after the 16th,
+    when the pair epoch has come round to its epoch, is taken into the new run."""
+    env = await start_pair(dut, seed=79)
+    a, b = env.a, env.b
+    scoreboard = env.scoreboard
+    scoreboard.flagged_losses.update(env.sides)
+    scoreboard.timeout_flags.update(env.sides)
+    core = 7
+    others = [c for c in range(env.sizes.cores) if c != core]
+
+    # every copy of b's first packet on the core is kept from a during the first run
+    held, old_run = [], [True]
+
+    def hold(src, dst, pkt):
+        if src == EP_B and dst == EP_A and pkt.ptype == TYPE_DATA and pkt.header["core"] == core:
+            if not held:
+                held.append(pkt)
+            return old_run[0]
+        return False
+
+    # acknowledgments of a for the stream (b, core), as (cycle, next expected sequence)
+    acks = []
+
+    def ack_of_core(src, pkt, time):
+        if src != EP_A or pkt.errors or pkt.header["dst"] != EP_B:
+            return
+        if pkt.ptype == TYPE_SACK and pkt.body["core"] == core:
+            acks.append((time, pkt.body["seq"]))
+        elif pkt.ptype == TYPE_DATA and pkt.header["ack_valid"] and pkt.header["ack_core"] == core:
+            acks.append((time, pkt.header["ack_seq"]))
+
+    env.router.drop_rules.append(hold)
+    env.router.on_sent.append(ack_of_core)
+    env.offer_random(b, 10, [GROUP_TO_A], ahead=(50, 50), ports=[core])
+    await env.wait_until(lambda: held, 5000, "b's packet on core 7 held")
+    assert held[0].header["seq"] == 0, f"held {held[0]}"
+    stale_events = list(held[0].events)
+    stale_epoch = held[0].header["epoch"]
+
+    async def restart(number):
+        epoch = (stale_epoch + number) % 16
+        await a.write(REG_RESET_ID, 0x80 + number)
+        scoreboard.reset_ids[EP_A] = 0x80 + number
+        scoreboard.pair_down(EP_A, EP_B, cleared={EP_A})
+        scoreboard.close_epoch[(EP_B, EP_A)] = epoch
+        await a.write(REG_RESYNC, EP_B)
+        await env.wait_until(lambda: (EP_A, EP_B) not in scoreboard.restart_due, 2000,
+                             f"request {number} of a")
+        await pairs_up(env, {(EP_A, EP_B): epoch})
+        old_run[0] = False
+
+    async def send_in_copy():
+        before = await a.read(REG_STAT + 4 * STAT_EPOCH_ERRORS)
+        first_ack = len(acks)
+        inject(env, EP_B, EP_A, held[0])
+        await env.cycles(300)
+        after = await a.read(REG_STAT + 4 * STAT_EPOCH_ERRORS)
+        return after - before, [seq for _, seq in acks[first_ack:]]
+
+    started = env.cycle
+    for number in range(1, 16):
+        await restart(number)
+    dropped, taken = await send_in_copy()
+    assert dropped >= 1 and not any(taken), (
+        f"copy at pair epoch {(stale_epoch + 15) % 16}, its own {stale_epoch}: STAT[18] of a rose by "
+        f"{dropped}, a acknowledged {taken} for the stream")
+    await restart(16)
+    dropped, taken = await send_in_copy()
+    env.log.info(f"16 restarts in {env.cycle - started} cycles; copy at the same pair epoch "
+                 f"{stale_epoch}: STAT[18] of a rose by {dropped}, a acknowledged {taken}")
+    assert any(taken), (f"the copy at pair epoch {stale_epoch} was not taken into the new run, "
+                        f"STAT[18] of a rose by {dropped}")
+
+    # b's first packet of the new run on the core has the sequence that the old copy took
+    env.offer_random(b, 10, [GROUP_TO_A], ahead=(2, 4), ports=[core])
+    await env.wait_offers()
+    shadowed = [e for e, n in scoreboard.expected[EP_A].items()
+                if n == 0 and event_source(e) == EP_B and e not in stale_events]
+    scoreboard.excuse(EP_A, lambda e: e in set(shadowed))
+    scoreboard.stream(EP_B, core, EP_A).queue.clear()
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
+    env.offer_random(b, 20 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4), ports=others)
+    await env.drain()
+    stale_tick = event_tick(stale_events[0])
+    await env.wait_until(lambda: env.last_delivered(EP_A) is not None
+                         and tick_at_or_after(env.last_delivered(EP_A), stale_tick), 20000,
+                         f"release of tick {stale_tick} at a")
+    stale_delivered = sum(scoreboard.optional[EP_A].get(e, 0) for e in stale_events)
+    new_delivered = sum(scoreboard.optional[EP_A].get(e, 0) for e in shadowed)
+    env.log.info(f"events of the old copy delivered {stale_delivered} of {len(stale_events)}, "
+                 f"b's next events on the core delivered {new_delivered} of {len(shadowed)}")
+    await check_resync(env, {EP_A: 16, EP_B: 16})
 
 
 # error log and interrupt masks

@@ -5,12 +5,12 @@ from test_top import run_pair
 
 FAIL_TESTS = ["test_policer", "test_peer_timeout", "test_stream_failure", "test_late_skip",
               "test_stale_sack_after_reset",
-              "test_resync_one_side", "test_resync_lost_ack", "test_resync_lost_conf",
+              "test_resync_one_side", "test_resync_own_traffic", "test_resync_lost_ack", "test_resync_lost_conf",
               "test_resync_both_reset", "test_resync_second_reset",
               "test_resync_two_resets_half_up", "test_log_overflow_and_masks", "test_ecc_single_bit",
               "test_ecc_double_bit_retx_data", "test_resync_stale_data",
               "test_resync_software_crossing", "test_resync_late_request",
-              "test_resync_stale_data_new_epoch"]
+              "test_resync_stale_data_new_epoch", "test_resync_epoch_wrap"]
 
 
 @pytest.mark.parametrize("name", FAIL_TESTS)
