@@ -85,7 +85,7 @@ run that covers it.
      - Three-way handshake; the side that kept state picks the new epoch;
        the reset side sends and accepts no data until done; repeats are
        answered without a restart.
-     - make model (resync model: resync_flush passes, resync accepts a stale data packet, see the protocol model chapter); dv/tests/top: test_resync_one_side, test_resync_lost_ack and test_resync_late_request (repeated requests, a late copy from before the last reset), test_resync_lost_conf, test_resync_both_reset and test_resync_software_crossing (crossing requests), test_resync_two_resets_half_up, test_resync_stale_data and test_resync_stale_data_new_epoch (old data dropped by the pair epoch)
+     - make model (resync model: resync_flush passes, resync accepts a stale data packet, see the protocol model chapter); dv/tests/top: test_resync_one_side, test_resync_lost_ack and test_resync_late_request (repeated requests, a late copy from before the last reset), test_resync_lost_conf, test_resync_both_reset and test_resync_software_crossing (crossing requests), test_resync_two_resets_half_up, test_resync_stale_data and test_resync_stale_data_new_epoch (old data dropped by the pair epoch), test_resync_epoch_wrap (old data after 15 and 16 restarts), test_resync_own_traffic (the loopback pair while the peer is reset, expected failure)
    * - R9
      - A failed stream is never reported to its receiver, so every later
        tick waits for the tick timeout and healthy cores are failed too.

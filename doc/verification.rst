@@ -427,12 +427,29 @@ The scoreboard follows each pair through the handshake:
   counts as dropped by the epoch check. The epoch of packets sent on a pair that is down is not
   checked, because a reset instance sends control packets with pair epoch 0 until its request
   opens.
+* A tick-close counts for a release only while the receiver holds it. The tick-closes held by
+  a reset instance are cut at its reset, and those held by the other instance at the arrival
+  of the new request, which restarts the pair there. A tick-close is recorded only when its
+  epoch is the receiver's pair epoch. That is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``,
+  the answer's epoch once the answer is sent or reaches the requester, and the old epoch plus
+  one after a ``RESYNC`` write. Tick-closes that arrive between a restart and its answer are
+  recorded when the answer gives their epoch. The tick-closes that a reset instance sent
+  before its reset keep their ticks but lose their sequences, because the packets of the old
+  run are excused.
+* A release without the error flag needs a tick-close of every peer in ``PEER_MASK`` by these
+  rules, from the reset on and with no grace time after the pairs come up.
+* A release with the error flag is not checked against tick-closes, because releases do not
+  wait for a failed peer. Bin t+1 may carry the flag only when a peer may have failed by
+  ``TICK_TIMEOUT`` when it is released. That is a peer without a recorded tick-close for t-1
+  or later that arrived 64 cycles or more before the pulse of t+1 (so it has not rejoined), or
+  any peer when the first beat of the bin comes ``TICK_TIMEOUT`` cycles or more after the pulse
+  of t. The 64 cycles cover the time from arrival to applied tick-close, which the
+  specification does not give.
 * When ``PAIR_UP_LO`` of both instances shows both endpoints, the pair epochs are compared with
   the answer rule of the specification. Copies accepted from then on must be delivered exactly
-  once in their tick. Error flags and releases without a tick-close of the restarted pair are
-  allowed for another 800 cycles.
+  once in their tick.
 * Copies of the instance that kept its state to itself may be lost only in a tick delivered
-  with the error flag.
+  with the error flag, except in test_resync_own_traffic, where none may be lost.
 * At the end ``STAT[41]`` of each instance must hold its restarts, and every RESYNC_LOSS owed
   must be in the error log. The cycle watchdog of the testbench (20,000 cycles without a
   transfer, flit or delivery) and a bound of 30,000 cycles for the pairs to come up catch a
@@ -443,6 +460,9 @@ Test                                 Stimulus                                   
 ==================================== ================================================= ==================
 test_resync_one_side                 b reset with ``EPOCH`` 9, traffic both ways       a-b 4, b-b 9;
                                                                                        a 1, b 0
+test_resync_own_traffic              As test_resync_one_side, and a offers events to   As above
+                                     itself while b is down. None of a's copies to
+                                     itself may be lost, and a must not fail itself
 test_resync_lost_ack                 As test_resync_one_side, the first two RS_ACKs    As above; the
                                      between a and b lost                              repeats restart
                                                                                        nothing
@@ -467,6 +487,10 @@ test_resync_late_request             As test_resync_second_reset, with the first
                                      of a's first RS_REQ held and sent to b after the  b 2
                                      second handshake, then a copy of the current
                                      RS_REQ: b must answer only the second, once
+test_resync_epoch_wrap               b's first data packet held in the link, then      a-b 3 after 16
+                                     ``RESYNC`` written on a 16 times. A copy sent in  restarts;
+                                     after the 15th restart must be dropped by the     a 16, b 16
+                                     epoch check, one after the 16th is shown
 ==================================== ================================================= ==================
 
 The two stale data tests must find every held packet dropped by the epoch check (``STAT[18]``
@@ -475,6 +499,19 @@ b's new request arrives, so it answers on epoch 4. The specification still lets 
 into the new run when its epoch comes round again after both sides were reset, after two or
 more resets of its sender, or after a ``RESYNC`` write while a confirmation was awaited. Those
 cases are outside the handshake's guarantee and have no test.
+
+``test_resync_epoch_wrap`` brings the pair epoch round by 16 restarts, which the specification
+also leaves to the rule that no packet stays in the network longer than the time between two
+``RESYNC`` writes for the pair. It holds every copy of b's first packet on core 7 (sequence 0,
+ten events 50 ticks ahead) during the first run, so none of its events is delivered there, and
+b frees it with a RESYNC_LOSS record at the first restart. The test checks that a copy sent in
+after 15 restarts is dropped by the epoch check (``STAT[18]`` of a rises, a acknowledges
+nothing of the stream) and that one sent in after the 16th is not. In the last run the 16
+restarts took 3,238 cycles. a took the copy as sequence 0 of the new run and acknowledged it,
+delivered its ten events in their tick although b had given them up, and then dropped b's own
+first packet of the new run on that core as a duplicate, so its ten events were lost. Both
+effects lie outside the guarantee of the specification, so the test reports them and does
+not fail on them.
 
 At the full size all ten tests pass on Verilator (``make test``) and on the team simulator
 (``make test-team``). Every pair came up at the epoch that the answer rule gives, with the
@@ -879,9 +916,13 @@ Known issues
 * While a peer is reset, the instance that kept its state sends nothing to itself until it
   restarts the pair. In ``test_resync_one_side`` a built no tick-close for ten ticks, failed
   itself by ``TICK_TIMEOUT`` and dropped 108 of its own events as late, in ticks delivered with
-  the error flag. The resync tests accept such losses in flagged ticks, so they do not catch a
-  loss of this kind that is reported. This is the hold-back by a peer that stops
-  acknowledging, listed in the README.
+  the error flag. The other resync tests accept such losses in flagged ticks.
+  ``test_resync_own_traffic`` does not, and is marked as an expected failure. In its last run
+  a's tick-closes to itself stopped after tick 1003 (cycle 6,877, b reset at cycle 6,162) until
+  both pairs were seen up at cycle 11,164, a logged PEER_TIMEOUT with its own endpoint on tick
+  1004 and dropped 101 of its own events as late. This is the hold-back by a peer that stops
+  acknowledging, listed in the README. The testbench has two instances, so traffic to a third
+  endpoint while a peer is reset is not tested.
 * The policer is tested at the top level only by ``test_policer``; the other top-level tests
   run with it disabled.
 * Each memory is hit once, with one seed, wherever the next write lands. The multicast test
