@@ -513,12 +513,13 @@ first packet of the new run on that core as a duplicate, so its ten events were 
 effects lie outside the guarantee of the specification, so the test reports them and does
 not fail on them.
 
-At the full size all ten tests pass on Verilator (``make test``) and on the team simulator
-(``make test-team``). Every pair came up at the epoch that the answer rule gives, with the
-restart counts of the table. A RESYNC_LOSS record was owed and found in the one-side, lost
-RS_ACK, lost RS_CONF, second reset and late request cases, and on both sides in the software
-crossing. After the last resync 925 to 2,155 copies per endpoint were accepted and delivered
-exactly once (640 to a and none to b in the stale data case, where only b sends).
+At the full size eleven tests pass on Verilator (``make test``) and on the team simulator
+(``make test-team``), with the same cycle counts on both, and test_resync_own_traffic fails
+as expected. Every pair came up at the epoch that the answer rule gives, with the restart
+counts of the table. A RESYNC_LOSS record was owed and found in the one-side, lost RS_ACK, lost
+RS_CONF, second reset, late request and epoch wrap cases, and on both sides in the software
+crossing. After the last resync 925 to 2,169 copies per endpoint were accepted and delivered
+exactly once (640 to a and none to b in the stale data cases, where only b sends).
 
 Memory errors, error log and failed streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
