@@ -112,8 +112,9 @@ run 15.4 s (``/usr/bin/time`` on the verifiers built by ``make model``).
 
 The times in the tables of this chapter are wall times from one run of ``make model`` under a
 load average of about 40, in which all eight runs passed. The whole target took 15 minutes of
-wall time and 3 minutes 23 s of processor time. The run rnr_at_u was repeated alone after its
-pause rule was corrected, under the same load.
+wall time and 3 minutes 23 s of processor time. The three RNR runs were repeated on their own,
+with ``dv/murphi/run.sh`` and the runs as arguments, after the packet at ``U`` became part of
+the specification's rule and the default of the model.
 
 Resync model
 ------------
@@ -206,8 +207,8 @@ lost. The data link holds one packet, so data packets are not reordered.
 
 The receiver raises an RNR when a data packet arrives while fewer than the threshold of blocks
 are free, and when it refuses a packet. The RNR carries ``R``. When it reaches the sender, the
-sender is paused, and the stored release tick ``T`` is raised to the RNR's value when that is
-later. ``EXEMPT`` selects the rule:
+sender is paused, and the kept release tick ``T`` is raised to the RNR's value when that is
+later. ``EXEMPT`` selects the rule, and 2 is that of the specification:
 
 ====== ====================================================================================
 EXEMPT Packets that pass the pause
@@ -217,7 +218,7 @@ EXEMPT Packets that pass the pause
        again, and an RNR that raises ``T`` sends again at once those that the raise made
        exempt and that were sent and are not acknowledged (all of them at the first RNR)
 2      as 1, and the packet at ``U`` as well, which every RNR sends again when it was sent
-       and is not acknowledged
+       and is not acknowledged (the default)
 ====== ====================================================================================
 
 At the end of a pause every queued packet, and every one sent and not acknowledged, is sent
@@ -247,9 +248,9 @@ The checks are:
 ============ ===================================== ============ ========
 Run          Rule, pause                           States       Time
 ============ ===================================== ============ ========
-rnr          EXEMPT 1, CHAIN 0                     831,883      33 s
-rnr_chain    EXEMPT 1, CHAIN 1                     684,906      27 s
-rnr_at_u     EXEMPT 2, CHAIN 2                     581,228      33 s
+rnr          EXEMPT 2, CHAIN 0                     852,108      21 s
+rnr_chain    EXEMPT 2, CHAIN 1                     704,285      16 s
+rnr_cause    EXEMPT 2, CHAIN 2                     581,228      11 s
 ============ ===================================== ============ ========
 
 Without the exemption (``EXEMPT`` 0) and with ``CHAIN`` 1, the liveness property fails after
@@ -264,7 +265,8 @@ that holds back the release. In the design a short gap between two pauses lets o
 packets out and the streams take turns, so the old rule can hold the release for many pauses.
 The model has one stream and no gap length, so it shows the stop only for a chain without end.
 
-With ``EXEMPT`` 1, ``T`` can be older than ``R``. A packet emitted in tick ``R`` is refused
+With ``EXEMPT`` 1, the exemption by ``T`` alone passes with ``CHAIN`` 0 (831,883 states) and
+with ``CHAIN`` 1 (684,906 states), but ``T`` can be older than ``R``. A packet emitted in tick ``R`` is refused
 while ``R`` is current and is not exempt under the RNR of that time. After the release of ``R``
 it holds back the next release, but it is exempt only once an RNR carries the new ``R``. The
 receiver of ``rnr_chain`` can send such an RNR at any time. With ``CHAIN`` 2 it needs a cause,
@@ -273,7 +275,7 @@ while ``R`` is 1, its RNR carries 1, packet 0 is acknowledged and bin 1 is relea
 left to send, so no RNR follows. In the design the pause then ends after ``RNR_PAUSE`` cycles,
 so the release waits for the end of a pause once per tick while the receiver stays below its
 threshold. With ``EXEMPT`` 2 the waiting packet is the one at ``U`` and passes, and
-``rnr_at_u`` finds no error. With more than one stream, a packet behind ``U`` of its stream can
+``rnr_cause`` finds no error. With more than one stream, a packet behind ``U`` of its stream can
 still wait in this way, which the model does not show.
 
 What the models leave out
@@ -285,7 +287,8 @@ What the models leave out
   selective acknowledgment and out-of-order acceptance, real pause and timer lengths, the
   rate limit of one RNR per ``RNR_PAUSE`` cycles, the quiet time after a pause, the retry
   count, the reorder window, events of one packet in more than one bin, and the wrap of tick
-  numbers (``T`` is compared without it).
+  numbers (``T`` is compared without it). The kept ``T`` is never forgotten, while the
+  specification forgets it ``BASE_TIMEOUT`` cycles after a pause.
 * In the resync model: more than one peer, the ``RESYNC`` register and mask changes, the data
   sequences (a run number stands for them), the restart's freeing of slots, and timers (a
   re-send is a nondeterministic choice). Reset ids do not wrap within the two resets, the epoch

@@ -4,7 +4,7 @@ const
   CAPACITY: 2;
   RESERVE: 1;
   THRESHOLD: 2;
-  EXEMPT: 1;
+  EXEMPT: 2;
   CHAIN: 0;
   DATA_DEPTH: 1;
   ACK_DEPTH: 1;

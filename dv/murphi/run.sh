@@ -15,7 +15,7 @@ RUNS=(
   "resync_one_side resync FLUSH=2"
   "rnr rnr_pause"
   "rnr_chain rnr_pause CHAIN=1"
-  "rnr_at_u rnr_pause EXEMPT=2 CHAIN=2"
+  "rnr_cause rnr_pause CHAIN=2"
 )
 
 # runs given on the command line replace the list, e.g. "rnr_old rnr_pause EXEMPT=0 CHAIN=1"
