@@ -566,6 +566,16 @@ end, so a clean route of it is expected from inset4 but not shown. A run
 of the whole flow with the centred pins of shift in the hook reached global
 placement and was stopped when shift went worse.
 
+The final report of inset4 (``make pnr-finish``) times the routed design
+on extracted wires at both corners. Setup fails at 10 endpoints, worst
+-70.2 ps and total -288.6 ps, the worst path running from ``ev_data_i[26]``
+with its 833 ps input delay into ``u_ingress/port_event_q[5]``, the port
+path that global route had estimated at +9.0 ps. Hold has no violation, and
+the report's worst hold path (``u_mcast/lookup_entry_q[123]`` into
+``u_mcast/result_entry_q[123]``) has 16.7 ps. Slew, capacitance and
+fan-out have no violation. The other nine failing endpoints were not
+listed, and no timing repair after detailed route was tried.
+
 The extraction of the final report refused the routed design of room12
 because of its 11 shorts, so ``make pnr-finish`` stopped there and no
 timing after detailed route was reported for it. Its GDS was then merged by
@@ -611,9 +621,8 @@ Not run
 The whole flow with the committed settings has not been run to the end
 (inset4 moved the macros after clock tree synthesis by hand). The
 equivalence check of a routed netlist and ``make gate-route`` were not
-run. The final report of inset4, with its timing after detailed route on
-extracted wires, and its GDS (``make pnr-finish``) had not ended when these
-figures were taken. The
+run. The GDS merge of inset4 (the last step of ``make pnr-finish``) had
+not ended when these figures were taken. The
 full-size build has never been laid out.
 
 
