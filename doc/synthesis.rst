@@ -570,7 +570,9 @@ The final report of inset4 (``make pnr-finish``) times the routed design
 on extracted wires at both corners. Setup fails at 10 endpoints, worst
 -70.2 ps and total -288.6 ps, the worst path running from ``ev_data_i[26]``
 with its 833 ps input delay into ``u_ingress/port_event_q[5]``, the port
-path that global route had estimated at +9.0 ps. Hold has no violation, and
+path that global route had estimated at +9.0 ps. The report gives a
+shortest period of 2,848 ps (351 MHz) against the 2,778 ps target. Hold has
+no violation, and
 the report's worst hold path (``u_mcast/lookup_entry_q[123]`` into
 ``u_mcast/result_entry_q[123]``) has 16.7 ps. Slew, capacitance and
 fan-out have no violation. The other nine failing endpoints were not
