@@ -576,7 +576,10 @@ no violation, and
 the report's worst hold path (``u_mcast/lookup_entry_q[123]`` into
 ``u_mcast/result_entry_q[123]``) has 16.7 ps. Slew, capacitance and
 fan-out have no violation. The other nine failing endpoints were not
-listed, and no timing repair after detailed route was tried.
+listed, and no timing repair after detailed route was tried. KLayout then
+merged the GDS (889 MB, 3 minutes, 3.7 GB at most), with the memory macros
+left as empty cells (``GDS_ALLOW_EMPTY``) and no other cell without a
+layout. ``make pnr-finish`` took 8 minutes in all and passed.
 
 The extraction of the final report refused the routed design of room12
 because of its 11 shorts, so ``make pnr-finish`` stopped there and no
@@ -621,10 +624,10 @@ Not run
 ~~~~~~~
 
 The whole flow with the committed settings has not been run to the end
-(inset4 moved the macros after clock tree synthesis by hand). The
+(inset4 moved the macros after clock tree synthesis by hand), and the GDS
+has had no design-rule check of its own beyond the router's. The
 equivalence check of a routed netlist and ``make gate-route`` were not
-run. The GDS merge of inset4 (the last step of ``make pnr-finish``) had
-not ended when these figures were taken. The
+run. The
 full-size build has never been laid out.
 
 
