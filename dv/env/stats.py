@@ -116,8 +116,14 @@ class WireCount:
         return sum(self.ports[ep].sent_flits.values())
 
 
+def tick_before(a, b):
+    """True when tick a lies before tick b within half the tick space."""
+    return 1 <= (b - a) % 65536 <= 32767
+
+
 class PauseLog:
-    """RNRs that reached one endpoint intact, as (edge, pause), from the router's view."""
+    """RNRs that reached one endpoint intact, as (edge, pause, release tick T), from the router's
+    view, with the T that the endpoint keeps from them."""
 
     def __init__(self, router, ep):
         self.ep = ep
@@ -126,20 +132,80 @@ class PauseLog:
 
     def arrived(self, dst, pkt, edge):
         if dst == self.ep and pkt.ptype == TYPE_RNR and not pkt.errors:
-            self.rnrs.append((edge, pkt.body["pause"]))
+            self.rnrs.append((edge, pkt.body["pause"], pkt.body.get("release_tick", 0)))
 
     def spans(self, lead, tail=0):
         """Spans [start, end) in which the endpoint is paused for certain, each from lead cycles
         after its RNR to tail cycles after the pause ends; an RNR that arrives inside a span
         extends it."""
         spans = []
-        for edge, pause in sorted(self.rnrs):
+        for edge, pause, _ in sorted(self.rnrs):
             start, end = edge + lead, edge + pause + tail
             if spans and start <= spans[-1][1]:
                 spans[-1][1] = max(spans[-1][1], end)
             elif start < end:
                 spans.append([start, end])
         return spans
+
+    def raises(self, quiet):
+        """Per RNR in arrival order: (edge, T kept before it or None, T kept after it, end of the
+        pause in force after it). The kept T is never lowered and is forgotten quiet cycles after
+        the pause ends."""
+        found = []
+        kept, end = None, None
+        for edge, pause, release in sorted(self.rnrs):
+            if end is not None and edge >= end + quiet:
+                kept = None
+            before = kept
+            if kept is None or not tick_before(release, kept):
+                kept = release
+            end = max(end or 0, edge + pause)
+            found.append((edge, before, kept, end))
+        return found
+
+    def kept_release(self, cycle, quiet):
+        """The T kept at cycle from the RNRs that arrived by then, or None."""
+        kept = None
+        for edge, _, after, end in self.raises(quiet):
+            if edge > cycle:
+                break
+            kept = after if cycle < end + quiet else None
+        return kept
+
+    def exempt(self, cycle, emit_tick, quiet):
+        kept = self.kept_release(cycle, quiet)
+        return kept is not None and tick_before(emit_tick, kept)
+
+
+class RnrRecord:
+    """RNRs sent by one endpoint, (cycle at its link port, destination, T), for the check of T
+    against the release tick that its delivery port shows."""
+
+    def __init__(self, router, ep):
+        self.ep = ep
+        self.sent = []
+        router.on_sent.append(self.packet_sent)
+
+    def packet_sent(self, src, pkt, cycle):
+        if src == self.ep and pkt.ptype == TYPE_RNR and not pkt.errors:
+            self.sent.append((cycle, pkt.header["dst"], pkt.body.get("release_tick", 0)))
+
+    def errors(self, delivered_at, allowance):
+        """RNRs whose T is not the release tick of some cycle within allowance cycles before they
+        left. Ticks whose delivery began before that cycle lie before T, and tick T itself was not
+        delivered yet."""
+        found = []
+        started = sorted((time, tick) for tick, time in delivered_at.items())
+        for cycle, dst, release in self.sent:
+            built = cycle - allowance
+            done = [tick for time, tick in started if time <= built]
+            if done and not tick_before(done[-1], release):
+                found.append(f"RNR to {dst} at {cycle} carries T {release}, tick {done[-1]} was "
+                             f"delivered from {delivered_at[done[-1]]}")
+            elif release in delivered_at and delivered_at[release] < built:
+                found.append(f"RNR to {dst} at {cycle} carries T {release}, delivered from "
+                             f"{delivered_at[release]}")
+        return found
 
 
 def expected(env, ep):

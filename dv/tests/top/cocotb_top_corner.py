@@ -6,8 +6,8 @@ from cocotb.triggers import RisingEdge
 
 from dv.common.runner import BUILD
 from dv.env.pair_env import EP_A, EP_B, GROUP_TO_B, REG_FREE, REG_STAT, bring_up
-from dv.env.stats import PauseLog
-from dv.model.codec import MAX_EVENTS, SEQ_MOD, TYPE_DATA, TYPE_RNR, TYPE_SACK, event_tick
+from dv.env.stats import PauseLog, RnrRecord, tick_before
+from dv.model.codec import MAX_EVENTS, SEQ_MOD, TYPE_DATA, TYPE_NAK, TYPE_RNR, TYPE_SACK, event_tick
 from dv.model.scoreboard import CheckError, unwrap
 from backdoor import ReceiveContexts, SendContexts
 from cocotb_top_recovery import NAK_TARGET, LinkProbe
@@ -22,6 +22,7 @@ STAT_NO_ROOM = 20
 # cycles from an RNR at the link port of a to the start of its pause; the specification
 # gives no figure, this is the allowance of the testbench
 RNR_REACTION = 64
+BASE_TIMEOUT = 1024
 OVERLOAD = 8000
 POLL = 200
 
@@ -89,10 +90,12 @@ class Overload:
     def __init__(self, env):
         self.env = env
         self.pauses = PauseLog(env.router, EP_A)
+        self.rnrs_out = RnrRecord(env.router, EP_B)
         self.refusals = []  # (cycle, STAT[20] of b)
-        self.sends = {}
+        self.sends = {}  # (core, index) -> cycles at which it left a
+        self.acks = {}  # core -> [(edge, first unacknowledged index, SACK bitmap or 0)]
         self.retx_in = []
-        self.data_out = []  # (cycle of the last flit, core, seq, newest event accepted at a)
+        self.data_out = []  # (cycle of the last flit, core, seq, newest event accepted at a, emit tick)
         self.accepted_at = {}
         env.router.on_arrived.append(self.arrived)
         env.router.on_sent.insert(0, self.sent)
@@ -108,10 +111,10 @@ class Overload:
 
     def sent(self, src, pkt, cycle):
         if src == EP_A and pkt.ptype == TYPE_DATA and not pkt.errors:
-            key = self.key(pkt)
-            self.sends[key] = self.sends.get(key, 0) + 1
+            self.sends.setdefault(self.key(pkt), []).append(cycle)
             newest = max((self.accepted_at.get(e, -1) for e in pkt.events), default=-1)
-            self.data_out.append((cycle, pkt.header["core"], pkt.header["seq"], newest))
+            h = pkt.header
+            self.data_out.append((cycle, h["core"], h["seq"], newest, h["emit_tick"]))
 
     def key(self, pkt):
         h = pkt.header
@@ -119,10 +122,33 @@ class Overload:
         return h["core"], unwrap(h["seq"], st.next_new)
 
     def arrived(self, dst, pkt, edge):
-        if pkt.errors or dst != EP_B or pkt.ptype != TYPE_DATA:
+        if pkt.errors:
             return
-        if self.sends.get(self.key(pkt), 0) > 1:
+        if dst == EP_A:
+            self.ack_arrived(pkt, edge)
+        elif dst == EP_B and pkt.ptype == TYPE_DATA and len(self.sends.get(self.key(pkt), ())) > 1:
             self.retx_in.append(edge)
+
+    def ack_arrived(self, pkt, edge):
+        if pkt.ptype == TYPE_DATA and pkt.header["ack_valid"]:
+            core, seq, bitmap = pkt.header["ack_core"], pkt.header["ack_seq"], 0
+        elif pkt.ptype == TYPE_SACK:
+            core, seq, bitmap = pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"]
+        elif pkt.ptype == TYPE_NAK:
+            core, seq, bitmap = pkt.body["core"], pkt.body["seq"], 0
+        else:
+            return
+        st = self.env.scoreboard.stream(EP_A, core, EP_B)
+        self.acks.setdefault(core, []).append((edge, unwrap(seq, st.next_new), bitmap))
+
+    def acked(self, core, index, cycle):
+        """True when an acknowledgment of the packet reached a by cycle."""
+        for edge, upto, bitmap in self.acks.get(core, ()):
+            if edge > cycle:
+                break
+            if index < upto or (0 <= index - upto - 1 < 32 and bitmap >> (index - upto - 1) & 1):
+                return True
+        return False
 
     async def run(self, cycles, busy=0.9):
         env = self.env
@@ -144,17 +170,47 @@ class Overload:
 
     def inside_pauses(self):
         """Data packets from a that ended inside a pause: (pause start, cycle, core, seq, newest
-        event accepted at a)."""
+        event accepted at a, exempt)."""
         found = []
         for start, end in self.pauses.spans(RNR_REACTION):
-            found += [(start, cycle, core, seq, newest) for cycle, core, seq, newest in self.data_out
-                      if start <= cycle < end]
+            found += [(start, cycle, core, seq, newest,
+                       self.pauses.exempt(cycle, emit, BASE_TIMEOUT))
+                      for cycle, core, seq, newest, emit in self.data_out if start <= cycle < end]
         return found
 
     def ignored(self):
-        """Packets that cannot have been handed to the scheduler before the pause, because they
-        hold an event accepted after it began. Packets queued before it may still leave."""
-        return [item for item in self.inside_pauses() if item[4] >= item[0]]
+        """Packets that are not exempt and cannot have been handed to the scheduler before the
+        pause, because they hold an event accepted after it began. Packets queued before it may
+        still leave."""
+        return [item[:5] for item in self.inside_pauses() if not item[5] and item[4] >= item[0]]
+
+    def missed_resends(self):
+        """Packets that an RNR made exempt, sent before it and unacknowledged, that did not leave
+        again before the pause it belongs to ended: (RNR edge, core, index, emit tick)."""
+        spans = self.pauses.spans(0)
+        scoreboard = self.env.scoreboard
+        missed = []
+        for edge, before, after, _ in self.pauses.raises(BASE_TIMEOUT):
+            if before is not None and not tick_before(before, after):
+                continue
+            end = next(e for s, e in spans if s <= edge < e) if any(
+                s <= edge < e for s, e in spans) else None
+            if end is None:
+                continue
+            for (core, index), cycles in self.sends.items():
+                emit = scoreboard.stream(EP_A, core, EP_B).emit.get(index)
+                if (emit is None or cycles[0] >= edge or not tick_before(emit, after)
+                        or (before is not None and tick_before(emit, before))):
+                    continue
+                if self.acked(core, index, edge + RNR_REACTION):
+                    continue
+                again = [c for c in cycles if edge < c < end]
+                if not again and not self.acked(core, index, end):
+                    missed.append((edge, core, index, emit))
+        return missed
+
+    def exempt_inside(self):
+        return sum(item[5] for item in self.inside_pauses())
 
     def retx_while_refusing(self):
         """Retransmissions that reached b in a poll interval in which b refused packets."""
@@ -180,20 +236,35 @@ async def overload_case(dut, seed, drop):
              f"retransmissions into b {len(overload.retx_in)}, of them while b refused "
              f"{overload.retx_while_refusing()}",
              f"data packets from a inside a pause (from {RNR_REACTION} cycles after the RNR): "
-             f"{len(overload.inside_pauses())}, of them holding an event accepted after the pause "
-             f"began {len(late)}"] + [
+             f"{len(overload.inside_pauses())}, exempt {overload.exempt_inside()}, not exempt and "
+             f"holding an event accepted after the pause began {len(late)}"] + [
                  f"  pause from {start}, data (core {core}, seq {seq}) ended at {cycle}, holds an "
                  f"event accepted at {newest}" for start, cycle, core, seq, newest in late[:10]]
     write_results(f"rob_overload{'_drops' if drop else ''}.txt", lines)
     if not refused or not rnrs:
         raise CheckError(f"the case was not reached: {refused} refusals and {rnrs} RNRs at b")
     # refused packets come back on their timers, so the drain may run up to 200 ticks
-    await env.drain(ticks=200, limit=200000)
+    try:
+        await env.drain(ticks=200, limit=200000)
+    finally:
+        missed = overload.missed_resends()
+        wrong_t = overload.rnrs_out.errors(env.scoreboard.delivered_at[EP_B], RNR_REACTION)
+        lines += [f"exempt packets not sent again within the pause of the RNR that made them exempt: "
+                  f"{len(missed)}"] + [
+                      f"  RNR at {edge}, core {core} index {index} emit tick {emit}"
+                      for edge, core, index, emit in missed[:10]]
+        lines += [f"RNRs from b with a wrong T: {len(wrong_t)}"] + [f"  {e}" for e in wrong_t[:5]]
+        write_results(f"rob_overload{'_drops' if drop else ''}.txt", lines)
     await env.check_counters()
+    if wrong_t:
+        raise CheckError(f"{len(wrong_t)} RNRs from b with a wrong release tick, first: {wrong_t[0]}")
+    if missed:
+        edge, core, index, emit = missed[0]
+        raise CheckError(f"{len(missed)} exempt packets not sent again within their pause, first "
+                         f"(core {core}, index {index}, emit tick {emit}) after the RNR at {edge}")
     return overload, late
 
 
-# after the overload b keeps refusing and most events are never delivered
 @cocotb.test(expect_fail=True)
 async def test_rob_overload_rnr(dut):
     """The reorder buffer of b fills; a must obey every RNR and no stream may fail."""

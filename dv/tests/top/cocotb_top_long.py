@@ -1,7 +1,7 @@
 import cocotb
 
 from dv.env.pair_env import ALL_GROUPS, EP_A, EP_B, REG_STAT, bring_up
-from dv.env.stats import PauseLog
+from dv.env.stats import PauseLog, RnrRecord
 from dv.model.scoreboard import CheckError
 from goodput import LONG_WINDOW, STAT_PAUSED, STAT_TIMEOUTS, assert_goodput, goodput_run
 from cocotb_top_corner import RNR_REACTION
@@ -45,6 +45,7 @@ class PauseWatch:
     def __init__(self, env):
         self.env = env
         self.pauses = PauseLog(env.router, EP_A)
+        self.rnrs_out = RnrRecord(env.router, EP_B)
         self.samples = []  # (cycle before the read, STAT[26], STAT[43], cycle after)
 
     async def sample(self):
@@ -89,7 +90,7 @@ class PauseWatch:
 # the drain stalls after the refusals, as in test_rob_overload_rnr
 @cocotb.test(expect_fail=True)
 async def test_goodput_backpressure(dut):
-    _, rows, watch = await goodput_run(
+    env, rows, watch = await goodput_run(
         dut, "backpressure", 55, LONG_WINDOW, lossy=True, busy_b=BUSY_B, watch=PauseWatch,
         title="goodput, 540-cycle round trip, one flit in 1,000 corrupted, "
               "TREADY of b high in 60% of the cycles")
@@ -106,5 +107,8 @@ async def test_goodput_backpressure(dut):
         start, end, count = late[0]
         failures.append(f"{sum(n for _, _, n in late)} expiries of a counted as retries inside "
                         f"a pause, first {count} between cycles {start} and {end}")
+    wrong_t = watch.rnrs_out.errors(env.scoreboard.delivered_at[EP_B], RNR_REACTION)
+    if wrong_t:
+        failures.append(f"{len(wrong_t)} RNRs from b with a wrong release tick, first: {wrong_t[0]}")
     if failures:
         raise CheckError(", ".join(failures))
