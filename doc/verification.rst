@@ -394,10 +394,21 @@ gives no time from the link port to the send side, so the 64 cycles are an allow
 testbench. A packet already handed to the scheduler may still leave during the pause, and under
 overload the new-data queue holds up to the backlog bound of 540 flits, so data keeps leaving
 for hundreds of cycles after an RNR. The wire does not show when a packet closed, so the test
-fails only on a data packet that leaves inside a pause and holds an event accepted at a after
-the pause began, which cannot have been queued before it. The scoreboard also requires the
-first transmissions of each stream in sequence order. Afterwards TREADY is held high, every
-event must be delivered and no stream may fail.
+fails only on a data packet that leaves inside a pause, holds an event accepted at a after
+the pause began, which cannot have been queued before it, and is not exempt. The scoreboard
+also requires the first transmissions of each stream in sequence order. Afterwards TREADY is
+held high, every event must be delivered and no stream may fail.
+
+The testbench follows the release tick T that a keeps from the RNRs of b as they reach its
+link port: a T before the kept one leaves it unchanged, and it is forgotten 1,024 cycles
+(``BASE_TIMEOUT``) after the pause ends. A packet whose emit tick lies before the kept T is
+exempt and may leave inside a pause. For each RNR that raises the kept T (or sets it when none
+is kept), every packet emitted between the old and the new T that left a before the RNR and
+was not acknowledged within 64 cycles after it must leave again before the pause in force
+ends, or be acknowledged by then. Every RNR from b must carry as T a release tick that b held
+within 64 cycles before the RNR left: every tick whose delivery began by then lies before T,
+and tick T had not begun. ``test_goodput_backpressure`` checks T in the same way. The order
+of a resend and the resend of exempt packets not yet sent are not checked.
 
 ``test_rob_full_retransmissions`` repeats this with 3% of the data packets from a dropped by
 the network during the overload, so that NAKed packets are sent again while b refuses. It reads
@@ -843,21 +854,24 @@ Known issues
 * ``test_goodput_backpressure`` fails and is marked as an expected failure. With TREADY of b
   high in 60% of the cycles, goodput into b falls to 0.24 events per cycle with the link idle
   47% of the time, and after the window 4,273 events are never delivered, as in the overload
-  tests. Its R10 checks in the window pass. At the end ``STAT[22]`` of b read 27,181 against
-  27,171 events seen by the scoreboard (not investigated).
+  tests. Its R10 checks in the window pass. The failure report once read ``STAT[22]`` of b as
+  27,181 against 27,171 events seen by the scoreboard. The report reads at any cycle, and the
+  scoreboard counts a tick only once its TLAST beat is taken, so a tick in delivery explains
+  the difference. In a later run with a monitor on the delivery port, the counter, the beats
+  and the scoreboard all read 33,801 at the report.
 * ``test_rob_overload_rnr`` and ``test_rob_full_retransmissions`` fail and are marked as
   expected failures. After the overload, with TREADY of b held high, b keeps refusing packets
-  and delivers almost nothing in the 200 ticks of the drain: 985 and 56 events delivered in the
-  whole test, 6,187 and 3,774 still waiting, and in the second case a has accepted copies that
-  it never sends. By reading (not probed), the reserve admits packets emitted before the
-  release tick whatever their delivery ticks, so events up to 63 ticks ahead can use it up; the
-  packet that gates the next release then finds no room most times it is resent, and b, held
-  below ``RNR_THRESHOLD`` free blocks, answers every data packet with an RNR. A probe on the
-  send side saw the release move about one tick per 6,000 cycles. A different resend order at the end of a pause was tried on the send side and did
-  not remove the stall. The sequence-order failure between chained pauses that these tests
-  showed before is fixed. The data seen inside
-  pauses is allowed by the specification, because every such packet holds only events accepted
-  before its pause began.
+  and releases about one tick per 4,000 to 6,000 cycles, so events still wait at the end of the
+  drain. A probe of ``test_rob_overload_rnr`` (internal signals read from a copy of the test,
+  25,000 cycles of drain) found b between 134 and 175 free blocks of 512, near or under
+  ``RNR_THRESHOLD`` (160), a paused towards b in 95% of the drain cycles with gaps
+  of 4 or about 50 cycles between pauses, and no refusal of a packet emitted before the
+  release tick R. The release waits for contexts of a whose packet at E has an emit tick of
+  R or later: either it was never sent (held behind the pause) or every send was refused for
+  room. Such a context stays blocked until its packet at E has arrived, because the context
+  keeps only the newest tick-close requirement. Exempting packets emitted before the T of the
+  newest RNR does not reach these packets: with that change the drain still left 5,766 of the
+  events undelivered (6,187 before it).
 * The pause check cannot see when a packet closed. A packet whose events were all accepted
   before a pause but which closed during it, and then left inside the pause, is not caught.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
