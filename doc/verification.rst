@@ -402,7 +402,8 @@ held high, every event must be delivered and no stream may fail.
 The testbench follows the release tick T that a keeps from the RNRs of b as they reach its
 link port: a T before the kept one leaves it unchanged, and it is forgotten 1,024 cycles
 (``BASE_TIMEOUT``) after the pause ends. A packet whose emit tick lies before the kept T is
-exempt and may leave inside a pause. For each RNR that raises the kept T (or sets it when none
+exempt and may leave inside a pause, and so may the oldest unacknowledged packet of a stream,
+taken from the acknowledgments that reached a up to 64 cycles earlier. For each RNR that raises the kept T (or sets it when none
 is kept), every packet emitted between the old and the new T that left a before the RNR and
 was not acknowledged within 64 cycles after it must leave again before the pause in force
 ends, or be acknowledged by then. Every RNR from b must carry as T a release tick that b held

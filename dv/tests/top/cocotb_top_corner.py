@@ -95,7 +95,8 @@ class Overload:
         self.sends = {}  # (core, index) -> cycles at which it left a
         self.acks = {}  # core -> [(edge, first unacknowledged index, SACK bitmap or 0)]
         self.retx_in = []
-        self.data_out = []  # (cycle of the last flit, core, seq, newest event accepted at a, emit tick)
+        # (cycle of the last flit, core, seq, index, newest event accepted at a, emit tick)
+        self.data_out = []
         self.accepted_at = {}
         env.router.on_arrived.append(self.arrived)
         env.router.on_sent.insert(0, self.sent)
@@ -114,7 +115,8 @@ class Overload:
             self.sends.setdefault(self.key(pkt), []).append(cycle)
             newest = max((self.accepted_at.get(e, -1) for e in pkt.events), default=-1)
             h = pkt.header
-            self.data_out.append((cycle, h["core"], h["seq"], newest, h["emit_tick"]))
+            self.data_out.append((cycle, h["core"], h["seq"], self.key(pkt)[1], newest,
+                                  h["emit_tick"]))
 
     def key(self, pkt):
         h = pkt.header
@@ -150,6 +152,20 @@ class Overload:
                 return True
         return False
 
+    def oldest(self, core, cycle):
+        """Index of the oldest packet of the stream not cumulatively acknowledged at a by cycle."""
+        found = 0
+        for edge, upto, _ in self.acks.get(core, ()):
+            if edge > cycle:
+                break
+            found = max(found, upto)
+        return found
+
+    def at_oldest(self, core, index, cycle):
+        """True when the packet may be the oldest unacknowledged one of its stream at cycle, as
+        acknowledgments take up to RNR_REACTION cycles to reach the send side."""
+        return self.oldest(core, cycle - RNR_REACTION) <= index <= self.oldest(core, cycle)
+
     async def run(self, cycles, busy=0.9):
         env = self.env
         env.random_ready(env.b, busy)
@@ -170,12 +186,14 @@ class Overload:
 
     def inside_pauses(self):
         """Data packets from a that ended inside a pause: (pause start, cycle, core, seq, newest
-        event accepted at a, exempt)."""
+        event accepted at a, exempt or at the oldest unacknowledged sequence)."""
         found = []
         for start, end in self.pauses.spans(RNR_REACTION):
             found += [(start, cycle, core, seq, newest,
-                       self.pauses.exempt(cycle, emit, BASE_TIMEOUT))
-                      for cycle, core, seq, newest, emit in self.data_out if start <= cycle < end]
+                       self.pauses.exempt(cycle, emit, BASE_TIMEOUT)
+                       or self.at_oldest(core, index, cycle))
+                      for cycle, core, seq, index, newest, emit in self.data_out
+                      if start <= cycle < end]
         return found
 
     def ignored(self):
