@@ -17,8 +17,13 @@ macros = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
 export ADDITIONAL_LEFS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-# macros keep 8 um apart, so that the pins on their edges can be reached on M4 and M5
-export MACRO_PLACE_HALO = 8 8
+# the halo leaves 12 um in front of every macro pin edge and 24 um between two
+# pin edges that face each other; after placement the pins are centred on the
+# M5 tracks (up to 24 nm across), and the build fails where an edge has less
+# than 11.5 um, or 23 um
+export MACRO_PLACE_HALO    = 12 12
+export MACRO_PIN_ROOM      = 11.5
+export POST_MACRO_PLACE_TCL = $(syn_dir)macro_post.tcl
 
 # slow and fast corners
 export CORNER       = WC
@@ -27,5 +32,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # floorplan
+# the margin keeps the macros off the die edge, where the ports are placed
 export CORE_UTILIZATION = 40
+export CORE_MARGIN      = 12
 export PLACE_DENSITY    = 0.55
