@@ -120,8 +120,9 @@ Counter                               Expected value
 17 + 18 + 19 + 20                     Intact data packets into the instance less packets accepted
 21 packets accepted                   Distinct intact data packets into the instance
 22 events delivered                   Events delivered, from the scoreboard
-26 timeouts                           At least the retransmissions less the packets named by NAKs
-                                      into the instance
+26 + 43 expiries                      At least the retransmissions less the packets named by NAKs
+                                      into the instance (an expiry while paused sends an exempt
+                                      packet again and counts in 43)
 27 to 32, 35, 36, 39, 40              Packets of each type on the wire, into or out of the
                                       instance
 33 ticks released                     Ticks delivered
@@ -878,8 +879,8 @@ Known issues
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
   size the first tick-close leaves a 291 to 983 cycles after the pulse against a bound of 267.
   At the layout size the worst was 187 against 141.
-* The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` only as a
-  lower bound and ``STAT[43]`` only as zero without an RNR or a restart, because the wire
+* The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` and
+  ``STAT[43]`` together only as a lower bound and ``STAT[43]`` only as zero without an RNR or a restart, because the wire
   does not show which packets were refused and which expiries happened.
 * The sequence-wrap case depends on the word layouts of the send and receive contexts and on
   the names of the macro instances below them. It checks both on a known stream first and fails

@@ -271,9 +271,11 @@ def compare(env, ep, stats, overrides=None):
         failures.append(f"STAT[17] + STAT[18] + STAT[19] + STAT[20] read {classed}, expected "
                         f"{refused} (intact data packets in less packets accepted)")
 
-    # a retransmission follows an expiry or a NAK that names it
-    if stats[TIMEOUTS] < stats[RETRANSMISSIONS] - port.nak_named:
-        failures.append(f"STAT[26] (timeouts) reads {stats[TIMEOUTS]}, below the "
+    # a retransmission follows an expiry or a NAK that names it; an expiry in or just after a
+    # pause still sends an exempt packet at U, and counts in 43
+    expiries = stats[TIMEOUTS] + stats[PAUSED_EXPIRIES]
+    if expiries < stats[RETRANSMISSIONS] - port.nak_named:
+        failures.append(f"STAT[26] + STAT[43] (expiries) read {expiries}, below the "
                         f"{stats[RETRANSMISSIONS]} retransmissions less {port.nak_named} "
                         f"packets named by NAKs")
     # expiries in or just after a pause, or just after a pair came up again, count in 43 instead
