@@ -273,6 +273,7 @@ It has no goodput target. It checks review finding R10 under load:
 * no expiry of a counts as a retry inside a pause: ``STAT[26]`` of a is read every 200
   cycles, and it must not rise between two reads that both lie in a span from 64 cycles after
   an RNR reaches a to ``BASE_TIMEOUT`` (1,024) cycles after its pause ends;
+* every RNR from b carries as T a release tick of b, checked as in the overload tests;
 * after the window every event is delivered exactly once in its bin and the counters match,
   as in the other goodput runs.
 
@@ -689,78 +690,59 @@ packets close by age (64 cycles) long before they hold 14 events, so headers tak
 of the link. The layout-size figures were 0.975 flits and 1.393 copies per cycle for multicast
 and 0.972 flits and 1.743 events per cycle for unicast.
 
-Goodput at the full size (``build/results/goodput_NAME.txt``), per direction, over the window:
+Goodput at the full size (``build/results/goodput_NAME.txt``), per direction, over the window.
+The runs were made on main at 9700361 with the sender's exemption of packets emitted before the
+release tick T of the newest RNR (commit 4f172b1) merged, before the exemption of the packet at
+U. The first two columns are the lossy short run on main at 9700361 without that commit.
+``test_goodput_lossy_short`` is part of ``make test``, and the lossy and backpressure runs are
+those of ``make test-long``, each run on its own.
 
-=============================== =========== =========== =========== =========== =========== ===========
-Row                             Lossy short Lossy short Lossless    Lossless    Lossy       Lossy
-                                a to b      b to a      a to b      b to a      a to b      b to a
-=============================== =========== =========== =========== =========== =========== ===========
-Delivered events/cycle          1.248       1.257       1.318       1.321       0.826       0.924
-Flits/cycle new data            0.857       0.861       0.861       0.862       0.557       0.610
-Flits/cycle retransmission      0.010       0.006       0           0           0.140       0.127
-Flits/cycle SACK                0.108       0.111       0.121       0.120       0.063       0.055
-Flits/cycle NAK                 0.001       0.001       0           0           0.005       0.004
-Flits/cycle RNR                 0           0           0           0           0.001       0.001
-Flits/cycle TCLOSE              0.006       0.006       0.006       0.006       0.006       0.006
-Flits/cycle TC_ACK              0.002       0.002       0.002       0.002       0.002       0.002
-Flits/cycle idle                0.016       0.014       0.011       0.011       0.227       0.196
-Events per data packet          8.05        8.03        7.70        7.70        8.46        8.20
-NAKs                            21          16          0           0           362         494
-Expiries                        12          4           0           0           109         166
-Expiries while paused           0           0           0           0           1,401       1,214
-RNRs                            0           0           0           0           71          58
-Refusals                        0           0           0           0           2,529       2,051
-Stream failures                 0           0           0           0           0           0
-=============================== =========== =========== =========== =========== =========== ===========
+=============================== =========== =========== =========== =========== =========== =========== =========== ===========
+Row                             Short,      Short,      Lossy short Lossy short Lossy       Lossy       Back-       Back-
+                                no exempt.  no exempt.                                                  pressure    pressure
+                                a to b      b to a      a to b      b to a      a to b      b to a      a to b      b to a
+=============================== =========== =========== =========== =========== =========== =========== =========== ===========
+Delivered events/cycle          1.057       0.790       1.124       1.017       1.016       1.185       0.379       0.968
+Flits/cycle new data            0.794       0.631       0.870       0.716       0.664       0.774       0.277       0.633
+Flits/cycle retransmission      0.029       0.085       0.009       0.074       0.084       0.050       0.224       0.116
+Flits/cycle SACK                0.074       0.096       0.086       0.110       0.091       0.074       0.068       0.023
+Flits/cycle NAK                 0.003       0.004       0.007       0.001       0.001       0.003       0.002       0.004
+Flits/cycle RNR                 0.001       0.000       0.000       0.000       0.000       0.000       0.001       0.001
+Flits/cycle TCLOSE              0.006       0.005       0.006       0.006       0.006       0.006       0.005       0.006
+Flits/cycle TC_ACK              0.002       0.002       0.002       0.002       0.002       0.002       0.002       0.002
+Flits/cycle idle                0.092       0.177       0.020       0.091       0.151       0.091       0.422       0.216
+Events per data packet          8.24        8.36        8.22        8.38        8.57        8.14        7.47        8.04
+NAKs                            77          67          28          142         345         145         377         244
+Expiries                        13          23          14          40          176         74          129         179
+Expiries while paused           87          193         0           136         810         420         2,317       986
+RNRs                            6           12          2           6           43          21          121         51
+Refusals                        238         392         5           183         1,252       808         4,558       2,020
+Stream failures                 0           0           0           0           0           0           0           0
+Corrupted packets in            26          20          21          19          84          86          60          86
+=============================== =========== =========== =========== =========== =========== =========== =========== ===========
 
-The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles), and the
-lossless and lossy runs are ``test_goodput_lossless`` and ``test_goodput_lossy`` (``make
-test-long``, 100,016 cycles; the lossy run was last run on its own on the current design).
-Every run drained with every event delivered once and the counters matched, and every run
-misses the target of 1.4 events per cycle. ``test_goodput_backpressure`` (``make test-long``,
-last run on its own on the current design) reached refusals in its window but failed in the
-drain, with 4,273 events from a never delivered at b (see Known issues). Its window gave:
+Every run misses the target of 1.4 events per cycle. The short run covers 20,016 cycles and
+the others 100,016 (100,168 with backpressure). The short and lossy runs drained with every
+event delivered once and the counters matched. The backpressure run kept its window checks (no
+stream failure, no expiry of a counted as a retry inside a pause or its ``BASE_TIMEOUT`` tail,
+which covered 84,607 of the 100,168 cycles, 120 RNRs into a) and failed in the drain with 4,843
+events from a never delivered at b, as the overload tests do.
 
-=============================== =========== ===========
-Row                             Back-       Back-
-                                pressure    pressure
-                                a to b      b to a
-=============================== =========== ===========
-Delivered events/cycle          0.240       0.895
-Flits/cycle new data            0.193       0.609
-Flits/cycle retransmission      0.265       0.133
-Flits/cycle SACK                0.066       0.017
-Flits/cycle NAK                 0.002       0.002
-Flits/cycle RNR                 0.001       0.001
-Flits/cycle TCLOSE              0.005       0.006
-Flits/cycle TC_ACK              0.002       0.002
-Flits/cycle idle                0.466       0.229
-Events per data packet          7.20        7.83
-NAKs                            234         212
-Expiries                        27          148
-Expiries while paused           2,538       1,056
-RNRs                            131         56
-Refusals                        5,924       2,482
-Stream failures                 0           0
-=============================== =========== ===========
+Refusals now appear in the short run as well, although both delivery ports are always ready:
+238 and 392 on main at 9700361, against none in the run recorded before the last merges (1.248
+and 1.257 events per cycle then). The exemption cut them to 5 and 183 and raised the goodput
+into b from 1.057 to 1.124 and into a from 0.790 to 1.017. Over 100,000 cycles with loss it
+gave 1.016 and 1.185, against 0.826 and 0.924 before the last merges. What drives the refusals
+under loss with ready delivery ports is not known.
 
-In the lossless run the link is saturated (1.1% idle). Each data packet carries 7.7 events in
-one header flit and 4.0 payload flits on average, so headers take 17% of the link, and SACKs
-take another 12%, about 0.7 SACK for every data packet. The 32 streams into one endpoint each
-send a packet about every 190 cycles, longer than ``ACK_AGE`` (128 cycles), and a data packet
+Without loss the link is saturated in the last recorded lossless run (1.1% idle, 1.318 and
+1.321 events per cycle, before the last merges). Each data packet carried 7.7 events in one
+header flit and 4.0 payload flits on average, so headers took 17% of the link, and SACKs
+another 12%, about 0.7 SACK for every data packet. The 32 streams into one endpoint each send
+a packet about every 190 cycles, longer than ``ACK_AGE`` (128 cycles), and a data packet
 carries the acknowledgment of one stream only, so most packets are acknowledged by a SACK of
 their own. With 0.7 SACK flits per packet the link carries 1.4 events per cycle only with
-about 9.5 events or more in each packet (by arithmetic, not run). Before the age hold, packets
-closed by age held about 2.5 events and the goodput stayed near 0.83.
-
-In the lossy run the receiving reorder buffers refuse packets although both delivery ports
-are always ready, and the RNR pauses that follow leave the link idle for about a fifth of the
-cycles and resend every unacknowledged packet at their end. No refusal occurs in the
-first 20,000 cycles (the short run) or in the lossless run. With TREADY of b high in 60% of
-the cycles, goodput into b falls to 0.24 events per cycle with the link from a idle 47% of the
-time. The window checks of review finding R10 hold: b refused 5,924 packets and sent 131 RNRs,
-no stream failed, and none of the 27 expiries of a counted as retries fell inside a pause or
-its ``BASE_TIMEOUT`` tail, which covered 91,134 of the 100,168 cycles.
+about 9.5 events or more in each packet (by arithmetic, not run).
 
 The recovery tests give these figures at the full size (``test_top_recovery``, ``make test``),
 in cycles:
@@ -768,8 +750,8 @@ in cycles:
 ================================== ==== ===== ===== ========= ==========================
 Measurement                        Reps Worst Mean  Limit     Conditions met
 ================================== ==== ===== ===== ========= ==========================
-NAK, light traffic                 8    26    20.6  32
-NAK, tick-closes and SACKs         12   24    20.1  32        tick pulse near the NAK in
+NAK, light traffic                 8    22    20.1  32
+NAK, tick-closes and SACKs         12   24    20.0  32        tick pulse near the NAK in
                                                               all 12
 NAK, new data waiting              8    25    21.2  32        tick pulse near the NAK in
                                                               all 8
@@ -779,7 +761,9 @@ Timeout, lost final packet         32   32    26.8  64 + 8    acknowledgment 14 
                                                               transmission
 ================================== ==== ===== ===== ========= ==========================
 
-The recovery rows come from the last full ``make test`` run of the merged design. An earlier
+The recovery rows come from ``test_top_recovery`` run on its own on main at 9700361 with the
+sender's exemption of packets emitted before T (commit 4f172b1) merged; the sequence-wrap row
+is from the last full ``make test`` run before the last merges. An earlier
 version of the send-side pause took the bring-up of a pair for the end of a pause, so the
 first timeout repetition waited 840 cycles; that was fixed, and every repetition now leaves
 within 32 cycles of its expiry.
