@@ -694,7 +694,7 @@ Goodput at the full size (``build/results/goodput_NAME.txt``), per direction, ov
 The runs were made on main at 9700361 with the sender's exemption of packets emitted before the
 release tick T of the newest RNR (commit 4f172b1) merged, before the exemption of the packet at
 U. The first two columns are the lossy short run on main at 9700361 without that commit.
-``test_goodput_lossy_short`` is part of ``make test``, and the lossy and backpressure runs are
+``test_goodput_lossy_short`` is part of ``make test``, and the lossless, lossy and backpressure runs are
 those of ``make test-long``, each run on its own.
 
 =============================== =========== =========== =========== =========== =========== =========== =========== ===========
@@ -735,14 +735,15 @@ into b from 1.057 to 1.124 and into a from 0.790 to 1.017. Over 100,000 cycles w
 gave 1.016 and 1.185, against 0.826 and 0.924 before the last merges. What drives the refusals
 under loss with ready delivery ports is not known.
 
-Without loss the link is saturated in the last recorded lossless run (1.1% idle, 1.318 and
-1.321 events per cycle, before the last merges). Each data packet carried 7.7 events in one
-header flit and 4.0 payload flits on average, so headers took 17% of the link, and SACKs
-another 12%, about 0.7 SACK for every data packet. The 32 streams into one endpoint each send
-a packet about every 190 cycles, longer than ``ACK_AGE`` (128 cycles), and a data packet
-carries the acknowledgment of one stream only, so most packets are acknowledged by a SACK of
-their own. With 0.7 SACK flits per packet the link carries 1.4 events per cycle only with
-about 9.5 events or more in each packet (by arithmetic, not run).
+Without loss (``test_goodput_lossless``, ``make test-long``, same design, 100,016 cycles) each
+direction delivers 1.326 events per cycle with the link saturated (1.1% idle), no refusal and
+no expiry. Each data packet carries 7.76 events in one header flit and 3.9 payload flits on
+average, so headers take 17% of the link, and SACKs another 12% (0.119 flits per cycle, about
+0.7 SACK for every data packet). The 32 streams into one endpoint each send a packet about
+every 190 cycles, longer than ``ACK_AGE`` (128 cycles), and a data packet carries the
+acknowledgment of one stream only, so most packets are acknowledged by a SACK of their own.
+With 0.7 SACK flits per packet the link carries 1.4 events per cycle only with about 9.5
+events or more in each packet (by arithmetic, not run).
 
 The recovery tests give these figures at the full size (``test_top_recovery``, ``make test``),
 in cycles:
