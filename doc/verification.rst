@@ -644,12 +644,14 @@ test_tick_close_behind_closes      fails,     291 to 983 cycles against a bound 
 test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends
 test_duplicate_after_release       pass       copy sent 2,793 cycles after its tick was delivered
 test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18 cycles
-test_rob_overload_rnr              fails,     74 refusals, 6 RNRs, 126 data packets inside pauses,
-                                   expected   none closed after the pause began; the drain stalls
-                                              with 6,187 events undelivered
-test_rob_full_retransmissions      fails,     67 refusals, 12 RNRs, 10 retransmissions into b while
-                                   expected   it refused; the drain stalls with 3,774 events
-                                              undelivered
+test_rob_overload_rnr              pass       with the exemption of the packet at U (sender commit
+                                              383a213): 158 refusals, 6 RNRs, 313 data packets
+                                              inside pauses, 267 of them exempt, every event
+                                              delivered
+test_rob_full_retransmissions      fails,     same design: 513 refusals, 13 RNRs, 586
+                                   expected   retransmissions into b, 524 while it refused; the
+                                              drain stalls with 3,623 events undelivered and 27
+                                              accepted copies on 19 streams never sent
 test_policer                       pass
 test_log_overflow_and_masks        pass       ``irq_o`` read at the end of the cycle after each write
 test_ecc_single_bit                pass
@@ -846,19 +848,19 @@ Known issues
   scoreboard counts a tick only once its TLAST beat is taken, so a tick in delivery explains
   the difference. In a later run with a monitor on the delivery port, the counter, the beats
   and the scoreboard all read 33,801 at the report.
-* ``test_rob_overload_rnr`` and ``test_rob_full_retransmissions`` fail and are marked as
-  expected failures. After the overload, with TREADY of b held high, b keeps refusing packets
-  and releases about one tick per 4,000 to 6,000 cycles, so events still wait at the end of the
-  drain. A probe of ``test_rob_overload_rnr`` (internal signals read from a copy of the test,
-  25,000 cycles of drain) found b between 134 and 175 free blocks of 512, near or under
-  ``RNR_THRESHOLD`` (160), a paused towards b in 95% of the drain cycles with gaps
-  of 4 or about 50 cycles between pauses, and no refusal of a packet emitted before the
-  release tick R. The release waits for contexts of a whose packet at E has an emit tick of
-  R or later: either it was never sent (held behind the pause) or every send was refused for
-  room. Such a context stays blocked until its packet at E has arrived, because the context
-  keeps only the newest tick-close requirement. Exempting packets emitted before the T of the
-  newest RNR does not reach these packets: with that change the drain still left 5,766 of the
-  events undelivered (6,187 before it).
+* ``test_rob_full_retransmissions`` fails and is marked as an expected failure. After the
+  overload, with 3% of the data packets from a lost and TREADY of b held high, b keeps
+  refusing packets and the drain leaves 3,623 events undelivered, and 27 copies accepted at a
+  on 19 streams to b are never sent. Without loss (``test_rob_overload_rnr``) the drain
+  completes once the packet at U of every stream is exempt from the pause. Before that, a
+  probe of ``test_rob_overload_rnr`` (internal signals read from a copy of the test, 25,000
+  cycles of drain) found b between 134 and 175 free blocks of 512, near or under
+  ``RNR_THRESHOLD`` (160), a paused towards b in 95% of the drain cycles with gaps of 4 or
+  about 50 cycles between pauses, and no refusal of a packet emitted before the release tick
+  R. The release waited for contexts of a whose packet at E had an emit tick of R or later and
+  had not arrived since E last moved, because a context with no refused head stays blocked
+  behind the newest tick-close requirement. The exemption of packets emitted before T alone
+  left 5,766 events undelivered (6,187 before it). The lossy case was not probed.
 * The pause check cannot see when a packet closed. A packet whose events were all accepted
   before a pause but which closed during it, and then left inside the pause, is not caught.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full

@@ -283,7 +283,7 @@ async def overload_case(dut, seed, drop):
     return overload, late
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_rob_overload_rnr(dut):
     """The reorder buffer of b fills; a must obey every RNR and no stream may fail."""
     _, late = await overload_case(dut, 83, drop=0.0)
@@ -294,7 +294,7 @@ async def test_rob_overload_rnr(dut):
                          f"accepted at {newest}")
 
 
-# fails as test_rob_overload_rnr
+# with 3% of the packets lost the drain still stalls and accepted copies stay unsent
 @cocotb.test(expect_fail=True)
 async def test_rob_full_retransmissions(dut):
     """Retransmissions reach a full reorder buffer; every event is still delivered once."""
