@@ -647,11 +647,12 @@ test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18
 test_rob_overload_rnr              pass       with the exemption of the packet at U (sender commit
                                               383a213): 158 refusals, 6 RNRs, 313 data packets
                                               inside pauses, 267 of them exempt, every event
-                                              delivered
+                                              delivered; passes on the team simulator too
 test_rob_full_retransmissions      fails,     same design: 513 refusals, 13 RNRs, 586
                                    expected   retransmissions into b, 524 while it refused; the
                                               drain stalls with 3,623 events undelivered and 27
-                                              accepted copies on 19 streams never sent
+                                              accepted copies on 19 streams never sent; the
+                                              same on the team simulator
 test_policer                       pass
 test_log_overflow_and_masks        pass       ``irq_o`` read at the end of the cycle after each write
 test_ecc_single_bit                pass
@@ -734,8 +735,10 @@ Refusals now appear in the short run as well, although both delivery ports are a
 238 and 392 on main at 9700361, against none in the run recorded before the last merges (1.248
 and 1.257 events per cycle then). The exemption cut them to 5 and 183 and raised the goodput
 into b from 1.057 to 1.124 and into a from 0.790 to 1.017. Over 100,000 cycles with loss it
-gave 1.016 and 1.185, against 0.826 and 0.924 before the last merges. What drives the refusals
-under loss with ready delivery ports is not known.
+gave 1.016 and 1.185, against 0.826 and 0.924 before the last merges. With the packet at U
+exempt as well (sender commit 383a213), the short run gave 1.194 and 0.986 events per cycle,
+with no refusal at b and 208 at a. What drives the refusals under loss with ready delivery
+ports is not known.
 
 Without loss (``test_goodput_lossless``, ``make test-long``, same design, 100,016 cycles) each
 direction delivers 1.326 events per cycle with the link saturated (1.1% idle), no refusal and
