@@ -707,12 +707,14 @@ test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 cop
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
 test_slow_ticks_far_ahead          pass       ``make test-long``
-test_goodput_lossy                 fails,     ``make test-long``, 0.826 and 0.924 events per cycle,
-                                   expected   2,529 and 2,051 refusals
-test_goodput_lossless              fails,     ``make test-long``, 1.318 and 1.321 events per cycle
+test_goodput_lossy                 fails,     ``make test-long``, 1.016 and 1.185 events per cycle,
+                                   expected   1,252 and 808 refusals (exemption before T only)
+test_goodput_lossless              fails,     ``make test-long``, 1.326 and 1.326 events per cycle
                                    expected
-test_goodput_backpressure          fails,     ``make test-long``, 5,924 refusals and 131 RNRs, R10
-                                   expected   checks pass; 4,273 events undelivered in the drain
+test_goodput_backpressure          pass       ``make test-long``, run on its own with the exemption of
+                                              the packet at U (sender commit 383a213): 6,929
+                                              refusals and 143 RNRs, R10 checks pass, every event
+                                              delivered
 ================================== ========== =========================================================
 
 Measured rates at the full size, from ``test_r1_multicast_full_rate`` and ``test_throughput``
@@ -881,14 +883,14 @@ Known issues
 * Under 1 flit in 1,000 corrupted, the reorder buffers refuse packets after the first 20,000
   cycles although both delivery ports are always ready, and the RNR pauses leave the link idle
   a fifth of the time in ``test_goodput_lossy``. The cause of the refusals was not found.
-* ``test_goodput_backpressure`` fails and is marked as an expected failure. With TREADY of b
-  high in 60% of the cycles, goodput into b falls to 0.24 events per cycle with the link idle
-  47% of the time, and after the window 4,273 events are never delivered, as in the overload
-  tests. Its R10 checks in the window pass. The failure report once read ``STAT[22]`` of b as
-  27,181 against 27,171 events seen by the scoreboard. The report reads at any cycle, and the
-  scoreboard counts a tick only once its TLAST beat is taken, so a tick in delivery explains
-  the difference. In a later run with a monitor on the delivery port, the counter, the beats
-  and the scoreboard all read 33,801 at the report.
+* ``test_goodput_backpressure`` passes only with the packet at U exempt from the pause. With
+  TREADY of b high in 60% of the cycles, goodput into b is 0.32 events per cycle and
+  retransmissions take 47% of the link from a (1,709 expiries of a while paused). Before that
+  exemption its drain left 4,843 events undelivered. A failure report of an earlier run read
+  ``STAT[22]`` of b as 27,181 against 27,171 events seen by the scoreboard. The report reads at
+  any cycle, and the scoreboard counts a tick only once its TLAST beat is taken, so a tick in
+  delivery explains the difference. In a later run with a monitor on the delivery port, the
+  counter, the beats and the scoreboard all read 33,801 at the report.
 * ``test_rob_full_retransmissions`` fails and is marked as an expected failure. After the
   overload, with 3% of the data packets from a lost and TREADY of b held high, b keeps
   refusing packets and the drain leaves 3,623 events undelivered, and 27 copies accepted at a

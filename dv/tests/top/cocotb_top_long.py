@@ -87,8 +87,7 @@ class PauseWatch:
             f"retries inside a pause or its tail {sum(n for _, _, n in late)}"])
 
 
-# the drain stalls after the refusals, as in test_rob_overload_rnr
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_goodput_backpressure(dut):
     env, rows, watch = await goodput_run(
         dut, "backpressure", 55, LONG_WINDOW, lossy=True, busy_b=BUSY_B, watch=PauseWatch,
