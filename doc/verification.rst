@@ -671,8 +671,8 @@ test_reset_mid_traffic             pass
 test_r2_tick_with_64_open_packets  pass
 test_r1_multicast_full_rate        pass       link of a at 0.998 flits per cycle, 0.506 copies per cycle
 test_throughput                    pass       measurement only
-test_goodput_lossy_short           fails,     1.248 and 1.257 events per cycle delivered, target 1.4
-                                   expected
+test_goodput_lossy_short           fails,     1.194 and 0.986 events per cycle delivered, target 1.4
+                                   expected   (sender commit 383a213 merged)
 test_nak_recovery_light            pass       worst 26 cycles
 test_nak_recovery_control          pass       worst 24 cycles
 test_nak_recovery_new_data         pass       worst 25 cycles
