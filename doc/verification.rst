@@ -673,7 +673,7 @@ test_r1_multicast_full_rate        pass       link of a at 0.998 flits per cycle
 test_throughput                    pass       measurement only
 test_goodput_lossy_short           fails,     1.194 and 0.986 events per cycle delivered, target 1.4
                                    expected   (sender commit 383a213 merged)
-test_nak_recovery_light            pass       worst 26 cycles
+test_nak_recovery_light            pass       worst 22 cycles
 test_nak_recovery_control          pass       worst 24 cycles
 test_nak_recovery_new_data         pass       worst 25 cycles
 test_timeout_recovery              pass       worst 32 cycles after the expiry
