@@ -215,6 +215,12 @@ module thr_top
   logic              rnr_sent;
   logic              skip_sent;
 
+  // piggybacked acknowledgments that left, for the receive side
+  logic                   ack_carried_valid;
+  logic [EP_W-1:0]        ack_carried_peer;
+  logic [WIRE_CORE_W-1:0] ack_carried_core;
+  logic [SEQ_W-1:0]       ack_carried_seq;
+
   // receive side to reorder buffer
   logic             adm_valid;
   logic             adm_ready;
@@ -487,7 +493,11 @@ module thr_top
     .nak_sent_o      (nak_sent),
     .tclose_sent_o   (tclose_sent),
     .rnr_sent_o      (rnr_sent),
-    .skip_sent_o     (skip_sent)
+    .skip_sent_o     (skip_sent),
+    .ack_carried_valid_o(ack_carried_valid),
+    .ack_carried_peer_o (ack_carried_peer),
+    .ack_carried_core_o (ack_carried_core),
+    .ack_carried_seq_o  (ack_carried_seq)
   );
 
   // pair handshakes and restarts

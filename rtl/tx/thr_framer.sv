@@ -60,7 +60,13 @@ module thr_framer
     output logic nak_sent_o,
     output logic tclose_sent_o,
     output logic rnr_sent_o,
-    output logic skip_sent_o
+    output logic skip_sent_o,
+
+    // piggybacked acknowledgments that left on the link
+    output logic                   ack_carried_valid_o,
+    output logic [       EP_W-1:0] ack_carried_peer_o,
+    output logic [WIRE_CORE_W-1:0] ack_carried_core_o,
+    output logic [      SEQ_W-1:0] ack_carried_seq_o
 );
 
   localparam int unsigned FlitCountW = $clog2(FLIT_DEPTH + 1);
@@ -248,31 +254,41 @@ module thr_framer
   // link and statistics registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_tx_valid_o <= 1'b0;
-      link_tx_vc_o    <= 1'b0;
-      link_tx_last_o  <= 1'b0;
-      data_sent_o     <= 1'b0;
-      retx_sent_o     <= 1'b0;
-      ctrl_sent_o     <= 1'b0;
-      flit_sent_o     <= 1'b0;
-      sack_sent_o     <= 1'b0;
-      nak_sent_o      <= 1'b0;
-      tclose_sent_o   <= 1'b0;
-      rnr_sent_o      <= 1'b0;
-      skip_sent_o     <= 1'b0;
+      link_tx_valid_o     <= 1'b0;
+      link_tx_vc_o        <= 1'b0;
+      link_tx_last_o      <= 1'b0;
+      data_sent_o         <= 1'b0;
+      retx_sent_o         <= 1'b0;
+      ctrl_sent_o         <= 1'b0;
+      flit_sent_o         <= 1'b0;
+      sack_sent_o         <= 1'b0;
+      nak_sent_o          <= 1'b0;
+      tclose_sent_o       <= 1'b0;
+      rnr_sent_o          <= 1'b0;
+      skip_sent_o         <= 1'b0;
+      ack_carried_valid_o <= 1'b0;
+      ack_carried_peer_o  <= '0;
+      ack_carried_core_o  <= '0;
+      ack_carried_seq_o   <= '0;
     end else begin
-      link_tx_valid_o <= load;
-      link_tx_vc_o    <= load_vc;
-      link_tx_last_o  <= load && load_last;
-      data_sent_o     <= grant_data_i && !hdr_retx_q;
-      retx_sent_o     <= grant_data_i && hdr_retx_q;
-      ctrl_sent_o     <= grant_ctrl_i || grant_tclose_i;
-      flit_sent_o     <= load;
-      sack_sent_o     <= grant_ctrl_i && (ctrl_type == PKT_SACK);
-      nak_sent_o      <= grant_ctrl_i && (ctrl_type == PKT_NAK);
-      tclose_sent_o   <= grant_tclose_i;
-      rnr_sent_o      <= grant_ctrl_i && (ctrl_type == PKT_RNR);
-      skip_sent_o     <= grant_ctrl_i && (ctrl_type == PKT_SKIP);
+      link_tx_valid_o     <= load;
+      link_tx_vc_o        <= load_vc;
+      link_tx_last_o      <= load && load_last;
+      data_sent_o         <= grant_data_i && !hdr_retx_q;
+      retx_sent_o         <= grant_data_i && hdr_retx_q;
+      ctrl_sent_o         <= grant_ctrl_i || grant_tclose_i;
+      flit_sent_o         <= load;
+      sack_sent_o         <= grant_ctrl_i && (ctrl_type == PKT_SACK);
+      nak_sent_o          <= grant_ctrl_i && (ctrl_type == PKT_NAK);
+      tclose_sent_o       <= grant_tclose_i;
+      rnr_sent_o          <= grant_ctrl_i && (ctrl_type == PKT_RNR);
+      skip_sent_o         <= grant_ctrl_i && (ctrl_type == PKT_SKIP);
+      ack_carried_valid_o <= grant_data_i && hdr_q.ack_valid;
+      if (grant_data_i) begin
+        ack_carried_peer_o <= EP_W'(hdr_q.dst);
+        ack_carried_core_o <= hdr_q.ack_core;
+        ack_carried_seq_o  <= hdr_q.ack_seq;
+      end
     end
   end
 

@@ -60,6 +60,7 @@ async def framer_fields(dut):
     await bench.run(60)
     assert int(dut.vc0_credits_o.value) == 32 and int(dut.vc1_credits_o.value) == 16
     assert bench.stat_counts.get("flit_sent_o") == bench.flit_cycles
+    assert bench.pb_reports >= 10, f"{bench.pb_reports} piggybacked acknowledgments reported"
     bench.check()
 
 
@@ -239,7 +240,7 @@ async def ctrl_formats(dut):
         ptype = rng.choice(["PKT_SACK", "PKT_NAK", "PKT_RNR"])
         bench.ctrl_item(ptype, rng.randrange(64), core=rng.randrange(32),
                         seq=rng.getrandbits(16), bitmap=rng.getrandbits(32),
-                        pause=rng.getrandbits(16))
+                        pause=rng.getrandbits(16), release_tick=rng.getrandbits(16))
         if i % 3 == 0:
             bench.set_newest(rng.randrange(64), rng.getrandbits(16), due=rng.random() < 0.5)
         await bench.run(rng.randint(0, 4))
@@ -250,7 +251,10 @@ async def ctrl_formats(dut):
         assert bench.ptype[name] == item["ptype"] and dst == item["peer"]
         if name == "PKT_RNR":
             body = bench.pkg.unpack("thr_rnr_body_t", h["body"])
-            assert body == dict(reserved=0, pause=item["pause"]), body
+            want = dict(reserved=0, pause=item["pause"])
+            if "release_tick" in body:
+                want["release_tick"] = item["release_tick"]
+            assert body == want, body
         else:
             body = bench.pkg.unpack("thr_ack_body_t", h["body"])
             assert body == dict(reserved=0, bitmap=item["bitmap"], seq=item["seq"],

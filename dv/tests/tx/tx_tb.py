@@ -108,6 +108,8 @@ class Bench:
         self.credit_init_left = list(self.credits_init)
         self.credits = [0, 0]
         self.link_open = None
+        self.header_now = None
+        self.pb_reports = 0
         self.link_gaps = 0
         self.starts = []
         self.packets = []
@@ -237,9 +239,15 @@ class Bench:
         if due:
             self.due[e] = 1
 
-    def ctrl_item(self, ptype, peer, core=0, seq=0, bitmap=0, pause=0):
-        self.ctrl_pending.append(dict(ptype=self.ptype[ptype], peer=peer, core=core, seq=seq,
-                                      bitmap=bitmap, pause=pause))
+    def ctrl_item(self, ptype, peer, core=0, seq=0, bitmap=0, pause=0, release_tick=0):
+        item = dict(ptype=self.ptype[ptype], peer=peer, core=core, seq=seq, bitmap=bitmap,
+                    pause=pause)
+        if self.has_field("thr_ctrl_item_t", "release_tick"):
+            item["release_tick"] = release_tick
+        self.ctrl_pending.append(item)
+
+    def has_field(self, struct, name):
+        return any(field == name for field, _ in self.pkg.structs[struct])
 
     def skip_req(self, core, ep, seq):
         self.skip_pending.append(dict(stream=core << self.ep_w | ep, seq=seq))
@@ -473,6 +481,7 @@ class Bench:
 
         # credits
         self.monitor_link()
+        self.check_pb_report()
         expect = [self.credits[0], self.credits[1]]
         if int(d.vc0_credits_o.value) != expect[0] or int(d.vc1_credits_o.value) != expect[1]:
             self.error(f"credit counters {int(d.vc0_credits_o.value)},{int(d.vc1_credits_o.value)}"
@@ -491,6 +500,7 @@ class Bench:
     def monitor_link(self):
         d = self.dut
         now = self.now
+        self.header_now = None
         if not int(d.link_tx_valid_o.value):
             if self.link_open is not None:
                 self.link_gaps += 1
@@ -510,6 +520,7 @@ class Bench:
             if self.credits[vc] + 1 < need:
                 self.error(f"packet of {need} flits started on VC{vc} with {self.credits[vc] + 1}")
             self.link_open = dict(vc=vc, start=now, flits=[flit], need=need)
+            self.header_now = (vc, flit)
             self.check_start_stats(vc, flit)
         else:
             if self.link_open["vc"] != vc:
@@ -522,6 +533,23 @@ class Bench:
                 self.error(f"packet of {len(pkt['flits'])} flits, header says {pkt['need']}")
             self.packets.append(pkt)
             self.check_packet(pkt)
+
+    def check_pb_report(self):
+        """The framer reports a piggybacked acknowledgment with the header that carries it."""
+        d = self.dut
+        want = None
+        if self.header_now is not None and self.header_now[0] == 0:
+            h = self.pkg.unpack("thr_data_hdr_t", self.header_now[1])
+            if h["ack_valid"]:
+                want = (h["dst"], h["ack_core"], h["ack_seq"])
+        got = None
+        if int(d.ack_carried_valid_o.value):
+            got = (int(d.ack_carried_peer_o.value), int(d.ack_carried_core_o.value),
+                   int(d.ack_carried_seq_o.value))
+        if got != want:
+            self.error(f"piggybacked acknowledgment report {got}, header carries {want}")
+        if want is not None:
+            self.pb_reports += 1
 
     def packet_length(self, vc, flit):
         if vc == 0:
