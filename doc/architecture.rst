@@ -63,10 +63,11 @@ thr_tx                thr_send               stream                 Next-sequenc
 thr_rx                thr_send               thr_ack_in_t           Cumulative, SACK and NAK acknowledgments
 thr_rx                thr_tx                 thr_ctrl_item_t        SACK, NAK and RNR requests built from due bits
 thr_rx                thr_tx                 per peer               Piggybacked acknowledgment, newest tick-close
+thr_tx                thr_rx                 peer, core, sequence   Piggybacked acknowledgment of a header that left
 thr_rx                thr_reorder            thr_rob_adm_t          Admission request; answer one cycle later
 thr_rx                thr_reorder            thr_event_t x2         Events of admitted packets
 thr_rx                thr_reorder            thr_tick_opt_t         Tick closed by every configured peer, error flag
-thr_rx                thr_send               thr_rnr_in_t           RNR received from a peer (pause)
+thr_rx                thr_send               thr_rnr_in_t           RNR received from a peer (pause, release tick)
 thr_send              thr_tx                 thr_skip_req_t         SKIP of a failed or cleared stream
 thr_rx                thr_resync             thr_rs_msg_t           RS_REQ, RS_ACK, RS_CONF received
 thr_resync            thr_tx                 thr_rs_msg_t           RS_REQ, RS_ACK, RS_CONF to send

@@ -514,9 +514,27 @@ changes the packet is classed, in this order:
 5. Accepted: its events enter the reorder buffer and E and R are updated.
 
 A context sends a SACK (cumulative E and bitmap R) after ``ACK_COUNT``
-accepted packets or ``ACK_AGE`` cycles after its oldest unacknowledged
-one, whichever is first. Every data packet to a peer carries the
-acknowledgment of the context of that peer that accepted a packet last.
+packets accepted since its last SACK, or ``ACK_AGE`` cycles after the
+oldest accepted packet that no acknowledgment has covered since, whichever
+is first.
+
+The acknowledgment of a context is pending from the first packet it
+accepts after a data packet last carried it, or after reset or a restart
+of the pair. Each peer keeps up to two
+contexts of that peer whose acknowledgment is pending, in the order in
+which they became pending. A context that becomes pending while two are
+kept is not kept and is acknowledged by its SACK. Every data packet to the
+peer carries, as its piggybacked acknowledgment, the current E of the
+first context kept, or, when none is pending, the acknowledgment carried
+last. When a data packet leaves carrying the E that the first context
+still holds, that context is no longer kept and the next one becomes
+first. If its R is empty as well, the packets it has accepted are
+covered, so the context is no longer pending and sends no SACK for them
+by ``ACK_AGE``. A SACK that was already due is still sent, and so are the
+SACK after ``ACK_COUNT`` packets, because a carried acknowledgment does
+not clear the count, and the SACK after a duplicate. A restart of the
+pair forgets the contexts kept.
+
 When a packet arrives beyond a gap, a NAK for the gap (first missing
 sequence E and the missing bitmap) is sent once, and the same E is not
 NAKed again within ``NAK_HOLDOFF`` cycles.

@@ -22,6 +22,8 @@ the unit is built from these files:
   * ``thr_rx_ctx_bits`` keeps the status bitmaps, their scanners, the aging phases and the
     per-peer closure summary.
   * ``thr_rx_ctrl_queue`` holds the control queue and the receiver-not-ready state per peer.
+  * ``thr_rx_pb_offer`` keeps the contexts offered for the piggybacked acknowledgment of each
+    peer.
 
 * ``thr_rx_scan`` finds the next set bit in a wide bitmap, two pipeline stages deep.
 * ``thr_tick_tracker`` keeps the tick-close records and the newest applied tick per peer, and
@@ -217,10 +219,34 @@ the new E has arrived, so nak_due is cleared without a NAK. Items wait in a two-
 One build is in flight at a time and only with room in the queue, so the pipeline never waits
 on ``ctrl_ready_i``.
 
-Restart
--------
+Piggybacked acknowledgments
+---------------------------
 
-``restart_ready_o`` is high while no restart runs. The cycle a request is taken, its peer
+Each peer has two entries (context core, E, R empty) and a sent bit in flops. ``pb_ack_o`` shows
+the first entry. The last stage reports every accepted packet, applied stream-skip and restart
+with the context's new E, and the offer applies it one cycle later, because the admission answer
+arrives late in that cycle.
+
+============== =========================================================================
+Change         Effect on the entries of the peer
+============== =========================================================================
+Accepted       An entry of the same core takes the new E and R state, and a sent first
+               entry becomes pending again. Otherwise the context becomes the first entry
+               when that one is empty or sent, else the second when that one is empty,
+               else it is not kept
+Stream-skip    An entry of the same core takes the new E with R empty
+Restart        Both entries are emptied
+============== =========================================================================
+
+The framer reports each data header that leaves with a piggybacked acknowledgment
+(``ack_carried_*_i``: peer, core, sequence), registered, after the header has left. A report
+that names the first entry with its current E moves the second entry up, or marks the first one
+sent when there is no second. If the first entry's R was empty, the age bits of its context are
+cleared, so the aging makes no SACK due for what the header carried. A SACK that is already due
+is not cancelled, and the SACK count is left alone, because it lives in the context word. A
+report is ignored while the last stage or the register behind it holds an operation on the same
+context, because that operation can change E and set the age bits in the same cycle.
+ while no restart runs. The cycle a request is taken, its peer
 goes to the contexts, which issue one restart operation per core in consecutive cycles, to the data front end, which forgets the last piggybacked acknowledgment of the peer,
 and to the tick tracker. ``restart_done_o`` pulses once the restart of the last core has left
 S4 and the tracker has reported its own part done. Data of the peer that entered the pipeline
@@ -391,6 +417,10 @@ rx_rnr_long_pause                Refusals spread over a pause of 1,500 cycles, e
 rx_rnr_release_tick              With ``rel_tick_i`` advancing every cycle across the wrap, each
                                  RNR carries the release tick of the cycle it was queued in,
                                  with ``ctrl_ready_i`` always high and at random
+rx_piggyback_choice              Three contexts of one peer become pending, the first two are
+                                 offered in order and their headers stop their SACK by age while
+                                 the third sends one, a report of an older E changes nothing, and
+                                 a context with a gap is moved on but still sends its SACK
 ================================ ===============================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with
@@ -428,6 +458,9 @@ Limitations
   ``rx_sack_coalescing``).
 * The piggyback filter keeps the last (core, sequence) per peer. Repeats that alternate between
   two cores of one peer are not filtered.
+* The offer keeps two contexts per peer. A context that becomes pending while two wait is
+  acknowledged by its SACK, and a header lost on the link leaves its context without a SACK
+  for that state, so the sender's timeout recovers it.
 * The NAK holdoff compares 16-bit cycle stamps. A context whose E has not moved for 65,536
   cycles can have a NAK held back by up to ``nak_holdoff`` cycles.
 * The context error test flips bits in the RAM model's array, so it depends on the hierarchy

@@ -120,7 +120,7 @@ class Receiver:
         self.expected_acks = deque()
         self.expected_pb = deque()
         self.last_pb_given = {}
-        self.last_accepting = {}
+        self.offered = {}
         self.newest = {}
         self.requirement = {}
         self.tc_given = {}
@@ -256,7 +256,7 @@ class Receiver:
         ctx.accept(sent.seq)
         ctx.trace.append((sent.seq, mark))
         ctx.unacked.append((len(ctx.history) - 1, mark))
-        self.last_accepting[sent.peer] = sent.core
+        self.offer_accept(sent.peer, sent.core)
         if distance > 0 and ctx.nak_due is None and gap_at not in ctx.nak_seen:
             ctx.nak_due = (gap_at, mark)
         for ev in sent.events:
@@ -408,6 +408,13 @@ class Receiver:
         if not events and not (len(beats) == 1 and beats[0][0] == 0):
             self.error(f"tick {tick} without events is not one empty beat")
 
+    def offer_accept(self, peer, core):
+        """Contexts kept for the piggybacked acknowledgment, two per peer in the order they became
+        pending. No header carries one here, so the first stays first."""
+        kept = self.offered.setdefault(peer, [])
+        if core not in kept and len(kept) < 2:
+            kept.append(core)
+
     def forget(self):
         """A reset loses everything the block held."""
         self.contexts.clear()
@@ -417,7 +424,7 @@ class Receiver:
         self.expected_acks.clear()
         self.expected_pb.clear()
         self.last_pb_given.clear()
-        self.last_accepting.clear()
+        self.offered.clear()
         self.newest.clear()
         self.requirement.clear()
         self.tc_given.clear()

@@ -42,6 +42,10 @@ module thr_rx
 
     // state offered to the transmit side
     output thr_pb_ack_t    [NUM_ENDPOINTS-1:0] pb_ack_o,
+    input  logic                               ack_carried_valid_i,
+    input  logic           [         EP_W-1:0] ack_carried_peer_i,
+    input  logic           [  WIRE_CORE_W-1:0] ack_carried_core_i,
+    input  logic           [        SEQ_W-1:0] ack_carried_seq_i,
     output logic                               ctrl_valid_o,
     input  logic                               ctrl_ready_i,
     output thr_ctrl_item_t                     ctrl_o,
@@ -316,6 +320,10 @@ module thr_rx
       .adm_rsp_valid_i(adm_rsp_valid_i),
       .adm_rsp_i      (adm_rsp_i),
       .pb_ack_o       (pb_ack_o),
+      .carried_valid_i(ack_carried_valid_i),
+      .carried_peer_i (ack_carried_peer_i),
+      .carried_core_i (ack_carried_core_i),
+      .carried_seq_i  (ack_carried_seq_i),
       .ctrl_valid_o   (ctrl_valid_o),
       .ctrl_ready_i   (ctrl_ready_i),
       .ctrl_o         (ctrl_o),

@@ -58,6 +58,10 @@ module thr_rx_ctx
 
     // transmit side
     output thr_pb_ack_t    [NUM_ENDPOINTS-1:0] pb_ack_o,
+    input  logic                               carried_valid_i,
+    input  logic           [         EP_W-1:0] carried_peer_i,
+    input  logic           [  WIRE_CORE_W-1:0] carried_core_i,
+    input  logic           [        SEQ_W-1:0] carried_seq_i,
     output logic                               ctrl_valid_o,
     input  logic                               ctrl_ready_i,
     output thr_ctrl_item_t                     ctrl_o,
@@ -504,6 +508,8 @@ module thr_rx_ctx
   assign req_done_o = r4_valid_q && r4_op_q.kind == OP_REQ;
 
   // due, age and blocked bits
+  logic                covered_valid;
+  logic [RX_CTX_W-1:0] covered_ctx;
   logic sack_set;
   logic age_set;
   logic nak_set;
@@ -544,6 +550,8 @@ module thr_rx_ctx
       .nak_set_i       (nak_set),
       .sack_clear_i    (sack_clear),
       .nak_clear_i     (nak_clear),
+      .covered_valid_i (covered_valid),
+      .covered_ctx_i   (covered_ctx),
       .peer_blocked_o  (peer_blocked_o),
       .blocked_tick_o  (blocked_tick_o)
   );
@@ -611,25 +619,33 @@ module thr_rx_ctx
       .ctrl_o      (ctrl_o)
   );
 
-  // piggyback state
-  thr_pb_ack_t [NUM_ENDPOINTS-1:0] pb_ack_q;
+  // piggybacked acknowledgments
+  thr_rx_offer_ev_e offer_kind;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pb_ack_q <= '0;
-    end else begin
-      if (s4_restart) begin
-        pb_ack_q[s4_peer].valid <= 1'b0;
-      end
-      if (s4_accepted) begin
-        pb_ack_q[s4_peer].valid <= 1'b1;
-        pb_ack_q[s4_peer].core  <= WIRE_CORE_W'(r4_op_q.ctx[CORE_W-1:0]);
-        pb_ack_q[s4_peer].seq   <= s4_word.expected;
-      end
-    end
+  always_comb begin
+    if (s4_restart) offer_kind = OFFER_RESTART;
+    else if (s4_skipped) offer_kind = OFFER_SKIP;
+    else offer_kind = OFFER_ACCEPT;
   end
 
-  assign pb_ack_o = pb_ack_q;
+  thr_rx_pb_offer u_offer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .event_valid_i  (s4_accepted || s4_skipped || s4_restart),
+      .event_kind_i   (offer_kind),
+      .event_ctx_i    (r4_op_q.ctx),
+      .event_seq_i    (s4_word.expected),
+      .event_clean_i  (s4_word.received == '0),
+      .stage_valid_i  (r4_valid_q),
+      .stage_ctx_i    (r4_op_q.ctx),
+      .carried_valid_i(carried_valid_i),
+      .carried_peer_i (carried_peer_i),
+      .carried_core_i (carried_core_i),
+      .carried_seq_i  (carried_seq_i),
+      .pb_ack_o       (pb_ack_o),
+      .covered_valid_o(covered_valid),
+      .covered_ctx_o  (covered_ctx)
+  );
 
   // uncorrectable context words and applied stream-skips are logged
   // A stream-skip record waits while an ECC record goes first, and no other stream-skip is

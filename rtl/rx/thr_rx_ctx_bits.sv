@@ -39,6 +39,10 @@ module thr_rx_ctx_bits
     input  logic                                 sack_clear_i,
     input  logic                                 nak_clear_i,
 
+    // acknowledgment carried by a data header
+    input  logic                                 covered_valid_i,
+    input  logic        [      RX_CTX_W-1:0]     covered_ctx_i,
+
     // closure summary
     output logic        [ NUM_ENDPOINTS-1:0]     peer_blocked_o,
     output logic        [        TICK_W-1:0]     blocked_tick_o
@@ -121,6 +125,7 @@ module thr_rx_ctx_bits
   ctx_bits_t              nak_set;
   ctx_bits_t              nak_clear;
   ctx_bits_t              age_set;
+  ctx_bits_t              age_clear;
   ctx_bits_t              newly_guarded;
   logic                   write_blocks;
   logic                   write_guarded;
@@ -143,6 +148,7 @@ module thr_rx_ctx_bits
   assign age_set = age_set_i ? write_onehot : '0;
   assign nak_set = nak_set_i ? write_onehot : '0;
   assign sack_clear = sack_clear_i ? write_onehot : '0;
+  assign age_clear = sack_clear | (covered_valid_i ? ctx_bits_t'(1) << covered_ctx_i : '0);
   assign nak_clear = nak_clear_i ? write_onehot : '0;
   assign write_blocks = blocks_tick(write_word_i, tick_now);
   assign write_guarded = !write_word_i.lost &&
@@ -162,8 +168,8 @@ module thr_rx_ctx_bits
     end else begin
       sack_due_q <= (sack_due_q | sack_set | (phase_end ? age_old_q : '0)) & ~sack_clear;
       nak_due_q <= (nak_due_q | nak_set) & ~nak_clear;
-      age_new_q <= ((phase_end ? '0 : age_new_q) | age_set) & ~sack_clear;
-      age_old_q <= (phase_end ? age_new_q : age_old_q) & ~sack_clear;
+      age_new_q <= ((phase_end ? '0 : age_new_q) | age_set) & ~age_clear;
+      age_old_q <= (phase_end ? age_new_q : age_old_q) & ~age_clear;
       blocked_q <= ((blocked_q | newly_guarded) & ~write_onehot) |
           (write_blocks ? write_onehot : '0);
       guarded_q <= (guarded_q & ~write_onehot) | (write_guarded ? write_onehot : '0);
@@ -198,6 +204,7 @@ module thr_rx_ctx_bits
   `THR_ASSERT(set_apart_from_clear,
               !((sack_set_i || nak_set_i || age_set_i) && (sack_clear_i || nak_clear_i)))
   `THR_ASSERT(set_needs_write, sack_set_i || nak_set_i || age_set_i |-> write_valid_i)
+  `THR_ASSERT(covered_not_written, covered_valid_i |-> !(write_valid_i && write_ctx_i == covered_ctx_i))
   // verilator lint_on SYNCASYNCNET
 
 endmodule

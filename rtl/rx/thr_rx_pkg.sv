@@ -93,6 +93,20 @@ package thr_rx_pkg;
     logic [SEQ_W-1:0]  seq;
   } thr_rx_skip_t;
 
+  // a context kept for the piggybacked acknowledgment of its peer
+  typedef struct packed {
+    logic              valid;
+    logic [CORE_W-1:0] core;
+    logic [SEQ_W-1:0]  seq;
+    logic              clean;
+  } thr_rx_offer_t;
+
+  typedef enum logic [1:0] {
+    OFFER_ACCEPT  = 2'd0,
+    OFFER_SKIP    = 2'd1,
+    OFFER_RESTART = 2'd2
+  } thr_rx_offer_ev_e;
+
   // stream entry from the context pipeline to the event streamer
   typedef struct packed {
     logic                 accept;

@@ -802,3 +802,55 @@ async def rx_rnr_release_tick(dut):
     assert len(set(ticks)) == len(ticks), ticks
     assert bench.rnr_exact >= 6, bench.rnr_exact
     assert any(tick < 0x100 for tick in ticks) and any(tick >= 0xFF00 for tick in ticks), ticks
+
+
+def sack_count(bench, peer, core):
+    return len(items(bench, peer, core, PKT_SACK))
+
+
+@cocotb.test()
+async def rx_piggyback_choice(dut):
+    """The first of two pending contexts per peer is offered, a header that carried its state
+    moves the next one up and stops its age, and a stale or partial one does not."""
+    bench = Bench(dut, random.Random(36), dict(CFG, ack_age=254))
+    await bench.start()
+
+    # three contexts of peer 5 become pending in order, only two are kept
+    for core in (0, 1, 2):
+        bench.send(data(5, core, 0))
+    await bench.drain(extra=4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 0, "seq": 1}
+    bench.carried_next.append((5, 0, 1))
+    await bench.run(4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 1, "seq": 1}
+    bench.carried_next.append((5, 1, 1))
+    await bench.run(4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 1, "seq": 1}
+    await bench.run(300)
+    assert (sack_count(bench, 5, 0), sack_count(bench, 5, 1), sack_count(bench, 5, 2)) == \
+        (0, 0, 1), bench.ctrl_items
+
+    # a report of an older state changes nothing
+    bench.send(data(5, 1, 1))
+    await bench.drain(extra=4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 1, "seq": 2}
+    bench.carried_next.append((5, 1, 1))
+    await bench.run(4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 1, "seq": 2}
+
+    # behind a gap the header carries only E, so the age still runs
+    bench.send(data(5, 0, 2))
+    await bench.drain(extra=4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 1, "seq": 2}
+    bench.carried_next.append((5, 1, 2))
+    await bench.run(4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 0, "seq": 1}
+    bench.carried_next.append((5, 0, 1))
+    await bench.run(300)
+    assert (sack_count(bench, 5, 0), sack_count(bench, 5, 1)) == (1, 0), bench.ctrl_items
+    sacks = items(bench, 5, 0, PKT_SACK)
+    assert sacks[0][1]["seq"] == 1 and sacks[0][1]["bitmap"] == 1, sacks
+
+    # peer 6 is untouched, and with nothing pending the last acknowledgment stays on offer
+    assert pb_word(dut, 6)["valid"] == 0
+    assert pb_word(dut, 5) == {"valid": 1, "core": 0, "seq": 1}

@@ -325,6 +325,7 @@ class Bench:
         self.restart_done = []
         self.rnr_out = []
         self.rnr_release_ticks = []
+        self.carried_next = deque()
         self.rnr_exact = 0
         self.ctrl_valid_before = False
         self.inject = 0
@@ -395,6 +396,7 @@ class Bench:
         dut.restart_valid_i.value = 0
         dut.restart_peer_i.value = 0
         dut.inject_i.value = 0
+        self.drive_carried(None)
         self.drive_pair()
 
     # traffic
@@ -608,6 +610,9 @@ class Bench:
                 assert word == want, f"event {word:#x}, expected {want:#x}"
                 self.counts["events"] += 1
 
+        # data headers that left with a piggybacked acknowledgment
+        self.drive_carried(self.carried_next.popleft() if self.carried_next else None)
+
         # acknowledgments to the send side
         ack_ready = rng.random() < self.ack_ready_rate
         dut.ack_ready_i.value = int(ack_ready)
@@ -705,6 +710,15 @@ class Bench:
         owed = self.rnr_owed.get(peer)
         if owed is not None and owed < self.cycle:
             del self.rnr_owed[peer]
+
+    def drive_carried(self, carried):
+        """One report of the framer, (peer, core, seq), or None."""
+        dut = self.dut
+        peer, core, seq = carried if carried is not None else (0, 0, 0)
+        dut.ack_carried_valid_i.value = int(carried is not None)
+        dut.ack_carried_peer_i.value = peer
+        dut.ack_carried_core_i.value = core
+        dut.ack_carried_seq_i.value = seq
 
     def check_release_tick(self, item, since):
         """The release tick of the build cycle. An item that shows on an empty ctrl_o was built

@@ -415,7 +415,7 @@ class RxPathEnv:
         ctx.expected = stream.next_seq
         ctx.history.append((ctx.expected, 0))
         ctx.sack_index = len(ctx.history) - 1
-        self.model.last_accepting[peer_ep] = core
+        self.model.offer_accept(peer_ep, core)
         self.check_pb_acks()
         self.log.info("context (%d, %d) walked from %d to %d", peer_ep, core, start, stream.next_seq)
 
@@ -643,15 +643,16 @@ class RxPathEnv:
         for ep in self.peer_cores:
             word = (vector >> (PB_ACK_W * ep)) & ((1 << PB_ACK_W) - 1)
             valid, core, seq = word >> 21, (word >> 16) & 0x1F, word & 0xFFFF
-            last = self.model.last_accepting.get(ep)
-            if last is None:
+            kept = self.model.offered.get(ep)
+            if not kept:
                 if valid:
                     self.fail(f"piggybacked acknowledgment offered to {ep} before any packet was accepted")
                 continue
-            expected = self.model.context(ep, last).expected
-            if not valid or (core, seq) != (last, expected):
+            first = kept[0]
+            expected = self.model.context(ep, first).expected
+            if not valid or (core, seq) != (first, expected):
                 self.fail(f"piggybacked acknowledgment for {ep}: valid {valid} core {core} seq {seq}, "
-                          f"expected core {last} seq {expected}")
+                          f"expected core {first} seq {expected}")
 
     async def settle(self, cycles=300):
         await self.wait_until(self.idle, 200000, "link queues drained")

@@ -215,6 +215,11 @@ module tb_rxpath
     .restart_done_o    (),
     // verilator lint_on PINCONNECTEMPTY
     .pb_ack_o          (pb_ack_o),
+    // no transmit side, so no header carries an acknowledgment
+    .ack_carried_valid_i(1'b0),
+    .ack_carried_peer_i ('0),
+    .ack_carried_core_i ('0),
+    .ack_carried_seq_i  ('0),
     .ctrl_valid_o      (ctrl_valid_o),
     .ctrl_ready_i      (ctrl_ready_i),
     .ctrl_o            (ctrl),
