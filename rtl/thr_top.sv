@@ -184,10 +184,6 @@ module thr_top
   logic                              ack_ready;
   thr_ack_in_t                       ack;
   thr_pb_ack_t [NUM_ENDPOINTS-1:0]   pb_ack;
-  logic                              ack_carried_valid;
-  logic        [EP_W-1:0]            ack_carried_peer;
-  logic        [WIRE_CORE_W-1:0]     ack_carried_core;
-  logic        [SEQ_W-1:0]           ack_carried_seq;
   logic                              ctrl_valid;
   logic                              ctrl_ready;
   thr_ctrl_item_t                    ctrl;
@@ -458,10 +454,6 @@ module thr_top
     .rd_flit_ready_o (rd_flit_ready),
     .rd_flit_i       (rd_flit),
     .pb_ack_i        (pb_ack),
-    .ack_carried_valid_o(ack_carried_valid),
-    .ack_carried_peer_o (ack_carried_peer),
-    .ack_carried_core_o (ack_carried_core),
-    .ack_carried_seq_o  (ack_carried_seq),
     .ctrl_valid_i    (ctrl_valid),
     .ctrl_ready_o    (ctrl_ready),
     .ctrl_i          (ctrl),

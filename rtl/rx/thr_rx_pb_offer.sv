@@ -1,0 +1,175 @@
+`include "thr_assert.svh"
+
+module thr_rx_pb_offer
+  import thr_pkg::*;
+  import thr_rx_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+
+    // context changes from the last pipeline stage
+    input  logic                                event_valid_i,
+    input  thr_rx_offer_ev_e                    event_kind_i,
+    input  logic             [    RX_CTX_W-1:0] event_ctx_i,
+    input  logic             [       SEQ_W-1:0] event_seq_i,
+    input  logic                                event_clean_i,
+    input  logic                                stage_valid_i,
+    input  logic             [    RX_CTX_W-1:0] stage_ctx_i,
+
+    // data headers that left with a piggybacked acknowledgment
+    input  logic                                carried_valid_i,
+    input  logic             [        EP_W-1:0] carried_peer_i,
+    input  logic             [ WIRE_CORE_W-1:0] carried_core_i,
+    input  logic             [       SEQ_W-1:0] carried_seq_i,
+
+    output thr_pb_ack_t      [NUM_ENDPOINTS-1:0] pb_ack_o,
+    output logic                                covered_valid_o,
+    output logic             [    RX_CTX_W-1:0] covered_ctx_o
+);
+
+  // Changes are applied a cycle after the stage that makes them, because the admission answer
+  // arrives late in that cycle.
+  logic                          event_valid_q;
+  thr_rx_offer_ev_e              event_kind_q;
+  logic             [RX_CTX_W-1:0] event_ctx_q;
+  logic             [   SEQ_W-1:0] event_seq_q;
+  logic                          event_clean_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_valid_q <= 1'b0;
+      event_kind_q  <= OFFER_ACCEPT;
+      event_ctx_q   <= '0;
+      event_seq_q   <= '0;
+      event_clean_q <= 1'b0;
+    end else begin
+      event_valid_q <= event_valid_i;
+      event_kind_q  <= event_kind_i;
+      event_ctx_q   <= event_ctx_i;
+      event_seq_q   <= event_seq_i;
+      event_clean_q <= event_clean_i;
+    end
+  end
+
+  // two contexts per peer in the order they became pending
+  // The first stays on offer after its acknowledgment left, marked sent, until another one
+  // becomes pending. A sent first entry is never followed by a second one.
+  thr_rx_offer_t [NUM_ENDPOINTS-1:0] first_q, first_d;
+  thr_rx_offer_t [NUM_ENDPOINTS-1:0] second_q, second_d;
+  logic [NUM_ENDPOINTS-1:0] sent_q, sent_d;
+
+  // a report counts only for the state it was built from
+  logic          [RX_CTX_W-1:0] carried_ctx;
+  logic                        carried_busy;
+  logic                        carried_match;
+  thr_rx_offer_t               carried_first;
+
+  assign carried_ctx = {carried_peer_i, carried_core_i[CORE_W-1:0]};
+  assign carried_busy = (stage_valid_i && stage_ctx_i == carried_ctx) ||
+      (event_valid_q && event_ctx_q == carried_ctx);
+  assign carried_first = first_q[carried_peer_i];
+  assign carried_match = carried_valid_i && !carried_busy && carried_first.valid &&
+      !sent_q[carried_peer_i] && WIRE_CORE_W'(carried_first.core) == carried_core_i &&
+      carried_first.seq == carried_seq_i;
+
+  logic          [    EP_W-1:0] event_peer;
+  logic          [  CORE_W-1:0] event_core;
+  thr_rx_offer_t                first;
+  thr_rx_offer_t                second;
+  logic                         sent;
+
+  assign event_peer = event_ctx_q[RX_CTX_W-1:CORE_W];
+  assign event_core = event_ctx_q[CORE_W-1:0];
+
+  always_comb begin
+    first_d  = first_q;
+    second_d = second_q;
+    sent_d   = sent_q;
+
+    // acknowledgment left, the second entry moves up
+    if (carried_match) begin
+      if (second_q[carried_peer_i].valid) begin
+        first_d[carried_peer_i] = second_q[carried_peer_i];
+        second_d[carried_peer_i].valid = 1'b0;
+      end else begin
+        sent_d[carried_peer_i] = 1'b1;
+      end
+    end
+
+    // context change
+    first  = first_d[event_peer];
+    second = second_d[event_peer];
+    sent   = sent_d[event_peer];
+    if (event_valid_q) begin
+      unique case (event_kind_q)
+        OFFER_RESTART: begin
+          first.valid = 1'b0;
+          second.valid = 1'b0;
+          sent = 1'b0;
+        end
+        OFFER_SKIP: begin
+          if (first.valid && first.core == event_core) begin
+            first.seq = event_seq_q;
+            first.clean = 1'b1;
+          end else if (second.valid && second.core == event_core) begin
+            second.seq = event_seq_q;
+            second.clean = 1'b1;
+          end
+        end
+        default: begin
+          if (first.valid && first.core == event_core) begin
+            first.seq = event_seq_q;
+            first.clean = event_clean_q;
+            sent = 1'b0;
+          end else if (second.valid && second.core == event_core) begin
+            second.seq = event_seq_q;
+            second.clean = event_clean_q;
+          end else if (!first.valid || sent) begin
+            first = '{valid: 1'b1, core: event_core, seq: event_seq_q, clean: event_clean_q};
+            sent = 1'b0;
+          end else if (!second.valid) begin
+            second = '{valid: 1'b1, core: event_core, seq: event_seq_q, clean: event_clean_q};
+          end
+        end
+      endcase
+      first_d[event_peer]  = first;
+      second_d[event_peer] = second;
+      sent_d[event_peer]   = sent;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q  <= '0;
+      second_q <= '0;
+      sent_q   <= '0;
+    end else begin
+      first_q  <= first_d;
+      second_q <= second_d;
+      sent_q   <= sent_d;
+    end
+  end
+
+  always_comb begin
+    for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+      pb_ack_o[peer].valid = first_q[peer].valid;
+      pb_ack_o[peer].core  = WIRE_CORE_W'(first_q[peer].core);
+      pb_ack_o[peer].seq   = first_q[peer].seq;
+    end
+  end
+
+  // the age of a context whose whole state left in a header stops
+  assign covered_valid_o = carried_match && carried_first.clean;
+  assign covered_ctx_o   = carried_ctx;
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+  for (genvar peer = 0; peer < NUM_ENDPOINTS; peer++) begin : g_check
+    `THR_ASSERT(sent_alone, sent_q[peer] |-> first_q[peer].valid && !second_q[peer].valid)
+    `THR_ASSERT(second_behind_first, second_q[peer].valid |-> first_q[peer].valid)
+    `THR_ASSERT(two_contexts,
+                second_q[peer].valid |-> second_q[peer].core != first_q[peer].core)
+  end
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
