@@ -4,36 +4,36 @@ module thr_rx_pb_offer
   import thr_pkg::*;
   import thr_rx_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // context changes from the last pipeline stage
-    input  logic                                event_valid_i,
-    input  thr_rx_offer_ev_e                    event_kind_i,
-    input  logic             [    RX_CTX_W-1:0] event_ctx_i,
-    input  logic             [       SEQ_W-1:0] event_seq_i,
-    input  logic                                event_clean_i,
-    input  logic                                stage_valid_i,
-    input  logic             [    RX_CTX_W-1:0] stage_ctx_i,
+    input logic                            event_valid_i,
+    input thr_rx_offer_ev_e                event_kind_i,
+    input logic             [RX_CTX_W-1:0] event_ctx_i,
+    input logic             [   SEQ_W-1:0] event_seq_i,
+    input logic                            event_clean_i,
+    input logic                            stage_valid_i,
+    input logic             [RX_CTX_W-1:0] stage_ctx_i,
 
     // data headers that left with a piggybacked acknowledgment
-    input  logic                                carried_valid_i,
-    input  logic             [        EP_W-1:0] carried_peer_i,
-    input  logic             [ WIRE_CORE_W-1:0] carried_core_i,
-    input  logic             [       SEQ_W-1:0] carried_seq_i,
+    input logic                   carried_valid_i,
+    input logic [       EP_W-1:0] carried_peer_i,
+    input logic [WIRE_CORE_W-1:0] carried_core_i,
+    input logic [      SEQ_W-1:0] carried_seq_i,
 
-    output thr_pb_ack_t      [NUM_ENDPOINTS-1:0] pb_ack_o,
-    output logic                                covered_valid_o,
-    output logic             [    RX_CTX_W-1:0] covered_ctx_o
+    output thr_pb_ack_t [NUM_ENDPOINTS-1:0] pb_ack_o,
+    output logic                            covered_valid_o,
+    output logic        [     RX_CTX_W-1:0] covered_ctx_o
 );
 
   // Changes are applied a cycle after the stage that makes them, because the admission answer
   // arrives late in that cycle.
-  logic                          event_valid_q;
-  thr_rx_offer_ev_e              event_kind_q;
+  logic                            event_valid_q;
+  thr_rx_offer_ev_e                event_kind_q;
   logic             [RX_CTX_W-1:0] event_ctx_q;
   logic             [   SEQ_W-1:0] event_seq_q;
-  logic                          event_clean_q;
+  logic                            event_clean_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,9 +60,9 @@ module thr_rx_pb_offer
 
   // a report counts only for the state it was built from
   logic          [RX_CTX_W-1:0] carried_ctx;
-  logic                        carried_busy;
-  logic                        carried_match;
-  thr_rx_offer_t               carried_first;
+  logic                         carried_busy;
+  logic                         carried_match;
+  thr_rx_offer_t                carried_first;
 
   assign carried_ctx = {carried_peer_i, carried_core_i[CORE_W-1:0]};
   assign carried_busy = (stage_valid_i && stage_ctx_i == carried_ctx) ||
@@ -72,11 +72,11 @@ module thr_rx_pb_offer
       !sent_q[carried_peer_i] && WIRE_CORE_W'(carried_first.core) == carried_core_i &&
       carried_first.seq == carried_seq_i;
 
-  logic          [    EP_W-1:0] event_peer;
-  logic          [  CORE_W-1:0] event_core;
-  thr_rx_offer_t                first;
-  thr_rx_offer_t                second;
-  logic                         sent;
+  logic          [  EP_W-1:0] event_peer;
+  logic          [CORE_W-1:0] event_core;
+  thr_rx_offer_t              first;
+  thr_rx_offer_t              second;
+  logic                       sent;
 
   assign event_peer = event_ctx_q[RX_CTX_W-1:CORE_W];
   assign event_core = event_ctx_q[CORE_W-1:0];
@@ -109,10 +109,10 @@ module thr_rx_pb_offer
         end
         OFFER_SKIP: begin
           if (first.valid && first.core == event_core) begin
-            first.seq = event_seq_q;
+            first.seq   = event_seq_q;
             first.clean = 1'b1;
           end else if (second.valid && second.core == event_core) begin
-            second.seq = event_seq_q;
+            second.seq   = event_seq_q;
             second.clean = 1'b1;
           end
         end
@@ -122,11 +122,11 @@ module thr_rx_pb_offer
             first.clean = event_clean_q;
             sent = 1'b0;
           end else if (second.valid && second.core == event_core) begin
-            second.seq = event_seq_q;
+            second.seq   = event_seq_q;
             second.clean = event_clean_q;
           end else if (!first.valid || sent) begin
             first = '{valid: 1'b1, core: event_core, seq: event_seq_q, clean: event_clean_q};
-            sent = 1'b0;
+            sent  = 1'b0;
           end else if (!second.valid) begin
             second = '{valid: 1'b1, core: event_core, seq: event_seq_q, clean: event_clean_q};
           end
@@ -167,8 +167,7 @@ module thr_rx_pb_offer
   for (genvar peer = 0; peer < NUM_ENDPOINTS; peer++) begin : g_check
     `THR_ASSERT(sent_alone, sent_q[peer] |-> first_q[peer].valid && !second_q[peer].valid)
     `THR_ASSERT(second_behind_first, second_q[peer].valid |-> first_q[peer].valid)
-    `THR_ASSERT(two_contexts,
-                second_q[peer].valid |-> second_q[peer].core != first_q[peer].core)
+    `THR_ASSERT(two_contexts, second_q[peer].valid |-> second_q[peer].core != first_q[peer].core)
   end
   // verilator lint_on SYNCASYNCNET
 
