@@ -461,6 +461,11 @@ Limitations
 * The offer keeps two contexts per peer. A context that becomes pending while two wait is
   acknowledged by its SACK, and a header lost on the link leaves its context without a SACK
   for that state, so the sender's timeout recovers it.
+* A carried acknowledgment leaves the SACK count as it is, so a context of a stream that sends
+  steadily still sends a SACK every ``ack_count`` packets.
+* The release tick of an RNR is checked by the unit tests only. The receive-path testbench
+  leaves the transmit report of carried acknowledgments at zero, so there the first context
+  kept stays first.
 * The NAK holdoff compares 16-bit cycle stamps. A context whose E has not moved for 65,536
   cycles can have a NAK held back by up to ``nak_holdoff`` cycles.
 * The context error test flips bits in the RAM model's array, so it depends on the hierarchy
