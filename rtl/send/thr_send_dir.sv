@@ -27,13 +27,22 @@ module thr_send_dir
     output logic                admit_hit_o,
     output logic [  SLOT_W-1:0] admit_slot_o,
     output logic [NFLITS_W-1:0] admit_nflits_o,
-    input  logic                admit_take_i,
-    input  logic                admit_hold_i,
+    output logic                admit_exempt_o,
+    output logic                admit_renew_o,
+    output logic                admit_in_flight_o,
+    input  logic                admit_go_i,
+    input  logic                admit_wait_i,
+    input  logic                admit_paused_i,
+    input  logic                admit_exempt_hold_i,
+    input  logic                admit_exempt_ok_i,
+    input  logic                admit_first_i,
     input  logic                hold_i,
     input  logic [  SLOT_W-1:0] hold_slot_i,
     input  logic                peer_evt_i,
     input  logic [    EP_W-1:0] peer_evt_peer_i,
     input  logic                peer_evt_blocked_i,
+    input  logic                peer_evt_exempt_i,
+    input  thr_tick_evt_t       tick_evt_i,
 
     // retransmissions
     output logic           retxq_valid_o,
@@ -56,7 +65,7 @@ module thr_send_dir
   localparam int unsigned GROUP_INDEX_W = $clog2(GROUP);
   localparam int unsigned OFFER_DEPTH = 4;
 
-  // The directory stays in flops (256 x 35 bits) because every entry is compared with the match
+  // The directory stays in flops (256 x 52 bits) because every entry is compared with the match
   // ports in every cycle, which no RAM macro allows.
   thr_dir_entry_t [NUM_SLOTS-1:0] dir_d, dir_q;
 
@@ -66,6 +75,8 @@ module thr_send_dir
   logic [NUM_SLOTS-1:0] is_free;
   logic [NUM_SLOTS-1:0] is_pending;
   logic [NUM_SLOTS-1:0] retx_pop;
+  logic [NUM_SLOTS-1:0] slot_blocked;
+  logic [NUM_SLOTS-1:0] slot_skip;
 
   // match ports
   always_comb begin
@@ -75,6 +86,7 @@ module thr_send_dir
       logic             in_mask;
       logic             covered;
       logic             admit_state;
+      logic             slot_exempt;
       live = dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT, SLOT_HELD};
       offset = dir_q[i].seq - match_i.base;
       in_mask = (offset < SEQ_W'(MATCH_W)) && match_i.mask[offset[$clog2(MATCH_W)-1:0]];
@@ -84,8 +96,16 @@ module thr_send_dir
                                    : (dir_q[i].state == SLOT_PARKED);
       admit_hit[i] = admit_req_i && admit_state && (dir_q[i].stream == admit_stream_i)
                      && (dir_q[i].seq == admit_seq_i);
+      // the hold decision of the new-data queue for this slot, made here so that it does not
+      // wait for the search over every slot
+      slot_exempt = admit_first_i || (dir_q[i].exempt && admit_exempt_ok_i);
+      slot_blocked[i] = admit_wait_i || (slot_exempt ? admit_exempt_hold_i : admit_paused_i);
+      slot_skip[i] = admit_resume_i && !admit_first_i && slot_exempt && !slot_blocked[i]
+                     && admit_paused_i && (dir_q[i].state == SLOT_IN_FLIGHT) && !dir_q[i].renew;
       ack_hit[i] = covered && (match_i.action == MATCH_FREE);
-      retx_hit[i] = covered && (match_i.action == MATCH_RETX) && (dir_q[i].state == SLOT_IN_FLIGHT);
+      retx_hit[i] = covered && (match_i.action == MATCH_RETX) && (dir_q[i].state == SLOT_IN_FLIGHT)
+                    && (!match_i.exempt_only || (match_i.flags_ok && dir_q[i].exempt)
+                        || (match_i.first_free && (offset == '0)));
       is_free[i] = dir_q[i].state == SLOT_FREE;
       is_pending[i] = dir_q[i].retx_pending;
     end
@@ -95,10 +115,16 @@ module thr_send_dir
     admit_hit_o = |admit_hit;
     admit_slot_o = '0;
     admit_nflits_o = '0;
+    admit_exempt_o = 1'b0;
+    admit_renew_o = 1'b0;
+    admit_in_flight_o = 1'b0;
     for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
       if (admit_hit[i]) begin
         admit_slot_o |= SLOT_W'(i);
         admit_nflits_o |= dir_q[i].nflits;
+        admit_exempt_o |= dir_q[i].exempt;
+        admit_renew_o |= dir_q[i].renew;
+        admit_in_flight_o |= dir_q[i].state == SLOT_IN_FLIGHT;
       end
     end
   end
@@ -237,26 +263,34 @@ module thr_send_dir
   assign slot_id_o = offer_slot;
 
   // retransmit queue head
-  logic                        retxq_valid_q;
-  thr_txq_entry_t              retxq_q;
-  logic                        retx_load;
-  logic           [SLOT_W-1:0] retx_slot;
+  // The lowest pending slot is found with a prefix OR of log depth, because a plain priority
+  // loop over 256 slots is built as a ripple that does not fit the period.
+  logic                          retxq_valid_q;
+  thr_txq_entry_t                retxq_q;
+  logic                          retx_load;
+  logic           [NUM_SLOTS-1:0] retx_below;
+  logic           [NUM_SLOTS-1:0] retx_first;
+  logic           [   SLOT_W-1:0] retx_slot;
+  logic           [ NFLITS_W-1:0] retx_nflits;
 
   always_comb begin
+    retx_below = is_pending << 1;
+    for (int unsigned step = 1; step < NUM_SLOTS; step <<= 1) begin
+      retx_below |= retx_below << step;
+    end
+    retx_first = is_pending & ~retx_below;
     retx_slot = '0;
-    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
-      if (is_pending[i]) begin
-        retx_slot = SLOT_W'(i);
+    retx_nflits = '0;
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      if (retx_first[i]) begin
+        retx_slot |= SLOT_W'(i);
+        retx_nflits |= dir_q[i].nflits;
       end
     end
   end
 
   assign retx_load = (|is_pending) && (!retxq_valid_q || retxq_ready_i);
-
-  always_comb begin
-    retx_pop = '0;
-    retx_pop[retx_slot] = retx_load;
-  end
+  assign retx_pop = retx_load ? retx_first : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,7 +299,7 @@ module thr_send_dir
     end else if (retx_load) begin
       retxq_valid_q  <= 1'b1;
       retxq_q.slot   <= retx_slot;
-      retxq_q.nflits <= dir_q[retx_slot].nflits;
+      retxq_q.nflits <= retx_nflits;
     end else if (retxq_ready_i) begin
       retxq_valid_q <= 1'b0;
     end
@@ -273,6 +307,35 @@ module thr_send_dir
 
   assign retxq_valid_o = retxq_valid_q;
   assign retxq_o = retxq_q;
+
+  // The close carries the release tick that its endpoint had two cycles before it reaches the
+  // directory. A newer tick from the event of this cycle or of the cycle before is used instead,
+  // because the event that brought it has passed the slot by.
+  logic              last_evt_valid_q;
+  logic [EP_W-1:0]   last_evt_peer_q;
+  logic [TICK_W-1:0] last_evt_tick_q;
+  logic [TICK_W-1:0] close_tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_evt_valid_q <= 1'b0;
+      last_evt_peer_q <= '0;
+      last_evt_tick_q <= '0;
+    end else begin
+      last_evt_valid_q <= tick_evt_i.valid;
+      last_evt_peer_q <= tick_evt_i.peer;
+      last_evt_tick_q <= tick_evt_i.tick;
+    end
+  end
+
+  always_comb begin
+    close_tick = close_wr_i.release_tick;
+    if (tick_evt_i.valid && (tick_evt_i.peer == close_wr_i.stream[EP_W-1:0])) begin
+      close_tick = tick_evt_i.tick;
+    end else if (last_evt_valid_q && (last_evt_peer_q == close_wr_i.stream[EP_W-1:0])) begin
+      close_tick = last_evt_tick_q;
+    end
+  end
 
   // entry updates
   always_comb begin
@@ -282,10 +345,12 @@ module thr_send_dir
       logic discard_here;
       logic hold_here;
       logic take_here;
+      logic now_exempt;
       done_here = done_i && (done_slot_i == SLOT_W'(i));
       discard_here = discard_i && (discard_slot_i == SLOT_W'(i));
       hold_here = hold_i && (hold_slot_i == SLOT_W'(i));
-      take_here = admit_take_i && admit_hit[i];
+      take_here = admit_go_i && admit_hit[i] && !slot_skip[i];
+      now_exempt = tick_before(dir_q[i].emit_tick, tick_evt_i.tick);
 
       if (take_q && (take_slot_q == SLOT_W'(i))) begin
         dir_d[i].state = SLOT_ASSEMBLING;
@@ -303,6 +368,9 @@ module thr_send_dir
         dir_d[i].retx_pending = 1'b0;
         dir_d[i].fresh = !close_wr_i.drop;
         dir_d[i].excused = close_wr_i.excused;
+        dir_d[i].emit_tick = close_wr_i.emit_tick;
+        dir_d[i].exempt = tick_before(close_wr_i.emit_tick, close_tick);
+        dir_d[i].renew = 1'b0;
         dir_d[i].stream = close_wr_i.stream;
         dir_d[i].seq = close_wr_i.seq;
         dir_d[i].nflits = close_wr_i.nflits;
@@ -312,6 +380,7 @@ module thr_send_dir
       if (retx_hit[i] && !take_here) begin
         dir_d[i].state = SLOT_QUEUED;
         dir_d[i].retx_pending = 1'b1;
+        dir_d[i].renew = 1'b0;
       end
 
       if (retx_pop[i]) begin
@@ -323,14 +392,28 @@ module thr_send_dir
       if (peer_evt_i && (dir_q[i].stream[EP_W-1:0] == peer_evt_peer_i)
           && !(close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i)))) begin
         dir_d[i].excused = peer_evt_blocked_i;
-        if (peer_evt_blocked_i && dir_q[i].retx_pending && !retx_pop[i]) begin
+        if (peer_evt_blocked_i && dir_q[i].retx_pending && !retx_pop[i]
+            && !(peer_evt_exempt_i && dir_q[i].exempt)) begin
           dir_d[i].state = SLOT_IN_FLIGHT;
           dir_d[i].retx_pending = 1'b0;
         end
       end
 
+      // A slot held or in flight that the raised tick makes exempt is marked for the resend of
+      // that RNR. The mark stays until the slot is queued, so a later RNR that raises the tick
+      // again before the walk has passed the slot does not lose it.
+      if (tick_evt_i.valid && (dir_q[i].stream[EP_W-1:0] == tick_evt_i.peer)
+          && !(close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i)))) begin
+        dir_d[i].exempt = now_exempt;
+        if (now_exempt && (tick_evt_i.fresh || !dir_q[i].exempt)
+            && (dir_q[i].state inside {SLOT_HELD, SLOT_IN_FLIGHT})) begin
+          dir_d[i].renew = 1'b1;
+        end
+      end
+
       if (take_here) begin
-        dir_d[i].state = admit_hold_i ? SLOT_HELD : SLOT_QUEUED;
+        dir_d[i].state = slot_blocked[i] ? SLOT_HELD : SLOT_QUEUED;
+        dir_d[i].renew = 1'b0;
       end
 
       if (hold_here) begin
@@ -343,7 +426,7 @@ module thr_send_dir
       if (ack_hit[i]) begin
         unique case (dir_q[i].state)
           SLOT_PARKED, SLOT_HELD, SLOT_IN_FLIGHT: begin
-            if (take_here && !admit_hold_i) begin
+            if (take_here && !slot_blocked[i]) begin
               dir_d[i].acked = 1'b1;
             end else begin
               dir_d[i].state = SLOT_FREE;
@@ -497,7 +580,8 @@ module thr_send_dir
   `THR_ASSERT(done_while_queued, done_i |-> dir_q[done_slot_i].state == SLOT_QUEUED)
   `THR_ASSERT(discard_while_queued, discard_i |-> dir_q[discard_slot_i].state == SLOT_QUEUED)
   `THR_ASSERT(admit_single, $onehot0(admit_hit))
-  `THR_ASSERT(admit_take_hit, admit_take_i |-> admit_hit_o)
+  `THR_ASSERT(admit_go_range, admit_go_i |-> admit_req_i)
+  `THR_ASSERT(retx_first_onehot, $onehot0(retx_first))
   `THR_ASSERT(retx_queued_only, retxq_valid_o |-> dir_q[retxq_o.slot].state != SLOT_FREE)
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_entry_checks
