@@ -120,8 +120,9 @@ Counter                               Expected value
 17 + 18 + 19 + 20                     Intact data packets into the instance less packets accepted
 21 packets accepted                   Distinct intact data packets into the instance
 22 events delivered                   Events delivered, from the scoreboard
-26 timeouts                           At least the retransmissions less the packets named by NAKs
-                                      into the instance
+26 + 43 expiries                      At least the retransmissions less the packets named by NAKs
+                                      into the instance (an expiry while paused sends an exempt
+                                      packet again and counts in 43)
 27 to 32, 35, 36, 39, 40              Packets of each type on the wire, into or out of the
                                       instance
 33 ticks released                     Ticks delivered
@@ -272,6 +273,7 @@ It has no goodput target. It checks review finding R10 under load:
 * no expiry of a counts as a retry inside a pause: ``STAT[26]`` of a is read every 200
   cycles, and it must not rise between two reads that both lie in a span from 64 cycles after
   an RNR reaches a to ``BASE_TIMEOUT`` (1,024) cycles after its pause ends;
+* every RNR from b carries as T a release tick of b, checked as in the overload tests;
 * after the window every event is delivered exactly once in its bin and the counters match,
   as in the other goodput runs.
 
@@ -394,10 +396,22 @@ gives no time from the link port to the send side, so the 64 cycles are an allow
 testbench. A packet already handed to the scheduler may still leave during the pause, and under
 overload the new-data queue holds up to the backlog bound of 540 flits, so data keeps leaving
 for hundreds of cycles after an RNR. The wire does not show when a packet closed, so the test
-fails only on a data packet that leaves inside a pause and holds an event accepted at a after
-the pause began, which cannot have been queued before it. The scoreboard also requires the
-first transmissions of each stream in sequence order. Afterwards TREADY is held high, every
-event must be delivered and no stream may fail.
+fails only on a data packet that leaves inside a pause, holds an event accepted at a after
+the pause began, which cannot have been queued before it, and is not exempt. The scoreboard
+also requires the first transmissions of each stream in sequence order. Afterwards TREADY is
+held high, every event must be delivered and no stream may fail.
+
+The testbench follows the release tick T that a keeps from the RNRs of b as they reach its
+link port: a T before the kept one leaves it unchanged, and it is forgotten 1,024 cycles
+(``BASE_TIMEOUT``) after the pause ends. A packet whose emit tick lies before the kept T is
+exempt and may leave inside a pause, and so may the oldest unacknowledged packet of a stream,
+taken from the acknowledgments that reached a up to 64 cycles earlier. For each RNR that raises the kept T (or sets it when none
+is kept), every packet emitted between the old and the new T that left a before the RNR and
+was not acknowledged within 64 cycles after it must leave again before the pause in force
+ends, or be acknowledged by then. Every RNR from b must carry as T a release tick that b held
+within 64 cycles before the RNR left: every tick whose delivery began by then lies before T,
+and tick T had not begun. ``test_goodput_backpressure`` checks T in the same way. The order
+of a resend and the resend of exempt packets not yet sent are not checked.
 
 ``test_rob_full_retransmissions`` repeats this with 3% of the data packets from a dropped by
 the network during the overload, so that NAKed packets are sent again while b refuses. It reads
@@ -655,11 +669,13 @@ test_tick_wrap                     pass       ticks from 65,530 through zero
 test_top_random_init               pass
 test_reset_mid_traffic             pass
 test_r2_tick_with_64_open_packets  pass
-test_r1_multicast_full_rate        pass       link of a at 0.998 flits per cycle, 0.506 copies per cycle
+test_r1_multicast_full_rate        fails,     link of a 0.875 flits per cycle against 0.9, 0.618
+                                   expected   copies per cycle against R1's 2, measured with the
+                                              piggybacked acknowledgments before their merge
 test_throughput                    pass       measurement only
-test_goodput_lossy_short           fails,     1.248 and 1.257 events per cycle delivered, target 1.4
-                                   expected
-test_nak_recovery_light            pass       worst 26 cycles
+test_goodput_lossy_short           fails,     1.194 and 0.986 events per cycle delivered, target 1.4
+                                   expected   (sender commit 383a213 merged)
+test_nak_recovery_light            pass       worst 22 cycles
 test_nak_recovery_control          pass       worst 24 cycles
 test_nak_recovery_new_data         pass       worst 25 cycles
 test_timeout_recovery              pass       worst 32 cycles after the expiry
@@ -668,12 +684,15 @@ test_tick_close_behind_closes      fails,     291 to 983 cycles against a bound 
 test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends
 test_duplicate_after_release       pass       copy sent 2,793 cycles after its tick was delivered
 test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18 cycles
-test_rob_overload_rnr              fails,     74 refusals, 6 RNRs, 126 data packets inside pauses,
-                                   expected   none closed after the pause began; the drain stalls
-                                              with 6,187 events undelivered
-test_rob_full_retransmissions      fails,     67 refusals, 12 RNRs, 10 retransmissions into b while
-                                   expected   it refused; the drain stalls with 3,774 events
-                                              undelivered
+test_rob_overload_rnr              pass       with the exemption of the packet at U (sender commit
+                                              383a213): 158 refusals, 6 RNRs, 313 data packets
+                                              inside pauses, 267 of them exempt, every event
+                                              delivered; passes on the team simulator too
+test_rob_full_retransmissions      fails,     same design: 513 refusals, 13 RNRs, 586
+                                   expected   retransmissions into b, 524 while it refused; the
+                                              drain stalls with 3,623 events undelivered and 27
+                                              accepted copies on 19 streams never sent; the
+                                              same on the team simulator
 test_policer                       pass
 test_log_overflow_and_masks        pass       ``irq_o`` read at the end of the cycle after each write
 test_ecc_single_bit                pass
@@ -690,12 +709,14 @@ test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 cop
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
 test_slow_ticks_far_ahead          pass       ``make test-long``
-test_goodput_lossy                 fails,     ``make test-long``, 0.826 and 0.924 events per cycle,
-                                   expected   2,529 and 2,051 refusals
-test_goodput_lossless              fails,     ``make test-long``, 1.318 and 1.321 events per cycle
+test_goodput_lossy                 fails,     ``make test-long``, 1.016 and 1.185 events per cycle,
+                                   expected   1,252 and 808 refusals (exemption before T only)
+test_goodput_lossless              fails,     ``make test-long``, 1.326 and 1.326 events per cycle
                                    expected
-test_goodput_backpressure          fails,     ``make test-long``, 5,924 refusals and 131 RNRs, R10
-                                   expected   checks pass; 4,273 events undelivered in the drain
+test_goodput_backpressure          pass       ``make test-long``, run on its own with the exemption of
+                                              the packet at U (sender commit 383a213): 6,929
+                                              refusals and 143 RNRs, R10 checks pass, every event
+                                              delivered
 ================================== ========== =========================================================
 
 Measured rates at the full size, from ``test_r1_multicast_full_rate`` and ``test_throughput``
@@ -714,78 +735,62 @@ packets close by age (64 cycles) long before they hold 14 events, so headers tak
 of the link. The layout-size figures were 0.975 flits and 1.393 copies per cycle for multicast
 and 0.972 flits and 1.743 events per cycle for unicast.
 
-Goodput at the full size (``build/results/goodput_NAME.txt``), per direction, over the window:
+Goodput at the full size (``build/results/goodput_NAME.txt``), per direction, over the window.
+The runs were made on main at 9700361 with the sender's exemption of packets emitted before the
+release tick T of the newest RNR (commit 4f172b1) merged, before the exemption of the packet at
+U. The first two columns are the lossy short run on main at 9700361 without that commit.
+``test_goodput_lossy_short`` is part of ``make test``, and the lossless, lossy and backpressure runs are
+those of ``make test-long``, each run on its own.
 
-=============================== =========== =========== =========== =========== =========== ===========
-Row                             Lossy short Lossy short Lossless    Lossless    Lossy       Lossy
-                                a to b      b to a      a to b      b to a      a to b      b to a
-=============================== =========== =========== =========== =========== =========== ===========
-Delivered events/cycle          1.248       1.257       1.318       1.321       0.826       0.924
-Flits/cycle new data            0.857       0.861       0.861       0.862       0.557       0.610
-Flits/cycle retransmission      0.010       0.006       0           0           0.140       0.127
-Flits/cycle SACK                0.108       0.111       0.121       0.120       0.063       0.055
-Flits/cycle NAK                 0.001       0.001       0           0           0.005       0.004
-Flits/cycle RNR                 0           0           0           0           0.001       0.001
-Flits/cycle TCLOSE              0.006       0.006       0.006       0.006       0.006       0.006
-Flits/cycle TC_ACK              0.002       0.002       0.002       0.002       0.002       0.002
-Flits/cycle idle                0.016       0.014       0.011       0.011       0.227       0.196
-Events per data packet          8.05        8.03        7.70        7.70        8.46        8.20
-NAKs                            21          16          0           0           362         494
-Expiries                        12          4           0           0           109         166
-Expiries while paused           0           0           0           0           1,401       1,214
-RNRs                            0           0           0           0           71          58
-Refusals                        0           0           0           0           2,529       2,051
-Stream failures                 0           0           0           0           0           0
-=============================== =========== =========== =========== =========== =========== ===========
+=============================== =========== =========== =========== =========== =========== =========== =========== ===========
+Row                             Short,      Short,      Lossy short Lossy short Lossy       Lossy       Back-       Back-
+                                no exempt.  no exempt.                                                  pressure    pressure
+                                a to b      b to a      a to b      b to a      a to b      b to a      a to b      b to a
+=============================== =========== =========== =========== =========== =========== =========== =========== ===========
+Delivered events/cycle          1.057       0.790       1.124       1.017       1.016       1.185       0.379       0.968
+Flits/cycle new data            0.794       0.631       0.870       0.716       0.664       0.774       0.277       0.633
+Flits/cycle retransmission      0.029       0.085       0.009       0.074       0.084       0.050       0.224       0.116
+Flits/cycle SACK                0.074       0.096       0.086       0.110       0.091       0.074       0.068       0.023
+Flits/cycle NAK                 0.003       0.004       0.007       0.001       0.001       0.003       0.002       0.004
+Flits/cycle RNR                 0.001       0.000       0.000       0.000       0.000       0.000       0.001       0.001
+Flits/cycle TCLOSE              0.006       0.005       0.006       0.006       0.006       0.006       0.005       0.006
+Flits/cycle TC_ACK              0.002       0.002       0.002       0.002       0.002       0.002       0.002       0.002
+Flits/cycle idle                0.092       0.177       0.020       0.091       0.151       0.091       0.422       0.216
+Events per data packet          8.24        8.36        8.22        8.38        8.57        8.14        7.47        8.04
+NAKs                            77          67          28          142         345         145         377         244
+Expiries                        13          23          14          40          176         74          129         179
+Expiries while paused           87          193         0           136         810         420         2,317       986
+RNRs                            6           12          2           6           43          21          121         51
+Refusals                        238         392         5           183         1,252       808         4,558       2,020
+Stream failures                 0           0           0           0           0           0           0           0
+Corrupted packets in            26          20          21          19          84          86          60          86
+=============================== =========== =========== =========== =========== =========== =========== =========== ===========
 
-The lossy short run is ``test_goodput_lossy_short`` (``make test``, 20,016 cycles), and the
-lossless and lossy runs are ``test_goodput_lossless`` and ``test_goodput_lossy`` (``make
-test-long``, 100,016 cycles; the lossy run was last run on its own on the current design).
-Every run drained with every event delivered once and the counters matched, and every run
-misses the target of 1.4 events per cycle. ``test_goodput_backpressure`` (``make test-long``,
-last run on its own on the current design) reached refusals in its window but failed in the
-drain, with 4,273 events from a never delivered at b (see Known issues). Its window gave:
+Every run misses the target of 1.4 events per cycle. The short run covers 20,016 cycles and
+the others 100,016 (100,168 with backpressure). The short and lossy runs drained with every
+event delivered once and the counters matched. The backpressure run kept its window checks (no
+stream failure, no expiry of a counted as a retry inside a pause or its ``BASE_TIMEOUT`` tail,
+which covered 84,607 of the 100,168 cycles, 120 RNRs into a) and failed in the drain with 4,843
+events from a never delivered at b, as the overload tests do.
 
-=============================== =========== ===========
-Row                             Back-       Back-
-                                pressure    pressure
-                                a to b      b to a
-=============================== =========== ===========
-Delivered events/cycle          0.240       0.895
-Flits/cycle new data            0.193       0.609
-Flits/cycle retransmission      0.265       0.133
-Flits/cycle SACK                0.066       0.017
-Flits/cycle NAK                 0.002       0.002
-Flits/cycle RNR                 0.001       0.001
-Flits/cycle TCLOSE              0.005       0.006
-Flits/cycle TC_ACK              0.002       0.002
-Flits/cycle idle                0.466       0.229
-Events per data packet          7.20        7.83
-NAKs                            234         212
-Expiries                        27          148
-Expiries while paused           2,538       1,056
-RNRs                            131         56
-Refusals                        5,924       2,482
-Stream failures                 0           0
-=============================== =========== ===========
+Refusals now appear in the short run as well, although both delivery ports are always ready:
+238 and 392 on main at 9700361, against none in the run recorded before the last merges (1.248
+and 1.257 events per cycle then). The exemption cut them to 5 and 183 and raised the goodput
+into b from 1.057 to 1.124 and into a from 0.790 to 1.017. Over 100,000 cycles with loss it
+gave 1.016 and 1.185, against 0.826 and 0.924 before the last merges. With the packet at U
+exempt as well (sender commit 383a213), the short run gave 1.194 and 0.986 events per cycle,
+with no refusal at b and 208 at a. What drives the refusals under loss with ready delivery
+ports is not known.
 
-In the lossless run the link is saturated (1.1% idle). Each data packet carries 7.7 events in
-one header flit and 4.0 payload flits on average, so headers take 17% of the link, and SACKs
-take another 12%, about 0.7 SACK for every data packet. The 32 streams into one endpoint each
-send a packet about every 190 cycles, longer than ``ACK_AGE`` (128 cycles), and a data packet
-carries the acknowledgment of one stream only, so most packets are acknowledged by a SACK of
-their own. With 0.7 SACK flits per packet the link carries 1.4 events per cycle only with
-about 9.5 events or more in each packet (by arithmetic, not run). Before the age hold, packets
-closed by age held about 2.5 events and the goodput stayed near 0.83.
-
-In the lossy run the receiving reorder buffers refuse packets although both delivery ports
-are always ready, and the RNR pauses that follow leave the link idle for about a fifth of the
-cycles and resend every unacknowledged packet at their end. No refusal occurs in the
-first 20,000 cycles (the short run) or in the lossless run. With TREADY of b high in 60% of
-the cycles, goodput into b falls to 0.24 events per cycle with the link from a idle 47% of the
-time. The window checks of review finding R10 hold: b refused 5,924 packets and sent 131 RNRs,
-no stream failed, and none of the 27 expiries of a counted as retries fell inside a pause or
-its ``BASE_TIMEOUT`` tail, which covered 91,134 of the 100,168 cycles.
+Without loss (``test_goodput_lossless``, ``make test-long``, same design, 100,016 cycles) each
+direction delivers 1.326 events per cycle with the link saturated (1.1% idle), no refusal and
+no expiry. Each data packet carries 7.76 events in one header flit and 3.9 payload flits on
+average, so headers take 17% of the link, and SACKs another 12% (0.119 flits per cycle, about
+0.7 SACK for every data packet). The 32 streams into one endpoint each send a packet about
+every 190 cycles, longer than ``ACK_AGE`` (128 cycles), and a data packet carries the
+acknowledgment of one stream only, so most packets are acknowledged by a SACK of their own.
+With 0.7 SACK flits per packet the link carries 1.4 events per cycle only with about 9.5
+events or more in each packet (by arithmetic, not run).
 
 The recovery tests give these figures at the full size (``test_top_recovery``, ``make test``),
 in cycles:
@@ -793,8 +798,8 @@ in cycles:
 ================================== ==== ===== ===== ========= ==========================
 Measurement                        Reps Worst Mean  Limit     Conditions met
 ================================== ==== ===== ===== ========= ==========================
-NAK, light traffic                 8    26    20.6  32
-NAK, tick-closes and SACKs         12   24    20.1  32        tick pulse near the NAK in
+NAK, light traffic                 8    22    20.1  32
+NAK, tick-closes and SACKs         12   24    20.0  32        tick pulse near the NAK in
                                                               all 12
 NAK, new data waiting              8    25    21.2  32        tick pulse near the NAK in
                                                               all 8
@@ -804,7 +809,9 @@ Timeout, lost final packet         32   32    26.8  64 + 8    acknowledgment 14 
                                                               transmission
 ================================== ==== ===== ===== ========= ==========================
 
-The recovery rows come from the last full ``make test`` run of the merged design. An earlier
+The recovery rows come from ``test_top_recovery`` run on its own on main at 9700361 with the
+sender's exemption of packets emitted before T (commit 4f172b1) merged; the sequence-wrap row
+is from the last full ``make test`` run before the last merges. An earlier
 version of the send-side pause took the bring-up of a pair for the end of a pause, so the
 first timeout repetition waited 840 cycles; that was fixed, and every repetition now leaves
 within 32 cycles of its expiry.
@@ -878,31 +885,34 @@ Known issues
 * Under 1 flit in 1,000 corrupted, the reorder buffers refuse packets after the first 20,000
   cycles although both delivery ports are always ready, and the RNR pauses leave the link idle
   a fifth of the time in ``test_goodput_lossy``. The cause of the refusals was not found.
-* ``test_goodput_backpressure`` fails and is marked as an expected failure. With TREADY of b
-  high in 60% of the cycles, goodput into b falls to 0.24 events per cycle with the link idle
-  47% of the time, and after the window 4,273 events are never delivered, as in the overload
-  tests. Its R10 checks in the window pass. At the end ``STAT[22]`` of b read 27,181 against
-  27,171 events seen by the scoreboard (not investigated).
-* ``test_rob_overload_rnr`` and ``test_rob_full_retransmissions`` fail and are marked as
-  expected failures. After the overload, with TREADY of b held high, b keeps refusing packets
-  and delivers almost nothing in the 200 ticks of the drain: 985 and 56 events delivered in the
-  whole test, 6,187 and 3,774 still waiting, and in the second case a has accepted copies that
-  it never sends. By reading (not probed), the reserve admits packets emitted before the
-  release tick whatever their delivery ticks, so events up to 63 ticks ahead can use it up; the
-  packet that gates the next release then finds no room most times it is resent, and b, held
-  below ``RNR_THRESHOLD`` free blocks, answers every data packet with an RNR. A probe on the
-  send side saw the release move about one tick per 6,000 cycles. A different resend order at the end of a pause was tried on the send side and did
-  not remove the stall. The sequence-order failure between chained pauses that these tests
-  showed before is fixed. The data seen inside
-  pauses is allowed by the specification, because every such packet holds only events accepted
-  before its pause began.
+* ``test_goodput_backpressure`` passes only with the packet at U exempt from the pause. With
+  TREADY of b high in 60% of the cycles, goodput into b is 0.32 events per cycle and
+  retransmissions take 47% of the link from a (1,709 expiries of a while paused). Before that
+  exemption its drain left 4,843 events undelivered. A failure report of an earlier run read
+  ``STAT[22]`` of b as 27,181 against 27,171 events seen by the scoreboard. The report reads at
+  any cycle, and the scoreboard counts a tick only once its TLAST beat is taken, so a tick in
+  delivery explains the difference. In a later run with a monitor on the delivery port, the
+  counter, the beats and the scoreboard all read 33,801 at the report.
+* ``test_rob_full_retransmissions`` fails and is marked as an expected failure. After the
+  overload, with 3% of the data packets from a lost and TREADY of b held high, b keeps
+  refusing packets and the drain leaves 3,623 events undelivered, and 27 copies accepted at a
+  on 19 streams to b are never sent. Without loss (``test_rob_overload_rnr``) the drain
+  completes once the packet at U of every stream is exempt from the pause. Before that, a
+  probe of ``test_rob_overload_rnr`` (internal signals read from a copy of the test, 25,000
+  cycles of drain) found b between 134 and 175 free blocks of 512, near or under
+  ``RNR_THRESHOLD`` (160), a paused towards b in 95% of the drain cycles with gaps of 4 or
+  about 50 cycles between pauses, and no refusal of a packet emitted before the release tick
+  R. The release waited for contexts of a whose packet at E had an emit tick of R or later and
+  had not arrived since E last moved, because a context with no refused head stays blocked
+  behind the newest tick-close requirement. The exemption of packets emitted before T alone
+  left 5,766 events undelivered (6,187 before it). The lossy case was not probed.
 * The pause check cannot see when a packet closed. A packet whose events were all accepted
   before a pause but which closed during it, and then left inside the pause, is not caught.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
   size the first tick-close leaves a 291 to 983 cycles after the pulse against a bound of 267.
   At the layout size the worst was 187 against 141.
-* The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` only as a
-  lower bound and ``STAT[43]`` only as zero without an RNR or a restart, because the wire
+* The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` and
+  ``STAT[43]`` together only as a lower bound and ``STAT[43]`` only as zero without an RNR or a restart, because the wire
   does not show which packets were refused and which expiries happened.
 * The sequence-wrap case depends on the word layouts of the send and receive contexts and on
   the names of the macro instances below them. It checks both on a known stream first and fails
