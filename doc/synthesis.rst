@@ -114,19 +114,22 @@ decision split into two stages, see Retiming) was synthesized at full size
 by the same script, and every endpoint meets the target. So does b942943,
 the same change merged with main at 102aa68 (the RNR release tick on the
 receive side, the shared SECDED columns and the framer's acknowledgment
-report).
+report). The layout build of b942943 was synthesized for the equivalence
+check below, by the synthesis step of ``make equiv``. The full build of
+c7d2da2, which merges b942943 with main at 312a595, gave the same figures as
+that of b942943.
 
-========================= ========= ========= ========= =========
-Figure                    full      layout    full      full
-                          d19136e   d19136e   c017166   b942943
-========================= ========= ========= ========= =========
-Cells                     679,823   521,730   684,964   684,381
-Registers                 139,158   106,844   139,498   139,637
-Cell area (um2)           200,936   128,566   201,669   201,568
-Worst setup slack (ps)    -22       0 (met)   0 (met)   0 (met)
-Total negative slack (ps) -125      0         0         0
-Failing endpoints         8         0         0         0
-========================= ========= ========= ========= =========
+========================= ========= ========= ========= ========= =========
+Figure                    full      layout    full      full      layout
+                          d19136e   d19136e   c017166   b942943   b942943
+========================= ========= ========= ========= ========= =========
+Cells                     679,823   521,730   684,964   684,381   528,575
+Registers                 139,158   106,844   139,498   139,637   107,257
+Cell area (um2)           200,936   128,566   201,669   201,568   129,156
+Worst setup slack (ps)    -22       0 (met)   0 (met)   0 (met)   0 (met)
+Total negative slack (ps) -125      0         0         0         0
+Failing endpoints         8         0         0         0         0
+========================= ========= ========= ========= ========= =========
 
 The 8 failing endpoints of d19136e all run from
 ``u_rx/u_tracker.hdr_q[]`` to ``u_rx/u_tracker.pend_valid_q[]``. The
@@ -317,6 +320,26 @@ regs       proved  66       31      606         proved (100 s)
 resync     proved  8        6       180         proved (13 s)
 top level  proved  4        2       153         proved (3 s)
 ========== ======= ======== ======= =========== ====================
+
+The layout-size netlist of b942943 (main at 102aa68 with the two-stage
+tick tracker) was checked by the same two steps as ``make equiv``, run one
+after the other on an export of that commit: the synthesis step above, then
+``tools/eqcheck.sh`` with two threads, for the receive side and the top level
+first and then for the other units in turn. The checks below ended in a
+proof. Send, whose check took 2,215 s on the last netlist, was not checked,
+because it did not fit in the time and memory left beside the layout runs.
+
+========== ======== ======== ======= ===========
+Module     b942943  Wall (s) CPU (s) Memory (MB)
+========== ======== ======== ======= ===========
+rx         proved   852      252     1,049
+top level  proved   3        2       148
+resync     proved   9        5       172
+mcast      proved   43       12      494
+ingress    proved   196      45      591
+regs       proved   116      29      497
+tx         proved   302      150     801
+========== ======== ======== ======= ===========
 
 The full-size netlist has not been checked. The layout-size checks of one
 netlist took 5,063 s one after another, and the full-size units are up to
