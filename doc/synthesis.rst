@@ -119,6 +119,15 @@ check below, by the synthesis step of ``make equiv``. The full build of
 c7d2da2, which merges b942943 with main at 312a595, gave the same figures as
 that of b942943.
 
+The last full build is that of main at fe7d982, which adds the send side's
+RNR exemption for packets emitted before the receiver's release tick and
+the packet at U, synthesized alone by the same script as ``make synth``.
+It meets the target: 727,617 cells, 145,554 registers and 207,442 um2,
+with no failing endpoint (total negative slack 0). The send side grows to
+169,510 cells and 24,720 registers (51,892 um2), from 126,956 cells and
+18,803 registers at d19136e. The layout build of fe7d982 was not
+synthesized.
+
 ========================= ========= ========= ========= ========= =========
 Figure                    full      layout    full      full      layout
                           d19136e   d19136e   c017166   b942943   b942943
