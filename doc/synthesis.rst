@@ -334,7 +334,7 @@ The layout-size netlist of b942943 (main at 102aa68 with the two-stage
 tick tracker) was checked by the same two steps as ``make equiv``, run one
 after the other on an export of that commit: the synthesis step above, then
 ``tools/eqcheck.sh`` with two threads, for the receive side and the top level
-first and then for the other units in turn. The checks below ended in a
+first and then for the other units in turn. Every check below ended in a
 proof. Send, whose check took 2,215 s on the last netlist, was not checked,
 because it did not fit in the time and memory left beside the layout runs.
 
@@ -348,6 +348,8 @@ mcast      proved   43       12      494
 ingress    proved   196      45      591
 regs       proved   116      29      497
 tx         proved   302      150     801
+reorder    proved   746      388     1,478
+assembler  proved   846      828     1,371
 ========== ======== ======== ======= ===========
 
 The full-size netlist has not been checked. The layout-size checks of one
