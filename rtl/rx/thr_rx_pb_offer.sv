@@ -59,18 +59,46 @@ module thr_rx_pb_offer
   logic [NUM_ENDPOINTS-1:0] sent_q, sent_d;
 
   // a report counts only for the state it was built from
+  // The match is registered and applied a cycle later, to keep the offer select, the compare
+  // and the update out of one cycle. A report is dropped when the peer's offer changes in its
+  // own cycle, or when its context enters the last stage in the next one, so the registered
+  // match still holds when it is applied.
   logic          [RX_CTX_W-1:0] carried_ctx;
   logic                         carried_busy;
+  logic                         carried_touched;
   logic                         carried_match;
   thr_rx_offer_t                carried_first;
+  logic                         match_q;
+  logic          [    EP_W-1:0] match_peer_q;
+  logic          [RX_CTX_W-1:0] match_ctx_q;
+  logic                         match_clean_q;
+  logic                         match_apply;
 
   assign carried_ctx = {carried_peer_i, carried_core_i[CORE_W-1:0]};
   assign carried_busy = (stage_valid_i && stage_ctx_i == carried_ctx) ||
       (event_valid_q && event_ctx_q == carried_ctx);
+  assign carried_touched = (event_valid_q && event_ctx_q[RX_CTX_W-1:CORE_W] == carried_peer_i) ||
+      (match_q && match_peer_q == carried_peer_i);
   assign carried_first = first_q[carried_peer_i];
-  assign carried_match = carried_valid_i && !carried_busy && carried_first.valid &&
-      !sent_q[carried_peer_i] && WIRE_CORE_W'(carried_first.core) == carried_core_i &&
-      carried_first.seq == carried_seq_i;
+  assign carried_match = carried_valid_i && !carried_busy && !carried_touched &&
+      carried_first.valid && !sent_q[carried_peer_i] &&
+      WIRE_CORE_W'(carried_first.core) == carried_core_i && carried_first.seq == carried_seq_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q       <= 1'b0;
+      match_peer_q  <= '0;
+      match_ctx_q   <= '0;
+      match_clean_q <= 1'b0;
+    end else begin
+      match_q       <= carried_match;
+      match_peer_q  <= carried_peer_i;
+      match_ctx_q   <= carried_ctx;
+      match_clean_q <= carried_first.clean;
+    end
+  end
+
+  assign match_apply = match_q && !(stage_valid_i && stage_ctx_i == match_ctx_q);
 
   logic          [  EP_W-1:0] event_peer;
   logic          [CORE_W-1:0] event_core;
@@ -87,12 +115,12 @@ module thr_rx_pb_offer
     sent_d   = sent_q;
 
     // acknowledgment left, the second entry moves up
-    if (carried_match) begin
-      if (second_q[carried_peer_i].valid) begin
-        first_d[carried_peer_i] = second_q[carried_peer_i];
-        second_d[carried_peer_i].valid = 1'b0;
+    if (match_apply) begin
+      if (second_q[match_peer_q].valid) begin
+        first_d[match_peer_q] = second_q[match_peer_q];
+        second_d[match_peer_q].valid = 1'b0;
       end else begin
-        sent_d[carried_peer_i] = 1'b1;
+        sent_d[match_peer_q] = 1'b1;
       end
     end
 
@@ -159,8 +187,8 @@ module thr_rx_pb_offer
   end
 
   // the age of a context whose whole state left in a header stops
-  assign covered_valid_o = carried_match && carried_first.clean;
-  assign covered_ctx_o   = carried_ctx;
+  assign covered_valid_o = match_apply && match_clean_q;
+  assign covered_ctx_o   = match_ctx_q;
 
   // checks
   // verilator lint_off SYNCASYNCNET
