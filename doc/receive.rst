@@ -245,8 +245,16 @@ sent when there is no second. If the first entry's R was empty, the age bits of 
 cleared, so the aging makes no SACK due for what the header carried. A SACK that is already due
 is not cancelled, and the SACK count is left alone, because it lives in the context word. A
 report is ignored while the last stage or the register behind it holds an operation on the same
-context, because that operation can change E and set the age bits in the same cycle.
- while no restart runs. The cycle a request is taken, its peer
+context, because that operation can change E and set the age bits in the same cycle. The match
+is registered and applied one cycle after the report, to keep the entry select, the compare and
+the update out of one cycle. A report is therefore also ignored when an operation of the same
+peer changes the entries in its own cycle, or when its context enters the last stage in the next
+cycle, so that the registered match still holds when it is applied.
+
+Restart
+-------
+
+``restart_ready_o`` is high while no restart runs. The cycle a request is taken, its peer
 goes to the contexts, which issue one restart operation per core in consecutive cycles, to the data front end, which forgets the last piggybacked acknowledgment of the peer,
 and to the tick tracker. ``restart_done_o`` pulses once the restart of the last core has left
 S4 and the tracker has reported its own part done. Data of the peer that entered the pipeline
@@ -412,7 +420,7 @@ rx_context_ecc                   A one-bit error in a stored context is correcte
 rx_context_ecc_injection         ``MEM_RX_CTX`` flips one bit of the next write, which is
                                  corrected, then two bits, which make the context lost until a
                                  SKIP; another memory's id changes nothing
-rx_control_epoch_and_peer_       Stale SACK, RNR, tick-close with payload and SKIP_ACK dropped
+rx_control_epoch_and_peer\_      Stale SACK, RNR, tick-close with payload and SKIP_ACK dropped
 requests                         as epoch errors with their ``tc_ack`` ignored, SACKs held in the
                                  buffer across a change of the pair epoch, RNR on ``rnr_o``,
                                  resync messages whatever their epoch, SKIP_ACK on ``ack_o``,
