@@ -128,6 +128,20 @@ with no failing endpoint (total negative slack 0). The send side grows to
 18,803 registers at d19136e. The layout build of fe7d982 was not
 synthesized.
 
+The last main synthesized, at 2d477fe, adds the receive side's offer of a
+pending acknowledgment to outgoing data packets, and fails at full size:
+84 failing endpoints, worst slack -56 ps, total negative slack -1,818 ps,
+with 740,271 cells, 147,158 registers and 209,339 um2. Every failing path
+runs from the framer's report of a carried acknowledgment into the offer
+registers of the receive contexts, so ``make synth`` fails on this commit.
+
+====== ======= ============================================================================== ========= ========
+Build  Commit  Start and end                                                                  Endpoints Worst ps
+====== ======= ============================================================================== ========= ========
+full   2d477fe ``u_tx/u_framer.ack_carried_peer_o[]`` to ``u_rx/u_ctx.u_offer.first_q[]``    19        -56
+full   2d477fe ``u_tx/u_framer.ack_carried_peer_o[]`` to ``u_rx/u_ctx.u_offer.second_q[]``   65        -24
+====== ======= ============================================================================== ========= ========
+
 ========================= ========= ========= ========= ========= =========
 Figure                    full      layout    full      full      layout
                           d19136e   d19136e   c017166   b942943   b942943
