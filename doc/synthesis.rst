@@ -135,12 +135,12 @@ with 740,271 cells, 147,158 registers and 209,339 um2. Every failing path
 runs from the framer's report of a carried acknowledgment into the offer
 registers of the receive contexts, so ``make synth`` fails on this commit.
 
-====== ======= ============================================================================== ========= ========
-Build  Commit  Start and end                                                                  Endpoints Worst ps
-====== ======= ============================================================================== ========= ========
-full   2d477fe ``u_tx/u_framer.ack_carried_peer_o[]`` to ``u_rx/u_ctx.u_offer.first_q[]``    19        -56
-full   2d477fe ``u_tx/u_framer.ack_carried_peer_o[]`` to ``u_rx/u_ctx.u_offer.second_q[]``   65        -24
-====== ======= ============================================================================== ========= ========
+===== ======= =========================================================================== ========= ========
+Build Commit  Start and end                                                               Endpoints Worst ps
+===== ======= =========================================================================== ========= ========
+full  2d477fe ``u_tx/u_framer.ack_carried_peer_o[]`` to ``u_rx/u_ctx.u_offer.first_q[]``  19        -56
+full  2d477fe ``u_tx/u_framer.ack_carried_peer_o[]`` to ``u_rx/u_ctx.u_offer.second_q[]`` 65        -24
+===== ======= =========================================================================== ========= ========
 
 ========================= ========= ========= ========= ========= =========
 Figure                    full      layout    full      full      layout
