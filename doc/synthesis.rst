@@ -385,10 +385,10 @@ Run                                           Commit    Wall (s)
 ============================================= ========= ==========
 ``make synth``, both builds                   dc1dbbe   529
 ``make synth``, full build                    03469ef   657
-``make equiv``, synthesis step              03469ef   about 360
+``make equiv``, synthesis step                03469ef   about 360
 ``make synth``, full build, stages written    4b97061   1,117
 ``make synth``, layout build, stages written  4b97061   633
-``make equiv``, the ten checks in turn      03469ef   5,063
+``make equiv``, the ten checks in turn        03469ef   5,063
 ============================================= ========= ==========
 
 Layout
