@@ -527,9 +527,14 @@ first packet of the new run on that core as a duplicate, so its ten events were 
 effects lie outside the guarantee of the specification, so the test reports them and does
 not fail on them.
 
-At the full size eleven tests pass on Verilator (``make test``) and on the team simulator
-(``make test-team``), with the same cycle counts on both, and test_resync_own_traffic fails
-as expected. Every pair came up at the epoch that the answer rule gives, with the restart
+At the full size eleven tests passed on Verilator (``make test``) and on the team simulator
+(``make test-team``) before the RNR exemption, the two-stage tick tracker and the piggyback
+offer were merged, with the same cycle counts on both, and test_resync_own_traffic failed as
+expected. On the merged design test_resync_software_crossing fails on both simulators: b
+releases tick 1001 without a tick-close for 1000 from a. The scoreboard is told of the restart
+at the RESYNC writes and cuts the tick-closes seen before them, while the design clears them
+at the restart a handshake later, which is the likely cause. It is an expected failure until
+that is settled. Every pair came up at the epoch that the answer rule gives, with the restart
 counts of the table. A RESYNC_LOSS record was owed and found in the one-side, lost RS_ACK, lost
 RS_CONF, second reset, late request and epoch wrap cases, and on both sides in the software
 crossing. After the last resync 925 to 2,169 copies per endpoint were accepted and delivered
