@@ -5,7 +5,7 @@ The plan was reviewed before design work by working concrete cases through
 it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and the budgets recomputed. A second review of the plan
 added cases S1 to S6. Rows T1 and T2 were found later by the top-level
-memory error tests. Each row gives the failing case as found, its
+memory error tests, and T3 by the top-level overload tests. Each row gives the failing case as found, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it.
 
@@ -26,7 +26,7 @@ run that covers it.
      - Each open packet stages its current row of up to three events in
        flops, and only whole rows or the last partial row are written,
        through a four-row write queue.
-     - dv/tests/assembler: row_port_rate, link_rate_two_streams (1.753 copies per cycle), link_rate_six_streams and link_rate_many_streams (expected failures, see the README known issues); dv/tests/top: test_r1_multicast_full_rate
+     - dv/tests/assembler: row_port_rate, link_rate_two_streams (1.753 copies per cycle), link_rate_six_streams and link_rate_many_streams (expected failures, see the README known issues); dv/tests/top: test_r1_multicast_full_rate (expected failure: 0.618 copies per cycle, link 0.875 flits per cycle)
    * - R2
      - The tick marker leaves the assembler while closes still wait for
        their sequences, a tick-close reads a stream before its close, and
@@ -186,3 +186,17 @@ run that covers it.
        word or 0x8000 plus the stream of a link word as id, and the send
        side logs it so.
      - dv/tests/top: test_ecc_double_bit_wheel_head, test_ecc_double_bit_wheel_link
+   * - T3
+     - After an overload the receiver holds most of its blocks for ticks
+       after its release tick R and stays below ``RNR_THRESHOLD``, so every
+       packet from the sender draws an RNR. The chained pauses hold back
+       the packets emitted before R and the packet at the expected sequence
+       of each context, which are the ones the release waits for, and R
+       moved about one tick per 6,000 cycles.
+     - hang
+     - The RNR carries R. Packets emitted before it, and the packet at U of
+       every stream, pass the pause, and every RNR resends them.
+     - dv/tests/top: test_rob_overload_rnr, test_goodput_backpressure;
+       test_rob_full_retransmissions (expected failure with loss, see the
+       README known issues); dv/tests/send unit cases; ``make model`` runs
+       rnr, rnr_chain and rnr_cause
