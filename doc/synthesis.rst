@@ -142,6 +142,13 @@ full  2d477fe ``u_tx/u_framer.ack_carried_peer_o[]`` to ``u_rx/u_ctx.u_offer.fir
 full  2d477fe ``u_tx/u_framer.ack_carried_peer_o[]`` to ``u_rx/u_ctx.u_offer.second_q[]`` 65        -24
 ===== ======= =========================================================================== ========= ========
 
+The offer now registers the match of a report and applies it one cycle
+later (e03b1a6, the receive chapter gives the rule). That commit, whose RTL
+is the RTL of main at 557c20d, was synthesized at full size by the script
+of ``make synth`` (``tools/synth.sh full``, 325 s): no failing endpoint,
+741,979 cells, 147,171 registers and 209,407 um2. Its layout build was not
+synthesized.
+
 ========================= ========= ========= ========= ========= =========
 Figure                    full      layout    full      full      layout
                           d19136e   d19136e   c017166   b942943   b942943
