@@ -354,7 +354,7 @@ top level  proved  4        2       153         proved (3 s)
 The layout-size netlist of b942943 (main at 102aa68 with the two-stage
 tick tracker) was checked by the same two steps as ``make equiv``, run one
 after the other on an export of that commit: the synthesis step above, then
-``tools/eqcheck.sh`` with two threads, for the receive side and the top level
+the equivalence hook in tools/ with two threads, for the receive side and the top level
 first and then for the other units in turn. Every check below ended in a
 proof. Send, whose check took 2,215 s on the last netlist, was not checked,
 because it did not fit in the time and memory left beside the layout runs.
