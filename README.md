@@ -265,8 +265,12 @@ per virtual channel:
 - The receive data grant can leave an issue slot empty when the chosen
   scanner group has emptied; the effect on throughput was not measured.
 - Two reports lost in one cycle in the send side count once in the overflow.
-- On a 2-core machine `.ci/run` runs its steps one after another and would
-  take more than 40 minutes.
+- `.ci/run` took about 47 minutes on 8 cores in its last full run (38 to
+  the end of `make test`, with the team simulator beside it, and about 9
+  for `make mutants`), above the 40 minutes the project aims for. The
+  top-level tests added for resync, memory errors and overload account
+  for most of the growth. On a 2-core machine the steps run one after
+  another and take longer still.
 - Assembler: with copies to 24 streams the eight-row write queue overruns
   (`link_rate_many_streams`, expected failure); eviction is not reached at
   these sizes, because age closes come first; finding age candidates a
