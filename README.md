@@ -267,10 +267,8 @@ per virtual channel:
 - Two reports lost in one cycle in the send side count once in the overflow.
 - `.ci/run` took about 47 minutes on 8 cores in its last full run (38 to
   the end of `make test`, with the team simulator beside it, and about 9
-  for `make mutants`), above the 40 minutes the project aims for. The
-  top-level tests added for resync, memory errors and overload account
-  for most of the growth. On a 2-core machine the steps run one after
-  another and take longer still.
+  for `make mutants`), above the 40 minutes the project aims for. On a
+  2-core machine the steps run one after another and take longer still.
 - Assembler: with copies to 24 streams the eight-row write queue overruns
   (`link_rate_many_streams`, expected failure); eviction is not reached at
   these sizes, because age closes come first; finding age candidates a
