@@ -886,6 +886,24 @@ packets are sent as at the end of a pause, and no quiet time of
 An RNR from a peer pauses new data and retransmissions to it (see
 Retransmission).
 
+Endpoint silence
+~~~~~~~~~~~~~~~~
+
+The send side keeps a silence count per endpoint p. It counts the cycles
+in which p has at least one unacknowledged packet, is not paused by an
+RNR and has its pair up, and restarts from zero whenever an acknowledgment
+from p frees a slot, whenever p has nothing unacknowledged, and while p
+is paused or its pair is down. When the count reaches ``SILENCE_TIMEOUT``
+every stream to p that has unacknowledged or held packets fails as at
+the retry limit (slots freed, SKIP sent until acknowledged, later events
+dropped and counted in ``STAT[38]``). The failure is logged once as
+EP_SILENT with p as id, counts once in ``STAT[44]``, and its streams
+count in ``STAT[37]`` and raise STREAM_FAIL. The streams then come back
+as any failed stream does: a ``STREAM_CLEAR`` write, or a resync of the
+pair. The reset value lies well below the peers' ``TICK_TIMEOUT``, so a
+silent endpoint is dropped before its slots can hold back the block's
+tick-closes to its other peers long enough for them to fail it.
+
 Peer failure
 ~~~~~~~~~~~~
 
@@ -1004,6 +1022,8 @@ Offset     Name             Type Fields (reset value)
 0x090      STREAM_CLEAR     WO   stream number {core, endpoint} of a failed stream to clear
 0x094      ECC_INJECT       RW   3:0 MEM, 4 TWO_BITS, 8 ARMED (0), see below
 0x098      RESYNC           WO   5:0 peer to restart and resynchronize
+0x09c      SILENCE_TIMEOUT  RW   23:0 cycles, 0 turns the timer off (16,384), see Endpoint silence
+0x0a0      LOW_MARK         RW   9:0 flits (32), see Packets and sequences
 0x100+16c  POLICE_CFG[c]    RW   0 ENABLE (0), 15:8 PEAK_DEPTH (1), 27:16 BURST (16)
 0x104+16c  POLICE_PEAK[c]   RW   15:0 PEAK_RATE (65,535)
 0x108+16c  POLICE_SUST[c]   RW   15:0 SUSTAINED_RATE (65,535)
@@ -1100,7 +1120,7 @@ i   Counter                i   Counter                i   Counter
 11  rx CRC                 26  timeouts               41  pair restarts by resync
 12  rx length              27  NAKs received          42  packets from failed peers
 13  rx type                28  SACKs received         43  expiries while paused
-14  rx field               29  NAKs sent
+14  rx field               29  NAKs sent              44  endpoints failed for silence
 === ====================== === ====================== === ==============================
 
 ``STAT[0]`` counts every event accepted at the event ports, and
@@ -1171,6 +1191,7 @@ No. Cause            Logged by              id
 22  RESYNC_LOSS      send contexts          peer
 23  STREAM_SKIP      receive contexts       context
 25  WHEEL_ECC        send contexts          wheel slot, or 0x8000 + stream for a link
+26  EP_SILENT        send contexts          endpoint
 === ================ ====================== ================================
 
 Causes 1 to 3 (ingress) and 12 to 15 (duplicate, epoch, window, no room)

@@ -18,44 +18,46 @@
 #define THR_NUM_MEMS  10u
 
 /* register offsets */
-#define THR_REG_ID           0x000u
-#define THR_REG_CONFIG       0x004u
-#define THR_REG_CTRL         0x008u
-#define THR_REG_STATUS       0x00cu
-#define THR_REG_LOCAL_EP     0x010u
-#define THR_REG_EPOCH        0x014u
-#define THR_REG_CORE_ENABLE  0x018u
-#define THR_REG_RESET_ID     0x01cu
-#define THR_REG_SUB_MASK_LO  0x020u
-#define THR_REG_SUB_MASK_HI  0x024u
-#define THR_REG_PEER_MASK_LO 0x028u
-#define THR_REG_PEER_MASK_HI 0x02cu
-#define THR_REG_BASE_TIMEOUT 0x030u
-#define THR_REG_ACK_CTRL     0x034u
-#define THR_REG_NAK_HOLDOFF  0x038u
-#define THR_REG_TC_RESEND    0x03cu
-#define THR_REG_TICK_TIMEOUT 0x040u
-#define THR_REG_RNR_CTRL     0x044u
-#define THR_REG_ROB_RESERVE  0x048u
-#define THR_REG_RELEASE_TICK 0x04cu
-#define THR_REG_CREDITS      0x050u
-#define THR_REG_FREE         0x054u
-#define THR_REG_PAIR_UP_LO   0x058u
-#define THR_REG_PAIR_UP_HI   0x05cu
-#define THR_REG_INT_STATUS   0x060u
-#define THR_REG_INT_ENABLE   0x064u
-#define THR_REG_CORE_FLAGS   0x068u
-#define THR_REG_LOG_STATUS   0x070u
-#define THR_REG_LOG_DATA0    0x074u
-#define THR_REG_LOG_DATA1    0x078u
-#define THR_REG_LOG_POP      0x07cu
-#define THR_REG_TBL_ADDR     0x080u
-#define THR_REG_TBL_DATA_LO  0x084u
-#define THR_REG_TBL_DATA_HI  0x088u
-#define THR_REG_TBL_CMD      0x08cu
-#define THR_REG_STREAM_CLEAR 0x090u
-#define THR_REG_ECC_INJECT   0x094u
-#define THR_REG_RESYNC       0x098u
+#define THR_REG_ID              0x000u
+#define THR_REG_CONFIG          0x004u
+#define THR_REG_CTRL            0x008u
+#define THR_REG_STATUS          0x00cu
+#define THR_REG_LOCAL_EP        0x010u
+#define THR_REG_EPOCH           0x014u
+#define THR_REG_CORE_ENABLE     0x018u
+#define THR_REG_RESET_ID        0x01cu
+#define THR_REG_SUB_MASK_LO     0x020u
+#define THR_REG_SUB_MASK_HI     0x024u
+#define THR_REG_PEER_MASK_LO    0x028u
+#define THR_REG_PEER_MASK_HI    0x02cu
+#define THR_REG_BASE_TIMEOUT    0x030u
+#define THR_REG_ACK_CTRL        0x034u
+#define THR_REG_NAK_HOLDOFF     0x038u
+#define THR_REG_TC_RESEND       0x03cu
+#define THR_REG_TICK_TIMEOUT    0x040u
+#define THR_REG_RNR_CTRL        0x044u
+#define THR_REG_ROB_RESERVE     0x048u
+#define THR_REG_RELEASE_TICK    0x04cu
+#define THR_REG_CREDITS         0x050u
+#define THR_REG_FREE            0x054u
+#define THR_REG_PAIR_UP_LO      0x058u
+#define THR_REG_PAIR_UP_HI      0x05cu
+#define THR_REG_INT_STATUS      0x060u
+#define THR_REG_INT_ENABLE      0x064u
+#define THR_REG_CORE_FLAGS      0x068u
+#define THR_REG_LOG_STATUS      0x070u
+#define THR_REG_LOG_DATA0       0x074u
+#define THR_REG_LOG_DATA1       0x078u
+#define THR_REG_LOG_POP         0x07cu
+#define THR_REG_TBL_ADDR        0x080u
+#define THR_REG_TBL_DATA_LO     0x084u
+#define THR_REG_TBL_DATA_HI     0x088u
+#define THR_REG_TBL_CMD         0x08cu
+#define THR_REG_STREAM_CLEAR    0x090u
+#define THR_REG_ECC_INJECT      0x094u
+#define THR_REG_RESYNC          0x098u
+#define THR_REG_SILENCE_TIMEOUT 0x09cu
+#define THR_REG_LOW_MARK        0x0a0u
 
 /* per-core and per-counter arrays, c below THR_NUM_CORES, i below THR_NUM_STATS */
 #define THR_REG_POLICE_CFG(c)  (0x100u + 16u * (unsigned)(c))
@@ -312,6 +314,16 @@
 #define THR_RESYNC_PEER_SHIFT 0u
 #define THR_RESYNC_PEER_MASK  0x0000003fu
 
+/* SILENCE_TIMEOUT */
+#define THR_SILENCE_TIMEOUT_CYCLES_SHIFT 0u
+#define THR_SILENCE_TIMEOUT_CYCLES_MASK  0x00ffffffu
+#define THR_SILENCE_TIMEOUT_RESET        0x00004000u
+
+/* LOW_MARK */
+#define THR_LOW_MARK_FLITS_SHIFT 0u
+#define THR_LOW_MARK_FLITS_MASK  0x000003ffu
+#define THR_LOW_MARK_RESET       0x00000020u
+
 /* POLICE_CFG */
 #define THR_POLICE_CFG_ENABLE_SHIFT     0u
 #define THR_POLICE_CFG_ENABLE_MASK      0x00000001u
@@ -376,6 +388,7 @@
 #define THR_CAUSE_RESYNC_LOSS  22u
 #define THR_CAUSE_STREAM_SKIP  23u
 #define THR_CAUSE_WHEEL_ECC    25u
+#define THR_CAUSE_EP_SILENT    26u
 
 /* statistics indices */
 #define THR_STAT_IDX_EV_ACCEPTED    0u
@@ -422,6 +435,7 @@
 #define THR_STAT_IDX_RESYNCS        41u
 #define THR_STAT_IDX_RX_PEER_FAILED 42u
 #define THR_STAT_IDX_PAUSED_EXPIRY  43u
+#define THR_STAT_IDX_EP_SILENT      44u
 
 /* memories in ECC_INJECT.MEM */
 #define THR_MEM_MCAST     0u

@@ -380,7 +380,8 @@ package thr_pkg;
     ERR_RESYNC_LOSS  = 5'd22,
     ERR_STREAM_SKIP  = 5'd23,
     ERR_BUF_OVERFLOW = 5'd24,
-    ERR_WHEEL_ECC    = 5'd25
+    ERR_WHEEL_ECC    = 5'd25,
+    ERR_EP_SILENT    = 5'd26
   } thr_err_cause_e;
 
   typedef struct packed {
@@ -450,10 +451,11 @@ package thr_pkg;
     STAT_SKIP_RCVD      = 6'd40,
     STAT_RESYNCS        = 6'd41,
     STAT_RX_PEER_FAILED = 6'd42,
-    STAT_PAUSED_EXPIRY  = 6'd43
+    STAT_PAUSED_EXPIRY  = 6'd43,
+    STAT_EP_SILENT      = 6'd44
   } thr_stat_e;
 
-  parameter int unsigned NUM_STATS = 44;
+  parameter int unsigned NUM_STATS = 45;
 
   typedef logic [NUM_STATS-1:0][STAT_INC_W-1:0] thr_stat_inc_t;
 
@@ -498,6 +500,8 @@ package thr_pkg;
     logic [FREE_W-1:0]        rnr_threshold;
     logic [PAUSE_W-1:0]       rnr_pause;
     logic [FREE_W-1:0]        rob_reserve;
+    logic [23:0]              silence_timeout;
+    logic [9:0]               low_mark;
   } thr_cfg_t;
 
   // status read back through the registers

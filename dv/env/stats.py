@@ -22,7 +22,7 @@ STAT_NAMES = (
     "SACKs sent", "tick-closes sent", "tick-closes received", "ticks released", "ticks with error",
     "RNRs sent", "RNRs received", "stream failures", "events dropped on failed streams",
     "SKIPs sent", "SKIPs received", "pair restarts by resync", "packets from failed peers",
-    "expiries while paused",
+    "expiries while paused", "endpoints failed for silence",
 )
 NUM_STATS = len(STAT_NAMES)
 

@@ -104,6 +104,8 @@ module thr_regs
   localparam logic [APB_AW-1:0] AddrStreamClear = 12'h090;
   localparam logic [APB_AW-1:0] AddrEccInject = 12'h094;
   localparam logic [APB_AW-1:0] AddrResync = 12'h098;
+  localparam logic [APB_AW-1:0] AddrSilence = 12'h09c;
+  localparam logic [APB_AW-1:0] AddrLowMark = 12'h0a0;
   localparam logic [APB_AW-1:0] AddrPoliceBase = 12'h100;
   localparam logic [APB_AW-1:0] AddrStatBase = 12'h400;
   localparam logic [APB_AW-1:0] AddrCoreDropBase = 12'h600;
@@ -128,7 +130,9 @@ module thr_regs
       tick_timeout: 24'd65536,
       rnr_threshold: FREE_W'(160),
       rnr_pause: PAUSE_W'(512),
-      rob_reserve: FREE_W'(124)
+      rob_reserve: FREE_W'(124),
+      silence_timeout: 24'd16384,
+      low_mark: 10'd32
   };
 
   localparam thr_police_cfg_t PoliceReset = '{
@@ -179,6 +183,8 @@ module thr_regs
     REG_STREAM_CLEAR,
     REG_ECC_INJECT,
     REG_RESYNC,
+    REG_SILENCE,
+    REG_LOW_MARK,
     REG_POLICE_CFG,
     REG_POLICE_PEAK,
     REG_POLICE_SUST,
@@ -251,6 +257,8 @@ module thr_regs
       AddrStreamClear: result.name = REG_STREAM_CLEAR;
       AddrEccInject:   result.name = REG_ECC_INJECT;
       AddrResync:      result.name = REG_RESYNC;
+      AddrSilence:     result.name = REG_SILENCE;
+      AddrLowMark:     result.name = REG_LOW_MARK;
       default:         result.name = REG_NONE;
     endcase
 
@@ -421,6 +429,8 @@ module thr_regs
         read_data[31:16] = cfg_q.rnr_pause;
       end
       REG_ROB_RESERVE:  read_data[9:0] = cfg_q.rob_reserve;
+      REG_SILENCE:      read_data[23:0] = cfg_q.silence_timeout;
+      REG_LOW_MARK:     read_data[9:0] = cfg_q.low_mark;
       REG_RELEASE_TICK: read_data[15:0] = status_i.release_tick;
       REG_CREDITS: begin
         read_data[6:0]  = status_i.vc0_credits;
@@ -532,6 +542,8 @@ module thr_regs
           cfg_d.rnr_pause     = pwdata_i[31:16];
         end
         REG_ROB_RESERVE:  cfg_d.rob_reserve = pwdata_i[9:0];
+        REG_SILENCE:      cfg_d.silence_timeout = pwdata_i[23:0];
+        REG_LOW_MARK:     cfg_d.low_mark = pwdata_i[9:0];
         REG_INT_STATUS:   int_clear = pwdata_i[NUM_INT-1:0];
         REG_INT_ENABLE:   int_enable_d = pwdata_i[NUM_INT-1:0];
         REG_CORE_FLAGS:   core_flags_clear = pwdata_i[NUM_CORES-1:0];

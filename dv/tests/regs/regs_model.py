@@ -56,6 +56,7 @@ CAUSES = {
     "RESYNC_LOSS": 22,
     "STREAM_SKIP": 23,
     "WHEEL_ECC": 25,
+    "EP_SILENT": 26,
 }
 
 # per-core drop causes, in the order of CORE_DROP0 low, CORE_DROP0 high, CORE_DROP1 low
@@ -70,6 +71,7 @@ STAT_NAMES = [
     "NAK_SENT", "SACK_SENT", "TCLOSE_SENT", "TCLOSE_RCVD", "TICKS_RELEASED",
     "TICK_ERRORS", "RNR_SENT", "RNR_RCVD", "STREAM_FAILS", "FAIL_DROPS", "SKIP_SENT",
     "SKIP_RCVD", "RESYNCS", "RX_PEER_FAILED", "PAUSED_EXPIRY",
+    "EP_SILENT",
 ]
 
 
@@ -163,6 +165,8 @@ def register_map(size):
         Reg("ECC_INJECT", 0x094, RW, [Field("MEM", 3, 0), Field("TWO_BITS", 4, 4),
                                       Field("ARMED", 8, 8)]),
         Reg("RESYNC", 0x098, WO, [Field("PEER", 5, 0)]),
+        Reg("SILENCE_TIMEOUT", 0x09C, RW, [Field("CYCLES", 23, 0, 16384)]),
+        Reg("LOW_MARK", 0x0A0, RW, [Field("FLITS", 9, 0, 32)]),
     ]
     for c in range(cores):
         regs.append(Reg(f"POLICE_CFG[{c}]", 0x100 + 16 * c, RW,
