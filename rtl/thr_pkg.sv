@@ -353,6 +353,13 @@ package thr_pkg;
     ADM_WINDOW = 2'd2
   } thr_adm_result_e;
 
+  // send-side state that gates the age close of an open packet
+  typedef struct packed {
+    logic [NUM_ENDPOINTS-1:0] paused;
+    logic                     below_mark;
+    logic                     slots_low;
+  } thr_close_gate_t;
+
   // error causes
   typedef enum logic [4:0] {
     ERR_NONE         = 5'd0,

@@ -65,7 +65,8 @@ package thr_send_pkg;
     OP_CLEAR   = 4'd7,
     OP_RESTART = 4'd8,
     OP_FAIL    = 4'd9,
-    OP_REARM   = 4'd10
+    OP_REARM   = 4'd10,
+    OP_SILENT  = 4'd11
   } thr_ctx_op_e;
 
   // context operation from the peer control
