@@ -4,6 +4,7 @@ PYTEST  := python3 -m pytest
 SEED    ?= 1
 JOBS    ?= 4
 TEAM_JOBS ?= 3
+COVERAGE_DATA := build/coverage/data
 
 include tools/tools.mk
 
@@ -19,9 +20,14 @@ $(BUILDS:%=lint-%): lint-%: | build
 	@! grep -q '^%\(Warning\|Error\)' build/lint-$*.log
 	slang --top $(TOP) -F rtl/thr_$*.f
 
-# unit and top-level tests
+# unit and top-level tests, built with line, branch and cover-point coverage
+# the exit status is kept beside the data, so the report can refuse an incomplete run
 test: | build
-	THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider -n $(JOBS) --dist load dv/tests
+	rm -rf $(COVERAGE_DATA)
+	mkdir -p $(COVERAGE_DATA)
+	THR_COVERAGE=$(CURDIR)/$(COVERAGE_DATA) THR_SEED=$(SEED) \
+	  $(PYTEST) -q -p no:cacheprovider -n $(JOBS) --dist load dv/tests; \
+	  status=$$?; echo $$status > $(COVERAGE_DATA)/exit; exit $$status
 
 # long top-level runs (goodput under loss, slow ticks), outside CI
 test-long: | build
@@ -97,7 +103,7 @@ model:
 FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:count2 err_log:records \
 	tx_credit:typical tx_credit:minimum tx_credit:reach
 
-.PHONY: formal coverage
+.PHONY: formal coverage coverage-report
 
 formal: | build
 	@for run in $(FORMAL_TASKS); do \
@@ -107,16 +113,14 @@ formal: | build
 	  grep -q 'DONE (PASS, rc=0)\|DONE (FAIL, rc=0)' build/formal-$${file}_$$task.log || exit 1; \
 	done
 
-# line, branch and cover-point coverage of the unit tests, report in build/coverage/report
-COVERAGE_JOBS ?= 3
-coverage: | build
-	rm -rf build/coverage
-	THR_BUILD=$(CURDIR)/build/coverage THR_COVERAGE=$(CURDIR)/build/coverage/data THR_SEED=$(SEED) \
-	  $(PYTEST) -q -p no:cacheprovider -n $(COVERAGE_JOBS) --dist loadfile dv/tests --ignore=dv/tests/top; \
-	  status=$$?; \
-	  python3 dv/coverage/report.py build/coverage/data --out build/coverage/report > build/coverage/summary.txt; \
-	  report=$$?; cat build/coverage/summary.txt; \
-	  test $$status -eq 0 && test $$report -eq 0
+# coverage report of the last make test, in build/coverage/report
+coverage-report: | build
+	python3 dv/coverage/report.py $(COVERAGE_DATA) --out build/coverage/report > build/coverage/summary.txt; \
+	  status=$$?; cat build/coverage/summary.txt; exit $$status
+
+# the test run and its report
+coverage: test
+	$(MAKE) coverage-report
 
 build:
 	mkdir -p build

@@ -6,12 +6,18 @@ import random
 import time
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = ROOT / "rtl"
 BUILD = Path(os.environ.get("THR_BUILD", ROOT / "build"))
 SIM = os.environ.get("THR_SIM", "verilator")
+
+# a cap on the threads of one build, for small or shared machines
+BUILD_JOBS = int(os.environ.get("THR_BUILD_JOBS", "0"))
+if BUILD_JOBS:
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 VERILATOR_ARGS = [
     "--assert",
@@ -56,6 +62,16 @@ def read_filelist(path, seen=None):
         else:
             sources.append(str((path.parent / line).resolve()))
     return sources, includes, defines
+
+
+def capped(build_args):
+    """Build options with every -j lowered to THR_BUILD_JOBS when it is set."""
+    args = list(build_args)
+    if BUILD_JOBS:
+        for index in range(len(args) - 1):
+            if args[index] == "-j":
+                args[index + 1] = str(min(int(args[index + 1]), BUILD_JOBS))
+    return args
 
 
 def run(
@@ -121,7 +137,7 @@ def run(
             parameters=parameters or {},
             hdl_toplevel=top,
             build_dir=build_dir,
-            build_args=args + list(build_args),
+            build_args=args + capped(build_args),
             always=False,
             timescale=("1ns", "1ps"),
         )

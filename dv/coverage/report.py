@@ -52,6 +52,12 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
 
+    # the data must come from a whole make test that passed
+    status = args.data / "exit"
+    if not status.exists():
+        raise SystemExit(f"{status} missing: the test run did not finish")
+    if status.read_text().strip() != "0":
+        raise SystemExit(f"the test run failed (exit {status.read_text().strip()}), no report")
     runs = sorted(args.data.glob("*.dat"))
     if not runs:
         raise SystemExit(f"no coverage data in {args.data}")
@@ -123,17 +129,24 @@ def main():
                     if str(path.relative_to(ROOT)) not in set(lines) | set(branches)
                     and not any(fnmatch.fnmatch(str(path.relative_to(ROOT)), p) for p in excluded))
     for name in absent:
-        print(f"{name:44} not in the data, outside the total")
+        print(f"{name:44} not in the data")
 
+    # every cover point with its hits, in build/coverage/report/covers.txt as well
     missed = sorted(key for key, count in covers.items() if not count)
+    listing = [f"{count:10} {name}:{line} {point}" for (name, line, point), count in sorted(covers.items())]
+    (args.out / "covers.txt").write_text("\n".join(listing) + "\n")
     print(f"\ncover points: {len(covers) - len(missed)} of {len(covers)} hit")
     for name, line, point in missed:
         print(f"  not hit: {name}:{line} {point}")
 
+    failed = False
+    if absent:
+        print(f"{len(absent)} RTL files have no coverage data and no exclusion")
+        failed = True
     if line_pct < args.target or branch_pct < args.target:
         print(f"coverage below the {args.target:.0f}% target")
-        return 1
-    return 0
+        failed = True
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
