@@ -90,7 +90,12 @@ ingress units, whose own tests pass:
    python3 dv/mutants/draw.py -n 3 --seed thrips-aer-4 rtl/send/*.sv rtl/ingress/*.sv
 
 The script checks that the old text is still on the drawn line. When later edits have moved the
-line, the row still applies where the old text stands exactly once in the file.
+line, the row applies where the old text stands exactly once in its file. When the text is no
+longer in that file, or the file is gone, the row applies where it stands exactly once among
+the files of the unit's folder, so a row follows its line when a module is split into several
+files. Text that stands in two places, or nowhere, counts as a line gone.
+``python3 dv/mutants/run.py --where`` prints the place of every row without running it, and
+fails when a line is gone.
 
 Running
 -------
@@ -101,7 +106,7 @@ Running
    python3 dv/mutants/run.py m03 m17         # chosen rows
 
 For each row the script copies the repository without ``build/`` and ``.git`` to
-``build/mutants/<id>/``, finds the old text (on its line, or where it stands once in the file), writes the new text, and
+``build/mutants/<id>/``, finds the old text as above, writes the new text, and
 runs the row's pytest node id in the copy with ``THR_BUILD`` pointing into the copy's own build
 folder. The unmutated file is kept under the copy's ``build/gold/`` for the equivalence proofs.
 Four mutants run at once by default. One line is printed per mutant and the run closes with

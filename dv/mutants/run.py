@@ -61,27 +61,44 @@ def copy_tree(target):
     shutil.copytree(ROOT, target, ignore=ignore, symlinks=True)
 
 
-def apply(row, copy):
+def find_line(row, copy):
+    """The file and line of a row's old text: its own line, else the one place in its file,
+    else the one place among the files of its unit's folder, where a split may have moved it."""
     path = copy / row["file"]
-    if not path.exists():
-        return False
-    lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
-
-    # a line moved by later edits is still the drawn line when its text is unique
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    if path.exists():
+        lines = path.read_text().splitlines()
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            return path, number
         places = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(places) != 1:
-            return False
-        number = places[0]
-    gold = copy / "build" / "gold" / row["file"]
+        if len(places) == 1:
+            return path, places[0]
+        if places:
+            return None, 0
+    places = []
+    for other in sorted(path.parent.rglob("*.sv")):
+        places += [(other, index + 1) for index, line in enumerate(other.read_text().splitlines())
+                   if line.strip() == row["old"]]
+    if len(places) == 1:
+        return places[0]
+    return None, 0
+
+
+def apply(row, copy):
+    """Write the row's new text in the copy; returns where, or None when the line is gone."""
+    path, number = find_line(row, copy)
+    if path is None:
+        return None
+    name = path.relative_to(copy)
+    gold = copy / "build" / "gold" / name
     gold.parent.mkdir(parents=True, exist_ok=True)
     shutil.copyfile(path, gold)
+    lines = path.read_text().splitlines(keepends=True)
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return True
+    return f"{name}:{number}"
 
 
 def outcome(returncode, report, output):
@@ -125,8 +142,9 @@ def run_one(row, args):
     started = time.monotonic()
     copy_tree(copy)
     (copy / "build").mkdir()
-    if not apply(row, copy):
-        return "line gone", 0.0
+    place = apply(row, copy)
+    if place is None:
+        return "line gone", 0.0, f"{row['file']}:{row['line']}"
 
     build = copy / "build"
     env = dict(os.environ, THR_BUILD=str(build), PYTHONDONTWRITEBYTECODE="1")
@@ -146,13 +164,13 @@ def run_one(row, args):
         os.killpg(process.pid, signal.SIGKILL)
         output, _ = process.communicate()
         (build / "pytest.log").write_text(output)
-        return "time-out", time.monotonic() - started
+        return "time-out", time.monotonic() - started, place
     (build / "pytest.log").write_text(output)
 
     status = outcome(process.returncode, report, output)
     if status == "survived" and row.get("proof"):
         status = prove(row, copy, args.timeout)
-    return status, time.monotonic() - started
+    return status, time.monotonic() - started, place
 
 
 def verdict(row, status):
@@ -204,6 +222,8 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE, help=argparse.SUPPRESS)
     parser.add_argument("--doc", action="store_true",
                         help="write the results table of the documentation and stop")
+    parser.add_argument("--where", action="store_true",
+                        help="print where each row's old text stands now, and stop")
     args = parser.parse_args()
 
     global table_path
@@ -215,6 +235,14 @@ def main():
     if args.doc:
         write_doc(rows)
         return 0
+    if args.where:
+        gone = 0
+        for row in rows:
+            path, number = find_line(row, ROOT)
+            place = f"{path.relative_to(ROOT)}:{number}" if path else "line gone"
+            gone += path is None
+            print(f"{row['id']}  {row['file']}:{row['line']}  {place}")
+        return 1 if gone else 0
 
     chosen = [row for row in rows if not args.ids or row["id"] in args.ids]
     missing = set(args.ids) - {row["id"] for row in rows}
@@ -229,13 +257,13 @@ def main():
     counts = {"passed": 0, "failed": 0}
 
     def task(row):
-        status, seconds = run_one(row, args)
+        status, seconds, place = run_one(row, args)
         word = verdict(row, status)
         with lock:
             results[row["id"]] = status
             counts[word] += 1
             print(f"{row['id']}  {status:10}  {word:6}  {seconds:5.0f} s  "
-                  f"{row['file']}:{row['line']}  {row['operator']}", flush=True)
+                  f"{place}  {row['operator']}", flush=True)
         if not args.no_record:
             write_status({row["id"]: status})
 
