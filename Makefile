@@ -5,6 +5,10 @@ SEED    ?= 1
 JOBS    ?= 4
 TEAM_JOBS ?= 3
 COVERAGE_DATA := build/coverage/data
+TEAM_TESTS ?= dv/tests
+
+# one test at a time to each worker, in the order of dv/tests/conftest.py
+SCHEDULE := --dist load --maxschedchunk 1
 
 include tools/tools.mk
 
@@ -26,7 +30,7 @@ test: | build
 	rm -rf $(COVERAGE_DATA)
 	mkdir -p $(COVERAGE_DATA)
 	THR_COVERAGE=$(CURDIR)/$(COVERAGE_DATA) THR_SEED=$(SEED) \
-	  $(PYTEST) -q -p no:cacheprovider -n $(JOBS) --dist load dv/tests; \
+	  $(PYTEST) -q -p no:cacheprovider -n $(JOBS) $(SCHEDULE) --junitxml=build/test-report.xml dv/tests; \
 	  status=$$?; echo $$status > $(COVERAGE_DATA)/exit; exit $$status
 
 # long top-level runs (goodput under loss, slow ticks), outside CI
@@ -35,7 +39,8 @@ test-long: | build
 
 # the same tests on the team simulator, see tools/README.rst
 test-team: | build
-	THR_SIM=team THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider -n $(TEAM_JOBS) --dist load dv/tests
+	THR_SIM=team THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider -n $(TEAM_JOBS) $(SCHEDULE) \
+	  --junitxml=build/test-team-report.xml $(TEAM_TESTS)
 
 # whole-design elaboration with the synthesis front end
 elab: $(BUILDS:%=elab-%)

@@ -1,0 +1,27 @@
+"""Run order of the suite on several workers (make test, make test-team)."""
+
+# the two top-level builds take longest, so a short test of each size starts them first;
+# the unit tests run while they build, longest first, and the top-level tests follow,
+# longest first (seconds of the last measured run, as an order only)
+BUILD_FIRST = ["top/test_top.py::test_top_full_size", "top/test_top.py::test_top_reset_layout"]
+
+UNIT_ORDER = ["send/", "ingress/", "rxpath/", "reorder/", "rx/", "resync/", "common/", "tx/",
+              "timer_wheel/", "regs/", "assembler/", "mcast/", "network/"]
+
+TOP_ORDER = ["test_top_basic.py", "test_top.py::test_top_basic_layout", "test_top_recovery.py",
+             "test_top_perf.py", "test_top_corner.py", "test_top_model_cases.py",
+             "test_top_goodput.py", "test_top_ecc.py", "test_top_fail.py", "test_top.py"]
+
+
+def rank(nodeid):
+    for index, name in enumerate(BUILD_FIRST):
+        if nodeid.endswith(name):
+            return (0, index)
+    if "/top/" not in nodeid:
+        return (1, next((i for i, name in enumerate(UNIT_ORDER) if f"/{name}" in nodeid),
+                        len(UNIT_ORDER)))
+    return (2, next((i for i, name in enumerate(TOP_ORDER) if name in nodeid), len(TOP_ORDER)))
+
+
+def pytest_collection_modifyitems(items):
+    items.sort(key=lambda item: rank(item.nodeid))
