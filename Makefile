@@ -6,6 +6,11 @@ JOBS    ?= 4
 TEAM_JOBS ?= 3
 COVERAGE_DATA := build/coverage/data
 TEAM_TESTS ?= dv/tests
+MUTANT_JOBS ?= 4
+
+# the team simulator's part on a machine with fewer than 8 cores
+TEAM_SUBSET := $(filter-out dv/tests/top/,$(wildcard dv/tests/*/)) \
+	dv/tests/top/test_top.py::test_top_basic_layout dv/tests/top/test_top.py::test_top_reset_layout
 
 # one test at a time to each worker, in the order of dv/tests/conftest.py
 SCHEDULE := --dist load --maxschedchunk 1
@@ -98,7 +103,7 @@ gate-route: | build
 
 # deliberate one-line RTL faults, each on its own copy (doc/mutants.rst)
 mutants: | build
-	python3 dv/mutants/run.py -j 4
+	python3 dv/mutants/run.py -j $(MUTANT_JOBS)
 
 # protocol models, outside CI
 model:
