@@ -309,6 +309,19 @@ async def setup(dut, seed, name):
     return env, watch, side
 
 
+async def inject_case(dut, seed, name, limit, writes=(), flagged=False):
+    """Set up, write the case's registers in order (side, register, value), then traffic both
+    ways and a double flip in the memory of name; flagged lets b deliver ticks with the error
+    flag. Returns the environment, the watch and the cycle of the first bad read."""
+    env, watch, side = await setup(dut, seed, name)
+    for where, register, value in writes:
+        await getattr(env, where).write(register, value)
+    if flagged:
+        env.scoreboard.error_ok.add(EP_B)
+    seen = await traffic_then_inject(env, side, name, limit)
+    return env, watch, seen
+
+
 async def stream_failure(env, watch, log, causes, reads=1, problems=None):
     """The one failed stream of a, from its log entries: one for each read of the bad word.
     A wrong number of entries goes into problems when given, so that the rest is checked."""
@@ -425,10 +438,9 @@ async def test_ecc_double_bit_mcast(dut):
 # send side
 
 async def send_side_failure(dut, seed, name):
-    env, watch, _ = await setup(dut, seed, name)
-    await env.a.write(REG_INT_ENABLE, INT_ECC_UNCORR | INT_STREAM_FAIL)
-    env.scoreboard.error_ok.add(EP_B)
-    await traffic_then_inject(env, env.a, name, 6000)
+    env, watch, _ = await inject_case(dut, seed, name, 6000,
+                                      [("a", REG_INT_ENABLE, INT_ECC_UNCORR | INT_STREAM_FAIL)],
+                                      flagged=True)
     await env.cycles(200)
     return env, watch
 
@@ -525,14 +537,10 @@ async def test_ecc_double_bit_wheel_link(dut):
 @cocotb.test()
 async def test_ecc_double_bit_rx_ctx(dut):
     """A lost receive context drops its stream until the sender fails it and its SKIP arrives."""
-    name = "RX_CTX"
-    env, watch, side = await setup(dut, 81, name)
+    writes = [("a", REG_BASE_TIMEOUT, 64), ("b", REG_ACK_CTRL, 1 | 16 << 8),
+              ("a", REG_INT_ENABLE, INT_STREAM_FAIL)]
+    env, watch, seen = await inject_case(dut, 81, "RX_CTX", 6000, writes, flagged=True)
     a, b = env.a, env.b
-    await a.write(REG_BASE_TIMEOUT, 64)
-    await b.write(REG_ACK_CTRL, 1 | 16 << 8)
-    await a.write(REG_INT_ENABLE, INT_STREAM_FAIL)
-    env.scoreboard.error_ok.add(EP_B)
-    seen = await traffic_then_inject(env, b, name, 6000)
     since = seen - 64
 
     log = await read_log(b)
@@ -577,11 +585,8 @@ async def test_ecc_double_bit_rx_ctx(dut):
 @cocotb.test()
 async def test_ecc_double_bit_tick_req(dut):
     """A bad tick-close record is dropped unapplied and the peer's resend closes the tick."""
-    name = "TICK_REQ"
-    env, watch, side = await setup(dut, 83, name)
-    a, b = env.a, env.b
-    await a.write(REG_TC_RESEND, 256)
-    await traffic_then_inject(env, b, name, 4000)
+    env, watch, _ = await inject_case(dut, 83, "TICK_REQ", 4000, [("a", REG_TC_RESEND, 256)])
+    b = env.b
     await env.cycles(1000)
     log = await read_log(b)
     assert [e[:2] for e in log] == [(CAUSE_CTX_ECC, EP_A)], f"log of b {log}"
@@ -616,19 +621,26 @@ async def burst_then_inject(env, name):
     await wait_irq(env, b, lambda: None, 4000, name)
 
 
+async def rob_case(dut, seed, name, settle, ids, lossy=False):
+    """One reorder double flip under a burst: one ROB_ECC entry with its id in ids, the tick
+    error pending and STAT[25] exactly 1; returns the environment, the watch and the entry."""
+    env, watch, side = await setup(dut, seed, name)
+    b = env.b
+    watch.lossy_ticks = lossy
+    await burst_then_inject(env, name)
+    await env.cycles(settle)
+    log = await read_log(b)
+    entries = [e for e in log if e[0] == CAUSE_ROB_ECC]
+    assert len(entries) == 1 and entries[0][1] in ids, f"log of b {log}"
+    await check_pending(b, INT_ECC_UNCORR | INT_ERROR_LOGGED | INT_TICK_ERROR, INT_PEER_FAIL)
+    await uncorrected(b, 1, 1)
+    return env, watch, entries[0]
+
+
 @cocotb.test()
 async def test_ecc_double_bit_rob_data(dut):
     """A bad reorder row is delivered as read with the error flag from its beat on."""
-    name = "ROB_DATA"
-    env, watch, side = await setup(dut, 85, name)
-    b = env.b
-    await burst_then_inject(env, name)
-    await env.cycles(200)
-    log = await read_log(b)
-    rows = [e for e in log if e[0] == CAUSE_ROB_ECC]
-    assert len(rows) == 1 and rows[0][1] < LINK_ID, f"log of b {log}"
-    await check_pending(b, INT_ECC_UNCORR | INT_ERROR_LOGGED | INT_TICK_ERROR, INT_PEER_FAIL)
-    await uncorrected(b, 1, 1)
+    env, watch, _ = await rob_case(dut, 85, "ROB_DATA", 200, range(LINK_ID))
     assert len(watch.damaged) == 1, f"damaged copies delivered: {watch.damaged}"
     ep, tick, copy = watch.damaged[0]
     assert ep == EP_B and tick in env.scoreboard.error_ticks[EP_B], (
@@ -642,24 +654,15 @@ async def test_ecc_double_bit_rob_data(dut):
 async def test_ecc_double_bit_rob_link(dut):
     """A bad block link in a bin ends its tick early with the error flag; the sweep returns
     every block and later ticks are whole."""
-    name = "ROB_LINK"
-    env, watch, side = await setup(dut, 87, name)
-    b = env.b
-    watch.lossy_ticks = True
-    await burst_then_inject(env, name)
-    await env.cycles(2500)
-    log = await read_log(b)
-    links = [e for e in log if e[0] == CAUSE_ROB_ECC]
-    assert len(links) == 1 and LINK_ID <= links[0][1] < LINK_ID + 512, f"log of b {log}"
-    await check_pending(b, INT_ECC_UNCORR | INT_ERROR_LOGGED | INT_TICK_ERROR, INT_PEER_FAIL)
-    await uncorrected(b, 1, 1)
+    env, watch, link = await rob_case(dut, 87, "ROB_LINK", 2500, range(LINK_ID, LINK_ID + 512),
+                                      lossy=True)
     flagged = list(env.scoreboard.error_ticks[EP_B])
     assert len(flagged) == 1, f"ticks flagged {flagged}, the bad link is in one bin"
     assert watch.cut_short, f"tick {flagged[0]} ended with the error flag and lost nothing"
-    env.log.info(f"tick {flagged[0]} lost {watch.cut_short} copies to the bad link {links[0][1]:#x}")
+    env.log.info(f"tick {flagged[0]} lost {watch.cut_short} copies to the bad link {link[1]:#x}")
     await finish(env, watch)
     assert env.scoreboard.error_ticks[EP_B] == flagged
-    free = await b.read(0x054) >> 16 & 0x3FF
+    free = await env.b.read(0x054) >> 16 & 0x3FF
     assert free == 512, f"FREE of b reads {free} free reorder blocks after the sweep"
 
 
