@@ -90,9 +90,10 @@ def apply(row, copy):
     if path is None:
         return None
     name = path.relative_to(copy)
-    gold = copy / "build" / "gold" / name
-    gold.parent.mkdir(parents=True, exist_ok=True)
-    shutil.copyfile(path, gold)
+    gold = copy / "build" / "gold" / "rtl"
+    if gold.exists():
+        shutil.rmtree(gold)
+    shutil.copytree(copy / "rtl", gold)
     lines = path.read_text().splitlines(keepends=True)
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
@@ -121,17 +122,25 @@ def outcome(returncode, report, output):
 
 
 def prove(row, copy, timeout):
-    """Run the row's eqy script in the mutated copy, where build/gold/ holds the old file."""
+    """Run the row's proof in the mutated copy, where build/gold/rtl holds the unmutated RTL.
+    A yosys script (.ys) passes when its equiv_status -assert passes, an eqy script on PASS."""
     script = copy / row["proof"]
     if not script.exists():
         return "error"
-    workdir = copy / "build" / "eqy"
+    if script.suffix == ".ys":
+        command = ["yosys", "-q", "-l", str(copy / "build" / "proof.log"), "-s", str(script)]
+    else:
+        command = ["eqy", "-f", "-j", "2", "-d", str(copy / "build" / "eqy"), str(script)]
     try:
-        result = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(workdir), str(script)],
-                                cwd=copy, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"
-    (copy / "build" / "eqy.log").write_text(result.stdout + result.stderr)
+    (copy / "build" / "proof.out").write_text(result.stdout + result.stderr)
+    if script.suffix == ".ys":
+        log = (copy / "build" / "proof.log").read_text(errors="replace")
+        if result.returncode == 0 and "Equivalence successfully proven!" in log:
+            return "equivalent"
+        return "survived"
     if result.returncode == 0 and "PASS" in result.stdout:
         return "equivalent"
     return "survived"

@@ -1,0 +1,24 @@
+# unmutated rtl in build/gold/rtl of the mutant copy, layout size, assertions left out
+plugin -i slang
+read_slang -D SYNTHESIS -F build/gold/rtl/thr_layout.f --top thr_framer
+prep -top thr_framer
+memory_map
+async2sync
+rename thr_framer gold
+design -stash gold
+
+read_slang -D SYNTHESIS -F rtl/thr_layout.f --top thr_framer
+prep -top thr_framer
+memory_map
+async2sync
+rename thr_framer gate
+design -stash gate
+
+# matched by name, structural first, then by induction over five cycles
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 5
+equiv_induct -seq 5
+equiv_status -assert
