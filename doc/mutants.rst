@@ -108,7 +108,7 @@ Running
 For each row the script copies the repository without ``build/`` and ``.git`` to
 ``build/mutants/<id>/``, finds the old text as above, writes the new text, and
 runs the row's pytest node id in the copy with ``THR_BUILD`` pointing into the copy's own build
-folder. The unmutated file is kept under the copy's ``build/gold/`` for the equivalence proofs.
+folder. The unmutated RTL is kept under the copy's ``build/gold/rtl`` for the equivalence proofs.
 Four mutants run at once by default. One line is printed per mutant and the run closes with
 ``N passed, N failed``. The exit code is non-zero when any row failed.
 
@@ -117,8 +117,8 @@ Status       Meaning                                                       Count
 ===========  ============================================================  ======
 killed       The test failed (a check, an assertion or the cycle           passed
              watchdog of the testbench)
-equivalent   The test passed and the row's eqy script proved the mutated   passed
-             unit equal to the original
+equivalent   The test passed and the row's proof showed the mutated unit   passed
+             equal to the original
 survived     The test passed. With a waiver reason the row counts as       failed
              passed
 no-build     The copy did not compile, which is no kill                    failed
@@ -128,10 +128,25 @@ line gone    The old text is no longer on its line                         faile
 error        The test did not run (for example an import error)            failed
 ===========  ============================================================  ======
 
-A survivor gets a new test case in its unit's test module, or an eqy script in
-``dv/mutants/eqy/`` named after the row that proves it equivalent. At most two rows may carry
-a waiver, and each gives its reason. The eqy scripts read the RTL with ``SYNTHESIS`` defined,
-so logic that only feeds assertions drops out of both sides.
+A survivor gets a new test case in its unit's test module, or a proof in
+``dv/mutants/proofs/`` named after the row that shows it equivalent. At most two rows may carry
+a waiver, and each gives its reason.
+
+A proof is a yosys script (``.ys``) that reads the unit from the gold and the mutated RTL at the
+layout size and again at the full size, with ``SYNTHESIS`` defined, so logic that only feeds
+assertions drops out of both sides. It maps memories to registers, matches the two sides by
+signal name (``equiv_make``), proves the matched signals equal structurally and then by
+induction (``equiv_simple`` and ``equiv_induct``, five cycles deep) and passes only when
+``equiv_status -assert`` finds no unproven signal at both sizes. Matching by name is
+conservative: an internal signal that differs on both sides without reaching a port leaves
+the proof unfinished, which counts as survived, never as equivalent. An eqy script (``.eqy``)
+is still run by ``eqy`` and passes on ``PASS``; no row uses one now.
+
+The method was checked against deliberately non-equivalent changes on a copy, at one size
+each. ``sack_sent_o`` of the framer without its packet type term failed a framer proof of this
+form with ``sack_sent_o`` unproven, and a statistics offset moved by one word
+(``addr - AddrStatBase - 4``) failed the register proof at the layout size with 24 unproven
+signals.
 
 The send mutants run every case of the send testbench except ``sequence_wrap`` (the ``cases``
 column, shown as "filtered" in the results), which alone takes about three minutes of
@@ -139,7 +154,9 @@ simulation.
 
 The whole table of 20 rows ran in 8.8 minutes with ``python3 dv/mutants/run.py -j 4`` on an
 eight-core machine shared with other jobs. The tests were done after four minutes, and the
-equivalence proof of m04 (804 partitions) took the rest.
+eqy proof of m04 (804 partitions), since replaced, took the rest. Its last eqy run took 1,906 s
+on the loaded machine, above the 1,200 s limit. The yosys proof of m04 at both sizes took 17 s
+of wall time (10 s of CPU) under a load average of about 25.
 
 Known issues
 ------------
@@ -150,8 +167,9 @@ Known issues
   ``packet_contiguous`` and ``grant_outside_packet`` assertions and changes no port, so it is
   closed by an equivalence proof rather than a test.
 * The eqy ``sat`` strategy passed a deliberately non-equivalent change of the framer
-  (``sack_sent_o`` without its packet type term) when tried on these scripts, while the ``sby``
-  strategy (k-induction, depth 10) found the difference. The proofs therefore use ``sby``.
+  (``sack_sent_o`` without its packet type term) when tried on the former eqy scripts, so eqy
+  is no longer used for the rows.
+* A proof covers the two shipped parameter sets (layout and full size), not every size.
 * Mutant m17 is waived on a reading of the assembler, not on a proof. The eqy run of the
   whole assembler (``dv/mutants/eqy/m17.eqy``) was stopped after 72 of its 6,069 partitions.
 * The control and data marking is a name and operator rule, so a few lines are marked by their
