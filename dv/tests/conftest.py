@@ -25,3 +25,9 @@ def rank(nodeid):
 
 def pytest_collection_modifyitems(items):
     items.sort(key=lambda item: rank(item.nodeid))
+
+    # xdist hands each worker two tests at the start, so the second build goes third, on
+    # another worker, and the shortest unit test waits behind the first build
+    units = [i for i, item in enumerate(items) if rank(item.nodeid)[0] == 1]
+    if len(items) > 3 and rank(items[1].nodeid)[0] == 0 and units:
+        items.insert(1, items.pop(units[-1]))
