@@ -42,19 +42,25 @@ of their delivery tick, on an AXI4-Stream port.
 
 The test command is `make test`. The CI script `.ci/run` installs the
 system and Python packages and runs `make lint`, `make elab`,
-`make formal`, `make test`, `make test-team` and `make mutants`. With eight
-cores or more the team simulator runs beside the Verilator tests and the
-mutants.
+`make formal`, `make test`, `make coverage-report`, `make test-team` and
+`make mutants`. With eight cores or more `make test` starts first, because
+its full-size build is the longest step, and lint, elaboration and the
+proofs run beside it; the team simulator (two workers) and the mutants (two
+at a time) follow beside the rest of it. With fewer cores the steps run one
+after another and the team simulator runs only the unit directories and
+the two layout-size top-level tests (`TEAM_SUBSET` in the Makefile), not
+the full-size top level.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds |
 | `make elab` | The synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFO, the error log and the transmit credit counters at small sizes |
-| `make test` | Unit, receive-path and top-level cocotb tests on Verilator, fixed seeds, assertions on, four workers; the top level runs at full size with a layout-size subset |
-| `make test-team` | The same cocotb tests on the team simulator (tools/README.rst), three workers |
-| `make mutants` | 30 one-line RTL faults, each on a copy, against the test that must catch it |
-| `make coverage` | Line, branch and cover-point coverage of the unit tests, outside CI |
+| `make test` | Unit, receive-path and top-level cocotb tests on Verilator, fixed seeds, assertions on, four workers, built with line, branch and cover-point coverage; the top level runs at full size with a layout-size subset |
+| `make coverage-report` | The coverage report of the last `make test`: fails below 90% of lines or of branches, on an RTL file without data, or when that run failed or did not finish |
+| `make coverage` | `make test`, then `make coverage-report` |
+| `make test-team` | The same cocotb tests on the team simulator (tools/README.rst), three workers; `TEAM_TESTS` names a subset |
+| `make mutants` | 30 one-line RTL faults, each on a copy, against the test that must catch it or the proof that shows it equivalent (`MUTANT_JOBS`, four at a time) |
 | `make test-long` | Long top-level runs (goodput under loss and backpressure, slow ticks), outside CI |
 | `make model` | The Murphi models of the link protocol and the resync handshake, outside CI |
 | `make synth` | Full-size and layout-size synthesis at the slow corner, outside CI |
