@@ -93,7 +93,10 @@ The script checks that the old text is still on the drawn line. When later edits
 line, the row applies where the old text stands exactly once in its file. When the text is no
 longer in that file, or the file is gone, the row applies where it stands exactly once among
 the files of the unit's folder, so a row follows its line when a module is split into several
-files. Text that stands in two places, or nowhere, counts as a line gone.
+files. When a rename changes the text of the line itself, ``dv/mutants/moved.csv`` gives the
+row's id with the renamed old and new text of the same fault, and the script looks for that
+text in the same way once the row's own text is not found. The row itself is left as drawn.
+Text that stands in two places, or nowhere, counts as a line gone.
 ``python3 dv/mutants/run.py --where`` prints the place of every row without running it, and
 fails when a line is gone.
 

@@ -18,6 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.csv"
+MOVED = HERE / "moved.csv"
 DOC = ROOT / "doc" / "mutants.rst"
 WORK = ROOT / "build" / "mutants"
 MAX_WAIVERS = 2
@@ -61,32 +62,44 @@ def copy_tree(target):
     shutil.copytree(ROOT, target, ignore=ignore, symlinks=True)
 
 
+def texts(row):
+    """The row's old and new text, then those of the same fault after renames (moved.csv)."""
+    pairs = [(row["old"], row["new"])]
+    if MOVED.exists():
+        with MOVED.open(newline="") as handle:
+            pairs += [(moved["old"], moved["new"]) for moved in csv.DictReader(handle)
+                      if moved["id"] == row["id"]]
+    return pairs
+
+
 def find_line(row, copy):
-    """The file and line of a row's old text: its own line, else the one place in its file,
-    else the one place among the files of its unit's folder, where a split may have moved it."""
+    """The file, line and new text of a row: its own line, else the one place of its old text
+    in its file, else the one place among the files of its unit's folder, where a split may
+    have moved it; then the same for each renamed text of the row."""
     path = copy / row["file"]
     number = int(row["line"])
-    if path.exists():
-        lines = path.read_text().splitlines()
-        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
-            return path, number
-        places = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    for old, new in texts(row):
+        if path.exists():
+            lines = path.read_text().splitlines()
+            if number <= len(lines) and lines[number - 1].strip() == old:
+                return path, number, new
+            places = [index + 1 for index, line in enumerate(lines) if line.strip() == old]
+            if len(places) == 1:
+                return path, places[0], new
+            if places:
+                continue
+        places = []
+        for other in sorted(path.parent.rglob("*.sv")):
+            places += [(other, index + 1) for index, line in enumerate(other.read_text().splitlines())
+                       if line.strip() == old]
         if len(places) == 1:
-            return path, places[0]
-        if places:
-            return None, 0
-    places = []
-    for other in sorted(path.parent.rglob("*.sv")):
-        places += [(other, index + 1) for index, line in enumerate(other.read_text().splitlines())
-                   if line.strip() == row["old"]]
-    if len(places) == 1:
-        return places[0]
-    return None, 0
+            return (*places[0], new)
+    return None, 0, None
 
 
 def apply(row, copy):
     """Write the row's new text in the copy; returns where, or None when the line is gone."""
-    path, number = find_line(row, copy)
+    path, number, text = find_line(row, copy)
     if path is None:
         return None
     name = path.relative_to(copy)
@@ -97,7 +110,7 @@ def apply(row, copy):
     lines = path.read_text().splitlines(keepends=True)
     original = lines[number - 1]
     indent = original[:len(original) - len(original.lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
+    lines[number - 1] = indent + text + "\n"
     path.write_text("".join(lines))
     return f"{name}:{number}"
 
@@ -247,7 +260,7 @@ def main():
     if args.where:
         gone = 0
         for row in rows:
-            path, number = find_line(row, ROOT)
+            path, number, _ = find_line(row, ROOT)
             place = f"{path.relative_to(ROOT)}:{number}" if path else "line gone"
             gone += path is None
             print(f"{row['id']}  {row['file']}:{row['line']}  {place}")
