@@ -52,12 +52,12 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
 
-    # the data must come from a whole make test that passed
+    # the data must come from a whole make test that passed; the figures of a failed run are
+    # printed, and the report fails
     status = args.data / "exit"
     if not status.exists():
         raise SystemExit(f"{status} missing: the test run did not finish")
-    if status.read_text().strip() != "0":
-        raise SystemExit(f"the test run failed (exit {status.read_text().strip()}), no report")
+    exit_code = status.read_text().strip()
     runs = sorted(args.data.glob("*.dat"))
     if not runs:
         raise SystemExit(f"no coverage data in {args.data}")
@@ -140,6 +140,9 @@ def main():
         print(f"  not hit: {name}:{line} {point}")
 
     failed = False
+    if exit_code != "0":
+        print(f"the test run failed (exit {exit_code}), so these figures are not accepted")
+        failed = True
     if absent:
         print(f"{len(absent)} RTL files have no coverage data and no exclusion")
         failed = True
