@@ -174,7 +174,13 @@ Known issues
   is no longer used for the rows.
 * A proof covers the two shipped parameter sets (layout and full size), not every size.
 * Mutant m17 is waived on a reading of the assembler, not on a proof. The eqy run of the
-  whole assembler (``dv/mutants/eqy/m17.eqy``) was stopped after 72 of its 6,069 partitions.
+  whole assembler (``dv/mutants/eqy/m17.eqy``) was stopped after 72 of its 6,069 partitions. A
+  yosys proof of the form above, at the layout size only, stopped at its 1,200 s limit twice:
+  with ``equiv_simple -seq 5`` still in the structural pass, and with ``equiv_struct`` first
+  (30,724 signals matched) still proving one by one. The mutated default reaches registers
+  whose contents differ while their qualifier is clear, so an induction over matched names
+  would not close even with more time; a test cannot see it either, because every read is
+  qualified.
 * The control and data marking is a name and operator rule, so a few lines are marked by their
   signal names rather than by their role (``dir_q``, the send directory, is marked data).
 * The send mutants leave out the ``sequence_wrap`` case, so a fault that only that case would
