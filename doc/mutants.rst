@@ -177,10 +177,10 @@ Known issues
   whole assembler (``dv/mutants/eqy/m17.eqy``) was stopped after 72 of its 6,069 partitions. A
   yosys proof of the form above, at the layout size only, stopped at its 1,200 s limit twice:
   with ``equiv_simple -seq 5`` still in the structural pass, and with ``equiv_struct`` first
-  (30,724 signals matched) still proving one by one. The mutated default reaches registers
-  whose contents differ while their qualifier is clear, so an induction over matched names
-  would not close even with more time; a test cannot see it either, because every read is
-  qualified.
+  (30,724 signals matched) still proving one by one. By the reading of the waiver the mutated
+  default reaches registers whose contents differ while their qualifier is clear, so an
+  induction over matched names would leave those registers unproven and more time alone may
+  not close it (not tried). A test cannot see it either, because every read is qualified.
 * The control and data marking is a name and operator rule, so a few lines are marked by their
   signal names rather than by their role (``dir_q``, the send directory, is marked data).
 * The send mutants leave out the ``sequence_wrap`` case, so a fault that only that case would
