@@ -60,8 +60,9 @@ def pack_adm(peer, nevents, emit, amin, amax):
 
 
 def pack_cfg(reserve, threshold):
-    # thr_cfg_t from its least significant field: rob_reserve, rnr_pause, rnr_threshold
-    return reserve | (threshold << 26)
+    # thr_cfg_t from its least significant field: low_mark, silence_timeout, rob_reserve,
+    # rnr_pause, rnr_threshold
+    return (32 | (16384 << 10)) | (reserve << 34) | (threshold << 60)
 
 
 class Event:

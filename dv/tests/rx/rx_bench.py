@@ -17,7 +17,7 @@ EP_W = 6 if FULL_SIZE else 5
 FREE_W = 10
 WINDOW = 32
 SEQ_MOD = 1 << 16
-CFG_W = 1 + 6 + 4 + 8 + NUM_CORES + 2 * NUM_ENDPOINTS + 16 + 4 + 8 + 16 + 16 + 24 + 2 * FREE_W + 16
+CFG_W = 1 + 6 + 4 + 8 + NUM_CORES + 2 * NUM_ENDPOINTS + 16 + 4 + 8 + 16 + 16 + 24 + 2 * FREE_W + 16 + 24 + 10
 
 PKT_NONE, PKT_DATA, PKT_SACK, PKT_NAK, PKT_RNR, PKT_TCLOSE, PKT_TC_ACK = range(7)
 SWEEP_SLACK = 64
@@ -173,7 +173,7 @@ def tclose_packet(dst, src, tick, seqs, nflits=None, reserved=0, extra_mask=0, s
 def cfg_word(local_ep=3, epoch=DEFAULT_EPOCH, sub_mask=0, peer_mask=0, ack_count=8, ack_age=128,
              nak_holdoff=540, rnr_pause=512, enable=1):
     fields = [
-        (0, FREE_W), (rnr_pause, 16), (0, FREE_W), (0, 24), (0, 16), (nak_holdoff, 16), (ack_age, 8),
+        (32, 10), (16384, 24), (0, FREE_W), (rnr_pause, 16), (0, FREE_W), (0, 24), (0, 16), (nak_holdoff, 16), (ack_age, 8),
         (ack_count, 4), (0, 16), (peer_mask, NUM_ENDPOINTS), (sub_mask, NUM_ENDPOINTS),
         ((1 << NUM_CORES) - 1, NUM_CORES), (0, 8), (epoch, 4), (local_ep, 6), (enable, 1),
     ]
