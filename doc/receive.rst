@@ -16,6 +16,8 @@ the unit is built from these files:
 
   * ``thr_rx_ctx_issue`` arbitrates between the six kinds of operation and counts what each
     has in flight.
+  * ``thr_rx_ctx_read`` registers the granted operation, reads the context RAM and merges the
+    writes that the read missed, up to the S2 register.
   * ``thr_rx_ctx_restart`` steps a restart through the cores of one peer.
   * ``thr_rx_ctx_filter`` classifies the operation in S2 (epoch, window, duplicate).
   * ``thr_rx_ctx_update`` computes both outcomes of S3 and the SACK, NAK or SKIP_ACK item.

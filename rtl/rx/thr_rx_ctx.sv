@@ -90,15 +90,11 @@ module thr_rx_ctx
   localparam int unsigned UnstreamedW = $clog2(STREAM_DEPTH + 2);
 
   // pipeline registers
-  logic                            r0_valid_q;
-  thr_rx_op_t                      r0_op_q;
-  logic                            r1_valid_q;
-  thr_rx_op_t                      r1_op_q;
-  logic                            r1_held_q;
-  thr_rx_ctx_t                     r1_hold_q;
-  logic                            r2_valid_q;
-  thr_rx_op_t                      r2_op_q;
-  thr_rx_ctx_t                     r2_ctx_q;
+  logic                            r2_valid;
+  thr_rx_op_t                      r2_op;
+  thr_rx_ctx_t                     r2_ctx;
+  logic                            r2_stale;
+  logic                            r2_forward;
   logic                            r3_valid_q;
   thr_rx_op_t                      r3_op_q;
   thr_rx_ctx_t                     r3_ctx_q;
@@ -117,12 +113,8 @@ module thr_rx_ctx
   logic                            r4_item_nak_q;
   logic                            r4_nak_stale_q;
   thr_ctrl_item_t                  r4_item_q;
-  logic                            wb_valid_q;
-  logic           [  RX_CTX_W-1:0] wb_ctx_q;
-  thr_rx_ctx_t                     wb_word_q;
 
   logic                            r0_stall;
-  logic                            r1_stall;
   logic                            r2_stall;
   logic                            r3_stall;
   thr_rx_ctx_t                     s4_word;
@@ -219,118 +211,34 @@ module thr_rx_ctx
   assign req_ready_o = grant_req;
   assign skip_ready_o = grant_skip;
 
-  // issue register
-  // The granted operation is registered before the read, because the read address fans out to
-  // every macro of the array.
-  assign r0_stall = r0_valid_q && r1_stall;
+  // issue register, RAM read and read return
+  logic                ram_cor;
+  logic                s1_lost;
+  logic [RX_CTX_W-1:0] ram_err_addr;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r0_valid_q <= 1'b0;
-      r0_op_q <= '0;
-    end else if (!r0_stall) begin
-      r0_valid_q <= issue_valid;
-      r0_op_q <= issue_op;
-    end
-  end
-
-  // stage 0: RAM read
-  // The read repeats while the operation waits here, so the macro pins see only flops.
-  thr_rx_ctx_t                ram_rd_data;
-  logic                       ram_cor;
-  logic                       ram_unc;
-  logic        [RX_CTX_W-1:0] ram_err_addr;
-
-  thr_ecc_ram #(
-      .WORDS   (NUM_RX_CTX),
-      .WIDTH   (CTX_WORD_W),
-      .TWO_PORT(1)
-  ) u_ram (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_done_o(init_done_o),
-      .rd_req_i   (r0_valid_q),
-      .rd_addr_i  (r0_op_q.ctx),
-      .rd_data_o  (ram_rd_data),
-      .wr_req_i   (r4_valid_q),
-      .wr_addr_i  (r4_op_q.ctx),
-      .wr_data_i  (s4_word),
-      .err_cor_o  (ram_cor),
-      .err_unc_o  (ram_unc),
-      .err_addr_o (ram_err_addr),
-      .inj_arm_i  (inject_i.armed && inject_i.mem == MEM_RX_CTX),
-      .inj_two_i  (inject_i.two_bits),
-      .inj_done_o (inject_done_o)
+  thr_rx_ctx_read u_read (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_o  (init_done_o),
+      .pair_i       (pair_i),
+      .issue_valid_i(issue_valid),
+      .issue_op_i   (issue_op),
+      .issue_stall_o(r0_stall),
+      .r2_stall_i   (r2_stall),
+      .r2_valid_o   (r2_valid),
+      .r2_op_o      (r2_op),
+      .r2_ctx_o     (r2_ctx),
+      .r2_stale_o   (r2_stale),
+      .r2_forward_o (r2_forward),
+      .write_valid_i(r4_valid_q),
+      .write_ctx_i  (r4_op_q.ctx),
+      .write_word_i (s4_word),
+      .ecc_cor_o    (ram_cor),
+      .ecc_unc_o    (s1_lost),
+      .ecc_addr_o   (ram_err_addr),
+      .inject_i     (inject_i),
+      .inject_done_o(inject_done_o)
   );
-
-  // stage 1: read returns, picks up writes the read missed
-  // A waiting operation keeps its word in r1_hold_q, since the array is already reading for the
-  // operation behind it.
-  logic        s4_hits_r1;
-  logic        wb_hits_r1;
-  logic        s4_hits_r2;
-  logic        ram_used;
-  logic        s1_lost;
-  thr_pair_t   s1_pair;
-  logic        s1_stale;
-  logic        r2_stale_q;
-  thr_rx_ctx_t lost_word;
-  thr_rx_ctx_t r1_word;
-  thr_rx_ctx_t r2_load;
-
-  assign s4_hits_r1 = r4_valid_q && r4_op_q.ctx == r1_op_q.ctx;
-  assign wb_hits_r1 = wb_valid_q && wb_ctx_q == r1_op_q.ctx;
-  assign s4_hits_r2 = r4_valid_q && r4_op_q.ctx == r2_op_q.ctx;
-  assign r1_stall   = r1_valid_q && r2_valid_q && r2_stall;
-
-  // An uncorrectable word is replaced by a lost context as it is read, and only a read that the
-  // operation uses is counted, since a waiting operation reads its word again every cycle.
-  assign ram_used = r1_valid_q && !r1_held_q && !wb_hits_r1 && !s4_hits_r1;
-  assign s1_lost = ram_used && ram_unc;
-  assign s1_pair = pair_i[r1_op_q.ctx[RX_CTX_W-1:CORE_W]];
-  assign s1_stale = !s1_pair.up || r1_op_q.epoch != s1_pair.epoch;
-
-  always_comb begin
-    lost_word = '0;
-    lost_word.lost = 1'b1;
-  end
-
-  always_comb begin
-    if (r1_held_q) r1_word = r1_hold_q;
-    else if (wb_hits_r1) r1_word = wb_word_q;
-    else if (ram_unc) r1_word = lost_word;
-    else r1_word = ram_rd_data;
-  end
-
-  assign r2_load = s4_hits_r1 ? s4_word : r1_word;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r1_valid_q <= 1'b0;
-      r1_op_q <= '0;
-      r1_held_q <= 1'b0;
-      r1_hold_q <= '0;
-      r2_valid_q <= 1'b0;
-      r2_op_q <= '0;
-      r2_ctx_q <= '0;
-      r2_stale_q <= 1'b0;
-    end else begin
-      r1_held_q <= r1_stall;
-      if (r1_stall) r1_hold_q <= r2_load;
-      if (!r1_stall) begin
-        r1_valid_q <= r0_valid_q;
-        r1_op_q <= r0_op_q;
-      end
-      if (r2_stall) begin
-        if (s4_hits_r2) r2_ctx_q <= s4_word;
-      end else begin
-        r2_valid_q <= r1_valid_q;
-        r2_op_q <= r1_op_q;
-        r2_ctx_q <= r2_load;
-        r2_stale_q <= s1_stale;
-      end
-    end
-  end
 
   // stage 2: duplicate, window and epoch filter, with the word being written this cycle forwarded
   thr_rx_ctx_t              s2_ctx;
@@ -338,17 +246,17 @@ module thr_rx_ctx
   logic        [DIST_W-1:0] s2_dist;
 
   // While the closure waits only for the streamer, data stays here, where it is not yet counted.
-  assign r2_stall = r2_valid_q && (r3_stall || (r3_valid_q && r3_op_q.ctx == r2_op_q.ctx) ||
-      (drain_i && r2_op_q.kind == OP_DATA));
+  assign r2_stall = r2_valid && (r3_stall || (r3_valid_q && r3_op_q.ctx == r2_op.ctx) ||
+      (drain_i && r2_op.kind == OP_DATA));
 
   thr_rx_ctx_filter u_filter (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .valid_i       (r2_valid_q),
-      .op_i          (r2_op_q),
-      .stale_i       (r2_stale_q),
-      .held_i        (r2_ctx_q),
-      .forward_i     (s4_hits_r2),
+      .valid_i       (r2_valid),
+      .op_i          (r2_op),
+      .stale_i       (r2_stale),
+      .held_i        (r2_ctx),
+      .forward_i     (r2_forward),
       .refused_i     (s4_refused),
       .ok_word_i     (r4_ok_q),
       .refused_word_i(r4_refused_q),
@@ -366,8 +274,8 @@ module thr_rx_ctx
       r3_dec_q <= DEC_PASS;
       r3_dist_q <= '0;
     end else if (!r3_stall) begin
-      r3_valid_q <= r2_valid_q && !r2_stall;
-      r3_op_q <= r2_op_q;
+      r3_valid_q <= r2_valid && !r2_stall;
+      r3_op_q <= r2_op;
       r3_ctx_q <= s2_ctx;
       r3_dec_q <= s2_dec;
       r3_dist_q <= s2_dist;
@@ -480,18 +388,6 @@ module thr_rx_ctx
     if (s4_refused) s4_drop = 1'b1;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_valid_q <= 1'b0;
-      wb_ctx_q   <= '0;
-      wb_word_q  <= '0;
-    end else begin
-      wb_valid_q <= r4_valid_q;
-      wb_ctx_q   <= r4_op_q.ctx;
-      wb_word_q  <= s4_word;
-    end
-  end
-
   assign stream_valid_o   = s4_data;
   assign stream_o.accept  = s4_accepted;
   assign stream_o.nflits  = r4_op_q.nflits;
@@ -562,7 +458,7 @@ module thr_rx_ctx
   logic [UnstreamedW-1:0] unstreamed_q;
   logic                   cand_enter;
 
-  assign cand_enter = r2_valid_q && !r2_stall && s2_dec == DEC_CAND;
+  assign cand_enter = r2_valid && !r2_stall && s2_dec == DEC_CAND;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -669,7 +565,7 @@ module thr_rx_ctx
   end
 
   assign skip_flag_o = skip_flag_q;
-  assign ecc_cor_o = ram_used && ram_cor;
+  assign ecc_cor_o = ram_cor;
   assign ecc_unc_o = s1_lost;
   assign err_valid_o = s1_lost || skip_log_q;
   assign err_rec_o.cause = s1_lost ? ERR_CTX_ECC : ERR_STREAM_SKIP;
@@ -685,16 +581,13 @@ module thr_rx_ctx
   `THR_ASSERT(drop_fifo_room, s4_drop |-> drop_count < DropCountW'(DropDepth))
   `THR_ASSERT(skip_log_kept, !(s4_skipped && skip_log_q))
   `THR_ASSERT(no_same_context_behind,
-              r2_valid_q && !r2_stall && r3_valid_q |-> r3_op_q.ctx != r2_op_q.ctx)
+              r2_valid && !r2_stall && r3_valid_q |-> r3_op_q.ctx != r2_op.ctx)
   `THR_ASSERT(unstreamed_bound, unstreamed_q <= UnstreamedW'(STREAM_DEPTH + 1))
   `THR_ASSERT(unstreamed_no_underflow,
               unstreamed_q == '0 |-> !s4_refused && !stream_done_i && !s4_accepted)
   `THR_ASSERT(answer_counted, r4_valid_q && r4_dec_q == DEC_CAND |-> unstreamed_q != '0)
   `THR_ASSERT(stream_room, stream_valid_o |-> stream_count_i < StreamCountW'(STREAM_DEPTH))
-  `THR_COVER(same_context_back_to_back, r2_valid_q && r3_valid_q && r3_op_q.ctx == r2_op_q.ctx)
-  `THR_COVER(forward_from_write, r2_valid_q && s4_hits_r2)
-  `THR_COVER(held_word_forwarded, r1_held_q && s4_hits_r1)
-  `THR_COVER(issue_waits, r0_stall)
+  `THR_COVER(same_context_back_to_back, r2_valid && r3_valid_q && r3_op_q.ctx == r2_op.ctx)
   `THR_COVER(refused_head, s4_refused && r4_refused_q.refused_valid)
   `THR_COVER(skip_applied, s4_skipped)
   `THR_COVER(skip_not_applied, s4_skip && !s4_skipped)

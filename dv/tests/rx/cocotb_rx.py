@@ -43,7 +43,7 @@ def newest(dut, peer):
 
 def context_word(dut, ctx):
     """The stored code word of a context, in the first column of the RAM's macro tiling."""
-    macros = dut.u_ctx.u_ram.g_two_port.u_ram.g_macros
+    macros = dut.u_ctx.u_read.u_ram.g_two_port.u_ram.g_macros
     block = [k for k in macros.g_row[0].g_column[0] if k._name.startswith("g_fake")][0]
     depth = len(block.u_macro.u_model.mem_q)
     column = macros.g_row[ctx // depth].g_column[0]

@@ -108,7 +108,7 @@ class ReceiveContexts:
     data word, coded as a 64-bit slice and the slice of the bits above it."""
 
     def __init__(self, top, cores):
-        self.ram = MacroArray(top.u_rx.u_ctx.u_ram.g_two_port.u_ram.g_macros)
+        self.ram = MacroArray(top.u_rx.u_ctx.u_read.u_ram.g_two_port.u_ram.g_macros)
         self.cores = cores
         self.data_w = None
 
