@@ -28,8 +28,9 @@ the unit is built from these files:
     peer.
 
 * ``thr_rx_scan`` finds the next set bit in a wide bitmap, two pipeline stages deep.
-* ``thr_tick_tracker`` keeps the tick-close records and the newest applied tick per peer, and
-  computes the closure.
+* ``thr_tick_tracker`` keeps the tick-close records and the newest applied tick per peer.
+  ``thr_tick_close`` computes the closure from them, times out and fails peers, and queues the
+  tracker's error records.
 * ``thr_rx_pkg`` holds the context word, the operation and the check functions.
 
 The ports and the behaviour seen at them are specified in the interface document. This chapter

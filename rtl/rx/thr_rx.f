@@ -12,5 +12,6 @@ rx/thr_rx_ctrl_queue.sv
 rx/thr_rx_pb_offer.sv
 rx/thr_rx_ctx_read.sv
 rx/thr_rx_ctx.sv
+rx/thr_tick_close.sv
 rx/thr_tick_tracker.sv
 rx/thr_rx.sv
