@@ -45,4 +45,6 @@ reorder/thr_reorder_deliver.sv
 reorder/thr_reorder.sv
 regs/thr_err_log.sv
 regs/thr_stats.sv
+regs/thr_regs_pkg.sv
+regs/thr_regs_decode.sv
 regs/thr_regs.sv

@@ -2,6 +2,7 @@
 
 module thr_regs
   import thr_pkg::*;
+  import thr_regs_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -58,60 +59,11 @@ module thr_regs
 );
 
   localparam int unsigned MaskW = 2 * APB_DW;
-  localparam int unsigned IndexW = 6;
   localparam int unsigned StatIdxW = $clog2(NUM_STATS);
   localparam int unsigned CoreIdxW = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int unsigned LogCountW = $clog2(LOG_DEPTH + 1);
   localparam int unsigned LogOvfW = 8;
   localparam logic [APB_DW-1:0] IdValue = 32'h5448_5241;
-
-  // register offsets
-  localparam logic [APB_AW-1:0] AddrId = 12'h000;
-  localparam logic [APB_AW-1:0] AddrConfig = 12'h004;
-  localparam logic [APB_AW-1:0] AddrCtrl = 12'h008;
-  localparam logic [APB_AW-1:0] AddrStatus = 12'h00c;
-  localparam logic [APB_AW-1:0] AddrLocalEp = 12'h010;
-  localparam logic [APB_AW-1:0] AddrEpoch = 12'h014;
-  localparam logic [APB_AW-1:0] AddrCoreEnable = 12'h018;
-  localparam logic [APB_AW-1:0] AddrResetId = 12'h01c;
-  localparam logic [APB_AW-1:0] AddrSubMaskLo = 12'h020;
-  localparam logic [APB_AW-1:0] AddrSubMaskHi = 12'h024;
-  localparam logic [APB_AW-1:0] AddrPeerMaskLo = 12'h028;
-  localparam logic [APB_AW-1:0] AddrPeerMaskHi = 12'h02c;
-  localparam logic [APB_AW-1:0] AddrBaseTimeout = 12'h030;
-  localparam logic [APB_AW-1:0] AddrAckCtrl = 12'h034;
-  localparam logic [APB_AW-1:0] AddrNakHoldoff = 12'h038;
-  localparam logic [APB_AW-1:0] AddrTcResend = 12'h03c;
-  localparam logic [APB_AW-1:0] AddrTickTimeout = 12'h040;
-  localparam logic [APB_AW-1:0] AddrRnrCtrl = 12'h044;
-  localparam logic [APB_AW-1:0] AddrRobReserve = 12'h048;
-  localparam logic [APB_AW-1:0] AddrReleaseTick = 12'h04c;
-  localparam logic [APB_AW-1:0] AddrCredits = 12'h050;
-  localparam logic [APB_AW-1:0] AddrFree = 12'h054;
-  localparam logic [APB_AW-1:0] AddrPairUpLo = 12'h058;
-  localparam logic [APB_AW-1:0] AddrPairUpHi = 12'h05c;
-  localparam logic [APB_AW-1:0] AddrIntStatus = 12'h060;
-  localparam logic [APB_AW-1:0] AddrIntEnable = 12'h064;
-  localparam logic [APB_AW-1:0] AddrCoreFlags = 12'h068;
-  localparam logic [APB_AW-1:0] AddrLogStatus = 12'h070;
-  localparam logic [APB_AW-1:0] AddrLogData0 = 12'h074;
-  localparam logic [APB_AW-1:0] AddrLogData1 = 12'h078;
-  localparam logic [APB_AW-1:0] AddrLogPop = 12'h07c;
-  localparam logic [APB_AW-1:0] AddrTblAddr = 12'h080;
-  localparam logic [APB_AW-1:0] AddrTblDataLo = 12'h084;
-  localparam logic [APB_AW-1:0] AddrTblDataHi = 12'h088;
-  localparam logic [APB_AW-1:0] AddrTblCmd = 12'h08c;
-  localparam logic [APB_AW-1:0] AddrStreamClear = 12'h090;
-  localparam logic [APB_AW-1:0] AddrEccInject = 12'h094;
-  localparam logic [APB_AW-1:0] AddrResync = 12'h098;
-  localparam logic [APB_AW-1:0] AddrSilence = 12'h09c;
-  localparam logic [APB_AW-1:0] AddrLowMark = 12'h0a0;
-  localparam logic [APB_AW-1:0] AddrPoliceBase = 12'h100;
-  localparam logic [APB_AW-1:0] AddrStatBase = 12'h400;
-  localparam logic [APB_AW-1:0] AddrCoreDropBase = 12'h600;
-  localparam int unsigned PoliceStride = 16;
-  localparam int unsigned CoreDropStride = 8;
-  localparam int unsigned StatStride = 4;
 
   // reset values
   localparam thr_cfg_t CfgReset = '{
@@ -143,159 +95,12 @@ module thr_regs
       sustained_rate: 16'hffff
   };
 
-  typedef enum logic [5:0] {
-    REG_NONE,
-    REG_ID,
-    REG_CONFIG,
-    REG_CTRL,
-    REG_STATUS,
-    REG_LOCAL_EP,
-    REG_EPOCH,
-    REG_CORE_ENABLE,
-    REG_RESET_ID,
-    REG_SUB_MASK_LO,
-    REG_SUB_MASK_HI,
-    REG_PEER_MASK_LO,
-    REG_PEER_MASK_HI,
-    REG_BASE_TIMEOUT,
-    REG_ACK_CTRL,
-    REG_NAK_HOLDOFF,
-    REG_TC_RESEND,
-    REG_TICK_TIMEOUT,
-    REG_RNR_CTRL,
-    REG_ROB_RESERVE,
-    REG_RELEASE_TICK,
-    REG_CREDITS,
-    REG_FREE,
-    REG_PAIR_UP_LO,
-    REG_PAIR_UP_HI,
-    REG_INT_STATUS,
-    REG_INT_ENABLE,
-    REG_CORE_FLAGS,
-    REG_LOG_STATUS,
-    REG_LOG_DATA0,
-    REG_LOG_DATA1,
-    REG_LOG_POP,
-    REG_TBL_ADDR,
-    REG_TBL_DATA_LO,
-    REG_TBL_DATA_HI,
-    REG_TBL_CMD,
-    REG_STREAM_CLEAR,
-    REG_ECC_INJECT,
-    REG_RESYNC,
-    REG_SILENCE,
-    REG_LOW_MARK,
-    REG_POLICE_CFG,
-    REG_POLICE_PEAK,
-    REG_POLICE_SUST,
-    REG_STAT,
-    REG_CORE_DROP0,
-    REG_CORE_DROP1
-  } reg_e;
-
-  typedef struct packed {
-    reg_e              name;
-    logic [IndexW-1:0] index;
-    logic              read_only;
-  } decode_t;
-
   typedef enum logic [1:0] {
     TBL_IDLE,
     TBL_REQ,
     TBL_RSP,
     TBL_DONE
   } tbl_state_e;
-
-  // address decode
-  function automatic decode_t decode(input logic [APB_AW-1:0] addr);
-    decode_t              result;
-    logic    [APB_AW-1:0] police_offset;
-    logic    [APB_AW-1:0] stat_offset;
-    logic    [APB_AW-1:0] drop_offset;
-
-    result = '{name: REG_NONE, index: '0, read_only: 1'b0};
-    police_offset = addr - AddrPoliceBase;
-    stat_offset = addr - AddrStatBase;
-    drop_offset = addr - AddrCoreDropBase;
-
-    unique case (addr)
-      AddrId:          result.name = REG_ID;
-      AddrConfig:      result.name = REG_CONFIG;
-      AddrCtrl:        result.name = REG_CTRL;
-      AddrStatus:      result.name = REG_STATUS;
-      AddrLocalEp:     result.name = REG_LOCAL_EP;
-      AddrEpoch:       result.name = REG_EPOCH;
-      AddrCoreEnable:  result.name = REG_CORE_ENABLE;
-      AddrResetId:     result.name = REG_RESET_ID;
-      AddrSubMaskLo:   result.name = REG_SUB_MASK_LO;
-      AddrSubMaskHi:   result.name = REG_SUB_MASK_HI;
-      AddrPeerMaskLo:  result.name = REG_PEER_MASK_LO;
-      AddrPeerMaskHi:  result.name = REG_PEER_MASK_HI;
-      AddrBaseTimeout: result.name = REG_BASE_TIMEOUT;
-      AddrAckCtrl:     result.name = REG_ACK_CTRL;
-      AddrNakHoldoff:  result.name = REG_NAK_HOLDOFF;
-      AddrTcResend:    result.name = REG_TC_RESEND;
-      AddrTickTimeout: result.name = REG_TICK_TIMEOUT;
-      AddrRnrCtrl:     result.name = REG_RNR_CTRL;
-      AddrRobReserve:  result.name = REG_ROB_RESERVE;
-      AddrReleaseTick: result.name = REG_RELEASE_TICK;
-      AddrCredits:     result.name = REG_CREDITS;
-      AddrFree:        result.name = REG_FREE;
-      AddrPairUpLo:    result.name = REG_PAIR_UP_LO;
-      AddrPairUpHi:    result.name = REG_PAIR_UP_HI;
-      AddrIntStatus:   result.name = REG_INT_STATUS;
-      AddrIntEnable:   result.name = REG_INT_ENABLE;
-      AddrCoreFlags:   result.name = REG_CORE_FLAGS;
-      AddrLogStatus:   result.name = REG_LOG_STATUS;
-      AddrLogData0:    result.name = REG_LOG_DATA0;
-      AddrLogData1:    result.name = REG_LOG_DATA1;
-      AddrLogPop:      result.name = REG_LOG_POP;
-      AddrTblAddr:     result.name = REG_TBL_ADDR;
-      AddrTblDataLo:   result.name = REG_TBL_DATA_LO;
-      AddrTblDataHi:   result.name = REG_TBL_DATA_HI;
-      AddrTblCmd:      result.name = REG_TBL_CMD;
-      AddrStreamClear: result.name = REG_STREAM_CLEAR;
-      AddrEccInject:   result.name = REG_ECC_INJECT;
-      AddrResync:      result.name = REG_RESYNC;
-      AddrSilence:     result.name = REG_SILENCE;
-      AddrLowMark:     result.name = REG_LOW_MARK;
-      default:         result.name = REG_NONE;
-    endcase
-
-    // per-core policer settings
-    if (addr >= AddrPoliceBase && addr < AddrPoliceBase + APB_AW'(PoliceStride * NUM_CORES) &&
-        police_offset[1:0] == 2'd0) begin
-      result.index = IndexW'(police_offset / PoliceStride);
-      unique case (police_offset[3:2])
-        2'd0:    result.name = REG_POLICE_CFG;
-        2'd1:    result.name = REG_POLICE_PEAK;
-        2'd2:    result.name = REG_POLICE_SUST;
-        default: result.name = REG_NONE;
-      endcase
-    end
-
-    // statistics
-    if (addr >= AddrStatBase && addr < AddrStatBase + APB_AW'(StatStride * NUM_STATS) &&
-        stat_offset[1:0] == 2'd0) begin
-      result.index = IndexW'(stat_offset / StatStride);
-      result.name  = REG_STAT;
-    end
-
-    // per-core drop counters
-    if (addr >= AddrCoreDropBase &&
-        addr < AddrCoreDropBase + APB_AW'(CoreDropStride * NUM_CORES) &&
-        drop_offset[1:0] == 2'd0) begin
-      result.index = IndexW'(drop_offset / CoreDropStride);
-      result.name  = drop_offset[2] ? REG_CORE_DROP1 : REG_CORE_DROP0;
-    end
-
-    result.read_only = result.name inside {REG_ID, REG_CONFIG, REG_STATUS, REG_RELEASE_TICK,
-                                           REG_CREDITS, REG_FREE, REG_PAIR_UP_LO,
-                                           REG_PAIR_UP_HI, REG_LOG_STATUS,
-                                           REG_LOG_DATA0, REG_LOG_DATA1, REG_STAT,
-                                           REG_CORE_DROP0, REG_CORE_DROP1};
-    return result;
-  endfunction
 
   // endpoint masks are split over two words
   function automatic logic [APB_DW-1:0] mask_word(input logic [NUM_ENDPOINTS-1:0] mask,
@@ -320,14 +125,17 @@ module thr_regs
   logic                                setup;
   logic                                access;
   logic                                live_q;
-  decode_t                             setup_decode;
-  logic                                setup_error;
-  logic            [              1:0] setup_tbl_op;
+  thr_reg_e                            setup_reg;
+  logic            [  REG_INDEX_W-1:0] setup_index;
   logic            [       APB_DW-1:0] read_data;
-  reg_e                                access_reg_q;
-  logic            [     CoreIdxW-1:0] access_core_q;
-  logic                                access_error_q;
-  logic            [              1:0] access_tbl_op_q;
+  thr_reg_e                            access_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // the access phase needs only the core number
+  logic            [  REG_INDEX_W-1:0] access_index;
+  // verilator lint_on UNUSEDSIGNAL
+  logic            [     CoreIdxW-1:0] access_core;
+  logic                                access_error;
+  logic            [              1:0] access_tbl_op;
   logic            [       APB_DW-1:0] read_data_q;
   logic                                write;
   logic            [     CoreIdxW-1:0] read_core;
@@ -381,22 +189,29 @@ module thr_regs
   assign access = psel_i && penable_i;
 
   // setup phase: decode and read ahead
-  assign setup_decode = decode(paddr_i);
-  assign setup_tbl_op = (pwrite_i && setup_decode.name == REG_TBL_CMD) ? pwdata_i[1:0] : 2'b00;
-  assign setup_error = setup_decode.name == REG_NONE ||
-                       (pwrite_i && (setup_decode.read_only || pstrb_i != '1 ||
-                                     setup_tbl_op == 2'b11 ||
-                                     (setup_decode.name == REG_ECC_INJECT &&
-                                      pwdata_i[3:0] >= 4'(NUM_MEMS)) ||
-                                     (setup_decode.name == REG_RESYNC &&
-                                      {1'b0, pwdata_i[5:0]} >= 7'(NUM_ENDPOINTS))));
+  thr_regs_decode u_decode (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .setup_i        (setup),
+      .paddr_i        (paddr_i),
+      .pwrite_i       (pwrite_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .setup_reg_o    (setup_reg),
+      .setup_index_o  (setup_index),
+      .access_reg_o   (access_reg),
+      .access_index_o (access_index),
+      .access_error_o (access_error),
+      .access_tbl_op_o(access_tbl_op)
+  );
 
-  assign stat_index = StatIdxW'(setup_decode.index);
-  assign read_core = CoreIdxW'(setup_decode.index);
+  assign stat_index = StatIdxW'(setup_index);
+  assign read_core = CoreIdxW'(setup_index);
+  assign access_core = CoreIdxW'(access_index);
 
   always_comb begin
     read_data = '0;
-    unique case (setup_decode.name)
+    unique case (setup_reg)
       REG_ID:           read_data = IdValue;
       REG_CONFIG: begin
         read_data[7:0]  = 8'(NUM_CORES);
@@ -478,26 +293,18 @@ module thr_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      access_reg_q    <= REG_NONE;
-      access_core_q   <= '0;
-      access_error_q  <= 1'b0;
-      access_tbl_op_q <= 2'b00;
-      read_data_q     <= '0;
+      read_data_q <= '0;
     end else if (setup) begin
-      access_reg_q    <= setup_decode.name;
-      access_core_q   <= read_core;
-      access_error_q  <= setup_error;
-      access_tbl_op_q <= setup_error ? 2'b00 : setup_tbl_op;
-      read_data_q     <= read_data;
+      read_data_q <= read_data;
     end
   end
 
   // access phase
-  assign tbl_wait = access && access_tbl_op_q != 2'b00 && tbl_state_q != TBL_DONE;
-  assign write = access && pwrite_i && !access_error_q;
+  assign tbl_wait = access && access_tbl_op != 2'b00 && tbl_state_q != TBL_DONE;
+  assign write = access && pwrite_i && !access_error;
 
   assign pready_o = live_q && !tbl_wait;
-  assign pslverr_o = access && access_error_q;
+  assign pslverr_o = access && access_error;
   assign prdata_o = read_data_q;
 
   // register writes
@@ -519,7 +326,7 @@ module thr_regs
     log_clear_overflow = 1'b0;
 
     if (write) begin
-      unique case (access_reg_q)
+      unique case (access_reg)
         REG_CTRL:         cfg_d.enable = pwdata_i[0];
         REG_LOCAL_EP:     cfg_d.local_ep = pwdata_i[5:0];
         REG_EPOCH:        cfg_d.epoch = pwdata_i[3:0];
@@ -573,12 +380,12 @@ module thr_regs
           end
         end
         REG_POLICE_CFG: begin
-          police_d[access_core_q].enable     = pwdata_i[0];
-          police_d[access_core_q].peak_depth = pwdata_i[15:8];
-          police_d[access_core_q].burst      = pwdata_i[27:16];
+          police_d[access_core].enable     = pwdata_i[0];
+          police_d[access_core].peak_depth = pwdata_i[15:8];
+          police_d[access_core].burst      = pwdata_i[27:16];
         end
-        REG_POLICE_PEAK:  police_d[access_core_q].peak_rate = pwdata_i[15:0];
-        REG_POLICE_SUST:  police_d[access_core_q].sustained_rate = pwdata_i[15:0];
+        REG_POLICE_PEAK:  police_d[access_core].peak_rate = pwdata_i[15:0];
+        REG_POLICE_SUST:  police_d[access_core].sustained_rate = pwdata_i[15:0];
         default:          ;
       endcase
     end
@@ -608,7 +415,7 @@ module thr_regs
     tbl_state_d = tbl_state_q;
     unique case (tbl_state_q)
       TBL_IDLE: begin
-        if (access && access_tbl_op_q != 2'b00) begin
+        if (access && access_tbl_op != 2'b00) begin
           tbl_state_d = TBL_REQ;
         end
       end
@@ -629,7 +436,7 @@ module thr_regs
 
   // Requests wait for the init sweep, so a command issued early holds PREADY low until then.
   assign tbl_req_valid_o = tbl_state_q == TBL_REQ && init_done_i;
-  assign tbl_req_write_o = access_tbl_op_q[0];
+  assign tbl_req_write_o = access_tbl_op[0];
   assign tbl_req_addr_o  = tbl_addr_q;
   assign tbl_req_data_o  = tbl_data_q;
 
@@ -719,7 +526,7 @@ module thr_regs
       .stat_index_i     (stat_index),
       .stat_data_o      (stat_data),
       .core_index_i     (read_core),
-      .core_word_i      (setup_decode.name == REG_CORE_DROP1),
+      .core_word_i      (setup_reg == REG_CORE_DROP1),
       .core_data_o      (core_data)
   );
 
@@ -739,7 +546,7 @@ module thr_regs
   `THR_ASSERT(tbl_rsp_expected, tbl_rsp_valid_i |-> tbl_state_q == TBL_RSP)
   `THR_ASSERT(tbl_rsp_two_after, tbl_rsp_valid_i |-> $past
                                  (tbl_req_valid_o && tbl_req_ready_i && !tbl_req_write_o, 2))
-  `THR_ASSERT(error_never_waits, access && access_error_q |-> pready_o)
+  `THR_ASSERT(error_never_waits, access && access_error |-> pready_o)
   // a memory written in the access cycle of a cancel still takes the flip and reports it
   `THR_ASSERT(inject_done_when_armed, inject_done_i |-> inject_q.armed || inject_cancel_q)
   `THR_COVER(inject_cancelled, inject_cancel_q)

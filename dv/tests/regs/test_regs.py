@@ -27,6 +27,8 @@ SOURCES = [
     RTL / "common" / "thr_fifo.sv",
     RTL / "regs" / "thr_err_log.sv",
     RTL / "regs" / "thr_stats.sv",
+    RTL / "regs" / "thr_regs_pkg.sv",
+    RTL / "regs" / "thr_regs_decode.sv",
     RTL / "regs" / "thr_regs.sv",
     HERE / "tb_regs.sv",
 ]
