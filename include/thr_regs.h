@@ -13,7 +13,7 @@
 #define THR_NUM_ENDPOINTS 64u
 #define THR_TBL_ENTRIES   4096u
 #endif
-#define THR_NUM_STATS 44u
+#define THR_NUM_STATS 45u
 #define THR_LOG_DEPTH 16u
 #define THR_NUM_MEMS  10u
 

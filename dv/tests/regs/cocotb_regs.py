@@ -51,6 +51,8 @@ CFG_PORTS = [
     ("cfg_rnr_threshold_o", "RNR_CTRL", 0, 0x3FF),
     ("cfg_rnr_pause_o", "RNR_CTRL", 16, 0xFFFF),
     ("cfg_rob_reserve_o", "ROB_RESERVE", 0, 0x3FF),
+    ("cfg_silence_timeout_o", "SILENCE_TIMEOUT", 0, 0xFFFFFF),
+    ("cfg_low_mark_o", "LOW_MARK", 0, 0x3FF),
 ]
 
 POLICE_PORTS = [
@@ -137,6 +139,7 @@ class Env:
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start(start_high=False))
         assert len(dut.cfg_core_enable_o) == self.cores
         assert len(dut.cfg_sub_mask_o) == self.endpoints
+        assert len(dut.stat_inc_i) == NUM_STATS * STAT_INC_W, "counter count differs from the map"
         self.idle_inputs()
         dut.rst_ni.value = 0
         self.new_master()

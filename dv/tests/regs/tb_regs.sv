@@ -36,6 +36,8 @@ module tb_regs
     output logic [       FREE_W-1:0]       cfg_rnr_threshold_o,
     output logic [      PAUSE_W-1:0]       cfg_rnr_pause_o,
     output logic [       FREE_W-1:0]       cfg_rob_reserve_o,
+    output logic [             23:0]       cfg_silence_timeout_o,
+    output logic [              9:0]       cfg_low_mark_o,
     output logic [    NUM_CORES-1:0]       police_enable_o,
     output logic [    NUM_CORES-1:0][ 7:0] police_peak_depth_o,
     output logic [    NUM_CORES-1:0][11:0] police_burst_o,
@@ -141,6 +143,8 @@ module tb_regs
   assign cfg_rnr_threshold_o = cfg.rnr_threshold;
   assign cfg_rnr_pause_o     = cfg.rnr_pause;
   assign cfg_rob_reserve_o   = cfg.rob_reserve;
+  assign cfg_silence_timeout_o = cfg.silence_timeout;
+  assign cfg_low_mark_o      = cfg.low_mark;
 
   thr_regs u_regs (
       .clk_i                (clk_i),
