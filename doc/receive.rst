@@ -185,7 +185,7 @@ peer.
 Status bitmaps
 --------------
 
-The unit keeps seven bitmaps with one bit per context in flops, because each is updated for
+The unit keeps eight bitmaps with one bit per context in flops, because each is updated for
 every context at once (an aging step or a tick change) as well as bit by bit from S4.
 
 ================ ============================================================================
@@ -202,6 +202,8 @@ blocked          The context holds back the closure of the tick being judged
 guarded          E is behind the requirement but the head was refused, so blocked depends on
                  the tick
 recheck          A guarded context whose blocked bit must be computed again for a new tick
+count_reset      A data header carried the context's E since its last accepted packet, so
+                 the next accepted packet counts from zero
 ================ ============================================================================
 
 A scanner registers one bit per group of 32 contexts (8 peers for the receiver-not-ready
@@ -246,8 +248,11 @@ The framer reports each data header that leaves with a piggybacked acknowledgmen
 that names the first entry with its current E moves the second entry up, or marks the first one
 sent when there is no second. If the first entry's R was empty, the age bits of its context are
 cleared, so the aging makes no SACK due for what the header carried. A SACK that is already due
-is not cancelled, and the SACK count is left alone, because it lives in the context word. A
-report is ignored while the last stage or the register behind it holds an operation on the same
+is not cancelled. Every matching report sets the context's count_reset bit, because the SACK
+count lives in the context word, which only the pipeline writes. S3 reads the bit with the due
+bits, and an accepted packet that saw it stores a count of one and clears it in S4. A report
+that lands while its context is in S3 leaves the bit set for the next accepted packet, which
+then counts from zero, one packet late. A report is ignored while the last stage or the register behind it holds an operation on the same
 context, because that operation can change E and set the age bits in the same cycle. The match
 is registered and applied one cycle after the report, to keep the entry select, the compare and
 the update out of one cycle. A report is therefore also ignored when an operation of the same
@@ -442,6 +447,9 @@ rx_piggyback_choice              Three contexts of one peer become pending, the 
                                  offered in order and their headers stop their SACK by age while
                                  the third sends one, a report of an older E changes nothing, and
                                  a context with a gap is moved on but still sends its SACK
+rx_carried_restarts_count        A header that carried E after five packets: no SACK for the
+                                 next seven, one after the eighth. A header with an older E: the
+                                 SACK comes after eight packets since the last one
 ================================ ===============================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with

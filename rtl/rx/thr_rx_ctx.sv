@@ -112,6 +112,7 @@ module thr_rx_ctx
   logic                            r4_nak_q;
   logic                            r4_item_nak_q;
   logic                            r4_nak_stale_q;
+  logic                            r4_count_reset_q;
   thr_ctrl_item_t                  r4_item_q;
 
   logic                            r0_stall;
@@ -293,6 +294,7 @@ module thr_rx_ctx
   thr_ctrl_item_t                  s3_item;
   logic                            s3_sack_due;
   logic                            s3_nak_due;
+  logic                            s3_count_reset;
 
   assign r3_stall = r3_valid_q && r3_dec_q == DEC_CAND && !adm_ready_i;
   assign adm_valid_o = r3_valid_q && r3_dec_q == DEC_CAND;
@@ -311,24 +313,25 @@ module thr_rx_ctx
   end
 
   thr_rx_ctx_update u_update (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (cfg_i),
-      .now_i      (now_q),
-      .valid_i    (r3_valid_q),
-      .op_i       (r3_op_q),
-      .ctx_i      (r3_ctx_q),
-      .dec_i      (r3_dec_q),
-      .dist_i     (r3_dist_q),
-      .sack_due_i (s3_sack_due),
-      .nak_due_i  (s3_nak_due),
-      .ok_o       (s3_ok),
-      .refused_o  (s3_refused),
-      .sack_o     (s3_sack),
-      .nak_o      (s3_nak),
-      .item_nak_o (s3_item_nak),
-      .nak_stale_o(s3_nak_stale),
-      .item_o     (s3_item)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .now_i        (now_q),
+      .valid_i      (r3_valid_q),
+      .op_i         (r3_op_q),
+      .ctx_i        (r3_ctx_q),
+      .dec_i        (r3_dec_q),
+      .dist_i       (r3_dist_q),
+      .sack_due_i   (s3_sack_due),
+      .nak_due_i    (s3_nak_due),
+      .count_reset_i(s3_count_reset),
+      .ok_o         (s3_ok),
+      .refused_o    (s3_refused),
+      .sack_o       (s3_sack),
+      .nak_o        (s3_nak),
+      .item_nak_o   (s3_item_nak),
+      .nak_stale_o  (s3_nak_stale),
+      .item_o       (s3_item)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -342,6 +345,7 @@ module thr_rx_ctx
       r4_nak_q <= 1'b0;
       r4_item_nak_q <= 1'b0;
       r4_nak_stale_q <= 1'b0;
+      r4_count_reset_q <= 1'b0;
       r4_item_q <= '0;
     end else begin
       r4_valid_q <= r3_valid_q && !r3_stall;
@@ -353,6 +357,7 @@ module thr_rx_ctx
       r4_nak_q <= s3_nak;
       r4_item_nak_q <= s3_item_nak;
       r4_nak_stale_q <= s3_nak_stale;
+      r4_count_reset_q <= s3_count_reset;
       r4_item_q <= s3_item;
     end
   end
@@ -404,6 +409,7 @@ module thr_rx_ctx
   assign req_done_o = r4_valid_q && r4_op_q.kind == OP_REQ;
 
   // due, age and blocked bits
+  logic                carried_valid;
   logic                covered_valid;
   logic [RX_CTX_W-1:0] covered_ctx;
   logic sack_set;
@@ -411,6 +417,7 @@ module thr_rx_ctx
   logic nak_set;
   logic sack_clear;
   logic nak_clear;
+  logic count_clear;
 
   assign sack_set = s4_data && (r4_dec_q == DEC_DUP || (s4_accepted && r4_sack_q));
   assign age_set = s4_accepted && !r4_sack_q;
@@ -419,37 +426,41 @@ module thr_rx_ctx
       s4_skipped || s4_restart;
   assign nak_clear = s4_build && (s4_item_due && r4_item_nak_q || r4_nak_stale_q ||
       r4_ok_q.lost) || s4_skipped || s4_restart;
+  assign count_clear = s4_accepted && r4_count_reset_q || s4_restart;
 
   thr_rx_ctx_bits u_bits (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
-      .rel_tick_i      (rel_tick_i),
-      .due_valid_o     (due_valid),
-      .due_ctx_o       (due_ctx),
-      .due_likely_o    (due_likely),
-      .due_take_i      (grant_build),
-      .recheck_valid_o (recheck_valid),
-      .recheck_ctx_o   (recheck_ctx),
-      .recheck_likely_o(recheck_likely),
-      .recheck_take_i  (grant_recheck),
-      .look_ctx_i      (r3_op_q.ctx),
-      .look_sack_due_o (s3_sack_due),
-      .look_nak_due_o  (s3_nak_due),
-      .write_sack_due_o(s4_sack_due),
-      .write_nak_due_o (s4_nak_due),
-      .write_valid_i   (r4_valid_q),
-      .write_ctx_i     (r4_op_q.ctx),
-      .write_word_i    (s4_word),
-      .sack_set_i      (sack_set),
-      .age_set_i       (age_set),
-      .nak_set_i       (nak_set),
-      .sack_clear_i    (sack_clear),
-      .nak_clear_i     (nak_clear),
-      .covered_valid_i (covered_valid),
-      .covered_ctx_i   (covered_ctx),
-      .peer_blocked_o  (peer_blocked_o),
-      .blocked_tick_o  (blocked_tick_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .rel_tick_i        (rel_tick_i),
+      .due_valid_o       (due_valid),
+      .due_ctx_o         (due_ctx),
+      .due_likely_o      (due_likely),
+      .due_take_i        (grant_build),
+      .recheck_valid_o   (recheck_valid),
+      .recheck_ctx_o     (recheck_ctx),
+      .recheck_likely_o  (recheck_likely),
+      .recheck_take_i    (grant_recheck),
+      .look_ctx_i        (r3_op_q.ctx),
+      .look_sack_due_o   (s3_sack_due),
+      .look_nak_due_o    (s3_nak_due),
+      .look_count_reset_o(s3_count_reset),
+      .write_sack_due_o  (s4_sack_due),
+      .write_nak_due_o   (s4_nak_due),
+      .write_valid_i     (r4_valid_q),
+      .write_ctx_i       (r4_op_q.ctx),
+      .write_word_i      (s4_word),
+      .sack_set_i        (sack_set),
+      .age_set_i         (age_set),
+      .nak_set_i         (nak_set),
+      .sack_clear_i      (sack_clear),
+      .nak_clear_i       (nak_clear),
+      .count_clear_i     (count_clear),
+      .carried_valid_i   (carried_valid),
+      .covered_valid_i   (covered_valid),
+      .covered_ctx_i     (covered_ctx),
+      .peer_blocked_o    (peer_blocked_o),
+      .blocked_tick_o    (blocked_tick_o)
   );
 
   // packets that may be accepted and still have events to hand over
@@ -539,6 +550,7 @@ module thr_rx_ctx
       .carried_core_i (carried_core_i),
       .carried_seq_i  (carried_seq_i),
       .pb_ack_o       (pb_ack_o),
+      .carried_valid_o(carried_valid),
       .covered_valid_o(covered_valid),
       .covered_ctx_o  (covered_ctx)
   );

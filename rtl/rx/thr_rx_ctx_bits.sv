@@ -26,6 +26,7 @@ module thr_rx_ctx_bits
     input  logic        [      RX_CTX_W-1:0]     look_ctx_i,
     output logic                                 look_sack_due_o,
     output logic                                 look_nak_due_o,
+    output logic                                 look_count_reset_o,
     output logic                                 write_sack_due_o,
     output logic                                 write_nak_due_o,
 
@@ -38,8 +39,10 @@ module thr_rx_ctx_bits
     input  logic                                 nak_set_i,
     input  logic                                 sack_clear_i,
     input  logic                                 nak_clear_i,
+    input  logic                                 count_clear_i,
 
     // acknowledgment carried by a data header
+    input  logic                                 carried_valid_i,
     input  logic                                 covered_valid_i,
     input  logic        [      RX_CTX_W-1:0]     covered_ctx_i,
 
@@ -66,6 +69,7 @@ module thr_rx_ctx_bits
   ctx_bits_t blocked_q;
   ctx_bits_t guarded_q;
   ctx_bits_t recheck_q;
+  ctx_bits_t count_reset_q;
 
   thr_rx_scan #(
       .ENTRIES(NUM_RX_CTX)
@@ -91,10 +95,11 @@ module thr_rx_ctx_bits
       .take_i       (recheck_take_i)
   );
 
-  assign look_sack_due_o  = sack_due_q[look_ctx_i];
-  assign look_nak_due_o   = nak_due_q[look_ctx_i];
-  assign write_sack_due_o = sack_due_q[write_ctx_i];
-  assign write_nak_due_o  = nak_due_q[write_ctx_i];
+  assign look_sack_due_o    = sack_due_q[look_ctx_i];
+  assign look_nak_due_o     = nak_due_q[look_ctx_i];
+  assign look_count_reset_o = count_reset_q[look_ctx_i];
+  assign write_sack_due_o   = sack_due_q[write_ctx_i];
+  assign write_nak_due_o    = nak_due_q[write_ctx_i];
 
   // acknowledgment aging in two phases
   logic [7:0] phase_count_q;
@@ -126,6 +131,8 @@ module thr_rx_ctx_bits
   ctx_bits_t              nak_clear;
   ctx_bits_t              age_set;
   ctx_bits_t              age_clear;
+  ctx_bits_t              carried;
+  ctx_bits_t              count_clear;
   ctx_bits_t              newly_guarded;
   logic                   write_blocks;
   logic                   write_guarded;
@@ -150,6 +157,8 @@ module thr_rx_ctx_bits
   assign sack_clear = sack_clear_i ? write_onehot : '0;
   assign age_clear = sack_clear | (covered_valid_i ? ctx_bits_t'(1) << covered_ctx_i : '0);
   assign nak_clear = nak_clear_i ? write_onehot : '0;
+  assign carried = carried_valid_i ? ctx_bits_t'(1) << covered_ctx_i : '0;
+  assign count_clear = count_clear_i ? write_onehot : '0;
   assign write_blocks = blocks_tick(write_word_i, tick_now);
   assign write_guarded = !write_word_i.lost &&
       seq_before(write_word_i.expected, write_word_i.required) && write_word_i.refused_valid;
@@ -164,6 +173,7 @@ module thr_rx_ctx_bits
       blocked_q <= '0;
       guarded_q <= '0;
       recheck_q <= '0;
+      count_reset_q <= '0;
       tick_q <= '1;
     end else begin
       sack_due_q <= (sack_due_q | sack_set | (phase_end ? age_old_q : '0)) & ~sack_clear;
@@ -174,6 +184,7 @@ module thr_rx_ctx_bits
           (write_blocks ? write_onehot : '0);
       guarded_q <= (guarded_q & ~write_onehot) | (write_guarded ? write_onehot : '0);
       recheck_q <= (recheck_q | newly_guarded) & ~write_onehot;
+      count_reset_q <= (count_reset_q & ~count_clear) | carried;
       tick_q <= tick_now;
     end
   end
@@ -205,6 +216,10 @@ module thr_rx_ctx_bits
               !((sack_set_i || nak_set_i || age_set_i) && (sack_clear_i || nak_clear_i)))
   `THR_ASSERT(set_needs_write, sack_set_i || nak_set_i || age_set_i |-> write_valid_i)
   `THR_ASSERT(covered_not_written, covered_valid_i |-> !(write_valid_i && write_ctx_i == covered_ctx_i))
+  `THR_ASSERT(carried_not_written,
+              carried_valid_i |-> !(write_valid_i && write_ctx_i == covered_ctx_i))
+  `THR_ASSERT(covered_is_carried, covered_valid_i |-> carried_valid_i)
+  `THR_ASSERT(count_clear_needs_write, count_clear_i |-> write_valid_i)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -21,6 +21,7 @@ module thr_rx_ctx_update
     input  logic          [    DIST_W-1:0] dist_i,
     input  logic                           sack_due_i,
     input  logic                           nak_due_i,
+    input  logic                           count_reset_i,
     output thr_rx_ctx_t                    ok_o,
     output thr_rx_ctx_t                    refused_o,
     output logic                           sack_o,
@@ -59,7 +60,8 @@ module thr_rx_ctx_update
 
   assign window = {ctx_i.received, 1'b1};
   assign advance = trailing_ones(window);
-  assign count = {1'b0, ctx_i.sack_count} + 1'b1;
+  // a data header that carried E since the last SACK restarts the count
+  assign count = (count_reset_i ? '0 : {1'b0, ctx_i.sack_count}) + 1'b1;
   // a NAK made due for a gap that E has since left, with nothing received beyond the new E
   assign nak_stale_o = nak_due_i && ctx_i.received == '0;
   assign recent_nak = ctx_i.nak_valid && ctx_i.nak_seq == ctx_i.expected &&

@@ -921,3 +921,43 @@ async def rx_piggyback_choice(dut):
     # peer 6 is untouched, and with nothing pending the last acknowledgment stays on offer
     assert pb_word(dut, 6)["valid"] == 0
     assert pb_word(dut, 5) == {"valid": 1, "core": 0, "seq": 1}
+
+
+@cocotb.test()
+async def rx_carried_restarts_count(dut):
+    """A header that carried the E a context holds restarts its ACK_COUNT count, and a header
+    that carried an older E does not."""
+    bench = Bench(dut, random.Random(37), dict(CFG, ack_age=254))
+    await bench.start()
+
+    # five packets, then their E leaves in a data header
+    for seq in range(5):
+        bench.send(data(5, 2, seq))
+    await bench.drain(extra=4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 2, "seq": 5}
+    bench.carried_next.append((5, 2, 5))
+    await bench.run(4)
+
+    # seven more stay below the count of eight, the eighth after the header sends the SACK
+    for seq in range(5, 12):
+        bench.send(data(5, 2, seq))
+    await bench.drain(extra=4)
+    assert sack_count(bench, 5, 2) == 0, bench.ctrl_items
+    bench.send(data(5, 2, 12))
+    await bench.drain(extra=4)
+    await bench.run(20)
+    sacks = items(bench, 5, 2, PKT_SACK)
+    assert len(sacks) == 1 and sacks[0][1]["seq"] == 13, sacks
+
+    # a header with an older E leaves the count alone: the SACK comes after eight packets
+    for seq in range(13, 17):
+        bench.send(data(5, 2, seq))
+    await bench.drain(extra=4)
+    bench.carried_next.append((5, 2, 13))
+    await bench.run(4)
+    for seq in range(17, 21):
+        bench.send(data(5, 2, seq))
+    await bench.drain(extra=4)
+    await bench.run(20)
+    sacks = items(bench, 5, 2, PKT_SACK)
+    assert len(sacks) == 2 and sacks[1][1]["seq"] == 21, sacks

@@ -155,9 +155,10 @@ per virtual channel:
   about 8 events whose headers take about a sixth of it and SACKs 6%, and
   there is no refusal or RNR. The 100,000-cycle lossy run had refusals with
   both delivery ports ready, whose cause is not found. The piggyback of a pending acknowledgment halved the SACKs (0.31
-  per data packet, was 0.7); the rest come from the `ACK_COUNT` rule,
-  which a carried acknowledgment does not reset, and from contexts beyond
-  the two kept per peer. With TREADY of b high in 60% of the cycles
+  per data packet, was 0.7); the rest came from the `ACK_COUNT` rule and
+  from contexts beyond the two kept per peer. A carried acknowledgment now
+  restarts the `ACK_COUNT` count too, and the SACK rate has not been
+  measured since. With TREADY of b high in 60% of the cycles
   (`test_goodput_backpressure`, no goodput target), retransmissions take
   47% of a's link and goodput into b is 0.32 events per cycle.
 - `test_rob_full_retransmissions` is an expected failure: with 3% of a's
