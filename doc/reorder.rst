@@ -195,12 +195,22 @@ cycle of the error.
 The drain goes on while the sweep looks for the blocks of a cut list. It gives back only blocks
 of other bins, whose tags differ from the cut bin's because tick pulses are at least 64 cycles
 apart, so no block is given back twice. The free list takes one block per read cycle, so the
-sweep waits in a read cycle in which the drain gives a block back. The sweep takes 1,024 cycles
-and at most 1,280 with those waits. A list cut while a sweep runs is recorded, and its own sweep
-starts when the running one ends. The drain waits from that cut until the second sweep starts,
-and while the free list is rebuilt, because a block it gave back during a rebuild would look
-lost to the sweep. Rows are still written throughout, from the stack and from the blocks the
-sweep returns.
+sweep waits in a read cycle in which the drain gives a block back. A pass over the 512 blocks
+takes 1,024 cycles and at most 1,280 with those waits.
+
+The sweep has two slots for cut lists. A slot holds the tag, the tail block and the tail's row
+count of one list, and counts 512 steps from its cut, starting wherever the sweep stands. A list
+cut while the sweep runs for another takes the free slot, and the sweep goes on until both slots
+have seen every block, so the blocks of each list are back within 1,280 cycles of its cut. A
+drain that reads a bad link while both slots are taken stops before its cut until the older
+slot ends.
+
+A rebuild of the free list counts its own 512 steps in the same way. The drain waits while the
+free list is rebuilt, because a block it gave back during a rebuild would look lost to the
+sweep. Delivery therefore stops for 1,026 cycles from a bad link read by the free list refill:
+one read cycle for the second drop and 512 steps, one every read cycle, with no drain to wait
+for. Another bad link read by the rebuild starts the 512 steps again. Rows are still written
+throughout, from the stack and from the blocks the sweep returns.
 
 ``rob_free_o`` is the number of free blocks and ``rob_low_o`` is high, one cycle later, while it
 is below ``rnr_threshold``. The receive contexts copy ``rel_tick_o`` into each RNR they build, so
@@ -265,6 +275,10 @@ link_ecc_by_injection  a double-bit error armed on the link RAM through ``inject
 delivery_during_sweep  a bin cut by a bad link, followed by two ticks with events: both are
                        delivered within 400 cycles of the cut while the sweep still runs, and
                        every block comes back
+two_lists_in_one_sweep two bins cut by bad links one tick apart and a third tick with events:
+                       both lists are swept together, the third tick is delivered within 400
+                       cycles of the second cut, and every block is back within 2,048 cycles
+                       of it
 ====================== =======================================================================
 
 Every beat is also checked for zero lanes outside TKEEP.
@@ -295,7 +309,7 @@ When they do not, the buffer can fill with events admitted from the reserve for 
 The next packet that gates a release then finds no room and the buffer stops
 (``overload_without_rnr``).
 
-Delivery stops during a sweep that rebuilds the free list (up to 1,024 cycles), and from a
-second cut list until the first list's sweep ends, so that second list's blocks can come back
-up to about 2,560 cycles after its error. Events keep arriving meanwhile. No test cuts two lists
-within one sweep.
+Delivery stops while the free list is rebuilt (1,026 cycles for each bad link read by the
+refill). Events keep arriving meanwhile. A third list cut while two are being swept waits for
+the older slot, so its blocks can come back up to about 2,560 cycles after its error. That takes
+three uncorrectable links read by the drain within about 1,280 cycles, and no test drives it.

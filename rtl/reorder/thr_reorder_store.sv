@@ -51,6 +51,8 @@ module thr_reorder_store
   localparam int unsigned StackDepth = 4;
   localparam int unsigned StackW = $clog2(StackDepth + 1);
   localparam int unsigned LostW = $clog2(BLOCK_EVENTS + 1);
+  localparam int unsigned LeftW = $clog2(ROB_BLOCKS + 1);
+  localparam int unsigned CutSlots = 2;
 
   typedef enum logic [1:0] {
     SWEEP_IDLE,
@@ -103,24 +105,25 @@ module thr_reorder_store
   logic [ROB_BLOCKS-1:0][TagW-1:0] tag_q;
   logic [TagW-1:0] write_tag;
 
-  // sweep that returns lost blocks
+  // sweep that returns lost blocks, with one slot per cut list
   sweep_state_e sweep_q;
   logic [BLOCK_W-1:0] sweep_block_q;
-  logic orphan_q;
+  logic [CutSlots-1:0] orphan_q;
+  logic [CutSlots-1:0][TagW-1:0] bad_tag_q;
+  logic [CutSlots-1:0][BLOCK_W-1:0] lost_block_q;
+  logic [CutSlots-1:0][TailRowsW-1:0] lost_rows_q;
+  logic [CutSlots-1:0][LeftW-1:0] orphan_left_q;
   logic rebuild_q;
-  logic [TagW-1:0] bad_tag_q;
-  logic [BLOCK_W-1:0] lost_block_q;
-  logic [TailRowsW-1:0] lost_rows_q;
+  logic [LeftW-1:0] rebuild_left_q;
   logic sweep_step;
-  logic orphan_hit_q;
+  logic [CutSlots-1:0] orphan_hit_q;
   logic rebuild_hit_q;
   logic orphan_give;
   logic sweep_give;
   logic drain_held;
-  logic next_q;
-  logic [TagW-1:0] next_tag_q;
-  logic [BLOCK_W-1:0] next_lost_block_q;
-  logic [TailRowsW-1:0] next_lost_rows_q;
+  logic cut_slot;
+  logic [CutSlots-1:0] orphan_next;
+  logic rebuild_next;
   logic on_stack;
   logic list_landing;
   logic list_bad;
@@ -170,9 +173,9 @@ module thr_reorder_store
 
   // drain reads in read cycles
   // A bad link ends the bin after the block that holds it, because the next block is unknown.
-  // The drain goes on beside a sweep for orphans, but waits while a free list is rebuilt and
-  // while a second cut waits for its own sweep.
-  assign drain_held = sweep_q != SWEEP_IDLE && (sweep_q == SWEEP_DROP || rebuild_q || next_q);
+  // The drain goes on beside a sweep for orphans, but waits while a free list is rebuilt, and
+  // before a third cut while both cut slots are taken.
+  assign drain_held = sweep_q == SWEEP_DROP || rebuild_q || (link_bad_q && &orphan_q);
 
   always_comb begin
     last_row   = cur_block_q == last_block_q && 32'(cur_index_q) + 1 == 32'(last_rows_q);
@@ -399,6 +402,8 @@ module thr_reorder_store
   // After a bad link in the free list, the list is dropped and every block that is neither owned,
   // stacked nor fresh is returned. The drain waits then, because a block it gave back would look
   // lost to the sweep.
+  // Each cut list and the rebuild count their own 512 steps from wherever the sweep stands, so a
+  // list cut while the sweep runs is not left for a second pass.
   assign list_bad   = list_landing && link_unc_o;
   assign list_drop  = list_bad || sweep_q == SWEEP_DROP && !write_phase_q;
   assign sweep_step = sweep_q == SWEEP_RUN && !write_phase_q && !drain_give;
@@ -416,74 +421,82 @@ module thr_reorder_store
   // judgement still holds.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      orphan_hit_q  <= 1'b0;
+      orphan_hit_q  <= '0;
       rebuild_hit_q <= 1'b0;
     end else if (write_phase_q) begin
-      orphan_hit_q <= orphan_q && used_q[sweep_block_q] && tag_q[sweep_block_q] == bad_tag_q;
+      for (int unsigned slot = 0; slot < CutSlots; slot++) begin
+        orphan_hit_q[slot] <= orphan_q[slot] && used_q[sweep_block_q] &&
+            tag_q[sweep_block_q] == bad_tag_q[slot];
+      end
       rebuild_hit_q <= rebuild_q && !used_q[sweep_block_q] && FREE_W'(sweep_block_q) < fresh &&
           !on_stack;
     end
   end
 
-  assign orphan_give = sweep_step && orphan_hit_q;
+  assign orphan_give = sweep_step && orphan_hit_q != '0;
   assign sweep_give = orphan_give || sweep_step && rebuild_hit_q;
 
   // events of a returned orphan, all rows but in the list's tail block
-  assign lost_o = !orphan_give ? '0 :
-      sweep_block_q == lost_block_q ? LostW'(lost_rows_q) * LostW'(ROW_EVENTS) :
-      LostW'(BLOCK_EVENTS);
+  always_comb begin
+    lost_o = '0;
+    for (int unsigned slot = 0; slot < CutSlots; slot++) begin
+      if (sweep_step && orphan_hit_q[slot]) begin
+        lost_o = sweep_block_q == lost_block_q[slot] ?
+            LostW'(lost_rows_q[slot]) * LostW'(ROW_EVENTS) : LostW'(BLOCK_EVENTS);
+      end
+    end
+  end
+
+  // a slot or the rebuild ends with its last step
+  always_comb begin
+    for (int unsigned slot = 0; slot < CutSlots; slot++) begin
+      orphan_next[slot] = orphan_q[slot] && !(sweep_step && orphan_left_q[slot] == LeftW'(1));
+    end
+    rebuild_next = rebuild_q && !(sweep_step && rebuild_left_q == LeftW'(1));
+  end
+
+  assign cut_slot = orphan_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q <= SWEEP_IDLE;
       sweep_block_q <= '0;
-      orphan_q <= 1'b0;
-      rebuild_q <= 1'b0;
+      orphan_q <= '0;
       bad_tag_q <= '0;
       lost_block_q <= '0;
       lost_rows_q <= '0;
-      next_q <= 1'b0;
-      next_tag_q <= '0;
-      next_lost_block_q <= '0;
-      next_lost_rows_q <= '0;
+      orphan_left_q <= '0;
+      rebuild_q <= 1'b0;
+      rebuild_left_q <= '0;
     end else begin
       if (sweep_step) begin
-        sweep_block_q <= sweep_block_q + 1'b1;
-        if (sweep_block_q == BLOCK_W'(ROB_BLOCKS - 1)) begin
-          sweep_q   <= SWEEP_IDLE;
-          orphan_q  <= 1'b0;
-          rebuild_q <= 1'b0;
-          if (next_q) begin
-            sweep_q <= SWEEP_RUN;
-            orphan_q <= 1'b1;
-            next_q <= 1'b0;
-            bad_tag_q <= next_tag_q;
-            lost_block_q <= next_lost_block_q;
-            lost_rows_q <= next_lost_rows_q;
-          end
+        sweep_block_q <= sweep_block_q == BLOCK_W'(ROB_BLOCKS - 1) ? '0 : sweep_block_q + 1'b1;
+        for (int unsigned slot = 0; slot < CutSlots; slot++) begin
+          if (orphan_q[slot]) orphan_left_q[slot] <= orphan_left_q[slot] - 1'b1;
         end
+        if (rebuild_q) rebuild_left_q <= rebuild_left_q - 1'b1;
+        if (orphan_next == '0 && !rebuild_next) sweep_q <= SWEEP_IDLE;
       end
+      orphan_q  <= orphan_next;
+      rebuild_q <= rebuild_next;
       if (sweep_q == SWEEP_DROP && !write_phase_q) begin
         sweep_q <= SWEEP_RUN;
       end
-      // a cut during a sweep gets the next one
-      if (read_row && cut && sweep_q != SWEEP_IDLE) begin
-        next_q <= 1'b1;
-        next_tag_q <= drain_tag_q;
-        next_lost_block_q <= last_block_q;
-        next_lost_rows_q <= last_rows_q;
-      end else if (read_row && cut) begin
-        sweep_q <= SWEEP_RUN;
-        sweep_block_q <= '0;
-        orphan_q <= 1'b1;
-        bad_tag_q <= drain_tag_q;
-        lost_block_q <= last_block_q;
-        lost_rows_q <= last_rows_q;
+      // a cut takes the first free slot, which the drain hold keeps open
+      if (read_row && cut) begin
+        if (sweep_q == SWEEP_IDLE || sweep_step && orphan_next == '0 && !rebuild_next) begin
+          sweep_q <= SWEEP_RUN;
+        end
+        orphan_q[cut_slot] <= 1'b1;
+        bad_tag_q[cut_slot] <= drain_tag_q;
+        lost_block_q[cut_slot] <= last_block_q;
+        lost_rows_q[cut_slot] <= last_rows_q;
+        orphan_left_q[cut_slot] <= LeftW'(ROB_BLOCKS);
       end
       if (list_bad) begin
         sweep_q <= SWEEP_DROP;
-        sweep_block_q <= '0;
         rebuild_q <= 1'b1;
+        rebuild_left_q <= LeftW'(ROB_BLOCKS);
       end
     end
   end
@@ -502,8 +515,13 @@ module thr_reorder_store
   `THR_ASSERT(block_taken_once, write_row && need_block |-> !used_q[take_block])
   `THR_ASSERT(block_given_once, drain_give |-> used_q[cur_block_q])
   `THR_ASSERT(one_giver, !(drain_give && sweep_give))
-  `THR_ASSERT(drain_gives_other_tags, drain_give && orphan_q |-> tag_q[cur_block_q] != bad_tag_q)
-  `THR_ASSERT(one_cut_waits, read_row && cut && sweep_q != SWEEP_IDLE |-> !next_q && !rebuild_q)
+  `THR_ASSERT(drain_gives_other_tags,
+              drain_give && orphan_q[0] |-> tag_q[cur_block_q] != bad_tag_q[0])
+  `THR_ASSERT(drain_gives_other_tags_second,
+              drain_give && orphan_q[1] |-> tag_q[cur_block_q] != bad_tag_q[1])
+  `THR_ASSERT(cut_finds_slot, read_row && cut |-> !(&orphan_q) && !rebuild_q)
+  `THR_ASSERT(one_slot_hits, !(&orphan_hit_q))
+  `THR_ASSERT(sweep_runs_for_work, sweep_q != SWEEP_IDLE |-> orphan_q != '0 || rebuild_q)
   `THR_ASSERT(orphan_still_owned, orphan_give |-> used_q[sweep_block_q])
   `THR_ASSERT(rebuild_block_free,
               sweep_give && !orphan_give |-> !used_q[sweep_block_q] && !on_stack)
@@ -514,6 +532,8 @@ module thr_reorder_store
   `THR_COVER(sweep_returns_block, sweep_give)
   `THR_COVER(drain_beside_sweep, read_row && sweep_q == SWEEP_RUN)
   `THR_COVER(sweep_waits_for_drain, sweep_q == SWEEP_RUN && !write_phase_q && drain_give)
+  `THR_COVER(two_lists_in_one_sweep, &orphan_q)
+  `THR_COVER(cut_beside_rebuild_end, read_row && cut && sweep_q == SWEEP_RUN)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -998,6 +998,43 @@ async def delivery_during_sweep(dut):
 
 
 @cocotb.test()
+async def two_lists_in_one_sweep(dut):
+    """Two bins cut by bad links 64 cycles apart: the second list joins the running sweep, both
+    lists come back within 2,048 cycles of their cut, and the next tick is not held."""
+    tb, now = await bad_links_in_bin(dut, 29)
+    dut.link_inj_mask_i.value = 0b101
+    dut.link_inj_enable_i.value = 1
+    await fill_tick(tb, now, now + 3, 4)
+    dut.link_inj_enable_i.value = 0
+    await fill_tick(tb, now, now + 4, 2)
+    assert int(dut.rob_free_o.value) == ROB_BLOCKS - 10
+    tb.loss_ticks = {now + 2, now + 3}
+    tb.tick_running = True
+    tb.tick_period = 64
+    cuts = {}
+    both = False
+    while now + 4 not in tb.frame_ticks:
+        await tb.step()
+        for tick in (now + 2, now + 3):
+            if tick in tb.frame_ticks and tick not in cuts:
+                cuts[tick] = tb.cycle
+        both = both or int(dut.u_dut.u_store.orphan_q.value) == 0b11
+        if now + 3 in cuts:
+            assert tb.cycle - cuts[now + 3] < 400, "delivery waited for the sweep"
+    assert both, "the two lists were never swept together"
+    assert tb.err_frames == [now + 2, now + 3], f"error flag on ticks {tb.err_frames}"
+
+    while int(dut.rob_free_o.value) != ROB_BLOCKS:
+        await tb.step()
+        assert tb.cycle - cuts[now + 3] <= 2_048, "the second list came back late"
+    assert tb.lost == 2 * (4 * MAX_EVENTS - 16 - 4 * MAX_EVENTS % 4), f"{tb.lost} events lost"
+    tb.loss_ticks = set()
+    await tb.drain()
+    tb.check_idle()
+    assert int(dut.rob_free_o.value) == ROB_BLOCKS
+
+
+@cocotb.test()
 async def link_ecc_in_free_list(dut):
     """A bad link in the free list drops the list, and the sweep finds its blocks again."""
     tb = await start(dut, 25)

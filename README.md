@@ -258,11 +258,11 @@ per virtual channel:
 - As specified, a lost receive context of an idle stream stays lost until
   its sender sends a SKIP, and the STREAM_SKIP record holds the context,
   not the skipped range.
-- Reorder buffer: delivery stops while the free list is rebuilt after a link
-  error (up to 1,024 cycles), and a second cut list waits for the first
-  one's sweep, so its blocks can return up to about 2,560 cycles after the
-  error, above the 2,048 of the specification. No test cuts two lists in
-  one sweep.
+- Reorder buffer: delivery stops for 1,026 cycles while the free list is
+  rebuilt after a bad link read by the refill. Two cut lists share one
+  sweep, but a third list cut while two are swept waits for the older one,
+  so its blocks can return up to about 2,560 cycles after its error, above
+  the 2,048 of the specification. No test cuts three lists in one sweep.
 - The receive data grant can leave an issue slot empty when the chosen
   scanner group has emptied; the effect on throughput was not measured.
 - Two reports lost in one cycle in the send side count once in the overflow.
