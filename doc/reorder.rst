@@ -145,7 +145,10 @@ Event 0 is in bits 63:0 and event 1 in bits 127:64, and a lane without an event 
 last beat of a tick carries TLAST. TUSER is {error flag, tick}. The error flag is set on the beat
 that carries a word with an uncorrectable error and on every later beat of that tick, so the
 TLAST beat shows whether the tick had an error. A tick flagged as a whole has the flag on every
-beat. ``tick_error_o`` pulses when a flagged TLAST beat is accepted.
+beat. ``delivered_o`` shows the events of an accepted beat, and ``tick_error_o`` pulses for
+an accepted flagged TLAST beat, in the cycle after the beat. Both are registered so that TREADY
+reaches only the output register and these two flops, and the admission count therefore sees
+delivered events one cycle late.
 
 A tick is flagged as a whole in two cases. The tick tracker raises ``closed_error_i`` with a
 closure while a failed peer has not closed that tick, and the flag is taken with the release.

@@ -319,9 +319,24 @@ module thr_reorder_deliver
   assign m_axis_tuser_o = port_q.user;
   assign port_events = port_q.events;
 
-  assign delivered_o = m_axis_tvalid_o && m_axis_tready_i ? port_events : 2'd0;
-  assign tick_error_o = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o &&
-                        m_axis_tuser_o[TICK_W];
+  // accepted beats are counted a cycle late, so that TREADY enters a register before the
+  // occupancy adder and the statistics
+  logic [1:0] delivered_q;
+  logic       tick_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delivered_q  <= '0;
+      tick_error_q <= 1'b0;
+    end else begin
+      delivered_q  <= m_axis_tvalid_o && m_axis_tready_i ? port_events : 2'd0;
+      tick_error_q <= m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o &&
+          m_axis_tuser_o[TICK_W];
+    end
+  end
+
+  assign delivered_o  = delivered_q;
+  assign tick_error_o = tick_error_q;
 
   // checks
   // verilator lint_off SYNCASYNCNET

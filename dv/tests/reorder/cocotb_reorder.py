@@ -161,6 +161,8 @@ class Tb:
         self.outstanding = {}
         self.occupancy = 0
         self.late_prev = 0
+        self.delivered_prev = 0
+        self.tick_error_prev = 0
         self.init_seen = False
         self.init_cycle = None
         self.first_adm_cycle = None
@@ -262,8 +264,9 @@ class Tb:
         self.check_errors(c)
 
         # occupancy seen by the next decision
-        self.occupancy -= delivered + self.late_prev
+        self.occupancy -= self.delivered_prev + self.late_prev
         self.late_prev = late_now
+        self.delivered_prev = delivered
         if self.stats_window is not None:
             self.window_cycles += 1
             self.window_out += delivered
@@ -367,8 +370,11 @@ class Tb:
 
     def check_beat(self, c):
         dut = self.dut
+        # delivered_o and tick_error_o show the beat of the cycle before
+        assert int(dut.delivered_o.value) == self.delivered_prev
+        assert int(dut.tick_error_o.value) == self.tick_error_prev
+        self.tick_error_prev = 0
         if not (int(dut.m_axis_tvalid_o.value) and int(dut.m_axis_tready_i.value)):
-            assert int(dut.delivered_o.value) == 0
             return 0
         data = int(dut.m_axis_tdata_o.value)
         keep = int(dut.m_axis_tkeep_o.value)
@@ -388,7 +394,6 @@ class Tb:
         if keep == 0:
             assert last and self.frame_beats == 0, "empty beat inside a tick"
         count = {0xFFFF: 2, 0x00FF: 1, 0x0000: 0}[keep]
-        assert int(dut.delivered_o.value) == count
         flagged = self.frame_err or user >> 16 & 1
         for lane in range(count):
             uid, etick, _, _ = unpack_event(data >> (64 * lane))
@@ -415,15 +420,13 @@ class Tb:
             assert not missing, f"tick {tick}: {len(missing)} events not delivered"
             if self.frame_err:
                 self.err_frames.append(tick)
-            assert int(dut.tick_error_o.value) == int(self.frame_err)
+            self.tick_error_prev = int(self.frame_err)
             self.frame_ticks.append(tick)
             self.frame_events = []
             self.frame_beats = 0
             self.frame_err = False
             self.next_frame = tick + 1
             self.frames_done += 1
-        else:
-            assert not int(dut.tick_error_o.value)
         self.ev_out += count
         return count
 
