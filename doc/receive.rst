@@ -252,12 +252,18 @@ is not cancelled. Every matching report sets the context's count_reset bit, beca
 count lives in the context word, which only the pipeline writes. S3 reads the bit with the due
 bits, and an accepted packet that saw it stores a count of one and clears it in S4. A report
 that lands while its context is in S3 leaves the bit set for the next accepted packet, which
-then counts from zero, one packet late. A report is ignored while the last stage or the register behind it holds an operation on the same
-context, because that operation can change E and set the age bits in the same cycle. The match
-is registered and applied one cycle after the report, to keep the entry select, the compare and
-the update out of one cycle. A report is therefore also ignored when an operation of the same
-peer changes the entries in its own cycle, or when its context enters the last stage in the next
-cycle, so that the registered match still holds when it is applied.
+then counts from zero, one packet late.
+
+A report is held back while the last stage or the register behind it holds an operation on the
+same context, because that operation can change E and set the age bits in the same cycle. The
+match is registered and applied one cycle after the report, to keep the entry select, the
+compare and the update out of one cycle. A report is therefore also held back when an operation
+of the same peer changes the entries in its own cycle, and a registered match is held back when
+its context enters the last stage in the next cycle. A held report waits in a one-entry
+register and is compared again two cycles later, once the change that stopped it has reached
+the entries, so it matches only if the context still holds the E it carried. A new report is
+compared first and the held one a cycle later, which is free because headers leave at most
+every other cycle. A report held while another one waits replaces it.
 
 Restart
 -------
@@ -450,6 +456,9 @@ rx_piggyback_choice              Three contexts of one peer become pending, the 
 rx_carried_restarts_count        A header that carried E after five packets: no SACK for the
                                  next seven, one after the eighth. A header with an older E: the
                                  SACK comes after eight packets since the last one
+rx_held_report_retried           A report in the cycle the entries take another context of its
+                                 peer is held back, then moves the second entry up, and no SACK
+                                 follows by age
 ================================ ===============================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with

@@ -61,45 +61,101 @@ module thr_rx_pb_offer
 
   // a report counts only for the state it was built from
   // The match is registered and applied a cycle later, to keep the offer select, the compare
-  // and the update out of one cycle. A report is dropped when the peer's offer changes in its
+  // and the update out of one cycle. A report is held back when the peer's offer changes in its
   // own cycle, or when its context enters the last stage in the next one, so the registered
   // match still holds when it is applied.
-  logic          [RX_CTX_W-1:0] carried_ctx;
-  logic                         carried_busy;
-  logic                         carried_touched;
-  logic                         carried_match;
-  thr_rx_offer_t                carried_first;
-  logic                         match_q;
-  logic          [    EP_W-1:0] match_peer_q;
-  logic          [RX_CTX_W-1:0] match_ctx_q;
-  logic                         match_clean_q;
-  logic                         match_apply;
+  logic                            report_valid;
+  logic          [       EP_W-1:0] report_peer;
+  logic          [WIRE_CORE_W-1:0] report_core;
+  logic          [      SEQ_W-1:0] report_seq;
+  logic          [   RX_CTX_W-1:0] report_ctx;
+  logic                            report_busy;
+  logic                            report_touched;
+  logic                            report_match;
+  thr_rx_offer_t                   report_first;
+  logic                            match_q;
+  logic          [       EP_W-1:0] match_peer_q;
+  logic          [WIRE_CORE_W-1:0] match_core_q;
+  logic          [      SEQ_W-1:0] match_seq_q;
+  logic          [   RX_CTX_W-1:0] match_ctx_q;
+  logic                            match_clean_q;
+  logic                            match_apply;
+  logic                            match_lost;
 
-  assign carried_ctx = {carried_peer_i, carried_core_i[CORE_W-1:0]};
-  assign carried_busy = (stage_valid_i && stage_ctx_i == carried_ctx) ||
-      (event_valid_q && event_ctx_q == carried_ctx);
-  assign carried_touched = (event_valid_q && event_ctx_q[RX_CTX_W-1:CORE_W] == carried_peer_i) ||
-      (match_q && match_peer_q == carried_peer_i);
-  assign carried_first = first_q[carried_peer_i];
-  assign carried_match = carried_valid_i && !carried_busy && !carried_touched &&
-      carried_first.valid && !sent_q[carried_peer_i] &&
-      WIRE_CORE_W'(carried_first.core) == carried_core_i && carried_first.seq == carried_seq_i;
+  // held-back reports
+  // A held report is offered again once the change that stopped it has reached the entries, two
+  // cycles later. A new report goes first, which costs the held one a cycle at most, since
+  // headers leave at most every other cycle. A second held report replaces the first.
+  logic                            retry_q;
+  logic                            retry_wait_q;
+  logic          [       EP_W-1:0] retry_peer_q;
+  logic          [WIRE_CORE_W-1:0] retry_core_q;
+  logic          [      SEQ_W-1:0] retry_seq_q;
+  logic                            retry_offer;
+  logic                            report_held;
+
+  assign retry_offer = retry_q && !retry_wait_q && !carried_valid_i;
+  assign report_valid = carried_valid_i || retry_offer;
+  assign report_peer = retry_offer ? retry_peer_q : carried_peer_i;
+  assign report_core = retry_offer ? retry_core_q : carried_core_i;
+  assign report_seq = retry_offer ? retry_seq_q : carried_seq_i;
+  assign report_ctx = {report_peer, report_core[CORE_W-1:0]};
+  assign report_busy = (stage_valid_i && stage_ctx_i == report_ctx) ||
+      (event_valid_q && event_ctx_q == report_ctx);
+  assign report_touched = (event_valid_q && event_ctx_q[RX_CTX_W-1:CORE_W] == report_peer) ||
+      (match_q && match_peer_q == report_peer);
+  assign report_held = report_valid && (report_busy || report_touched);
+  assign report_first = first_q[report_peer];
+  assign report_match = report_valid && !report_busy && !report_touched &&
+      report_first.valid && !sent_q[report_peer] &&
+      WIRE_CORE_W'(report_first.core) == report_core && report_first.seq == report_seq;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       match_q       <= 1'b0;
       match_peer_q  <= '0;
+      match_core_q  <= '0;
+      match_seq_q   <= '0;
       match_ctx_q   <= '0;
       match_clean_q <= 1'b0;
     end else begin
-      match_q       <= carried_match;
-      match_peer_q  <= carried_peer_i;
-      match_ctx_q   <= carried_ctx;
-      match_clean_q <= carried_first.clean;
+      match_q       <= report_match;
+      match_peer_q  <= report_peer;
+      match_core_q  <= report_core;
+      match_seq_q   <= report_seq;
+      match_ctx_q   <= report_ctx;
+      match_clean_q <= report_first.clean;
     end
   end
 
   assign match_apply = match_q && !(stage_valid_i && stage_ctx_i == match_ctx_q);
+  assign match_lost = match_q && !match_apply;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_q      <= 1'b0;
+      retry_wait_q <= 1'b0;
+      retry_peer_q <= '0;
+      retry_core_q <= '0;
+      retry_seq_q  <= '0;
+    end else begin
+      retry_wait_q <= 1'b0;
+      if (retry_offer) retry_q <= 1'b0;
+      if (report_held) begin
+        retry_q      <= 1'b1;
+        retry_wait_q <= 1'b1;
+        retry_peer_q <= report_peer;
+        retry_core_q <= report_core;
+        retry_seq_q  <= report_seq;
+      end else if (match_lost) begin
+        retry_q      <= 1'b1;
+        retry_wait_q <= 1'b1;
+        retry_peer_q <= match_peer_q;
+        retry_core_q <= match_core_q;
+        retry_seq_q  <= match_seq_q;
+      end
+    end
+  end
 
   logic          [  EP_W-1:0] event_peer;
   logic          [CORE_W-1:0] event_core;
@@ -200,6 +256,10 @@ module thr_rx_pb_offer
     `THR_ASSERT(second_behind_first, second_q[peer].valid |-> first_q[peer].valid)
     `THR_ASSERT(two_contexts, second_q[peer].valid |-> second_q[peer].core != first_q[peer].core)
   end
+  `THR_ASSERT(new_report_first, carried_valid_i |-> !retry_offer)
+  `THR_COVER(report_held_back, report_held)
+  `THR_COVER(held_report_matches, retry_offer && report_match)
+  `THR_COVER(applied_match_lost, match_lost)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

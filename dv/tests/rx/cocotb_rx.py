@@ -961,3 +961,33 @@ async def rx_carried_restarts_count(dut):
     await bench.run(20)
     sacks = items(bench, 5, 2, PKT_SACK)
     assert len(sacks) == 2 and sacks[1][1]["seq"] == 21, sacks
+
+
+@cocotb.test()
+async def rx_held_report_retried(dut):
+    """A header report that lands while another context of its peer changes the entries is held
+    back and applied two cycles later."""
+    bench = Bench(dut, random.Random(38), dict(CFG, ack_age=254))
+    await bench.start()
+    offer = dut.u_ctx.u_offer
+    bench.send(data(5, 2, 0))
+    await bench.drain(extra=4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 2, "seq": 1}
+
+    # the report is driven in the cycle the entries take the accepted packet of core 3, the
+    # cycle after the last stage reports it
+    bench.send(data(5, 3, 0))
+    for _ in range(400):
+        await bench.step()
+        if int(offer.event_valid_i.value):
+            break
+    else:
+        assert False, "the packet of core 3 was not accepted"
+    await bench.step()
+    bench.carried_next.append((5, 2, 1))
+    await bench.step()
+    assert int(offer.retry_q.value), "the report was not held back"
+    await bench.drain(extra=4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 3, "seq": 1}
+    await bench.run(300)
+    assert sack_count(bench, 5, 2) == 0, bench.ctrl_items

@@ -280,10 +280,12 @@ per virtual channel:
 - The counters STAT[17] and STAT[20] are checked only as a sum, STAT[26] as
   a lower bound and STAT[43] as zero without an RNR or restart.
 - A data packet lost on the link loses the acknowledgment it carried, and
-  its context sends no SACK by age for that state, so the sender's timeout
-  recovers it. A framer report is ignored while the receive pipeline holds
-  an operation on the same context. The receive-path bench drives no
-  framer reports, and only the unit tests check an RNR's release tick.
+  its context sends no SACK by age for that state and counts `ACK_COUNT`
+  again from zero, so the sender's timeout recovers it. A framer report held back while the receive pipeline
+  changes its peer's entries is compared again two cycles later, but one
+  held report replaces another that still waits. The receive-path bench
+  drives no framer reports, and only the unit tests check an RNR's release
+  tick.
 - The transmit credit proof counts a flit when the framer loads it, one
   cycle before the port, against a router model rather than the test
   network.
