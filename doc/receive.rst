@@ -16,6 +16,8 @@ the unit is built from these files:
 
   * ``thr_rx_ctx_issue`` arbitrates between the six kinds of operation and counts what each
     has in flight.
+  * ``thr_rx_ctx_read`` registers the granted operation, reads the context RAM and merges the
+    writes that the read missed, up to the S2 register.
   * ``thr_rx_ctx_restart`` steps a restart through the cores of one peer.
   * ``thr_rx_ctx_filter`` classifies the operation in S2 (epoch, window, duplicate).
   * ``thr_rx_ctx_update`` computes both outcomes of S3 and the SACK, NAK or SKIP_ACK item.
@@ -26,8 +28,9 @@ the unit is built from these files:
     peer.
 
 * ``thr_rx_scan`` finds the next set bit in a wide bitmap, two pipeline stages deep.
-* ``thr_tick_tracker`` keeps the tick-close records and the newest applied tick per peer, and
-  computes the closure.
+* ``thr_tick_tracker`` keeps the tick-close records and the newest applied tick per peer.
+  ``thr_tick_close`` computes the closure from them, times out and fails peers, and queues the
+  tracker's error records.
 * ``thr_rx_pkg`` holds the context word, the operation and the check functions.
 
 The ports and the behaviour seen at them are specified in the interface document. This chapter
@@ -182,7 +185,7 @@ peer.
 Status bitmaps
 --------------
 
-The unit keeps seven bitmaps with one bit per context in flops, because each is updated for
+The unit keeps eight bitmaps with one bit per context in flops, because each is updated for
 every context at once (an aging step or a tick change) as well as bit by bit from S4.
 
 ================ ============================================================================
@@ -199,6 +202,8 @@ blocked          The context holds back the closure of the tick being judged
 guarded          E is behind the requirement but the head was refused, so blocked depends on
                  the tick
 recheck          A guarded context whose blocked bit must be computed again for a new tick
+count_reset      A data header carried the context's E since its last accepted packet, so
+                 the next accepted packet counts from zero
 ================ ============================================================================
 
 A scanner registers one bit per group of 32 contexts (8 peers for the receiver-not-ready
@@ -243,13 +248,22 @@ The framer reports each data header that leaves with a piggybacked acknowledgmen
 that names the first entry with its current E moves the second entry up, or marks the first one
 sent when there is no second. If the first entry's R was empty, the age bits of its context are
 cleared, so the aging makes no SACK due for what the header carried. A SACK that is already due
-is not cancelled, and the SACK count is left alone, because it lives in the context word. A
-report is ignored while the last stage or the register behind it holds an operation on the same
-context, because that operation can change E and set the age bits in the same cycle. The match
-is registered and applied one cycle after the report, to keep the entry select, the compare and
-the update out of one cycle. A report is therefore also ignored when an operation of the same
-peer changes the entries in its own cycle, or when its context enters the last stage in the next
-cycle, so that the registered match still holds when it is applied.
+is not cancelled. Every matching report sets the context's count_reset bit, because the SACK
+count lives in the context word, which only the pipeline writes. S3 reads the bit with the due
+bits, and an accepted packet that saw it stores a count of one and clears it in S4. A report
+that lands while its context is in S3 leaves the bit set for the next accepted packet, which
+then counts from zero, one packet late.
+
+A report is held back while the last stage or the register behind it holds an operation on the
+same context, because that operation can change E and set the age bits in the same cycle. The
+match is registered and applied one cycle after the report, to keep the entry select, the
+compare and the update out of one cycle. A report is therefore also held back when an operation
+of the same peer changes the entries in its own cycle, and a registered match is held back when
+its context enters the last stage in the next cycle. A held report waits in a one-entry
+register and is compared again two cycles later, once the change that stopped it has reached
+the entries, so it matches only if the context still holds the E it carried. A new report is
+compared first and the held one a cycle later, which is free because headers leave at most
+every other cycle. A report held while another one waits replaces it.
 
 Restart
 -------
@@ -439,6 +453,12 @@ rx_piggyback_choice              Three contexts of one peer become pending, the 
                                  offered in order and their headers stop their SACK by age while
                                  the third sends one, a report of an older E changes nothing, and
                                  a context with a gap is moved on but still sends its SACK
+rx_carried_restarts_count        A header that carried E after five packets: no SACK for the
+                                 next seven, one after the eighth. A header with an older E: the
+                                 SACK comes after eight packets since the last one
+rx_held_report_retried           A report in the cycle the entries take another context of its
+                                 peer is held back, then moves the second entry up, and no SACK
+                                 follows by age
 ================================ ===============================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with

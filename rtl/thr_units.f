@@ -31,7 +31,9 @@ rx/thr_rx_ctx_update.sv
 rx/thr_rx_ctx_bits.sv
 rx/thr_rx_ctrl_queue.sv
 rx/thr_rx_pb_offer.sv
+rx/thr_rx_ctx_read.sv
 rx/thr_rx_ctx.sv
+rx/thr_tick_close.sv
 rx/thr_tick_tracker.sv
 rx/thr_rx.sv
 reorder/thr_reorder_pushq.sv
@@ -43,4 +45,6 @@ reorder/thr_reorder_deliver.sv
 reorder/thr_reorder.sv
 regs/thr_err_log.sv
 regs/thr_stats.sv
+regs/thr_regs_pkg.sv
+regs/thr_regs_decode.sv
 regs/thr_regs.sv

@@ -5,6 +5,7 @@ design -reset
 plugin -i slang
 read_slang -D SYNTHESIS -F build/gold/rtl/thr_layout.f --top thr_regs
 prep -top thr_regs
+flatten
 memory_map
 async2sync
 rename thr_regs gold
@@ -12,6 +13,7 @@ design -stash gold
 
 read_slang -D SYNTHESIS -F rtl/thr_layout.f --top thr_regs
 prep -top thr_regs
+flatten
 memory_map
 async2sync
 rename thr_regs gate
@@ -30,6 +32,7 @@ design -reset
 plugin -i slang
 read_slang -D SYNTHESIS -F build/gold/rtl/thr_full.f --top thr_regs
 prep -top thr_regs
+flatten
 memory_map
 async2sync
 rename thr_regs gold
@@ -37,6 +40,7 @@ design -stash gold
 
 read_slang -D SYNTHESIS -F rtl/thr_full.f --top thr_regs
 prep -top thr_regs
+flatten
 memory_map
 async2sync
 rename thr_regs gate

@@ -60,8 +60,9 @@ def pack_adm(peer, nevents, emit, amin, amax):
 
 
 def pack_cfg(reserve, threshold):
-    # thr_cfg_t from its least significant field: rob_reserve, rnr_pause, rnr_threshold
-    return reserve | (threshold << 26)
+    # thr_cfg_t from its least significant field: low_mark, silence_timeout, rob_reserve,
+    # rnr_pause, rnr_threshold
+    return (32 | (16384 << 10)) | (reserve << 34) | (threshold << 60)
 
 
 class Event:
@@ -160,6 +161,8 @@ class Tb:
         self.outstanding = {}
         self.occupancy = 0
         self.late_prev = 0
+        self.delivered_prev = 0
+        self.tick_error_prev = 0
         self.init_seen = False
         self.init_cycle = None
         self.first_adm_cycle = None
@@ -261,8 +264,9 @@ class Tb:
         self.check_errors(c)
 
         # occupancy seen by the next decision
-        self.occupancy -= delivered + self.late_prev
+        self.occupancy -= self.delivered_prev + self.late_prev
         self.late_prev = late_now
+        self.delivered_prev = delivered
         if self.stats_window is not None:
             self.window_cycles += 1
             self.window_out += delivered
@@ -366,8 +370,11 @@ class Tb:
 
     def check_beat(self, c):
         dut = self.dut
+        # delivered_o and tick_error_o show the beat of the cycle before
+        assert int(dut.delivered_o.value) == self.delivered_prev
+        assert int(dut.tick_error_o.value) == self.tick_error_prev
+        self.tick_error_prev = 0
         if not (int(dut.m_axis_tvalid_o.value) and int(dut.m_axis_tready_i.value)):
-            assert int(dut.delivered_o.value) == 0
             return 0
         data = int(dut.m_axis_tdata_o.value)
         keep = int(dut.m_axis_tkeep_o.value)
@@ -387,7 +394,6 @@ class Tb:
         if keep == 0:
             assert last and self.frame_beats == 0, "empty beat inside a tick"
         count = {0xFFFF: 2, 0x00FF: 1, 0x0000: 0}[keep]
-        assert int(dut.delivered_o.value) == count
         flagged = self.frame_err or user >> 16 & 1
         for lane in range(count):
             uid, etick, _, _ = unpack_event(data >> (64 * lane))
@@ -414,15 +420,13 @@ class Tb:
             assert not missing, f"tick {tick}: {len(missing)} events not delivered"
             if self.frame_err:
                 self.err_frames.append(tick)
-            assert int(dut.tick_error_o.value) == int(self.frame_err)
+            self.tick_error_prev = int(self.frame_err)
             self.frame_ticks.append(tick)
             self.frame_events = []
             self.frame_beats = 0
             self.frame_err = False
             self.next_frame = tick + 1
             self.frames_done += 1
-        else:
-            assert not int(dut.tick_error_o.value)
         self.ev_out += count
         return count
 
@@ -994,6 +998,43 @@ async def delivery_during_sweep(dut):
     tb.loss_ticks = set()
     await tb.drain()
     tb.check_idle()
+
+
+@cocotb.test()
+async def two_lists_in_one_sweep(dut):
+    """Two bins cut by bad links 64 cycles apart: the second list joins the running sweep, both
+    lists come back within 2,048 cycles of their cut, and the next tick is not held."""
+    tb, now = await bad_links_in_bin(dut, 29)
+    dut.link_inj_mask_i.value = 0b101
+    dut.link_inj_enable_i.value = 1
+    await fill_tick(tb, now, now + 3, 4)
+    dut.link_inj_enable_i.value = 0
+    await fill_tick(tb, now, now + 4, 2)
+    assert int(dut.rob_free_o.value) == ROB_BLOCKS - 10
+    tb.loss_ticks = {now + 2, now + 3}
+    tb.tick_running = True
+    tb.tick_period = 64
+    cuts = {}
+    both = False
+    while now + 4 not in tb.frame_ticks:
+        await tb.step()
+        for tick in (now + 2, now + 3):
+            if tick in tb.frame_ticks and tick not in cuts:
+                cuts[tick] = tb.cycle
+        both = both or int(dut.u_dut.u_store.orphan_q.value) == 0b11
+        if now + 3 in cuts:
+            assert tb.cycle - cuts[now + 3] < 400, "delivery waited for the sweep"
+    assert both, "the two lists were never swept together"
+    assert tb.err_frames == [now + 2, now + 3], f"error flag on ticks {tb.err_frames}"
+
+    while int(dut.rob_free_o.value) != ROB_BLOCKS:
+        await tb.step()
+        assert tb.cycle - cuts[now + 3] <= 2_048, "the second list came back late"
+    assert tb.lost == 2 * (4 * MAX_EVENTS - 16 - 4 * MAX_EVENTS % 4), f"{tb.lost} events lost"
+    tb.loss_ticks = set()
+    await tb.drain()
+    tb.check_idle()
+    assert int(dut.rob_free_o.value) == ROB_BLOCKS
 
 
 @cocotb.test()

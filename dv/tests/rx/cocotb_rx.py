@@ -43,7 +43,7 @@ def newest(dut, peer):
 
 def context_word(dut, ctx):
     """The stored code word of a context, in the first column of the RAM's macro tiling."""
-    macros = dut.u_ctx.u_ram.g_two_port.u_ram.g_macros
+    macros = dut.u_ctx.u_read.u_ram.g_two_port.u_ram.g_macros
     block = [k for k in macros.g_row[0].g_column[0] if k._name.startswith("g_fake")][0]
     depth = len(block.u_macro.u_model.mem_q)
     column = macros.g_row[ctx // depth].g_column[0]
@@ -921,3 +921,73 @@ async def rx_piggyback_choice(dut):
     # peer 6 is untouched, and with nothing pending the last acknowledgment stays on offer
     assert pb_word(dut, 6)["valid"] == 0
     assert pb_word(dut, 5) == {"valid": 1, "core": 0, "seq": 1}
+
+
+@cocotb.test()
+async def rx_carried_restarts_count(dut):
+    """A header that carried the E a context holds restarts its ACK_COUNT count, and a header
+    that carried an older E does not."""
+    bench = Bench(dut, random.Random(37), dict(CFG, ack_age=254))
+    await bench.start()
+
+    # five packets, then their E leaves in a data header
+    for seq in range(5):
+        bench.send(data(5, 2, seq))
+    await bench.drain(extra=4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 2, "seq": 5}
+    bench.carried_next.append((5, 2, 5))
+    await bench.run(4)
+
+    # seven more stay below the count of eight, the eighth after the header sends the SACK
+    for seq in range(5, 12):
+        bench.send(data(5, 2, seq))
+    await bench.drain(extra=4)
+    assert sack_count(bench, 5, 2) == 0, bench.ctrl_items
+    bench.send(data(5, 2, 12))
+    await bench.drain(extra=4)
+    await bench.run(20)
+    sacks = items(bench, 5, 2, PKT_SACK)
+    assert len(sacks) == 1 and sacks[0][1]["seq"] == 13, sacks
+
+    # a header with an older E leaves the count alone: the SACK comes after eight packets
+    for seq in range(13, 17):
+        bench.send(data(5, 2, seq))
+    await bench.drain(extra=4)
+    bench.carried_next.append((5, 2, 13))
+    await bench.run(4)
+    for seq in range(17, 21):
+        bench.send(data(5, 2, seq))
+    await bench.drain(extra=4)
+    await bench.run(20)
+    sacks = items(bench, 5, 2, PKT_SACK)
+    assert len(sacks) == 2 and sacks[1][1]["seq"] == 21, sacks
+
+
+@cocotb.test()
+async def rx_held_report_retried(dut):
+    """A header report that lands while another context of its peer changes the entries is held
+    back and applied two cycles later."""
+    bench = Bench(dut, random.Random(38), dict(CFG, ack_age=254))
+    await bench.start()
+    offer = dut.u_ctx.u_offer
+    bench.send(data(5, 2, 0))
+    await bench.drain(extra=4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 2, "seq": 1}
+
+    # the report is driven in the cycle the entries take the accepted packet of core 3, the
+    # cycle after the last stage reports it
+    bench.send(data(5, 3, 0))
+    for _ in range(400):
+        await bench.step()
+        if int(offer.event_valid_i.value):
+            break
+    else:
+        assert False, "the packet of core 3 was not accepted"
+    await bench.step()
+    bench.carried_next.append((5, 2, 1))
+    await bench.step()
+    assert int(offer.retry_q.value), "the report was not held back"
+    await bench.drain(extra=4)
+    assert pb_word(dut, 5) == {"valid": 1, "core": 3, "seq": 1}
+    await bench.run(300)
+    assert sack_count(bench, 5, 2) == 0, bench.ctrl_items

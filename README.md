@@ -161,9 +161,10 @@ per virtual channel:
   about 8 events whose headers take about a sixth of it and SACKs 6%, and
   there is no refusal or RNR. The 100,000-cycle lossy run had refusals with
   both delivery ports ready, whose cause is not found. The piggyback of a pending acknowledgment halved the SACKs (0.31
-  per data packet, was 0.7); the rest come from the `ACK_COUNT` rule,
-  which a carried acknowledgment does not reset, and from contexts beyond
-  the two kept per peer. With TREADY of b high in 60% of the cycles
+  per data packet, was 0.7); the rest came from the `ACK_COUNT` rule and
+  from contexts beyond the two kept per peer. A carried acknowledgment now
+  restarts the `ACK_COUNT` count too, and the SACK rate has not been
+  measured since. With TREADY of b high in 60% of the cycles
   (`test_goodput_backpressure`, no goodput target), retransmissions take
   47% of a's link and goodput into b is 0.32 events per cycle.
 - `test_rob_full_retransmissions` is an expected failure: with 3% of a's
@@ -263,11 +264,11 @@ per virtual channel:
 - As specified, a lost receive context of an idle stream stays lost until
   its sender sends a SKIP, and the STREAM_SKIP record holds the context,
   not the skipped range.
-- Reorder buffer: delivery stops while the free list is rebuilt after a link
-  error (up to 1,024 cycles), and a second cut list waits for the first
-  one's sweep, so its blocks can return up to about 2,560 cycles after the
-  error, above the 2,048 of the specification. No test cuts two lists in
-  one sweep.
+- Reorder buffer: delivery stops for 1,026 cycles while the free list is
+  rebuilt after a bad link read by the refill. Two cut lists share one
+  sweep, but a third list cut while two are swept waits for the older one,
+  so its blocks can return up to about 2,560 cycles after its error, above
+  the 2,048 of the specification. No test cuts three lists in one sweep.
 - The receive data grant can leave an issue slot empty when the chosen
   scanner group has emptied; the effect on throughput was not measured.
 - Two reports lost in one cycle in the send side count once in the overflow.
@@ -285,10 +286,12 @@ per virtual channel:
 - The counters STAT[17] and STAT[20] are checked only as a sum, STAT[26] as
   a lower bound and STAT[43] as zero without an RNR or restart.
 - A data packet lost on the link loses the acknowledgment it carried, and
-  its context sends no SACK by age for that state, so the sender's timeout
-  recovers it. A framer report is ignored while the receive pipeline holds
-  an operation on the same context. The receive-path bench drives no
-  framer reports, and only the unit tests check an RNR's release tick.
+  its context sends no SACK by age for that state and counts `ACK_COUNT`
+  again from zero, so the sender's timeout recovers it. A framer report held back while the receive pipeline
+  changes its peer's entries is compared again two cycles later, but one
+  held report replaces another that still waits. The receive-path bench
+  drives no framer reports, and only the unit tests check an RNR's release
+  tick.
 - The transmit credit proof counts a flit when the framer loads it, one
   cycle before the port, against a router model rather than the test
   network.
