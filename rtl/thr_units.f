@@ -8,6 +8,8 @@ assembler/thr_assembler.sv
 send/thr_send_pkg.sv
 send/thr_send_dir.sv
 send/thr_send_admit.sv
+send/thr_send_ctx_issue.sv
+send/thr_send_ctx_update.sv
 send/thr_send_ctx.sv
 send/thr_send_peer.sv
 send/thr_timer_wheel.sv

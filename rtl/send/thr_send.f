@@ -1,6 +1,8 @@
 thr_send_pkg.sv
 thr_send_dir.sv
 thr_send_admit.sv
+thr_send_ctx_issue.sv
+thr_send_ctx_update.sv
 thr_send_ctx.sv
 thr_send_peer.sv
 thr_timer_wheel.sv

@@ -76,6 +76,20 @@ package thr_send_pkg;
     logic                last;
   } thr_peer_op_t;
 
+  // operations that write their context back
+  function automatic logic ctx_op_writes(input thr_ctx_op_e op);
+    return op inside {OP_CLOSE, OP_ACK, OP_CHECK, OP_CLEAR, OP_RESTART, OP_FAIL, OP_REARM};
+  endfunction
+
+  // operation in the context pipeline
+  typedef struct packed {
+    thr_ctx_op_e         op;
+    logic [STREAM_W-1:0] stream;
+    logic                last;
+    thr_close_t          close;
+    thr_ack_in_t         ack;
+  } thr_ctx_req_t;
+
   typedef enum logic {
     MATCH_FREE = 1'b0,
     MATCH_RETX = 1'b1
@@ -123,6 +137,28 @@ package thr_send_pkg;
     logic [SEQ_W-1:0]    seq;
     logic [SEQ_W-1:0]    count;
   } thr_admit_t;
+
+  // context update of one operation, from the modify stage to the write stage
+  typedef struct packed {
+    thr_ctx_req_t      op;
+    logic              write;
+    thr_send_ctx_t     ctx;
+    thr_close_wr_t     close_wr;
+    thr_match_req_t    match;
+    logic              admit;
+    thr_admit_t        admit_entry;
+    logic              ins;
+    logic [TIME_W-1:0] ins_time;
+    logic              expired;
+    logic              paused_expiry;
+    logic              fail;
+    logic              fail_log;
+    logic              ecc_fail;
+    logic              drop;
+    logic              skip;
+    logic [SEQ_W-1:0]  skip_seq;
+    logic              loss;
+  } thr_ctx_result_t;
 
   // release tick raised by an RNR, for the directory's exempt flags, fresh when none was kept
   typedef struct packed {
