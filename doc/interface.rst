@@ -652,7 +652,11 @@ every packet open with events of tick t closes, and each closed packet
 takes its sequence. Then a tick-close for t goes to every endpoint in
 ``SUB_MASK``. It lists the local cores whose next sequence to that
 endpoint changed since the newest tick-close the endpoint acknowledged,
-each with its next sequence. A tick-close is acknowledged by the
+each with its next sequence as of the end of tick t: the sequence after
+the last packet closed with events of tick t or earlier. Packets of later
+ticks are not listed, even when they have closed before the tick-close is
+built, because the receiver could otherwise need a packet that a pause
+holds back before it can close tick t. A tick-close is acknowledged by the
 ``tc_ack`` fields of every control packet the endpoint sends back (a
 TC_ACK packet when it has nothing else to send). A tick-close not
 acknowledged within ``TC_RESEND`` cycles is built again from current state
@@ -863,8 +867,20 @@ Memory errors on the send side have these outcomes:
   check drops the packet. Both are logged as RETX_ECC and fail the
   stream of the slot.
 * An uncorrectable error in a send context fails the stream with
-  CTX_ECC. Its slots are freed whatever their sequence, and the SKIP
-  carries the next sequence as read from the damaged word.
+  CTX_ECC, also when the operation that meets it takes a newer copy of
+  the word from the pipeline. Its slots are freed whatever their
+  sequence. N cannot be trusted, so U and N become S, the middle of the
+  quarter of the sequence space after the one that holds N:
+  S = 2^14 (q + 1) + 2^13 modulo 2^16, where q is the top two bits of N.
+  The context keeps four copies of these two bits, and q is the majority
+  of the five, so two flipped bits do not change it. S - N modulo 2^16
+  then lies in 8,193 to 24,576. A stream has at most 288 sequences from U
+  to N (the 256 retransmit slots and the 32 sequences above U that a SACK
+  can free), so S lies 1 to 32,767 after every expected sequence the
+  receiver can hold. The receiver applies the SKIP (core, S), and its
+  expected sequence moves past every packet the stream has sent. A later
+  operation that meets the same damaged word before it is rewritten does
+  not fail the stream again.
 * An uncorrectable error in the timer wheel is counted and logged as
   WHEEL_ECC with tick 0. The id is the wheel slot for a slot head word,
   and 0x8000 plus the stream for a stream's link word. Both words of one
@@ -1231,7 +1247,8 @@ Where two requests meet on one resource the outcome is fixed as follows.
 * A tick pulse in the cycle an event is accepted: the event belongs to the
   ending tick.
 * A tick-close read of a stream and a close of the same stream: the read
-  follows every close that came before the tick's marker.
+  follows every close that came before the tick's marker and none that
+  came after it.
 * A duplicate and a new packet of one context in adjacent cycles: each is
   decided against the state left by the one before.
 * An old tick-close after a newer one from the same peer: acknowledged

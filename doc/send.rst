@@ -9,7 +9,8 @@ It contains six blocks:
 * the directory and free list (``thr_send_dir``), one entry of state, stream, sequence, length
   and emit tick per retransmit slot, in flops.
 * the send contexts (``thr_send_ctx``), one word per stream in a one-read one-write RAM behind a
-  read-modify-write pipeline.
+  read-modify-write pipeline. Its input queues and issue are in ``thr_send_ctx_issue`` and its
+  context update in ``thr_send_ctx_update``.
 * the new-data queue (``thr_send_admit``), which keeps new packets in close order.
 * the timer wheel (``thr_timer_wheel``).
 * the peer control (``thr_send_peer``), which keeps the pause of every endpoint in flops and
@@ -85,17 +86,30 @@ Send contexts
 A context holds N (next sequence), U (oldest unacknowledged sequence), the retry count, the
 deadline, the on-wheel bit, the failed bit, the SKIP-wait bit and the wheel generation of its
 last insertion. While the SKIP-wait bit is set the deadline is the time of the next SKIP
-request. The release point of parked packets is not stored, because it is always
+request. For the tick-close reads it also holds the emit tick of its last close and the first
+sequence closed with that tick, and for a damaged word four copies of the top two bits of N. The release point of parked packets is not stored, because it is always
 min(U + 32, N). The current timeout is not stored either. It is ``base_timeout`` shifted left by the retry count (at most 7), saturated at
 2^20 - 1 cycles. Deadlines and the wheel use a 22-bit cycle count.
 
 Close, acknowledgment, sequence read and timer check requests wait in two-entry input queues.
-One operation per cycle is issued, in this priority: acknowledgment, timer check, peer control
-operation other than a rearm, close or marker, rearm, sequence read. A sequence read is held
-while a close is waiting, so it returns N after every close accepted before it, and possibly
-after closes accepted later. An operation is
+One operation per cycle is issued. A sequence read at the head of its queue has the turn unless
+the turn was taken in the cycle before. It goes first, or, while a close or marker accepted
+before it is still queued (two at most), that close goes first. Otherwise the priority is
+acknowledgment, timer check, peer control operation other than a rearm, close or marker, rearm,
+sequence read. The reads of one tick-close therefore take at least every other issue slot
+whatever else is waiting. With a read accepted in every cycle that the queue has room and no
+close queued ahead of them, the k-th read of a tick-close (from 0) is answered 4 + 2k cycles
+after the first one was accepted (``read_keeps_its_share``, ``make test``). An operation is
 issued only while the new-data queue, the wheel's insertion queue and the SKIP queue have room
 for it and for every operation already in the pipeline, so the pipeline never stalls.
+
+A sequence read answers for the newest tick marker that has passed S2. A close that takes a
+sequence with an emit tick other than the last one of its stream records that tick and its own
+sequence as the first of it. A read returns that first sequence when the recorded tick lies after
+the newest marker (modulo 2^16, as for any tick), and N otherwise. Every close that came after the
+marker carries a later emit tick than the marker, and until the next marker they all carry the
+tick that the next marker ends. The read therefore lists every packet up to
+the marker and none after it, whether or not the closes of the next tick have passed.
 
 ============ =============================================================================
 Stage        Work
@@ -127,9 +141,9 @@ close        the packet takes sequence N and N becomes N + 1. It is admitted whe
              ``chg_valid_o`` pulses in S3. On a failed stream the close takes no sequence,
              its slot is freed and ``fail_drop_o`` reports its events.
 marker       no change. ``mark_valid_o`` pulses in S3, after every close ahead of it has
-             written its context.
-sequence     no change. ``seq_rsp_valid_o`` pulses in S3 with N.
-read
+             written its context. The marker's tick becomes the newest marker for the reads.
+sequence     no change. ``seq_rsp_valid_o`` pulses in S3 with N as of the newest marker
+read         (see above).
 ACK_CUM      taken when 0 < A - U <= N - U, otherwise ignored. U becomes A, the timer restarts
              at ``base_timeout`` and the retry count is cleared. Parked sequences from
              U + 32 up to min(A + 32, N) are released.
@@ -162,6 +176,11 @@ restart      the stream is set to N = U = 0 with no failure, retry or SKIP state
              slot of it is freed.
 fail         after an uncorrectable error in the retransmit buffer. A stream that is not
              failed fails, and goes on the wheel if it is not on it.
+silent       one step of the walk over the streams of a silent endpoint. A stream with
+             unacknowledged or parked packets (U differs from N) fails as at the retry limit
+             but logs no RETRY_LIMIT, because the peer control logs EP_SILENT for the
+             endpoint. A stream with nothing outstanding, failed streams included, is left as
+             it is.
 rearm        one step of the wheel rebuild. A stream that is on the wheel by its context but
              was last inserted before the flush is inserted at min(deadline,
              now + ``base_timeout``).
@@ -170,7 +189,7 @@ rearm        one step of the wheel rebuild. A stream that is on the wheel by its
 A failure sets the failed and SKIP-wait bits, sets U to N, clears the retry count, frees every
 slot of the stream, asks for SKIP (stream, N) and pulses ``stream_fail_o``. Only a failure at
 the retry limit logs RETRY_LIMIT here, because the other causes are logged where the error is
-seen. The stream stays on the wheel for the SKIP requests. A stream that fails while its timer
+seen or by the peer control. The stream stays on the wheel for the SKIP requests. A stream that fails while its timer
 is on the wheel asks for its first repeat at that timer's check, which is at most
 ``base_timeout`` cycles away, and every ``tc_resend`` cycles after that.
 
@@ -186,8 +205,13 @@ RAM                Outcome of an uncorrectable error
 descriptor, row    logged by the retransmit buffer as RETX_ECC, and a fail operation is queued for
                    the stream (four entries)
 context            the operation fails the stream instead of doing its work, with its slots
-                   matched on the stream alone and N as read, and starts a wheel rebuild because
-                   the on-wheel bit cannot be trusted. A close on such a word drops its packet.
+                   matched on the stream alone, and starts a wheel rebuild because the on-wheel
+                   bit cannot be trusted. U and N become the middle of the quarter after the
+                   one that holds N, from the majority of N's top two bits and their four
+                   copies, and the SKIP carries it. A close on such a word drops its packet.
+                   An operation that takes a newer word from the pipeline fails the stream in
+                   the same way, unless an operation ahead of it has met the same damaged word
+                   (its word carries a flag for that) or the stream has failed already.
                    Markers and sequence reads return what was read. A restart frees the slots
                    on the stream alone and rewrites the word.
 wheel head or link the list being read ends there, and a wheel rebuild starts
@@ -329,7 +353,7 @@ Memory         Words x bits    Kind             Access
 payload rows   1,024 x 256     ECC, 1 port      write on even cycles, read on odd cycles
 descriptors    256 x 55        ECC, 1 port      read per request, assembler writes otherwise
 contexts       NUM_STREAMS x   ECC, 1R1W        one read and one write per cycle
-               62
+               102
 wheel heads    1,024 x 12      ECC, 1 port      walk and insertion
 next pointers  NUM_STREAMS x   ECC, 1 port      walk and insertion
                12
@@ -360,8 +384,9 @@ init_done_o         high once every RAM has finished its sweep. Nothing is accep
 slot_*              offer held until taken, one take per cycle
 row_wr_*            ready on alternate cycles
 desc_wr_*           ready unless a descriptor is read in that cycle
-close_*, ack_*,     two-entry input queues. ``ack_ready_o`` drops only when the new-data
-seq_rd_*            queue or the wheel's insertion queue is nearly full.
+close_*, ack_*,     two-entry input queues. ``ack_ready_o`` drops when the new-data queue or
+seq_rd_*            the wheel's insertion queue is nearly full, and while sequence reads take
+                    every other issue slot.
 newq_*, retxq_*     registered outputs
 rd_req_*            one request per cycle while the information and job queues have room
 rd_info_*           first information three cycles after the request
@@ -407,9 +432,6 @@ Known issues
 * The unit tests plant uncorrectable errors in the contexts through the injection port, and in
   the descriptors and wheel heads by damaging the stored code words in the memory models.
   Uncorrectable payload rows and wheel links are not tested.
-* A context error seen by an operation that takes its word from the pipeline instead of the RAM
-  is counted and logged but fails nothing. When that operation writes, the damaged word is
-  overwritten with good data, otherwise the next read of the word fails the stream.
 * The wheel takes at most one insertion every cycle into empty slots and one every two cycles
   into occupied ones. A burst of re-insertions faster than that waits in the insertion queue,
   and a deadline that passes meanwhile fires at the next slot read after the insertion.
@@ -423,8 +445,13 @@ Known issues
 * The backlog bound does not limit packets that are already open in the assembler.
 * A pause is applied at the head of the new-data queue. Packets already handed to the
   scheduler, up to the backlog bound of unsent flits, still leave during the pause.
-* A sequence read waits while a close is queued and behind every other operation, so the reads
-  of a tick-close can wait for the closes of the next tick.
+* A sequence read carries no tick. It answers for the newest marker that has passed S2, so a
+  read of a tick-close for t that is served after the marker of t+1 lists the packets of t+1
+  as well. Its reads are answered within 4 + 2k cycles, so this needs the next marker to pass
+  during the reads of one tick-close (found by reasoning, no test).
+* A sequence read of a damaged word returns what was read and fails nothing. The word is
+  rewritten, and the stream failed, only by the next operation that writes it, which for an
+  idle stream can be far away (found by reasoning, no test).
 * Exempt slots of a paused endpoint stay excused from the backlog bound, although their new data
   leaves during the pause.
 * Every RNR that leaves its endpoint paused starts a walk over the 32 streams of that endpoint,

@@ -126,13 +126,18 @@ module thr_send_ctx
   logic                           s2_exempt_ok_q;
   logic            [  TICK_W-1:0] s2_tick_q;
   logic                           s2_unc_q;
+  logic                           s2_piped_q;
+  logic                           s2_seen_q;
   logic                           s2_wait_q;
+  logic                           mark_seen_q;
+  logic            [  TICK_W-1:0] mark_tick_q;
 
   thr_ctx_result_t                s3_q;
   thr_ctx_result_t                s2_result;
   logic                           s4_write_q;
   logic            [STREAM_W-1:0] s4_stream_q;
   thr_send_ctx_t                  s4_ctx_q;
+  logic                           s4_seen_q;
 
   // context ram
   thr_send_ctx_t                  ram_rd_data;
@@ -179,13 +184,19 @@ module thr_send_ctx
   assign fwd[1] = s3_q.write && (s3_q.op.stream == s1_q.stream);
   assign fwd[2] = s4_write_q && (s4_stream_q == s1_q.stream);
 
+  // the word comes with a flag that the ops it passed through have seen a damaged read
+  logic s1_seen;
+
   always_comb begin
     if (fwd[1]) begin
-      s1_ctx = s3_q.ctx;
+      s1_ctx  = s3_q.ctx;
+      s1_seen = s3_q.unc_seen;
     end else if (fwd[2]) begin
-      s1_ctx = s4_ctx_q;
+      s1_ctx  = s4_ctx_q;
+      s1_seen = s4_seen_q;
     end else begin
-      s1_ctx = ram_rd_data;
+      s1_ctx  = ram_rd_data;
+      s1_seen = 1'b0;
     end
   end
 
@@ -201,11 +212,14 @@ module thr_send_ctx
       s2_exempt_ok_q <= 1'b0;
       s2_tick_q <= '0;
       s2_unc_q <= 1'b0;
+      s2_piped_q <= 1'b0;
+      s2_seen_q <= 1'b0;
       s2_wait_q <= 1'b0;
       s3_q <= '0;
       s4_write_q <= 1'b0;
       s4_stream_q <= '0;
       s4_ctx_q <= '0;
+      s4_seen_q <= 1'b0;
     end else begin
       s1_q <= issue;
       s2_q <= s1_q;
@@ -223,12 +237,25 @@ module thr_send_ctx
       s2_wait_q <= resume_pend_i[s1_q.stream[EP_W-1:0]]
                    || (walk_resume_i && (walk_peer_i == s1_q.stream[EP_W-1:0])
                        && walk_left_i[s1_q.stream[STREAM_W-1:EP_W]]);
-      // a forwarded word does not come from the RAM
-      s2_unc_q <= ram_unc && (s1_q.op != OP_NONE) && (fwd == '0);
+      s2_unc_q <= ram_unc && (s1_q.op != OP_NONE);
+      s2_piped_q <= fwd != '0;
+      s2_seen_q <= s1_seen;
       s3_q <= s2_result;
       s4_write_q <= s3_q.write;
       s4_stream_q <= s3_q.op.stream;
       s4_ctx_q <= s3_q.ctx;
+      s4_seen_q <= s3_q.unc_seen;
+    end
+  end
+
+  // newest marker through the modify stage, for the sequence reads behind it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_seen_q <= 1'b0;
+      mark_tick_q <= '0;
+    end else if (s2_q.op == OP_MARKER) begin
+      mark_seen_q <= 1'b1;
+      mark_tick_q <= s2_q.close.tick;
     end
   end
 
@@ -243,7 +270,12 @@ module thr_send_ctx
       .ram_ctx_i     (s2_ctx_q),
       .fwd_i         (s2_fwd_q),
       .fwd_ctx_i     (s3_q.ctx),
+      .piped_i       (s2_piped_q),
+      .seen_i        (s2_seen_q),
+      .fwd_seen_i    (s3_q.unc_seen),
       .unc_i         (s2_unc_q),
+      .mark_seen_i   (mark_seen_q),
+      .mark_tick_i   (mark_tick_q),
       .blocked_i     (s2_blocked_q),
       .quiet_i       (s2_quiet_q),
       .down_i        (s2_down_q),
@@ -267,7 +299,7 @@ module thr_send_ctx
   assign mark_valid_o = s3_q.op.op == OP_MARKER;
   assign mark_tick_o = s3_q.op.close.tick;
   assign seq_rsp_valid_o = s3_q.op.op == OP_SEQ_RD;
-  assign seq_rsp_seq_o = s3_q.ctx.next;
+  assign seq_rsp_seq_o = s3_q.rsp_seq;
   assign timeout_o = s3_q.expired;
   assign paused_expiry_o = s3_q.paused_expiry;
   assign fail_o = s3_q.fail;
@@ -330,6 +362,58 @@ module thr_send_ctx
   end
 
   // checks
+  // The emit tick of each of the last 32 sequences of every stream is kept beside the design. A
+  // sequence read must list every packet emitted up to the marker it answers for, and none after.
+`ifndef SYNTHESIS
+  localparam int unsigned ShadowDepth = WINDOW;
+  localparam int unsigned ShadowW = $clog2(ShadowDepth);
+
+  logic [     TICK_W-1:0] shadow_tick_q       [NUM_STREAMS] [ShadowDepth];
+  logic [      SEQ_W-1:0] shadow_seq_q        [NUM_STREAMS] [ShadowDepth];
+  logic [ShadowDepth-1:0] shadow_valid_q      [NUM_STREAMS];
+  logic                   s3_unc_q;
+  logic                   shadow_read;
+  logic [      SEQ_W-1:0] shadow_last;
+  logic [    ShadowW-1:0] shadow_before_index;
+  logic [    ShadowW-1:0] shadow_after_index;
+  logic                   shadow_before_known;
+  logic                   shadow_after_known;
+  logic [     TICK_W-1:0] shadow_before_tick;
+  logic [     TICK_W-1:0] shadow_after_tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_unc_q <= 1'b0;
+      for (int unsigned k = 0; k < NUM_STREAMS; k++) begin
+        shadow_valid_q[k] <= '0;
+      end
+    end else begin
+      s3_unc_q <= s2_unc_q;
+      if (s3_q.close_wr.valid && !s3_q.close_wr.drop) begin
+        shadow_valid_q[s3_q.op.stream][ShadowW'(s3_q.close_wr.seq)] <= 1'b1;
+        shadow_seq_q[s3_q.op.stream][ShadowW'(s3_q.close_wr.seq)]   <= s3_q.close_wr.seq;
+        shadow_tick_q[s3_q.op.stream][ShadowW'(s3_q.close_wr.seq)]  <= s3_q.close_wr.emit_tick;
+      end
+      if (s3_q.op.op == OP_RESTART || s3_q.ecc_fail) begin
+        shadow_valid_q[s3_q.op.stream] <= '0;
+      end
+    end
+  end
+
+  assign shadow_read = seq_rsp_valid_o && mark_seen_q && !s3_unc_q;
+  assign shadow_last = seq_rsp_seq_o - 1'b1;
+  assign shadow_before_index = ShadowW'(shadow_last);
+  assign shadow_after_index = ShadowW'(seq_rsp_seq_o);
+  assign shadow_before_known = shadow_read
+      && shadow_valid_q[s3_q.op.stream][shadow_before_index]
+      && (shadow_seq_q[s3_q.op.stream][shadow_before_index] == shadow_last);
+  assign shadow_after_known = shadow_read
+      && shadow_valid_q[s3_q.op.stream][shadow_after_index]
+      && (shadow_seq_q[s3_q.op.stream][shadow_after_index] == seq_rsp_seq_o);
+  assign shadow_before_tick = shadow_tick_q[s3_q.op.stream][shadow_before_index];
+  assign shadow_after_tick = shadow_tick_q[s3_q.op.stream][shadow_after_index];
+`endif
+
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(busy_on_wheel, s3_q.write && s3_q.ctx.next != s3_q.ctx.unacked |-> s3_q.ctx.on_wheel)
   `THR_ASSERT(insert_once, s3_q.ins |-> s3_q.ctx.on_wheel)
@@ -339,6 +423,10 @@ module thr_send_ctx
   `THR_ASSERT(waiting_on_wheel, s3_q.write && s3_q.ctx.skip_wait |-> s3_q.ctx.on_wheel)
   `THR_ASSERT_HANDSHAKE(skip_handshake, skip_valid_o, skip_ready_i, skip_o)
   `THR_ASSERT(unacked_behind_next, s3_q.write |-> s3_q.ctx.next - s3_q.ctx.unacked < 16'h8000)
+  `THR_ASSERT(read_lists_no_later_tick, shadow_before_known |-> !tick_before(mark_tick_q,
+                                                                             shadow_before_tick))
+  `THR_ASSERT(read_lists_every_earlier_tick, shadow_after_known |-> tick_before(mark_tick_q,
+                                                                                shadow_after_tick))
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -38,23 +38,31 @@ module thr_send_ctx_issue
 );
 
   localparam int unsigned IN_DEPTH = 2;
+  localparam int unsigned STAMP_W = 2;
+
+  // a read with the count of closes and markers queued when it arrived
+  typedef struct packed {
+    logic [STAMP_W-1:0]  stamp;
+    logic [STREAM_W-1:0] stream;
+  } seq_entry_t;
   localparam logic [3:0] AckAdmitLimit = 4'd4;
   localparam logic [3:0] CloseAdmitLimit = 4'd3;
   localparam logic [SKIP_CNT_W-1:0] SkipLimit = SKIP_CNT_W'(SKIP_DEPTH - 4);
 
   // input queues
-  logic                       close_q_valid;
-  logic                       close_pop;
-  thr_close_t                 close_head;
-  logic                       ack_q_valid;
-  logic                       ack_pop;
-  thr_ack_in_t                ack_head;
-  logic                       seq_q_valid;
-  logic                       seq_pop;
-  logic        [STREAM_W-1:0] seq_head;
-  logic                       close_push_ready;
-  logic                       ack_push_ready;
-  logic                       seq_push_ready;
+  logic        close_q_valid;
+  logic        close_pop;
+  thr_close_t  close_head;
+  logic        ack_q_valid;
+  logic        ack_pop;
+  thr_ack_in_t ack_head;
+  logic        seq_q_valid;
+  logic        seq_pop;
+  seq_entry_t  seq_push;
+  seq_entry_t  seq_head;
+  logic        close_push_ready;
+  logic        ack_push_ready;
+  logic        seq_push_ready;
 
   thr_fifo #(
       .WIDTH($bits(thr_close_t)),
@@ -90,15 +98,38 @@ module thr_send_ctx_issue
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  // Every close and marker is counted in and out of its queue, modulo 4 as the queue holds two.
+  // A read takes the count in, with a close of the same cycle, and may go once the count out has
+  // reached it, so it follows every close and marker that came before it.
+  logic [STAMP_W-1:0] close_in_q;
+  logic [STAMP_W-1:0] close_out_q;
+  logic               close_push;
+  logic               seq_ahead;
+
+  assign close_push = close_valid_i && close_ready_o;
+  assign seq_push.stamp = close_in_q + STAMP_W'(close_push);
+  assign seq_push.stream = seq_rd_stream_i;
+  assign seq_ahead = close_out_q != seq_head.stamp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_in_q  <= '0;
+      close_out_q <= '0;
+    end else begin
+      close_in_q  <= close_in_q + STAMP_W'(close_push);
+      close_out_q <= close_out_q + STAMP_W'(close_pop);
+    end
+  end
+
   thr_fifo #(
-      .WIDTH(STREAM_W),
+      .WIDTH($bits(seq_entry_t)),
       .DEPTH(IN_DEPTH)
   ) u_seq_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(seq_rd_valid_i && enable_i),
       .push_ready_o(seq_push_ready),
-      .push_data_i (seq_rd_stream_i),
+      .push_data_i (seq_push),
       .pop_valid_o (seq_q_valid),
       .pop_ready_i (seq_pop),
       .pop_data_o  (seq_head),
@@ -121,19 +152,42 @@ module thr_send_ctx_issue
   logic seq_go;
   logic close_go;
   logic skip_room;
+  logic close_room;
+  logic turn;
+  logic seq_turn;
+  logic close_turn;
+  logic turn_taken_q;
 
+  // A sequence read at the head of its queue has the turn unless a read went in the cycle before,
+  // so the reads of a tick-close keep half of the issue slots under any other load. While a close
+  // or marker that came before the read is still queued, that close goes first and the turn is
+  // kept. A read answers for the newest marker, so the closes behind it need not go first.
   assign running = enable_i && ram_ready_i;
+  assign turn = running && seq_q_valid && !turn_taken_q;
+  assign close_room = ins_space_i && (admit_count_i <= CloseAdmitLimit);
+  assign seq_turn = turn && !seq_ahead;
+  assign close_turn = turn && seq_ahead && close_q_valid && close_room;
   assign skip_room = skip_count_i <= SkipLimit;
-  assign ack_go = running && ack_q_valid && ins_space_i && (admit_count_i <= AckAdmitLimit);
-  assign due_go = running && due_valid_i && ins_space_i && skip_room && !ack_go;
+  assign ack_go = running && ack_q_valid && ins_space_i && (admit_count_i <= AckAdmitLimit)
+                  && !seq_turn && !close_turn;
+  assign due_go = running && due_valid_i && ins_space_i && skip_room && !ack_go && !seq_turn
+                  && !close_turn;
   // the rebuild sweep is long and lets closes go first
   assign peer_go = running && peer_op_valid_i && ins_space_i && skip_room
-                   && (admit_count_i <= CloseAdmitLimit) && !ack_go && !due_go
-                   && !((peer_op_i.op == OP_REARM) && close_q_valid);
-  assign close_go = running && close_q_valid && ins_space_i && (admit_count_i <= CloseAdmitLimit)
-                    && !ack_go && !due_go && !peer_go;
-  // A sequence read waits for every close queued ahead of it, so it returns their sequences.
-  assign seq_go = running && seq_q_valid && !close_q_valid && !ack_go && !due_go && !peer_go;
+                   && (admit_count_i <= CloseAdmitLimit) && !ack_go && !due_go && !seq_turn
+                   && !close_turn && !((peer_op_i.op == OP_REARM) && close_q_valid);
+  assign close_go = close_turn || (running && close_q_valid && close_room && !ack_go && !due_go
+                                   && !peer_go && !seq_turn);
+  assign seq_go = seq_turn || (running && seq_q_valid && !seq_ahead && !ack_go && !due_go
+                               && !peer_go && !close_go);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_taken_q <= 1'b0;
+    end else begin
+      turn_taken_q <= seq_turn;
+    end
+  end
 
   assign ack_pop = ack_go;
   assign due_ready_o = due_go;
@@ -145,7 +199,13 @@ module thr_send_ctx_issue
     issue_o = '0;
     issue_o.close = close_head;
     issue_o.ack = ack_head;
-    if (ack_go) begin
+    if (seq_turn) begin
+      issue_o.op = OP_SEQ_RD;
+      issue_o.stream = seq_head.stream;
+    end else if (close_turn) begin
+      issue_o.op = close_head.marker ? OP_MARKER : OP_CLOSE;
+      issue_o.stream = close_head.stream;
+    end else if (ack_go) begin
       issue_o.op = OP_ACK;
       issue_o.stream = ack_head.stream;
     end else if (due_go) begin
@@ -160,7 +220,7 @@ module thr_send_ctx_issue
       issue_o.stream = close_head.stream;
     end else if (seq_go) begin
       issue_o.op = OP_SEQ_RD;
-      issue_o.stream = seq_head;
+      issue_o.stream = seq_head.stream;
     end else begin
       issue_o.op = OP_NONE;
     end
@@ -169,6 +229,12 @@ module thr_send_ctx_issue
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_KNOWN(issue_known, issue_o.op)
+  `THR_ASSERT(one_issue, $onehot0({ack_go, due_go, peer_go, close_go, seq_go}))
+  `THR_ASSERT(read_waits_one_cycle,
+              seq_q_valid && !seq_ahead && running && !seq_go |=> seq_go || !running)
+  `THR_ASSERT(read_waits_for_two_closes,
+              seq_q_valid |-> STAMP_W'(seq_head.stamp - close_out_q) <= 2)
+  `THR_ASSERT(closes_counted, STAMP_W'(close_in_q - close_out_q) <= 2)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -18,7 +18,14 @@ module thr_send_ctx_update
     input thr_send_ctx_t ram_ctx_i,
     input logic          fwd_i,
     input thr_send_ctx_t fwd_ctx_i,
+    input logic          piped_i,
+    input logic          seen_i,
+    input logic          fwd_seen_i,
     input logic          unc_i,
+
+    // newest tick marker that has passed this stage
+    input logic              mark_seen_i,
+    input logic [TICK_W-1:0] mark_tick_i,
 
     // endpoint state sampled with the read
     input logic              blocked_i,
@@ -33,6 +40,9 @@ module thr_send_ctx_update
 
   localparam logic [SEQ_W-1:0] Window = SEQ_W'(WINDOW);
   localparam logic [RETRY_W-1:0] RetryLimit = RETRY_W'(RETRY_LIMIT);
+  localparam int unsigned TopVotes = NEXT_COPIES + 1;
+  localparam int unsigned VoteW = $clog2(TopVotes + 1);
+  localparam logic [SEQ_W-NEXT_TOP_W-1:0] SafeOffset = (SEQ_W - NEXT_TOP_W)'(1 << (SEQ_W - NEXT_TOP_W - 1));
 
   // timeouts after a retry, base << min(retry + 1, 7) saturated, one per retry count
   logic [TIME_W-1:0] base_q;
@@ -144,6 +154,29 @@ module thr_send_ctx_update
     end
   end
 
+  // Sequence after a damaged word: the middle of the quarter of the sequence space after the one
+  // that holds N, found by a majority over N and its copies. S - N is then 8,193 to 24,576 and
+  // N - U is below 289, so the receiver applies the SKIP from anywhere in [U, N].
+  logic [NEXT_TOP_W-1:0] top_vote;
+  logic [     SEQ_W-1:0] safe_seq;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NEXT_TOP_W; b++) begin
+      logic [VoteW-1:0] votes;
+      votes = VoteW'(ctx.next[SEQ_W-NEXT_TOP_W+b]);
+      for (int unsigned c = 0; c < NEXT_COPIES; c++) begin
+        votes = votes + VoteW'(ctx.next_top[c][b]);
+      end
+      top_vote[b] = votes > VoteW'(TopVotes / 2);
+    end
+  end
+
+  assign safe_seq = {top_vote + 1'b1, SafeOffset};
+
+  logic seen;
+
+  assign seen = fwd_i ? fwd_seen_i : seen_i;
+
   always_comb begin
     result_o = '0;
     result_o.op = op_i;
@@ -173,6 +206,10 @@ module thr_send_ctx_update
           result_o.drop = 1'b1;
         end else begin
           result_o.ctx.next = ctx.next + 1'b1;
+          if (op_i.close.tick != ctx.last_tick) begin
+            result_o.ctx.last_tick  = op_i.close.tick;
+            result_o.ctx.tick_first = ctx.next;
+          end
           result_o.close_wr.admit = (next_off < Window) && !ctx.skip_wait;
           result_o.admit = (next_off < Window) && !ctx.skip_wait;
         end
@@ -324,6 +361,20 @@ module thr_send_ctx_update
         end
       end
 
+      // the endpoint's record is logged by the peer control
+      OP_SILENT: begin
+        if (!idle) begin
+          result_o = failed(result_o, !ctx.on_wheel);
+        end
+      end
+
+      // Only closes up to the newest marker count. Closes of later ticks come after that
+      // marker, so they all carry emit ticks after it.
+      OP_SEQ_RD: begin
+        result_o.rsp_seq = (mark_seen_i && tick_before(mark_tick_i, ctx.last_tick)) ?
+            ctx.tick_first : ctx.next;
+      end
+
       OP_REARM: begin
         if (ctx.on_wheel && (ctx.gen != gen)) begin
           result_o.ins = 1'b1;
@@ -341,6 +392,7 @@ module thr_send_ctx_update
         result_o.match.below = 1'b1;
         result_o.ctx.next = '0;
         result_o.ctx.unacked = '0;
+        result_o.ctx.tick_first = '0;
         result_o.ctx.retry = '0;
         result_o.ctx.failed = 1'b0;
         result_o.ctx.skip_wait = 1'b0;
@@ -352,8 +404,12 @@ module thr_send_ctx_update
 
     // A context read with an uncorrectable error fails its stream. Its slots are freed whatever
     // their sequence and the wheel is rebuilt, because the on-wheel bit cannot be trusted. Markers
-    // and sequence reads only return what was read, and a restart rewrites the word anyway.
-    if (unc_i && !(op_i.op inside {OP_NONE, OP_MARKER, OP_SEQ_RD, OP_RESTART})) begin
+    // and sequence reads only return what was read, and a restart rewrites the word anyway. An op
+    // that takes its word from the pipeline fails the stream as well, unless an op ahead of it
+    // has already seen the damage or the stream has already failed.
+    result_o.unc_seen = unc_i || seen;
+    if (unc_i && !(op_i.op inside {OP_NONE, OP_MARKER, OP_SEQ_RD, OP_RESTART})
+        && !(piped_i && (seen || ctx.failed))) begin
       result_o.admit = 1'b0;
       result_o.paused_expiry = 1'b0;
       result_o.expired = 1'b0;
@@ -365,6 +421,10 @@ module thr_send_ctx_update
         result_o.drop = 1'b1;
       end
       result_o = failed(result_o, op_i.op == OP_CHECK);
+      result_o.ctx.next = safe_seq;
+      result_o.ctx.unacked = safe_seq;
+      result_o.ctx.tick_first = safe_seq;
+      result_o.skip_seq = safe_seq;
       result_o.match.all = 1'b1;
       result_o.ecc_fail = 1'b1;
       result_o.ctx.on_wheel = 1'b1;
@@ -374,6 +434,7 @@ module thr_send_ctx_update
     if (result_o.ins) begin
       result_o.ctx.gen = gen;
     end
+    result_o.ctx.next_top = {NEXT_COPIES{result_o.ctx.next[SEQ_W-1-:NEXT_TOP_W]}};
   end
 
   // Failure: every slot of the stream is freed, U moves to N and SKIP (stream, N) is asked for.

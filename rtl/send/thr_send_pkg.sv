@@ -40,16 +40,23 @@ package thr_send_pkg;
     logic [NFLITS_W-1:0] nflits;
   } thr_dir_entry_t;
 
+  // copies of the top bits of N, read by majority when the word is damaged
+  parameter int unsigned NEXT_TOP_W = 2;
+  parameter int unsigned NEXT_COPIES = 4;
+
   // one send context, one word per stream
   typedef struct packed {
-    logic               gen;
-    logic               failed;
-    logic               skip_wait;
-    logic               on_wheel;
-    logic [RETRY_W-1:0] retry;
-    logic [TIME_W-1:0]  deadline;
-    logic [SEQ_W-1:0]   unacked;
-    logic [SEQ_W-1:0]   next;
+    logic [NEXT_COPIES-1:0][NEXT_TOP_W-1:0] next_top;
+    logic [TICK_W-1:0]                      last_tick;
+    logic [SEQ_W-1:0]                       tick_first;
+    logic                                   gen;
+    logic                                   failed;
+    logic                                   skip_wait;
+    logic                                   on_wheel;
+    logic [RETRY_W-1:0]                     retry;
+    logic [TIME_W-1:0]                      deadline;
+    logic [SEQ_W-1:0]                       unacked;
+    logic [SEQ_W-1:0]                       next;
   } thr_send_ctx_t;
 
   parameter int unsigned CTX_W = $bits(thr_send_ctx_t);
@@ -78,7 +85,8 @@ package thr_send_pkg;
 
   // operations that write their context back
   function automatic logic ctx_op_writes(input thr_ctx_op_e op);
-    return op inside {OP_CLOSE, OP_ACK, OP_CHECK, OP_CLEAR, OP_RESTART, OP_FAIL, OP_REARM};
+    return op inside {OP_CLOSE, OP_ACK, OP_CHECK, OP_CLEAR, OP_RESTART, OP_FAIL, OP_REARM,
+                      OP_SILENT};
   endfunction
 
   // operation in the context pipeline
@@ -157,6 +165,8 @@ package thr_send_pkg;
     logic              drop;
     logic              skip;
     logic [SEQ_W-1:0]  skip_seq;
+    logic [SEQ_W-1:0]  rsp_seq;
+    logic              unc_seen;
     logic              loss;
   } thr_ctx_result_t;
 

@@ -755,9 +755,9 @@ async def ecc_retx_desc_fails_stream(dut):
 
 @cocotb.test()
 async def ecc_ctx_fails_stream_and_rebuilds(dut):
-    """A double error in a send context fails its stream with every slot freed and the SKIP at the
-    next sequence as read. The wheel is rebuilt, so other streams still time out and the failed
-    stream still repeats its SKIP."""
+    """A double error in a send context fails its stream with every slot freed and the SKIP in the
+    middle of the quarter after N. The wheel is rebuilt, so other streams still time out and the
+    failed stream still repeats its SKIP."""
     tb = SendTb(dut, seed=32, base_timeout=600, tc_resend=500)
     await tb.start()
     s = stream_of(4, 3)
@@ -772,10 +772,10 @@ async def ecc_ctx_fails_stream_and_rebuilds(dut):
     tb.flip_stored_bits(dut.u_ctx.u_ctx_ram, s, [0, 1])
     tb.ack(s, 1)
     assert await tb.run_until(lambda: tb.fail_pulse_log, 100)
-    mark_failed(tb, s, 1)
+    mark_failed(tb, s, 0x6000)
     await tb.run(20)
     assert (ERR_CTX_ECC, s) in [(r["cause"], r["id"]) for _, r in tb.err_log]
-    assert [k for _, k in tb.skip_log] == [dict(stream=s, seq=1)]
+    assert [k for _, k in tb.skip_log] == [dict(stream=s, seq=0x6000)]
     assert int(dut.free_slots_o.value) == NUM_SLOTS - 1
     assert not tb.timeout_log
 
@@ -786,7 +786,7 @@ async def ecc_ctx_fails_stream_and_rebuilds(dut):
     await tb.run(20)
     assert len(tb.retxq_log) == 1
     assert await tb.run_until(lambda: len(tb.skip_log) >= 2, 2000)
-    tb.ack(s, 1, ACK_SKIP)
+    tb.ack(s, 0x6000, ACK_SKIP)
     await ack_all(tb, [other])
     tb.check()
     assert int(dut.free_slots_o.value) == NUM_SLOTS
@@ -843,10 +843,10 @@ async def ecc_injected_context_errors(dut):
     assert not tb.fail_pulse_log, "a sequence read only returns what was read"
     tb.ack(s, 3)
     assert await tb.run_until(lambda: tb.fail_pulse_log, 50)
-    mark_failed(tb, s, 0)
+    mark_failed(tb, s, 0x6000)
     await tb.run(20)
     assert (ERR_CTX_ECC, s) in [(r["cause"], r["id"]) for _, r in tb.err_log]
-    assert [k for _, k in tb.skip_log] == [dict(stream=s, seq=0)]
+    assert [k for _, k in tb.skip_log] == [dict(stream=s, seq=0x6000)]
     assert int(dut.free_slots_o.value) == NUM_SLOTS
     tb.seq_rsp_log.clear()
     tb.check()

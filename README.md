@@ -250,10 +250,13 @@ per virtual channel:
 - Each memory's double-bit test hits it once, with one seed, wherever the
   next write lands; the free-list case of a reorder link error is tested at
   unit level only. The double-bit tests that fail a stream do not check
-  STAT[4] or STAT[38], and the SKIP after a send-context error carries the
-  sequence read from the damaged word, unchecked.
-- A context error seen by an operation that takes its word from the
-  pipeline is logged but fails nothing.
+  STAT[4] or STAT[38]. The sequence of the SKIP after a send-context error
+  is checked at unit level only.
+- A tick-close read carries no tick and answers for the newest tick marker
+  through the send contexts, so a tick-close for t whose reads are served
+  after the marker of t+1 also lists the packets of t+1 (found by
+  reasoning, no test). A read of a damaged context word returns what was
+  read and fails nothing until the next operation that writes the word.
 - As specified, a lost receive context of an idle stream stays lost until
   its sender sends a SKIP, and the STREAM_SKIP record holds the context,
   not the skipped range.
