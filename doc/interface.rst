@@ -1173,8 +1173,8 @@ and a report that is not written is lost and counted.
   pop, and is written when it held fewer. A pop of an empty log does
   nothing.
 * A unit that cannot pass on a report of its own (two in one cycle, or a
-  full queue of its own) flags the loss to the log, which counts it like
-  the others.
+  full queue of its own) passes the number of reports it lost in that
+  cycle to the log, which counts each of them like the others.
 * Every lost report adds one to ``LOG_STATUS.OVERFLOW``, which saturates
   at 255. A ``LOG_POP`` write with bit 8 set also clears the count, and
   the reports lost in that cycle are counted after the clear.

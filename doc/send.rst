@@ -226,7 +226,7 @@ context write came before the flush are dropped with the rest and put back by th
 SKIP requests wait in an eight-entry queue for ``skip_ready_i``. RETRY_LIMIT and RESYNC_LOSS
 records wait in a four-entry queue behind the memory error records, which are logged first. A
 record that finds the queue full, and a memory error record that meets another one in the same
-cycle, is lost and pulses ``err_lost_o``. Two losses in one cycle pulse it once.
+cycle, is lost. ``err_lost_o`` carries the number of records lost in the cycle, up to three.
 
 Peer control
 ------------

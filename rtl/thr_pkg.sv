@@ -90,6 +90,8 @@ package thr_pkg;
   parameter int unsigned LOG_DEPTH = 16;
   parameter int unsigned LOG_ID_W = 16;
   parameter int unsigned NUM_ERR_SRC = 5;
+  // reports one source can lose in a cycle, as a count
+  parameter int unsigned ERR_LOST_W = 2;
 
   // event as seen on the event ports and in payload flits
   typedef struct packed {

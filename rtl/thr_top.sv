@@ -167,7 +167,7 @@ module thr_top
   logic                send_ecc_unc;
   logic                send_err_valid;
   thr_err_rec_t        send_err_rec;
-  logic                send_err_lost;
+  logic [ERR_LOST_W-1:0] send_err_lost;
   logic                send_paused_expiry;
   logic [NEVENTS_W-1:0] send_fail_drop;
 
@@ -672,8 +672,8 @@ module thr_top
   // error log sources
   logic [NUM_ERR_SRC-1:0]         err_valid;
   thr_err_rec_t [NUM_ERR_SRC-1:0] err_rec;
-  // a unit raises its bit for a report it had to drop itself
-  logic [NUM_ERR_SRC-1:0]         err_lost;
+  // a unit counts the reports it had to drop itself
+  logic [NUM_ERR_SRC-1:0][ERR_LOST_W-1:0] err_lost;
 
   always_comb begin
     err_lost = '0;

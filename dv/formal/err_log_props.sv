@@ -7,7 +7,7 @@ module err_log_props
     input logic                             rst_ni,
     input logic         [NUM_ERR_SRC-1:0] err_valid_i,
     input thr_err_rec_t [NUM_ERR_SRC-1:0] err_rec_i,
-    input logic         [NUM_ERR_SRC-1:0] err_lost_i,
+    input logic         [NUM_ERR_SRC-1:0][ERR_LOST_W-1:0] err_lost_i,
     input logic                             pop_i,
     input logic                             clear_overflow_i
 );

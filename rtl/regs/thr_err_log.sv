@@ -12,7 +12,7 @@ module thr_err_log
     // reports
     input logic         [NUM_ERR_SRC-1:0] err_valid_i,
     input thr_err_rec_t [NUM_ERR_SRC-1:0] err_rec_i,
-    input logic         [NUM_ERR_SRC-1:0] err_lost_i,
+    input logic         [NUM_ERR_SRC-1:0][ERR_LOST_W-1:0] err_lost_i,
 
     // software side
     input  logic                           pop_i,
@@ -27,7 +27,7 @@ module thr_err_log
 );
 
   localparam int unsigned RecW = $bits(thr_err_rec_t);
-  localparam int unsigned SrcCountW = $clog2(2 * NUM_ERR_SRC + 1);
+  localparam int unsigned SrcCountW = $clog2(NUM_ERR_SRC * (1 << ERR_LOST_W) + 1);
   // The sum is wide enough for a full count plus every source's losses of one cycle, also
   // when the count is built narrower than the loss count.
   localparam int unsigned OvfSumW = (LOG_OVF_W > SrcCountW ? LOG_OVF_W : SrcCountW) + 1;

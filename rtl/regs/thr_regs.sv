@@ -41,7 +41,7 @@ module thr_regs
     // error log and statistics
     input logic            [NUM_ERR_SRC-1:0] err_valid_i,
     input thr_err_rec_t    [NUM_ERR_SRC-1:0] err_rec_i,
-    input logic            [NUM_ERR_SRC-1:0] err_lost_i,
+    input logic            [NUM_ERR_SRC-1:0][ERR_LOST_W-1:0] err_lost_i,
     input thr_stat_inc_t                     stat_inc_i,
     input logic            [  NUM_CORES-1:0] core_drop_valid_i,
     input thr_drop_cause_e [  NUM_CORES-1:0] core_drop_cause_i,

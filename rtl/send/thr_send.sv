@@ -87,7 +87,7 @@ module thr_send
     output logic                    ecc_unc_o,
     output logic                    err_valid_o,
     output thr_err_rec_t            err_rec_o,
-    output logic                    err_lost_o,
+    output logic [ERR_LOST_W-1:0]   err_lost_o,
     input  thr_inject_t             inject_i,
     output logic                    inject_done_o
 );
@@ -481,9 +481,11 @@ module thr_send
   thr_err_rec_t op_err_head;
   logic         op_err_pop;
   logic         op_err_push_ready;
-  logic         lost_q;
+  logic [ERR_LOST_W-1:0] lost_q;
+  logic [ERR_LOST_W-1:0] mem_errors;
 
   assign mem_err = buf_err_valid || ctx_unc || wheel_unc;
+  assign mem_errors = ERR_LOST_W'(buf_err_valid) + ERR_LOST_W'(ctx_unc) + ERR_LOST_W'(wheel_unc);
   assign op_err_pop = op_err_head_valid && !mem_err;
 
   thr_fifo #(
@@ -510,11 +512,11 @@ module thr_send
       cor_q <= 1'b0;
       unc_q <= 1'b0;
       fail_q <= 1'b0;
-      lost_q <= 1'b0;
+      lost_q <= '0;
     end else begin
-      // Two records lost in one cycle count once, because the log takes one loss per source.
-      lost_q <= (op_err_valid && !op_err_push_ready) || (buf_err_valid && (ctx_unc || wheel_unc))
-                || (ctx_unc && wheel_unc);
+      // one memory error is logged, the others of the cycle are lost
+      lost_q <= ERR_LOST_W'(op_err_valid && !op_err_push_ready) + mem_errors
+                - ERR_LOST_W'(mem_err);
       cor_q <= buf_cor || ctx_cor || wheel_cor;
       unc_q <= buf_unc || ctx_unc || wheel_unc;
       fail_q <= fail;

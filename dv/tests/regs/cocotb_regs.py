@@ -943,7 +943,7 @@ async def error_log_overflow_rules(dut):
 
     # a report a unit dropped itself counts as a loss, with and without its own record
     await FallingEdge(dut.clk_i)
-    dut.err_lost_i.value = 0b10001
+    dut.err_lost_i.value = 0b01_00_00_00_01
     await FallingEdge(dut.clk_i)
     dut.err_lost_i.value = 0
     assert await status() == (LOG_DEPTH - 1, 5)
@@ -951,7 +951,7 @@ async def error_log_overflow_rules(dut):
     recs = records(NUM_ERR_SRC)
     await FallingEdge(dut.clk_i)
     drive(0b10, recs)
-    dut.err_lost_i.value = 0b10
+    dut.err_lost_i.value = 0b01_00
     await FallingEdge(dut.clk_i)
     dut.err_valid_i.value = 0
     dut.err_lost_i.value = 0

@@ -67,7 +67,7 @@ module tb_regs
     input  logic [  NUM_CORES-1:0]                 core_flag_set_i,
     output logic                                   irq_o,
     input  logic [NUM_ERR_SRC-1:0]                 err_valid_i,
-    input  logic [NUM_ERR_SRC-1:0]                 err_lost_i,
+    input  logic [NUM_ERR_SRC-1:0][ERR_LOST_W-1:0] err_lost_i,
     input  logic [NUM_ERR_SRC-1:0][           4:0] err_cause_i,
     input  logic [NUM_ERR_SRC-1:0][  LOG_ID_W-1:0] err_id_i,
     input  logic [NUM_ERR_SRC-1:0][    TICK_W-1:0] err_tick_i,

@@ -267,7 +267,6 @@ per virtual channel:
   one sweep.
 - The receive data grant can leave an issue slot empty when the chosen
   scanner group has emptied; the effect on throughput was not measured.
-- Two reports lost in one cycle in the send side count once in the overflow.
 - `.ci/run` took about 47 minutes on 8 cores in its last full run (38 to
   the end of `make test`, with the team simulator beside it, and about 9
   for `make mutants`), above the 40 minutes the project aims for. On a
