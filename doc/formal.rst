@@ -54,7 +54,8 @@ Error log
 
 The model keeps its own copy of the log and its own overflow count. Every report that is not
 logged adds one to the count: each valid report beyond the one that is logged, each report
-refused by a full log and each loss flagged on ``err_lost_i``. The count is cleared by
+refused by a full log and each loss counted on ``err_lost_i`` (up to three per source and
+cycle). The count is cleared by
 ``clear_overflow_i`` (losses in the clearing cycle count after the clear) and saturates at the
 counter's maximum. The wrapper asserts that the count, the overflow count,
 ``logged_o`` and ``lost_o`` match the model. Task ``records`` also compares ``head_o`` and the
@@ -63,7 +64,7 @@ of the lowest source. With the stored records held to the model it is 2-inductiv
 covers the full and the overflowing log as well.
 
 Tasks ``count3`` and ``count2`` build the overflow count narrower than the loss count of one
-cycle (up to 9 with five sources). The sum in the log is as wide as the wider of the two plus
+cycle (up to 19 with five sources). The sum in the log is as wide as the wider of the two plus
 one bit, so a saturated count stays saturated however many reports are lost. The shipped
 register block uses 8 bits.
 
