@@ -40,16 +40,23 @@ package thr_send_pkg;
     logic [NFLITS_W-1:0] nflits;
   } thr_dir_entry_t;
 
+  // copies of the top bits of N, read by majority when the word is damaged
+  parameter int unsigned NEXT_TOP_W = 2;
+  parameter int unsigned NEXT_COPIES = 4;
+
   // one send context, one word per stream
   typedef struct packed {
-    logic               gen;
-    logic               failed;
-    logic               skip_wait;
-    logic               on_wheel;
-    logic [RETRY_W-1:0] retry;
-    logic [TIME_W-1:0]  deadline;
-    logic [SEQ_W-1:0]   unacked;
-    logic [SEQ_W-1:0]   next;
+    logic [NEXT_COPIES-1:0][NEXT_TOP_W-1:0] next_top;
+    logic [TICK_W-1:0]                      last_tick;
+    logic [SEQ_W-1:0]                       tick_first;
+    logic                                   gen;
+    logic                                   failed;
+    logic                                   skip_wait;
+    logic                                   on_wheel;
+    logic [RETRY_W-1:0]                     retry;
+    logic [TIME_W-1:0]                      deadline;
+    logic [SEQ_W-1:0]                       unacked;
+    logic [SEQ_W-1:0]                       next;
   } thr_send_ctx_t;
 
   parameter int unsigned CTX_W = $bits(thr_send_ctx_t);
@@ -75,6 +82,21 @@ package thr_send_pkg;
     logic [STREAM_W-1:0] stream;
     logic                last;
   } thr_peer_op_t;
+
+  // operations that write their context back
+  function automatic logic ctx_op_writes(input thr_ctx_op_e op);
+    return op inside {OP_CLOSE, OP_ACK, OP_CHECK, OP_CLEAR, OP_RESTART, OP_FAIL, OP_REARM,
+                      OP_SILENT};
+  endfunction
+
+  // operation in the context pipeline
+  typedef struct packed {
+    thr_ctx_op_e         op;
+    logic [STREAM_W-1:0] stream;
+    logic                last;
+    thr_close_t          close;
+    thr_ack_in_t         ack;
+  } thr_ctx_req_t;
 
   typedef enum logic {
     MATCH_FREE = 1'b0,
@@ -123,6 +145,30 @@ package thr_send_pkg;
     logic [SEQ_W-1:0]    seq;
     logic [SEQ_W-1:0]    count;
   } thr_admit_t;
+
+  // context update of one operation, from the modify stage to the write stage
+  typedef struct packed {
+    thr_ctx_req_t      op;
+    logic              write;
+    thr_send_ctx_t     ctx;
+    thr_close_wr_t     close_wr;
+    thr_match_req_t    match;
+    logic              admit;
+    thr_admit_t        admit_entry;
+    logic              ins;
+    logic [TIME_W-1:0] ins_time;
+    logic              expired;
+    logic              paused_expiry;
+    logic              fail;
+    logic              fail_log;
+    logic              ecc_fail;
+    logic              drop;
+    logic              skip;
+    logic [SEQ_W-1:0]  skip_seq;
+    logic [SEQ_W-1:0]  rsp_seq;
+    logic              unc_seen;
+    logic              loss;
+  } thr_ctx_result_t;
 
   // release tick raised by an RNR, for the directory's exempt flags, fresh when none was kept
   typedef struct packed {
