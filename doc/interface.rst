@@ -889,20 +889,36 @@ Retransmission).
 Endpoint silence
 ~~~~~~~~~~~~~~~~
 
-The send side keeps a silence count per endpoint p. It counts the cycles
-in which p has at least one unacknowledged packet, is not paused by an
-RNR and has its pair up, and restarts from zero whenever an acknowledgment
-from p frees a slot, whenever p has nothing unacknowledged, and while p
-is paused or its pair is down. When the count reaches ``SILENCE_TIMEOUT``
-every stream to p that has unacknowledged or held packets fails as at
-the retry limit (slots freed, SKIP sent until acknowledged, later events
-dropped and counted in ``STAT[38]``). The failure is logged once as
-EP_SILENT with p as id, counts once in ``STAT[44]``, and its streams
-count in ``STAT[37]`` and raise STREAM_FAIL. The streams then come back
-as any failed stream does: a ``STREAM_CLEAR`` write, or a resync of the
-pair. The reset value lies well below the peers' ``TICK_TIMEOUT``, so a
-silent endpoint is dropped before its slots can hold back the block's
+The send side keeps a silence count per endpoint p. Time is taken in
+steps of 256 cycles, and each endpoint's count is updated once per step.
+The count advances by one at the end of a step in which p had at least
+one packet that was sent and not yet acknowledged, was never paused by an
+RNR or had its pair down, and had no slot freed by an acknowledgment of
+its own. At the end of any other step it restarts from zero. When the
+count reaches ``SILENCE_TIMEOUT`` / 256, rounded up, plus one, p is
+silent. Its failure thus comes between ``SILENCE_TIMEOUT`` and
+``SILENCE_TIMEOUT`` + 512 cycles after the last acknowledgment from p
+that freed a slot, or after its first packet was sent, as long as nothing
+restarts the count. A ``SILENCE_TIMEOUT`` of 0 turns the count off.
+
+When p is silent, every stream to p that has unacknowledged or held
+packets fails as at the retry limit (slots freed, SKIP sent until
+acknowledged, later events dropped and counted in ``STAT[38]``), but
+without a RETRY_LIMIT record. The failure is logged once as EP_SILENT with
+p as id and tick 0, counts once in ``STAT[44]``, and its streams count in
+``STAT[37]`` and raise STREAM_FAIL. The streams then come back as any
+failed stream does: a ``STREAM_CLEAR`` write, or a resync of the pair. The
+reset value lies well below the peers' ``TICK_TIMEOUT``, so a silent
+endpoint is dropped before its slots can hold back the block's
 tick-closes to its other peers long enough for them to fail it.
+
+The count does not run while p is paused, so a paused endpoint holds its
+held packets, and the retransmit slots they take, for as long as it keeps
+sending RNRs and at most the pause of its last RNR (up to 65,535 cycles)
+after that. A receiver sends RNRs only to peers that send to it while it
+is short of free blocks, so this time is bounded by the drain of its
+reorder buffer. A pair that is down holds its packets until the pair comes up
+again or is restarted.
 
 Peer failure
 ~~~~~~~~~~~~

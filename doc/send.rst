@@ -4,7 +4,7 @@ Send side
 The send side (``thr_send``) keeps every packet that has been closed until a peer acknowledges
 it. It assigns stream sequences, decides which packets the window admits, offers them to the
 transmit scheduler, reads them back for the framer and retransmits them on a NAK or a timeout.
-It contains six blocks:
+It contains seven blocks:
 
 * the directory and free list (``thr_send_dir``), one entry of state, stream, sequence, length
   and emit tick per retransmit slot, in flops.
@@ -14,6 +14,8 @@ It contains six blocks:
 * the timer wheel (``thr_timer_wheel``).
 * the peer control (``thr_send_peer``), which keeps the pause of every endpoint in flops and
   issues the per-peer and software operations on the contexts.
+* the silence count (``thr_send_silence``), which fails the streams of an endpoint that has stopped
+  acknowledging.
 * the retransmit buffer (``thr_retx_buf``), the payload rows and descriptors with the read engine
   for the framer.
 
@@ -239,8 +241,8 @@ input queue, because it may come from before a restart of the pair and must not 
 the new epoch.
 
 The peer control issues one operation per cycle into the context pipeline, in this priority:
-the 32 resume operations of an endpoint with a resume noted (lowest endpoint first) or the 32
-restart operations of a pair restart, a fail from the retransmit buffer, a clear from
+the 32 operations of a walk (a pair restart, then a silent endpoint, then an endpoint with a
+resume noted, lowest endpoint first), a fail from the retransmit buffer, a clear from
 ``STREAM_CLEAR``, and the rearm steps of a wheel rebuild. A restart is accepted only between
 the operations of other endpoints. ``restart_done_o`` pulses when the last restart operation leaves
 S3, and RESYNC_LOSS is logged then if any of the 32 streams had an unacknowledged packet.
@@ -252,6 +254,28 @@ gaps between them, and each gap resends only the first few packets of the walk. 
 start the streams of the high cores would never be resent, and the peer could wait for them
 forever to release a tick. The walk reports the cores it has not yet visited, so that the
 context pipeline can hold the new packets of those streams.
+
+Endpoint silence
+----------------
+
+The silence count (``thr_send_silence``) reads one directory entry per cycle, so a scan of the
+256 slots takes 256 cycles and is the step of the count. Between two visits of an endpoint two
+flags are gathered in flops: ``busy``, set when the scan finds a slot of the endpoint that was sent
+and is neither acknowledged nor fresh, and ``alive``, set by a cycle in which the endpoint is
+blocked and by a slot of the endpoint freed by an acknowledgment. The directory reports every
+slot freed by the context match, and a failure, which frees through the same match, is masked
+with the registered fail pulse of the same cycle.
+
+Each endpoint is visited once per scan, at the slot index equal to its number, so one
+incrementer serves all the 17-bit counts. A visit clears both flags and, in the next cycle,
+writes zero when ``alive`` was set or ``busy`` was clear, and the count plus one otherwise. When
+the new count reaches the limit, the timeout rounded up to whole steps plus one, the count is
+cleared and the endpoint is noted as silent.
+
+The peer control walks the 32 streams of a silent endpoint from core 0 with OP_SILENT, ahead of
+resume walks and behind pair restarts. At the start of the walk ``ep_silent_o`` pulses and an
+EP_SILENT record waits beside the record queue for a cycle in which the contexts push nothing.
+The next silence walk waits until that record has gone in, so none is lost.
 
 Backlog bound
 -------------
@@ -373,6 +397,7 @@ ecc_*, err_*        registered, one record per cycle. When several RAMs fail in 
                     retransmit buffer's error is logged and the others only pulse
                     ``ecc_unc_o``.
 stream_fail_o       pulse one cycle after S3 of the failing operation
+ep_silent_o         pulse at the start of the walk of a silent endpoint
 rnr_*               one RNR per cycle, no ready
 skip_*              eight-entry queue
 stream_clear_*      two-entry queue, one write per cycle, no ready

@@ -169,6 +169,7 @@ module thr_top
   thr_err_rec_t        send_err_rec;
   logic                send_err_lost;
   logic                send_paused_expiry;
+  logic                send_ep_silent;
   logic [NEVENTS_W-1:0] send_fail_drop;
 
   // software clears and pair restarts of the send side
@@ -422,6 +423,7 @@ module thr_top
     .paused_expiry_o(send_paused_expiry),
     .fail_drop_o    (send_fail_drop),
     .stream_fail_o  (send_stream_fail),
+    .ep_silent_o    (send_ep_silent),
     .ecc_cor_o      (send_ecc_cor),
     .ecc_unc_o      (send_ecc_unc),
     .err_valid_o    (send_err_valid),
@@ -745,6 +747,7 @@ module thr_top
     stat_inc[STAT_FAIL_DROPS]     = STAT_INC_W'(send_fail_drop);
     stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_sent);
     stat_inc[STAT_PAUSED_EXPIRY]  = STAT_INC_W'(send_paused_expiry);
+    stat_inc[STAT_EP_SILENT]      = STAT_INC_W'(send_ep_silent);
     stat_inc[STAT_RESYNCS]        = STAT_INC_W'(pair_restarted);
   end
 

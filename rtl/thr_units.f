@@ -10,6 +10,7 @@ send/thr_send_dir.sv
 send/thr_send_admit.sv
 send/thr_send_ctx.sv
 send/thr_send_peer.sv
+send/thr_send_silence.sv
 send/thr_timer_wheel.sv
 send/thr_retx_buf.sv
 send/thr_send.sv

@@ -3,6 +3,7 @@ thr_send_dir.sv
 thr_send_admit.sv
 thr_send_ctx.sv
 thr_send_peer.sv
+thr_send_silence.sv
 thr_timer_wheel.sv
 thr_retx_buf.sv
 thr_send.sv

@@ -83,6 +83,7 @@ module thr_send
     output logic                    paused_expiry_o,
     output logic      [NEVENTS_W-1:0] fail_drop_o,
     output logic                    stream_fail_o,
+    output logic                    ep_silent_o,
     output logic                    ecc_cor_o,
     output logic                    ecc_unc_o,
     output logic                    err_valid_o,
@@ -144,6 +145,10 @@ module thr_send
   logic           [  SLOT_W-1:0] discard_slot;
   logic                          done;
   logic           [  SLOT_W-1:0] done_slot;
+  logic           [  SLOT_W-1:0] scan_slot;
+  thr_dir_entry_t                scan;
+  logic                          ack_free;
+  logic           [    EP_W-1:0] ack_free_peer;
 
   thr_send_dir u_dir (
       .clk_i         (clk_i),
@@ -187,7 +192,11 @@ module thr_send
       .discard_i     (discard),
       .discard_slot_i(discard_slot),
       .done_i        (done),
-      .done_slot_i   (done_slot)
+      .done_slot_i   (done_slot),
+      .scan_slot_i   (scan_slot),
+      .scan_o        (scan),
+      .ack_free_o    (ack_free),
+      .ack_free_peer_o(ack_free_peer)
   );
 
   // send contexts
@@ -231,6 +240,30 @@ module thr_send
   assign ack_drop = !pair_up[ack_i.stream[EP_W-1:0]];
   assign ack_ready_o = ack_drop ? init_done_i : ctx_ack_ready;
 
+  // endpoint silence
+  logic            silent_valid;
+  logic [EP_W-1:0] silent_peer;
+  logic            silent_take;
+  logic            silent_log_q;
+  logic [EP_W-1:0] silent_log_peer_q;
+  logic            fail_q;
+
+  thr_send_silence u_silence (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (init_done_i),
+      .cfg_i          (cfg_i),
+      .blocked_i      (blocked),
+      // the fail pulse is aligned with the directory's free, and a failure is no acknowledgment
+      .ack_free_i     (ack_free && !fail_q),
+      .ack_free_peer_i(ack_free_peer),
+      .scan_slot_o    (scan_slot),
+      .scan_i         (scan),
+      .silent_valid_o (silent_valid),
+      .silent_peer_o  (silent_peer),
+      .silent_take_i  (silent_take)
+  );
+
   // pauses, pair state and per-peer operations
   thr_send_peer u_peer (
       .clk_i                (clk_i),
@@ -249,6 +282,10 @@ module thr_send
       .fail_stream_i        (buf_fail_stream),
       .rebuild_req_i        (wheel_unc || ecc_fail),
       .rebuild_o            (rebuild),
+      .silent_valid_i       (silent_valid),
+      .silent_peer_i        (silent_peer),
+      .silent_take_o        (silent_take),
+      .silent_hold_i        (silent_log_q),
       .blocked_o            (blocked),
       .quiet_o              (quiet),
       .pair_up_o            (pair_up),
@@ -475,7 +512,7 @@ module thr_send
   thr_err_rec_t err_rec_q;
   logic         cor_q;
   logic         unc_q;
-  logic         fail_q;
+  logic         silent_q;
   logic         mem_err;
   logic         op_err_head_valid;
   thr_err_rec_t op_err_head;
@@ -483,8 +520,44 @@ module thr_send
   logic         op_err_push_ready;
   logic         lost_q;
 
+  logic         op_err_push;
+  thr_err_rec_t op_err_push_rec;
+  logic         silent_push;
+
   assign mem_err = buf_err_valid || ctx_unc || wheel_unc;
   assign op_err_pop = op_err_head_valid && !mem_err;
+
+  // An EP_SILENT record waits beside the queue for a cycle without a record from the contexts.
+  // The next silence walk starts only after it has gone in, so none is lost.
+  assign silent_push = silent_log_q && !op_err_valid && op_err_push_ready;
+  assign op_err_push = op_err_valid || silent_log_q;
+
+  always_comb begin
+    op_err_push_rec = op_err_rec;
+    if (!op_err_valid) begin
+      op_err_push_rec = '0;
+      op_err_push_rec.cause = ERR_EP_SILENT;
+      op_err_push_rec.id = LOG_ID_W'(silent_log_peer_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      silent_log_q <= 1'b0;
+      silent_log_peer_q <= '0;
+      silent_q <= 1'b0;
+    end else begin
+      silent_q <= silent_take;
+      if (silent_take) begin
+        silent_log_q <= 1'b1;
+        silent_log_peer_q <= silent_peer;
+      end else if (silent_push) begin
+        silent_log_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ep_silent_o = silent_q;
 
   thr_fifo #(
       .WIDTH($bits(thr_err_rec_t)),
@@ -492,9 +565,9 @@ module thr_send
   ) u_op_err_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(op_err_valid),
+      .push_valid_i(op_err_push),
       .push_ready_o(op_err_push_ready),
-      .push_data_i (op_err_rec),
+      .push_data_i (op_err_push_rec),
       .pop_valid_o (op_err_head_valid),
       .pop_ready_i (op_err_pop),
       .pop_data_o  (op_err_head),
@@ -558,6 +631,7 @@ module thr_send
                           (rd_req_slot_i))
   `THR_ASSUME(seq_rd_stable, seq_rd_valid_i && !seq_rd_ready_o |=> seq_rd_valid_i && $stable
                              (seq_rd_stream_i))
+  `THR_ASSERT(silent_take_free, silent_take |-> !silent_log_q)
   `THR_ASSERT(
       nothing_before_init,
       !init_done_i |-> !slot_valid_o && !close_ready_o && !ack_ready_o && !rd_req_ready_o && !row_wr_ready_o && !desc_wr_ready_o && !seq_rd_ready_o)

@@ -55,7 +55,13 @@ module thr_send_dir
     input  logic                        discard_i,
     input  logic           [SLOT_W-1:0] discard_slot_i,
     input  logic                        done_i,
-    input  logic           [SLOT_W-1:0] done_slot_i
+    input  logic           [SLOT_W-1:0] done_slot_i,
+
+    // silence scan and slots freed by acknowledgments
+    input  logic           [SLOT_W-1:0] scan_slot_i,
+    output thr_dir_entry_t              scan_o,
+    output logic                        ack_free_o,
+    output logic           [  EP_W-1:0] ack_free_peer_o
 );
 
   localparam int unsigned GROUP = 32;
@@ -473,6 +479,24 @@ module thr_send_dir
   end
 
   assign lookup_o = dir_q[lookup_slot_i];
+  assign scan_o = dir_q[scan_slot_i];
+
+  // A failure frees slots through the same match, and the caller masks it with its fail pulse.
+  logic            ack_free_q;
+  logic [EP_W-1:0] ack_free_peer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_free_q <= 1'b0;
+      ack_free_peer_q <= '0;
+    end else begin
+      ack_free_q <= |ack_hit;
+      ack_free_peer_q <= match_i.stream[EP_W-1:0];
+    end
+  end
+
+  assign ack_free_o = ack_free_q;
+  assign ack_free_peer_o = ack_free_peer_q;
 
   // free count in two steps
   logic [NUM_GROUPS-1:0][GROUP_CNT_W-1:0] group_free_q;

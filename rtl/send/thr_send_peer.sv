@@ -33,6 +33,12 @@ module thr_send_peer
     input  logic                rebuild_req_i,
     output logic                rebuild_o,
 
+    // endpoints found silent, and the start of each of their walks
+    input  logic                silent_valid_i,
+    input  logic [    EP_W-1:0] silent_peer_i,
+    output logic                silent_take_o,
+    input  logic                silent_hold_i,
+
     // per-endpoint state for the queues and the contexts
     output logic [NUM_ENDPOINTS-1:0] blocked_o,
     output logic [NUM_ENDPOINTS-1:0] quiet_o,
@@ -366,13 +372,17 @@ module thr_send_peer
   logic                 walk_last;
   logic                 walk_step;
   logic                 restart_take;
+  logic                 silent_take;
   logic                 resume_take;
 
   assign walk_last = CORE_W'(walk_core_q + 1'b1) == walk_first_q;
   assign walk_step = walk_q && op_ready_i;
   assign restart_ready_o = enable_i && !walk_q;
   assign restart_take = restart_valid_i && restart_ready_o;
-  assign resume_take = enable_i && !walk_q && !restart_valid_i && resume_any;
+  // a silence walk waits until the record of the last one has been logged
+  assign silent_take = enable_i && !walk_q && !restart_valid_i && silent_valid_i && !silent_hold_i;
+  assign resume_take = enable_i && !walk_q && !restart_valid_i && !silent_take && resume_any;
+  assign silent_take_o = silent_take;
 
   always_comb begin
     resume_d = resume_q | ended | rnr_resend;
@@ -392,12 +402,19 @@ module thr_send_peer
       walk_left_q <= '0;
     end else begin
       resume_q <= resume_d;
-      if (restart_take || resume_take) begin
+      if (restart_take || silent_take) begin
         walk_q <= 1'b1;
-        walk_op_q <= restart_take ? OP_RESTART : OP_RESUME;
-        walk_peer_q <= restart_take ? restart_peer_i : resume_peer;
-        walk_core_q <= restart_take ? '0 : resume_first_q[resume_peer];
-        walk_first_q <= restart_take ? '0 : resume_first_q[resume_peer];
+        walk_op_q <= restart_take ? OP_RESTART : OP_SILENT;
+        walk_peer_q <= restart_take ? restart_peer_i : silent_peer_i;
+        walk_core_q <= '0;
+        walk_first_q <= '0;
+        walk_left_q <= '1;
+      end else if (resume_take) begin
+        walk_q <= 1'b1;
+        walk_op_q <= OP_RESUME;
+        walk_peer_q <= resume_peer;
+        walk_core_q <= resume_first_q[resume_peer];
+        walk_first_q <= resume_first_q[resume_peer];
         walk_left_q <= '1;
       end else if (walk_step) begin
         walk_q <= !walk_last;
@@ -443,6 +460,7 @@ module thr_send_peer
   `THR_ASSUME(restart_stable,
               restart_valid_i && !restart_ready_o |=> restart_valid_i && $stable(restart_peer_i))
   `THR_ASSERT(one_walk, restart_take |-> !walk_q)
+  `THR_ASSERT(one_start, $onehot0({restart_take, silent_take, resume_take}))
   `THR_ASSERT(sweep_offer_copy, sweep_offer_q == (sweep_q && !rebuild_q))
   for (genvar p = 0; p < NUM_ENDPOINTS; p++) begin : gen_pause_checks
     `THR_ASSERT(pausing_copy, pausing_q[p] == (pause_q[p] != '0))

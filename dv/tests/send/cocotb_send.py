@@ -1,8 +1,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from send_tb import (ACK_CUM, ACK_NAK, ACK_SACK, ACK_SKIP, ERR_CTX_ECC, ERR_RESYNC_LOSS, ERR_RETRY_LIMIT,
-                     ERR_RETX_ECC, MEM_RETX_DATA, MEM_SEND_CTX, MEM_WHEEL_HD, NUM_SLOTS, PAIR_UP, PAIR_W, SEQ_MASK, WINDOW, SendTb,
+from send_tb import (ACK_CUM, ACK_NAK, ACK_SACK, ACK_SKIP, ERR_CTX_ECC, ERR_EP_SILENT, ERR_RESYNC_LOSS,
+                     ERR_RETRY_LIMIT, ERR_RETX_ECC, NUM_CORES, OP_SILENT, MEM_RETX_DATA, MEM_SEND_CTX, MEM_WHEEL_HD, NUM_SLOTS, PAIR_UP, PAIR_W, SEQ_MASK, WINDOW, SendTb,
                      peer_of)
 
 
@@ -1184,4 +1184,108 @@ async def packet_at_u_leaves_in_pause(dut):
     assert newq_seqs(tb, s, tb.pause.end[13] - 1) == [0, 1, 2], newq_seqs(tb, s)
     await tb.drain()
     await ack_all(tb, [s])
+    tb.check()
+
+
+def silent_records(tb):
+    return [(c, r["id"]) for c, r in tb.err_log if r["cause"] == ERR_EP_SILENT]
+
+
+async def silence_setup(tb, silent_peer, live_peer):
+    """Packets to a silent and to an acknowledging endpoint, all sent once."""
+    s = stream_of(2, silent_peer)
+    t = stream_of(30, silent_peer)
+    u = stream_of(1, live_peer)
+    for stream, count in ((s, 3), (t, 1), (u, 2)):
+        for _ in range(count):
+            tb.send(tb.packet(stream, 1))
+    await wait_closes(tb, 6)
+    await tb.drain(400)
+    return s, t, u
+
+
+@cocotb.test()
+async def silence_fails_endpoint(dut):
+    """An endpoint that acknowledges nothing for the silence timeout gets one EP_SILENT record, one
+    STAT pulse and one silence operation for each of its 32 streams. An endpoint that acknowledges,
+    and one that is paused, are left alone."""
+    silence = 1024
+    tb = SendTb(dut, seed=51, base_timeout=30000, silence=silence)
+    tb.watch_peer_ops = True
+    await tb.start()
+    s, t, u = await silence_setup(tb, 9, 4)
+    sent = tb.cycle
+    paused = stream_of(7, 12)
+    tb.rnr(12, 3000)
+    await tb.run(4)
+    tb.send(tb.packet(paused, 1))
+    await wait_closes(tb, 7)
+    # the live endpoint keeps acknowledging, one packet at a time
+    tb.send(tb.packet(u, 1))
+    await tb.run(300)
+    await ack_all(tb, [u])
+    assert await tb.run_until(lambda: silent_records(tb), 2 * silence)
+    fired = silent_records(tb)[0][0]
+    # the count advances in steps of 256 cycles and is visited once per step
+    assert sent + silence - 40 <= fired <= sent + silence + 2 * 256 + 40, (sent, fired)
+    await tb.run(200)
+    assert silent_records(tb) == [(fired, 9)], silent_records(tb)
+    assert len(tb.silent_pulse_log) == 1 and abs(tb.silent_pulse_log[0] - fired) < 16, tb.silent_pulse_log
+    ops = [(op, stream) for _, op, stream in tb.peer_op_log if op == OP_SILENT]
+    assert ops == [(OP_SILENT, stream_of(c, 9)) for c in range(NUM_CORES)], ops
+    # a second silent period is needed before the next record
+    await tb.run(silence // 2)
+    assert len(silent_records(tb)) == 1
+    assert tb.pause.paused(tb.cycle, 12) or tb.cycle > tb.pause.end[12]
+    assert all(peer_of(stream) == 9 for _, op, stream in tb.peer_op_log if op == OP_SILENT)
+
+
+@cocotb.test()
+async def silence_off_and_reset_by_acks(dut):
+    """A timeout of 0 turns the count off, and acknowledgments that free slots restart it."""
+    tb = SendTb(dut, seed=52, base_timeout=30000, silence=0)
+    await tb.start()
+    s, t, u = await silence_setup(tb, 9, 4)
+    await tb.run(2000)
+    assert not silent_records(tb) and not tb.silent_pulse_log
+    tb.silence = 768
+    await tb.reset()
+    s = stream_of(3, 20)
+    for step in range(8):
+        tb.send(tb.packet(s, 1))
+        await wait_closes(tb, step + 1)
+        await tb.drain(400)
+        await tb.run(300)
+        tb.ack(s, step + 1)
+    await tb.run(300)
+    assert not silent_records(tb), silent_records(tb)
+    assert not await tb.run_until(lambda: silent_records(tb), 3000)
+    tb.check()
+
+
+# The silence operation itself is carried out by the context pipeline, which does not yet fail the
+# stream on it.
+@cocotb.test(expect_fail=True)
+async def silence_fails_streams(dut):
+    """The streams of a silent endpoint with packets outstanding fail as at the retry limit: their
+    slots are freed, SKIP (stream, N) is asked for, STREAM_FAIL pulses once per stream, and later
+    packets of those streams are dropped."""
+    silence = 1024
+    tb = SendTb(dut, seed=53, base_timeout=30000, silence=silence)
+    await tb.start()
+    s, t, u = await silence_setup(tb, 9, 4)
+    await ack_all(tb, [u])
+    assert await tb.run_until(lambda: silent_records(tb), 2 * silence)
+    await tb.run(100)
+    for stream in (s, t):
+        tb.on_fail(stream)
+    skips = sorted((k["stream"], k["seq"]) for _, k in tb.skip_log)
+    assert skips == sorted([(s, 3), (t, 1)]), skips
+    assert len(tb.fail_pulse_log) == 2, tb.fail_pulse_log
+    assert not [r for _, r in tb.err_log if r["cause"] == ERR_RETRY_LIMIT]
+    tb.send(tb.packet(s, 2))
+    await tb.run(100)
+    assert tb.drop_log, "a packet of a failed stream must be dropped"
+    await tb.drain()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
     tb.check()

@@ -14,9 +14,13 @@ WINDOW = 32
 NUM_SLOTS = 256
 FLIT_W = 128
 SEQ_MASK = (1 << SEQ_W) - 1
-BASE_TIMEOUT_LSB = 104
-TC_RESEND_LSB = 60
+# settings below tc_resend: tick_timeout, rnr_threshold, rnr_pause, rob_reserve, silence_timeout,
+# low_mark
+SILENCE_LSB = 10
+TC_RESEND_LSB = 94
+BASE_TIMEOUT_LSB = 138
 NUM_ENDPOINTS = 64
+NUM_CORES = 32
 EP_W = 6
 PAIR_W = 5
 PAIR_UP = sum(1 << (PAIR_W * p + 4) for p in range(NUM_ENDPOINTS))
@@ -54,6 +58,8 @@ RNR_T = [("peer", EP_W), ("pause", 16), ("release_tick", 16)]
 SKIP_T = [("stream", STREAM_W), ("seq", SEQ_W)]
 ERR_T = [("cause", 5), ("id", 16), ("tick", 16)]
 ERR_RETRY_LIMIT, ERR_RETX_ECC, ERR_CTX_ECC, ERR_RESYNC_LOSS = 17, 18, 19, 22
+ERR_EP_SILENT = 26
+OP_SILENT = 11
 MEM_RETX_DATA, MEM_RETX_DESC, MEM_SEND_CTX, MEM_WHEEL_HD, MEM_WHEEL_NX = 1, 2, 3, 4, 5
 
 
@@ -114,8 +120,9 @@ class Packet:
 class SendTb:
     """Cycle loop on the falling edge. Inputs set here are sampled at the next rising edge."""
 
-    def __init__(self, dut, seed=1, base_timeout=2000, tc_resend=1024):
+    def __init__(self, dut, seed=1, base_timeout=2000, tc_resend=1024, silence=0):
         self.dut = dut
+        self.silence = silence
         self.log = dut._log
         self.rng = random.Random(seed)
         self.base_timeout = base_timeout
@@ -194,6 +201,9 @@ class SendTb:
         self.dropped_acks = []
         self.inject_done_log = []
         self.backlog_at_take = []
+        self.silent_pulse_log = []
+        self.peer_op_log = []
+        self.watch_peer_ops = False
 
     # setup
     async def start(self):
@@ -209,7 +219,8 @@ class SendTb:
     def idle_inputs(self):
         dut = self.dut
         dut.init_done_i.value = 0
-        dut.cfg_i.value = (self.base_timeout << BASE_TIMEOUT_LSB) | (self.tc_resend << TC_RESEND_LSB)
+        dut.cfg_i.value = ((self.base_timeout << BASE_TIMEOUT_LSB) | (self.tc_resend << TC_RESEND_LSB)
+                           | (self.silence << SILENCE_LSB))
         for name in ("slot_take_i", "row_wr_valid_i", "desc_wr_valid_i", "close_valid_i", "ack_valid_i",
                      "rd_req_valid_i", "seq_rd_valid_i", "rnr_valid_i", "stream_clear_valid_i",
                      "restart_valid_i"):
@@ -246,7 +257,7 @@ class SendTb:
         self.idle_inputs()
         await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
-        self.__init__(dut, self.rng.randrange(1 << 30), self.base_timeout, self.tc_resend)
+        self.__init__(dut, self.rng.randrange(1 << 30), self.base_timeout, self.tc_resend, self.silence)
         await self.wait_init()
 
     # requests
@@ -362,6 +373,11 @@ class SendTb:
             self.restart_done_log.append(self.cycle)
         if int(dut.stream_fail_o.value):
             self.fail_pulse_log.append(self.cycle)
+        if int(dut.ep_silent_o.value):
+            self.silent_pulse_log.append(self.cycle)
+        if self.watch_peer_ops and int(dut.u_peer.op_valid_o.value) and int(dut.u_peer.op_ready_i.value):
+            op = int(dut.u_peer.op_o.value)
+            self.peer_op_log.append((self.cycle, op >> (STREAM_W + 1), (op >> 1) & ((1 << STREAM_W) - 1)))
         self.free_seen = int(dut.free_slots_o.value)
 
         # free list
