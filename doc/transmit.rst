@@ -146,7 +146,9 @@ that changed since the newest tick was built. A ``chg_valid_i`` pulse sets the c
 masks, and a set in the same cycle wins over any clear or copy.
 
 A ``mark_valid_i`` pulse makes a first build of the marked tick due for every endpoint in
-``sub_mask``. Builds are taken in round-robin order. A first build records the tick as T[e],
+``sub_mask``. The next build is picked in three classes: first builds for endpoints whose newest
+tick-close was acknowledged (or that have none), then the other first builds, then rebuilds.
+Within a class the endpoints are taken in round-robin order. A first build records the tick as T[e],
 clears B[e] and marks it unacknowledged. Every build lists the cores of A[e] at the time it
 starts, reads their sequences in ascending core order through ``seq_rd_*`` (at most one per
 cycle and ``READ_DEPTH`` outstanding) and places them in the payload. The CRC runs over each
@@ -164,8 +166,10 @@ clears B[e]. A ``tc_resend`` of zero turns resending off.
 
 A peer that never acknowledges, because its pair is down or it has been reset, is rebuilt
 every ``tc_resend`` cycles with every core changed since its last acknowledgment, up to 32
-sequence reads each time. The builds of the other peers are not held, but such a rebuild takes
-a buffer and the read port while it runs and so delays them (see Measured results).
+sequence reads each time, and its first builds list as many. These builds come after the first
+builds of the peers that answer, so they no longer hold them back at a marker. A rebuild that
+is already reading when a marker arrives is not stopped, and it still delays the other peers by
+its remaining reads (see Measured results).
 
 Because the sequences are read after the marker, a tick-close may list sequences of packets
 from later ticks. This delays a release at the peer and never releases a tick early.
@@ -223,7 +227,7 @@ payload flit three cycles later.
    * - marker to the first tick-close of each answering peer, one of three peers silent, marks
        every 150 cycles, ``tc_resend`` 100
      - before the next marker
-     - 107 cycles (worst seen)
+     - 93 cycles (worst seen), 76 with the silent peer left out of ``sub_mask``
 
 The 22-cycle target is this unit's share of the 32 cycles from a NAK's arrival to the
 retransmission leaving.

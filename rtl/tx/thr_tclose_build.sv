@@ -114,7 +114,14 @@ module thr_tclose_build
   logic          [     NFLITS_W-1:0] pick_nflits;
   logic                              req_busy_q;
 
-  assign due = new_due_q | resend_due_q;
+  // New tick-closes to peers that acknowledged their last one go first, then the other new ones,
+  // then rebuilds. A peer that never acknowledges lists every changed core in each build, so its
+  // builds and rebuilds would otherwise hold back the tick-closes of the peers that answer.
+  logic [NUM_ENDPOINTS-1:0] due_answered;
+
+  assign due_answered = new_due_q & (acked_q | ~built_q);
+  assign due = (due_answered != '0) ? due_answered
+             : (new_due_q != '0) ? new_due_q : resend_due_q;
   assign due_upper = due & ({NUM_ENDPOINTS{1'b1}} << next_ep_q);
   assign pick = init_done_i && !req_busy_q && (buf_state_q[wr_ptr_q] == BUF_FREE) && (|due);
 
