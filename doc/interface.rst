@@ -396,54 +396,53 @@ the specification's recovery targets.
 An RNR from endpoint p pauses every stream to p for the number of cycles
 it states, counted from the cycle after the RNR reaches the send side. An
 RNR whose pause would end earlier than the one in force leaves the pause
-unchanged, so the later end wins. While p is paused no packet to p is
-chosen for transmission unless it is exempt (see below): new data for p
-is held, and an expiry or a NAK of a stream to p sends nothing. A packet already
-handed to the scheduler, and a retransmission chosen before the RNR,
-still goes out. Packets to other endpoints are not delayed.
+unchanged, so the later end wins. An RNR also carries the release tick T
+of the receiver that sent it. The send side keeps the T of the newest RNR
+from p. An RNR whose T lies before the kept one (kept T - T modulo 2^16 in
+1 to 32,767) leaves it unchanged, so a late RNR never lowers it. The kept
+T is forgotten when p stops being quiet, that is, ``BASE_TIMEOUT`` cycles
+after its pause ended, and the next RNR from p sets it afresh.
 
-An RNR also carries the release tick T of the receiver that sent it. The
-send side keeps the T of the newest RNR from p. An RNR whose T lies before
-the kept one (kept T - T modulo 2^16 in 1 to 32,767) leaves it unchanged,
-so a late RNR never lowers it. The kept T is forgotten when p stops being
-quiet, that is, ``BASE_TIMEOUT`` cycles after its pause ended, and the
-next RNR from p sets it afresh. A packet to p is exempt when its emit
-tick e lies before the kept T, that is, when T - e modulo 2^16 is 1 to
-32,767. Only these packets may use the receiver's reserve, and only they
-can hold back its next release, so a pause that held them back could stop
-the receiver's release altogether.
+While p is paused, a packet to p is exempt when it is the packet at U of
+its stream, or when its emit tick e lies before the kept T (T - e modulo
+2^16 in 1 to 32,767). These are the packets the receiver needs. It can
+judge a context only after it has seen the packet at its expected
+sequence, accepted or refused, and only packets emitted before its
+release tick may use its reserve and hold back its next release.
 
-The packet at U of every stream to p is exempt as well, whatever its
-emit tick. The receiver can judge a context only after it has seen the
-packet at its expected sequence, accepted or refused, and only one packet
-per stream is exempt in this way, so the load it adds is bounded.
+The pause holds every packet to p that is not exempt: its new data waits,
+and an expiry or a NAK of it sends nothing. An exempt packet is never
+held. Its new data leaves, a NAK sends it again, and an expiry sends the
+packet at U again (see below). A held packet that becomes exempt leaves
+at once, whether an RNR raised the kept T or an acknowledgment made it the
+packet at U. A packet already handed to the scheduler, and a
+retransmission chosen before the RNR, still goes out. Packets to other
+endpoints are not delayed.
 
-The pause of p does not apply to an exempt packet. Its new data leaves, a
-NAK sends it again, and an expiry sends the packet at U again (see
-below). Other packets emitted at or after T are paused as before.
-
-When an RNR from p raises the kept T from T_old to T_new and p is paused
-after it, the packets to p emitted at or after T_old and before T_new
-that are held, or that were sent and are still unacknowledged, are sent
-again at once, in the same order as at the end of a pause. When no T was
-kept, every exempt packet counts. Every RNR from p that leaves p paused,
-whether it raises T or not, also sends again the packet at U of every
-stream to p that is held, or that was sent and is still unacknowledged.
-Packets emitted before T_old were exempt already, and a loss among them
-is repaired by NAK and expiry, so chained RNRs do not send the same
-packets again and again.
+Every RNR from p that leaves p paused also sends again the packet at U of
+every stream to p that was sent and is still unacknowledged. Such an RNR
+that also raises the kept T from T_old to T_new sends again, in the same
+order as at the end of a pause, the packets emitted at or after T_old and
+before T_new that were sent and are still unacknowledged, and when no T
+was kept every exempt one. An RNR that leaves p unpaused sends nothing
+again. Packets emitted before T_old were exempt already, and a loss
+among them is repaired by NAK and expiry, so chained RNRs do not send the
+same packets again and again.
 
 When the pause ends, the packets of every stream to p that are held, or
-that were sent and are still unacknowledged, are sent again at once,
-stream after stream and in sequence order within each stream. The first
-stream is that of the core after the last one whose packets were sent
-again by an earlier resend to p (at the end of a pause or at an RNR),
-core 0 after reset, and the cores follow in rising order with a wrap
-from 31 to 0, so a resend that a new pause cuts short is continued by
-the next one. The packets sent again
-leave as new data, are not counted as retransmissions, and change
-neither the retry count nor the timeout. A packet that is parked by the
-window stays parked.
+that were sent and are still unacknowledged, are sent again once, stream
+after stream and in sequence order within each stream. The first stream
+is that of the core after the last one whose packets were sent again by
+an earlier resend to p (at the end of a pause or at an RNR), core 0 after
+reset, and the cores follow in rising order with a wrap from 31 to 0, so
+a resend that a new pause cuts short is continued by the next one. A
+resend that has not finished when a pause of p ends, begun at an RNR or at
+the end of an earlier pause, is abandoned there, because the resend at
+the end of the pause covers every stream. A packet is therefore never
+sent twice by two resends of one pause end. The packets sent again leave
+as new data, are not counted as retransmissions, and change neither the
+retry count nor the timeout. A packet that is parked by the window stays
+parked.
 
 Refusals at the receiver are not losses. An expiry of a stream to p while
 p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,

@@ -220,7 +220,8 @@ The endpoint is quiet while it is blocked or its quiet counter is not zero.
 Each endpoint also keeps the release tick of its newest RNR and a valid bit (64 x 17 flops). An
 RNR raises the kept tick when its own tick lies after it or no tick is kept, and the valid bit
 clears when the endpoint is no longer quiet. A raise sends the endpoint and the new tick to the
-directory one cycle later, which sets ``exempt`` and ``renew`` on the slots of the endpoint. The
+directory one cycle later, which sets ``exempt`` on the slots of the endpoint, and ``renew`` only
+when the RNR leaves the endpoint paused. The
 per-endpoint ``exempt_ok`` bit is the valid bit delayed by one cycle, so a tick taken afresh
 exempts nothing until the directory flags have caught up. A tick that rises while valid only
 widens the set of exempt slots, so the one-cycle lag of the flags can hold a packet that is
@@ -246,6 +247,11 @@ resume noted, lowest endpoint first), a fail from the retransmit buffer, a clear
 ``STREAM_CLEAR``, and the rearm steps of a wheel rebuild. A restart is accepted only between
 the operations of other endpoints. ``restart_done_o`` pulses when the last restart operation leaves
 S3, and RESYNC_LOSS is logged then if any of the 32 streams had an unacknowledged packet.
+
+A resume walk stops at once, issuing nothing in that cycle, when its endpoint ends a block. The
+end notes a full walk, which starts afresh from the rotated core, and the entries the stopped walk
+has queued are dropped as stale by the new-data queue. A walk noted by an RNR that has not started
+when the pause ends is the same walk as the one the end notes, so it runs once and in full.
 
 A restart walk goes from core 0 to core 31. A resume walk starts at the core after the last one
 whose resend range loaded a packet into ``newq_*``, which is kept per endpoint (core 0 after
@@ -313,6 +319,19 @@ is also held when its endpoint was blocked at any time after the context pipelin
 block is issued after the entry and comes behind it in the queue, so the entry must not leave
 before the held packets of its stream. For the same reason an entry is held while a resume has
 been noted for its endpoint and the resume walk has not yet passed its stream.
+
+A resend entry is stale when its endpoint has ended a block since the context pipeline read the
+block for it in S1. The queue keeps the end of each endpoint for two cycles to cover the entries
+still in S2 and S3, and marks the queued entries of an endpoint at its end. A stale entry is
+popped whole without a directory search, because the full walk noted at the end resends every
+stream.
+
+A held slot that an acknowledgment makes the packet at U, while its endpoint is paused with its
+pair up, is marked for release in the directory. The directory finds it in the match of that
+acknowledgment, as the slot at offset zero from the new U. One marked slot per cycle, lowest
+first, moves to queued into a release register, and the queue loads that register into
+``newq_*`` ahead of its own head. A range search does not see a marked slot, so the slot is never
+loaded twice.
 
 An exempt entry is not held by the pause. A close entry carries its exemption from S2, worked
 out from the release tick and ``exempt_ok`` read at S1 together with the resume state, and a
@@ -455,17 +474,9 @@ Known issues
 * Every RNR that leaves its endpoint paused starts a walk over the 32 streams of that endpoint,
   which sends the packet at U of each stream again. The load this adds under chained RNRs was
   not measured at unit level.
-* A held packet that becomes the packet at U when an acknowledgment moves U is not released at
-  once. It leaves with the resend of the next RNR from its endpoint or at the end of the pause,
-  and a paused expiry does not send it, because the expiry match takes only packets in flight
-  (found by reasoning, no test).
-* A walk noted by an RNR but processed after the pause has ended sends every held or in-flight
-  packet again, as the end of the pause does, so chained pauses can send packets twice
-  (``chained_pauses_rotate_the_resend``, expected failure: the order after the second pause is
-  no longer that of one rotated walk).
+* A packet released at U by an acknowledgment waits at most two cycles in its register, and it
+  leaves even when the pair of its endpoint went down in those cycles.
 * A range of the new-data queue waits for room in the ``newq_*`` register during a pause even
   when every slot it finds is then held, so a scheduler that does not take new data slows the
   resend walks of paused endpoints.
-* The ``renew`` mark of an RNR whose pause was zero and which found its endpoint not paused is
-  kept until the slot is next queued, so a later resend walk in a pause can send such a slot
-  again once more (found by reasoning, no test).
+

@@ -123,6 +123,11 @@ module thr_send
   logic      [NUM_ENDPOINTS-1:0] quiet;
   logic      [NUM_ENDPOINTS-1:0] pair_up;
   logic      [NUM_ENDPOINTS-1:0] resume_pend;
+  logic      [NUM_ENDPOINTS-1:0] ended;
+  logic                          release_valid;
+  logic           [  SLOT_W-1:0] release_slot;
+  logic           [NFLITS_W-1:0] release_nflits;
+  logic                          release_take;
   logic                          walk_resume;
   logic           [    EP_W-1:0] walk_peer;
   logic           [NUM_CORES-1:0] walk_left;
@@ -184,6 +189,11 @@ module thr_send
       .peer_evt_blocked_i(peer_evt_blocked),
       .peer_evt_exempt_i (peer_evt_exempt),
       .tick_evt_i        (tick_evt),
+      .release_ok_i      (blocked & pair_up),
+      .release_valid_o   (release_valid),
+      .release_slot_o    (release_slot),
+      .release_nflits_o  (release_nflits),
+      .release_take_i    (release_take),
       .retxq_valid_o (retxq_valid_o),
       .retxq_ready_i (retxq_ready_i),
       .retxq_o       (retxq_o),
@@ -293,6 +303,7 @@ module thr_send
       .exempt_ok_o          (exempt_ok),
       .tick_evt_o           (tick_evt),
       .resume_pend_o        (resume_pend),
+      .ended_o              (ended),
       .walk_resume_o        (walk_resume),
       .walk_peer_o          (walk_peer),
       .walk_left_o          (walk_left),
@@ -381,7 +392,12 @@ module thr_send
       .push_entry_i(admit_entry),
       .count_o     (admit_count),
       .blocked_i   (blocked),
+      .ended_i     (ended),
       .up_i        (pair_up),
+      .release_valid_i (release_valid),
+      .release_slot_i  (release_slot),
+      .release_nflits_i(release_nflits),
+      .release_take_o  (release_take),
       .exempt_ok_i (exempt_ok),
       .dir_req_o   (admit_req),
       .dir_resume_o(admit_resume),

@@ -13,8 +13,15 @@ module thr_send_admit
     output logic       [3:0] count_o,
 
     input logic [NUM_ENDPOINTS-1:0] blocked_i,
+    input logic [NUM_ENDPOINTS-1:0] ended_i,
     input logic [NUM_ENDPOINTS-1:0] up_i,
     input logic [NUM_ENDPOINTS-1:0] exempt_ok_i,
+
+    // a held packet that has become the packet at U, sent ahead of the queue
+    input  logic                release_valid_i,
+    input  logic [  SLOT_W-1:0] release_slot_i,
+    input  logic [NFLITS_W-1:0] release_nflits_i,
+    output logic                release_take_o,
 
     // release of parked slots by (stream, sequence)
     output logic                dir_req_o,
@@ -63,6 +70,9 @@ module thr_send_admit
   logic                       all_held;
   logic                       first;
   logic [EP_W-1:0]            head_peer;
+  logic                       drop;
+  logic                       room;
+  logic                       release_load;
   logic                       advance;
   logic                       newq_valid_q;
   thr_txq_entry_t             newq_q;
@@ -89,28 +99,44 @@ module thr_send_admit
   logic [DEPTH-1:0][EP_W-1:0] peer_q;
   logic [DEPTH-1:0]           seen_q;
   logic [DEPTH-1:0]           seen_down_q;
+  logic [DEPTH-1:0]           stale_q;
   logic [PTR_W-1:0]           write_ptr_q;
   logic [PTR_W-1:0]           read_ptr_q;
   logic                       push;
+  logic [NUM_ENDPOINTS-1:0]   ended_q;
+  logic [NUM_ENDPOINTS-1:0]   ended_2_q;
+  logic [NUM_ENDPOINTS-1:0]   ended_recent;
 
   assign push = push_i && push_ready;
+
+  // A resend entry is stale once its endpoint has ended a block after the context pipeline read
+  // the block for it (S1, two cycles before the push). The end has noted a full resend of every
+  // stream, so a stale entry is dropped whole.
+  assign ended_recent = ended_i | ended_q | ended_2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peer_q <= '0;
       seen_q <= '0;
       seen_down_q <= '0;
+      stale_q <= '0;
       write_ptr_q <= '0;
       read_ptr_q <= '0;
+      ended_q <= '0;
+      ended_2_q <= '0;
     end else begin
+      ended_q <= ended_i;
+      ended_2_q <= ended_q;
       for (int unsigned i = 0; i < DEPTH; i++) begin
         seen_q[i] <= seen_q[i] || blocked_i[peer_q[i]];
         seen_down_q[i] <= seen_down_q[i] || !up_i[peer_q[i]];
+        stale_q[i] <= stale_q[i] || ended_i[peer_q[i]];
       end
       if (push) begin
         peer_q[write_ptr_q] <= push_entry_i.stream[EP_W-1:0];
         seen_q[write_ptr_q] <= blocked_i[push_entry_i.stream[EP_W-1:0]];
         seen_down_q[write_ptr_q] <= !up_i[push_entry_i.stream[EP_W-1:0]];
+        stale_q[write_ptr_q] <= ended_recent[push_entry_i.stream[EP_W-1:0]];
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       if (pop) begin
@@ -120,7 +146,8 @@ module thr_send_admit
   end
 
   // one sequence per cycle
-  assign dir_req_o = head_valid && head.range;
+  assign drop = head.resume && stale_q[read_ptr_q];
+  assign dir_req_o = head_valid && head.range && !drop;
   assign dir_resume_o = head.resume;
   assign dir_stream_o = head.stream;
   assign dir_seq_o = head.seq + offset_q;
@@ -144,9 +171,11 @@ module thr_send_admit
   // directory decides each slot from its own flags and the search result must not reach here.
   // A pair that is down holds exempt slots too, and it also counts as paused.
   assign all_held = head.hold || exempt_hold;
-  assign advance = head_valid && ((head.range ? all_held : blocked) || !newq_valid_q || newq_ready_i);
-  assign load = advance && !blocked && (!head.range || (dir_hit_i && !skip));
-  assign dir_go_o = advance && head.range;
+  assign release_load = release_valid_i && (!newq_valid_q || newq_ready_i);
+  assign room = (!newq_valid_q || newq_ready_i) && !release_valid_i;
+  assign advance = head_valid && (drop || (head.range ? all_held : blocked) || room);
+  assign load = advance && !drop && !blocked && (!head.range || (dir_hit_i && !skip));
+  assign dir_go_o = advance && head.range && !drop;
   assign dir_wait_o = head.hold;
   assign dir_paused_o = paused;
   assign dir_exempt_hold_o = exempt_hold;
@@ -154,7 +183,7 @@ module thr_send_admit
   assign dir_first_o = first;
   assign hold_o = advance && !head.range && blocked;
   assign hold_slot_o = head.slot;
-  assign last = !head.range || (offset_q + 1'b1 == head.count);
+  assign last = !head.range || drop || (offset_q + 1'b1 == head.count);
   assign pop = advance && last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,7 +196,11 @@ module thr_send_admit
         offset_q <= last ? '0 : offset_q + 1'b1;
       end
 
-      if (load) begin
+      if (release_load) begin
+        newq_valid_q  <= 1'b1;
+        newq_q.slot   <= release_slot_i;
+        newq_q.nflits <= release_nflits_i;
+      end else if (load) begin
         newq_valid_q  <= 1'b1;
         newq_q.slot   <= head.range ? dir_slot_i : head.slot;
         newq_q.nflits <= head.range ? dir_nflits_i : head.nflits;
@@ -177,6 +210,7 @@ module thr_send_admit
     end
   end
 
+  assign release_take_o = release_load;
   assign resent_valid_o = load && head.resume;
   assign resent_stream_o = head.stream;
   assign newq_valid_o = newq_valid_q;
@@ -188,6 +222,7 @@ module thr_send_admit
   `THR_ASSERT(no_overflow, push_i |-> push_ready)
   `THR_ASSERT(range_not_empty, push_i && push_entry_i.range |-> push_entry_i.count != '0)
   `THR_ASSERT(seen_in_step, head_valid |-> peer_q[read_ptr_q] == head.stream[EP_W-1:0])
+  `THR_ASSERT(one_load, !(release_load && load))
   // verilator lint_on SYNCASYNCNET
 
 endmodule

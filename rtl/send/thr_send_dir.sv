@@ -44,6 +44,13 @@ module thr_send_dir
     input  logic                peer_evt_exempt_i,
     input  thr_tick_evt_t       tick_evt_i,
 
+    // held packets that an acknowledgment made the packet at U, while their endpoint is paused
+    input  logic [NUM_ENDPOINTS-1:0] release_ok_i,
+    output logic                     release_valid_o,
+    output logic [       SLOT_W-1:0] release_slot_o,
+    output logic [     NFLITS_W-1:0] release_nflits_o,
+    input  logic                     release_take_i,
+
     // retransmissions
     output logic           retxq_valid_o,
     input  logic           retxq_ready_i,
@@ -83,6 +90,9 @@ module thr_send_dir
   logic [NUM_SLOTS-1:0] retx_pop;
   logic [NUM_SLOTS-1:0] slot_blocked;
   logic [NUM_SLOTS-1:0] slot_skip;
+  logic [NUM_SLOTS-1:0] at_unacked;
+  logic [NUM_SLOTS-1:0] release_q;
+  logic [NUM_SLOTS-1:0] release_pop;
 
   // match ports
   always_comb begin
@@ -98,7 +108,9 @@ module thr_send_dir
       in_mask = (offset < SEQ_W'(MATCH_W)) && match_i.mask[offset[$clog2(MATCH_W)-1:0]];
       covered = match_i.valid && live && (dir_q[i].stream == match_i.stream)
                 && (match_i.all || (match_i.below && offset[SEQ_W-1]) || in_mask);
-      admit_state = admit_resume_i ? (dir_q[i].state inside {SLOT_HELD, SLOT_IN_FLIGHT})
+      // a slot marked for release leaves through its own register, so a range skips it
+      admit_state = admit_resume_i ? ((dir_q[i].state inside {SLOT_HELD, SLOT_IN_FLIGHT})
+                                      && !release_q[i])
                                    : (dir_q[i].state == SLOT_PARKED);
       admit_hit[i] = admit_req_i && admit_state && (dir_q[i].stream == admit_stream_i)
                      && (dir_q[i].seq == admit_seq_i);
@@ -109,6 +121,11 @@ module thr_send_dir
       slot_skip[i] = admit_resume_i && !admit_first_i && slot_exempt && !slot_blocked[i]
                      && admit_paused_i && (dir_q[i].state == SLOT_IN_FLIGHT) && !dir_q[i].renew;
       ack_hit[i] = covered && (match_i.action == MATCH_FREE);
+      // The slot at the base of a cumulative match is the new packet at U. A failure matches the
+      // same way with its base at N, where no slot can be.
+      at_unacked[i] = match_i.valid && (match_i.action == MATCH_FREE) && match_i.below
+                      && !match_i.all && (dir_q[i].stream == match_i.stream) && (offset == '0)
+                      && (dir_q[i].state == SLOT_HELD) && release_ok_i[dir_q[i].stream[EP_W-1:0]];
       retx_hit[i] = covered && (match_i.action == MATCH_RETX) && (dir_q[i].state == SLOT_IN_FLIGHT)
                     && (!match_i.exempt_only || (match_i.flags_ok && dir_q[i].exempt)
                         || (match_i.first_free && (offset == '0)));
@@ -314,6 +331,65 @@ module thr_send_dir
   assign retxq_valid_o = retxq_valid_q;
   assign retxq_o = retxq_q;
 
+  // released packets at U, lowest slot first, by the same prefix OR as the retransmissions
+  logic                 release_valid_q;
+  logic [   SLOT_W-1:0] release_slot_q;
+  logic [ NFLITS_W-1:0] release_nflits_q;
+  logic                 release_load;
+  logic [NUM_SLOTS-1:0] release_below;
+  logic [NUM_SLOTS-1:0] release_first;
+  logic [   SLOT_W-1:0] release_slot;
+  logic [ NFLITS_W-1:0] release_nflits;
+
+  always_comb begin
+    release_below = release_q << 1;
+    for (int unsigned step = 1; step < NUM_SLOTS; step <<= 1) begin
+      release_below |= release_below << step;
+    end
+    release_first = release_q & ~release_below;
+    release_slot = '0;
+    release_nflits = '0;
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      if (release_first[i]) begin
+        release_slot |= SLOT_W'(i);
+        release_nflits |= dir_q[i].nflits;
+      end
+    end
+  end
+
+  assign release_load = (|release_q) && (!release_valid_q || release_take_i);
+  assign release_pop = release_load ? release_first : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      release_slot_q <= '0;
+      release_nflits_q <= '0;
+    end else if (release_load) begin
+      release_valid_q <= 1'b1;
+      release_slot_q <= release_slot;
+      release_nflits_q <= release_nflits;
+    end else if (release_take_i) begin
+      release_valid_q <= 1'b0;
+    end
+  end
+
+  assign release_valid_o = release_valid_q;
+  assign release_slot_o = release_slot_q;
+  assign release_nflits_o = release_nflits_q;
+
+  // A release mark lives only while its slot is held.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+        release_q[i] <= (release_q[i] || at_unacked[i]) && !release_pop[i]
+                        && (dir_d[i].state == SLOT_HELD);
+      end
+    end
+  end
+
   // The close carries the release tick that its endpoint had two cycles before it reaches the
   // directory. A newer tick from the event of this cycle or of the cycle before is used instead,
   // because the event that brought it has passed the slot by.
@@ -407,11 +483,12 @@ module thr_send_dir
 
       // A slot held or in flight that the raised tick makes exempt is marked for the resend of
       // that RNR. The mark stays until the slot is queued, so a later RNR that raises the tick
-      // again before the walk has passed the slot does not lose it.
+      // again before the walk has passed the slot does not lose it. An RNR that leaves its
+      // endpoint unpaused resends nothing and marks nothing.
       if (tick_evt_i.valid && (dir_q[i].stream[EP_W-1:0] == tick_evt_i.peer)
           && !(close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i)))) begin
         dir_d[i].exempt = now_exempt;
-        if (now_exempt && (tick_evt_i.fresh || !dir_q[i].exempt)
+        if (now_exempt && (tick_evt_i.fresh || !dir_q[i].exempt) && tick_evt_i.resend
             && (dir_q[i].state inside {SLOT_HELD, SLOT_IN_FLIGHT})) begin
           dir_d[i].renew = 1'b1;
         end
@@ -427,12 +504,16 @@ module thr_send_dir
         dir_d[i].acked = 1'b0;
       end
 
+      if (release_pop[i]) begin
+        dir_d[i].state = SLOT_QUEUED;
+      end
+
       // A slot that some queue or read still points at is only marked, and it is freed when
       // that transmission ends or is discarded.
       if (ack_hit[i]) begin
         unique case (dir_q[i].state)
           SLOT_PARKED, SLOT_HELD, SLOT_IN_FLIGHT: begin
-            if (take_here && !slot_blocked[i]) begin
+            if ((take_here && !slot_blocked[i]) || release_pop[i]) begin
               dir_d[i].acked = 1'b1;
             end else begin
               dir_d[i].state = SLOT_FREE;
@@ -607,6 +688,8 @@ module thr_send_dir
   `THR_ASSERT(admit_go_range, admit_go_i |-> admit_req_i)
   `THR_ASSERT(retx_first_onehot, $onehot0(retx_first))
   `THR_ASSERT(retx_queued_only, retxq_valid_o |-> dir_q[retxq_o.slot].state != SLOT_FREE)
+  `THR_ASSERT(release_first_onehot, $onehot0(release_first))
+  `THR_ASSERT(release_queued, release_valid_o |-> dir_q[release_slot_o].state == SLOT_QUEUED)
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_entry_checks
     logic done_here;
@@ -622,6 +705,7 @@ module thr_send_dir
                 |-> ack_hit[i] || drop_here
                     || (dir_q[i].acked && (done_here || discard_here || hold_here)))
     `THR_ASSERT(pending_is_queued, dir_q[i].retx_pending |-> dir_q[i].state == SLOT_QUEUED)
+    `THR_ASSERT(release_is_held, release_q[i] |-> dir_q[i].state == SLOT_HELD)
   end
   // verilator lint_on SYNCASYNCNET
 

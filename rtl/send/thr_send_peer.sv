@@ -47,6 +47,7 @@ module thr_send_peer
     output logic [NUM_ENDPOINTS-1:0] exempt_ok_o,
     output thr_tick_evt_t            tick_evt_o,
     output logic [NUM_ENDPOINTS-1:0] resume_pend_o,
+    output logic [NUM_ENDPOINTS-1:0] ended_o,
     output logic                     walk_resume_o,
     output logic [         EP_W-1:0] walk_peer_o,
     output logic [    NUM_CORES-1:0] walk_left_o,
@@ -151,6 +152,7 @@ module thr_send_peer
   end
 
   assign blocked_o = blocked_q;
+  assign ended_o = ended;
   assign pair_up_o = pair_up_q;
   assign quiet_o = quiet_q;
 
@@ -187,6 +189,7 @@ module thr_send_peer
       exempt_ok_q <= tick_valid_q;
       tick_evt_q.valid <= rnr_valid_q && raised;
       tick_evt_q.fresh <= !tick_valid_q[rnr_q.peer];
+      tick_evt_q.resend <= |rnr_resend;
       tick_evt_q.peer <= rnr_q.peer;
       tick_evt_q.tick <= tick_new;
     end
@@ -370,13 +373,20 @@ module thr_send_peer
   logic [   CORE_W-1:0] walk_first_q;
   logic [NUM_CORES-1:0] walk_left_q;
   logic                 walk_last;
+  logic                 walk_abort;
+  logic                 walk_live;
   logic                 walk_step;
   logic                 restart_take;
   logic                 silent_take;
   logic                 resume_take;
 
+  // A resume walk whose endpoint ends a block stops at once and issues nothing more in that cycle.
+  // The end notes a full walk, and the entries this one has queued are dropped as stale by the
+  // new-data queue, so no packet is sent twice.
   assign walk_last = CORE_W'(walk_core_q + 1'b1) == walk_first_q;
-  assign walk_step = walk_q && op_ready_i;
+  assign walk_abort = walk_q && (walk_op_q == OP_RESUME) && ended[walk_peer_q];
+  assign walk_live = walk_q && !walk_abort;
+  assign walk_step = walk_live && op_ready_i;
   assign restart_ready_o = enable_i && !walk_q;
   assign restart_take = restart_valid_i && restart_ready_o;
   // a silence walk waits until the record of the last one has been logged
@@ -420,6 +430,8 @@ module thr_send_peer
         walk_q <= !walk_last;
         walk_core_q <= walk_core_q + 1'b1;
         walk_left_q[walk_core_q] <= 1'b0;
+      end else if (walk_abort) begin
+        walk_q <= 1'b0;
       end
     end
   end
@@ -427,7 +439,7 @@ module thr_send_peer
   // walks first, then failures, clears and the rebuild sweep
   always_comb begin
     op_o = '0;
-    if (walk_q) begin
+    if (walk_live) begin
       op_o.op = walk_op_q;
       op_o.stream = {walk_core_q, walk_peer_q};
       op_o.last = walk_last;
@@ -444,14 +456,14 @@ module thr_send_peer
   end
 
   // the sweep op is not offered in the cycle of a new request, which starts it again
-  assign op_valid_o = walk_q || fail_valid || clear_valid || sweep_offer_q;
+  assign op_valid_o = walk_live || fail_valid || clear_valid || sweep_offer_q;
   assign resume_pend_o = resume_q;
   assign walk_resume_o = walk_q && (walk_op_q == OP_RESUME);
   assign walk_peer_o = walk_peer_q;
   assign walk_left_o = walk_left_q;
-  assign fail_pop = !walk_q && fail_valid && op_ready_i;
-  assign clear_pop = !walk_q && !fail_valid && clear_valid && op_ready_i;
-  assign sweep_go = !walk_q && !fail_valid && !clear_valid && sweep_offer_q && op_ready_i;
+  assign fail_pop = !walk_live && fail_valid && op_ready_i;
+  assign clear_pop = !walk_live && !fail_valid && clear_valid && op_ready_i;
+  assign sweep_go = !walk_live && !fail_valid && !clear_valid && sweep_offer_q && op_ready_i;
 
   // checks
   // verilator lint_off SYNCASYNCNET

@@ -124,10 +124,12 @@ package thr_send_pkg;
     logic [SEQ_W-1:0]    count;
   } thr_admit_t;
 
-  // release tick raised by an RNR, for the directory's exempt flags, fresh when none was kept
+  // release tick raised by an RNR, for the directory's exempt flags, fresh when none was kept,
+  // resend when the RNR leaves its endpoint paused and so resends what it made exempt
   typedef struct packed {
     logic              valid;
     logic              fresh;
+    logic              resend;
     logic [EP_W-1:0]   peer;
     logic [TICK_W-1:0] tick;
   } thr_tick_evt_t;

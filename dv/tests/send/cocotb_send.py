@@ -942,9 +942,7 @@ async def queued_across_pause_waits_for_resend(dut):
     tb.check()
 
 
-# The walk noted by the second RNR and processed after that pause ends sends every packet again,
-# so the order after the second pause is no longer that of one rotated walk.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def chained_pauses_rotate_the_resend(dut):
     """A pause that cuts the resend short after the first packet of core 0; the resend at the end
     of the next pause begins with the next core that has packets, not with core 0 again."""
@@ -1288,4 +1286,61 @@ async def silence_fails_streams(dut):
     assert tb.drop_log, "a packet of a failed stream must be dropped"
     await tb.drain()
     assert int(dut.free_slots_o.value) == NUM_SLOTS
+    tb.check()
+
+
+@cocotb.test()
+async def held_packet_at_u_leaves_at_ack(dut):
+    """A held packet that an acknowledgment makes the packet at U leaves at once inside the pause,
+    without waiting for the next RNR or the end of the pause, and the packets behind it stay held."""
+    tb = SendTb(dut, seed=54, base_timeout=6000)
+    await tb.start()
+    s = stream_of(8, 13)
+    tb.rnr(13, 3000, tick=5)
+    await tb.run(60)
+    for _ in range(3):
+        tb.send(tb.packet(s, 1, tick=9))
+    await wait_closes(tb, 3)
+    await tb.drain(300)
+    assert newq_seqs(tb, s) == [0], newq_seqs(tb, s)
+    for seq in (1, 2):
+        mark = tb.cycle
+        tb.ack(s, seq)
+        assert await tb.run_until(lambda: newq_seqs(tb, s, mark), 40), f"packet {seq} still held"
+        assert newq_seqs(tb, s, mark) == [seq], newq_seqs(tb, s, mark)
+        assert tb.cycle - mark <= 20, tb.cycle - mark
+        await tb.drain(300)
+        await tb.run(100)
+        assert newq_seqs(tb, s, mark) == [seq], newq_seqs(tb, s, mark)
+    assert tb.pause.paused(tb.cycle, 13)
+    await ack_all(tb, [s])
+    tb.check()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
+async def unpaused_rnr_marks_nothing(dut):
+    """An RNR that raises the release tick but leaves its endpoint unpaused sends nothing again,
+    so a later paused RNR that does not raise the tick sends only the packet at U again."""
+    tb = SendTb(dut, seed=56, base_timeout=6000)
+    await tb.start()
+    s = stream_of(3, 17)
+    for _ in range(3):
+        tb.send(tb.packet(s, 1, tick=20))
+    await wait_closes(tb, 3)
+    await tb.drain(300)
+    tb.rnr(17, 100, tick=20)
+    await tb.run(4)
+    assert await tb.run_until(lambda: tb.cycle > tb.pause.end[17] + 100, 400)
+    await tb.drain(300)
+    mark = tb.cycle
+    tb.rnr(17, 0, tick=21)
+    await tb.run(60)
+    assert newq_after(tb, mark) == [], newq_after(tb, mark)
+    mark = tb.cycle
+    tb.rnr(17, 2000, tick=21)
+    await tb.run(150)
+    assert newq_after(tb, mark) == [(s, 0)], newq_after(tb, mark)
+    await tb.drain()
+    await ack_all(tb, [s])
     tb.check()

@@ -120,9 +120,10 @@ class Packet:
 class SendTb:
     """Cycle loop on the falling edge. Inputs set here are sampled at the next rising edge."""
 
-    def __init__(self, dut, seed=1, base_timeout=2000, tc_resend=1024, silence=0):
+    def __init__(self, dut, seed=1, base_timeout=2000, tc_resend=1024, silence=0, low_mark=0):
         self.dut = dut
         self.silence = silence
+        self.low_mark = low_mark
         self.log = dut._log
         self.rng = random.Random(seed)
         self.base_timeout = base_timeout
@@ -220,7 +221,7 @@ class SendTb:
         dut = self.dut
         dut.init_done_i.value = 0
         dut.cfg_i.value = ((self.base_timeout << BASE_TIMEOUT_LSB) | (self.tc_resend << TC_RESEND_LSB)
-                           | (self.silence << SILENCE_LSB))
+                           | (self.silence << SILENCE_LSB) | self.low_mark)
         for name in ("slot_take_i", "row_wr_valid_i", "desc_wr_valid_i", "close_valid_i", "ack_valid_i",
                      "rd_req_valid_i", "seq_rd_valid_i", "rnr_valid_i", "stream_clear_valid_i",
                      "restart_valid_i"):
@@ -257,7 +258,8 @@ class SendTb:
         self.idle_inputs()
         await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
-        self.__init__(dut, self.rng.randrange(1 << 30), self.base_timeout, self.tc_resend, self.silence)
+        self.__init__(dut, self.rng.randrange(1 << 30), self.base_timeout, self.tc_resend, self.silence,
+                      self.low_mark)
         await self.wait_init()
 
     # requests

@@ -165,17 +165,20 @@ per virtual channel:
   waiting and 27 accepted copies never sent. A probe shows b refusing only
   for its window, a paused about 99% of the time, and contexts waiting for
   a packet at E that a has not sent. A held packet that becomes the packet
-  at U when an acknowledgment moves U waits for the next RNR or the end of
-  the pause (found by reasoning, no test). Without loss the drain completes
-  (`test_rob_overload_rnr`, `test_goodput_backpressure`).
+  at U now leaves at once and a resend is never repeated by a later one
+  (unit cases `held_packet_at_u_leaves_at_ack`,
+  `chained_pauses_rotate_the_resend`); the test was not rerun with these
+  changes, and it also waits for the tick-close sequences of review
+  finding L5. Without loss the drain completes (`test_rob_overload_rnr`,
+  `test_goodput_backpressure`).
 - The RNR exemption (send side): every RNR that leaves its endpoint paused
-  walks that endpoint's 32 streams, and a walk processed after the pause
-  has ended resends every held or unacknowledged packet, so chained pauses
-  can send packets twice (`chained_pauses_rotate_the_resend`, expected
-  failure); the load of these walks was not measured. Exempt slots of a
-  paused endpoint stay excused from the backlog bound, a resend range waits
-  for room in the new-data register even when every slot it finds is held,
-  and a mark left by an RNR with a zero pause can cause one extra resend.
+  walks that endpoint's 32 streams, and the load of these walks was not
+  measured. A resume walk still running when its pause ends is stopped,
+  and its queued entries are dropped, because the end starts a full walk.
+  Exempt slots of a
+  paused endpoint stay excused from the backlog bound, and a resend range
+  waits for room in the new-data register even when every slot it finds is
+  held.
   The send side grew from 126,956 to 169,510 cells, mostly by a 16-bit tick
   compare per slot. The RNR model has one stream, no NAK, timers or RNR
   rate limit, and never forgets the kept tick.
@@ -224,9 +227,11 @@ per virtual channel:
   on the reset peer, the tick marker waits behind a copy that needs a slot,
   and a fails itself by `TICK_TIMEOUT` and drops 101 of its own events. The
   specification bounds neither the slots of one endpoint nor how long a
-  silent peer may hold them. Tick-close rebuilds to a peer that never
-  acknowledges delay the others' tick-closes (107 cycles at worst in
-  `tclose_silent_peer`). The bench has no third endpoint.
+  silent peer may hold them. Tick-close builds to a peer that acknowledged
+  its last one now go before the others, and rebuilds last, but a rebuild
+  already reading at a marker still delays the others: 93 cycles at worst
+  in `tclose_silent_peer` against 76 with the silent peer left out (107
+  before). The bench has no third endpoint.
 - `test_resync_software_crossing` is an expected failure on both
   simulators since the last merges: b releases tick 1001 without a
   tick-close for 1000 from a around the crossing `RESYNC` writes. The test
