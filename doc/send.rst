@@ -304,6 +304,25 @@ bound or fewer than 32 slots (half the open assemblers) are free. The assembler 
 age closes, because a packet closed by age could not leave sooner and would take a slot with
 few events. Packets still close when full, at a tick marker or by eviction.
 
+For the work-conserving age close the send side also drives ``close_gate_o`` and answers a window
+query. Every field of ``close_gate_o`` comes from a flop:
+
+============== ===================================================================================
+Field          Meaning
+============== ===================================================================================
+``paused``     per endpoint, blocked by an RNR pause or a pair that is down (the peer control's
+               block)
+``below_mark`` the flits, header included, of queued slots with ``fresh`` set and ``excused``
+               clear are below ``cfg_i.low_mark``, summed in the same three stages as the backlog
+``slots_low``  fewer than 32 slots are free, as for ``age_hold_o``
+============== ===================================================================================
+
+``win_open_o`` answers ``win_stream_i`` one cycle later. It is set when the stream has no parked
+slot and fewer than 32 slots that are parked, queued, in flight or held and not acknowledged, so
+that its next close would not park. A packet freed by a SACK above U leaves a hole that still
+counts in the window but not here, so a stream with such holes can be shown open although its
+next close parks. ``age_hold_o`` stays until the assembler takes the gate.
+
 New-data queue
 --------------
 
@@ -416,6 +435,9 @@ ecc_*, err_*        registered, one record per cycle. When several RAMs fail in 
                     retransmit buffer's error is logged and the others only pulse
                     ``ecc_unc_o``.
 stream_fail_o       pulse one cycle after S3 of the failing operation
+close_gate_o        registered, two to four cycles behind the directory
+win_stream_i,       answer registered one cycle after the query
+win_open_o
 ep_silent_o         pulse at the start of the walk of a silent endpoint
 rnr_*               one RNR per cycle, no ready
 skip_*              eight-entry queue

@@ -124,6 +124,12 @@ module thr_top
   logic [SLOT_W-1:0] slot_id;
   logic              slot_take;
   logic              age_hold;
+  // read by the assembler once it takes the age-close gate
+  // verilator lint_off UNUSEDSIGNAL
+  thr_close_gate_t   close_gate;
+  logic              win_open;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [STREAM_W-1:0] win_stream;
   logic              row_wr_valid;
   logic              row_wr_ready;
   thr_row_wr_t       row_wr;
@@ -419,6 +425,9 @@ module thr_top
     .skip_o         (skip),
     .free_slots_o   (free_slots),
     .age_hold_o     (age_hold),
+    .close_gate_o   (close_gate),
+    .win_stream_i   (win_stream),
+    .win_open_o     (win_open),
     .timeout_o      (send_timeout),
     .paused_expiry_o(send_paused_expiry),
     .fail_drop_o    (send_fail_drop),
@@ -432,6 +441,10 @@ module thr_top
     .inject_i       (inject),
     .inject_done_o  (send_inject_done)
   );
+
+  // The assembler does not take the age-close gate and the window query yet and still uses
+  // age_hold, so the query is tied off and the answers are left unread here.
+  assign win_stream = '0;
 
   // scheduler, framer and control packets
   thr_tx u_tx (

@@ -79,6 +79,9 @@ module thr_send
     // status
     output logic         [SLOT_W:0] free_slots_o,
     output logic                    age_hold_o,
+    output thr_close_gate_t         close_gate_o,
+    input  logic     [STREAM_W-1:0] win_stream_i,
+    output logic                    win_open_o,
     output logic                    timeout_o,
     output logic                    paused_expiry_o,
     output logic      [NEVENTS_W-1:0] fail_drop_o,
@@ -101,6 +104,8 @@ module thr_send
   assign init_done_o = ctx_init_done && buf_init_done && wheel_init_done;
 
   // directory and free list
+  logic                          below_mark;
+  logic                          slots_low;
   thr_close_wr_t                 close_wr;
   thr_match_req_t                match;
   logic                          admit_req;
@@ -164,6 +169,11 @@ module thr_send
       .slot_take_i   (slot_take_i),
       .free_slots_o  (free_slots_o),
       .age_hold_o    (age_hold_o),
+      .low_mark_i    (cfg_i.low_mark),
+      .below_mark_o  (below_mark),
+      .slots_low_o   (slots_low),
+      .win_stream_i  (win_stream_i),
+      .win_open_o    (win_open_o),
       .close_wr_i    (close_wr),
       .match_i       (match),
       .admit_req_i   (admit_req),
@@ -624,6 +634,11 @@ module thr_send
       end
     end
   end
+
+  // age-close gate, every field from a flop
+  assign close_gate_o.paused = blocked;
+  assign close_gate_o.below_mark = below_mark;
+  assign close_gate_o.slots_low = slots_low;
 
   assign ecc_cor_o = cor_q;
   assign ecc_unc_o = unc_q;

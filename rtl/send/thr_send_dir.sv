@@ -15,6 +15,13 @@ module thr_send_dir
     output logic [  SLOT_W:0] free_slots_o,
     output logic              age_hold_o,
 
+    // age-close gate and window query for the assembler
+    input  logic [         9:0] low_mark_i,
+    output logic                below_mark_o,
+    output logic                slots_low_o,
+    input  logic [STREAM_W-1:0] win_stream_i,
+    output logic                win_open_o,
+
     // context pipeline
     input thr_close_wr_t  close_wr_i,
     input thr_match_req_t match_i,
@@ -621,6 +628,37 @@ module thr_send_dir
   end
 
   assign age_hold_o = backlog_full_q || slots_low_q;
+  assign slots_low_o = slots_low_q;
+
+  // Window query: a stream is taken as full when it has a parked packet or 32 live ones. Packets
+  // freed by a SACK above U still count in the window, so a stream with such holes can be shown
+  // open when its next close would park.
+  logic win_open_d;
+  logic win_open_q;
+
+  always_comb begin
+    logic [NUM_SLOTS-1:0]  mine;
+    logic                  parked;
+    logic [SLOT_W:0]       live;
+    parked = 1'b0;
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      mine[i] = (dir_q[i].stream == win_stream_i) && !dir_q[i].acked
+                && (dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT, SLOT_HELD});
+      parked |= mine[i] && (dir_q[i].state == SLOT_PARKED);
+    end
+    live = (SLOT_W + 1)'($countones(mine));
+    win_open_d = !parked && (live < (SLOT_W + 1)'(WINDOW));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_open_q <= 1'b0;
+    end else begin
+      win_open_q <= win_open_d;
+    end
+  end
+
+  assign win_open_o = win_open_q;
 
   // unsent backlog in three steps, flits of parked and queued packets not yet read once
   localparam int unsigned PART = 8;
@@ -630,33 +668,51 @@ module thr_send_dir
   localparam int unsigned GROUP_FLITS_W = GROUP_CNT_W + NFLITS_W;
   logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_backlog_q;
   logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_backlog_q;
+  logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_ready_q;
+  logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_ready_q;
+  logic                                     below_mark_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_backlog_q <= '0;
       group_backlog_q <= '0;
       backlog_full_q <= 1'b0;
+      part_ready_q <= '0;
+      group_ready_q <= '0;
+      below_mark_q <= 1'b1;
     end else begin
       for (int unsigned k = 0; k < NUM_PARTS; k++) begin
         logic [PART_FLITS_W-1:0] sum;
+        logic [PART_FLITS_W-1:0] ready;
         sum = '0;
+        ready = '0;
         for (int unsigned i = k * PART; i < (k + 1) * PART; i++) begin
           if ((dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED}) && dir_q[i].fresh
               && !dir_q[i].excused) begin
             sum += PART_FLITS_W'(dir_q[i].nflits) + 1'b1;
           end
+          // new data that can leave now
+          if ((dir_q[i].state == SLOT_QUEUED) && dir_q[i].fresh && !dir_q[i].excused) begin
+            ready += PART_FLITS_W'(dir_q[i].nflits) + 1'b1;
+          end
         end
         part_backlog_q[k] <= sum;
+        part_ready_q[k] <= ready;
       end
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
         logic [GROUP_FLITS_W-1:0] sum;
+        logic [GROUP_FLITS_W-1:0] ready;
         sum = '0;
+        ready = '0;
         for (int unsigned k = g * PARTS_PER_GROUP; k < (g + 1) * PARTS_PER_GROUP; k++) begin
           sum += GROUP_FLITS_W'(part_backlog_q[k]);
+          ready += GROUP_FLITS_W'(part_ready_q[k]);
         end
         group_backlog_q[g] <= sum;
+        group_ready_q[g] <= ready;
       end
       backlog_full_q <= sum_backlog(group_backlog_q) >= BACKLOG_LIMIT;
+      below_mark_q <= sum_backlog(group_ready_q) < BACKLOG_W'(low_mark_i);
     end
   end
 
@@ -669,6 +725,8 @@ module thr_send_dir
     end
     return sum;
   endfunction
+
+  assign below_mark_o = below_mark_q;
 
   // checks
   // verilator lint_off SYNCASYNCNET

@@ -1318,6 +1318,66 @@ async def held_packet_at_u_leaves_at_ack(dut):
     assert int(dut.free_slots_o.value) == NUM_SLOTS
 
 
+def gate_fields(dut):
+    gate = int(dut.close_gate_o.value)
+    return dict(slots_low=gate & 1, below_mark=gate >> 1 & 1, paused=gate >> 2)
+
+
+@cocotb.test()
+async def close_gate_and_window_query(dut):
+    """The age-close gate shows the paused endpoints and whether the new data ready to leave is
+    below the low mark, and the window query answers a cycle later whether a stream's next close
+    would stay inside its window."""
+    tb = SendTb(dut, seed=55, base_timeout=30000, low_mark=12)
+    await tb.start()
+    s = stream_of(4, 3)
+    t = stream_of(5, 3)
+    dut.win_stream_i.value = s
+    await tb.run(6)
+    assert gate_fields(dut) == dict(slots_low=0, below_mark=1, paused=0), gate_fields(dut)
+    assert int(dut.win_open_o.value) == 1
+
+    # four packets of four flits wait for the scheduler
+    tb.newq_ready = 0
+    for _ in range(4):
+        tb.send(tb.packet(s, 3))
+    await wait_closes(tb, 4)
+    await tb.run(8)
+    assert gate_fields(dut)["below_mark"] == 0, gate_fields(dut)
+    tb.newq_ready = 1
+    await tb.drain(400)
+    await tb.run(8)
+    assert gate_fields(dut)["below_mark"] == 1, gate_fields(dut)
+
+    # the window fills at 32 unacknowledged packets
+    for _ in range(27):
+        tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 31)
+    await tb.drain(600)
+    await tb.run(4)
+    assert int(dut.win_open_o.value) == 1
+    tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 32)
+    await tb.run(6)
+    assert int(dut.win_open_o.value) == 0
+    dut.win_stream_i.value = t
+    await tb.run(2)
+    assert int(dut.win_open_o.value) == 1
+    dut.win_stream_i.value = s
+    tb.ack(s, 1)
+    await tb.run(10)
+    assert int(dut.win_open_o.value) == 1
+
+    # a pause shows in the gate while it lasts
+    tb.rnr(3, 300)
+    await tb.run(8)
+    assert gate_fields(dut)["paused"] == 1 << 3, gate_fields(dut)
+    assert await tb.run_until(lambda: gate_fields(dut)["paused"] == 0, 400)
+    await tb.drain()
+    await ack_all(tb, [s])
+    tb.check()
+
+
 @cocotb.test()
 async def unpaused_rnr_marks_nothing(dut):
     """An RNR that raises the release tick but leaves its endpoint unpaused sends nothing again,
