@@ -1261,6 +1261,30 @@ async def silence_off_and_reset_by_acks(dut):
     tb.check()
 
 
+
+@cocotb.test()
+async def silence_waits_for_pause(dut):
+    """The count does not run while the endpoint is paused, however long the pause, and starts
+    again from zero when the pause ends."""
+    silence = 1024
+    tb = SendTb(dut, seed=57, base_timeout=30000, silence=silence)
+    await tb.start()
+    s = stream_of(6, 22)
+    for _ in range(2):
+        tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 2)
+    await tb.drain(300)
+    tb.rnr(22, 3000)
+    await tb.run(4)
+    end = tb.pause.end[22]
+    assert await tb.run_until(lambda: tb.cycle >= end, 3200)
+    assert not silent_records(tb), silent_records(tb)
+    assert await tb.run_until(lambda: silent_records(tb), 2 * silence)
+    fired = silent_records(tb)[0][0]
+    assert end + silence - 20 <= fired <= end + silence + 2 * 256 + 40, (end, fired)
+    assert silent_records(tb) == [(fired, 22)]
+
+
 # The silence operation itself is carried out by the context pipeline, which does not yet fail the
 # stream on it.
 @cocotb.test(expect_fail=True)

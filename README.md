@@ -272,7 +272,8 @@ per virtual channel:
 - Two reports lost in one cycle in the send side count once in the overflow.
 - Endpoint silence: the send side finds a silent endpoint, logs EP_SILENT,
   counts `STAT[44]` and issues the silence operation on its 32 streams
-  (`silence_fails_endpoint`, `silence_off_and_reset_by_acks`), but the
+  (`silence_fails_endpoint`, `silence_off_and_reset_by_acks`,
+  `silence_waits_for_pause`), but the
   context pipeline does not yet fail a stream on that operation, so
   `silence_fails_streams` is an expected failure and no top-level test
   covers the rule. The count runs in steps of 256 cycles, as the
