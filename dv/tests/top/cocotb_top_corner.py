@@ -294,8 +294,7 @@ async def test_rob_overload_rnr(dut):
                          f"accepted at {newest}")
 
 
-# with 3% of the packets lost the drain still stalls and accepted copies stay unsent
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_rob_full_retransmissions(dut):
     """Retransmissions reach a full reorder buffer; every event is still delivered once."""
     overload, _ = await overload_case(dut, 84, drop=0.03)
