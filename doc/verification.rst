@@ -693,11 +693,12 @@ test_rob_overload_rnr              pass       with the exemption of the packet a
                                               383a213): 158 refusals, 6 RNRs, 313 data packets
                                               inside pauses, 267 of them exempt, every event
                                               delivered; passes on the team simulator too
-test_rob_full_retransmissions      fails,     same design: 513 refusals, 13 RNRs, 586
-                                   expected   retransmissions into b, 524 while it refused; the
-                                              drain stalls with 3,623 events undelivered and 27
-                                              accepted copies on 19 streams never sent; the
-                                              same on the team simulator
+test_rob_full_retransmissions      pass       with the held packet at U released at once and
+                                              no resend repeated (sender commit dc4a9cb): 396
+                                              refusals, 11 RNRs, 622 retransmissions into b,
+                                              500 while it refused, 959 data packets inside
+                                              pauses, 909 of them exempt, every event
+                                              delivered; not run on the team simulator
 test_policer                       pass
 test_log_overflow_and_masks        pass       ``irq_o`` read at the end of the cycle after each write
 test_ecc_single_bit                pass
@@ -898,10 +899,11 @@ Known issues
   any cycle, and the scoreboard counts a tick only once its TLAST beat is taken, so a tick in
   delivery explains the difference. In a later run with a monitor on the delivery port, the
   counter, the beats and the scoreboard all read 33,801 at the report.
-* ``test_rob_full_retransmissions`` fails and is marked as an expected failure. After the
-  overload, with 3% of the data packets from a lost and TREADY of b held high, b keeps
-  refusing packets and the drain leaves 3,623 events undelivered, and 27 copies accepted at a
-  on 19 streams to b are never sent. Without loss (``test_rob_overload_rnr``) the drain
+* ``test_rob_full_retransmissions`` passes since a held packet that becomes the packet at U
+  leaves at once and a resend cut short by the end of its pause is dropped. Before that, after
+  the overload, with 3% of the data packets from a lost and TREADY of b held high, b kept
+  refusing packets and the drain left 3,623 events undelivered, and 27 copies accepted at a
+  on 19 streams to b were never sent. Without loss (``test_rob_overload_rnr``) the drain
   completes once the packet at U of every stream is exempt from the pause. Before that, a
   probe of ``test_rob_overload_rnr`` (internal signals read from a copy of the test, 25,000
   cycles of drain) found b between 134 and 175 free blocks of 512, near or under
