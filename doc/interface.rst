@@ -891,14 +891,14 @@ Endpoint silence
 The send side keeps a silence count per endpoint p. Time is taken in
 steps of 256 cycles, and each endpoint's count is updated once per step.
 The count advances by one at the end of a step in which p had at least
-one packet that was sent and not yet acknowledged, was never paused by an
-RNR or had its pair down, and had no slot freed by an acknowledgment of
-its own. At the end of any other step it restarts from zero. When the
+one packet that was held, or sent and not yet acknowledged, was never
+paused by an RNR, and had no slot freed by an acknowledgment of its own.
+At the end of any other step it restarts from zero. When the
 count reaches ``SILENCE_TIMEOUT`` / 256, rounded up, plus one, p is
 silent. Its failure thus comes between ``SILENCE_TIMEOUT`` and
 ``SILENCE_TIMEOUT`` + 512 cycles after the last acknowledgment from p
-that freed a slot, or after its first packet was sent, as long as nothing
-restarts the count. A ``SILENCE_TIMEOUT`` of 0 turns the count off.
+that freed a slot, after its first packet was sent or held, or after its
+last pause ended, as long as nothing restarts the count. A ``SILENCE_TIMEOUT`` of 0 turns the count off.
 
 When p is silent, every stream to p that has unacknowledged or held
 packets fails as at the retry limit (slots freed, SKIP sent until
@@ -916,8 +916,12 @@ held packets, and the retransmit slots they take, for as long as it keeps
 sending RNRs and at most the pause of its last RNR (up to 65,535 cycles)
 after that. A receiver sends RNRs only to peers that send to it while it
 is short of free blocks, so this time is bounded by the drain of its
-reorder buffer. A pair that is down holds its packets until the pair comes up
-again or is restarted.
+reorder buffer. The count runs while the pair with p is down, because no
+acknowledgment is taken then, so a pair that does not come up within
+``SILENCE_TIMEOUT`` of its first held packet has its streams failed and
+cannot keep their slots. A stream failed this way stays failed when the
+pair then comes up without a restart (its first handshake since reset),
+until a ``STREAM_CLEAR`` write.
 
 Peer failure
 ~~~~~~~~~~~~

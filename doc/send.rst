@@ -267,8 +267,9 @@ Endpoint silence
 The silence count (``thr_send_silence``) reads one directory entry per cycle, so a scan of the
 256 slots takes 256 cycles and is the step of the count. Between two visits of an endpoint two
 flags are gathered in flops: ``busy``, set when the scan finds a slot of the endpoint that was sent
-and is neither acknowledged nor fresh, and ``alive``, set by a cycle in which the endpoint is
-blocked and by a slot of the endpoint freed by an acknowledgment. The directory reports every
+and is neither acknowledged nor fresh or that is held, and ``alive``, set by a cycle in which the
+endpoint is paused by an RNR and by a slot of the endpoint freed by an acknowledgment. A pair that
+is down does not set ``alive``, so an endpoint that never comes up cannot hold its slots. The directory reports every
 slot freed by the context match, and a failure, which frees through the same match, is masked
 with the registered fail pulse of the same cycle.
 

@@ -125,6 +125,7 @@ module thr_send
   logic      [NUM_ENDPOINTS-1:0][TICK_W-1:0] release_tick;
   logic      [NUM_ENDPOINTS-1:0] exempt_ok;
   logic      [NUM_ENDPOINTS-1:0] blocked;
+  logic      [NUM_ENDPOINTS-1:0] paused;
   logic      [NUM_ENDPOINTS-1:0] quiet;
   logic      [NUM_ENDPOINTS-1:0] pair_up;
   logic      [NUM_ENDPOINTS-1:0] resume_pend;
@@ -273,7 +274,7 @@ module thr_send
       .rst_ni         (rst_ni),
       .enable_i       (init_done_i),
       .cfg_i          (cfg_i),
-      .blocked_i      (blocked),
+      .paused_i       (paused),
       // the fail pulse is aligned with the directory's free, and a failure is no acknowledgment
       .ack_free_i     (ack_free && !fail_q),
       .ack_free_peer_i(ack_free_peer),
@@ -307,6 +308,7 @@ module thr_send
       .silent_take_o        (silent_take),
       .silent_hold_i        (silent_log_q),
       .blocked_o            (blocked),
+      .paused_o             (paused),
       .quiet_o              (quiet),
       .pair_up_o            (pair_up),
       .release_tick_o       (release_tick),

@@ -41,6 +41,7 @@ module thr_send_peer
 
     // per-endpoint state for the queues and the contexts
     output logic [NUM_ENDPOINTS-1:0] blocked_o,
+    output logic [NUM_ENDPOINTS-1:0] paused_o,
     output logic [NUM_ENDPOINTS-1:0] quiet_o,
     output logic [NUM_ENDPOINTS-1:0] pair_up_o,
     output logic [NUM_ENDPOINTS-1:0][TICK_W-1:0] release_tick_o,
@@ -152,6 +153,7 @@ module thr_send_peer
   end
 
   assign blocked_o = blocked_q;
+  assign paused_o = pausing_q;
   assign ended_o = ended;
   assign pair_up_o = pair_up_q;
   assign quiet_o = quiet_q;

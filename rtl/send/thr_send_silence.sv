@@ -12,7 +12,7 @@ module thr_send_silence
     input thr_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic [NUM_ENDPOINTS-1:0] blocked_i,
+    input logic [NUM_ENDPOINTS-1:0] paused_i,
 
     // a slot freed by an acknowledgment
     input logic            ack_free_i,
@@ -38,21 +38,21 @@ module thr_send_silence
 
   logic [SLOT_W-1:0] phase_q;
   logic              scan_valid_q;
-  logic              scan_sent_q;
+  logic              scan_busy_q;
   logic [  EP_W-1:0] scan_peer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
       scan_valid_q <= 1'b0;
-      scan_sent_q <= 1'b0;
+      scan_busy_q <= 1'b0;
       scan_peer_q <= '0;
     end else begin
       phase_q <= enable_i ? phase_q + 1'b1 : '0;
       scan_valid_q <= enable_i;
-      // sent at least once and not yet acknowledged
-      scan_sent_q <= !scan_i.fresh && !scan_i.acked
-                     && (scan_i.state inside {SLOT_QUEUED, SLOT_IN_FLIGHT, SLOT_HELD});
+      // held, or sent at least once and not yet acknowledged
+      scan_busy_q <= !scan_i.acked && ((scan_i.state == SLOT_HELD) || (!scan_i.fresh
+                     && (scan_i.state inside {SLOT_QUEUED, SLOT_IN_FLIGHT})));
       scan_peer_q <= scan_i.stream[EP_W-1:0];
     end
   end
@@ -92,9 +92,9 @@ module thr_send_silence
       for (int unsigned p = 0; p < NUM_ENDPOINTS; p++) begin
         logic here;
         here = visit && (visit_peer == EP_W'(p));
-        busy_q[p] <= (busy_q[p] && !here) || (scan_valid_q && scan_sent_q
+        busy_q[p] <= (busy_q[p] && !here) || (scan_valid_q && scan_busy_q
                                                && (scan_peer_q == EP_W'(p)));
-        alive_q[p] <= (alive_q[p] && !here) || blocked_i[p] || !enable_i
+        alive_q[p] <= (alive_q[p] && !here) || paused_i[p] || !enable_i
                       || (ack_free_i && (ack_free_peer_i == EP_W'(p)));
       end
     end

@@ -1428,3 +1428,28 @@ async def unpaused_rnr_marks_nothing(dut):
     await tb.drain()
     await ack_all(tb, [s])
     tb.check()
+
+
+@cocotb.test()
+async def silence_runs_while_pair_down(dut):
+    """Packets held for a pair that stays down keep the count running, so the endpoint is found
+    silent one timeout after its first held packet and its slots cannot be kept for good."""
+    silence = 1024
+    tb = SendTb(dut, seed=58, base_timeout=30000, silence=silence)
+    tb.watch_peer_ops = True
+    await tb.start()
+    tb.set_pair(25, False)
+    await tb.run(4)
+    s = stream_of(9, 25)
+    for _ in range(2):
+        tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 2)
+    held = tb.cycle
+    await tb.run(100)
+    assert newq_seqs(tb, s) == [], newq_seqs(tb, s)
+    assert await tb.run_until(lambda: silent_records(tb), 2 * silence)
+    fired = silent_records(tb)[0][0]
+    assert held + silence - 40 <= fired <= held + silence + 2 * 256 + 40, (held, fired)
+    await tb.run(100)
+    ops = [stream for _, op, stream in tb.peer_op_log if op == OP_SILENT]
+    assert ops == [stream_of(c, 25) for c in range(NUM_CORES)], ops
