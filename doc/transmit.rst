@@ -151,7 +151,8 @@ tick-close was acknowledged (or that have none), then the other first builds, th
 Within a class the endpoints are taken in round-robin order. A first build records the tick as T[e],
 clears B[e] and marks it unacknowledged. Every build lists the cores of A[e] at the time it
 starts, reads their sequences in ascending core order through ``seq_rd_*`` (at most one per
-cycle and ``READ_DEPTH`` outstanding) and places them in the payload. The CRC runs over each
+cycle and ``READ_DEPTH`` outstanding, each read with the tick of its build on
+``seq_rd_tick_o``) and places them in the payload. The CRC runs over each
 payload flit as it completes and then over the header. Two packet buffers let one tick-close
 wait for the link while the next is read. When a second mark arrives before an endpoint's
 build starts, only the newer tick is built for it. The flit count of a build is taken from a

@@ -57,6 +57,10 @@ module thr_send
     input  logic                seq_rd_valid_i,
     output logic                seq_rd_ready_o,
     input  logic [STREAM_W-1:0] seq_rd_stream_i,
+    // tick of the tick-close build that reads, not yet used by the contexts
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [  TICK_W-1:0] seq_rd_tick_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                seq_rsp_valid_o,
     output logic [   SEQ_W-1:0] seq_rsp_seq_o,
 

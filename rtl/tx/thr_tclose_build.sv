@@ -30,6 +30,7 @@ module thr_tclose_build
     output logic                seq_rd_valid_o,
     input  logic                seq_rd_ready_i,
     output logic [STREAM_W-1:0] seq_rd_stream_o,
+    output logic [  TICK_W-1:0] seq_rd_tick_o,
     input  logic                seq_rsp_valid_i,
     input  logic [   SEQ_W-1:0] seq_rsp_seq_i,
 
@@ -183,6 +184,7 @@ module thr_tclose_build
   // sequence reads, one listed core per cycle
   logic        [ NUM_CORES-1:0] req_mask_q;
   logic        [      EP_W-1:0] req_ep_q;
+  logic        [    TICK_W-1:0] req_tick_q;
   logic                         req_buffer_q;
   logic        [    CountW-1:0] req_index_q;
   logic        [    CORE_W-1:0] req_core;
@@ -209,6 +211,7 @@ module thr_tclose_build
   assign req_stream.ep = req_ep_q;
   assign seq_rd_valid_o = req_busy_q && tag_push_ready;
   assign seq_rd_stream_o = req_stream;
+  assign seq_rd_tick_o = req_tick_q;
   assign read_take = seq_rd_valid_o && seq_rd_ready_i;
 
   assign tag_push.buffer = req_buffer_q;
@@ -221,6 +224,7 @@ module thr_tclose_build
       req_busy_q   <= 1'b0;
       req_mask_q   <= '0;
       req_ep_q     <= '0;
+      req_tick_q   <= '0;
       req_buffer_q <= 1'b0;
       req_index_q  <= '0;
       next_ep_q    <= '0;
@@ -228,6 +232,8 @@ module thr_tclose_build
       req_busy_q   <= pick_mask != '0;
       req_mask_q   <= pick_mask;
       req_ep_q     <= pick_ep;
+      // the tick the build is for, so that the contexts can answer for that tick
+      req_tick_q   <= pick_first ? mark_tick_q : built_tick_q[pick_ep];
       req_buffer_q <= wr_ptr_q;
       req_index_q  <= '0;
       next_ep_q    <= pick_ep + 1'b1;

@@ -226,7 +226,8 @@ class SendTb:
                      "rd_req_valid_i", "seq_rd_valid_i", "rnr_valid_i", "stream_clear_valid_i",
                      "restart_valid_i", "win_stream_i"):
             getattr(dut, name).value = 0
-        for name in ("row_wr_i", "desc_wr_i", "close_i", "ack_i", "rd_req_slot_i", "seq_rd_stream_i", "rnr_i",
+        for name in ("row_wr_i", "desc_wr_i", "close_i", "ack_i", "rd_req_slot_i", "seq_rd_stream_i",
+                     "seq_rd_tick_i", "rnr_i",
                      "stream_clear_stream_i", "restart_peer_i"):
             getattr(dut, name).value = 0
         dut.pair_i.value = PAIR_UP
