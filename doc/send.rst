@@ -4,7 +4,7 @@ Send side
 The send side (``thr_send``) keeps every packet that has been closed until a peer acknowledges
 it. It assigns stream sequences, decides which packets the window admits, offers them to the
 transmit scheduler, reads them back for the framer and retransmits them on a NAK or a timeout.
-It contains six blocks:
+It contains seven blocks:
 
 * the directory and free list (``thr_send_dir``), one entry of state, stream, sequence, length
   and emit tick per retransmit slot, in flops.
@@ -15,6 +15,8 @@ It contains six blocks:
 * the timer wheel (``thr_timer_wheel``).
 * the peer control (``thr_send_peer``), which keeps the pause of every endpoint in flops and
   issues the per-peer and software operations on the contexts.
+* the silence count (``thr_send_silence``), which fails the streams of an endpoint that has stopped
+  acknowledging.
 * the retransmit buffer (``thr_retx_buf``), the payload rows and descriptors with the read engine
   for the framer.
 
@@ -242,7 +244,8 @@ The endpoint is quiet while it is blocked or its quiet counter is not zero.
 Each endpoint also keeps the release tick of its newest RNR and a valid bit (64 x 17 flops). An
 RNR raises the kept tick when its own tick lies after it or no tick is kept, and the valid bit
 clears when the endpoint is no longer quiet. A raise sends the endpoint and the new tick to the
-directory one cycle later, which sets ``exempt`` and ``renew`` on the slots of the endpoint. The
+directory one cycle later, which sets ``exempt`` on the slots of the endpoint, and ``renew`` only
+when the RNR leaves the endpoint paused. The
 per-endpoint ``exempt_ok`` bit is the valid bit delayed by one cycle, so a tick taken afresh
 exempts nothing until the directory flags have caught up. A tick that rises while valid only
 widens the set of exempt slots, so the one-cycle lag of the flags can hold a packet that is
@@ -263,11 +266,16 @@ input queue, because it may come from before a restart of the pair and must not 
 the new epoch.
 
 The peer control issues one operation per cycle into the context pipeline, in this priority:
-the 32 resume operations of an endpoint with a resume noted (lowest endpoint first) or the 32
-restart operations of a pair restart, a fail from the retransmit buffer, a clear from
+the 32 operations of a walk (a pair restart, then a silent endpoint, then an endpoint with a
+resume noted, lowest endpoint first), a fail from the retransmit buffer, a clear from
 ``STREAM_CLEAR``, and the rearm steps of a wheel rebuild. A restart is accepted only between
 the operations of other endpoints. ``restart_done_o`` pulses when the last restart operation leaves
 S3, and RESYNC_LOSS is logged then if any of the 32 streams had an unacknowledged packet.
+
+A resume walk stops at once, issuing nothing in that cycle, when its endpoint ends a block. The
+end notes a full walk, which starts afresh from the rotated core, and the entries the stopped walk
+has queued are dropped as stale by the new-data queue. A walk noted by an RNR that has not started
+when the pause ends is the same walk as the one the end notes, so it runs once and in full.
 
 A restart walk goes from core 0 to core 31. A resume walk starts at the core after the last one
 whose resend range loaded a packet into ``newq_*``, which is kept per endpoint (core 0 after
@@ -276,6 +284,29 @@ gaps between them, and each gap resends only the first few packets of the walk. 
 start the streams of the high cores would never be resent, and the peer could wait for them
 forever to release a tick. The walk reports the cores it has not yet visited, so that the
 context pipeline can hold the new packets of those streams.
+
+Endpoint silence
+----------------
+
+The silence count (``thr_send_silence``) reads one directory entry per cycle, so a scan of the
+256 slots takes 256 cycles and is the step of the count. Between two visits of an endpoint two
+flags are gathered in flops: ``busy``, set when the scan finds a slot of the endpoint that was sent
+and is neither acknowledged nor fresh or that is held, and ``alive``, set by a cycle in which the
+endpoint is paused by an RNR and by a slot of the endpoint freed by an acknowledgment. A pair that
+is down does not set ``alive``, so an endpoint that never comes up cannot hold its slots. The directory reports every
+slot freed by the context match, and a failure, which frees through the same match, is masked
+with the registered fail pulse of the same cycle.
+
+Each endpoint is visited once per scan, at the slot index equal to its number, so one
+incrementer serves all the 17-bit counts. A visit clears both flags and, in the next cycle,
+writes zero when ``alive`` was set or ``busy`` was clear, and the count plus one otherwise. When
+the new count reaches the limit, the timeout rounded up to whole steps plus one, the count is
+cleared and the endpoint is noted as silent.
+
+The peer control walks the 32 streams of a silent endpoint from core 0 with OP_SILENT, ahead of
+resume walks and behind pair restarts. At the start of the walk ``ep_silent_o`` pulses and an
+EP_SILENT record waits beside the record queue for a cycle in which the contexts push nothing.
+The next silence walk waits until that record has gone in, so none is lost.
 
 Backlog bound
 -------------
@@ -298,6 +329,25 @@ bound or fewer than 32 slots (half the open assemblers) are free. The assembler 
 age closes, because a packet closed by age could not leave sooner and would take a slot with
 few events. Packets still close when full, at a tick marker or by eviction.
 
+For the work-conserving age close the send side also drives ``close_gate_o`` and answers a window
+query. Every field of ``close_gate_o`` comes from a flop:
+
+============== ===================================================================================
+Field          Meaning
+============== ===================================================================================
+``paused``     per endpoint, blocked by an RNR pause or a pair that is down (the peer control's
+               block)
+``below_mark`` the flits, header included, of queued slots with ``fresh`` set and ``excused``
+               clear are below ``cfg_i.low_mark``, summed in the same three stages as the backlog
+``slots_low``  fewer than 32 slots are free, as for ``age_hold_o``
+============== ===================================================================================
+
+``win_open_o`` answers ``win_stream_i`` one cycle later. It is set when the stream has no parked
+slot and fewer than 32 slots that are parked, queued, in flight or held and not acknowledged, so
+that its next close would not park. A packet freed by a SACK above U leaves a hole that still
+counts in the window but not here, so a stream with such holes can be shown open although its
+next close parks. ``age_hold_o`` stays until the assembler takes the gate.
+
 New-data queue
 --------------
 
@@ -313,6 +363,19 @@ is also held when its endpoint was blocked at any time after the context pipelin
 block is issued after the entry and comes behind it in the queue, so the entry must not leave
 before the held packets of its stream. For the same reason an entry is held while a resume has
 been noted for its endpoint and the resume walk has not yet passed its stream.
+
+A resend entry is stale when its endpoint has ended a block since the context pipeline read the
+block for it in S1. The queue keeps the end of each endpoint for two cycles to cover the entries
+still in S2 and S3, and marks the queued entries of an endpoint at its end. A stale entry is
+popped whole without a directory search, because the full walk noted at the end resends every
+stream.
+
+A held slot that an acknowledgment makes the packet at U, while its endpoint is paused with its
+pair up, is marked for release in the directory. The directory finds it in the match of that
+acknowledgment, as the slot at offset zero from the new U. One marked slot per cycle, lowest
+first, moves to queued into a release register, and the queue loads that register into
+``newq_*`` ahead of its own head. A range search does not see a marked slot, so the slot is never
+loaded twice.
 
 An exempt entry is not held by the pause. A close entry carries its exemption from S2, worked
 out from the release tick and ``exempt_ok`` read at S1 together with the resume state, and a
@@ -398,6 +461,10 @@ ecc_*, err_*        registered, one record per cycle. When several RAMs fail in 
                     retransmit buffer's error is logged and the others only pulse
                     ``ecc_unc_o``.
 stream_fail_o       pulse one cycle after S3 of the failing operation
+close_gate_o        registered, two to four cycles behind the directory
+win_stream_i,       answer registered one cycle after the query
+win_open_o
+ep_silent_o         pulse at the start of the walk of a silent endpoint
 rnr_*               one RNR per cycle, no ready
 skip_*              eight-entry queue
 stream_clear_*      two-entry queue, one write per cycle, no ready
@@ -457,17 +524,9 @@ Known issues
 * Every RNR that leaves its endpoint paused starts a walk over the 32 streams of that endpoint,
   which sends the packet at U of each stream again. The load this adds under chained RNRs was
   not measured at unit level.
-* A held packet that becomes the packet at U when an acknowledgment moves U is not released at
-  once. It leaves with the resend of the next RNR from its endpoint or at the end of the pause,
-  and a paused expiry does not send it, because the expiry match takes only packets in flight
-  (found by reasoning, no test).
-* A walk noted by an RNR but processed after the pause has ended sends every held or in-flight
-  packet again, as the end of the pause does, so chained pauses can send packets twice
-  (``chained_pauses_rotate_the_resend``, expected failure: the order after the second pause is
-  no longer that of one rotated walk).
+* A packet released at U by an acknowledgment waits at most two cycles in its register, and it
+  leaves even when the pair of its endpoint went down in those cycles.
 * A range of the new-data queue waits for room in the ``newq_*`` register during a pause even
   when every slot it finds is then held, so a scheduler that does not take new data slows the
   resend walks of paused endpoints.
-* The ``renew`` mark of an RNR whose pause was zero and which found its endpoint not paused is
-  kept until the slot is next queued, so a later resend walk in a pause can send such a slot
-  again once more (found by reasoning, no test).
+

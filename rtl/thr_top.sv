@@ -124,6 +124,12 @@ module thr_top
   logic [SLOT_W-1:0] slot_id;
   logic              slot_take;
   logic              age_hold;
+  // read by the assembler once it takes the age-close gate
+  // verilator lint_off UNUSEDSIGNAL
+  thr_close_gate_t   close_gate;
+  logic              win_open;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [STREAM_W-1:0] win_stream;
   logic              row_wr_valid;
   logic              row_wr_ready;
   thr_row_wr_t       row_wr;
@@ -158,6 +164,7 @@ module thr_top
   logic                seq_rd_valid;
   logic                seq_rd_ready;
   logic [STREAM_W-1:0] seq_rd_stream;
+  logic [TICK_W-1:0]   seq_rd_tick;
   logic                seq_rsp_valid;
   logic [SEQ_W-1:0]    seq_rsp_seq;
   logic [SLOT_W:0]     free_slots;
@@ -169,6 +176,7 @@ module thr_top
   thr_err_rec_t        send_err_rec;
   logic [ERR_LOST_W-1:0] send_err_lost;
   logic                send_paused_expiry;
+  logic                send_ep_silent;
   logic [NEVENTS_W-1:0] send_fail_drop;
 
   // software clears and pair restarts of the send side
@@ -402,6 +410,7 @@ module thr_top
     .seq_rd_valid_i (seq_rd_valid),
     .seq_rd_ready_o (seq_rd_ready),
     .seq_rd_stream_i(seq_rd_stream),
+    .seq_rd_tick_i  (seq_rd_tick),
     .seq_rsp_valid_o(seq_rsp_valid),
     .seq_rsp_seq_o  (seq_rsp_seq),
     .rnr_valid_i    (rnr_valid),
@@ -418,10 +427,14 @@ module thr_top
     .skip_o         (skip),
     .free_slots_o   (free_slots),
     .age_hold_o     (age_hold),
+    .close_gate_o   (close_gate),
+    .win_stream_i   (win_stream),
+    .win_open_o     (win_open),
     .timeout_o      (send_timeout),
     .paused_expiry_o(send_paused_expiry),
     .fail_drop_o    (send_fail_drop),
     .stream_fail_o  (send_stream_fail),
+    .ep_silent_o    (send_ep_silent),
     .ecc_cor_o      (send_ecc_cor),
     .ecc_unc_o      (send_ecc_unc),
     .err_valid_o    (send_err_valid),
@@ -430,6 +443,10 @@ module thr_top
     .inject_i       (inject),
     .inject_done_o  (send_inject_done)
   );
+
+  // The assembler does not take the age-close gate and the window query yet and still uses
+  // age_hold, so the query is tied off and the answers are left unread here.
+  assign win_stream = '0;
 
   // scheduler, framer and control packets
   thr_tx u_tx (
@@ -476,6 +493,7 @@ module thr_top
     .seq_rd_valid_o  (seq_rd_valid),
     .seq_rd_ready_i  (seq_rd_ready),
     .seq_rd_stream_o (seq_rd_stream),
+    .seq_rd_tick_o   (seq_rd_tick),
     .seq_rsp_valid_i (seq_rsp_valid),
     .seq_rsp_seq_i   (seq_rsp_seq),
     .link_tx_valid_o (link_tx_valid_o),
@@ -745,6 +763,7 @@ module thr_top
     stat_inc[STAT_FAIL_DROPS]     = STAT_INC_W'(send_fail_drop);
     stat_inc[STAT_SKIP_SENT]      = STAT_INC_W'(skip_sent);
     stat_inc[STAT_PAUSED_EXPIRY]  = STAT_INC_W'(send_paused_expiry);
+    stat_inc[STAT_EP_SILENT]      = STAT_INC_W'(send_ep_silent);
     stat_inc[STAT_RESYNCS]        = STAT_INC_W'(pair_restarted);
   end
 

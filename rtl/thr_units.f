@@ -12,6 +12,7 @@ send/thr_send_ctx_issue.sv
 send/thr_send_ctx_update.sv
 send/thr_send_ctx.sv
 send/thr_send_peer.sv
+send/thr_send_silence.sv
 send/thr_timer_wheel.sv
 send/thr_retx_buf.sv
 send/thr_send.sv

@@ -57,6 +57,10 @@ module thr_send
     input  logic                seq_rd_valid_i,
     output logic                seq_rd_ready_o,
     input  logic [STREAM_W-1:0] seq_rd_stream_i,
+    // tick of the tick-close build that reads, not yet used by the contexts
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [  TICK_W-1:0] seq_rd_tick_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                seq_rsp_valid_o,
     output logic [   SEQ_W-1:0] seq_rsp_seq_o,
 
@@ -79,10 +83,14 @@ module thr_send
     // status
     output logic         [SLOT_W:0] free_slots_o,
     output logic                    age_hold_o,
+    output thr_close_gate_t         close_gate_o,
+    input  logic     [STREAM_W-1:0] win_stream_i,
+    output logic                    win_open_o,
     output logic                    timeout_o,
     output logic                    paused_expiry_o,
     output logic      [NEVENTS_W-1:0] fail_drop_o,
     output logic                    stream_fail_o,
+    output logic                    ep_silent_o,
     output logic                    ecc_cor_o,
     output logic                    ecc_unc_o,
     output logic                    err_valid_o,
@@ -100,6 +108,8 @@ module thr_send
   assign init_done_o = ctx_init_done && buf_init_done && wheel_init_done;
 
   // directory and free list
+  logic                          below_mark;
+  logic                          slots_low;
   thr_close_wr_t                 close_wr;
   thr_match_req_t                match;
   logic                          admit_req;
@@ -119,9 +129,15 @@ module thr_send
   logic      [NUM_ENDPOINTS-1:0][TICK_W-1:0] release_tick;
   logic      [NUM_ENDPOINTS-1:0] exempt_ok;
   logic      [NUM_ENDPOINTS-1:0] blocked;
+  logic      [NUM_ENDPOINTS-1:0] paused;
   logic      [NUM_ENDPOINTS-1:0] quiet;
   logic      [NUM_ENDPOINTS-1:0] pair_up;
   logic      [NUM_ENDPOINTS-1:0] resume_pend;
+  logic      [NUM_ENDPOINTS-1:0] ended;
+  logic                          release_valid;
+  logic           [  SLOT_W-1:0] release_slot;
+  logic           [NFLITS_W-1:0] release_nflits;
+  logic                          release_take;
   logic                          walk_resume;
   logic           [    EP_W-1:0] walk_peer;
   logic           [NUM_CORES-1:0] walk_left;
@@ -144,6 +160,10 @@ module thr_send
   logic           [  SLOT_W-1:0] discard_slot;
   logic                          done;
   logic           [  SLOT_W-1:0] done_slot;
+  logic           [  SLOT_W-1:0] scan_slot;
+  thr_dir_entry_t                scan;
+  logic                          ack_free;
+  logic           [    EP_W-1:0] ack_free_peer;
 
   thr_send_dir u_dir (
       .clk_i         (clk_i),
@@ -154,6 +174,11 @@ module thr_send
       .slot_take_i   (slot_take_i),
       .free_slots_o  (free_slots_o),
       .age_hold_o    (age_hold_o),
+      .low_mark_i    (cfg_i.low_mark),
+      .below_mark_o  (below_mark),
+      .slots_low_o   (slots_low),
+      .win_stream_i  (win_stream_i),
+      .win_open_o    (win_open_o),
       .close_wr_i    (close_wr),
       .match_i       (match),
       .admit_req_i   (admit_req),
@@ -179,6 +204,11 @@ module thr_send
       .peer_evt_blocked_i(peer_evt_blocked),
       .peer_evt_exempt_i (peer_evt_exempt),
       .tick_evt_i        (tick_evt),
+      .release_ok_i      (blocked & pair_up),
+      .release_valid_o   (release_valid),
+      .release_slot_o    (release_slot),
+      .release_nflits_o  (release_nflits),
+      .release_take_i    (release_take),
       .retxq_valid_o (retxq_valid_o),
       .retxq_ready_i (retxq_ready_i),
       .retxq_o       (retxq_o),
@@ -187,7 +217,11 @@ module thr_send
       .discard_i     (discard),
       .discard_slot_i(discard_slot),
       .done_i        (done),
-      .done_slot_i   (done_slot)
+      .done_slot_i   (done_slot),
+      .scan_slot_i   (scan_slot),
+      .scan_o        (scan),
+      .ack_free_o    (ack_free),
+      .ack_free_peer_o(ack_free_peer)
   );
 
   // send contexts
@@ -231,6 +265,30 @@ module thr_send
   assign ack_drop = !pair_up[ack_i.stream[EP_W-1:0]];
   assign ack_ready_o = ack_drop ? init_done_i : ctx_ack_ready;
 
+  // endpoint silence
+  logic            silent_valid;
+  logic [EP_W-1:0] silent_peer;
+  logic            silent_take;
+  logic            silent_log_q;
+  logic [EP_W-1:0] silent_log_peer_q;
+  logic            fail_q;
+
+  thr_send_silence u_silence (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (init_done_i),
+      .cfg_i          (cfg_i),
+      .paused_i       (paused),
+      // the fail pulse is aligned with the directory's free, and a failure is no acknowledgment
+      .ack_free_i     (ack_free && !fail_q),
+      .ack_free_peer_i(ack_free_peer),
+      .scan_slot_o    (scan_slot),
+      .scan_i         (scan),
+      .silent_valid_o (silent_valid),
+      .silent_peer_o  (silent_peer),
+      .silent_take_i  (silent_take)
+  );
+
   // pauses, pair state and per-peer operations
   thr_send_peer u_peer (
       .clk_i                (clk_i),
@@ -249,13 +307,19 @@ module thr_send
       .fail_stream_i        (buf_fail_stream),
       .rebuild_req_i        (wheel_unc || ecc_fail),
       .rebuild_o            (rebuild),
+      .silent_valid_i       (silent_valid),
+      .silent_peer_i        (silent_peer),
+      .silent_take_o        (silent_take),
+      .silent_hold_i        (silent_log_q),
       .blocked_o            (blocked),
+      .paused_o             (paused),
       .quiet_o              (quiet),
       .pair_up_o            (pair_up),
       .release_tick_o       (release_tick),
       .exempt_ok_o          (exempt_ok),
       .tick_evt_o           (tick_evt),
       .resume_pend_o        (resume_pend),
+      .ended_o              (ended),
       .walk_resume_o        (walk_resume),
       .walk_peer_o          (walk_peer),
       .walk_left_o          (walk_left),
@@ -344,7 +408,12 @@ module thr_send
       .push_entry_i(admit_entry),
       .count_o     (admit_count),
       .blocked_i   (blocked),
+      .ended_i     (ended),
       .up_i        (pair_up),
+      .release_valid_i (release_valid),
+      .release_slot_i  (release_slot),
+      .release_nflits_i(release_nflits),
+      .release_take_o  (release_take),
       .exempt_ok_i (exempt_ok),
       .dir_req_o   (admit_req),
       .dir_resume_o(admit_resume),
@@ -475,7 +544,7 @@ module thr_send
   thr_err_rec_t err_rec_q;
   logic         cor_q;
   logic         unc_q;
-  logic         fail_q;
+  logic         silent_q;
   logic         mem_err;
   logic         op_err_head_valid;
   thr_err_rec_t op_err_head;
@@ -484,9 +553,45 @@ module thr_send
   logic [ERR_LOST_W-1:0] lost_q;
   logic [ERR_LOST_W-1:0] mem_errors;
 
+  logic         op_err_push;
+  thr_err_rec_t op_err_push_rec;
+  logic         silent_push;
+
   assign mem_err = buf_err_valid || ctx_unc || wheel_unc;
   assign mem_errors = ERR_LOST_W'(buf_err_valid) + ERR_LOST_W'(ctx_unc) + ERR_LOST_W'(wheel_unc);
   assign op_err_pop = op_err_head_valid && !mem_err;
+
+  // An EP_SILENT record waits beside the queue for a cycle without a record from the contexts.
+  // The next silence walk starts only after it has gone in, so none is lost.
+  assign silent_push = silent_log_q && !op_err_valid && op_err_push_ready;
+  assign op_err_push = op_err_valid || silent_log_q;
+
+  always_comb begin
+    op_err_push_rec = op_err_rec;
+    if (!op_err_valid) begin
+      op_err_push_rec = '0;
+      op_err_push_rec.cause = ERR_EP_SILENT;
+      op_err_push_rec.id = LOG_ID_W'(silent_log_peer_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      silent_log_q <= 1'b0;
+      silent_log_peer_q <= '0;
+      silent_q <= 1'b0;
+    end else begin
+      silent_q <= silent_take;
+      if (silent_take) begin
+        silent_log_q <= 1'b1;
+        silent_log_peer_q <= silent_peer;
+      end else if (silent_push) begin
+        silent_log_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ep_silent_o = silent_q;
 
   thr_fifo #(
       .WIDTH($bits(thr_err_rec_t)),
@@ -494,9 +599,9 @@ module thr_send
   ) u_op_err_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(op_err_valid),
+      .push_valid_i(op_err_push),
       .push_ready_o(op_err_push_ready),
-      .push_data_i (op_err_rec),
+      .push_data_i (op_err_push_rec),
       .pop_valid_o (op_err_head_valid),
       .pop_ready_i (op_err_pop),
       .pop_data_o  (op_err_head),
@@ -538,6 +643,11 @@ module thr_send
     end
   end
 
+  // age-close gate, every field from a flop
+  assign close_gate_o.paused = blocked;
+  assign close_gate_o.below_mark = below_mark;
+  assign close_gate_o.slots_low = slots_low;
+
   assign ecc_cor_o = cor_q;
   assign ecc_unc_o = unc_q;
   assign err_valid_o = err_valid_q;
@@ -560,6 +670,7 @@ module thr_send
                           (rd_req_slot_i))
   `THR_ASSUME(seq_rd_stable, seq_rd_valid_i && !seq_rd_ready_o |=> seq_rd_valid_i && $stable
                              (seq_rd_stream_i))
+  `THR_ASSERT(silent_take_free, silent_take |-> !silent_log_q)
   `THR_ASSERT(
       nothing_before_init,
       !init_done_i |-> !slot_valid_o && !close_ready_o && !ack_ready_o && !rd_req_ready_o && !row_wr_ready_o && !desc_wr_ready_o && !seq_rd_ready_o)

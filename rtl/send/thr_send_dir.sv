@@ -15,6 +15,13 @@ module thr_send_dir
     output logic [  SLOT_W:0] free_slots_o,
     output logic              age_hold_o,
 
+    // age-close gate and window query for the assembler
+    input  logic [         9:0] low_mark_i,
+    output logic                below_mark_o,
+    output logic                slots_low_o,
+    input  logic [STREAM_W-1:0] win_stream_i,
+    output logic                win_open_o,
+
     // context pipeline
     input thr_close_wr_t  close_wr_i,
     input thr_match_req_t match_i,
@@ -44,6 +51,13 @@ module thr_send_dir
     input  logic                peer_evt_exempt_i,
     input  thr_tick_evt_t       tick_evt_i,
 
+    // held packets that an acknowledgment made the packet at U, while their endpoint is paused
+    input  logic [NUM_ENDPOINTS-1:0] release_ok_i,
+    output logic                     release_valid_o,
+    output logic [       SLOT_W-1:0] release_slot_o,
+    output logic [     NFLITS_W-1:0] release_nflits_o,
+    input  logic                     release_take_i,
+
     // retransmissions
     output logic           retxq_valid_o,
     input  logic           retxq_ready_i,
@@ -55,7 +69,13 @@ module thr_send_dir
     input  logic                        discard_i,
     input  logic           [SLOT_W-1:0] discard_slot_i,
     input  logic                        done_i,
-    input  logic           [SLOT_W-1:0] done_slot_i
+    input  logic           [SLOT_W-1:0] done_slot_i,
+
+    // silence scan and slots freed by acknowledgments
+    input  logic           [SLOT_W-1:0] scan_slot_i,
+    output thr_dir_entry_t              scan_o,
+    output logic                        ack_free_o,
+    output logic           [  EP_W-1:0] ack_free_peer_o
 );
 
   localparam int unsigned GROUP = 32;
@@ -77,6 +97,9 @@ module thr_send_dir
   logic [NUM_SLOTS-1:0] retx_pop;
   logic [NUM_SLOTS-1:0] slot_blocked;
   logic [NUM_SLOTS-1:0] slot_skip;
+  logic [NUM_SLOTS-1:0] at_unacked;
+  logic [NUM_SLOTS-1:0] release_q;
+  logic [NUM_SLOTS-1:0] release_pop;
 
   // match ports
   always_comb begin
@@ -92,7 +115,9 @@ module thr_send_dir
       in_mask = (offset < SEQ_W'(MATCH_W)) && match_i.mask[offset[$clog2(MATCH_W)-1:0]];
       covered = match_i.valid && live && (dir_q[i].stream == match_i.stream)
                 && (match_i.all || (match_i.below && offset[SEQ_W-1]) || in_mask);
-      admit_state = admit_resume_i ? (dir_q[i].state inside {SLOT_HELD, SLOT_IN_FLIGHT})
+      // a slot marked for release leaves through its own register, so a range skips it
+      admit_state = admit_resume_i ? ((dir_q[i].state inside {SLOT_HELD, SLOT_IN_FLIGHT})
+                                      && !release_q[i])
                                    : (dir_q[i].state == SLOT_PARKED);
       admit_hit[i] = admit_req_i && admit_state && (dir_q[i].stream == admit_stream_i)
                      && (dir_q[i].seq == admit_seq_i);
@@ -103,6 +128,11 @@ module thr_send_dir
       slot_skip[i] = admit_resume_i && !admit_first_i && slot_exempt && !slot_blocked[i]
                      && admit_paused_i && (dir_q[i].state == SLOT_IN_FLIGHT) && !dir_q[i].renew;
       ack_hit[i] = covered && (match_i.action == MATCH_FREE);
+      // The slot at the base of a cumulative match is the new packet at U. A failure matches the
+      // same way with its base at N, where no slot can be.
+      at_unacked[i] = match_i.valid && (match_i.action == MATCH_FREE) && match_i.below
+                      && !match_i.all && (dir_q[i].stream == match_i.stream) && (offset == '0)
+                      && (dir_q[i].state == SLOT_HELD) && release_ok_i[dir_q[i].stream[EP_W-1:0]];
       retx_hit[i] = covered && (match_i.action == MATCH_RETX) && (dir_q[i].state == SLOT_IN_FLIGHT)
                     && (!match_i.exempt_only || (match_i.flags_ok && dir_q[i].exempt)
                         || (match_i.first_free && (offset == '0)));
@@ -308,6 +338,65 @@ module thr_send_dir
   assign retxq_valid_o = retxq_valid_q;
   assign retxq_o = retxq_q;
 
+  // released packets at U, lowest slot first, by the same prefix OR as the retransmissions
+  logic                 release_valid_q;
+  logic [   SLOT_W-1:0] release_slot_q;
+  logic [ NFLITS_W-1:0] release_nflits_q;
+  logic                 release_load;
+  logic [NUM_SLOTS-1:0] release_below;
+  logic [NUM_SLOTS-1:0] release_first;
+  logic [   SLOT_W-1:0] release_slot;
+  logic [ NFLITS_W-1:0] release_nflits;
+
+  always_comb begin
+    release_below = release_q << 1;
+    for (int unsigned step = 1; step < NUM_SLOTS; step <<= 1) begin
+      release_below |= release_below << step;
+    end
+    release_first = release_q & ~release_below;
+    release_slot = '0;
+    release_nflits = '0;
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      if (release_first[i]) begin
+        release_slot |= SLOT_W'(i);
+        release_nflits |= dir_q[i].nflits;
+      end
+    end
+  end
+
+  assign release_load = (|release_q) && (!release_valid_q || release_take_i);
+  assign release_pop = release_load ? release_first : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      release_slot_q <= '0;
+      release_nflits_q <= '0;
+    end else if (release_load) begin
+      release_valid_q <= 1'b1;
+      release_slot_q <= release_slot;
+      release_nflits_q <= release_nflits;
+    end else if (release_take_i) begin
+      release_valid_q <= 1'b0;
+    end
+  end
+
+  assign release_valid_o = release_valid_q;
+  assign release_slot_o = release_slot_q;
+  assign release_nflits_o = release_nflits_q;
+
+  // A release mark lives only while its slot is held.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+        release_q[i] <= (release_q[i] || at_unacked[i]) && !release_pop[i]
+                        && (dir_d[i].state == SLOT_HELD);
+      end
+    end
+  end
+
   // The close carries the release tick that its endpoint had two cycles before it reaches the
   // directory. A newer tick from the event of this cycle or of the cycle before is used instead,
   // because the event that brought it has passed the slot by.
@@ -401,11 +490,12 @@ module thr_send_dir
 
       // A slot held or in flight that the raised tick makes exempt is marked for the resend of
       // that RNR. The mark stays until the slot is queued, so a later RNR that raises the tick
-      // again before the walk has passed the slot does not lose it.
+      // again before the walk has passed the slot does not lose it. An RNR that leaves its
+      // endpoint unpaused resends nothing and marks nothing.
       if (tick_evt_i.valid && (dir_q[i].stream[EP_W-1:0] == tick_evt_i.peer)
           && !(close_wr_i.valid && (close_wr_i.slot == SLOT_W'(i)))) begin
         dir_d[i].exempt = now_exempt;
-        if (now_exempt && (tick_evt_i.fresh || !dir_q[i].exempt)
+        if (now_exempt && (tick_evt_i.fresh || !dir_q[i].exempt) && tick_evt_i.resend
             && (dir_q[i].state inside {SLOT_HELD, SLOT_IN_FLIGHT})) begin
           dir_d[i].renew = 1'b1;
         end
@@ -421,12 +511,16 @@ module thr_send_dir
         dir_d[i].acked = 1'b0;
       end
 
+      if (release_pop[i]) begin
+        dir_d[i].state = SLOT_QUEUED;
+      end
+
       // A slot that some queue or read still points at is only marked, and it is freed when
       // that transmission ends or is discarded.
       if (ack_hit[i]) begin
         unique case (dir_q[i].state)
           SLOT_PARKED, SLOT_HELD, SLOT_IN_FLIGHT: begin
-            if (take_here && !slot_blocked[i]) begin
+            if ((take_here && !slot_blocked[i]) || release_pop[i]) begin
               dir_d[i].acked = 1'b1;
             end else begin
               dir_d[i].state = SLOT_FREE;
@@ -473,6 +567,24 @@ module thr_send_dir
   end
 
   assign lookup_o = dir_q[lookup_slot_i];
+  assign scan_o = dir_q[scan_slot_i];
+
+  // A failure frees slots through the same match, and the caller masks it with its fail pulse.
+  logic            ack_free_q;
+  logic [EP_W-1:0] ack_free_peer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_free_q <= 1'b0;
+      ack_free_peer_q <= '0;
+    end else begin
+      ack_free_q <= |ack_hit;
+      ack_free_peer_q <= match_i.stream[EP_W-1:0];
+    end
+  end
+
+  assign ack_free_o = ack_free_q;
+  assign ack_free_peer_o = ack_free_peer_q;
 
   // free count in two steps
   logic [NUM_GROUPS-1:0][GROUP_CNT_W-1:0] group_free_q;
@@ -516,6 +628,37 @@ module thr_send_dir
   end
 
   assign age_hold_o = backlog_full_q || slots_low_q;
+  assign slots_low_o = slots_low_q;
+
+  // Window query: a stream is taken as full when it has a parked packet or 32 live ones. Packets
+  // freed by a SACK above U still count in the window, so a stream with such holes can be shown
+  // open when its next close would park.
+  logic win_open_d;
+  logic win_open_q;
+
+  always_comb begin
+    logic [NUM_SLOTS-1:0]  mine;
+    logic                  parked;
+    logic [SLOT_W:0]       live;
+    parked = 1'b0;
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      mine[i] = (dir_q[i].stream == win_stream_i) && !dir_q[i].acked
+                && (dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT, SLOT_HELD});
+      parked |= mine[i] && (dir_q[i].state == SLOT_PARKED);
+    end
+    live = (SLOT_W + 1)'($countones(mine));
+    win_open_d = !parked && (live < (SLOT_W + 1)'(WINDOW));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_open_q <= 1'b0;
+    end else begin
+      win_open_q <= win_open_d;
+    end
+  end
+
+  assign win_open_o = win_open_q;
 
   // unsent backlog in three steps, flits of parked and queued packets not yet read once
   localparam int unsigned PART = 8;
@@ -525,33 +668,51 @@ module thr_send_dir
   localparam int unsigned GROUP_FLITS_W = GROUP_CNT_W + NFLITS_W;
   logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_backlog_q;
   logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_backlog_q;
+  logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_ready_q;
+  logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_ready_q;
+  logic                                     below_mark_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_backlog_q <= '0;
       group_backlog_q <= '0;
       backlog_full_q <= 1'b0;
+      part_ready_q <= '0;
+      group_ready_q <= '0;
+      below_mark_q <= 1'b1;
     end else begin
       for (int unsigned k = 0; k < NUM_PARTS; k++) begin
         logic [PART_FLITS_W-1:0] sum;
+        logic [PART_FLITS_W-1:0] ready;
         sum = '0;
+        ready = '0;
         for (int unsigned i = k * PART; i < (k + 1) * PART; i++) begin
           if ((dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED}) && dir_q[i].fresh
               && !dir_q[i].excused) begin
             sum += PART_FLITS_W'(dir_q[i].nflits) + 1'b1;
           end
+          // new data that can leave now
+          if ((dir_q[i].state == SLOT_QUEUED) && dir_q[i].fresh && !dir_q[i].excused) begin
+            ready += PART_FLITS_W'(dir_q[i].nflits) + 1'b1;
+          end
         end
         part_backlog_q[k] <= sum;
+        part_ready_q[k] <= ready;
       end
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
         logic [GROUP_FLITS_W-1:0] sum;
+        logic [GROUP_FLITS_W-1:0] ready;
         sum = '0;
+        ready = '0;
         for (int unsigned k = g * PARTS_PER_GROUP; k < (g + 1) * PARTS_PER_GROUP; k++) begin
           sum += GROUP_FLITS_W'(part_backlog_q[k]);
+          ready += GROUP_FLITS_W'(part_ready_q[k]);
         end
         group_backlog_q[g] <= sum;
+        group_ready_q[g] <= ready;
       end
       backlog_full_q <= sum_backlog(group_backlog_q) >= BACKLOG_LIMIT;
+      below_mark_q <= sum_backlog(group_ready_q) < BACKLOG_W'(low_mark_i);
     end
   end
 
@@ -564,6 +725,8 @@ module thr_send_dir
     end
     return sum;
   endfunction
+
+  assign below_mark_o = below_mark_q;
 
   // checks
   // verilator lint_off SYNCASYNCNET
@@ -583,6 +746,8 @@ module thr_send_dir
   `THR_ASSERT(admit_go_range, admit_go_i |-> admit_req_i)
   `THR_ASSERT(retx_first_onehot, $onehot0(retx_first))
   `THR_ASSERT(retx_queued_only, retxq_valid_o |-> dir_q[retxq_o.slot].state != SLOT_FREE)
+  `THR_ASSERT(release_first_onehot, $onehot0(release_first))
+  `THR_ASSERT(release_queued, release_valid_o |-> dir_q[release_slot_o].state == SLOT_QUEUED)
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_entry_checks
     logic done_here;
@@ -598,6 +763,7 @@ module thr_send_dir
                 |-> ack_hit[i] || drop_here
                     || (dir_q[i].acked && (done_here || discard_here || hold_here)))
     `THR_ASSERT(pending_is_queued, dir_q[i].retx_pending |-> dir_q[i].state == SLOT_QUEUED)
+    `THR_ASSERT(release_is_held, release_q[i] |-> dir_q[i].state == SLOT_HELD)
   end
   // verilator lint_on SYNCASYNCNET
 

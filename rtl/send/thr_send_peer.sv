@@ -33,14 +33,22 @@ module thr_send_peer
     input  logic                rebuild_req_i,
     output logic                rebuild_o,
 
+    // endpoints found silent, and the start of each of their walks
+    input  logic                silent_valid_i,
+    input  logic [    EP_W-1:0] silent_peer_i,
+    output logic                silent_take_o,
+    input  logic                silent_hold_i,
+
     // per-endpoint state for the queues and the contexts
     output logic [NUM_ENDPOINTS-1:0] blocked_o,
+    output logic [NUM_ENDPOINTS-1:0] paused_o,
     output logic [NUM_ENDPOINTS-1:0] quiet_o,
     output logic [NUM_ENDPOINTS-1:0] pair_up_o,
     output logic [NUM_ENDPOINTS-1:0][TICK_W-1:0] release_tick_o,
     output logic [NUM_ENDPOINTS-1:0] exempt_ok_o,
     output thr_tick_evt_t            tick_evt_o,
     output logic [NUM_ENDPOINTS-1:0] resume_pend_o,
+    output logic [NUM_ENDPOINTS-1:0] ended_o,
     output logic                     walk_resume_o,
     output logic [         EP_W-1:0] walk_peer_o,
     output logic [    NUM_CORES-1:0] walk_left_o,
@@ -145,6 +153,8 @@ module thr_send_peer
   end
 
   assign blocked_o = blocked_q;
+  assign paused_o = pausing_q;
+  assign ended_o = ended;
   assign pair_up_o = pair_up_q;
   assign quiet_o = quiet_q;
 
@@ -181,6 +191,7 @@ module thr_send_peer
       exempt_ok_q <= tick_valid_q;
       tick_evt_q.valid <= rnr_valid_q && raised;
       tick_evt_q.fresh <= !tick_valid_q[rnr_q.peer];
+      tick_evt_q.resend <= |rnr_resend;
       tick_evt_q.peer <= rnr_q.peer;
       tick_evt_q.tick <= tick_new;
     end
@@ -364,15 +375,26 @@ module thr_send_peer
   logic [   CORE_W-1:0] walk_first_q;
   logic [NUM_CORES-1:0] walk_left_q;
   logic                 walk_last;
+  logic                 walk_abort;
+  logic                 walk_live;
   logic                 walk_step;
   logic                 restart_take;
+  logic                 silent_take;
   logic                 resume_take;
 
+  // A resume walk whose endpoint ends a block stops at once and issues nothing more in that cycle.
+  // The end notes a full walk, and the entries this one has queued are dropped as stale by the
+  // new-data queue, so no packet is sent twice.
   assign walk_last = CORE_W'(walk_core_q + 1'b1) == walk_first_q;
-  assign walk_step = walk_q && op_ready_i;
+  assign walk_abort = walk_q && (walk_op_q == OP_RESUME) && ended[walk_peer_q];
+  assign walk_live = walk_q && !walk_abort;
+  assign walk_step = walk_live && op_ready_i;
   assign restart_ready_o = enable_i && !walk_q;
   assign restart_take = restart_valid_i && restart_ready_o;
-  assign resume_take = enable_i && !walk_q && !restart_valid_i && resume_any;
+  // a silence walk waits until the record of the last one has been logged
+  assign silent_take = enable_i && !walk_q && !restart_valid_i && silent_valid_i && !silent_hold_i;
+  assign resume_take = enable_i && !walk_q && !restart_valid_i && !silent_take && resume_any;
+  assign silent_take_o = silent_take;
 
   always_comb begin
     resume_d = resume_q | ended | rnr_resend;
@@ -392,17 +414,26 @@ module thr_send_peer
       walk_left_q <= '0;
     end else begin
       resume_q <= resume_d;
-      if (restart_take || resume_take) begin
+      if (restart_take || silent_take) begin
         walk_q <= 1'b1;
-        walk_op_q <= restart_take ? OP_RESTART : OP_RESUME;
-        walk_peer_q <= restart_take ? restart_peer_i : resume_peer;
-        walk_core_q <= restart_take ? '0 : resume_first_q[resume_peer];
-        walk_first_q <= restart_take ? '0 : resume_first_q[resume_peer];
+        walk_op_q <= restart_take ? OP_RESTART : OP_SILENT;
+        walk_peer_q <= restart_take ? restart_peer_i : silent_peer_i;
+        walk_core_q <= '0;
+        walk_first_q <= '0;
+        walk_left_q <= '1;
+      end else if (resume_take) begin
+        walk_q <= 1'b1;
+        walk_op_q <= OP_RESUME;
+        walk_peer_q <= resume_peer;
+        walk_core_q <= resume_first_q[resume_peer];
+        walk_first_q <= resume_first_q[resume_peer];
         walk_left_q <= '1;
       end else if (walk_step) begin
         walk_q <= !walk_last;
         walk_core_q <= walk_core_q + 1'b1;
         walk_left_q[walk_core_q] <= 1'b0;
+      end else if (walk_abort) begin
+        walk_q <= 1'b0;
       end
     end
   end
@@ -410,7 +441,7 @@ module thr_send_peer
   // walks first, then failures, clears and the rebuild sweep
   always_comb begin
     op_o = '0;
-    if (walk_q) begin
+    if (walk_live) begin
       op_o.op = walk_op_q;
       op_o.stream = {walk_core_q, walk_peer_q};
       op_o.last = walk_last;
@@ -427,14 +458,14 @@ module thr_send_peer
   end
 
   // the sweep op is not offered in the cycle of a new request, which starts it again
-  assign op_valid_o = walk_q || fail_valid || clear_valid || sweep_offer_q;
+  assign op_valid_o = walk_live || fail_valid || clear_valid || sweep_offer_q;
   assign resume_pend_o = resume_q;
   assign walk_resume_o = walk_q && (walk_op_q == OP_RESUME);
   assign walk_peer_o = walk_peer_q;
   assign walk_left_o = walk_left_q;
-  assign fail_pop = !walk_q && fail_valid && op_ready_i;
-  assign clear_pop = !walk_q && !fail_valid && clear_valid && op_ready_i;
-  assign sweep_go = !walk_q && !fail_valid && !clear_valid && sweep_offer_q && op_ready_i;
+  assign fail_pop = !walk_live && fail_valid && op_ready_i;
+  assign clear_pop = !walk_live && !fail_valid && clear_valid && op_ready_i;
+  assign sweep_go = !walk_live && !fail_valid && !clear_valid && sweep_offer_q && op_ready_i;
 
   // checks
   // verilator lint_off SYNCASYNCNET
@@ -443,6 +474,7 @@ module thr_send_peer
   `THR_ASSUME(restart_stable,
               restart_valid_i && !restart_ready_o |=> restart_valid_i && $stable(restart_peer_i))
   `THR_ASSERT(one_walk, restart_take |-> !walk_q)
+  `THR_ASSERT(one_start, $onehot0({restart_take, silent_take, resume_take}))
   `THR_ASSERT(sweep_offer_copy, sweep_offer_q == (sweep_q && !rebuild_q))
   for (genvar p = 0; p < NUM_ENDPOINTS; p++) begin : gen_pause_checks
     `THR_ASSERT(pausing_copy, pausing_q[p] == (pause_q[p] != '0))

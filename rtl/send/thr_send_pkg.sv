@@ -170,10 +170,12 @@ package thr_send_pkg;
     logic              loss;
   } thr_ctx_result_t;
 
-  // release tick raised by an RNR, for the directory's exempt flags, fresh when none was kept
+  // release tick raised by an RNR, for the directory's exempt flags, fresh when none was kept,
+  // resend when the RNR leaves its endpoint paused and so resends what it made exempt
   typedef struct packed {
     logic              valid;
     logic              fresh;
+    logic              resend;
     logic [EP_W-1:0]   peer;
     logic [TICK_W-1:0] tick;
   } thr_tick_evt_t;

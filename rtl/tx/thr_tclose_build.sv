@@ -30,6 +30,7 @@ module thr_tclose_build
     output logic                seq_rd_valid_o,
     input  logic                seq_rd_ready_i,
     output logic [STREAM_W-1:0] seq_rd_stream_o,
+    output logic [  TICK_W-1:0] seq_rd_tick_o,
     input  logic                seq_rsp_valid_i,
     input  logic [   SEQ_W-1:0] seq_rsp_seq_i,
 
@@ -114,7 +115,14 @@ module thr_tclose_build
   logic          [     NFLITS_W-1:0] pick_nflits;
   logic                              req_busy_q;
 
-  assign due = new_due_q | resend_due_q;
+  // New tick-closes to peers that acknowledged their last one go first, then the other new ones,
+  // then rebuilds. A peer that never acknowledges lists every changed core in each build, so its
+  // builds and rebuilds would otherwise hold back the tick-closes of the peers that answer.
+  logic [NUM_ENDPOINTS-1:0] due_answered;
+
+  assign due_answered = new_due_q & (acked_q | ~built_q);
+  assign due = (due_answered != '0) ? due_answered
+             : (new_due_q != '0) ? new_due_q : resend_due_q;
   assign due_upper = due & ({NUM_ENDPOINTS{1'b1}} << next_ep_q);
   assign pick = init_done_i && !req_busy_q && (buf_state_q[wr_ptr_q] == BUF_FREE) && (|due);
 
@@ -176,6 +184,7 @@ module thr_tclose_build
   // sequence reads, one listed core per cycle
   logic        [ NUM_CORES-1:0] req_mask_q;
   logic        [      EP_W-1:0] req_ep_q;
+  logic        [    TICK_W-1:0] req_tick_q;
   logic                         req_buffer_q;
   logic        [    CountW-1:0] req_index_q;
   logic        [    CORE_W-1:0] req_core;
@@ -202,6 +211,7 @@ module thr_tclose_build
   assign req_stream.ep = req_ep_q;
   assign seq_rd_valid_o = req_busy_q && tag_push_ready;
   assign seq_rd_stream_o = req_stream;
+  assign seq_rd_tick_o = req_tick_q;
   assign read_take = seq_rd_valid_o && seq_rd_ready_i;
 
   assign tag_push.buffer = req_buffer_q;
@@ -214,6 +224,7 @@ module thr_tclose_build
       req_busy_q   <= 1'b0;
       req_mask_q   <= '0;
       req_ep_q     <= '0;
+      req_tick_q   <= '0;
       req_buffer_q <= 1'b0;
       req_index_q  <= '0;
       next_ep_q    <= '0;
@@ -221,6 +232,8 @@ module thr_tclose_build
       req_busy_q   <= pick_mask != '0;
       req_mask_q   <= pick_mask;
       req_ep_q     <= pick_ep;
+      // the tick the build is for, so that the contexts can answer for that tick
+      req_tick_q   <= pick_first ? mark_tick_q : built_tick_q[pick_ep];
       req_buffer_q <= wr_ptr_q;
       req_index_q  <= '0;
       next_ep_q    <= pick_ep + 1'b1;

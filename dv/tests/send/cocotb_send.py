@@ -1,8 +1,8 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from send_tb import (ACK_CUM, ACK_NAK, ACK_SACK, ACK_SKIP, ERR_CTX_ECC, ERR_RESYNC_LOSS, ERR_RETRY_LIMIT,
-                     ERR_RETX_ECC, MEM_RETX_DATA, MEM_SEND_CTX, MEM_WHEEL_HD, NUM_SLOTS, PAIR_UP, PAIR_W, SEQ_MASK, WINDOW, SendTb,
+from send_tb import (ACK_CUM, ACK_NAK, ACK_SACK, ACK_SKIP, ERR_CTX_ECC, ERR_EP_SILENT, ERR_RESYNC_LOSS,
+                     ERR_RETRY_LIMIT, ERR_RETX_ECC, NUM_CORES, OP_SILENT, MEM_RETX_DATA, MEM_SEND_CTX, MEM_WHEEL_HD, NUM_SLOTS, PAIR_UP, PAIR_W, SEQ_MASK, WINDOW, SendTb,
                      peer_of)
 
 
@@ -942,9 +942,7 @@ async def queued_across_pause_waits_for_resend(dut):
     tb.check()
 
 
-# The walk noted by the second RNR and processed after that pause ends sends every packet again,
-# so the order after the second pause is no longer that of one rotated walk.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def chained_pauses_rotate_the_resend(dut):
     """A pause that cuts the resend short after the first packet of core 0; the resend at the end
     of the next pause begins with the next core that has packets, not with core 0 again."""
@@ -1185,3 +1183,273 @@ async def packet_at_u_leaves_in_pause(dut):
     await tb.drain()
     await ack_all(tb, [s])
     tb.check()
+
+
+def silent_records(tb):
+    return [(c, r["id"]) for c, r in tb.err_log if r["cause"] == ERR_EP_SILENT]
+
+
+async def silence_setup(tb, silent_peer, live_peer):
+    """Packets to a silent and to an acknowledging endpoint, all sent once."""
+    s = stream_of(2, silent_peer)
+    t = stream_of(30, silent_peer)
+    u = stream_of(1, live_peer)
+    for stream, count in ((s, 3), (t, 1), (u, 2)):
+        for _ in range(count):
+            tb.send(tb.packet(stream, 1))
+    await wait_closes(tb, 6)
+    await tb.drain(400)
+    return s, t, u
+
+
+@cocotb.test()
+async def silence_fails_endpoint(dut):
+    """An endpoint that acknowledges nothing for the silence timeout gets one EP_SILENT record, one
+    STAT pulse and one silence operation for each of its 32 streams. An endpoint that acknowledges,
+    and one that is paused, are left alone."""
+    silence = 1024
+    tb = SendTb(dut, seed=51, base_timeout=30000, silence=silence)
+    tb.watch_peer_ops = True
+    await tb.start()
+    s, t, u = await silence_setup(tb, 9, 4)
+    sent = tb.cycle
+    paused = stream_of(7, 12)
+    tb.rnr(12, 3000)
+    await tb.run(4)
+    tb.send(tb.packet(paused, 1))
+    await wait_closes(tb, 7)
+    # the live endpoint keeps acknowledging, one packet at a time
+    tb.send(tb.packet(u, 1))
+    await tb.run(300)
+    await ack_all(tb, [u])
+    assert await tb.run_until(lambda: silent_records(tb), 2 * silence)
+    fired = silent_records(tb)[0][0]
+    # the count advances in steps of 256 cycles and is visited once per step
+    assert sent + silence - 40 <= fired <= sent + silence + 2 * 256 + 40, (sent, fired)
+    await tb.run(200)
+    assert silent_records(tb) == [(fired, 9)], silent_records(tb)
+    assert len(tb.silent_pulse_log) == 1 and abs(tb.silent_pulse_log[0] - fired) < 16, tb.silent_pulse_log
+    ops = [(op, stream) for _, op, stream in tb.peer_op_log if op == OP_SILENT]
+    assert ops == [(OP_SILENT, stream_of(c, 9)) for c in range(NUM_CORES)], ops
+    # a second silent period is needed before the next record
+    await tb.run(silence // 2)
+    assert len(silent_records(tb)) == 1
+    assert tb.pause.paused(tb.cycle, 12) or tb.cycle > tb.pause.end[12]
+    assert all(peer_of(stream) == 9 for _, op, stream in tb.peer_op_log if op == OP_SILENT)
+
+
+@cocotb.test()
+async def silence_off_and_reset_by_acks(dut):
+    """A timeout of 0 turns the count off, and acknowledgments that free slots restart it."""
+    tb = SendTb(dut, seed=52, base_timeout=30000, silence=0)
+    await tb.start()
+    s, t, u = await silence_setup(tb, 9, 4)
+    await tb.run(2000)
+    assert not silent_records(tb) and not tb.silent_pulse_log
+    tb.silence = 768
+    await tb.reset()
+    s = stream_of(3, 20)
+    for step in range(8):
+        tb.send(tb.packet(s, 1))
+        await wait_closes(tb, step + 1)
+        await tb.drain(400)
+        await tb.run(300)
+        tb.ack(s, step + 1)
+    await tb.run(300)
+    assert not silent_records(tb), silent_records(tb)
+    assert not await tb.run_until(lambda: silent_records(tb), 3000)
+    tb.check()
+
+
+
+@cocotb.test()
+async def silence_waits_for_pause(dut):
+    """The count does not run while the endpoint is paused, however long the pause, and starts
+    again from zero when the pause ends."""
+    silence = 1024
+    tb = SendTb(dut, seed=57, base_timeout=30000, silence=silence)
+    await tb.start()
+    s = stream_of(6, 22)
+    for _ in range(2):
+        tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 2)
+    await tb.drain(300)
+    tb.rnr(22, 3000)
+    await tb.run(4)
+    end = tb.pause.end[22]
+    assert await tb.run_until(lambda: tb.cycle >= end, 3200)
+    assert not silent_records(tb), silent_records(tb)
+    assert await tb.run_until(lambda: silent_records(tb), 2 * silence)
+    fired = silent_records(tb)[0][0]
+    assert end + silence - 20 <= fired <= end + silence + 2 * 256 + 40, (end, fired)
+    assert silent_records(tb) == [(fired, 22)]
+
+
+# The silence operation itself is carried out by the context pipeline, which does not yet fail the
+# stream on it.
+@cocotb.test(expect_fail=True)
+async def silence_fails_streams(dut):
+    """The streams of a silent endpoint with packets outstanding fail as at the retry limit: their
+    slots are freed, SKIP (stream, N) is asked for, STREAM_FAIL pulses once per stream, and later
+    packets of those streams are dropped."""
+    silence = 1024
+    tb = SendTb(dut, seed=53, base_timeout=30000, silence=silence)
+    await tb.start()
+    s, t, u = await silence_setup(tb, 9, 4)
+    await ack_all(tb, [u])
+    assert await tb.run_until(lambda: silent_records(tb), 2 * silence)
+    await tb.run(100)
+    for stream in (s, t):
+        tb.on_fail(stream)
+    skips = sorted((k["stream"], k["seq"]) for _, k in tb.skip_log)
+    assert skips == sorted([(s, 3), (t, 1)]), skips
+    assert len(tb.fail_pulse_log) == 2, tb.fail_pulse_log
+    assert not [r for _, r in tb.err_log if r["cause"] == ERR_RETRY_LIMIT]
+    tb.send(tb.packet(s, 2))
+    await tb.run(100)
+    assert tb.drop_log, "a packet of a failed stream must be dropped"
+    await tb.drain()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+    tb.check()
+
+
+@cocotb.test()
+async def held_packet_at_u_leaves_at_ack(dut):
+    """A held packet that an acknowledgment makes the packet at U leaves at once inside the pause,
+    without waiting for the next RNR or the end of the pause, and the packets behind it stay held."""
+    tb = SendTb(dut, seed=54, base_timeout=6000)
+    await tb.start()
+    s = stream_of(8, 13)
+    tb.rnr(13, 3000, tick=5)
+    await tb.run(60)
+    for _ in range(3):
+        tb.send(tb.packet(s, 1, tick=9))
+    await wait_closes(tb, 3)
+    await tb.drain(300)
+    assert newq_seqs(tb, s) == [0], newq_seqs(tb, s)
+    for seq in (1, 2):
+        mark = tb.cycle
+        tb.ack(s, seq)
+        assert await tb.run_until(lambda: newq_seqs(tb, s, mark), 40), f"packet {seq} still held"
+        assert newq_seqs(tb, s, mark) == [seq], newq_seqs(tb, s, mark)
+        assert tb.cycle - mark <= 20, tb.cycle - mark
+        await tb.drain(300)
+        await tb.run(100)
+        assert newq_seqs(tb, s, mark) == [seq], newq_seqs(tb, s, mark)
+    assert tb.pause.paused(tb.cycle, 13)
+    await ack_all(tb, [s])
+    tb.check()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+def gate_fields(dut):
+    gate = int(dut.close_gate_o.value)
+    return dict(slots_low=gate & 1, below_mark=gate >> 1 & 1, paused=gate >> 2)
+
+
+@cocotb.test()
+async def close_gate_and_window_query(dut):
+    """The age-close gate shows the paused endpoints and whether the new data ready to leave is
+    below the low mark, and the window query answers a cycle later whether a stream's next close
+    would stay inside its window."""
+    tb = SendTb(dut, seed=55, base_timeout=30000, low_mark=12)
+    await tb.start()
+    s = stream_of(4, 3)
+    t = stream_of(5, 3)
+    dut.win_stream_i.value = s
+    await tb.run(6)
+    assert gate_fields(dut) == dict(slots_low=0, below_mark=1, paused=0), gate_fields(dut)
+    assert int(dut.win_open_o.value) == 1
+
+    # four packets of four flits wait for the scheduler
+    tb.newq_ready = 0
+    for _ in range(4):
+        tb.send(tb.packet(s, 3))
+    await wait_closes(tb, 4)
+    await tb.run(8)
+    assert gate_fields(dut)["below_mark"] == 0, gate_fields(dut)
+    tb.newq_ready = 1
+    await tb.drain(400)
+    await tb.run(8)
+    assert gate_fields(dut)["below_mark"] == 1, gate_fields(dut)
+
+    # the window fills at 32 unacknowledged packets
+    for _ in range(27):
+        tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 31)
+    await tb.drain(600)
+    await tb.run(4)
+    assert int(dut.win_open_o.value) == 1
+    tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 32)
+    await tb.run(6)
+    assert int(dut.win_open_o.value) == 0
+    dut.win_stream_i.value = t
+    await tb.run(2)
+    assert int(dut.win_open_o.value) == 1
+    dut.win_stream_i.value = s
+    tb.ack(s, 1)
+    await tb.run(10)
+    assert int(dut.win_open_o.value) == 1
+
+    # a pause shows in the gate while it lasts
+    tb.rnr(3, 300)
+    await tb.run(8)
+    assert gate_fields(dut)["paused"] == 1 << 3, gate_fields(dut)
+    assert await tb.run_until(lambda: gate_fields(dut)["paused"] == 0, 400)
+    await tb.drain()
+    await ack_all(tb, [s])
+    tb.check()
+
+
+@cocotb.test()
+async def unpaused_rnr_marks_nothing(dut):
+    """An RNR that raises the release tick but leaves its endpoint unpaused sends nothing again,
+    so a later paused RNR that does not raise the tick sends only the packet at U again."""
+    tb = SendTb(dut, seed=56, base_timeout=6000)
+    await tb.start()
+    s = stream_of(3, 17)
+    for _ in range(3):
+        tb.send(tb.packet(s, 1, tick=20))
+    await wait_closes(tb, 3)
+    await tb.drain(300)
+    tb.rnr(17, 100, tick=20)
+    await tb.run(4)
+    assert await tb.run_until(lambda: tb.cycle > tb.pause.end[17] + 100, 400)
+    await tb.drain(300)
+    mark = tb.cycle
+    tb.rnr(17, 0, tick=21)
+    await tb.run(60)
+    assert newq_after(tb, mark) == [], newq_after(tb, mark)
+    mark = tb.cycle
+    tb.rnr(17, 2000, tick=21)
+    await tb.run(150)
+    assert newq_after(tb, mark) == [(s, 0)], newq_after(tb, mark)
+    await tb.drain()
+    await ack_all(tb, [s])
+    tb.check()
+
+
+@cocotb.test()
+async def silence_runs_while_pair_down(dut):
+    """Packets held for a pair that stays down keep the count running, so the endpoint is found
+    silent one timeout after its first held packet and its slots cannot be kept for good."""
+    silence = 1024
+    tb = SendTb(dut, seed=58, base_timeout=30000, silence=silence)
+    tb.watch_peer_ops = True
+    await tb.start()
+    tb.set_pair(25, False)
+    await tb.run(4)
+    s = stream_of(9, 25)
+    for _ in range(2):
+        tb.send(tb.packet(s, 1))
+    await wait_closes(tb, 2)
+    held = tb.cycle
+    await tb.run(100)
+    assert newq_seqs(tb, s) == [], newq_seqs(tb, s)
+    assert await tb.run_until(lambda: silent_records(tb), 2 * silence)
+    fired = silent_records(tb)[0][0]
+    assert held + silence - 40 <= fired <= held + silence + 2 * 256 + 40, (held, fired)
+    await tb.run(100)
+    ops = [stream for _, op, stream in tb.peer_op_log if op == OP_SILENT]
+    assert ops == [stream_of(c, 25) for c in range(NUM_CORES)], ops

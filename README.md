@@ -136,7 +136,7 @@ per virtual channel:
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.296 / 1.223, no refusal or RNR | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a, before the exemption of the packet at U and the piggyback change | 1.4 events per cycle | 1.326 / 1.326 and 1.016 / 1.185 | `make test-long` |
-| Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`); 3,623 events wait with 3% loss | `make test` (top, corner), `make test-long` |
+| Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`) and with 3% loss (`test_rob_full_retransmissions`, one seed) | `make test` (top, corner), `make test-long` |
 | Link use, full size, unicast both ways from every core | saturated | 0.982 / 0.983 flits per cycle | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met with the landed RTL (e03b1a6) / met at b942943 | `make synth` |
 | Layout size, place and route of the netlist of d19136e | every net routed, no violation, timing met | detailed route: no violation, with the macros moved by hand after clock tree synthesis; setup on extracted wires -70.2 ps at 10 endpoints, hold met; GDS merged | `make pnr`, `make pnr-reroute`, `make pnr-finish` |
@@ -167,22 +167,22 @@ per virtual channel:
   measured since. With TREADY of b high in 60% of the cycles
   (`test_goodput_backpressure`, no goodput target), retransmissions take
   47% of a's link and goodput into b is 0.32 events per cycle.
-- `test_rob_full_retransmissions` is an expected failure: with 3% of a's
-  data dropped, the drain after the overload stops with 3,623 events
-  waiting and 27 accepted copies never sent. A probe shows b refusing only
-  for its window, a paused about 99% of the time, and contexts waiting for
-  a packet at E that a has not sent. A held packet that becomes the packet
-  at U when an acknowledgment moves U waits for the next RNR or the end of
-  the pause (found by reasoning, no test). Without loss the drain completes
-  (`test_rob_overload_rnr`, `test_goodput_backpressure`).
+- The drain after an overload with 3% of a's data dropped
+  (`test_rob_full_retransmissions`) passes since a held packet that
+  becomes the packet at U leaves at once and a resend is never repeated by
+  a later one (unit cases `held_packet_at_u_leaves_at_ack`,
+  `chained_pauses_rotate_the_resend`). It has one seed, and it passed
+  before the tick-close sequences of review finding L5 were changed, so
+  the drain with loss does not depend on them at this seed; other loss
+  rates were not run.
 - The RNR exemption (send side): every RNR that leaves its endpoint paused
-  walks that endpoint's 32 streams, and a walk processed after the pause
-  has ended resends every held or unacknowledged packet, so chained pauses
-  can send packets twice (`chained_pauses_rotate_the_resend`, expected
-  failure); the load of these walks was not measured. Exempt slots of a
-  paused endpoint stay excused from the backlog bound, a resend range waits
-  for room in the new-data register even when every slot it finds is held,
-  and a mark left by an RNR with a zero pause can cause one extra resend.
+  walks that endpoint's 32 streams, and the load of these walks was not
+  measured. A resume walk still running when its pause ends is stopped,
+  and its queued entries are dropped, because the end starts a full walk.
+  Exempt slots of a
+  paused endpoint stay excused from the backlog bound, and a resend range
+  waits for room in the new-data register even when every slot it finds is
+  held.
   The send side grew from 126,956 to 169,510 cells, mostly by a 16-bit tick
   compare per slot. The RNR model has one stream, no NAK, timers or RNR
   rate limit, and never forgets the kept tick.
@@ -231,9 +231,11 @@ per virtual channel:
   on the reset peer, the tick marker waits behind a copy that needs a slot,
   and a fails itself by `TICK_TIMEOUT` and drops 101 of its own events. The
   specification bounds neither the slots of one endpoint nor how long a
-  silent peer may hold them. Tick-close rebuilds to a peer that never
-  acknowledges delay the others' tick-closes (107 cycles at worst in
-  `tclose_silent_peer`). The bench has no third endpoint.
+  silent peer may hold them. Tick-close builds to a peer that acknowledged
+  its last one now go before the others, and rebuilds last, but a rebuild
+  already reading at a marker still delays the others: 93 cycles at worst
+  in `tclose_silent_peer` against 76 with the silent peer left out (107
+  before). The bench has no third endpoint.
 - `test_resync_software_crossing` is an expected failure on both
   simulators since the last merges: b releases tick 1001 without a
   tick-close for 1000 from a around the crossing `RESYNC` writes. The test
@@ -274,6 +276,14 @@ per virtual channel:
   the 2,048 of the specification. No test cuts three lists in one sweep.
 - The receive data grant can leave an issue slot empty when the chosen
   scanner group has emptied; the effect on throughput was not measured.
+- Endpoint silence: the send side finds a silent endpoint, logs EP_SILENT,
+  counts `STAT[44]` and issues the silence operation on its 32 streams
+  (`silence_fails_endpoint`, `silence_off_and_reset_by_acks`,
+  `silence_waits_for_pause`), but the
+  context pipeline does not yet fail a stream on that operation, so
+  `silence_fails_streams` is an expected failure and no top-level test
+  covers the rule. The count runs in steps of 256 cycles, as the
+  specification states.
 - `.ci/run` took about 47 minutes on 8 cores in its last full run (38 to
   the end of `make test`, with the team simulator beside it, and about 9
   for `make mutants`), above the 40 minutes the project aims for. On a
