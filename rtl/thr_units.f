@@ -4,6 +4,12 @@ ingress/thr_ingress_fifo.sv
 ingress/thr_ingress.sv
 mcast/thr_lane_fifo.sv
 mcast/thr_mcast.sv
+assembler/thr_asm_pkg.sv
+assembler/thr_asm_window.sv
+assembler/thr_asm_pick.sv
+assembler/thr_asm_decide.sv
+assembler/thr_asm_store.sv
+assembler/thr_asm_close.sv
 assembler/thr_assembler.sv
 send/thr_send_pkg.sv
 send/thr_send_dir.sv
