@@ -11,7 +11,8 @@ NUM_ENDPOINTS = 64
 GROUP_W = 7
 ENTRY_W = 1 + CORE_W + 16 + 64
 COPY_W = 1 + CORE_W + EP_W + 16 + 64
-SUB_MASK_LSB = 184
+# bits of thr_cfg_t below sub_mask, peer_mask up to low_mark
+SUB_MASK_LSB = 218
 ERR_EMPTY_MAP = 4
 ERR_TABLE_ECC = 5
 WATCHDOG = 100_000
