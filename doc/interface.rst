@@ -358,11 +358,24 @@ when a copy for a new stream finds 64 packets open (the oldest closes).
 All events of a packet have the same emit tick. Events keep their order
 within a stream.
 
-A packet that reaches its 64 cycles while the unsent backlog is at its
-bound (see Retransmission) stays open until the backlog falls below the
-bound, and closes then unless it has filled or closed for another reason
-first. A packet closed earlier would not leave sooner, and the wait lets
-it fill, so the link carries fuller packets under load.
+Copies are packed at two per cycle, up to the write rate of the
+retransmit buffer, which takes one row of four events every other cycle
+(1.75 copies per cycle in packets of 14 events). The rate holds while the
+copies of successive events go to up to ten streams in turn. With more
+such streams the rows of all their packets complete within a few cycles
+of each other and wait in an eight-row write queue, so fewer copies are
+taken, 1.2 per cycle at 24 streams (``make test``, assembler).
+
+A packet that has reached its 64 cycles closes by age only when it could
+leave at once: its endpoint is not paused, its stream is inside its window
+(the close would not be parked), and the new data that can be sent now,
+header flits included, is below ``LOW_MARK`` flits. No packet closes by
+age while fewer than 32 retransmit slots are free. A packet held open in
+this way keeps taking events until it holds 14, a tick marker closes it or
+it is evicted, and it closes by age as soon as the conditions hold. On an
+idle link every packet therefore closes 64 cycles after it opened. A
+packet closed while the link is busy would not leave sooner, and the wait
+lets it fill, so the link carries fuller packets under load.
 
 A packet takes the stream's next sequence when it closes. Sequences are
 16 bits and wrap. A stream may have 32 packets unacknowledged; a later

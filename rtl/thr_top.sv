@@ -123,13 +123,9 @@ module thr_top
   logic              slot_valid;
   logic [SLOT_W-1:0] slot_id;
   logic              slot_take;
-  logic              age_hold;
-  // read by the assembler once it takes the age-close gate
-  // verilator lint_off UNUSEDSIGNAL
   thr_close_gate_t   close_gate;
-  logic              win_open;
-  // verilator lint_on UNUSEDSIGNAL
   logic [STREAM_W-1:0] win_stream;
+  logic              win_open;
   logic              row_wr_valid;
   logic              row_wr_ready;
   thr_row_wr_t       row_wr;
@@ -353,7 +349,9 @@ module thr_top
     .slot_valid_i   (slot_valid),
     .slot_id_i      (slot_id),
     .slot_take_o    (slot_take),
-    .age_hold_i     (age_hold),
+    .close_gate_i   (close_gate),
+    .win_stream_o   (win_stream),
+    .win_open_i     (win_open),
     .row_wr_valid_o (row_wr_valid),
     .row_wr_ready_i (row_wr_ready),
     .row_wr_o       (row_wr),
@@ -426,7 +424,6 @@ module thr_top
     .skip_ready_i   (skip_ready),
     .skip_o         (skip),
     .free_slots_o   (free_slots),
-    .age_hold_o     (age_hold),
     .close_gate_o   (close_gate),
     .win_stream_i   (win_stream),
     .win_open_o     (win_open),
@@ -443,10 +440,6 @@ module thr_top
     .inject_i       (inject),
     .inject_done_o  (send_inject_done)
   );
-
-  // The assembler does not take the age-close gate and the window query yet and still uses
-  // age_hold, so the query is tied off and the answers are left unread here.
-  assign win_stream = '0;
 
   // scheduler, framer and control packets
   thr_tx u_tx (

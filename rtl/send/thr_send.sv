@@ -82,7 +82,6 @@ module thr_send
 
     // status
     output logic         [SLOT_W:0] free_slots_o,
-    output logic                    age_hold_o,
     output thr_close_gate_t         close_gate_o,
     input  logic     [STREAM_W-1:0] win_stream_i,
     output logic                    win_open_o,
@@ -173,7 +172,6 @@ module thr_send
       .slot_id_o     (slot_id_o),
       .slot_take_i   (slot_take_i),
       .free_slots_o  (free_slots_o),
-      .age_hold_o    (age_hold_o),
       .low_mark_i    (cfg_i.low_mark),
       .below_mark_o  (below_mark),
       .slots_low_o   (slots_low),

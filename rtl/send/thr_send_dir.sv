@@ -13,7 +13,6 @@ module thr_send_dir
     output logic [SLOT_W-1:0] slot_id_o,
     input  logic              slot_take_i,
     output logic [  SLOT_W:0] free_slots_o,
-    output logic              age_hold_o,
 
     // age-close gate and window query for the assembler
     input  logic [         9:0] low_mark_i,
@@ -627,7 +626,6 @@ module thr_send_dir
     end
   end
 
-  assign age_hold_o = backlog_full_q || slots_low_q;
   assign slots_low_o = slots_low_q;
 
   // Window query: a stream is taken as full when it has a parked packet or 32 live ones. Packets
