@@ -1285,9 +1285,7 @@ async def silence_waits_for_pause(dut):
     assert silent_records(tb) == [(fired, 22)]
 
 
-# The silence operation itself is carried out by the context pipeline, which does not yet fail the
-# stream on it.
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def silence_fails_streams(dut):
     """The streams of a silent endpoint with packets outstanding fail as at the retry limit: their
     slots are freed, SKIP (stream, N) is asked for, STREAM_FAIL pulses once per stream, and later

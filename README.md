@@ -276,14 +276,6 @@ per virtual channel:
   the 2,048 of the specification. No test cuts three lists in one sweep.
 - The receive data grant can leave an issue slot empty when the chosen
   scanner group has emptied; the effect on throughput was not measured.
-- Endpoint silence: the send side finds a silent endpoint, logs EP_SILENT,
-  counts `STAT[44]` and issues the silence operation on its 32 streams
-  (`silence_fails_endpoint`, `silence_off_and_reset_by_acks`,
-  `silence_waits_for_pause`), but the
-  context pipeline does not yet fail a stream on that operation, so
-  `silence_fails_streams` is an expected failure and no top-level test
-  covers the rule. The count runs in steps of 256 cycles, as the
-  specification states.
 - `.ci/run` took about 47 minutes on 8 cores in its last full run (38 to
   the end of `make test`, with the team simulator beside it, and about 9
   for `make mutants`), above the 40 minutes the project aims for. On a
