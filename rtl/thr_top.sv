@@ -124,6 +124,12 @@ module thr_top
   logic [SLOT_W-1:0] slot_id;
   logic              slot_take;
   logic              age_hold;
+  thr_close_gate_t   close_gate;
+  // verilator lint_off UNUSEDSIGNAL
+  // the send side does not take the window query yet
+  logic [STREAM_W-1:0] win_stream;
+  // verilator lint_on UNUSEDSIGNAL
+  logic              win_open;
   logic              row_wr_valid;
   logic              row_wr_ready;
   thr_row_wr_t       row_wr;
@@ -345,7 +351,9 @@ module thr_top
     .slot_valid_i   (slot_valid),
     .slot_id_i      (slot_id),
     .slot_take_o    (slot_take),
-    .age_hold_i     (age_hold),
+    .close_gate_i   (close_gate),
+    .win_stream_o   (win_stream),
+    .win_open_i     (win_open),
     .row_wr_valid_o (row_wr_valid),
     .row_wr_ready_i (row_wr_ready),
     .row_wr_o       (row_wr),
@@ -357,6 +365,14 @@ module thr_top
     .close_o        (close),
     .pkt_closed_o   (pkt_closed)
   );
+
+  // Temporary age-close gate until the send side drives close_gate_o and answers the window
+  // query: no endpoint paused, every window open, and the old backlog and free-slot hold in
+  // place of the low mark.
+  assign close_gate.paused     = '0;
+  assign close_gate.below_mark = !age_hold;
+  assign close_gate.slots_low  = 1'b0;
+  assign win_open              = 1'b1;
 
   // send contexts, retransmit buffer and timer wheel
   thr_send u_send (

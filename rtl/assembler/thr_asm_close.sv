@@ -16,12 +16,12 @@ module thr_asm_close
     input thr_row_wr_t     [1:0] row_i,
 
     // entry state
-    input logic [OPEN_ASM-1:0][ STREAM_W-1:0] stream_i,
-    input logic [OPEN_ASM-1:0][   SLOT_W-1:0] slot_i,
-    input logic [OPEN_ASM-1:0][NEVENTS_W-1:0] count_i,
-    input logic [OPEN_ASM-1:0][   TICK_W-1:0] tick_i,
-    input thr_staging_t [OPEN_ASM-1:0]        staging_i,
-    input logic [OPEN_ASM-1:0][    CRC_W-1:0] crc_i,
+    input logic         [OPEN_ASM-1:0][ STREAM_W-1:0] stream_i,
+    input logic         [OPEN_ASM-1:0][   SLOT_W-1:0] slot_i,
+    input logic         [OPEN_ASM-1:0][NEVENTS_W-1:0] count_i,
+    input logic         [OPEN_ASM-1:0][   TICK_W-1:0] tick_i,
+    input thr_staging_t [OPEN_ASM-1:0]                staging_i,
+    input logic         [OPEN_ASM-1:0][    CRC_W-1:0] crc_i,
 
     output logic [CLOSE_COUNT_W-1:0] close_count_o,
     output logic [  ROW_COUNT_W-1:0] row_count_o,
@@ -29,6 +29,7 @@ module thr_asm_close
 
     // packet read out of its entry, for the checks
     output logic                 released_o,
+    output logic [  ENTRY_W-1:0] released_entry_o,
     output logic [   SLOT_W-1:0] released_slot_o,
     output logic [NEVENTS_W-1:0] released_count_o,
 
@@ -70,22 +71,22 @@ module thr_asm_close
   endfunction
 
   // close stage one: read the entry
-  logic                                close_pop_valid;
-  thr_close_item_t                     close_head;
-  logic                                c1_take;
-  logic            [   OPEN_ASM-1:0]   c1_entry;
-  logic            [   STREAM_W-1:0]   c1_stream;
-  logic            [     SLOT_W-1:0]   c1_slot;
-  logic            [  NEVENTS_W-1:0]   c1_count;
-  logic            [     TICK_W-1:0]   c1_tick;
-  thr_staging_t                        c1_staging;
-  logic            [      CRC_W-1:0]   c1_crc;
-  logic                                c1_room;
-  logic            [            1:0]   row_push_ready;
+  logic                                 close_pop_valid;
+  thr_close_item_t                      close_head;
+  logic                                 c1_take;
+  logic            [      OPEN_ASM-1:0] c1_entry;
+  logic            [      STREAM_W-1:0] c1_stream;
+  logic            [        SLOT_W-1:0] c1_slot;
+  logic            [     NEVENTS_W-1:0] c1_count;
+  logic            [        TICK_W-1:0] c1_tick;
+  thr_staging_t                         c1_staging;
+  logic            [         CRC_W-1:0] c1_crc;
+  logic                                 c1_room;
+  logic            [               1:0] row_push_ready;
   logic            [DescCountWidth-1:0] desc_count;
   logic            [DoneCountWidth-1:0] done_count;
-  logic                                c2_valid_q;
-  logic            [      TAG_W-1:0]   rows_pushed_q;
+  logic                                 c2_valid_q;
+  logic            [         TAG_W-1:0] rows_pushed_q;
 
   always_comb begin
     c1_entry = '0;
@@ -113,6 +114,7 @@ module thr_asm_close
   assign c1_take = close_pop_valid && c1_room;
   assign free_set_o = c1_take ? c1_entry : '0;
   assign released_o = c1_take && !close_head.marker;
+  assign released_entry_o = close_head.value[ENTRY_W-1:0];
   assign released_slot_o = c1_slot;
   assign released_count_o = c1_count;
 
@@ -168,25 +170,25 @@ module thr_asm_close
   assign row_wr_o = row_heads[0];
 
   // close stage two: finish the CRC and write the descriptor
-  logic                       c2_marker_q;
-  logic         [ TICK_W-1:0] c2_tick_q;
-  logic         [STREAM_W-1:0] c2_stream_q;
-  logic         [ SLOT_W-1:0] c2_slot_q;
-  logic       [NEVENTS_W-1:0] c2_count_q;
-  logic         [  CRC_W-1:0] c2_crc_q;
-  logic         [EVENT_W-1:0] c2_last_q;
-  logic         [  TAG_W-1:0] c2_row_tag_q;
-  logic         [  CRC_W-1:0] c2_crc_last;
-  logic         [  CRC_W-1:0] c2_crc;
-  logic         [  TAG_W-1:0] rows_done_q;
-  logic         [  TAG_W-1:0] descs_pushed_q;
-  logic         [  TAG_W-1:0] descs_done_q;
-  logic         [  TAG_W-1:0] rows_pushed_d;
-  thr_desc_wr_t               c2_desc;
-  done_item_t                 c2_done;
-  logic                       c2_desc_push;
-  logic                       desc_push_ready;
-  logic                       done_push_ready;
+  logic                         c2_marker_q;
+  logic         [   TICK_W-1:0] c2_tick_q;
+  logic         [ STREAM_W-1:0] c2_stream_q;
+  logic         [   SLOT_W-1:0] c2_slot_q;
+  logic         [NEVENTS_W-1:0] c2_count_q;
+  logic         [    CRC_W-1:0] c2_crc_q;
+  logic         [  EVENT_W-1:0] c2_last_q;
+  logic         [    TAG_W-1:0] c2_row_tag_q;
+  logic         [    CRC_W-1:0] c2_crc_last;
+  logic         [    CRC_W-1:0] c2_crc;
+  logic         [    TAG_W-1:0] rows_done_q;
+  logic         [    TAG_W-1:0] descs_pushed_q;
+  logic         [    TAG_W-1:0] descs_done_q;
+  logic         [    TAG_W-1:0] rows_pushed_d;
+  thr_desc_wr_t                 c2_desc;
+  done_item_t                   c2_done;
+  logic                         c2_desc_push;
+  logic                         desc_push_ready;
+  logic                         done_push_ready;
 
   assign rows_pushed_d = rows_pushed_q + TAG_W'(row_valid_i[0]) + TAG_W'(row_valid_i[1]);
 

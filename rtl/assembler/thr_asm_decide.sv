@@ -19,13 +19,12 @@ module thr_asm_decide
     input logic [OPEN_ASM-1:0]                closing_i,
     input logic [OPEN_ASM-1:0][NEVENTS_W-1:0] count_i,
     input logic [OPEN_ASM-1:0]                free_entries_i,
-    input logic [OPEN_ASM-1:0]                expired_i,
     input logic [OPEN_ASM-1:0]                free_pick_i,
     input logic [ ENTRY_W-1:0]                free_index_i,
     input logic                               free_ready_i,
     input logic                               slot_valid_i,
-    input logic [       1:0]                  age_live_i,
-    input logic [       1:0][   OPEN_ASM-1:0] age_candidate_i,
+    input logic                               age_live_i,
+    input logic [OPEN_ASM-1:0]                age_candidate_i,
     input logic [OPEN_ASM-1:0]                age_pick_i,
     input logic [ ENTRY_W-1:0]                age_index_i,
     input logic [OPEN_ASM-1:0]                sweep_pick_i,
@@ -39,28 +38,28 @@ module thr_asm_decide
     input logic [              1:0] port_pending_i,
 
     // decisions
-    output logic [1:0]                consumed_o,
-    output logic                      slot_take_o,
-    output logic                      open_a_o,
-    output logic                      open_b_o,
-    output logic                      age_close_o,
-    output logic                      sweep_close_o,
-    output logic [1:0]                append_o,
-    output logic [1:0][ OPEN_ASM-1:0] append_entry_o,
-    output logic [1:0][  ENTRY_W-1:0] append_index_o,
-    output logic [1:0][    POS_W-1:0] append_pos_o,
-    output logic [1:0][ROW_IDX_W-1:0] append_row_o,
-    output logic [OPEN_ASM-1:0]       append_one_o,
-    output logic [OPEN_ASM-1:0]       append_two_o,
-    output logic                      pair_o,
-    output logic [OPEN_ASM-1:0]       close_set_o,
-    output logic [1:0]                push_valid_o,
-    output thr_close_item_t [1:0]     push_item_o,
-    output logic [1:0]                port_valid_o,
-    output logic [1:0][ OPEN_ASM-1:0] port_entry_o,
-    output logic [1:0][  ENTRY_W-1:0] port_index_o,
-    output logic [1:0][ROW_IDX_W-1:0] port_row_o,
-    output logic [1:0][      POS_W:0] port_fill_o
+    output logic            [         1:0]                consumed_o,
+    output logic                                          slot_take_o,
+    output logic                                          open_a_o,
+    output logic                                          open_b_o,
+    output logic                                          age_close_o,
+    output logic                                          sweep_close_o,
+    output logic            [         1:0]                append_o,
+    output logic            [         1:0][ OPEN_ASM-1:0] append_entry_o,
+    output logic            [         1:0][  ENTRY_W-1:0] append_index_o,
+    output logic            [         1:0][    POS_W-1:0] append_pos_o,
+    output logic            [         1:0][ROW_IDX_W-1:0] append_row_o,
+    output logic            [OPEN_ASM-1:0]                append_one_o,
+    output logic            [OPEN_ASM-1:0]                append_two_o,
+    output logic                                          pair_o,
+    output logic            [OPEN_ASM-1:0]                close_set_o,
+    output logic            [         1:0]                push_valid_o,
+    output thr_close_item_t [         1:0]                push_item_o,
+    output logic            [         1:0]                port_valid_o,
+    output logic            [         1:0][ OPEN_ASM-1:0] port_entry_o,
+    output logic            [         1:0][  ENTRY_W-1:0] port_index_o,
+    output logic            [         1:0][ROW_IDX_W-1:0] port_row_o,
+    output logic            [         1:0][      POS_W:0] port_fill_o
 );
 
   // verilator lint_off UNUSEDSIGNAL
@@ -109,9 +108,9 @@ module thr_asm_decide
   end
 
   // room downstream
-  logic                   decide;
-  logic [ROW_COUNT_W:0]   row_budget;
-  logic [OPEN_ASM-1:0]    partial;
+  logic                 decide;
+  logic [ROW_COUNT_W:0] row_budget;
+  logic [ OPEN_ASM-1:0] partial;
 
   assign decide = run_i &&
       (CLOSE_COUNT_W + 1)'(close_count_i) + (CLOSE_COUNT_W + 1)'(push_pending_i[0]) +
@@ -135,34 +134,36 @@ module thr_asm_decide
   end
 
   // lane decisions
-  logic                     go_a;
-  logic                     go_b;
-  logic                     hit_a;
-  logic                     hit_b;
-  logic                     same_stream;
-  logic                     row_a;
-  logic                     row_b;
-  logic                     full_a;
-  logic                     full_b;
-  logic                     evict;
-  logic                     marker_done;
-  logic                     close_row;
-  logic                     hit_taken_a;
-  logic                     same_taken_b;
-  logic                     hit_taken_b;
-  logic                     free_taken_b;
-  logic [1:0][ENTRY_W-1:0]  match_index;
-  logic [ENTRY_W-1:0]       oldest_index;
-  logic [ENTRY_W-1:0]       close_first_index;
-  logic [NEVENTS_W-1:0]     count_after_a;
-  logic                     age_row;
-  logic [1:0]               age_any;
-  logic [1:0]               age_partial;
-  logic [1:0]               age_hit_a;
-  logic                     age_found;
-  logic                     age_match_a;
-  logic                     sweep_row;
-  logic                     evict_row;
+  logic                              go_a;
+  logic                              go_b;
+  logic                              hit_a;
+  logic                              hit_b;
+  logic                              same_stream;
+  logic                              row_a;
+  logic                              row_b;
+  logic                              full_a;
+  logic                              full_b;
+  logic                              evict;
+  logic                              marker_done;
+  logic                              close_row;
+  logic                              hit_taken_a;
+  logic                              same_taken_b;
+  logic                              hit_taken_b;
+  logic                              free_taken_b;
+  logic [          1:0][ENTRY_W-1:0] match_index;
+  logic [  ENTRY_W-1:0]              oldest_index;
+  logic [  ENTRY_W-1:0]              close_first_index;
+  logic [NEVENTS_W-1:0]              count_after_a;
+  logic                              age_row;
+  logic                              age_any;
+  logic                              age_partial;
+  logic                              age_hit_a;
+  logic                              age_hit_b;
+  logic                              age_match_b;
+  logic                              age_found;
+  logic                              age_match_a;
+  logic                              sweep_row;
+  logic                              evict_row;
 
   assign hit_a = |match_i[0];
   assign match_index[0] = entry_index(match_i[0]);
@@ -172,19 +173,16 @@ module thr_asm_decide
   assign same_stream = copy_a.stream == copy_b.stream;
   assign count_after_a = match_count_next[0];
 
-  // Reductions of the age pick are formed for both candidates from flops and chosen last, so
-  // that the taken and hold flags do not sit ahead of the 64-entry ORs on the lane decisions.
-  always_comb begin
-    for (int unsigned candidate = 0; candidate < 2; candidate++) begin
-      age_any[candidate] = |(open_i & age_candidate_i[candidate]);
-      age_partial[candidate] = |(open_i & age_candidate_i[candidate] & partial);
-      age_hit_a[candidate] = |(open_i & age_candidate_i[candidate] & match_i[0]);
-    end
-  end
-
-  assign age_found = |(age_live_i & age_any);
-  assign age_row = |(age_live_i & age_partial);
-  assign age_match_a = |(age_live_i & age_hit_a);
+  // Reductions of the age candidate are formed from flops and gated last, so that the send-side
+  // gate does not sit ahead of the 64-entry ORs on the lane decisions.
+  assign age_any = |(open_i & age_candidate_i);
+  assign age_partial = |(open_i & age_candidate_i & partial);
+  assign age_hit_a = |(open_i & age_candidate_i & match_i[0]);
+  assign age_hit_b = |(open_i & age_candidate_i & match_i[1]);
+  assign age_found = age_live_i && age_any;
+  assign age_row = age_live_i && age_partial;
+  assign age_match_a = age_live_i && age_hit_a;
+  assign age_match_b = age_live_i && age_hit_b;
   assign sweep_row = |(sweep_pick_i & partial);
   assign evict_row = |(oldest_i & partial);
 
@@ -250,14 +248,18 @@ module thr_asm_decide
         append_o[0] = 1'b1;
         append_entry_o[0] = free_pick_i;
         append_index_o[0] = free_index_i;
-      end else if (!(|free_entries_i) && !(|closing_i) && !(|expired_i) &&
+      end else if (!(|free_entries_i) && !(|closing_i) && !age_found &&
                    (|(oldest_i & open_i)) && (!evict_row || row_budget != '0)) begin
         evict = 1'b1;
       end
     end
 
-    // lane 1 follows lane 0 and never opens a second assembler in one cycle
-    if (go_a && head_valid_i[1] && !copy_a.marker && !copy_b.marker && !age_close_o) begin
+    // Lane 1 follows lane 0 and never opens a second assembler in one cycle. Beside an age close
+    // it waits when its entry is the one closing or when it would be a third close. Deferring
+    // the close instead would tie it to lane 1, which itself follows the close, and a lane 1
+    // that cannot move would hold the close for ever.
+    if (go_a && head_valid_i[1] && !copy_a.marker && !copy_b.marker &&
+        !(age_close_o && (age_match_b || full_a))) begin
       if (same_stream && open_a_o) begin
         go_b = 1'b1;
         free_taken_b = 1'b1;
@@ -267,7 +269,7 @@ module thr_asm_decide
         append_pos_o[1] = POS_W'(1);
       end else if (same_stream && !full_a) begin
         wants_row = match_row_two;
-        if (!wants_row || rows_taken < row_budget) begin
+        if ((!wants_row || rows_taken < row_budget) && !(age_close_o && match_full_two)) begin
           go_b = 1'b1;
           same_taken_b = 1'b1;
           row_b = wants_row;
@@ -280,7 +282,7 @@ module thr_asm_decide
         end
       end else if (!same_stream && hit_b) begin
         wants_row = match_row_one[1];
-        if (!wants_row || rows_taken < row_budget) begin
+        if ((!wants_row || rows_taken < row_budget) && !(age_close_o && match_full_one[1])) begin
           go_b = 1'b1;
           hit_taken_b = 1'b1;
           row_b = wants_row;
@@ -327,8 +329,8 @@ module thr_asm_decide
     if (age_close_o) begin
       first_valid = 1'b1;
       close_first_index = age_index_i;
-      second_valid = full_a;
-      second_index = append_index_o[0];
+      second_valid = full_a || full_b;
+      second_index = full_a ? append_index_o[0] : append_index_o[1];
     end else if (evict) begin
       first_valid = 1'b1;
       close_first_index = oldest_index;
@@ -437,14 +439,19 @@ module thr_asm_decide
   `THR_ASSERT(pair_same_entry,
               (append_o[1] && append_entry_o[1] == append_entry_o[0]) == (go_b && same_stream))
   `THR_ASSERT(close_only_open, (close_set_o & ~open_i) == '0)
-  `THR_ASSERT(rows_within_budget,
-              32'(port_valid_o[0]) + 32'(port_valid_o[1]) <= 32'(row_budget))
+  `THR_ASSERT(rows_within_budget, 32'(port_valid_o[0]) + 32'(port_valid_o[1]) <= 32'(row_budget))
   `THR_ASSERT(age_close_without_append,
               age_close_o |-> (append_entry_o[0] & age_pick_i) == '0 || !append_o[0])
+  `THR_ASSERT(age_close_without_append_b,
+              age_close_o |-> (append_entry_o[1] & age_pick_i) == '0 || !append_o[1])
+  `THR_ASSERT(closes_per_cycle, !(age_close_o && full_a && full_b))
   `THR_ASSERT(append_only_open, append_o[0] && !open_a_o |-> |(append_entry_o[0] & open_i))
   `THR_COVER(pair_to_one_stream, go_b && same_stream)
   `THR_COVER(evicted, evict)
   `THR_COVER(aged_out, age_close_o)
+  `THR_COVER(aged_out_beside_two_lanes, age_close_o && go_b)
+  `THR_COVER(lane_b_waits_for_age_close,
+             age_close_o && go_a && head_valid_i[1] && !go_b && age_match_b)
   `THR_COVER(stalled_on_slots, head_valid_i[0] && !hit_a && !copy_a.marker && !slot_valid_i)
   // verilator lint_on SYNCASYNCNET
 

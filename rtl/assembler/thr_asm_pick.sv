@@ -9,10 +9,15 @@ module thr_asm_pick
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [OPEN_ASM-1:0]            open_i,
-    input logic [OPEN_ASM-1:0]            closing_i,
-    input logic [OPEN_ASM-1:0][AGE_W-1:0] age_i,
-    input logic                           age_hold_i,
+    input logic [OPEN_ASM-1:0]               open_i,
+    input logic [OPEN_ASM-1:0]               closing_i,
+    input logic [OPEN_ASM-1:0][   AGE_W-1:0] age_i,
+    input logic [OPEN_ASM-1:0][STREAM_W-1:0] stream_i,
+
+    // send-side gate and window query
+    input  thr_close_gate_t                close_gate_i,
+    output logic            [STREAM_W-1:0] win_stream_o,
+    input  logic                           win_open_i,
 
     // decisions of the current cycle
     input logic slot_take_i,
@@ -20,26 +25,26 @@ module thr_asm_pick
     input logic sweep_close_i,
 
     output logic [OPEN_ASM-1:0] free_entries_o,
-    output logic [OPEN_ASM-1:0] expired_o,
     output logic [OPEN_ASM-1:0] free_pick_o,
     output logic [ ENTRY_W-1:0] free_index_o,
     output logic                free_ready_o,
 
-    output logic [       1:0]               age_live_o,
-    output logic [       1:0][OPEN_ASM-1:0] age_candidate_o,
-    output logic [OPEN_ASM-1:0]             age_pick_o,
-    output logic [ ENTRY_W-1:0]             age_index_o,
-    output logic [OPEN_ASM-1:0]             sweep_pick_o,
-    output logic [ ENTRY_W-1:0]             sweep_index_o,
-    output logic [OPEN_ASM-1:0]             oldest_o
+    output logic                age_live_o,
+    output logic [OPEN_ASM-1:0] age_candidate_o,
+    output logic [OPEN_ASM-1:0] age_pick_o,
+    output logic [ ENTRY_W-1:0] age_index_o,
+    output logic [OPEN_ASM-1:0] sweep_pick_o,
+    output logic [ ENTRY_W-1:0] sweep_index_o,
+    output logic [OPEN_ASM-1:0] oldest_o
 );
 
+  logic [OPEN_ASM-1:0] expired;
   logic [OPEN_ASM-1:0] expiring;
 
   always_comb begin
     for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-      expired_o[entry] = open_i[entry] && age_i[entry] >= AGE_W'(ASM_AGE_LIMIT);
-      expiring[entry]  = open_i[entry] && age_i[entry] >= AGE_W'(ASM_AGE_LIMIT - 1);
+      expired[entry]  = open_i[entry] && age_i[entry] >= AGE_W'(ASM_AGE_LIMIT);
+      expiring[entry] = open_i[entry] && age_i[entry] >= AGE_W'(ASM_AGE_LIMIT - 1);
     end
   end
 
@@ -87,83 +92,103 @@ module thr_asm_pick
     end
   end
 
-  // age and sweep candidates
-  // The two lowest entries past their age in the next cycle, and the two lowest open ones, are
-  // found a cycle ahead, like the free candidates, and the one closed in that cycle is skipped.
-  // A candidate closed for another reason leaves a cycle without that close, and an entry opened
-  // in that cycle is swept a cycle later.
-  logic [OPEN_ASM-1:0] age_first;
-  logic [OPEN_ASM-1:0] age_second;
+  // sweep candidates
+  // The two lowest open entries are found a cycle ahead, like the free candidates, and the one
+  // closed in that cycle is skipped. An entry opened in that cycle is swept a cycle later.
   logic [OPEN_ASM-1:0] sweep_first;
   logic [OPEN_ASM-1:0] sweep_second;
-  logic [OPEN_ASM-1:0] age_first_q;
-  logic [OPEN_ASM-1:0] age_second_q;
   logic [OPEN_ASM-1:0] sweep_first_q;
   logic [OPEN_ASM-1:0] sweep_second_q;
-  logic [ ENTRY_W-1:0] age_first_index_q;
-  logic [ ENTRY_W-1:0] age_second_index_q;
   logic [ ENTRY_W-1:0] sweep_first_index_q;
   logic [ ENTRY_W-1:0] sweep_second_index_q;
-  logic                age_first_taken_q;
-  logic                age_second_taken_q;
   logic                sweep_first_taken_q;
   logic                sweep_second_taken_q;
 
-  assign age_first = lowest_entry(expiring);
-  assign age_second = lowest_entry(expiring & ~age_first);
   assign sweep_first = lowest_entry(open_i);
   assign sweep_second = lowest_entry(open_i & ~sweep_first);
-
-  // Age closes wait while the send side holds the unsent backlog at its bound. A packet closed
-  // then would not leave any sooner, and staying open lets it fill.
-  logic age_hold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_hold_q <= 1'b0;
-    end else begin
-      age_hold_q <= age_hold_i;
-    end
-  end
-
-  assign age_pick_o = age_hold_q ? '0 :
-                      open_i & (!age_first_taken_q ? age_first_q :
-                                age_second_taken_q ? '0 : age_second_q);
   assign sweep_pick_o = open_i & (!sweep_first_taken_q ? sweep_first_q :
                                   sweep_second_taken_q ? '0 : sweep_second_q);
-  assign age_index_o = age_first_taken_q ? age_second_index_q : age_first_index_q;
   assign sweep_index_o = sweep_first_taken_q ? sweep_second_index_q : sweep_first_index_q;
-  assign age_live_o[0] = !age_hold_q && !age_first_taken_q;
-  assign age_live_o[1] = !age_hold_q && age_first_taken_q && !age_second_taken_q;
-  assign age_candidate_o = {age_second_q, age_first_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      age_first_q <= '0;
-      age_second_q <= '0;
       sweep_first_q <= '0;
       sweep_second_q <= '0;
-      age_first_index_q <= '0;
-      age_second_index_q <= '0;
       sweep_first_index_q <= '0;
       sweep_second_index_q <= '0;
-      age_first_taken_q <= 1'b0;
-      age_second_taken_q <= 1'b0;
       sweep_first_taken_q <= 1'b0;
       sweep_second_taken_q <= 1'b0;
     end else begin
-      age_first_q <= age_first;
-      age_second_q <= age_second;
       sweep_first_q <= sweep_first;
       sweep_second_q <= sweep_second;
-      age_first_index_q <= entry_index(age_first);
-      age_second_index_q <= entry_index(age_second);
       sweep_first_index_q <= entry_index(sweep_first);
       sweep_second_index_q <= entry_index(sweep_second);
-      age_first_taken_q <= age_close_i && (|(age_first & age_pick_o));
-      age_second_taken_q <= age_close_i && (|(age_second & age_pick_o));
       sweep_first_taken_q <= sweep_close_i && (|(sweep_first & sweep_pick_o));
       sweep_second_taken_q <= sweep_close_i && (|(sweep_second & sweep_pick_o));
+    end
+  end
+
+  // age candidate
+  // One entry at a time is offered for an age close. It is chosen a cycle ahead, and its stream
+  // goes to the send side then, so the window answer and the pause bit of its endpoint arrive
+  // with it. The candidate stays until it closes or is refused for its own stream. A refused
+  // entry is deferred so the others get their turn, and the deferred set is cleared when nothing
+  // else is past its age.
+  thr_close_gate_t                gate_q;
+  logic            [OPEN_ASM-1:0] age_cand_q;
+  logic            [ ENTRY_W-1:0] age_cand_index_q;
+  logic            [STREAM_W-1:0] age_cand_stream_q;
+  logic                           age_cand_paused_q;
+  logic            [OPEN_ASM-1:0] deferred_q;
+  logic            [OPEN_ASM-1:0] deferred_d;
+  logic            [OPEN_ASM-1:0] age_search;
+  logic            [OPEN_ASM-1:0] age_next;
+  logic            [STREAM_W-1:0] age_next_stream;
+  logic                           stream_refused;
+  logic                           gate_open;
+  logic                           age_keep;
+
+  always_comb begin
+    age_search = expiring & ~deferred_q & ~age_cand_q;
+    age_next = lowest_entry(age_search);
+    age_next_stream = '0;
+    for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+      age_next_stream |= age_next[entry] ? stream_i[entry] : '0;
+    end
+  end
+
+  assign stream_refused = (|(age_cand_q & expired)) && (age_cand_paused_q || !win_open_i);
+  assign gate_open = gate_q.below_mark && !gate_q.slots_low;
+  assign age_live_o = gate_open && !stream_refused;
+  assign age_candidate_o = age_cand_q;
+  assign age_pick_o = age_live_o ? open_i & age_cand_q : '0;
+  assign age_index_o = age_cand_index_q;
+  assign age_keep = (|(age_cand_q & open_i)) && !age_close_i && !stream_refused;
+  assign win_stream_o = age_keep ? age_cand_stream_q : age_next_stream;
+
+  always_comb begin
+    deferred_d = (deferred_q | (stream_refused ? age_cand_q : '0)) & open_i;
+    if (age_search == '0) begin
+      deferred_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_q <= '0;
+      age_cand_q <= '0;
+      age_cand_index_q <= '0;
+      age_cand_stream_q <= '0;
+      age_cand_paused_q <= 1'b0;
+      deferred_q <= '0;
+    end else begin
+      gate_q <= close_gate_i;
+      age_cand_q <= age_keep ? age_cand_q : age_next;
+      age_cand_index_q <= age_keep ? age_cand_index_q : entry_index(age_next);
+      age_cand_stream_q <= win_stream_o;
+      age_cand_paused_q <= age_keep ? gate_q.paused[age_cand_stream_q[EP_W-1:0]] :
+                                      gate_q.paused[age_next_stream[EP_W-1:0]];
+      deferred_q <= deferred_d;
     end
   end
 
@@ -173,9 +198,9 @@ module thr_asm_pick
   localparam int unsigned Finalists = 8;
   localparam int unsigned FirstRounds = $clog2(OPEN_ASM / Finalists);
 
-  logic [Finalists-1:0][  AGE_W:0] finalist_key_q;
+  logic [Finalists-1:0][    AGE_W:0] finalist_key_q;
   logic [Finalists-1:0][ENTRY_W-1:0] finalist_index_q;
-  logic [Finalists-1:0][  AGE_W:0] finalist_key;
+  logic [Finalists-1:0][    AGE_W:0] finalist_key;
   logic [Finalists-1:0][ENTRY_W-1:0] finalist_index;
   logic [ OPEN_ASM-1:0]              oldest_d;
   logic [ OPEN_ASM-1:0]              oldest_q;
@@ -240,10 +265,9 @@ module thr_asm_pick
 
   // checks
   // verilator lint_off SYNCASYNCNET
-  `THR_ASSERT(age_pick_expired, (age_pick_o & ~expired_o) == '0)
+  `THR_ASSERT(age_pick_expired, (age_pick_o & ~expired) == '0)
   `THR_ASSERT(age_index_matches, age_pick_o == '0 || entry_index(age_pick_o) == age_index_o)
-  `THR_ASSERT(sweep_index_matches,
-              sweep_pick_o == '0 || entry_index(sweep_pick_o) == sweep_index_o)
+  `THR_ASSERT(sweep_index_matches, sweep_pick_o == '0 || entry_index(sweep_pick_o) == sweep_index_o)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -12,41 +12,41 @@ module thr_asm_store
     // decisions
     // verilator lint_off UNUSEDSIGNAL
     // the marker bit of a lane is not stored
-    input thr_copy_t       [1:0]                head_i,
+    input thr_copy_t       [         1:0]                head_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                                 slot_take_i,
-    input logic            [   SLOT_W-1:0]      slot_id_i,
-    input logic            [ OPEN_ASM-1:0]      free_pick_i,
-    input logic            [ OPEN_ASM-1:0]      free_entries_i,
-    input logic                                 open_a_i,
-    input logic            [1:0]                append_i,
-    input logic            [1:0][ OPEN_ASM-1:0] append_entry_i,
-    input logic            [1:0][  ENTRY_W-1:0] append_index_i,
-    input logic            [1:0][    POS_W-1:0] append_pos_i,
-    input logic            [1:0][ROW_IDX_W-1:0] append_row_i,
-    input logic            [ OPEN_ASM-1:0]      append_one_i,
-    input logic            [ OPEN_ASM-1:0]      append_two_i,
-    input logic                                 pair_i,
-    input logic            [ OPEN_ASM-1:0]      close_set_i,
-    input logic            [ OPEN_ASM-1:0]      free_set_i,
-    input logic            [1:0]                push_valid_i,
-    input thr_close_item_t [1:0]                push_item_i,
-    input logic            [1:0]                port_valid_i,
-    input logic            [1:0][ OPEN_ASM-1:0] port_entry_i,
-    input logic            [1:0][  ENTRY_W-1:0] port_index_i,
-    input logic            [1:0][ROW_IDX_W-1:0] port_row_i,
-    input logic            [1:0][      POS_W:0] port_fill_i,
+    input logic                                          slot_take_i,
+    input logic            [  SLOT_W-1:0]                slot_id_i,
+    input logic            [OPEN_ASM-1:0]                free_pick_i,
+    input logic            [OPEN_ASM-1:0]                free_entries_i,
+    input logic                                          open_a_i,
+    input logic            [         1:0]                append_i,
+    input logic            [         1:0][ OPEN_ASM-1:0] append_entry_i,
+    input logic            [         1:0][  ENTRY_W-1:0] append_index_i,
+    input logic            [         1:0][    POS_W-1:0] append_pos_i,
+    input logic            [         1:0][ROW_IDX_W-1:0] append_row_i,
+    input logic            [OPEN_ASM-1:0]                append_one_i,
+    input logic            [OPEN_ASM-1:0]                append_two_i,
+    input logic                                          pair_i,
+    input logic            [OPEN_ASM-1:0]                close_set_i,
+    input logic            [OPEN_ASM-1:0]                free_set_i,
+    input logic            [         1:0]                push_valid_i,
+    input thr_close_item_t [         1:0]                push_item_i,
+    input logic            [         1:0]                port_valid_i,
+    input logic            [         1:0][ OPEN_ASM-1:0] port_entry_i,
+    input logic            [         1:0][  ENTRY_W-1:0] port_index_i,
+    input logic            [         1:0][ROW_IDX_W-1:0] port_row_i,
+    input logic            [         1:0][      POS_W:0] port_fill_i,
 
     // open assemblers
-    output logic [OPEN_ASM-1:0]                open_o,
-    output logic [OPEN_ASM-1:0]                closing_o,
-    output logic [OPEN_ASM-1:0][ STREAM_W-1:0] stream_o,
-    output logic [OPEN_ASM-1:0][   SLOT_W-1:0] slot_o,
-    output logic [OPEN_ASM-1:0][NEVENTS_W-1:0] count_o,
-    output logic [OPEN_ASM-1:0][    AGE_W-1:0] age_o,
-    output logic [OPEN_ASM-1:0][   TICK_W-1:0] tick_o,
-    output thr_staging_t [OPEN_ASM-1:0]        staging_o,
-    output logic [OPEN_ASM-1:0][    CRC_W-1:0] crc_o,
+    output logic         [OPEN_ASM-1:0]                open_o,
+    output logic         [OPEN_ASM-1:0]                closing_o,
+    output logic         [OPEN_ASM-1:0][ STREAM_W-1:0] stream_o,
+    output logic         [OPEN_ASM-1:0][   SLOT_W-1:0] slot_o,
+    output logic         [OPEN_ASM-1:0][NEVENTS_W-1:0] count_o,
+    output logic         [OPEN_ASM-1:0][    AGE_W-1:0] age_o,
+    output logic         [OPEN_ASM-1:0][   TICK_W-1:0] tick_o,
+    output thr_staging_t [OPEN_ASM-1:0]                staging_o,
+    output logic         [OPEN_ASM-1:0][    CRC_W-1:0] crc_o,
 
     // append stage out
     output logic            [1:0] push_valid_o,
@@ -121,16 +121,16 @@ module thr_asm_store
   end
 
   assign push_valid_o = y_push_valid_q;
-  assign push_item_o = y_push_item_q;
-  assign row_valid_o = y_port_q;
+  assign push_item_o  = y_push_item_q;
+  assign row_valid_o  = y_port_q;
 
   // staging writes, flit CRC and rows
-  thr_staging_t [1:0]              y_staging;
-  logic         [1:0][  CRC_W-1:0] y_crc;
-  logic         [1:0]              y_flit;
-  logic         [1:0][ FLIT_W-1:0] y_flit_data;
-  logic         [1:0][  CRC_W-1:0] y_crc_next;
-  thr_staging_t [1:0]              y_port_staging;
+  thr_staging_t [1:0]             y_staging;
+  logic         [1:0][ CRC_W-1:0] y_crc;
+  logic         [1:0]             y_flit;
+  logic         [1:0][FLIT_W-1:0] y_flit_data;
+  logic         [1:0][ CRC_W-1:0] y_crc_next;
+  thr_staging_t [1:0]             y_port_staging;
 
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin

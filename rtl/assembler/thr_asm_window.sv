@@ -26,7 +26,7 @@ module thr_asm_window
     input  logic                              open_a_i,
     input  logic                              open_b_i,
     input  logic [OPEN_ASM-1:0]               close_set_i,
-    output logic [       1:0][OPEN_ASM-1:0]   match_o
+    output logic [         1:0][OPEN_ASM-1:0] match_o
 );
 
   thr_copy_t [  WINDOW_SLOTS-1:0] window_q;

@@ -19,7 +19,11 @@ module thr_assembler
     input  logic              slot_valid_i,
     input  logic [SLOT_W-1:0] slot_id_i,
     output logic              slot_take_o,
-    input  logic              age_hold_i,
+
+    // age-close gate and window query
+    input  thr_close_gate_t                close_gate_i,
+    output logic            [STREAM_W-1:0] win_stream_o,
+    input  logic                           win_open_i,
 
     // retransmit buffer writes
     output logic         row_wr_valid_o,
@@ -48,69 +52,69 @@ module thr_assembler
   end
 
   // open assemblers
-  logic         [OPEN_ASM-1:0]                open;
-  logic         [OPEN_ASM-1:0]                closing;
-  logic         [OPEN_ASM-1:0][ STREAM_W-1:0] stream;
-  logic         [OPEN_ASM-1:0][   SLOT_W-1:0] slot;
-  logic         [OPEN_ASM-1:0][NEVENTS_W-1:0] count;
-  logic         [OPEN_ASM-1:0][    AGE_W-1:0] age;
-  logic         [OPEN_ASM-1:0][   TICK_W-1:0] tick;
-  thr_staging_t [OPEN_ASM-1:0]                staging;
-  logic         [OPEN_ASM-1:0][    CRC_W-1:0] crc;
+  logic            [     OPEN_ASM-1:0]                open;
+  logic            [     OPEN_ASM-1:0]                closing;
+  logic            [     OPEN_ASM-1:0][ STREAM_W-1:0] stream;
+  logic            [     OPEN_ASM-1:0][   SLOT_W-1:0] slot;
+  logic            [     OPEN_ASM-1:0][NEVENTS_W-1:0] count;
+  logic            [     OPEN_ASM-1:0][    AGE_W-1:0] age;
+  logic            [     OPEN_ASM-1:0][   TICK_W-1:0] tick;
+  thr_staging_t    [     OPEN_ASM-1:0]                staging;
+  logic            [     OPEN_ASM-1:0][    CRC_W-1:0] crc;
 
   // window
-  thr_copy_t [1:0]               head;
-  logic      [1:0]               head_valid;
-  logic      [1:0][OPEN_ASM-1:0] match;
+  thr_copy_t       [              1:0]                head;
+  logic            [              1:0]                head_valid;
+  logic            [              1:0][ OPEN_ASM-1:0] match;
 
   // candidates
-  logic [OPEN_ASM-1:0]             free_entries;
-  logic [OPEN_ASM-1:0]             expired;
-  logic [OPEN_ASM-1:0]             free_pick;
-  logic [ ENTRY_W-1:0]             free_index;
-  logic                            free_ready;
-  logic [       1:0]               age_live;
-  logic [       1:0][OPEN_ASM-1:0] age_candidate;
-  logic [OPEN_ASM-1:0]             age_pick;
-  logic [ ENTRY_W-1:0]             age_index;
-  logic [OPEN_ASM-1:0]             sweep_pick;
-  logic [ ENTRY_W-1:0]             sweep_index;
-  logic [OPEN_ASM-1:0]             oldest;
+  logic            [     OPEN_ASM-1:0]                free_entries;
+  logic            [     OPEN_ASM-1:0]                free_pick;
+  logic            [      ENTRY_W-1:0]                free_index;
+  logic                                               free_ready;
+  logic                                               age_live;
+  logic            [     OPEN_ASM-1:0]                age_candidate;
+  logic            [     OPEN_ASM-1:0]                age_pick;
+  logic            [      ENTRY_W-1:0]                age_index;
+  logic            [     OPEN_ASM-1:0]                sweep_pick;
+  logic            [      ENTRY_W-1:0]                sweep_index;
+  logic            [     OPEN_ASM-1:0]                oldest;
 
   // decisions
-  logic            [1:0]                consumed;
-  logic                                 open_a;
-  logic                                 open_b;
-  logic                                 age_close;
-  logic                                 sweep_close;
-  logic            [1:0]                append;
-  logic            [1:0][ OPEN_ASM-1:0] append_entry;
-  logic            [1:0][  ENTRY_W-1:0] append_index;
-  logic            [1:0][    POS_W-1:0] append_pos;
-  logic            [1:0][ROW_IDX_W-1:0] append_row;
-  logic            [ OPEN_ASM-1:0]      append_one;
-  logic            [ OPEN_ASM-1:0]      append_two;
-  logic                                 pair;
-  logic            [ OPEN_ASM-1:0]      close_set;
-  logic            [1:0]                push_valid;
-  thr_close_item_t [1:0]                push_item;
-  logic            [1:0]                port_valid;
-  logic            [1:0][ OPEN_ASM-1:0] port_entry;
-  logic            [1:0][  ENTRY_W-1:0] port_index;
-  logic            [1:0][ROW_IDX_W-1:0] port_row;
-  logic            [1:0][      POS_W:0] port_fill;
+  logic            [              1:0]                consumed;
+  logic                                               open_a;
+  logic                                               open_b;
+  logic                                               age_close;
+  logic                                               sweep_close;
+  logic            [              1:0]                append;
+  logic            [              1:0][ OPEN_ASM-1:0] append_entry;
+  logic            [              1:0][  ENTRY_W-1:0] append_index;
+  logic            [              1:0][    POS_W-1:0] append_pos;
+  logic            [              1:0][ROW_IDX_W-1:0] append_row;
+  logic            [     OPEN_ASM-1:0]                append_one;
+  logic            [     OPEN_ASM-1:0]                append_two;
+  logic                                               pair;
+  logic            [     OPEN_ASM-1:0]                close_set;
+  logic            [              1:0]                push_valid;
+  thr_close_item_t [              1:0]                push_item;
+  logic            [              1:0]                port_valid;
+  logic            [              1:0][ OPEN_ASM-1:0] port_entry;
+  logic            [              1:0][  ENTRY_W-1:0] port_index;
+  logic            [              1:0][ROW_IDX_W-1:0] port_row;
+  logic            [              1:0][      POS_W:0] port_fill;
 
   // append stage and closer
-  logic            [              1:0] push_pending;
-  thr_close_item_t [              1:0] push_pending_item;
-  logic            [              1:0] row_pending;
-  thr_row_wr_t     [              1:0] rows;
-  logic            [CLOSE_COUNT_W-1:0] close_count;
-  logic            [  ROW_COUNT_W-1:0] row_count;
-  logic            [     OPEN_ASM-1:0] free_set;
-  logic                                released;
-  logic            [       SLOT_W-1:0] released_slot;
-  logic            [    NEVENTS_W-1:0] released_count;
+  logic            [              1:0]                push_pending;
+  thr_close_item_t [              1:0]                push_pending_item;
+  logic            [              1:0]                row_pending;
+  thr_row_wr_t     [              1:0]                rows;
+  logic            [CLOSE_COUNT_W-1:0]                close_count;
+  logic            [  ROW_COUNT_W-1:0]                row_count;
+  logic            [     OPEN_ASM-1:0]                free_set;
+  logic                                               released;
+  logic            [      ENTRY_W-1:0]                released_entry;
+  logic            [       SLOT_W-1:0]                released_slot;
+  logic            [    NEVENTS_W-1:0]                released_count;
 
   thr_asm_window u_window (
       .clk_i       (clk_i),
@@ -137,12 +141,14 @@ module thr_assembler
       .open_i         (open),
       .closing_i      (closing),
       .age_i          (age),
-      .age_hold_i     (age_hold_i),
+      .stream_i       (stream),
+      .close_gate_i   (close_gate_i),
+      .win_stream_o   (win_stream_o),
+      .win_open_i     (win_open_i),
       .slot_take_i    (slot_take_o),
       .age_close_i    (age_close),
       .sweep_close_i  (sweep_close),
       .free_entries_o (free_entries),
-      .expired_o      (expired),
       .free_pick_o    (free_pick),
       .free_index_o   (free_index),
       .free_ready_o   (free_ready),
@@ -166,7 +172,6 @@ module thr_assembler
       .closing_i      (closing),
       .count_i        (count),
       .free_entries_i (free_entries),
-      .expired_i      (expired),
       .free_pick_i    (free_pick),
       .free_index_i   (free_index),
       .free_ready_i   (free_ready),
@@ -264,6 +269,7 @@ module thr_assembler
       .row_count_o     (row_count),
       .free_set_o      (free_set),
       .released_o      (released),
+      .released_entry_o(released_entry),
       .released_slot_o (released_slot),
       .released_count_o(released_count),
       .row_wr_valid_o  (row_wr_valid_o),
@@ -280,8 +286,8 @@ module thr_assembler
 
   // checks
   // verilator lint_off SYNCASYNCNET
-  `THR_ASSERT(append_same_tick_a,
-              append[0] && !open_a |-> head[0].emit_tick == tick[entry_index(append_entry[0])])
+  `THR_ASSERT(append_same_tick_a, append[0] && !open_a |-> head[0].emit_tick == tick[entry_index(
+                                  append_entry[0])])
   `THR_ASSERT(append_same_tick_b,
               append[1] && !open_b && !open_a |-> head[1].emit_tick == tick[entry_index(
               append_entry[1])])
@@ -320,6 +326,67 @@ module thr_assembler
 
   `THR_ASSERT(slot_not_shared, slot_take_o |-> !slot_owned_q[slot_id_i])
   `THR_ASSERT(events_conserved, appended_q == closed_events_q + held_events)
+
+  // Each stream counts its copies taken and closed, and each entry keeps the count of its stream
+  // at its open and the number of markers taken before it. A packet then holds the next copies
+  // of its stream when it leaves, and no packet spans a marker.
+  localparam int unsigned Streams = 1 << STREAM_W;
+
+  int unsigned stream_taken_q    [ Streams];
+  int unsigned stream_closed_q   [ Streams];
+  int unsigned entry_first_q     [OPEN_ASM];
+  int unsigned entry_epoch_q     [OPEN_ASM];
+  int unsigned epoch_q;
+  logic        marker_taken;
+  logic        released_in_order;
+  logic        same_epoch_a;
+  logic        same_epoch_b;
+
+  assign marker_taken = consumed[0] && head[0].marker;
+
+  always_comb begin
+    released_in_order = entry_first_q[released_entry] == stream_closed_q[stream[released_entry]];
+    same_epoch_a = entry_epoch_q[entry_index(append_entry[0])] == epoch_q;
+    same_epoch_b = entry_epoch_q[entry_index(append_entry[1])] == epoch_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= 0;
+      for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+        entry_first_q[entry] <= 0;
+        entry_epoch_q[entry] <= 0;
+      end
+      for (int unsigned index = 0; index < Streams; index++) begin
+        stream_taken_q[index]  <= 0;
+        stream_closed_q[index] <= 0;
+      end
+    end else begin
+      if (slot_take_o) begin
+        entry_first_q[free_index] <= stream_taken_q[open_a?head[0].stream : head[1].stream];
+        entry_epoch_q[free_index] <= epoch_q;
+      end
+      if (append[0] && append[1] && head[0].stream == head[1].stream) begin
+        stream_taken_q[head[0].stream] <= stream_taken_q[head[0].stream] + 2;
+      end else begin
+        for (int unsigned lane = 0; lane < 2; lane++) begin
+          if (append[lane]) begin
+            stream_taken_q[head[lane].stream] <= stream_taken_q[head[lane].stream] + 1;
+          end
+        end
+      end
+      if (released) begin
+        stream_closed_q[stream[released_entry]] <=
+            stream_closed_q[stream[released_entry]] + 32'(released_count);
+      end
+      epoch_q <= epoch_q + 32'(marker_taken);
+    end
+  end
+
+  `THR_ASSERT(released_in_stream_order, released |-> released_in_order)
+  `THR_ASSERT(append_in_epoch_a, append[0] && !open_a |-> same_epoch_a)
+  `THR_ASSERT(append_in_epoch_b, append[1] && !open_b && !open_a |-> same_epoch_b)
+  `THR_ASSERT(marker_after_closes, marker_taken |-> open == '0)
 `endif
   // verilator lint_on SYNCASYNCNET
 

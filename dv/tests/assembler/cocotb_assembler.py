@@ -39,11 +39,15 @@ class Bench:
         self.next_event = 1
         self.row_slots = 0
         self.row_used = 0
-        self.row_slots = 0
-        self.row_used = 0
+        # age-close gate and window answers of the send side
+        self.paused = set()
+        self.below_mark = True
+        self.slots_low = False
+        self.closed_windows = set()
+        self.win_stream = None
         self.reset_free_list()
         for sig in ("in_valid_i", "in_copy_i", "slot_valid_i", "slot_id_i", "row_wr_ready_i",
-                    "desc_wr_ready_i", "close_ready_i", "age_hold_i"):
+                    "desc_wr_ready_i", "close_ready_i", "close_gate_i", "win_open_i"):
             getattr(dut, sig).value = 0
         dut.cfg_i.value = 0
 
@@ -98,7 +102,12 @@ class Bench:
         dut.row_wr_ready_i.value = row_ready
         dut.desc_wr_ready_i.value = int(rng.random() < self.desc_ready_rate)
         dut.close_ready_i.value = int(rng.random() < self.close_ready_rate)
+        paused = sum(1 << ep for ep in self.paused)
+        dut.close_gate_i.value = (paused << 2) | (int(self.below_mark) << 1) | int(self.slots_low)
+        # the window answer is for the stream queried in the cycle before
+        dut.win_open_i.value = int(self.win_stream not in self.closed_windows)
         await ReadOnly()
+        self.win_stream = int(dut.win_stream_o.value)
         # sample
         ready = int(dut.in_ready_o.value)
         moved = 0
@@ -115,9 +124,6 @@ class Bench:
         if int(dut.slot_take_o.value):
             assert slot_ok, "slot taken while none offered"
             self.check.slot_taken(self.free.popleft())
-        if row_ready:
-            self.row_slots += 1
-            self.row_used += int(dut.row_wr_valid_o.value)
         if row_ready:
             self.row_slots += 1
             self.row_used += int(dut.row_wr_valid_o.value)
@@ -271,9 +277,209 @@ async def age_close(dut):
 
 
 @cocotb.test()
+async def age_close_back_to_back(dut):
+    """Packets opened in consecutive cycles close by age in consecutive cycles, 64 after the open."""
+    bench = await start(dut, 14)
+    streams = [stream_of(c, 3) for c in range(24)]
+    for s in streams:
+        bench.send(s, 0x41, 1)
+    await bench.run(150)
+    packets = [p for p in bench.check.packets if not p["marker"]]
+    assert [p["stream"] for p in packets] == streams, [hex(p["stream"]) for p in packets]
+    latencies = [p["cycle"] - p["first_cycle"] for p in packets]
+    gaps = {b["cycle"] - a["cycle"] for a, b in zip(packets, packets[1:])}
+    dut._log.info("age close of 24 packets opened one per cycle: %s cycles after the copy, "
+                  "close gaps %s", latencies, sorted(gaps))
+    assert gaps == {1}, f"age closes {sorted(gaps)} cycles apart"
+    assert all(64 <= latency <= 64 + 8 for latency in latencies), latencies
+    await bench.drain()
+
+
+def open_packets(bench):
+    return {s for s, q in bench.check.expected.items() if q}
+
+
+@cocotb.test()
+async def age_close_paused_endpoint(dut):
+    """A packet to a paused endpoint stays open past its age and closes once the pause ends."""
+    bench = await start(dut, 15)
+    held, free = stream_of(7, 9), stream_of(8, 10)
+    bench.paused = {9}
+    bench.send(held, 0x42, 5)
+    bench.send(free, 0x42, 5)
+    await bench.run(200)
+    assert open_packets(bench) == {held}, "only the paused endpoint's packet stays open"
+    bench.paused = set()
+    start_cycle = bench.cycle
+    while open_packets(bench):
+        await bench.step()
+        assert bench.cycle - start_cycle < 20, "packet not closed after the pause ended"
+    packets = [p for p in bench.check.packets if not p["marker"]]
+    assert [(p["stream"], p["n"]) for p in packets] == [(free, 5), (held, 5)]
+    await bench.drain()
+
+
+@cocotb.test()
+async def age_close_window_closed(dut):
+    """A stream whose next close would park stays open, and others still close by age."""
+    bench = await start(dut, 16)
+    parked = stream_of(2, 4)
+    others = [stream_of(c, 5) for c in range(3, 12)]
+    bench.closed_windows = {parked}
+    bench.send(parked, 0x43, 3)
+    for s in others:
+        bench.send(s, 0x43, 2)
+    await bench.run(250)
+    assert open_packets(bench) == {parked}, "only the parked stream stays open"
+    # the parked packet keeps taking events until it is full
+    bench.send(parked, 0x43, 11)
+    await bench.run(40)
+    packets = [p for p in bench.check.packets if not p["marker"]]
+    assert packets[-1]["stream"] == parked and packets[-1]["n"] == 14, packets[-1]
+    bench.send(parked, 0x43, 1)
+    await bench.run(100)
+    assert open_packets(bench) == {parked}
+    bench.closed_windows = set()
+    await bench.run(20)
+    assert not open_packets(bench), "packet not closed after the window opened"
+    await bench.drain()
+
+
+@cocotb.test()
+async def age_close_above_mark(dut):
+    """Above the low mark or at low free slots no packet closes by age; a marker still closes it."""
+    bench = await start(dut, 17)
+    a, b = stream_of(4, 1), stream_of(5, 1)
+    bench.below_mark = False
+    bench.send(a, 0x44, 4)
+    await bench.run(150)
+    assert open_packets(bench) == {a}
+    bench.below_mark = True
+    bench.slots_low = True
+    bench.send(b, 0x44, 2)
+    await bench.run(150)
+    assert open_packets(bench) == {a, b}
+    bench.slots_low = False
+    await bench.run(10)
+    assert not open_packets(bench), "packets not closed after the gate opened"
+    bench.below_mark = False
+    bench.send(a, 0x45, 3)
+    await bench.run(100)
+    assert open_packets(bench) == {a}
+    await bench.drain(0x45)
+    packets = [p for p in bench.check.packets if not p["marker"]]
+    assert [(p["stream"], p["n"]) for p in packets] == [(a, 4), (b, 2), (a, 3)]
+
+
+@cocotb.test()
+async def eviction_while_held(dut):
+    """With 64 packets held open by the gate, a 65th stream evicts the oldest."""
+    bench = await start(dut, 18)
+    bench.below_mark = False
+    streams = [stream_of(c % 32, c // 32 + 20) for c in range(65)]
+    for s in streams:
+        bench.send(s, 0x46, 1)
+    await bench.run(150)
+    packets = [p for p in bench.check.packets if not p["marker"]]
+    assert [p["stream"] for p in packets] == [streams[0]], "the oldest was not evicted"
+    assert len(open_packets(bench)) == 64
+    await bench.drain()
+
+
+def signal(dut, path):
+    handle = dut
+    for name in path.split("."):
+        handle = getattr(handle, name)
+    return int(handle.value)
+
+
+@cocotb.test()
+async def age_close_lane_b_collision(dut):
+    """Lane 1 copies reach packets in the cycle of their age close, with lane 0 on another stream."""
+    bench = await start(dut, 19)
+    schedule = {}
+    for n in range(40):
+        aged, other = stream_of(n % 32, 40 + n // 32), stream_of(n % 32, 50 + n // 32)
+        schedule.setdefault(3 * n, []).append([aged])
+        schedule.setdefault(3 * n + 60 + n % 16, []).append([other, aged])
+    waits = 0
+    beside = 0
+    while bench.cycle < 400:
+        for group in schedule.pop(bench.cycle, []):
+            for s in group:
+                bench.send(s, 0x47, 1)
+        await bench.step()
+        if signal(dut, "u_decide.age_close_o"):
+            waits += signal(dut, "u_decide.age_match_b") and signal(dut, "u_decide.head_valid_i") == 3
+            beside += signal(dut, "u_decide.consumed_o") == 3
+    dut._log.info("age closes: %d with lane 1 held for its packet, %d beside two copies",
+                  waits, beside)
+    assert waits > 0, "no lane 1 copy met the age close of its packet"
+    assert beside > 0, "no age close beside two copies"
+    await bench.drain()
+    assert bench.check.events_out == 120
+
+
+@cocotb.test()
+async def marker_then_same_stream(dut):
+    """Copies right behind a marker, on every lane alignment, never join a packet of the tick before."""
+    bench = await start(dut, 20)
+    streams = [stream_of(9, e) for e in range(4)]
+    tick = 0x48
+    for lead in range(8):
+        for s in streams:
+            bench.send(s, tick, 3)
+        bench.send(stream_of(10, 1), tick, lead)
+        bench.marker(tick)
+        tick += 1
+        for s in streams:
+            bench.send(s, tick, 2)
+        await bench.run(lead)
+    await bench.drain(tick, limit=10000)
+    packets = [p for p in bench.check.packets if not p["marker"]]
+    assert bench.check.markers_out == 9 and bench.check.events_out == 8 * 20 + sum(range(8))
+
+
+@cocotb.test()
+async def age_closes_beside_two_lanes(dut):
+    """40 packets opened one per cycle close by age one per cycle while copies enter at two per cycle."""
+    bench = await start(dut, 21)
+    aged = [stream_of(c % 32, 30 + c // 32) for c in range(40)]
+    for s in aged:
+        bench.send(s, 0x49, 1)
+    for s in aged:
+        bench.send(s, 0x49, 3)
+    c, d = stream_of(11, 2), stream_of(12, 2)
+    for _ in range(14 * 12):
+        bench.send(c, 0x49)
+        bench.send(d, 0x49)
+
+    def aged_closed():
+        return [p for p in bench.check.packets if not p["marker"] and p["stream"] in aged]
+
+    while not aged_closed():
+        await bench.step()
+        assert bench.cycle < 200, "no age close"
+    begin = len(bench.accepted_per_cycle)
+    first = bench.cycle
+    while len(aged_closed()) < 40:
+        await bench.step()
+        assert bench.cycle < 400, "age closes did not finish"
+    window = bench.accepted_per_cycle[begin:]
+    rate = sum(window) / len(window)
+    span = bench.cycle - first
+    dut._log.info("40 age closes over %d cycles beside %.3f copies per cycle", span, rate)
+    assert span <= 40 + 2, f"40 age closes took {span} cycles"
+    assert rate >= 1.9, f"{rate:.3f} copies per cycle beside the age closes"
+    await bench.drain()
+
+
+@cocotb.test()
 async def marker_with_all_open(dut):
-    """A marker closes all 64 open packets and leaves behind them."""
+    """A marker closes all 64 open packets, one per cycle, and leaves behind them."""
     bench = await start(dut, 5)
+    # no age close, so that all 64 packets are open when the marker arrives
+    bench.below_mark = False
     streams = [stream_of(c % 32, c // 32 + 8) for c in range(64)]
     for s in streams:
         bench.send(s, 0x50, 3)
@@ -284,6 +490,7 @@ async def marker_with_all_open(dut):
     while bench.check.epoch == 0:
         await bench.step()
         assert bench.cycle < 2000
+    marker_in = bench.cycle
     await bench.drain(0x51)
     packets = bench.check.packets
     first_marker = next(i for i, p in enumerate(packets) if p["marker"])
@@ -292,6 +499,12 @@ async def marker_with_all_open(dut):
     assert sorted(p["stream"] for p in before) == sorted(streams)
     after = [p for p in packets[first_marker + 1:] if not p["marker"]]
     assert len(after) == 8 and all(p["tick"] == 0x51 for p in after)
+    gaps = {b["cycle"] - a["cycle"] for a, b in zip(before, before[1:])}
+    span = packets[first_marker]["cycle"] - marker_in
+    dut._log.info("marker sweep of 64 open packets: marker out %d cycles after it was taken, "
+                  "close gaps %s", span, sorted(gaps))
+    assert gaps == {1}, f"sweep closes {sorted(gaps)} cycles apart"
+    assert span <= 64 + 8, f"sweep took {span} cycles"
 
 
 @cocotb.test()
