@@ -358,11 +358,16 @@ when a copy for a new stream finds 64 packets open (the oldest closes).
 All events of a packet have the same emit tick. Events keep their order
 within a stream.
 
-A packet that reaches its 64 cycles while the unsent backlog is at its
-bound (see Retransmission) stays open until the backlog falls below the
-bound, and closes then unless it has filled or closed for another reason
-first. A packet closed earlier would not leave sooner, and the wait lets
-it fill, so the link carries fuller packets under load.
+A packet that has reached its 64 cycles closes by age only when it could
+leave at once: its endpoint is not paused, its stream is inside its window
+(the close would not be parked), and the new data that can be sent now,
+header flits included, is below ``LOW_MARK`` flits. No packet closes by
+age while fewer than 32 retransmit slots are free. A packet held open in
+this way keeps taking events until it holds 14, a tick marker closes it or
+it is evicted, and it closes by age as soon as the conditions hold. On an
+idle link every packet therefore closes 64 cycles after it opened. A
+packet closed while the link is busy would not leave sooner, and the wait
+lets it fill, so the link carries fuller packets under load.
 
 A packet takes the stream's next sequence when it closes. Sequences are
 16 bits and wrap. A stream may have 32 packets unacknowledged; a later

@@ -117,13 +117,25 @@ The two lowest free entries are found one cycle ahead of the decision. An
 entry freed by close stage one can therefore be opened one cycle later than
 it becomes free.
 
+The unit is split by these stages into ``thr_asm_window`` (input window and
+the CAM match), ``thr_asm_pick`` (free, age, sweep and eviction candidates),
+``thr_asm_decide`` (lane, close and row decisions), ``thr_asm_store`` (entry
+state and the append stage) and ``thr_asm_close`` (close stages and the
+queues), with their shared sizes in ``thr_asm_pkg``.
+
 Lane 0 appends to its stream's assembler, opens a new one when a free entry
 and a slot are available, or waits. Lane 1 moves only with lane 0. It waits
-when either lane holds a marker, when an age close is decided in the same
-cycle, when lane 0 filled the same packet, or when it needs a new assembler
-in a cycle in which lane 0 opened one, because ``slot_take_o`` takes one slot
-per cycle. Two copies of one stream in one cycle are both appended, also to
-an assembler that lane 0 opens in that cycle.
+when either lane holds a marker, when lane 0 filled the same packet, or when
+it needs a new assembler in a cycle in which lane 0 opened one, because
+``slot_take_o`` takes one slot per cycle. Beside an age close lane 1 still
+moves, but it waits when the age close takes its own packet, or when it
+would fill a packet while lane 0 fills another, because the close queue
+takes two closes per cycle. The age close is deferred instead when lane 0
+appends to that packet. For lane 1 the lane waits rather than the close,
+because lane 1 follows the close decision, and a lane 1 that cannot move
+would otherwise hold the close for ever. Two copies of one stream in one
+cycle are both appended, also to an assembler that lane 0 opens in that
+cycle.
 
 Rows
 ~~~~
@@ -150,7 +162,7 @@ Close reasons
 Reason       Rule
 ============ =================================================================
 full         the 14th event is appended
-age          64 cycles after the open; deferred while lane 0 appends to that packet, the row queue is full or the send side holds the unsent backlog at its bound
+age          64 cycles after the open, when the gate and the window allow it (below); deferred while lane 0 appends to that packet or the row queue is full
 tick marker  every open assembler closes, one per cycle, then the marker enters the close queue
 eviction     a copy for a new stream finds no free and no closing assembler and none past its age; the oldest closes
 ============ =================================================================
@@ -160,13 +172,48 @@ halves, so the eviction candidate is two cycles old. It is used only while
 it is still open.
 
 Opens take at most one per cycle, so when 64 assemblers are open the oldest
-has already reached its age limit and the age close comes first. Eviction
-therefore does not occur at the package sizes. All events of a packet carry
-the same emit tick, which an assertion checks on every append.
+has already reached its age limit. While age closes are allowed the age
+close comes first, and eviction takes place only when no age candidate can
+close in that cycle. All events of a packet carry the same emit tick, which
+an assertion checks on every append.
+
+Age gate
+~~~~~~~~
+
+One entry at a time is the age candidate. It is the lowest entry that will
+have reached its age in the next cycle and is neither deferred nor the
+current candidate, and its stream is driven on ``win_stream_o`` in the
+cycle it is chosen. The send side answers on ``win_open_i`` one cycle later,
+when the candidate is examined. The candidate closes when all of these hold:
+
+* ``close_gate_i.below_mark`` is set and ``close_gate_i.slots_low`` is clear;
+* the endpoint of its stream is clear in ``close_gate_i.paused``;
+* ``win_open_i`` is set.
+
+The gate is registered on entry, and the pause bit of the candidate is
+looked up when it is chosen, so both are one or two cycles old. A candidate
+refused by its pause bit or its window is deferred and the next one is
+chosen, which keeps one blocked stream from holding back the age closes of
+the others. When no entry past its age is left undeferred, the deferred set
+is cleared and the blocked ones are asked again, one per cycle. A candidate
+held by the gate alone, or by an append or the row budget, stays the
+candidate. On an idle link packets opened in consecutive cycles close by
+age in consecutive cycles.
+
+=============== ==================================================================
+Port            Meaning
+=============== ==================================================================
+close_gate_i    ``paused`` per endpoint, ``below_mark`` (new data that can be sent now is below ``LOW_MARK``), ``slots_low`` (fewer than 32 free slots)
+win_stream_o    stream of the next age candidate
+win_open_i      the stream of ``win_stream_o`` one cycle earlier is inside its window, so its next close would not park
+=============== ==================================================================
 
 Closes enter the close queue in decision order (age, lane 0, lane 1 within a
 cycle) and leave on ``close_o`` in that order, each only after its rows and
-descriptor were accepted. A marker leaves behind every close that it
+descriptor were accepted. Simulation checks count the copies taken and
+closed per stream and the markers taken, and assert that every packet read
+out of its entry holds the next copies of its stream and that no append
+reaches a packet opened before the last marker. A marker leaves behind every close that it
 caused. ``pkt_closed_o`` pulses when a packet close is accepted on
 ``close_o``. For a packet close ``close_o.tick`` holds the packet's emit
 tick.

@@ -277,9 +277,15 @@ per virtual channel:
   for `make mutants`), above the 40 minutes the project aims for. On a
   2-core machine the steps run one after another and take longer still.
 - Assembler: with copies to 24 streams the eight-row write queue overruns
-  (`link_rate_many_streams`, expected failure); eviction is not reached at
-  these sizes, because age closes come first; finding age candidates a
-  cycle ahead can skip a cycle of age closes.
+  (`link_rate_many_streams`, expected failure). An age candidate that
+  closes in the same cycle for another reason (full, sweep or eviction)
+  leaves one cycle without an age close.
+- The send side does not yet drive the age-close gate or answer the window
+  query of the assembler. Until it does, the top level ties the pause bits
+  low and the window answer high, and holds age closes with the old
+  backlog and free-slot hold in place of the low mark, so the age close
+  that waits for the link (Packets and sequences) is tested only in the
+  assembler unit bench.
 - While seven tick-closes are owed at the ingress, the event ports are held
   not ready, and the ingress keeps separate round robins for even and odd
   cycles (found by reasoning, no test).
