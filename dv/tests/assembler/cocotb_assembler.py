@@ -252,6 +252,13 @@ async def link_rate_six_streams(dut):
     assert rate >= LINK_BOUND * MARGIN, f"{rate:.3f} copies per cycle"
 
 
+@cocotb.test()
+async def link_rate_ten_streams(dut):
+    """Copies of each event to ten streams, a row accepted every other cycle."""
+    rate = await row_port_rate(dut, 3, 10, 8)
+    assert rate >= LINK_BOUND * MARGIN, f"{rate:.3f} copies per cycle"
+
+
 # known issue: lockstep rows from 24 streams overrun the eight-row write queue
 @cocotb.test(expect_fail=True)
 async def link_rate_many_streams(dut):
