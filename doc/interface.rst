@@ -358,6 +358,14 @@ when a copy for a new stream finds 64 packets open (the oldest closes).
 All events of a packet have the same emit tick. Events keep their order
 within a stream.
 
+Copies are packed at two per cycle, up to the write rate of the
+retransmit buffer, which takes one row of four events every other cycle
+(1.75 copies per cycle in packets of 14 events). The rate holds while the
+copies of successive events go to up to ten streams in turn. With more
+such streams the rows of all their packets complete within a few cycles
+of each other and wait in an eight-row write queue, so fewer copies are
+taken, 1.2 per cycle at 24 streams (``make test``, assembler).
+
 A packet that has reached its 64 cycles closes by age only when it could
 leave at once: its endpoint is not paused, its stream is inside its window
 (the close would not be parked), and the new data that can be sent now,

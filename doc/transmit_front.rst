@@ -231,7 +231,8 @@ Measured rates
 
 The figures below are measured by ``make test`` (the multicast and assembler
 unit tests). The bound with a row accepted every other cycle is 1.75 copies
-per cycle (14 events in four rows).
+per cycle (14 events in four rows). A figure above it comes from rows still
+queued when the measuring window ends.
 
 ================================================ ========= ========
 Case                                             Result    Target
@@ -242,7 +243,8 @@ assembler, one stream, rows every cycle          2.000     2
 assembler, two streams, rows every cycle         2.000     2
 assembler, two streams, rows every other cycle   1.779     1.75
 assembler, six streams, rows every other cycle   1.766     1.75
-assembler, 24 streams, rows every other cycle    1.190     1.75
+assembler, ten streams, rows every other cycle   1.845     1.75
+assembler, 24 streams, rows every other cycle    1.218     1.75
 ================================================ ========= ========
 
 Known issues
@@ -251,4 +253,6 @@ Known issues
 * Copies of one event reach many streams in lockstep, so their rows
   complete together. With 24 such streams the eight-row write queue fills,
   the lanes stall, and the row port then idles while the next rows are
-  assembled. The 24-stream case is kept as an expected failure.
+  assembled. The 24-stream case is kept as an expected failure. A
+  24-row queue, tried outside the suite, raised it only to 1.38 copies per
+  cycle, because the bursts leave the row port no slack at the bound.
