@@ -164,7 +164,7 @@ Reason       Rule
 full         the 14th event is appended
 age          64 cycles after the open, when the gate and the window allow it (below); deferred while lane 0 appends to that packet or the row queue is full
 tick marker  every open assembler closes, one per cycle, then the marker enters the close queue
-eviction     a copy for a new stream finds no free and no closing assembler and none past its age; the oldest closes
+eviction     a copy for a new stream finds no free and no closing assembler and no age candidate that can close; the oldest closes
 ============ =================================================================
 
 The oldest open entry is found by pairwise age compares in two registered
@@ -183,8 +183,9 @@ Age gate
 One entry at a time is the age candidate. It is the lowest entry that will
 have reached its age in the next cycle and is neither deferred nor the
 current candidate, and its stream is driven on ``win_stream_o`` in the
-cycle it is chosen. The send side answers on ``win_open_i`` one cycle later,
-when the candidate is examined. The candidate closes when all of these hold:
+cycle it is chosen. ``win_stream_o`` comes from the candidate search
+without a register, so the send side registers it, and answers on
+``win_open_i`` one cycle later, when the candidate is examined. The candidate closes when all of these hold:
 
 * ``close_gate_i.below_mark`` is set and ``close_gate_i.slots_low`` is clear;
 * the endpoint of its stream is clear in ``close_gate_i.paused``;
