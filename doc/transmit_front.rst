@@ -124,7 +124,9 @@ state and the append stage) and ``thr_asm_close`` (close stages and the
 queues), with their shared sizes in ``thr_asm_pkg``.
 
 Lane 0 appends to its stream's assembler, opens a new one when a free entry
-and a slot are available, or waits. Lane 1 moves only with lane 0. It waits
+and a slot are available, or waits. While an age close waits for room in
+the row queue, the lanes go on with appends and opens that write no row,
+so that packets can still fill. Lane 1 moves only with lane 0. It waits
 when either lane holds a marker, when lane 0 filled the same packet, or when
 it needs a new assembler in a cycle in which lane 0 opened one, because
 ``slot_take_o`` takes one slot per cycle. Beside an age close lane 1 still

@@ -218,8 +218,9 @@ module thr_asm_decide
     age_close_o = age_wanted && (!age_row || row_budget != '0);
     rows_taken = (ROW_COUNT_W + 1)'(age_close_o && age_row);
 
-    // lane 0
-    if (decide && head_valid_i[0] && !(age_wanted && !age_close_o)) begin
+    // Lane 0 still moves while an age close waits for a row, but the row budget is then empty,
+    // so only appends and opens that write no row go ahead of the close.
+    if (decide && head_valid_i[0]) begin
       if (copy_a.marker) begin
         if (|open_i) begin
           sweep_close_o = (|sweep_pick_i) && (!sweep_row || row_budget != '0);
