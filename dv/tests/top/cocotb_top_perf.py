@@ -101,7 +101,7 @@ async def measure(env, title):
     return rates
 
 
-# the link check passes (0.983 flits per cycle), but 0.569 copies per cycle stay far below the
+# the link check passes (0.975 flits per cycle), but 0.716 copies per cycle stay far below the
 # 2 of review finding R1, because packets close by age with few events each
 @cocotb.test()
 async def test_r1_multicast_full_rate(dut):

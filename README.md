@@ -123,7 +123,7 @@ per virtual channel:
 | --- | --- | --- | --- |
 | Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.97 to 1.09 when last printed) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
-| Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 0.569, link 0.983 flits per cycle (the test checks the link only, and passes) | `make test` (top, perf) |
+| Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 0.716, link 0.975 flits per cycle (the test checks the link only, and passes) | `make test` (top, perf) |
 | Reorder drain with its oldest tick open, events per cycle out / in | 2 | 2.000 / 1.990 | `make test` (reorder) |
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 26 cycles (worst of 28) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
@@ -131,7 +131,7 @@ per virtual channel:
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.296 / 1.223, no refusal or RNR | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a, before the exemption of the packet at U and the piggyback change | 1.4 events per cycle | 1.326 / 1.326 and 1.016 / 1.185 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`); 3,623 events wait with 3% loss | `make test` (top, corner), `make test-long` |
-| Link use, full size, unicast both ways from every core | saturated | 0.982 / 0.983 flits per cycle | `make test` (top, perf) |
+| Link use, full size, unicast both ways from every core | saturated | 0.973 / 0.975 flits per cycle | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met with the landed RTL (e03b1a6) / met at b942943 | `make synth` |
 | Layout size, place and route of the netlist of d19136e | every net routed, no violation, timing met | detailed route: no violation, with the macros moved by hand after clock tree synthesis; setup on extracted wires -70.2 ps at 10 endpoints, hold met; GDS merged | `make pnr`, `make pnr-reroute`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked | `make equiv` |
@@ -184,11 +184,13 @@ per virtual channel:
   pause, is not caught; it takes the oldest packet of a stream from
   acknowledgments up to 64 cycles old and does not check the resend order
   or held exempt packets.
-- `test_r1_multicast_full_rate` passes its link check (0.983 flits per
+- `test_r1_multicast_full_rate` passes its link check (0.975 flits per
   cycle of a against 0.9) since lane 1 moves beside an age close, but the
-  assembler takes 0.569 copies per cycle against the 2 of review finding
-  R1. A probe of that run (2,400 cycles) found packets of 1.27 events on
-  average, 0.37 age closes per cycle, the row write port stalled by the
+  assembler takes 0.716 copies per cycle against the 2 of review finding
+  R1. Letting the lanes append while an age close waits for a row raised
+  it from 0.569. A probe of the run at 0.569 (2,400 cycles) found packets
+  of 1.27 events on average, 0.37 age closes per cycle, the row write port
+  stalled by the
   retransmit buffer in 44% of the cycles and the row queue 5.7 of 8 rows
   full on average. Over 64 streams every packet closes by age with about
   one event, so each event costs a row write, a descriptor and a header
