@@ -96,7 +96,8 @@ One operation per cycle is issued. A sequence read at the head of its queue has 
 the turn was taken in the cycle before. It goes first, or, while a close or marker accepted
 before it is still queued (two at most), that close goes first. Otherwise the priority is
 acknowledgment, timer check, peer control operation other than a rearm, close or marker, rearm,
-sequence read. The reads of one tick-close therefore take at least every other issue slot
+sequence read, except that a close does not pass a read that may go, so a read follows exactly
+the closes and markers accepted before it. The reads of one tick-close therefore take at least every other issue slot
 whatever else is waiting. With a read accepted in every cycle that the queue has room and no
 close queued ahead of them, the k-th read of a tick-close (from 0) is answered 4 + 2k cycles
 after the first one was accepted (``read_keeps_its_share``, ``make test``). An operation is

@@ -176,8 +176,9 @@ module thr_send_ctx_issue
   assign peer_go = running && peer_op_valid_i && ins_space_i && skip_room
                    && (admit_count_i <= CloseAdmitLimit) && !ack_go && !due_go && !seq_turn
                    && !close_turn && !((peer_op_i.op == OP_REARM) && close_q_valid);
+  // A close never passes a read that may go, so the count out never passes a read's count in.
   assign close_go = close_turn || (running && close_q_valid && close_room && !ack_go && !due_go
-                                   && !peer_go && !seq_turn);
+                                   && !peer_go && !(seq_q_valid && !seq_ahead));
   assign seq_go = seq_turn || (running && seq_q_valid && !seq_ahead && !ack_go && !due_go
                                && !peer_go && !close_go);
 
