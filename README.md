@@ -214,10 +214,11 @@ per virtual channel:
   it needs about 100 minutes and 12.4 GB, and could not run beside the
   router.
 - `test_tick_close_behind_closes` is an expected failure: at full size the
-  first tick-close leaves up to 822 cycles after the tick pulse against a
-  bound of 267. Sequence reads come last in the send-context pipeline
-  (behind acknowledgments and closes), the assembler closes one packet per
-  two cycles, and heavy bursts hold the front back.
+  first tick-close leaves up to 585 cycles after the tick pulse against a
+  bound of 267 (822 before the sequence reads took every other issue slot
+  of the send-context pipeline). The assembler closes one packet per two
+  cycles, and heavy bursts hold the front back. The second endpoint's
+  tick-close follows the first by 77 to 98 cycles.
 - While a peer is silent or down, its unacknowledged and held packets can
   take every retransmit slot and stop all other traffic, the loopback pair
   included: in `test_resync_own_traffic` (expected failure) 199 slots wait
