@@ -450,6 +450,10 @@ Known issues
   read of a tick-close for t that is served after the marker of t+1 lists the packets of t+1
   as well. Its reads are answered within 4 + 2k cycles, so this needs the next marker to pass
   during the reads of one tick-close (found by reasoning, no test).
+* The emit tick of a stream's last close is compared with the newest marker modulo 2^16. A
+  stream still listed in a tick-close whose last close lies more than 32,767 ticks before the
+  marker would leave the packets of that close's tick out of the list (found by reasoning, no
+  test).
 * A sequence read of a damaged word returns what was read and fails nothing. The word is
   rewritten, and the stream failed, only by the next operation that writes it, which for an
   idle stream can be far away (found by reasoning, no test).

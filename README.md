@@ -255,9 +255,11 @@ per virtual channel:
   is checked at unit level only.
 - A tick-close read carries no tick and answers for the newest tick marker
   through the send contexts, so a tick-close for t whose reads are served
-  after the marker of t+1 also lists the packets of t+1 (found by
-  reasoning, no test). A read of a damaged context word returns what was
-  read and fails nothing until the next operation that writes the word.
+  after the marker of t+1 also lists the packets of t+1, and a stream
+  whose last close is more than 32,767 ticks older than the marker would
+  have that close's tick left out (both found by reasoning, no test). A
+  read of a damaged context word returns what was read and fails nothing
+  until the next operation that writes the word.
 - As specified, a lost receive context of an idle stream stays lost until
   its sender sends a SKIP, and the STREAM_SKIP record holds the context,
   not the skipped range.
