@@ -130,7 +130,7 @@ per virtual channel:
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.296 / 1.223, no refusal or RNR | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a, before the exemption of the packet at U and the piggyback change | 1.4 events per cycle | 1.326 / 1.326 and 1.016 / 1.185 | `make test-long` |
-| Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`); 3,623 events wait with 3% loss | `make test` (top, corner), `make test-long` |
+| Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`); 4,655 events wait with 3% loss | `make test` (top, corner), `make test-long` |
 | Link use, full size, unicast both ways from every core | saturated | 0.982 / 0.983 flits per cycle | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met with the landed RTL (e03b1a6) / met at b942943 | `make synth` |
 | Layout size, place and route of the netlist of d19136e | every net routed, no violation, timing met | detailed route: no violation, with the macros moved by hand after clock tree synthesis; setup on extracted wires -70.2 ps at 10 endpoints, hold met; GDS merged | `make pnr`, `make pnr-reroute`, `make pnr-finish` |
@@ -161,8 +161,10 @@ per virtual channel:
   (`test_goodput_backpressure`, no goodput target), retransmissions take
   47% of a's link and goodput into b is 0.32 events per cycle.
 - `test_rob_full_retransmissions` is an expected failure: with 3% of a's
-  data dropped, the drain after the overload stops with 3,623 events
-  waiting and 27 accepted copies never sent. A probe shows b refusing only
+  data dropped, the drain after the overload stops with 4,655 events
+  waiting and 45 accepted copies on 19 streams never sent (3,623 and 27
+  before the tick-close reads stopped at the marker; one run each). A
+  probe, run before that change, shows b refusing only
   for its window, a paused about 99% of the time, and contexts waiting for
   a packet at E that a has not sent. A held packet that becomes the packet
   at U when an acknowledgment moves U waits for the next RNR or the end of
