@@ -42,7 +42,8 @@ module thr_send_ctx_update
   localparam logic [RETRY_W-1:0] RetryLimit = RETRY_W'(RETRY_LIMIT);
   localparam int unsigned TopVotes = NEXT_COPIES + 1;
   localparam int unsigned VoteW = $clog2(TopVotes + 1);
-  localparam logic [SEQ_W-NEXT_TOP_W-1:0] SafeOffset = (SEQ_W - NEXT_TOP_W)'(1 << (SEQ_W - NEXT_TOP_W - 1));
+  localparam int unsigned LowW = SEQ_W - NEXT_TOP_W;
+  localparam logic [LowW-1:0] SafeOffset = LowW'(1 << (LowW - 1));
 
   // timeouts after a retry, base << min(retry + 1, 7) saturated, one per retry count
   logic [TIME_W-1:0] base_q;
