@@ -98,7 +98,8 @@ One operation per cycle is issued. A sequence read at the head of its queue has 
 the turn was taken in the cycle before. It goes first, or, while a close or marker accepted
 before it is still queued (two at most), that close goes first. Otherwise the priority is
 acknowledgment, timer check, peer control operation other than a rearm, close or marker, rearm,
-sequence read. The reads of one tick-close therefore take at least every other issue slot
+sequence read, except that a close does not pass a read that may go, so a read follows exactly
+the closes and markers accepted before it. The reads of one tick-close therefore take at least every other issue slot
 whatever else is waiting. With a read accepted in every cycle that the queue has room and no
 close queued ahead of them, the k-th read of a tick-close (from 0) is answered 4 + 2k cycles
 after the first one was accepted (``read_keeps_its_share``, ``make test``). An operation is
@@ -516,6 +517,10 @@ Known issues
   read of a tick-close for t that is served after the marker of t+1 lists the packets of t+1
   as well. Its reads are answered within 4 + 2k cycles, so this needs the next marker to pass
   during the reads of one tick-close (found by reasoning, no test).
+* The emit tick of a stream's last close is compared with the newest marker modulo 2^16. A
+  stream still listed in a tick-close whose last close lies more than 32,767 ticks before the
+  marker would leave the packets of that close's tick out of the list (found by reasoning, no
+  test).
 * A sequence read of a damaged word returns what was read and fails nothing. The word is
   rewritten, and the stream failed, only by the next operation that writes it, which for an
   idle stream can be far away (found by reasoning, no test).

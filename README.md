@@ -230,10 +230,11 @@ per virtual channel:
   it needs about 100 minutes and 12.4 GB, and could not run beside the
   router.
 - `test_tick_close_behind_closes` is an expected failure: at full size the
-  first tick-close leaves up to 822 cycles after the tick pulse against a
-  bound of 267. Sequence reads come last in the send-context pipeline
-  (behind acknowledgments and closes), the assembler closes one packet per
-  two cycles, and heavy bursts hold the front back.
+  first tick-close leaves up to 585 cycles after the tick pulse against a
+  bound of 267 (822 before the sequence reads took every other issue slot
+  of the send-context pipeline). The assembler closes one packet per two
+  cycles, and heavy bursts hold the front back. The second endpoint's
+  tick-close follows the first by 77 to 98 cycles.
 - While a peer is silent or down, its unacknowledged and held packets can
   take every retransmit slot and stop all other traffic, the loopback pair
   included: in `test_resync_own_traffic` (expected failure) 199 slots wait
@@ -272,9 +273,11 @@ per virtual channel:
   is checked at unit level only.
 - A tick-close read carries no tick and answers for the newest tick marker
   through the send contexts, so a tick-close for t whose reads are served
-  after the marker of t+1 also lists the packets of t+1 (found by
-  reasoning, no test). A read of a damaged context word returns what was
-  read and fails nothing until the next operation that writes the word.
+  after the marker of t+1 also lists the packets of t+1, and a stream
+  whose last close is more than 32,767 ticks older than the marker would
+  have that close's tick left out (both found by reasoning, no test). A
+  read of a damaged context word returns what was read and fails nothing
+  until the next operation that writes the word.
 - As specified, a lost receive context of an idle stream stays lost until
   its sender sends a SKIP, and the STREAM_SKIP record holds the context,
   not the skipped range.
