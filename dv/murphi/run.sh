@@ -16,9 +16,12 @@ RUNS=(
   "rnr rnr_pause"
   "rnr_chain rnr_pause CHAIN=1"
   "rnr_cause rnr_pause CHAIN=2"
+  "drain rnr_drain"
+  "drain_cause rnr_drain CHAIN=0 LOSSES=0"
 )
 
-# runs given on the command line replace the list, e.g. "rnr_old rnr_pause EXEMPT=0 CHAIN=1"
+# runs given on the command line replace the list, e.g. "rnr_old rnr_pause EXEMPT=0 CHAIN=1" or
+# "drain_l5 rnr_drain TC_READ=1"
 if [ "$#" -gt 0 ]; then
   RUNS=("$@")
 fi
