@@ -236,7 +236,7 @@ class Overload:
         return sum(any(t0 <= e < t1 for t0, t1 in spans) for e in self.retx_in)
 
 
-async def overload_case(dut, seed, drop):
+async def overload_case(dut, seed, drop, name=None):
     env = await bring_up(dut, seed=seed, layout=False, period=300)
     overload = Overload(env)
     rng = random.Random(seed)
@@ -258,7 +258,8 @@ async def overload_case(dut, seed, drop):
              f"holding an event accepted after the pause began {len(late)}"] + [
                  f"  pause from {start}, data (core {core}, seq {seq}) ended at {cycle}, holds an "
                  f"event accepted at {newest}" for start, cycle, core, seq, newest in late[:10]]
-    write_results(f"rob_overload{'_drops' if drop else ''}.txt", lines)
+    name = name or f"rob_overload{'_drops' if drop else ''}"
+    write_results(f"{name}.txt", lines)
     if not refused or not rnrs:
         raise CheckError(f"the case was not reached: {refused} refusals and {rnrs} RNRs at b")
     # refused packets come back on their timers, so the drain may run up to 200 ticks
@@ -272,7 +273,7 @@ async def overload_case(dut, seed, drop):
                       f"  RNR at {edge}, core {core} index {index} emit tick {emit}"
                       for edge, core, index, emit in missed[:10]]
         lines += [f"RNRs from b with a wrong T: {len(wrong_t)}"] + [f"  {e}" for e in wrong_t[:5]]
-        write_results(f"rob_overload{'_drops' if drop else ''}.txt", lines)
+        write_results(f"{name}.txt", lines)
     await env.check_counters()
     if wrong_t:
         raise CheckError(f"{len(wrong_t)} RNRs from b with a wrong release tick, first: {wrong_t[0]}")
@@ -301,6 +302,19 @@ async def test_rob_full_retransmissions(dut):
     overload, _ = await overload_case(dut, 84, drop=0.03)
     if not overload.retx_while_refusing():
         raise CheckError("no retransmission reached b while it refused packets")
+
+
+@cocotb.test()
+async def test_rob_overload_drops_1(dut):
+    """As test_rob_full_retransmissions with 1% of the data packets from a lost."""
+    await overload_case(dut, 86, drop=0.01, name="rob_overload_drops_1")
+
+
+# the drain stops with loss as with 3%, see the README known issues
+@cocotb.test(expect_fail=True)
+async def test_rob_overload_drops_10(dut):
+    """As test_rob_full_retransmissions with 10% of the data packets from a lost."""
+    await overload_case(dut, 87, drop=0.10, name="rob_overload_drops_10")
 
 
 @cocotb.test()
