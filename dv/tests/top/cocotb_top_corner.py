@@ -7,7 +7,8 @@ from cocotb.triggers import RisingEdge
 from dv.common.runner import BUILD
 from dv.env.pair_env import EP_A, EP_B, GROUP_TO_B, REG_FREE, REG_STAT, bring_up
 from dv.env.stats import PauseLog, RnrRecord, tick_before
-from dv.model.codec import MAX_EVENTS, SEQ_MOD, TYPE_DATA, TYPE_NAK, TYPE_RNR, TYPE_SACK, event_tick
+from dv.model.codec import (MAX_EVENTS, SEQ_MOD, TYPE_DATA, TYPE_NAK, TYPE_RNR, TYPE_SACK,
+                            TYPE_TCLOSE, event_tick)
 from dv.model.scoreboard import CheckError, unwrap
 from backdoor import ReceiveContexts, SendContexts
 from cocotb_top_recovery import NAK_TARGET, LinkProbe
@@ -315,6 +316,65 @@ async def test_rob_overload_drops_1(dut):
 async def test_rob_overload_drops_10(dut):
     """As test_rob_full_retransmissions with 10% of the data packets from a lost."""
     await overload_case(dut, 87, drop=0.10, name="rob_overload_drops_10")
+
+
+class FirstTickCloses:
+    """The first tick-close from a to b for each tick, as sent, and the emit tick of the last
+    packet it requires on each listed stream. A re-sent tick-close is built from current state,
+    so only the first one is held to the sequences as of its marker."""
+
+    def __init__(self, env):
+        self.env = env
+        self.first = {}  # tick -> (cycle, {core: next sequence})
+        env.router.on_sent.append(self.sent)
+
+    def sent(self, src, pkt, cycle):
+        if (src == EP_A and pkt.ptype == TYPE_TCLOSE and not pkt.errors
+                and pkt.header["dst"] == EP_B and pkt.body["tick"] not in self.first):
+            self.first[pkt.body["tick"]] = (cycle, dict(pkt.next_seqs))
+
+    def ahead(self):
+        """(tick, cycle, core, next sequence, emit tick of the packet before it) for every listed
+        stream whose last required packet was emitted after the tick."""
+        found = []
+        for tick, (cycle, seqs) in sorted(self.first.items()):
+            for core, seq in seqs.items():
+                st = self.env.scoreboard.stream(EP_A, core, EP_B)
+                emit = st.emit.get(unwrap((seq - 1) % SEQ_MOD, st.next_new))
+                if emit is not None and tick_before(tick, emit):
+                    found.append((tick, cycle, core, seq, emit))
+        return found
+
+
+# the sequence read can come after closes of the next tick, see the README known issues
+@cocotb.test(expect_fail=True)
+async def test_tick_close_as_of_marker(dut):
+    """Every core of a sends to b in every cycle across the tick pulses; the first tick-close for
+    tick t must not require a packet emitted after t."""
+    env = await bring_up(dut, seed=88, layout=False, period=300)
+    closes = FirstTickCloses(env)
+    env.a.p_valid = 1.0
+    end = env.cycle + 3000
+    while env.cycle < end:
+        for port, queue in enumerate(env.a.queues):
+            while len(queue) < 2:
+                env.a.offer(port, GROUP_TO_B, env.rng.randint(1, 3), env.rng)
+        await RisingEdge(env.dut.clk)
+    await env.drain()
+    ahead = closes.ahead()
+    write_results("tick_close_as_of_marker.txt", [
+        f"first tick-closes from a to b: {len(closes.first)}, listed streams whose last required "
+        f"packet was emitted after the tick: {len(ahead)}"] + [
+            f"  tick {tick} sent at {cycle}: core {core} next sequence {seq}, packet {seq - 1} "
+            f"emitted in tick {emit}" for tick, cycle, core, seq, emit in ahead[:10]])
+    await env.check_counters()
+    if not closes.first:
+        raise CheckError("no tick-close from a to b")
+    if ahead:
+        tick, cycle, core, seq, emit = ahead[0]
+        raise CheckError(f"{len(ahead)} listed streams require packets emitted after the tick, "
+                         f"first the tick-close for {tick} at {cycle}: core {core} next sequence "
+                         f"{seq}, emit tick {emit}")
 
 
 @cocotb.test()

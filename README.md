@@ -160,14 +160,28 @@ per virtual channel:
   the two kept per peer. With TREADY of b high in 60% of the cycles
   (`test_goodput_backpressure`, no goodput target), retransmissions take
   47% of a's link and goodput into b is 0.32 events per cycle.
-- `test_rob_full_retransmissions` is an expected failure: with 3% of a's
-  data dropped, the drain after the overload stops with 3,623 events
-  waiting and 27 accepted copies never sent. A probe shows b refusing only
-  for its window, a paused about 99% of the time, and contexts waiting for
-  a packet at E that a has not sent. A held packet that becomes the packet
-  at U when an acknowledgment moves U waits for the next RNR or the end of
-  the pause (found by reasoning, no test). Without loss the drain completes
-  (`test_rob_overload_rnr`, `test_goodput_backpressure`).
+- `test_rob_full_retransmissions` and `test_rob_overload_drops_10` are
+  expected failures: with 3% or 10% of a's data packets dropped, the drain
+  after the overload stops. With 3%, 3,623 events wait and 27 accepted
+  copies are never sent. With 10%, 2,348 events wait at b, 64 accepted
+  copies on 21 streams of a are never sent and b refused 3,662 packets for
+  room. An earlier probe shows b refusing, a paused about 99% of the time,
+  and contexts waiting for a packet at E that a has not sent. A held
+  packet that becomes the packet at U when an acknowledgment moves U waits
+  for the next RNR or the end of the pause (found by reasoning). With 1%
+  loss the drain completes (`test_rob_overload_drops_1`), and so it does
+  without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`). The
+  drain model (`make model`, run `drain`) passes on the specified rule
+  and does not show the stop (see the protocol model chapter).
+- `test_tick_close_as_of_marker` is an expected failure: the first
+  tick-close from a for a tick can list a next sequence that already
+  counts packets emitted in the tick after it (5 of the streams listed in
+  18 tick-closes). Such a tick-close makes the receiver's release of the
+  next bin wait for packets that the RNR exemption by emit tick does not
+  let through. The drain model finds the same read as soon as it is
+  allowed (run with `TC_READ=1`). A tick-close that is sent again is
+  built from current state, as specified, so it may list such packets
+  too, and the test checks only the first one.
 - The RNR exemption (send side): every RNR that leaves its endpoint paused
   walks that endpoint's 32 streams, and a walk processed after the pause
   has ended resends every held or unacknowledged packet, so chained pauses
@@ -177,8 +191,8 @@ per virtual channel:
   for room in the new-data register even when every slot it finds is held,
   and a mark left by an RNR with a zero pause can cause one extra resend.
   The send side grew from 126,956 to 169,510 cells, mostly by a 16-bit tick
-  compare per slot. The RNR model has one stream, no NAK, timers or RNR
-  rate limit, and never forgets the kept tick.
+  compare per slot. The RNR models have no real timer lengths, so a stop
+  that depends on how pauses follow each other is not shown by them.
 - The overload pause check cannot see when a packet closed, so a packet
   closed in a pause from events accepted before it, and sent inside the
   pause, is not caught; it takes the oldest packet of a stream from
