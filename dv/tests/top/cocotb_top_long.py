@@ -47,6 +47,7 @@ class PauseWatch:
         self.pauses = PauseLog(env.router, EP_A)
         self.rnrs_out = RnrRecord(env.router, EP_B)
         self.samples = []  # (cycle before the read, STAT[26], STAT[43], cycle after)
+        self.probe = None
 
     async def sample(self):
         env = self.env
@@ -59,8 +60,12 @@ class PauseWatch:
         end = self.env.cycle + cycles
         while self.env.cycle < end:
             await self.sample()
+            if self.probe:
+                await self.probe.sample()
             await self.env.cycles(POLL)
         await self.sample()
+        if self.probe:
+            await self.probe.sample()
 
     def quiet_spans(self):
         """Spans in which every expiry of a stream to b must count in STAT[43]."""
