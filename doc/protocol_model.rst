@@ -2,12 +2,14 @@ Protocol models
 ===============
 
 The link protocol of one stream and the pipelines that hold its state are model-checked with
-rumur before the context RTL is written. There are four Murphi models in ``dv/murphi``. The
+rumur before the context RTL is written. There are five Murphi models in ``dv/murphi``. The
 message model (``sr_tick_close.m``) has a sender and a receiver joined by lossy reordering
 links. The cycle model (``rx_pipeline.m``) has the receive-context pipeline and the send-side
 close queue, clock by clock. The resync model (``resync.m``) has the handshake that sets the
 pair epoch after a reset. The RNR model (``rnr_pause.m``) has one stream, the reorder buffer of
-its receiver and the receiver-not-ready pause. ``make model`` runs all four. It runs outside CI.
+its receiver and the receiver-not-ready pause, and the drain model (``rnr_drain.m``) extends it
+to two streams with loss, NAK, expiry, the RNR rate limit and the tick-close read. ``make model``
+runs all five. It runs outside CI.
 
 Message model
 -------------
@@ -278,6 +280,126 @@ threshold. With ``EXEMPT`` 2 the waiting packet is the one at ``U`` and passes, 
 ``rnr_cause`` finds no error. With more than one stream, a packet behind ``U`` of its stream can
 still wait in this way, which the model does not show.
 
+Drain model
+-----------
+
+The drain model (``rnr_drain.m``) asks whether the drain after an overload can stop when packets
+are lost. It is the RNR model at the smallest size that has every part of that case: two
+streams from a to b, the window, loss, NAK, expiry, the RNR rate limit and the read of the
+tick-close sequences.
+
+Stream 0 closes two packets and stream 1 one, each at the sender's current tick, in ticks 0 and
+1. The events of stream 0 go into the next bin and those of stream 1 into the bin after it, so
+that stream 1 holds a block longer. A stream has a window of two packets, and a packet beyond
+it is parked until U moves. The sender sends the lowest sendable sequence of a stream, resends
+the packet at ``U`` on an expiry and the named packet on a NAK, and takes SACKs with their
+cumulative value and a bitmap bit.
+
+The receiver accepts packets out of order within the window. It sends a SACK after each
+accepted packet or duplicate, and a NAK for ``E`` when a packet arrives beyond a gap. Its
+reorder buffer holds three blocks, one per packet, with a reserve of one block and an RNR
+threshold of two free blocks, and the admission and refusal rules are those of the reorder
+buffer in the specification. A refused packet at ``E`` keeps its emit tick until ``E``
+advances. The receiver raises an RNR cause when a packet arrives while it is below its
+threshold and when it refuses a packet. It sends at most one RNR per rate window, which ends
+at a free moment, and keeps a cause seen meanwhile. An RNR carries ``R``.
+
+At the end of each tick the sender reads the next sequence of each stream for the tick-close,
+which the receiver applies at once. The message model checks the tick-close exchange. Bin
+``R`` is released when the sender's tick has reached ``R``, a tick-close for ``R - 1`` or later
+has been applied, and every stream has closed ``R - 1`` by the specification's rule, that is,
+``E`` has reached the requirement of the newest tick-close or the packet at ``E`` was refused
+with an emit tick after ``R - 1``.
+
+The sender's pause follows the specification. An RNR pauses the sender and raises the kept
+``T``. Packets emitted before ``T`` and the packet at ``U`` of each stream are exempt. Each RNR
+resends, stream by stream, the packets that its raise of ``T`` made exempt and the packet at
+``U``. At the end of the pause every held or unacknowledged packet is sent again, and the kept
+``T`` is forgotten at a free moment after it. A pause ends once no RNR is in flight and the
+receiver's rate window has ended.
+
+Constants select the rule, and the default of each is the specification's rule:
+
+================ =========================================================================
+Constant         Meaning
+================ =========================================================================
+``TC_READ``      0: the tick-close lists the next sequences as of its marker. 1: the read
+                 comes at any time after the tick ended and can count packets closed in
+                 the next tick (review finding L5).
+``HOLD_EXEMPT``  0: a held packet that becomes exempt, for example when an acknowledgment
+                 moves ``U`` to it, leaves at once. 1: it waits for the next RNR or the end
+                 of the pause.
+``LATE_WALK``    0: the resend of an RNR that reaches a stream after the pause ended sends
+                 nothing. 1: it sends every held or unacknowledged packet of that stream
+                 again.
+``CHAIN``        1: the packets of other streams give the receiver a cause for an RNR
+                 whenever it is below its threshold, and the pause ends only when it is not.
+                 0: only the model's own packets give a cause.
+``LOSSES``       Data packets lost in one run (acknowledgments and RNRs too with
+                 ``LOSE_CONTROL`` 1).
+``TC_CHECK``     1: the invariant on the tick-close read below is checked.
+================ =========================================================================
+
+The checks are:
+
+* no packet is acknowledged before it has been accepted,
+* no event arrives for a bin that has been released,
+* no bin is released while a packet emitted before its tick has not been accepted,
+* the tick-close for ``t`` requires only packets emitted in ``t`` or earlier,
+* no packet is sent twice by one pause, once at its end and once by the resend of an RNR,
+* a message that a correct peer cannot send is an error: an acknowledgment beyond ``N``, a NAK
+  of a packet never sent, a data packet never sent, and an RNR whose ``T`` lies beyond the
+  sender's tick plus one,
+* from every reachable state, a state can be reached in which every tick is released and every
+  packet acknowledged (``liveness``), and no state is stuck.
+
+============ ======================================= ============ ======== ==========
+Run          Rule, pause, loss                       States       Time     Result
+============ ======================================= ============ ======== ==========
+drain        specification, ``CHAIN`` 1, one lost    2,464,867    232 s    no error
+             data packet
+drain_cause  specification, ``CHAIN`` 0, no loss     1,391,075    133 s    no error
+============ ======================================= ============ ======== ==========
+
+Both runs are part of ``make model``. Their times are wall times under a load average of about
+28, from one call of ``dv/murphi/run.sh`` with the two runs and the old-rule runs below in
+turn. The run ``drain`` is the closest of all runs to the 300 s limit. A trial that lost only packets
+of stream 0 gave 2,434,890 states, so the loss on stream 1 is not what makes the run large.
+``CHAIN`` 0 with a lost packet was not run: without loss it has about 1.4 times the states of
+``CHAIN`` 1, which would put it past the limit. Loss is therefore checked only with the other
+streams renewing the pause. The old-rule runs are
+called with the runs as arguments, for example
+``bash dv/murphi/run.sh "drain_l5 rnr_drain TC_READ=1"``.
+
+The old rules were run with one switch each:
+
+* ``TC_READ`` 1 breaks the tick-close invariant after 15 states (run ``drain_l5``): stream 0
+  closes a packet in tick 1 and the read for tick 0 comes after it. The top-level test
+  ``test_tick_close_as_of_marker`` checks the same read in the design. With the invariant off and without loss
+  (``TC_READ=1 TC_CHECK=0 LOSSES=0``) the liveness property holds, 2,101,343 states in 135 s.
+  The packet of tick ``t + 1`` that the tick-close requires is either accepted or, when it is
+  refused at ``E``, closes ``t`` by the refused-head rule, and it is the packet at ``U`` once the
+  packets before it are acknowledged, so it passes the pause.
+* ``LATE_WALK`` 1 sends a packet twice after 36,725 states (run ``drain_walk``). Both packets of
+  stream 0 are accepted and the receiver falls below its threshold. Its RNR pauses the sender,
+  bin 1 is released, and the pause ends before the resend of the RNR has reached stream 0. The
+  end of the pause sends both packets again, and the late resend sends the first once more.
+* ``HOLD_EXEMPT`` 1 passes (run ``drain_hold``, 2,495,059 states). A held packet at ``U``
+  leaves at the next RNR, which resends it, or at the end of the pause.
+
+The model therefore does not find the stop of the overload drain with loss, on the old rules or
+on the new one. Its timers are free: a pause, a rate window and an expiry can end at any moment.
+The liveness property asks only that the release stay reachable, and with free timers a
+schedule always exists in which the pause ends, or an RNR resends the packet at ``U``, before
+the next RNR renews the pause. A held packet waits at most until then. The stop seen at the top
+level needs a sequence of pauses, each renewed before the resend at the end of the last one
+reached the waiting streams, which depends on the pause length, the link delay and the resend
+over 32 streams. A model with counted time would be needed to show it. With ``CHAIN`` 1 and an
+RNR only for a cause, which an earlier form of the model had, ``HOLD_EXEMPT`` 1 reaches a state
+with no rule enabled after 246,726 states: the packet at ``U`` is held, nothing is in flight,
+and the pause cannot end while the receiver is below its threshold. The design ends such a pause
+after ``RNR_PAUSE`` cycles, so that state is not one of the design.
+
 What the models leave out
 -------------------------
 
@@ -289,6 +411,13 @@ What the models leave out
   count, the reorder window, events of one packet in more than one bin, and the wrap of tick
   numbers (``T`` is compared without it). The kept ``T`` is never forgotten, while the
   specification forgets it ``BASE_TIMEOUT`` cycles after a pause.
+* In the drain model: more than two streams and the order of streams in the resend at the end
+  of a pause, real pause, rate, delay and timer lengths, the retry count and stream failure,
+  the transport of the tick-close (applied at once), a SACK with more than one bitmap bit, the
+  reorder window, the backlog bound and the send side's queues, RNRs with a zero pause, and
+  more than one lost message per run (``LOSSES`` 1, data packets only). With ``LATE_WALK`` 0
+  the resend of an RNR is taken at its arrival, because a late one sends nothing, and with
+  ``TC_READ`` 0 the read is taken at the end of the tick.
 * In the resync model: more than one peer, the ``RESYNC`` register and mask changes, the data
   sequences (a run number stands for them), the restart's freeing of slots, and timers (a
   re-send is a nondeterministic choice). Reset ids do not wrap within the two resets, the epoch
