@@ -209,6 +209,13 @@ test_rob_full_retransmissions      As test_rob_overload_rnr, with 3% of the   Fu
                                    data packets from a dropped                while
                                                                               retransmissions
                                                                               arrive
+test_rob_overload_drops_1          As test_rob_overload_rnr, with 1% of the   Overload drain
+                                   data packets from a dropped                with loss
+test_rob_overload_drops_10         As test_rob_overload_rnr, with 10% of the  Overload drain
+                                   data packets from a dropped                with loss
+test_tick_close_as_of_marker       Every core of a sends to b in every cycle  Tick-close read
+                                   for 3,000 cycles, ticks every 300 cycles   (review finding
+                                                                              L5)
 test_slow_ticks_far_ahead          ``make test-long``. Ticks every 3,000      Ticks every few
                                    cycles, events up to 63 ticks ahead        thousand cycles
 test_goodput_lossy                 ``make test-long``. Every core of both     Goodput target
@@ -280,6 +287,24 @@ It has no goodput target. It checks review finding R10 under load:
 The report adds the RNRs into a, the cycles covered by pauses and their tails, and the
 expiries of a counted as retries and as paused. Packets sent again at the end of a pause
 appear in the retransmission row, because the wire cannot tell them from retransmissions.
+
+Every goodput run also carries an occupancy probe. About every 250 cycles (every 200 with
+backpressure) it reads ``FREE`` (free reorder blocks), ``RELEASE_TICK`` and ``STAT[19]``,
+``STAT[20]``, ``STAT[35]`` and ``STAT[36]`` of both instances. Beside them it counts, from the
+wire, the events of each data packet from its first intact arrival until its tick is delivered,
+per bin, and rounds each bin up to whole blocks of 16 events. While packets are refused this is
+an upper bound, because a refused packet counts from its first try. The probe also times the
+first tick-close for each tick from the pulse that ends the tick to its arrival, and the loss
+recovery of each packet sent more than once, from its first transmission to its first intact
+arrival less the one-way delay. The report gives the samples and, per receiving instance, the
+blocks that the traffic needs:
+
+  1.75 events per cycle x (delivery lead less half a tick + tick-close latency + one-way delay
+  + loss recovery) / 16 + one block per live bin
+
+with the ingress budget of 1.75 events per cycle and the mean delivery lead of 1.5 ticks.
+The need is to be compared with the 352 blocks free above ``RNR_THRESHOLD`` and the 388 that a
+packet emitted at or after ``R`` may use outside ``ROB_RESERVE`` (register defaults).
 
 Recovery tests
 ~~~~~~~~~~~~~~
@@ -678,8 +703,9 @@ test_r1_multicast_full_rate        fails,     link of a 0.875 flits per cycle ag
                                    expected   copies per cycle against R1's 2, measured with the
                                               piggybacked acknowledgments before their merge
 test_throughput                    pass       measurement only
-test_goodput_lossy_short           fails,     1.194 and 0.986 events per cycle delivered, target 1.4
-                                   expected   (sender commit 383a213 merged)
+test_goodput_lossy_short           fails,     1.295 and 1.222 events per cycle delivered, target 1.4,
+                                   expected   no refusal or RNR (design of 45e00ae, testbench of
+                                              4316d6f)
 test_nak_recovery_light            pass       worst 22 cycles
 test_nak_recovery_control          pass       worst 24 cycles
 test_nak_recovery_new_data         pass       worst 25 cycles
@@ -698,6 +724,16 @@ test_rob_full_retransmissions      fails,     same design: 513 refusals, 13 RNRs
                                               drain stalls with 3,623 events undelivered and 27
                                               accepted copies on 19 streams never sent; the
                                               same on the team simulator
+test_rob_overload_drops_1          pass       165 refusals, 6 RNRs, 154 retransmissions into b,
+                                              74 while it refused, 379 data packets inside
+                                              pauses, 246 exempt, every event delivered (45e00ae)
+test_rob_overload_drops_10         fails,     494 refusals, 14 RNRs, 576 retransmissions into b,
+                                   expected   552 while it refused; the drain stops with 2,348
+                                              events waiting at b and 64 accepted copies on 21
+                                              streams never sent (45e00ae)
+test_tick_close_as_of_marker       fails,     5 of the streams listed in the 18 first
+                                   expected   tick-closes require a packet emitted in the next
+                                              tick (45e00ae)
 test_policer                       pass
 test_log_overflow_and_masks        pass       ``irq_o`` read at the end of the cycle after each write
 test_ecc_single_bit                pass
@@ -787,6 +823,46 @@ exempt as well (sender commit 383a213), the short run gave 1.194 and 0.986 event
 with no refusal at b and 208 at a. What drives the refusals under loss with ready delivery
 ports is not known.
 
+The short run was repeated on the design of 45e00ae with the occupancy probe (testbench of
+4316d6f, ``make test``, 20,042 cycles in the window):
+
+=============================== =========== ===========
+Row                             a to b      b to a
+=============================== =========== ===========
+Delivered events/cycle          1.295       1.222
+Flits/cycle new data            0.893       0.891
+Flits/cycle retransmission      0.009       0.008
+Flits/cycle SACK                0.061       0.064
+Flits/cycle NAK                 0.001       0.001
+Flits/cycle TCLOSE              0.006       0.006
+Flits/cycle TC_ACK              0.002       0.002
+Flits/cycle idle                0.028       0.028
+Events per data packet          8.05        8.15
+NAKs                            23          21
+Expiries                        9           9
+Expiries while paused           0           0
+RNRs                            0           0
+Refusals                        0           0
+Stream failures                 0           0
+Corrupted packets in            19          22
+Free reorder blocks, min / mean 272 / 343   207 / 335
+Blocks held (wire), mean / max  200 / 306   206 / 328
+Tick-close latency, mean / max  473 / 523   426 / 457
+Loss recovery, mean / max       916 / 1,460 916 / 1,460
+Blocks needed                   295         291
+=============================== =========== ===========
+
+The occupancy rows are those of the receiving instance (b for a to b). The loss recovery is
+taken over the packets of both directions. Without refusals the buffers hold what the traffic
+needs, about 290 blocks against the 352 above ``RNR_THRESHOLD``, and the lowest sample left 47
+blocks above it. The margin is small: the loss recovery alone takes 916 cycles on average,
+longer than one round trip, because a lost packet is found by a NAK only when the next packet
+of its stream arrives, and by the timer otherwise. A recovery of 1,460 cycles, the longest
+seen, raises the need to about 354 blocks, at the RNR threshold, and above 388 blocks a packet
+emitted at or after ``R`` is refused. Longer recoveries or tick-close latencies would explain
+the refusals with both delivery ports ready in the earlier 100,000-cycle lossy run, which had
+no probe. The events per packet (about 8 of 14) leave headers a ninth of the link.
+
 Without loss (``test_goodput_lossless``, ``make test-long``, same design, 100,016 cycles) each
 direction delivers 1.326 events per cycle with the link saturated (1.1% idle), no refusal and
 no expiry. Each data packet carries 7.76 events in one header flit and 3.9 payload flits on
@@ -870,6 +946,13 @@ test_top_full_size                 47           review finding R2
 test_top_random_init               46           full size
 ================================== ============ ============================================
 
+The tests added to ``test_top_corner`` for the drain and the tick-close read took, as simulation
+time after the build on the same machine under a load average of about 28: 89 seconds
+(``test_rob_overload_drops_1``), 129 (``test_rob_overload_drops_10``, stopped by the cycle
+watchdog in its drain) and 28 (``test_tick_close_as_of_marker``). ``test_goodput_lossy_short``
+took 103 seconds with the occupancy probe and 205 in an earlier run without it, a spread that
+comes from the shared machine, so the cost of the probe was not measured.
+
 ``test_top_ecc`` took 778 seconds on one worker with the build done, its ten simulations in
 turn, and 548 seconds on the team simulator with two workers, under a load average of about
 30.
@@ -911,6 +994,17 @@ Known issues
   had not arrived since E last moved, because a context with no refused head stays blocked
   behind the newest tick-close requirement. The exemption of packets emitted before T alone
   left 5,766 events undelivered (6,187 before it). The lossy case was not probed.
+* ``test_rob_overload_drops_10`` fails and is marked as an expected failure: with 10% of the data
+  packets from a lost, the drain stops with 2,348 events waiting at b and 64 accepted copies on
+  21 streams of a never sent. With 1% (``test_rob_overload_drops_1``) the drain completes. The
+  drain model of the protocol model chapter does not show this stop.
+* ``test_tick_close_as_of_marker`` fails and is marked as an expected failure (review finding
+  L5): the first tick-close for a tick can list next sequences that count packets emitted in the
+  next tick. The test checks only first tick-closes, because a re-sent one is built from current
+  state, and it reads the emit ticks of the packets that were sent, so a listed stream whose
+  packets never left is not checked.
+* The occupancy probe of the goodput runs counts events per bin from the wire, so it counts a
+  refused packet from its first try and a packet still in the receive path as held.
 * The pause check cannot see when a packet closed. A packet whose events were all accepted
   before a pause but which closed during it, and then left inside the pause, is not caught.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full

@@ -128,16 +128,16 @@ per virtual channel:
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 26 cycles (worst of 28) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32) | `make test` (top, recovery) |
-| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.296 / 1.223, no refusal or RNR | `make test` (top, goodput) |
+| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.295 / 1.222, no refusal or RNR; the occupancy probe leaves at least 47 blocks above `RNR_THRESHOLD` (doc/verification.rst) | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a, before the exemption of the packet at U and the piggyback change | 1.4 events per cycle | 1.326 / 1.326 and 1.016 / 1.185 | `make test-long` |
-| Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`); 3,623 events wait with 3% loss | `make test` (top, corner), `make test-long` |
+| Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss and with 1% of a's data lost (`test_rob_overload_rnr`, `test_rob_overload_drops_1`, `test_goodput_backpressure`); stops with 3% (3,623 events wait) and 10% (2,348 events wait) | `make test` (top, corner), `make test-long` |
 | Link use, full size, unicast both ways from every core | saturated | 0.982 / 0.983 flits per cycle | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met with the landed RTL (e03b1a6) / met at b942943 | `make synth` |
 | Layout size, place and route of the netlist of d19136e | every net routed, no violation, timing met | detailed route: no violation, with the macros moved by hand after clock tree synthesis; setup on extracted wires -70.2 ps at 10 endpoints, hold met; GDS merged | `make pnr`, `make pnr-reroute`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 as listed (doc/mutants.rst), after m02 and m13 were moved to their new lines | `make mutants` |
-| Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs | no error | all eight runs without error | `make model` |
+| Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
 | Line / branch coverage of the unit tests, measured on d19136e | 90% | 98.9% / 98.0% | `make coverage` |
 | Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | ten of the twelve resync tests pass; `test_resync_own_traffic` and `test_resync_software_crossing` are expected failures (see Known issues) | `make test` (top, fail) |
@@ -302,7 +302,11 @@ per virtual channel:
   network.
 - `make model`: the window and tick-close runs use a window of 3 (reason
   in the protocol model chapter); the resync run took 166 s of its 300 s
-  limit at a load average of 40.
+  limit at a load average of 40, and the drain run 232 s at a load average
+  of about 28, so it may run past the limit on a busier machine. The drain
+  model checks loss only with one lost data packet and with the other
+  streams renewing the pause, and its timers are free, so it cannot show
+  a stop that needs pauses to follow each other at set times.
 - `make coverage` (about an hour under load, unit tests only, not in CI):
   98.9% of lines and 98.0% of branches on d19136e, 12 cover points not
   hit, with reasons in the verification chapter; not re-run after the
