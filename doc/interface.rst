@@ -690,8 +690,9 @@ released.
 Protocol rules settled by the model check
 -----------------------------------------
 
-The message and pipeline models of the link protocol (the protocol model
-chapter) fixed these rules, which the design follows:
+The message, pipeline and drain models of the link protocol (the protocol
+model chapter) fixed the rules below. The README lists those that the design
+does not meet yet.
 
 * A SACK bitmap is applied to the sequences from U to N-1 even when its
   cumulative value is stale. A cumulative value beyond N is ignored.
@@ -710,6 +711,14 @@ chapter) fixed these rules, which the design follows:
 * Only the newest tick-close built for an endpoint is sent again.
 * The receive pipeline reads a context word from the stage ahead first,
   then the stage after it, then the memory.
+* The first tick-close built for tick t lists each core's next sequence
+  as it stood at the marker of t, so it requires no packet emitted after
+  t. A read that also counted closes of the next tick would make the
+  release of bin t+1 wait for packets that the RNR exemption by emit
+  tick holds back.
+* A resend started by an RNR that reaches a stream after the pause has
+  ended sends nothing there, because the end of the pause has already
+  sent that stream's packets again.
 
 Resync and stream failure
 -------------------------

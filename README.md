@@ -128,7 +128,7 @@ per virtual channel:
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 26 cycles (worst of 28) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32) | `make test` (top, recovery) |
-| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.295 / 1.222, no refusal or RNR; the occupancy probe leaves at least 47 blocks above `RNR_THRESHOLD` (doc/verification.rst) | `make test` (top, goodput) |
+| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.295 / 1.222, no refusal or RNR; the occupancy probe leaves at least 47 blocks above `RNR_THRESHOLD` (verification chapter, Goodput) | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a, before the exemption of the packet at U and the piggyback change | 1.4 events per cycle | 1.326 / 1.326 and 1.016 / 1.185 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss and with 1% of a's data lost (`test_rob_overload_rnr`, `test_rob_overload_drops_1`, `test_goodput_backpressure`); stops with 3% (3,623 events wait) and 10% (2,348 events wait) | `make test` (top, corner), `make test-long` |
 | Link use, full size, unicast both ways from every core | saturated | 0.982 / 0.983 flits per cycle | `make test` (top, perf) |
