@@ -863,6 +863,48 @@ emitted at or after ``R`` is refused. Longer recoveries or tick-close latencies 
 the refusals with both delivery ports ready in the earlier 100,000-cycle lossy run, which had
 no probe. The events per packet (about 8 of 14) leave headers a ninth of the link.
 
+``test_goodput_lossy`` (``make test-long``) was run on its own on the same design and testbench,
+100,050 cycles in the window:
+
+=============================== =========== ===========
+Row                             a to b      b to a
+=============================== =========== ===========
+Delivered events/cycle          0.609       0.742
+Flits/cycle new data            0.430       0.516
+Flits/cycle retransmission      0.323       0.293
+Flits/cycle SACK                0.059       0.059
+Flits/cycle NAK                 0.004       0.003
+Flits/cycle RNR                 0.001       0.001
+Flits/cycle TCLOSE              0.006       0.006
+Flits/cycle TC_ACK              0.002       0.002
+Flits/cycle idle                0.176       0.120
+Events per data packet          7.03        7.65
+NAKs                            282         411
+Expiries                        39          65
+Expiries while paused           1,066       928
+RNRs                            97          80
+Refusals                        4,827       3,691
+Stream failures                 0           0
+Corrupted packets in            94          91
+Free reorder blocks, min / mean 178 / 241   180 / 240
+Blocks held (wire), mean / max  322 / 446   320 / 450
+Tick-close latency, mean / max  931 / 5,111 932 / 4,507
+Loss recovery, mean / max       591 / 3,935 591 / 3,935
+Blocks needed                   340         330
+=============================== =========== ===========
+
+It failed in its drain as well as on goodput: 7,004 events from b waited at a for later ticks,
+and accepted copies on more than 20 streams of b to a were never sent, the stop of the overload
+tests without any backpressure. With their delivery ports always ready, b refused packets from
+about cycle 30,000 on and a from about 45,000, and the first refusals came with 187 and 191
+free blocks in the nearest samples, above ``RNR_THRESHOLD`` (160). With 64 blocks never
+promised and ``ROB_RESERVE`` at 124, a packet emitted at or after ``R`` is admitted only while
+the events held fit in 324 blocks, which is reached with about 188 blocks free. By this
+arithmetic the RNR for low space cannot come before the first refusal at the register
+defaults. The need rises to 330 and 340 blocks because the tick-close latency grows to 931
+cycles on average once pauses start, and retransmissions and resends at the end of pauses
+(which the wire does not tell apart) take about 30% of each link.
+
 Without loss (``test_goodput_lossless``, ``make test-long``, same design, 100,016 cycles) each
 direction delivers 1.326 events per cycle with the link saturated (1.1% idle), no refusal and
 no expiry. Each data packet carries 7.76 events in one header flit and 3.9 payload flits on
