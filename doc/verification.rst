@@ -750,8 +750,9 @@ test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 cop
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
 test_slow_ticks_far_ahead          pass       ``make test-long``
-test_goodput_lossy                 fails,     ``make test-long``, 1.016 and 1.185 events per cycle,
-                                   expected   1,252 and 808 refusals (exemption before T only)
+test_goodput_lossy                 fails,     ``make test-long``, 0.609 and 0.742 events per cycle,
+                                   expected   4,827 and 3,691 refusals, and the drain stops with
+                                              7,004 events waiting at a (45e00ae)
 test_goodput_lossless              fails,     ``make test-long``, 1.326 and 1.326 events per cycle
                                    expected
 test_goodput_backpressure          pass       ``make test-long``, run on its own with the exemption of

@@ -129,7 +129,7 @@ per virtual channel:
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.295 / 1.222, no refusal or RNR; the occupancy probe leaves at least 47 blocks above `RNR_THRESHOLD` (verification chapter, Goodput) | `make test` (top, goodput) |
-| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a, before the exemption of the packet at U and the piggyback change | 1.4 events per cycle | 1.326 / 1.326 and 1.016 / 1.185 | `make test-long` |
+| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | lossless 1.326 / 1.326 before the exemption of the packet at U and the piggyback change; lossy 0.609 / 0.742 on 45e00ae, with 4,827 / 3,691 refusals and a drain that stops with 7,004 events waiting at a | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss and with 1% of a's data lost (`test_rob_overload_rnr`, `test_rob_overload_drops_1`, `test_goodput_backpressure`); stops with 3% (3,623 events wait) and 10% (2,348 events wait) | `make test` (top, corner), `make test-long` |
 | Link use, full size, unicast both ways from every core | saturated | 0.982 / 0.983 flits per cycle | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met with the landed RTL (e03b1a6) / met at b942943 | `make synth` |
@@ -150,11 +150,19 @@ per virtual channel:
   full size (all expected failures): 1.296 / 1.223 over 20,000 cycles with
   loss (`test_goodput_lossy_short`, `make test`), and over 100,000 cycles
   1.326 / 1.326 without loss and 1.016 / 1.185 with loss (`make test-long`,
-  run before the exemption of the packet at U and the piggyback change, not
-  run since). In the 20,000-cycle run the link is 97% busy, with packets of
-  about 8 events whose headers take about a sixth of it and SACKs 6%, and
-  there is no refusal or RNR. The 100,000-cycle lossy run had refusals with
-  both delivery ports ready, whose cause is not found. The piggyback of a pending acknowledgment halved the SACKs (0.31
+  run before the exemption of the packet at U and the piggyback change),
+  and on 45e00ae 0.609 / 0.742 with loss. In the 20,000-cycle run the link
+  is 97% busy, with packets of about 8 events whose headers take about a
+  sixth of it and SACKs 6%, and there is no refusal or RNR. The
+  100,000-cycle lossy run on 45e00ae refuses packets with both delivery
+  ports ready from about cycle 30,000 on (4,827 and 3,691 refusals), and
+  its drain stops with 7,004 events waiting at a, as in the overload
+  tests. Its occupancy probe shows the first refusals with about 188 free
+  blocks, above `RNR_THRESHOLD` (160): at the register defaults a packet
+  emitted at or after the release tick is refused before an RNR for low
+  space can be sent. The traffic needs about 330 to 340 blocks there,
+  against 324 that such packets may fill (verification chapter,
+  Goodput). The piggyback of a pending acknowledgment halved the SACKs (0.31
   per data packet, was 0.7); the rest come from the `ACK_COUNT` rule,
   which a carried acknowledgment does not reset, and from contexts beyond
   the two kept per peer. With TREADY of b high in 60% of the cycles
