@@ -527,7 +527,7 @@ begin
     if expected(s) != first then
       refused_valid[s] := false;
       undefine refused_emit[s];
-        nak_due[s] := false;
+      nak_due[s] := false;
     end;
   else
     rnr_due := true;
