@@ -180,7 +180,12 @@ per virtual channel:
   loss the drain completes (`test_rob_overload_drops_1`), and so it does
   without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`). The
   drain model (`make model`, run `drain`) passes on the specified rule
-  and does not show the stop (see the protocol model chapter).
+  and does not show the stop (see the protocol model chapter). A revision
+  of the send side in which a held packet that becomes exempt leaves at
+  once, and a resend cut short by the end of its pause is dropped, was
+  reported to pass the 3% case; it is not merged here and the 1% and 10%
+  cases were not run on it. The tick-close read below may also hold the
+  drain back.
 - `test_tick_close_as_of_marker` is an expected failure: the first
   tick-close from a for a tick can list a next sequence that already
   counts packets emitted in the tick after it (5 of the streams listed in
