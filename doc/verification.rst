@@ -992,7 +992,8 @@ test_top_random_init               46           full size
 The tests added to ``test_top_corner`` for the drain and the tick-close read took, as simulation
 time after the build on the same machine under a load average of about 28: 89 seconds
 (``test_rob_overload_drops_1``), 129 (``test_rob_overload_drops_10``, stopped by the cycle
-watchdog in its drain) and 28 (``test_tick_close_as_of_marker``). ``test_goodput_lossy_short``
+watchdog in its drain) and 28 (``test_tick_close_as_of_marker``). The whole module with its
+seven tests took 605 seconds in one simulation. ``test_goodput_lossy_short``
 took 103 seconds with the occupancy probe and 205 in an earlier run without it, a spread that
 comes from the shared machine, so the cost of the probe was not measured.
 
