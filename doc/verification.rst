@@ -755,10 +755,12 @@ test_goodput_lossy                 fails,     ``make test-long``, 0.609 and 0.74
                                               7,004 events waiting at a (45e00ae)
 test_goodput_lossless              fails,     ``make test-long``, 1.326 and 1.326 events per cycle
                                    expected
-test_goodput_backpressure          pass       ``make test-long``, run on its own with the exemption of
-                                              the packet at U (sender commit 383a213): 6,929
-                                              refusals and 143 RNRs, R10 checks pass, every event
-                                              delivered
+test_goodput_backpressure          fails,     ``make test-long`` on 45e00ae, with and without the
+                                   expected   occupancy probe: R10 checks pass (6,415 refusals at
+                                              b, 137 RNRs into a, no retry inside a pause), the
+                                              drain stops with 6,783 events waiting at a and 544
+                                              at b; it passed on its own with the exemption of
+                                              the packet at U (sender commit 383a213)
 ================================== ========== =========================================================
 
 Measured rates at the full size, from ``test_r1_multicast_full_rate`` and ``test_throughput``

@@ -130,7 +130,7 @@ per virtual channel:
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.295 / 1.222, no refusal or RNR; the occupancy probe leaves at least 47 blocks above `RNR_THRESHOLD` (verification chapter, Goodput) | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | lossless 1.326 / 1.326 before the exemption of the packet at U and the piggyback change; lossy 0.609 / 0.742 on 45e00ae, with 4,827 / 3,691 refusals and a drain that stops with 7,004 events waiting at a | `make test-long` |
-| Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss and with 1% of a's data lost (`test_rob_overload_rnr`, `test_rob_overload_drops_1`, `test_goodput_backpressure`); stops with 3% (3,623 events wait) and 10% (2,348 events wait) | `make test` (top, corner), `make test-long` |
+| Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss and with 1% of a's data lost (`test_rob_overload_rnr`, `test_rob_overload_drops_1`); stops with 3% (3,623 events wait) and 10% (2,348 events wait), and after the lossy and backpressure goodput windows on 45e00ae (7,004 and 6,783 events wait) | `make test` (top, corner), `make test-long` |
 | Link use, full size, unicast both ways from every core | saturated | 0.982 / 0.983 flits per cycle | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met with the landed RTL (e03b1a6) / met at b942943 | `make synth` |
 | Layout size, place and route of the netlist of d19136e | every net routed, no violation, timing met | detailed route: no violation, with the macros moved by hand after clock tree synthesis; setup on extracted wires -70.2 ps at 10 endpoints, hold met; GDS merged | `make pnr`, `make pnr-reroute`, `make pnr-finish` |
@@ -178,7 +178,7 @@ per virtual channel:
   packet that becomes the packet at U when an acknowledgment moves U waits
   for the next RNR or the end of the pause (found by reasoning). With 1%
   loss the drain completes (`test_rob_overload_drops_1`), and so it does
-  without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`). The
+  without loss (`test_rob_overload_rnr`). The
   drain model (`make model`, run `drain`) passes on the specified rule
   and does not show the stop (see the protocol model chapter). A revision
   of the send side in which a held packet that becomes exempt leaves at
@@ -186,6 +186,12 @@ per virtual channel:
   reported to pass the 3% case; it is not merged here and the 1% and 10%
   cases were not run on it. The tick-close read below may also hold the
   drain back.
+- `test_goodput_backpressure` (`make test-long`) is an expected failure
+  on 45e00ae, with and without the occupancy probe: its window checks of
+  review finding R10 pass (no retry inside a pause, every RNR with a right
+  T), but the drain stops with 6,783 events waiting at a and 544 at b, and
+  accepted copies of b on 32 streams never sent. It passed when last run,
+  on an earlier send side with the exemption of the packet at U.
 - `test_tick_close_as_of_marker` is an expected failure: the first
   tick-close from a for a tick can list a next sequence that already
   counts packets emitted in the tick after it (5 of the streams listed in
