@@ -1019,7 +1019,9 @@ Known issues
 * Under 1 flit in 1,000 corrupted, the reorder buffers refuse packets after the first 20,000
   cycles although both delivery ports are always ready, and the RNR pauses leave the link idle
   a fifth of the time in ``test_goodput_lossy``. The cause of the refusals was not found.
-* ``test_goodput_backpressure`` passes only with the packet at U exempt from the pause. With
+* ``test_goodput_backpressure`` fails on 45e00ae and is marked as an expected failure: its window
+  checks pass, and its drain stops with 6,783 events waiting at a and 544 at b, with and without
+  the occupancy probe. It passed earlier only with the packet at U exempt from the pause. With
   TREADY of b high in 60% of the cycles, goodput into b is 0.32 events per cycle and
   retransmissions take 47% of the link from a (1,709 expiries of a while paused). Before that
   exemption its drain left 4,843 events undelivered. A failure report of an earlier run read
