@@ -3,7 +3,7 @@ from cocotb.triggers import RisingEdge
 
 from dv.env import stats as stat_check
 from dv.env.network import ChannelFaults
-from dv.env.pair_env import EP_A, EP_B, GROUP_TO_A, GROUP_TO_B, REG_FREE, REG_RELEASE_TICK, REG_STAT, bring_up
+from dv.env.pair_env import EP_A, EP_B, GROUP_TO_A, GROUP_TO_B, REG_FREE, REG_RELEASE_TICK, bring_up
 from dv.model.codec import TYPE_DATA, TYPE_NAK, TYPE_NAMES, TYPE_RNR, TYPE_TCLOSE, event_tick
 from cocotb_top_perf import record
 
