@@ -7,7 +7,8 @@ from cocotb.triggers import RisingEdge
 from dv.common.runner import BUILD
 from dv.env.pair_env import EP_A, EP_B, GROUP_TO_B, REG_FREE, REG_STAT, bring_up
 from dv.env.stats import PauseLog, RnrRecord, tick_before
-from dv.model.codec import MAX_EVENTS, SEQ_MOD, TYPE_DATA, TYPE_NAK, TYPE_RNR, TYPE_SACK, event_tick
+from dv.model.codec import (MAX_EVENTS, SEQ_MOD, TYPE_DATA, TYPE_NAK, TYPE_RNR, TYPE_SACK,
+                            TYPE_TCLOSE, event_tick)
 from dv.model.scoreboard import CheckError, unwrap
 from backdoor import ReceiveContexts, SendContexts
 from cocotb_top_recovery import NAK_TARGET, LinkProbe
@@ -236,7 +237,7 @@ class Overload:
         return sum(any(t0 <= e < t1 for t0, t1 in spans) for e in self.retx_in)
 
 
-async def overload_case(dut, seed, drop):
+async def overload_case(dut, seed, drop, name=None):
     env = await bring_up(dut, seed=seed, layout=False, period=300)
     overload = Overload(env)
     rng = random.Random(seed)
@@ -258,7 +259,8 @@ async def overload_case(dut, seed, drop):
              f"holding an event accepted after the pause began {len(late)}"] + [
                  f"  pause from {start}, data (core {core}, seq {seq}) ended at {cycle}, holds an "
                  f"event accepted at {newest}" for start, cycle, core, seq, newest in late[:10]]
-    write_results(f"rob_overload{'_drops' if drop else ''}.txt", lines)
+    name = name or f"rob_overload{'_drops' if drop else ''}"
+    write_results(f"{name}.txt", lines)
     if not refused or not rnrs:
         raise CheckError(f"the case was not reached: {refused} refusals and {rnrs} RNRs at b")
     # refused packets come back on their timers, so the drain may run up to 200 ticks
@@ -272,7 +274,7 @@ async def overload_case(dut, seed, drop):
                       f"  RNR at {edge}, core {core} index {index} emit tick {emit}"
                       for edge, core, index, emit in missed[:10]]
         lines += [f"RNRs from b with a wrong T: {len(wrong_t)}"] + [f"  {e}" for e in wrong_t[:5]]
-        write_results(f"rob_overload{'_drops' if drop else ''}.txt", lines)
+        write_results(f"{name}.txt", lines)
     await env.check_counters()
     if wrong_t:
         raise CheckError(f"{len(wrong_t)} RNRs from b with a wrong release tick, first: {wrong_t[0]}")
@@ -300,6 +302,78 @@ async def test_rob_full_retransmissions(dut):
     overload, _ = await overload_case(dut, 84, drop=0.03)
     if not overload.retx_while_refusing():
         raise CheckError("no retransmission reached b while it refused packets")
+
+
+@cocotb.test()
+async def test_rob_overload_drops_1(dut):
+    """As test_rob_full_retransmissions with 1% of the data packets from a lost."""
+    await overload_case(dut, 86, drop=0.01, name="rob_overload_drops_1")
+
+
+# the drain stops with loss as with 3%, see the README known issues
+@cocotb.test(expect_fail=True)
+async def test_rob_overload_drops_10(dut):
+    """As test_rob_full_retransmissions with 10% of the data packets from a lost."""
+    await overload_case(dut, 87, drop=0.10, name="rob_overload_drops_10")
+
+
+class FirstTickCloses:
+    """The first tick-close from a to b for each tick, as sent, and the emit tick of the last
+    packet it requires on each listed stream. A re-sent tick-close is built from current state,
+    so only the first one is held to the sequences as of its marker."""
+
+    def __init__(self, env):
+        self.env = env
+        self.first = {}  # tick -> (cycle, {core: next sequence})
+        env.router.on_sent.append(self.sent)
+
+    def sent(self, src, pkt, cycle):
+        if (src == EP_A and pkt.ptype == TYPE_TCLOSE and not pkt.errors
+                and pkt.header["dst"] == EP_B and pkt.body["tick"] not in self.first):
+            self.first[pkt.body["tick"]] = (cycle, dict(pkt.next_seqs))
+
+    def ahead(self):
+        """(tick, cycle, core, next sequence, emit tick of the packet before it) for every listed
+        stream whose last required packet was emitted after the tick."""
+        found = []
+        for tick, (cycle, seqs) in sorted(self.first.items()):
+            for core, seq in seqs.items():
+                st = self.env.scoreboard.stream(EP_A, core, EP_B)
+                emit = st.emit.get(unwrap((seq - 1) % SEQ_MOD, st.next_new))
+                if emit is not None and tick_before(tick, emit):
+                    found.append((tick, cycle, core, seq, emit))
+        return found
+
+
+# the sequence read can come after closes of the next tick, see the README known issues
+@cocotb.test(expect_fail=True)
+async def test_tick_close_as_of_marker(dut):
+    """Every core of a sends to b in every cycle across the tick pulses; the first tick-close for
+    tick t must not require a packet emitted after t."""
+    env = await bring_up(dut, seed=88, layout=False, period=300)
+    closes = FirstTickCloses(env)
+    env.a.p_valid = 1.0
+    end = env.cycle + 3000
+    while env.cycle < end:
+        for port, queue in enumerate(env.a.queues):
+            while len(queue) < 2:
+                env.a.offer(port, GROUP_TO_B, env.rng.randint(1, 3), env.rng)
+        await RisingEdge(env.dut.clk)
+    await env.drain()
+    ahead = closes.ahead()
+    write_results("tick_close_as_of_marker.txt", [
+        f"first tick-closes from a to b: {len(closes.first)}, listed streams whose last required "
+        f"packet was emitted after the tick: {len(ahead)}"] + [
+            f"  tick {tick} sent at {cycle}: core {core} next sequence {seq}, packet {seq - 1} "
+            f"emitted in tick {emit}" for tick, cycle, core, seq, emit in ahead[:10]])
+    await env.check_counters()
+    if not closes.first:
+        raise CheckError("no tick-close from a to b")
+    if ahead:
+        tick, cycle, core, seq, emit = ahead[0]
+        raise CheckError(f"{len(ahead)} listed streams require packets emitted after the tick, "
+                         f"first the tick-close for {tick} at {cycle}: core {core} next sequence "
+                         f"{seq}, emit tick {emit}")
 
 
 @cocotb.test()

@@ -143,7 +143,7 @@ per virtual channel:
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 as listed (doc/mutants.rst), after m02 and m13 were moved to their new lines | `make mutants` |
-| Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs | no error | all eight runs without error | `make model` |
+| Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
 | Line / branch coverage of the unit tests, measured on d19136e | 90% | 98.9% / 98.0% | `make coverage` |
 | Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | ten of the twelve resync tests pass; `test_resync_own_traffic` and `test_resync_software_crossing` are expected failures (see Known issues) | `make test` (top, fail) |
@@ -175,6 +175,59 @@ per virtual channel:
   before the tick-close sequences of review finding L5 were changed, so
   the drain with loss does not depend on them at this seed; other loss
   rates were not run.
+
+<!-- vdrain -->
+  run before the exemption of the packet at U and the piggyback change),
+  and on 45e00ae 0.609 / 0.742 with loss. In the 20,000-cycle run the link
+  is 97% busy, with packets of about 8 events whose headers take about a
+  sixth of it and SACKs 6%, and there is no refusal or RNR. The
+  100,000-cycle lossy run on 45e00ae refuses packets with both delivery
+  ports ready from about cycle 30,000 on (4,827 and 3,691 refusals), and
+  its drain stops with 7,004 events waiting at a, as in the overload
+  tests. Its occupancy probe shows the first refusals with about 188 free
+  blocks, above `RNR_THRESHOLD` (160): at the register defaults a packet
+  emitted at or after the release tick is refused before an RNR for low
+  space can be sent. The traffic needs about 330 to 340 blocks there,
+  against 324 that such packets may fill (verification chapter,
+  Goodput). The piggyback of a pending acknowledgment halved the SACKs (0.31
+  per data packet, was 0.7); the rest come from the `ACK_COUNT` rule,
+  which a carried acknowledgment does not reset, and from contexts beyond
+  the two kept per peer. With TREADY of b high in 60% of the cycles
+  (`test_goodput_backpressure`, no goodput target), retransmissions take
+  47% of a's link and goodput into b is 0.32 events per cycle.
+- `test_rob_full_retransmissions` and `test_rob_overload_drops_10` are
+  expected failures: with 3% or 10% of a's data packets dropped, the drain
+  after the overload stops. With 3%, 3,623 events wait and 27 accepted
+  copies are never sent. With 10%, 2,348 events wait at b, 64 accepted
+  copies on 21 streams of a are never sent and b refused 3,662 packets for
+  room. An earlier probe shows b refusing, a paused about 99% of the time,
+  and contexts waiting for a packet at E that a has not sent. A held
+  packet that becomes the packet at U when an acknowledgment moves U waits
+  for the next RNR or the end of the pause (found by reasoning). With 1%
+  loss the drain completes (`test_rob_overload_drops_1`), and so it does
+  without loss (`test_rob_overload_rnr`). The
+  drain model (`make model`, run `drain`) passes on the specified rule
+  and does not show the stop (see the protocol model chapter). A revision
+  of the send side in which a held packet that becomes exempt leaves at
+  once, and a resend cut short by the end of its pause is dropped, was
+  reported to pass the 3% case; it is not merged here and the 1% and 10%
+  cases were not run on it. The tick-close read below may also hold the
+  drain back.
+- `test_goodput_backpressure` (`make test-long`) is an expected failure
+  on 45e00ae, with and without the occupancy probe: its window checks of
+  review finding R10 pass (no retry inside a pause, every RNR with a right
+  T), but the drain stops with 6,783 events waiting at a and 544 at b, and
+  accepted copies of b on 32 streams never sent. It passed when last run,
+  on an earlier send side with the exemption of the packet at U.
+- `test_tick_close_as_of_marker` is an expected failure: the first
+  tick-close from a for a tick can list a next sequence that already
+  counts packets emitted in the tick after it (5 of the streams listed in
+  18 tick-closes). Such a tick-close makes the receiver's release of the
+  next bin wait for packets that the RNR exemption by emit tick does not
+  let through. The drain model finds the same read as soon as it is
+  allowed (run with `TC_READ=1`). A tick-close that is sent again is
+  built from current state, as specified, so it may list such packets
+  too, and the test checks only the first one.
 - The RNR exemption (send side): every RNR that leaves its endpoint paused
   walks that endpoint's 32 streams, and the load of these walks was not
   measured. A resume walk still running when its pause ends is stopped,
@@ -184,8 +237,8 @@ per virtual channel:
   waits for room in the new-data register even when every slot it finds is
   held.
   The send side grew from 126,956 to 169,510 cells, mostly by a 16-bit tick
-  compare per slot. The RNR model has one stream, no NAK, timers or RNR
-  rate limit, and never forgets the kept tick.
+  compare per slot. The RNR models have no real timer lengths, so a stop
+  that depends on how pauses follow each other is not shown by them.
 - The overload pause check cannot see when a packet closed, so a packet
   closed in a pause from events accepted before it, and sent inside the
   pause, is not caught; it takes the oldest packet of a stream from
@@ -319,7 +372,11 @@ per virtual channel:
   network.
 - `make model`: the window and tick-close runs use a window of 3 (reason
   in the protocol model chapter); the resync run took 166 s of its 300 s
-  limit at a load average of 40.
+  limit at a load average of 40, and the drain run 232 s at a load average
+  of about 28, so it may run past the limit on a busier machine. The drain
+  model checks loss only with one lost data packet and with the other
+  streams renewing the pause, and its timers are free, so it cannot show
+  a stop that needs pauses to follow each other at set times.
 - `make coverage` (about an hour under load, unit tests only, not in CI):
   98.9% of lines and 98.0% of branches on d19136e, 12 cover points not
   hit, with reasons in the verification chapter; not re-run after the
