@@ -271,10 +271,15 @@ per virtual channel:
 - The receive data grant can leave an issue slot empty when the chosen
   scanner group has emptied; the effect on throughput was not measured.
 - Two reports lost in one cycle in the send side count once in the overflow.
-- `.ci/run` took about 47 minutes on 8 cores in its last full run (38 to
-  the end of `make test`, with the team simulator beside it, and about 9
-  for `make mutants`), above the 40 minutes the project aims for. On a
-  2-core machine the steps run one after another and take longer still.
+- `.ci/run` took about 47 minutes on 8 cores in its last full run, before
+  the test run was moved to the front with lint, elaboration and the proofs
+  beside it, the top-level builds to the start of the test order, and the
+  mutants beside the team simulator. The new order has not been run as a
+  whole, on 8 cores or on 2, so the 30-minute aim on 8 cores and the
+  120-minute limit on 2 are not shown; the parts measured on the shared
+  machine are in the CI section of the verification chapter. The
+  full-size build with coverage took about 20 minutes at a load average of
+  about 30.
 - Assembler: with copies to 24 streams the eight-row write queue overruns
   (`link_rate_many_streams`, expected failure); eviction is not reached at
   these sizes, because age closes come first; finding age candidates a
@@ -299,9 +304,13 @@ per virtual channel:
   98.9% of lines and 98.0% of branches on d19136e, 12 cover points not
   hit, with reasons in the verification chapter; not re-run after the
   later merges.
-- Mutant m04 is judged by an equivalence proof that took 1,906 s on the
-  loaded machine against the 1,200 s limit of `make mutants`, where a
-  time-out counts as a failure.
-- The `duplicates` report still lists same-shape pairs in rtl/ and dv/
-  (package structs, port lists, the two RAM wrappers, Murphi declarations
-  that rumur cannot include, unit tests that set different knobs).
+- Mutant m04 is now judged by a yosys equivalence proof that took 12 to
+  17 s at both sizes on the loaded machine, and m29 by one that took about
+  7 minutes; m17 stays waived on a reading, because no proof of the
+  assembler finished within the 1,200 s limit (doc/mutants.rst). `make
+  mutants` was not run as a whole after these changes.
+- The `duplicates` report still lists pairs in dv/ and rtl/common that are
+  the same only in shape, with the reason for each in the verification
+  chapter. The two RAM wrappers share nine identical lines of macro tiling
+  arithmetic, which were not moved to a shared function because that is an
+  RTL change.
