@@ -960,19 +960,23 @@ Known issues
 Coverage
 --------
 
-``make coverage`` builds every unit testbench with Verilator line, branch and user coverage
-(toggle coverage is off) in its own build folder, ``build/coverage``, and runs all test files
-of ``dv/tests`` except the top-level folder on three workers. Each simulation writes its own
-data file. ``dv/coverage/report.py`` merges them with ``verilator_coverage``, writes the
-annotated sources to ``build/coverage/report/annotated``, prints the figures below to
-``build/coverage/summary.txt`` and fails when lines or branches are below 90% in total. The
-target also fails when a test fails. Points are merged by source line, so a line or branch
-counts as hit when any parameter set of its module reached it. Lines are those on which
-Verilator places a statement block, not every line of the file.
+``make test`` builds every Verilator testbench, unit, receive-path and top-level, with line,
+branch and user coverage (``--coverage-line --coverage-user``; toggle coverage is off), so one
+run of the suite gives both the test results and the coverage. Each simulation writes its own
+data file to ``build/coverage/data``, and the run writes its exit status beside them.
+``make coverage-report`` reads that folder: ``dv/coverage/report.py`` merges the files with
+``verilator_coverage``, writes the annotated sources to ``build/coverage/report/annotated`` and
+every cover point with its hits to ``build/coverage/report/covers.txt``, and prints the table
+of lines and branches per file and unit to ``build/coverage/summary.txt``. It fails when lines
+or branches are below 90% in total, when an RTL file that is not excluded has no data, and when
+the exit status is missing or not zero; the figures of a failed run are printed and refused.
+``make coverage`` is ``make test`` followed by ``make coverage-report``. Points are merged by
+source line, so a line or branch counts as hit when any testbench or parameter set reached it.
+Lines are those on which Verilator places a statement block, not every line of the file.
 
-The figures below come from one run of ``make coverage`` (seed 1) on the main line with the
-timer wheel's error record. The test part took 63 minutes on the shared machine under a load of
-about 25, most of it Verilator builds, and all 61 tests passed. The report part takes about 2 s.
+The figures below come from the earlier unit-only ``make coverage`` (seed 1) on d19136e, before
+the coverage moved into ``make test``. Its test part took 63 minutes on the shared machine
+under a load of about 25, most of it Verilator builds, and all 61 tests passed.
 
 ============ ========== ============ ========== ===============
 Unit         Lines      Hit          Branches   Hit
@@ -1033,7 +1037,102 @@ Cover point                                 Unit                   Reason
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason:
 
-* The behavioural models of the memory macros, which the macros replace in layout.
+* The behavioural models of the memory macros (``rtl/macros``), which the macros replace in
+  layout.
 * The constant functions ``step_matrix`` (CRC step), ``best_macro`` (both RAM wrappers) and
-  ``build_columns`` (SECDED encoder and decoder), which run during elaboration only, so
-  Verilator reports them as never reached.
+  ``secded_columns`` (ECC package, used by the SECDED encoder and decoder), which run during
+  elaboration only, so Verilator reports them as never reached.
+
+Repeated code
+-------------
+
+The ``duplicates`` command lists places that share six or more lines, the same or of the same
+shape. On ``dv/`` it lists 100 pairs in 104 files, 91 of them of the same shape only, and on
+``rtl/common`` six pairs. The per-memory steps of the memory error tests were merged: the
+set-up, register writes, traffic and injection of the send context, retransmit descriptor,
+receive context and tick-close record cases are one step (``inject_case``), and the two reorder
+cases share their injection and first checks (``rob_case``). What remains is listed below with
+the reason it stays.
+
+=========================================== =====================================================
+Pairs                                       Reason
+=========================================== =====================================================
+Rules of the Murphi models                  rumur has no include, so each model declares its own
+(``dv/murphi``)                             types and message rules, and the rules of one model
+                                            repeat per message type with other fields.
+Port lists and instances of the             Each testbench top wraps another unit or adds its
+SystemVerilog testbench tops, the formal    own ports; the lines match in shape (``.name(name)``
+property files and the performance monitor  connections, declarations) but not in names.
+Force and release blocks for error          The same four lines force the flip mask of a
+injection (``tb_reorder``, ``tb_rxpath``,   different memory instance in each bench.
+``tb_ecc_ram``)
+The pytest wrappers of the unit tests       Each builds its own top with its own sources,
+(``test_*.py``)                             defines, parameters and build folder through the
+                                            shared runner; only the call shape is common.
+Directed cocotb cases inside one unit test  Consecutive cases set different rates, ranges,
+module (reorder, send, timer wheel, tx,     seeds and lengths and then run, drain and check in
+mcast, regs, resync, rx, rxpath, the        the same three lines. A table would hide which
+top-level failure tests)                    setting each case exists for.
+Idle drive of the receive-path ports        The receive unit bench and the receive-path bench
+(``rx_bench.py``, ``rxpath_env.py``)        drive the same link ports of different tops, and the
+                                            receive-path top has more inputs to hold.
+Field table of the register test           Rows of one table (port, register, offset, mask),
+(``cocotb_regs.py``)                        one per configuration field.
+Import lists (memory error, failure,        The lists name the same constants of the codec and
+performance and reset tests, the codec      the failure tests; the imports are not code.
+and the scoreboard)
+The two RAM wrappers                        The macro tiling arithmetic (nine identical
+(``thr_ram_1p``, ``thr_ram_1r1w``)          ``localparam`` lines) and the macro instance blocks
+                                            are the same in both. The instance blocks connect
+                                            one-port and two-port macros, which differ in ports.
+                                            The tiling lines could move to a shared package
+                                            function; that is an RTL change and was not made
+                                            here.
+File headers of the common RTL              Module headers with ``import`` and parameter lines
+(``thr_fifo``, the SECDED pair)             of the same shape.
+=========================================== =====================================================
+
+CI
+--
+
+``.ci/run`` runs on a clean clone. It installs the system and Python packages, checks that
+Verilator, ``verilator_coverage``, slang, SymbiYosys and yosys are present, and then runs the
+steps below. Every step's exit status is checked; a step that fails stops the run.
+
+On a machine with 8 cores or more, ``make test`` starts first with four workers, because the
+full-size top-level build is the longest single step. Lint, elaboration and the proofs run
+beside it. Then ``make test-team`` (two workers) and ``make mutants`` (two at a time) start
+beside the rest of the test run, and ``make coverage-report`` follows the test run. On a
+smaller machine the steps run one after another, with as many workers as cores, and the team
+simulator runs ``TEAM_SUBSET`` (the unit directories and the two layout-size top-level tests)
+instead of the whole suite.
+
+Pytest gets the tests in the order of ``dv/tests/conftest.py`` and hands them to the workers
+one at a time (``--maxschedchunk 1``). A short full-size top-level test comes first and a
+layout-size one third, so that xdist's first batch of two tests per worker starts the two
+top-level builds on different workers at once; the unit tests, longest first, run while they
+build, and the top-level tests follow, longest first. Before this order the top-level tests
+came late in the collection and their build started only after most unit tests had run.
+``make test`` and ``make test-team`` write per-test times to ``build/test-report.xml`` and
+``build/test-team-report.xml``.
+
+The parts below were measured on the shared 8-core machine while other jobs held the load
+average at the figure given, so an idle runner takes less. The whole of ``.ci/run`` in this
+order was not run, on 8 cores or on 2, so neither the 30-minute aim on 8 cores nor the
+120-minute limit on 2 cores is shown by a run.
+
+============================================ ============ ===================================
+Part                                         Wall time    Conditions
+============================================ ============ ===================================
+``make lint``                                114 s        load 17 to 23, beside the coverage
+                                                          build of the full-size top level
+``make elab``                                17 s         load 28
+``make formal``                              263 s        load 29 to 34
+Full-size top-level build with coverage      19.6 min     two build threads, load about 30,
+                                                          beside the layout-size build
+Layout-size top-level build with coverage    14.8 min     as above
+Send unit build and one case, without and    122 s and    both at once, load about 30
+with coverage                                135 s
+Proof of mutant m04, both sizes              12 to 17 s   load 25 to 30
+Proof of mutant m29, both sizes              437 s        load about 30
+============================================ ============ ===================================
