@@ -1041,7 +1041,11 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason:
   layout.
 * The constant functions ``step_matrix`` (CRC step), ``best_macro`` (both RAM wrappers) and
   ``secded_columns`` (ECC package, used by the SECDED encoder and decoder), which run during
-  elaboration only, so Verilator reports them as never reached.
+  elaboration only, so Verilator reports them as never reached. A file whose only code is
+  such a function (the ECC package) counts as present in the data.
+* The send-side package (``thr_send_pkg``), which holds types and constants only, and the
+  transmit wrapper (``thr_tx``), which holds instances and one continuous assignment that only
+  feeds lint. Verilator places no coverage point in either.
 
 Repeated code
 -------------

@@ -84,6 +84,7 @@ def main():
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(collections.Counter)
     covers = collections.Counter()
+    seen = set()
     for fields, count in read_points(merged):
         path = Path(fields["f"]).resolve()
         try:
@@ -92,6 +93,7 @@ def main():
             continue
         if not name.startswith("rtl/") or any(fnmatch.fnmatch(name, p) for p in excluded):
             continue
+        seen.add(name)
         kind = fields["t"]
         if int(fields["l"]) in excluded_lines[name]:
             continue
@@ -126,7 +128,7 @@ def main():
     print(f"{'total':44} {line_pct:6.1f}% {totals[1]:5} {branch_pct:6.1f}% {totals[3]:5}")
 
     absent = sorted(str(path.relative_to(ROOT)) for path in (ROOT / "rtl").rglob("*.sv")
-                    if str(path.relative_to(ROOT)) not in set(lines) | set(branches)
+                    if str(path.relative_to(ROOT)) not in seen
                     and not any(fnmatch.fnmatch(str(path.relative_to(ROOT)), p) for p in excluded))
     for name in absent:
         print(f"{name:44} not in the data")
