@@ -68,9 +68,10 @@ the full-size top level.
 | `make pnr`, `make pnr-route`, `make pnr-reroute`, `make pnr-finish` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, then the final timing report and the GDS, outside CI |
 | `make gate`, `make gate-route` | The layout-size basic test on the synthesized or the routed netlist on the team simulator, outside CI |
 
-Requirements: Verilator 5.052, slang, SymbiYosys, Python 3.11 with cocotb
-2.1, cocotbext-axi, cocotbext-apb, SciPy, pytest and pytest-xdist, rumur
-for `make model`, and the tools listed in tools/README.rst.
+Requirements: Verilator 5.052 with `verilator_coverage`, slang, SymbiYosys,
+Yosys 0.69 with its slang plugin for the mutant proofs, Python 3.11 with
+cocotb 2.1, cocotbext-axi, cocotbext-apb, SciPy, pytest and pytest-xdist,
+rumur for `make model`, and the tools listed in tools/README.rst.
 
 ## Features
 
