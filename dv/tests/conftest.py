@@ -2,15 +2,15 @@
 
 # the two top-level builds take longest, so a short test of each size starts them first;
 # the unit tests run while they build, longest first, and the top-level tests follow,
-# longest first (seconds of the last measured run, as an order only)
+# longest first, in the order of their times in the last measured make test
 BUILD_FIRST = ["top/test_top.py::test_top_full_size", "top/test_top.py::test_top_reset_layout"]
 
-UNIT_ORDER = ["send/", "ingress/", "rxpath/", "reorder/", "rx/", "resync/", "common/", "tx/",
-              "timer_wheel/", "regs/", "assembler/", "mcast/", "network/"]
+UNIT_ORDER = ["resync/", "send/", "ingress/", "common/", "rxpath/", "reorder/", "regs/", "tx/",
+              "rx/", "mcast/", "timer_wheel/", "assembler/", "network/"]
 
-TOP_ORDER = ["test_top_basic.py", "test_top.py::test_top_basic_layout", "test_top_recovery.py",
-             "test_top_perf.py", "test_top_corner.py", "test_top_model_cases.py",
-             "test_top_goodput.py", "test_top_ecc.py", "test_top_fail.py", "test_top.py"]
+TOP_ORDER = ["test_top_basic.py", "test_top_recovery.py", "test_top_corner.py",
+             "test_top_model_cases.py", "test_top.py::test_top_basic_layout", "test_top_goodput.py",
+             "test_top_perf.py", "test_top_fail.py", "test_top_ecc.py", "test_top.py"]
 
 
 def rank(nodeid):
