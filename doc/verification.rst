@@ -974,37 +974,39 @@ the exit status is missing or not zero; the figures of a failed run are printed 
 source line, so a line or branch counts as hit when any testbench or parameter set reached it.
 Lines are those on which Verilator places a statement block, not every line of the file.
 
-The figures below come from the earlier unit-only ``make coverage`` (seed 1) on d19136e, before
-the coverage moved into ``make test``. Its test part took 63 minutes on the shared machine
-under a load of about 25, most of it Verilator builds, and all 61 tests passed.
+The figures below come from one ``make test`` (seed 1, two workers, ``THR_BUILD_JOBS=2``) at
+c2902e0, reported by ``make coverage-report`` at c82816f, on a base where eight unit tests fail because their benches pack the configuration
+structure by hand and two register fields were added to it (the send, reorder, receive, register
+and multicast unit tests; their owners have fixed the benches on their own branches). All
+top-level and receive-path tests passed. The report therefore printed these figures and failed,
+as it must for a failed run, and they are not an accepted result. ``make coverage-report`` took
+3 s.
 
 ============ ========== ============ ========== ===============
 Unit         Lines      Hit          Branches   Hit
 ============ ========== ============ ========== ===============
-assembler    350        98.0%        104        98.1%
+assembler    350        98.0%        104        99.0%
 common       38         100.0%       48         100.0%
 ingress      135        100.0%       60         100.0%
 mcast        81         100.0%       54         100.0%
-regs         244        99.6%        58         100.0%
+regs         255        99.6%        58         100.0%
 reorder      241        96.7%        152        97.4%
 resync       112        100.0%       72         97.2%
-rx           396        99.2%        368        98.4%
-send         477        99.2%        272        96.0%
-tx           261        99.6%        140        99.3%
+rx           438        99.1%        388        97.7%
+send         518        99.2%        290        97.6%
 package      10         80.0%        0          none
-total        2345       98.9%        1328       98.0%
+top          75         100.0%       2          100.0%
+tx           262        99.6%        142        100.0%
+total        2515       98.9%        1370       98.3%
 ============ ========== ============ ========== ===============
 
-The figures cover the unit testbenches only. The top level (``thr_top``), the transmit wrapper
-(``thr_tx``) and the send-side package (``thr_send_pkg``) are built by no unit testbench, so
-they are listed as absent and stay outside the total. The top-level tests were not run with
-coverage because of their length. Reorder lines fell from 98.7% in the previous run to 96.7%.
-The lowest files are the reorder admission (88.9% of lines), the reorder store (90.6% of
-lines) and the send context (88.7% of branches). The misses are marked in the annotated sources
-in ``build/coverage/report/annotated``, which were not examined further.
+The lowest files are the send context (90.3% of branches), the reorder store (90.6% of lines)
+and the piggyback offer of the receive unit (91.2% of lines). The misses are marked in the
+annotated sources, which were not examined further.
 
-Of the 114 cover points in the RTL, 102 were hit. The reasons below for those not hit come
-from the unit chapters and the unit tests. The cover conditions in the RTL were not read.
+Of the 119 cover points in the RTL, 109 were hit. The list with every point's hits is in
+``build/coverage/report/covers.txt``. The reasons below for those not hit come from the unit
+chapters and the unit tests; the cover conditions in the RTL were not read.
 
 =========================================== ====================== ==========================================
 Cover point                                 Unit                   Reason
@@ -1012,28 +1014,32 @@ Cover point                                 Unit                   Reason
 ``evicted``                                 assembler              Age closes come first at the tested
                                                                    sizes, so no open packet is evicted.
 ``row_write_waits_for_block``               reorder store          Admission keeps room for every event it
-                                                                   takes, so in the unit tests a row never
-                                                                   finds the free stack empty.
-``software_held``                           resync                 No unit test holds a ``RESYNC`` request
+                                                                   takes, so a row never finds the free
+                                                                   stack empty.
+``software_held``                           resync                 No test holds a ``RESYNC`` request
                                                                    while the peer's handshake is open.
-``tclose_locked``                           receive parser         Not established.
-``replaced_pending``,                       tick tracker           No test sends a newer tick-close of a
-``replaced_while_picked``                                          peer in the cycle its pending record is
-                                                                   chosen or loaded.
 ``restart_while_working``                   tick tracker           A restart while the tracker works on the
                                                                    peer is not tested (receive chapter).
-``ack_dropped``                             control generator      No tx test lowers a due bit or sends a
-                                                                   tick-close while a TC_ACK to the same
-                                                                   peer waits in the output register.
+``half_flit``, ``discard_long_packet``      receive data, input    Not established. The receive unit tests
+(receive data, input buffer),               buffer, tick tracker   failed in this run, so whether a passing
+``same_peer_after_last_row``                                       run hits these is not known.
+(tick tracker)
 ``read_tags_full``                          tick-close builder     The tx bench answers sequence reads
-                                                                   before eight are outstanding.
+                                                                   before eight are outstanding, and no
+                                                                   other test reached eight in this run.
 ``new_queue_full``, ``retx_queue_full``     transmit scheduler     Each queue holds ``NUM_SLOTS`` entries and
                                                                    a slot is queued at most once, so these
                                                                    are not reachable.
-``tag_queue_full``                          transmit scheduler     Not driven by the tx tests; whether the
-                                                                   prefetch limit makes it unreachable was
-                                                                   not established.
 =========================================== ====================== ==========================================
+
+This run hit ``tclose_locked``, ``replaced_pending``, ``replaced_while_picked``, ``ack_dropped``
+and ``tag_queue_full``, which the unit-only run of d19136e had not; which testbench hit them is
+not recorded, because the points are merged. The cost of
+the instrumentation was measured on the send unit only: its build and one short case took 135 s
+with coverage and 122 s without, both at once under a load of about 30. The top-level builds
+and simulations were not measured without coverage in the same conditions, and their times in
+the table of simulation times above come from other runs at other loads, so they do not give
+the cost.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason:
 
