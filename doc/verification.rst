@@ -1143,6 +1143,20 @@ Full-size top-level build with coverage      19.6 min     two build threads, loa
 Layout-size top-level build with coverage    14.8 min     as above
 Send unit build and one case, without and    122 s and    both at once, load about 30
 with coverage                                135 s
+``make test``, two workers, coverage on      66 min       load 20 to 33; 103 tests, 8 unit
+                                                          tests failing on the base (Coverage);
+                                                          7,932 s of test time, 5,567 of them
+                                                          top level
+``make coverage-report``                     3 s          load about 20
 Proof of mutant m04, both sizes              12 to 17 s   load 25 to 30
-Proof of mutant m29, both sizes              437 s        load about 30
+Proof of mutant m29, both sizes              240 to 437 s load about 30
 ============================================ ============ ===================================
+
+In that test run the first two tests, which wait for the two top-level builds, took 1,214 s
+(full size) and 934 s (layout size) including their builds, and the unit tests ran on the other
+worker meanwhile. The longest unit test was the resync unit (632 s with its build). The two
+workers shared the machine with a load average near 30 on 8 cores, so they had well under two
+cores between them; a 2-core runner with no other load should take less, which was not
+measured. Mutants were not run as a whole in this order; ``make mutants`` took about 9 minutes
+after the tests in the last full CI run, and m04's judge, the longest part then, now takes
+seconds.
