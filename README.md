@@ -146,7 +146,7 @@ per virtual channel:
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 as listed (doc/mutants.rst), after m02 and m13 were moved to their new lines | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs | no error | all eight runs without error | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
-| Line / branch coverage of the unit tests, measured on d19136e | 90% | 98.9% / 98.0% | `make coverage` |
+| Line / branch coverage of the whole Verilator suite | 90% | 98.9% / 98.3% at c2902e0, from a run with eight unit tests failing on its base, so not accepted | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | ten of the twelve resync tests pass; `test_resync_own_traffic` and `test_resync_software_crossing` are expected failures (see Known issues) | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten | `make test` (top, ecc) |
 | Team simulator | every folder passes | 101 passed and 1 skipped, with test_resync_software_crossing failing before it was marked as an expected failure | `make test-team` |
@@ -301,10 +301,15 @@ per virtual channel:
 - `make model`: the window and tick-close runs use a window of 3 (reason
   in the protocol model chapter); the resync run took 166 s of its 300 s
   limit at a load average of 40.
-- `make coverage` (about an hour under load, unit tests only, not in CI):
-  98.9% of lines and 98.0% of branches on d19136e, 12 cover points not
-  hit, with reasons in the verification chapter; not re-run after the
-  later merges.
+- Coverage now comes from `make test`, over the unit, receive-path and
+  top-level tests together, and `make coverage-report` (in CI) checks it.
+  The one run made (c2902e0, two workers, 66 minutes at a load average of
+  about 30) gave 98.9% of lines and 98.3% of branches with 109 of 119
+  cover points hit, but eight unit tests failed in it on the base of this
+  change (benches that pack the configuration structure by hand, fixed on
+  their owners' branches), so the report refused it. The cost of coverage
+  was measured on the send unit only (135 s against 122 s for its build and
+  one case); for the top level it was not measured.
 - Mutant m04 is now judged by a yosys equivalence proof that took 12 to
   17 s at both sizes on the loaded machine, and m29 by one that took about
   7 minutes; m17 stays waived on a reading, because no proof of the
