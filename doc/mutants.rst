@@ -173,6 +173,12 @@ Known issues
   (``sack_sent_o`` without its packet type term) when tried on the former eqy scripts, so eqy
   is no longer used for the rows.
 * A proof covers the two shipped parameter sets (layout and full size), not every size.
+* The status of m29 in the table is that of its last run, before its waiver was replaced by a
+  proof. The proof passed on a copy made by the run script's own copy and proof steps, in
+  240 s, but the row has not been run through ``make mutants`` since: the register unit test
+  fails on the base of this change (its bench predates two new register fields), and a test
+  that fails without the mutant would count as a kill. Until that test passes again, m29 is
+  neither killed nor shown equivalent by a run.
 * Mutant m17 is waived on a reading of the assembler, not on a proof. The eqy run of the
   whole assembler (``dv/mutants/eqy/m17.eqy``) was stopped after 72 of its 6,069 partitions. A
   yosys proof of the form above, at the layout size only, stopped at its 1,200 s limit twice:
@@ -225,7 +231,7 @@ m24  rx           control  off_by_one_constant  ``test_rx.py::test_rx_contexts``
 m25  rx           control  off_by_one_constant  ``test_rx.py``                             killed
 m26  rx           control  invert_condition     ``test_rx.py::test_rx_contexts``           killed
 m28  regs         data     hold_register        ``test_regs.py``                           killed
-m29  regs         data     swap_add_sub         ``test_regs.py``                           waived
+m29  regs         data     swap_add_sub         ``test_regs.py``                           survived
 m31  rx           control  invert_condition     ``test_rx.py::test_rx_parser``             killed
 m32  ingress      control  invert_condition     ``test_ingress.py``                        killed
 m33  send         control  drop_term            ``test_send.py::test_send`` (filtered)     killed
@@ -233,4 +239,3 @@ m34  timer_wheel  data     off_by_one_constant  ``test_timer_wheel.py::test_time
 ===  ===========  =======  ===================  =========================================  ==========
 
 * m17 is waived. Equivalent at the ports. Every read of append_entry[lane] is qualified by append[lane], so the all-ones default reaches only registers that are read under the same qualifier. The eqy run of the assembler (6069 partitions) was stopped as too long for the run.
-* m29 is waived. Equivalent at the ports. The statistics index is bits 7:2 of the offset, and the base (0x400) is a multiple of 0x100, so adding or subtracting it changes only bit 11, which neither the index nor the alignment test reads; the range test uses the address itself. Reasoning only, no proof was run.
