@@ -174,8 +174,8 @@ Known issues
   is no longer used for the rows.
 * A proof covers the two shipped parameter sets (layout and full size), not every size.
 * The status of m29 in the table is that of its last run, before its waiver was replaced by a
-  proof. The proof passed on a copy made by the run script's own copy and proof steps, in
-  240 s, but the row has not been run through ``make mutants`` since: the register unit test
+  proof. The run script's proof step passed in 240 s on a copy mutated by hand, but the row
+  has not been run through ``make mutants`` since: the register unit test
   fails on the base of this change (its bench predates two new register fields), and a test
   that fails without the mutant would count as a kill. Until that test passes again, m29 is
   neither killed nor shown equivalent by a run.
