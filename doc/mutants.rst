@@ -159,7 +159,9 @@ The whole table of 20 rows ran in 8.8 minutes with ``python3 dv/mutants/run.py -
 eight-core machine shared with other jobs. The tests were done after four minutes, and the
 eqy proof of m04 (804 partitions), since replaced, took the rest. Its last eqy run took 1,906 s
 on the loaded machine, above the 1,200 s limit. The yosys proof of m04 at both sizes took 17 s
-of wall time (10 s of CPU) under a load average of about 25.
+of wall time (10 s of CPU) under a load average of about 25, and the whole judge of m04 (the tx
+test on the mutated copy and the proof) 53 s with ``python3 dv/mutants/run.py m04`` at a load
+of about 20.
 
 Known issues
 ------------

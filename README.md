@@ -143,7 +143,7 @@ per virtual channel:
 | Layout size, place and route of the netlist of d19136e | every net routed, no violation, timing met | detailed route: no violation, with the macros moved by hand after clock tree synthesis; setup on extracted wires -70.2 ps at 10 endpoints, hold met; GDS merged | `make pnr`, `make pnr-reroute`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
-| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 as listed (doc/mutants.rst), after m02 and m13 were moved to their new lines | `make mutants` |
+| Mutants killed, equivalent or waived | 30 of 30 | 29 of 30 as listed in the last run (doc/mutants.rst); m29's waiver was replaced by a proof that passed outside `make mutants`, and its row waits for the register test to pass again; m04 judged equivalent in 53 s with its new proof (`python3 dv/mutants/run.py m04`) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs | no error | all eight runs without error | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 98.9% / 98.3% at c2902e0, from a run with eight unit tests failing on its base, so not accepted | `make test`, `make coverage-report` |
