@@ -1057,8 +1057,9 @@ Repeated code
 -------------
 
 The ``duplicates`` command lists places that share six or more lines, the same or of the same
-shape. On ``dv/`` it lists 100 pairs in 104 files, 91 of them of the same shape only, and on
-``rtl/common`` six pairs. The per-memory steps of the memory error tests were merged: the
+shape. On ``dv/`` it listed 100 pairs in 104 files before the merge below, 91 of them of the
+same shape only, and 99 pairs in 105 files after it (90 by shape), and on ``rtl/common`` six
+pairs. The per-memory steps of the memory error tests were merged: the
 set-up, register writes, traffic and injection of the send context, retransmit descriptor,
 receive context and tick-close record cases are one step (``inject_case``), and the two reorder
 cases share their injection and first checks (``rob_case``). What remains is listed below with
