@@ -1139,6 +1139,8 @@ Part                                         Wall time    Conditions
                                                           build of the full-size top level
 ``make elab``                                17 s         load 28
 ``make formal``                              263 s        load 29 to 34
+``make lint``, ``elab``, ``formal`` on two   32, 5 and    ``taskset -c 0,1``, cores shared with
+cores                                        65 s         other jobs, load 20 to 24
 Full-size top-level build with coverage      19.6 min     two build threads, load about 30,
                                                           beside the layout-size build
 Layout-size top-level build with coverage    14.8 min     as above
