@@ -1087,7 +1087,7 @@ top-level failure tests)                    setting each case exists for.
 Idle drive of the receive-path ports        The receive unit bench and the receive-path bench
 (``rx_bench.py``, ``rxpath_env.py``)        drive the same link ports of different tops, and the
                                             receive-path top has more inputs to hold.
-Field table of the register test           Rows of one table (port, register, offset, mask),
+Field table of the register test            Rows of one table (port, register, offset, mask),
 (``cocotb_regs.py``)                        one per configuration field.
 Import lists (memory error, failure,        The lists name the same constants of the codec and
 performance and reset tests, the codec      the failure tests; the imports are not code.
