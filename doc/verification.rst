@@ -1153,6 +1153,8 @@ with coverage                                135 s
 ``make coverage-report``                     3 s          load about 20
 Proof of mutant m04, both sizes              12 to 17 s   load 25 to 30
 Judge of mutant m04 (tx test and proof)      53 s         load about 20
+``make test-team`` with ``TEAM_SUBSET``,     555 s        load about 20; 63 tests, the same 8
+one worker                                                unit tests failing on the base
 Proof of mutant m29, both sizes              240 to 437 s load about 30
 ============================================ ============ ===================================
 
