@@ -1104,47 +1104,53 @@ Known issues
 Coverage
 --------
 
-``make coverage`` builds every unit testbench with Verilator line, branch and user coverage
-(toggle coverage is off) in its own build folder, ``build/coverage``, and runs all test files
-of ``dv/tests`` except the top-level folder on three workers. Each simulation writes its own
-data file. ``dv/coverage/report.py`` merges them with ``verilator_coverage``, writes the
-annotated sources to ``build/coverage/report/annotated``, prints the figures below to
-``build/coverage/summary.txt`` and fails when lines or branches are below 90% in total. The
-target also fails when a test fails. Points are merged by source line, so a line or branch
-counts as hit when any parameter set of its module reached it. Lines are those on which
-Verilator places a statement block, not every line of the file.
+``make test`` builds every Verilator testbench, unit, receive-path and top-level, with line,
+branch and user coverage (``--coverage-line --coverage-user``; toggle coverage is off), so one
+run of the suite gives both the test results and the coverage. Each simulation writes its own
+data file to ``build/coverage/data``, and the run writes its exit status beside them.
+``make coverage-report`` reads that folder: ``dv/coverage/report.py`` merges the files with
+``verilator_coverage``, writes the annotated sources to ``build/coverage/report/annotated`` and
+every cover point with its hits to ``build/coverage/report/covers.txt``, and prints the table
+of lines and branches per file and unit to ``build/coverage/summary.txt``. It fails when lines
+or branches are below 90% in total, when an RTL file that is not excluded has no data, and when
+the exit status is missing or not zero; the figures of a failed run are printed and refused.
+``make coverage`` is ``make test`` followed by ``make coverage-report``. Points are merged by
+source line, so a line or branch counts as hit when any testbench or parameter set reached it.
+Lines are those on which Verilator places a statement block, not every line of the file.
 
-The figures below come from one run of ``make coverage`` (seed 1) on the main line with the
-timer wheel's error record. The test part took 63 minutes on the shared machine under a load of
-about 25, most of it Verilator builds, and all 61 tests passed. The report part takes about 2 s.
+The figures below come from one ``make test`` (seed 1, two workers, ``THR_BUILD_JOBS=2``) at
+c2902e0, reported by ``make coverage-report`` at c82816f, on a base where eight unit tests fail because their benches pack the configuration
+structure by hand and two register fields were added to it (the send, reorder, receive, register
+and multicast unit tests; their owners have fixed the benches on their own branches). All
+top-level and receive-path tests passed. The report therefore printed these figures and failed,
+as it must for a failed run, and they are not an accepted result. ``make coverage-report`` took
+3 s.
 
 ============ ========== ============ ========== ===============
 Unit         Lines      Hit          Branches   Hit
 ============ ========== ============ ========== ===============
-assembler    350        98.0%        104        98.1%
+assembler    350        98.0%        104        99.0%
 common       38         100.0%       48         100.0%
 ingress      135        100.0%       60         100.0%
 mcast        81         100.0%       54         100.0%
-regs         244        99.6%        58         100.0%
+regs         255        99.6%        58         100.0%
 reorder      241        96.7%        152        97.4%
 resync       112        100.0%       72         97.2%
-rx           396        99.2%        368        98.4%
-send         477        99.2%        272        96.0%
-tx           261        99.6%        140        99.3%
+rx           438        99.1%        388        97.7%
+send         518        99.2%        290        97.6%
 package      10         80.0%        0          none
-total        2345       98.9%        1328       98.0%
+top          75         100.0%       2          100.0%
+tx           262        99.6%        142        100.0%
+total        2515       98.9%        1370       98.3%
 ============ ========== ============ ========== ===============
 
-The figures cover the unit testbenches only. The top level (``thr_top``), the transmit wrapper
-(``thr_tx``) and the send-side package (``thr_send_pkg``) are built by no unit testbench, so
-they are listed as absent and stay outside the total. The top-level tests were not run with
-coverage because of their length. Reorder lines fell from 98.7% in the previous run to 96.7%.
-The lowest files are the reorder admission (88.9% of lines), the reorder store (90.6% of
-lines) and the send context (88.7% of branches). The misses are marked in the annotated sources
-in ``build/coverage/report/annotated``, which were not examined further.
+The lowest files are the send context (90.3% of branches), the reorder store (90.6% of lines)
+and the piggyback offer of the receive unit (91.2% of lines). The misses are marked in the
+annotated sources, which were not examined further.
 
-Of the 114 cover points in the RTL, 102 were hit. The reasons below for those not hit come
-from the unit chapters and the unit tests. The cover conditions in the RTL were not read.
+Of the 119 cover points in the RTL, 109 were hit. The list with every point's hits is in
+``build/coverage/report/covers.txt``. The reasons below for those not hit come from the unit
+chapters and the unit tests; the cover conditions in the RTL were not read.
 
 =========================================== ====================== ==========================================
 Cover point                                 Unit                   Reason
@@ -1152,32 +1158,155 @@ Cover point                                 Unit                   Reason
 ``evicted``                                 assembler              Age closes come first at the tested
                                                                    sizes, so no open packet is evicted.
 ``row_write_waits_for_block``               reorder store          Admission keeps room for every event it
-                                                                   takes, so in the unit tests a row never
-                                                                   finds the free stack empty.
-``software_held``                           resync                 No unit test holds a ``RESYNC`` request
+                                                                   takes, so a row never finds the free
+                                                                   stack empty.
+``software_held``                           resync                 No test holds a ``RESYNC`` request
                                                                    while the peer's handshake is open.
-``tclose_locked``                           receive parser         Not established.
-``replaced_pending``,                       tick tracker           No test sends a newer tick-close of a
-``replaced_while_picked``                                          peer in the cycle its pending record is
-                                                                   chosen or loaded.
 ``restart_while_working``                   tick tracker           A restart while the tracker works on the
                                                                    peer is not tested (receive chapter).
-``ack_dropped``                             control generator      No tx test lowers a due bit or sends a
-                                                                   tick-close while a TC_ACK to the same
-                                                                   peer waits in the output register.
+``half_flit``, ``discard_long_packet``      receive data, input    Not established. The receive unit tests
+(receive data, input buffer),               buffer, tick tracker   failed in this run, so whether a passing
+``same_peer_after_last_row``                                       run hits these is not known.
+(tick tracker)
 ``read_tags_full``                          tick-close builder     The tx bench answers sequence reads
-                                                                   before eight are outstanding.
+                                                                   before eight are outstanding, and no
+                                                                   other test reached eight in this run.
 ``new_queue_full``, ``retx_queue_full``     transmit scheduler     Each queue holds ``NUM_SLOTS`` entries and
                                                                    a slot is queued at most once, so these
                                                                    are not reachable.
-``tag_queue_full``                          transmit scheduler     Not driven by the tx tests; whether the
-                                                                   prefetch limit makes it unreachable was
-                                                                   not established.
 =========================================== ====================== ==========================================
+
+This run hit ``tclose_locked``, ``replaced_pending``, ``replaced_while_picked``, ``ack_dropped``
+and ``tag_queue_full``, which the unit-only run of d19136e had not; which testbench hit them is
+not recorded, because the points are merged. The cost of
+the instrumentation was measured on the send unit only: its build and one short case took 135 s
+with coverage and 122 s without, both at once under a load of about 30. The top-level builds
+and simulations were not measured without coverage in the same conditions, and their times in
+the table of simulation times above come from other runs at other loads, so they do not give
+the cost.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason:
 
-* The behavioural models of the memory macros, which the macros replace in layout.
+* The behavioural models of the memory macros (``rtl/macros``), which the macros replace in
+  layout.
 * The constant functions ``step_matrix`` (CRC step), ``best_macro`` (both RAM wrappers) and
-  ``build_columns`` (SECDED encoder and decoder), which run during elaboration only, so
-  Verilator reports them as never reached.
+  ``secded_columns`` (ECC package, used by the SECDED encoder and decoder), which run during
+  elaboration only, so Verilator reports them as never reached. A file whose only code is
+  such a function (the ECC package) counts as present in the data.
+* The send-side package (``thr_send_pkg``), which holds types and constants only, and the
+  transmit wrapper (``thr_tx``), which holds instances and one continuous assignment that only
+  feeds lint. Verilator places no coverage point in either.
+
+Repeated code
+-------------
+
+The ``duplicates`` command lists places that share six or more lines, the same or of the same
+shape. On ``dv/`` it listed 100 pairs in 104 files before the merge below, 91 of them of the
+same shape only, and 99 pairs in 105 files after it (90 by shape), and on ``rtl/common`` six
+pairs. The per-memory steps of the memory error tests were merged: the
+set-up, register writes, traffic and injection of the send context, retransmit descriptor,
+receive context and tick-close record cases are one step (``inject_case``), and the two reorder
+cases share their injection and first checks (``rob_case``). What remains is listed below with
+the reason it stays.
+
+=========================================== =====================================================
+Pairs                                       Reason
+=========================================== =====================================================
+Rules of the Murphi models                  rumur has no include, so each model declares its own
+(``dv/murphi``)                             types and message rules, and the rules of one model
+                                            repeat per message type with other fields.
+Port lists and instances of the             Each testbench top wraps another unit or adds its
+SystemVerilog testbench tops, the formal    own ports; the lines match in shape (``.name(name)``
+property files and the performance monitor  connections, declarations) but not in names.
+Force and release blocks for error          The same four lines force the flip mask of a
+injection (``tb_reorder``, ``tb_rxpath``,   different memory instance in each bench.
+``tb_ecc_ram``)
+The pytest wrappers of the unit tests       Each builds its own top with its own sources,
+(``test_*.py``)                             defines, parameters and build folder through the
+                                            shared runner; only the call shape is common.
+Directed cocotb cases inside one unit test  Consecutive cases set different rates, ranges,
+module (reorder, send, timer wheel, tx,     seeds and lengths and then run, drain and check in
+mcast, regs, resync, rx, rxpath, the        the same three lines. A table would hide which
+top-level failure tests)                    setting each case exists for.
+Idle drive of the receive-path ports        The receive unit bench and the receive-path bench
+(``rx_bench.py``, ``rxpath_env.py``)        drive the same link ports of different tops, and the
+                                            receive-path top has more inputs to hold.
+Field table of the register test            Rows of one table (port, register, offset, mask),
+(``cocotb_regs.py``)                        one per configuration field.
+Import lists (memory error, failure,        The lists name the same constants of the codec and
+performance and reset tests, the codec      the failure tests; the imports are not code.
+and the scoreboard)
+The two RAM wrappers                        The macro tiling arithmetic (nine identical
+(``thr_ram_1p``, ``thr_ram_1r1w``)          ``localparam`` lines) and the macro instance blocks
+                                            are the same in both. The instance blocks connect
+                                            one-port and two-port macros, which differ in ports.
+                                            The tiling lines could move to a shared package
+                                            function; that is an RTL change and was not made
+                                            here.
+File headers of the common RTL              Module headers with ``import`` and parameter lines
+(``thr_fifo``, the SECDED pair)             of the same shape.
+=========================================== =====================================================
+
+CI
+--
+
+``.ci/run`` runs on a clean clone. It installs the system and Python packages, checks that
+Verilator, ``verilator_coverage``, slang, SymbiYosys and yosys are present, and then runs the
+steps below. Every step's exit status is checked; a step that fails stops the run.
+
+On a machine with 8 cores or more, ``make test`` starts first with four workers, because the
+full-size top-level build is the longest single step. Lint, elaboration and the proofs run
+beside it. Then ``make test-team`` (two workers) and ``make mutants`` (two at a time) start
+beside the rest of the test run, and ``make coverage-report`` follows the test run. On a
+smaller machine the steps run one after another, with as many workers as cores, and the team
+simulator runs ``TEAM_SUBSET`` (the unit directories and the two layout-size top-level tests)
+instead of the whole suite.
+
+Pytest gets the tests in the order of ``dv/tests/conftest.py`` and hands them to the workers
+one at a time (``--maxschedchunk 1``). A short full-size top-level test comes first and a
+layout-size one third, so that xdist's first batch of two tests per worker starts the two
+top-level builds on different workers at once; the unit tests, longest first, run while they
+build, and the top-level tests follow, longest first. Before this order the top-level tests
+came late in the collection and their build started only after most unit tests had run.
+``make test`` and ``make test-team`` write per-test times to ``build/test-report.xml`` and
+``build/test-team-report.xml``.
+
+The parts below were measured on the shared 8-core machine while other jobs held the load
+average at the figure given, so an idle runner takes less. The whole of ``.ci/run`` in this
+order was not run, on 8 cores or on 2, so neither the 30-minute aim on 8 cores nor the
+120-minute limit on 2 cores is shown by a run.
+
+============================================ ============ ===================================
+Part                                         Wall time    Conditions
+============================================ ============ ===================================
+``make lint``                                114 s        load 17 to 23, beside the coverage
+                                                          build of the full-size top level
+``make elab``                                17 s         load 28
+``make formal``                              263 s        load 29 to 34
+``make lint``, ``elab``, ``formal`` on two   32, 5 and    ``taskset -c 0,1``, cores shared with
+cores                                        65 s         other jobs, load 20 to 24
+Full-size top-level build with coverage      19.6 min     two build threads, load about 30,
+                                                          beside the layout-size build
+Layout-size top-level build with coverage    14.8 min     as above
+Send unit build and one case, without and    122 s and    both at once, load about 30
+with coverage                                135 s
+``make test``, two workers, coverage on      66 min       load 20 to 33; 103 tests, 8 unit
+                                                          tests failing on the base (Coverage);
+                                                          7,932 s of test time, 5,567 of them
+                                                          top level
+``make coverage-report``                     3 s          load about 20
+Proof of mutant m04, both sizes              12 to 17 s   load 25 to 30
+Judge of mutant m04 (tx test and proof)      53 s         load about 20
+``make test-team`` with ``TEAM_SUBSET``,     555 s        load about 20; 63 tests, the same 8
+one worker                                                unit tests failing on the base
+Proof of mutant m29, both sizes              240 to 437 s load about 30
+============================================ ============ ===================================
+
+In that test run the first two tests, which wait for the two top-level builds, took 1,214 s
+(full size) and 934 s (layout size) including their builds, and the unit tests ran on the other
+worker meanwhile. The longest unit test was the resync unit (632 s with its build). The two
+workers shared the machine with a load average near 30 on 8 cores, so they had well under two
+cores between them; a 2-core runner with no other load should take less, which was not
+measured. Mutants were not run as a whole in this order; ``make mutants`` took about 9 minutes
+after the tests in the last full CI run, and m04's judge, the longest part then, now takes
+seconds.

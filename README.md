@@ -68,9 +68,10 @@ the full-size top level.
 | `make pnr`, `make pnr-route`, `make pnr-reroute`, `make pnr-finish` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, then the final timing report and the GDS, outside CI |
 | `make gate`, `make gate-route` | The layout-size basic test on the synthesized or the routed netlist on the team simulator, outside CI |
 
-Requirements: Verilator 5.052, slang, SymbiYosys, Python 3.11 with cocotb
-2.1, cocotbext-axi, cocotbext-apb, SciPy, pytest and pytest-xdist, rumur
-for `make model`, and the tools listed in tools/README.rst.
+Requirements: Verilator 5.052 with `verilator_coverage`, slang, SymbiYosys,
+Yosys 0.69 with its slang plugin for the mutant proofs, Python 3.11 with
+cocotb 2.1, cocotbext-axi, cocotbext-apb, SciPy, pytest and pytest-xdist,
+rumur for `make model`, and the tools listed in tools/README.rst.
 
 ## Features
 
@@ -142,10 +143,10 @@ per virtual channel:
 | Layout size, place and route of the netlist of d19136e | every net routed, no violation, timing met | detailed route: no violation, with the macros moved by hand after clock tree synthesis; setup on extracted wires -70.2 ps at 10 endpoints, hold met; GDS merged | `make pnr`, `make pnr-reroute`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
-| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 as listed (doc/mutants.rst), after m02 and m13 were moved to their new lines | `make mutants` |
+| Mutants killed, equivalent or waived | 30 of 30 | 29 of 30 as listed in the last run (doc/mutants.rst); m29's waiver was replaced by a proof that passed outside `make mutants`, and its row waits for the register test to pass again; m04 judged equivalent in 53 s with its new proof (`python3 dv/mutants/run.py m04`) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
-| Line / branch coverage of the unit tests, measured on d19136e | 90% | 98.9% / 98.0% | `make coverage` |
+| Line / branch coverage of the whole Verilator suite | 90% | 98.9% / 98.3% at c2902e0, from a run with eight unit tests failing on its base, so not accepted | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | ten of the twelve resync tests pass; `test_resync_own_traffic` and `test_resync_software_crossing` are expected failures (see Known issues) | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten | `make test` (top, ecc) |
 | Team simulator | every folder passes | 101 passed and 1 skipped, with test_resync_software_crossing failing before it was marked as an expected failure | `make test-team` |
@@ -341,10 +342,15 @@ per virtual channel:
   the 2,048 of the specification. No test cuts three lists in one sweep.
 - The receive data grant can leave an issue slot empty when the chosen
   scanner group has emptied; the effect on throughput was not measured.
-- `.ci/run` took about 47 minutes on 8 cores in its last full run (38 to
-  the end of `make test`, with the team simulator beside it, and about 9
-  for `make mutants`), above the 40 minutes the project aims for. On a
-  2-core machine the steps run one after another and take longer still.
+- `.ci/run` took about 47 minutes on 8 cores in its last full run, before
+  the test run was moved to the front with lint, elaboration and the proofs
+  beside it, the top-level builds to the start of the test order, and the
+  mutants beside the team simulator. The new order has not been run as a
+  whole, on 8 cores or on 2, so the 30-minute aim on 8 cores and the
+  120-minute limit on 2 are not shown; the parts measured on the shared
+  machine are in the CI section of the verification chapter. The
+  full-size build with coverage took about 20 minutes at a load average of
+  about 30.
 - Assembler: with copies to 24 streams the eight-row write queue overruns
   (`link_rate_many_streams`, expected failure). An age candidate that
   closes in the same cycle for another reason (full, sweep or eviction)
@@ -372,6 +378,7 @@ per virtual channel:
   network.
 - `make model`: the window and tick-close runs use a window of 3 (reason
   in the protocol model chapter); the resync run took 166 s of its 300 s
+<<<<<<< HEAD
   limit at a load average of 40, and the drain run 232 s at a load average
   of about 28, so it may run past the limit on a busier machine. The drain
   model checks loss only with one lost data packet and with the other
@@ -387,3 +394,25 @@ per virtual channel:
 - The `duplicates` report still lists same-shape pairs in rtl/ and dv/
   (package structs, port lists, the two RAM wrappers, Murphi declarations
   that rumur cannot include, unit tests that set different knobs).
+=======
+  limit at a load average of 40.
+- Coverage now comes from `make test`, over the unit, receive-path and
+  top-level tests together, and `make coverage-report` (in CI) checks it.
+  The one run made (c2902e0, two workers, 66 minutes at a load average of
+  about 30) gave 98.9% of lines and 98.3% of branches with 109 of 119
+  cover points hit, but eight unit tests failed in it on the base of this
+  change (benches that pack the configuration structure by hand, fixed on
+  their owners' branches), so the report refused it. The cost of coverage
+  was measured on the send unit only (135 s against 122 s for its build and
+  one case); for the top level it was not measured.
+- Mutant m04 is now judged by a yosys equivalence proof that took 12 to
+  17 s at both sizes on the loaded machine, and m29 by one that took about
+  7 minutes; m17 stays waived on a reading, because no proof of the
+  assembler finished within the 1,200 s limit (doc/mutants.rst). `make
+  mutants` was not run as a whole after these changes.
+- The `duplicates` report still lists pairs in dv/ and rtl/common that are
+  the same only in shape, with the reason for each in the verification
+  chapter. The two RAM wrappers share nine identical lines of macro tiling
+  arithmetic, which were not moved to a shared function because that is an
+  RTL change.
+>>>>>>> ci
