@@ -22,10 +22,11 @@ PNR_NETLIST = build/pnr/netlist/thr_top.v
 PNR_TAKE    = mkdir -p $(dir $(PNR_NETLIST)) && cp build/syn/layout/thr_top.v $(PNR_NETLIST)
 PNR_SYNTH   = SYNTH_SLACK=report $(SYNTH_RUN) layout && $(PNR_TAKE)
 PNR_VARIANT ?= base
+PNR_CORES   ?= 3
 PNR_RESULTS = $(CURDIR)/build/pnr/results/asap7/thr_top/$(PNR_VARIANT)
 PNR_KEEP    = -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 PNR_RUN     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-              WORK_HOME=$(CURDIR)/build/pnr FLOW_VARIANT=$(PNR_VARIANT) NUM_CORES=4 \
+              WORK_HOME=$(CURDIR)/build/pnr FLOW_VARIANT=$(PNR_VARIANT) NUM_CORES=$(PNR_CORES) \
               OPENROAD_EXE=$(or $(shell command -v $(PNR_TOOL)),$(error $(PNR_TOOL) not found)) \
               SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_NETLIST)
 
