@@ -7,7 +7,7 @@ TEAM_JOBS ?= 3
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-team elab mutants model synth equiv pnr pnr-route pnr-reroute pnr-finish gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-long test-team elab mutants model synth equiv pnr-macros pnr pnr-route pnr-reroute pnr-finish gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -46,9 +46,20 @@ equiv: | build
 	$(EQUIV_SYNTH) layout
 	$(EQUIV_RUN) layout
 
+# macro placement for syn/macro_place.tcl, from the macro placer on the layout-size netlist
+PNR_MACROS_DIR = build/pnr/results/asap7/thr_top/macros
+pnr-macros: | build
+	$(PNR_SYNTH)
+	rm -rf build/pnr/*/asap7/thr_top/macros
+	$(PNR_RUN) FLOW_VARIANT=macros MACRO_PLACEMENT_TCL= POST_MACRO_PLACE_TCL=$(CURDIR)/syn/macro_post.tcl \
+	  MACRO_EXPORT=$(CURDIR)/$(PNR_MACROS_DIR)/macro_place.tcl $(CURDIR)/$(PNR_MACROS_DIR)/2_2_floorplan_macro.odb
+	cp $(PNR_MACROS_DIR)/macro_place.tcl syn/macro_place.tcl
+
 # layout-size place and route to global route, outside CI
+PNR_COMMIT = build/pnr/netlist/commit
 pnr: | build
 	$(PNR_SYNTH)
+	git describe --always --dirty --abbrev=7 > $(PNR_COMMIT)
 	$(PNR_RUN) grt
 
 # the last pnr run carried on to detailed route, without its earlier stages again
@@ -68,8 +79,11 @@ pnr-reroute: | build
 	@$(PNR_DRC_CHECK)
 
 # timing of the routed design with extracted wires, and the GDS with the cells merged in
+# the figures of the run as rows of the README's results table, failing on any miss
 pnr-finish: | build
 	$(PNR_RUN) $(PNR_KEEP) finish
+	@test -s $(PNR_COMMIT) || { echo "missing $(PNR_COMMIT)"; exit 1; }
+	python3 syn/layout_report.py build/pnr $(PNR_VARIANT) "the netlist of $$(cat $(PNR_COMMIT))"
 
 # layout-size basic test on the synthesized netlist and on the routed one, outside CI
 GATE_CASES ?= test_tick_wrap

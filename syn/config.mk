@@ -17,15 +17,18 @@ macros = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
 export ADDITIONAL_LEFS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-# the halo leaves 12 um in front of every macro pin edge and 24 um between two
-# pin edges that face each other; after placement each macro moves across by
-# up to 24 nm, so that the nearest M5 track over it lies 4 nm beyond the
-# inner end of its pins, and the build fails where an edge has less than
-# 11.5 um, or 23 um
+# The halo leaves 12 um in front of every macro pin edge and 24 um between
+# two pin edges that face each other. The macros are placed from the
+# committed placement, which make pnr-macros writes from the macro placer's
+# result after moving each macro across by up to 24 nm, so that the nearest
+# M5 track over it lies 4 nm beyond the inner end of its pins. The room
+# check after macro placement fails the build where an edge has less than
+# 11.5 um, or 23 um.
 export MACRO_PLACE_HALO      = 12 12
-export MACRO_PIN_TRACK_INSET = 0.004
 export MACRO_PIN_ROOM        = 11.5
-export POST_MACRO_PLACE_TCL = $(syn_dir)macro_post.tcl
+export MACRO_PIN_TRACK_INSET = 0.004
+export MACRO_PLACEMENT_TCL   = $(syn_dir)macro_place.tcl
+export POST_MACRO_PLACE_TCL  = $(syn_dir)macro_room.tcl
 
 # slow and fast corners
 export CORNER       = WC
@@ -38,3 +41,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_MARGIN      = 12
 export PLACE_DENSITY    = 0.55
+
+# slack at each corner and unrouted nets, read by syn/layout_report.py
+export POST_FINAL_REPORT_TCL = $(syn_dir)layout_report.tcl

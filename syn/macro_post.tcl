@@ -1,7 +1,6 @@
-# after macro placement: pins against the upper tracks where an inset is
-# given, then the room check
+# after the macro placer, for make pnr-macros: pins against the upper tracks,
+# the room check, then the placement for the committed file
 set macro_scripts [file dirname [file normalize [info script]]]
-if {[info exists ::env(MACRO_PIN_TRACK_INSET)]} {
-  source $macro_scripts/macro_align.tcl
-}
+source $macro_scripts/macro_align.tcl
 source $macro_scripts/macro_room.tcl
+source $macro_scripts/macro_export.tcl
