@@ -44,6 +44,8 @@ Port                   Dir   Use
 ``ev_valid_i``         in    event valid per core
 ``ev_ready_o``         out   event ready per core
 ``ev_data_i``          in    event per core
+``ready_ahead_o``      out   ready two cycles on for certain, unless an event
+                             is accepted in the next cycle
 ``out_valid_o``        out   queue output valid, lane 0 oldest, lane 1 only
                              with lane 0
 ``out_ready_i``        in    queue output ready, lane 1 only with lane 0
@@ -205,6 +207,32 @@ it, and the marker of every later tick that ends before the read side
 resumes takes the place of the newest. The queue then carries the events
 of t, the marker of t, the marker of the last tick that ended during the
 stall and the events of the ticks after it.
+
+Pin registers
+~~~~~~~~~~~~~
+
+In the block the event ports and the tick inputs pass through
+``thr_ingress_port``, which registers them at the pins, so the ingress
+sees every transfer and every tick pulse one cycle after the pins. The
+register between them has no room of its own. Its ready is a register
+that is set from ``ready_ahead_o`` in a cycle without a transfer, so a
+transfer at the pins is accepted by the ingress in the next cycle for
+certain. ``ready_ahead_o[c]`` is ``init_done_i`` and the next
+``tick_seen_o`` and an empty register c in the next cycle, while fewer than
+six markers are pending in the next cycle. A marker pushed in the cycle of
+the transfer can raise the count by one, so the hold at the pins begins
+one marker earlier than the hold of ``ev_ready_o``, and no event is stored
+while seven markers are pending.
+
+=================== ==================================================
+Pin port            Register
+=================== ==================================================
+``ev_valid_i``      transfer (valid and the registered ready)
+``ev_data_i``       event, every cycle
+``ev_ready_o``      ready, from ``ready_ahead_o`` and no transfer
+``tick_i``          pulse
+``tick_num_i``      tick number, every cycle
+=================== ==================================================
 
 Reset
 ~~~~~

@@ -64,6 +64,14 @@ must be held, and the data stable, until ready. A port is ready only after
 the init sweep has ended and the first tick pulse has been seen, and only
 while its one-event input register is empty.
 
+The event ports and the tick inputs are registered at the pins, and the
+ingress sees each transfer and each tick pulse one cycle after it, so
+their order is kept. Ready is driven by a register and is computed a cycle
+ahead. A port is therefore never ready in the cycle after a transfer, its
+ready rises two cycles after the concentrator takes its event, and the
+ports stop being ready while six or more tick markers are pending
+(Ingress).
+
 Delivery port (AXI4-Stream master)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -112,8 +120,14 @@ pready_o   out 1     Ready
 pslverr_o  out 1     Error
 ========== === ===== =================================================
 
-Register accesses complete in the access phase's first cycle, from the
-first cycle after reset. Multicast table commands hold PREADY low until
+The APB inputs and outputs are registered at the pins, so the register
+block sees each access one cycle late. Its setup phase is the first cycle
+of the access phase at the pins, its access phase begins in the second,
+and PREADY rises one cycle after the register block completes. A register
+access therefore completes in the third cycle of its access phase (two
+wait states), from the first cycle after reset. Where this specification
+times an access by its setup or access phase, the phases of the register
+block are meant. Multicast table commands hold PREADY low until
 the table has answered, which is never before the init sweep ends. An
 access to an unmapped address, a write to a read-only register and a
 write with a partial strobe end with PSLVERR and change nothing. A read
@@ -1135,9 +1149,10 @@ word with a corrected or an uncorrectable error.
 
 A counter read includes every increment taken by the register block up to
 two cycles before the end of the read's setup phase. The register block
-takes an event-port transfer one cycle after it happens, so a read of
-``STAT[0]`` or ``STAT[1]`` includes every event transferred at least three
-cycles before the end of its setup phase.
+takes an event-port transfer two cycles after it happens, so a read of
+``STAT[0]`` or ``STAT[1]`` includes every event transferred at least four
+cycles before the end of its setup phase (three before the end of the
+setup phase at the pins).
 
 Error log
 ---------

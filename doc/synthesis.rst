@@ -44,6 +44,40 @@ with an asynchronous reset. The constraints hold no timing exception.
 Synthesis times setup and recovery only. Hold and removal, and the minimum
 port delays with them, are timed by the layout flow.
 
+Port registers
+~~~~~~~~~~~~~~
+
+Every input enters a register before any logic beyond a short decode, and
+every output leaves from a register, so that the 30% port budgets hold
+after routing as well as in synthesis. The table gives the first or last
+register of each port. Where a register adds a cycle, the interface
+specification gives the port behaviour that results (Event ports, APB4
+slave).
+
+=================================== ===============================================
+Port                                Register
+=================================== ===============================================
+``ev_valid_i``, ``ev_data_i``       transfer and event in ``thr_ingress_port``
+``tick_i``, ``tick_num_i``          pulse and tick number in ``thr_ingress_port``
+``ev_ready_o``                      ready in ``thr_ingress_port``
+APB4 inputs                         request held from the setup phase in
+                                    ``thr_apb_port``
+``prdata_o``, ``pready_o``,         answer in ``thr_apb_port``
+``pslverr_o``
+``link_tx_credit_i``                ``thr_pin_reg`` in ``thr_top``
+``link_rx_*`` inputs                link registers of the receive parser
+``link_rx_credit_o``                the credit pulse is an OR of each receive input
+                                    buffer's pending count (see the README)
+``link_tx_*`` outputs               framer output registers
+``m_axis_t*`` outputs               delivery port register
+``m_axis_tready_i``                 steers the delivery port and skid registers,
+                                    and also reaches the reorder occupancy count
+                                    through logic (see the README)
+``irq_o``, ``link_down_o``          interrupt register, init-done register
+``rst_ni``                          asynchronous reset of every register, timed
+                                    for recovery
+=================================== ===============================================
+
 Results
 -------
 
@@ -419,9 +453,11 @@ Room in front of a pin edge     at least 11.5 um, 23 um between two pin
                                 edges (checked after macro placement)
 Macro move against M5 tracks    nearest track 4 nm beyond the inner end of
                                 the pins (``MACRO_PIN_TRACK_INSET``, 0.004 um)
+Macro placement                 ``syn/macro_place.tcl``, written by
+                                ``make pnr-macros``
 Routing layers                  M2 to M7, clock nets from M4 (platform values)
 Detailed-route iterations       at most 64 (flow default)
-Router threads                  4
+Router threads                  3 (``PNR_CORES``), 4 in the runs before c197d29
 =============================== ===============================================
 
 Every pin of the ASAP7 macros sits on M4 along one vertical edge, at a
@@ -431,14 +467,28 @@ to M5 there. The macro placer keeps the halo in front of pin edges, so two
 pin edges that face each other stand twice the halo apart, and it stacks
 edges without pins as close as 0.27 um. It also sets every macro so that
 its pins lie on the M4 tracks, but leaves the M5 tracks anywhere across
-them. Where ``MACRO_PIN_TRACK_INSET`` is set, ``syn/macro_align.tcl`` then
-moves each macro across by at most 24 nm, so that the nearest M5 track over
-the macro lies that far beyond the inner end of its pins (the shift and
+them. ``syn/macro_align.tcl`` then moves each macro across by at most
+24 nm, so that the nearest M5 track over the macro lies
+``MACRO_PIN_TRACK_INSET`` beyond the inner end of its pins (the shift and
 inset4 runs below). The core margin keeps the macros at least 12 um from
 the die edge, along which the ports are placed.
 
-``syn/macro_room.tcl`` runs right after macro placement and that move
-(both from ``syn/macro_post.tcl``) and fails the build
+The flow places the macros from the committed file ``syn/macro_place.tcl``
+(``MACRO_PLACEMENT_TCL``), one ``place_macro -exact`` command per macro, so
+the macro placer finds no macro left to place and nothing is moved after
+it. The file is generated, and ``make pnr-macros`` writes it again: it
+synthesizes the layout build, runs the flow to macro placement with the
+macro placer, the move above, the room check and ``syn/macro_export.tcl``
+(all from ``syn/macro_post.tcl``), and copies the result into ``syn/``.
+The committed file was written this way from the layout-size netlist of
+45e00ae, and a floorplan run that read it placed every macro at the same
+place, to the database unit, as the run that wrote it. The placement names
+the macro instances, so a change of the memories or of their wrappers
+needs ``make pnr-macros`` again, and the flow stops on a name it cannot
+find.
+
+``syn/macro_room.tcl`` runs right after macro placement in every run
+(``POST_MACRO_PLACE_TCL``) and fails the build
 where a pin edge has less room in front of it than ``MACRO_PIN_ROOM``
 (11.5 um), or less than twice that where the macro in front has pins on the
 facing edge. Only the span of the pins counts, and the room is measured to
@@ -460,14 +510,33 @@ Target                              Action
 ``make pnr-reroute``                Global and detailed route again on the clock tree
                                     of the last run, after a change of routing
                                     settings alone
+``make pnr-macros``                 Writes ``syn/macro_place.tcl`` from the macro
+                                    placer's result, as above
 ``make pnr-finish``                 Carries the routed design on to the final report
                                     (timing with extracted wires) and the GDS, which
-                                    KLayout merges with the cells' own GDS
+                                    KLayout merges with the cells' own GDS, and then
+                                    reads the figures of the run (below)
 ``PNR_VARIANT=NAME``                Keeps a run's results, logs and reports apart under
                                     ``build/pnr/*/asap7/thr_top/NAME`` (default
                                     ``base``)
 ``make gate``, ``make gate-route``  Gate-level test, described below
 =================================== =================================================
+
+Figures of a run
+~~~~~~~~~~~~~~~~
+
+After the flow's final report, ``syn/layout_report.tcl``
+(``POST_FINAL_REPORT_TCL``) writes ``6_layout.rpt`` among the reports of
+the run: the worst setup and hold slack at each corner of ``CORNERS``, and
+the number of signal nets with two or more pins and no wire.
+``make pnr-finish`` then runs ``syn/layout_report.py``, which reads that
+report, the detailed router's ``5_route_drc.rpt`` and the flow's metrics of
+the final report (``6_report.json``, cell area and utilization), and
+prints the rows of the README's results table. It fails when a slack is
+negative, a design-rule violation or an unrouted net is left, or a report,
+a line of ``6_layout.rpt`` or a metric cannot be found or read. The netlist
+is named by ``build/pnr/netlist/commit``, which ``make pnr`` writes from
+``git describe`` (with ``-dirty`` for a netlist of uncommitted sources).
 
 Runs
 ~~~~

@@ -282,6 +282,30 @@ module thr_top
   thr_err_rec_t rob_err_rec;
 
 
+  // event and tick pins, registered
+  logic                       port_tick;
+  logic [TICK_W-1:0]          port_tick_num;
+  logic [NUM_CORES-1:0]       port_ev_valid;
+  logic [NUM_CORES-1:0]       port_ev_ready;
+  logic [NUM_CORES-1:0]       port_ready_ahead;
+  thr_event_t [NUM_CORES-1:0] port_ev_data;
+
+  thr_ingress_port u_ingress_port (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .tick_i       (tick_i),
+    .tick_num_i   (tick_num_i),
+    .ev_valid_i   (ev_valid_i),
+    .ev_ready_o   (ev_ready_o),
+    .ev_data_i    (ev_data_i),
+    .tick_o       (port_tick),
+    .tick_num_o   (port_tick_num),
+    .ev_valid_o   (port_ev_valid),
+    .ev_ready_i   (port_ev_ready),
+    .ready_ahead_i(port_ready_ahead),
+    .ev_data_o    (port_ev_data)
+  );
+
   // ingress, policer, concentrator and queue
   thr_ingress u_ingress (
     .clk_i            (clk_i),
@@ -289,13 +313,14 @@ module thr_top
     .init_done_i      (init_done_q),
     .cfg_i            (cfg),
     .police_cfg_i     (police_cfg),
-    .tick_i           (tick_i),
-    .tick_num_i       (tick_num_i),
+    .tick_i           (port_tick),
+    .tick_num_i       (port_tick_num),
     .cur_tick_o       (cur_tick),
     .tick_seen_o      (tick_seen),
-    .ev_valid_i       (ev_valid_i),
-    .ev_ready_o       (ev_ready_o),
-    .ev_data_i        (ev_data_i),
+    .ev_valid_i       (port_ev_valid),
+    .ev_ready_o       (port_ev_ready),
+    .ev_data_i        (port_ev_data),
+    .ready_ahead_o    (port_ready_ahead),
     .out_valid_o      (ing_valid),
     .out_ready_i      (ing_ready),
     .out_entry_o      (ing_entry),
@@ -431,6 +456,18 @@ module thr_top
     .inject_done_o  (send_inject_done)
   );
 
+  // transmit credit pins, registered
+  logic [NUM_VC-1:0] port_tx_credit;
+
+  thr_pin_reg #(
+    .WIDTH(NUM_VC)
+  ) u_tx_credit_port (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .pin_i (link_tx_credit_i),
+    .pin_o (port_tx_credit)
+  );
+
   // scheduler, framer and control packets
   thr_tx u_tx (
     .clk_i           (clk_i),
@@ -482,7 +519,7 @@ module thr_top
     .link_tx_vc_o    (link_tx_vc_o),
     .link_tx_last_o  (link_tx_last_o),
     .link_tx_flit_o  (link_tx_flit_o),
-    .link_tx_credit_i(link_tx_credit_i),
+    .link_tx_credit_i(port_tx_credit),
     .vc0_credits_o   (vc0_credits),
     .vc1_credits_o   (vc1_credits),
     .data_sent_o     (data_sent),
@@ -749,20 +786,57 @@ module thr_top
   end
 
   // registers, error log and statistics
+  // apb pins, registered
+  logic                reg_psel;
+  logic                reg_penable;
+  logic                reg_pwrite;
+  logic [APB_AW-1:0]   reg_paddr;
+  logic [APB_DW-1:0]   reg_pwdata;
+  logic [APB_DW/8-1:0] reg_pstrb;
+  logic [2:0]          reg_pprot;
+  logic [APB_DW-1:0]   reg_prdata;
+  logic                reg_pready;
+  logic                reg_pslverr;
+
+  thr_apb_port u_apb_port (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .psel_i   (psel_i),
+    .penable_i(penable_i),
+    .pwrite_i (pwrite_i),
+    .paddr_i  (paddr_i),
+    .pwdata_i (pwdata_i),
+    .pstrb_i  (pstrb_i),
+    .pprot_i  (pprot_i),
+    .prdata_o (prdata_o),
+    .pready_o (pready_o),
+    .pslverr_o(pslverr_o),
+    .psel_o   (reg_psel),
+    .penable_o(reg_penable),
+    .pwrite_o (reg_pwrite),
+    .paddr_o  (reg_paddr),
+    .pwdata_o (reg_pwdata),
+    .pstrb_o  (reg_pstrb),
+    .pprot_o  (reg_pprot),
+    .prdata_i (reg_prdata),
+    .pready_i (reg_pready),
+    .pslverr_i(reg_pslverr)
+  );
+
   thr_regs u_regs (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .init_done_i      (init_done_q),
-    .psel_i           (psel_i),
-    .penable_i        (penable_i),
-    .pwrite_i         (pwrite_i),
-    .paddr_i          (paddr_i),
-    .pwdata_i         (pwdata_i),
-    .pstrb_i          (pstrb_i),
-    .pprot_i          (pprot_i),
-    .prdata_o         (prdata_o),
-    .pready_o         (pready_o),
-    .pslverr_o        (pslverr_o),
+    .psel_i           (reg_psel),
+    .penable_i        (reg_penable),
+    .pwrite_i         (reg_pwrite),
+    .paddr_i          (reg_paddr),
+    .pwdata_i         (reg_pwdata),
+    .pstrb_i          (reg_pstrb),
+    .pprot_i          (reg_pprot),
+    .prdata_o         (reg_prdata),
+    .pready_o         (reg_pready),
+    .pslverr_o        (reg_pslverr),
     .cfg_o            (cfg),
     .police_cfg_o     (police_cfg),
     .status_i         (status),

@@ -2,6 +2,7 @@ ingress/thr_policer.sv
 ingress/thr_knockout.sv
 ingress/thr_ingress_fifo.sv
 ingress/thr_ingress.sv
+ingress/thr_ingress_port.sv
 mcast/thr_lane_fifo.sv
 mcast/thr_mcast.sv
 assembler/thr_assembler.sv
@@ -44,3 +45,5 @@ reorder/thr_reorder.sv
 regs/thr_err_log.sv
 regs/thr_stats.sv
 regs/thr_regs.sv
+port/thr_apb_port.sv
+port/thr_pin_reg.sv

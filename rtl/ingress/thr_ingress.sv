@@ -22,6 +22,8 @@ module thr_ingress
     input  logic       [NUM_CORES-1:0] ev_valid_i,
     output logic       [NUM_CORES-1:0] ev_ready_o,
     input  thr_event_t [NUM_CORES-1:0] ev_data_i,
+    // ready two cycles on for certain, unless an event is taken in the next cycle
+    output logic       [NUM_CORES-1:0] ready_ahead_o,
 
     // two-lane queue output, lane 0 oldest
     output logic           [1:0] out_valid_o,
@@ -65,6 +67,8 @@ module thr_ingress
   logic marker_push;
   logic marker_issue;
   logic hold;
+  logic hold_ahead;
+  logic tick_seen_d;
 
   // pending markers
   logic [PendingDepth-1:0][TICK_W-1:0] pending_tick_q;
@@ -149,6 +153,11 @@ module thr_ingress
   // events, so every later pulse merges and the pending markers never overflow.
   assign hold = pending_count_q >= PendingCountW'(HoldLevel);
 
+  // One more marker can be pushed before the next cycle, so the hold for a registered port
+  // begins one marker earlier.
+  assign hold_ahead = pending_count_d >= PendingCountW'(HoldLevel - 1);
+  assign tick_seen_d = tick_seen_q || tick_i;
+
   // pending markers, the ticks only, as the generations follow the oldest open one
   assign pending_tail = pending_write_q - 1'b1;
   assign pending_slot = marker_merge ? pending_tail : pending_write_q;
@@ -188,6 +197,7 @@ module thr_ingress
     logic in_range;
 
     assign ev_ready_o[c] = init_done_i && tick_seen_q && !occupied_q[c] && !hold;
+    assign ready_ahead_o[c] = init_done_i && tick_seen_d && !occupied_d[c] && !hold_ahead;
     assign accept[c] = ev_valid_i[c] && ev_ready_o[c];
 
     assign disabled = !cfg_i.enable || !cfg_i.core_enable[c];
@@ -396,6 +406,7 @@ module thr_ingress
               + 32'(marker_q) + 32'(owed) == QueueDepth)
   `THR_ASSERT(out_lane_order, out_valid_o[1] |-> out_valid_o[0])
   `THR_ASSERT(out_ready_order, out_ready_i[1] |-> out_ready_i[0])
+  `THR_ASSERT(ready_ahead_kept, ($past(ready_ahead_o, 2) & ~$past(accept) & ~ev_ready_o) == '0)
   `THR_ASSERT(ready_needs_tick, ev_ready_o != '0 |-> init_done_i && tick_seen_q)
   `THR_ASSERT(drop_or_store, (drop_valid_d & store) == '0)
   `THR_ASSERT_KNOWN(ev_valid_known, ev_valid_i)

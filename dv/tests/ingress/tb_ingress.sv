@@ -72,6 +72,7 @@ module tb_ingress
       .ev_valid_i       (ev_valid_i),
       .ev_ready_o       (ev_ready_o),
       .ev_data_i        (ev_data),
+      .ready_ahead_o    (),
       .out_valid_o      (out_valid_o),
       .out_ready_i      (out_ready_i),
       .out_entry_o      (out_entry),

@@ -122,6 +122,7 @@ module tb_ingress_holdback
       .ev_valid_i       (ev_valid),
       .ev_ready_o       (ev_ready),
       .ev_data_i        (ev_data),
+      .ready_ahead_o    (),
       .out_valid_o      (out_valid),
       .out_ready_i      (2'b11),
       .out_entry_o      (out_entry),

@@ -16,6 +16,7 @@ from dv.model.codec import make_event
 
 LAYOUT = os.environ.get("THR_LAYOUT", "1") == "1"
 NEW_FIRST_TICK = 3000
+APB_WAIT_STATES = 2
 
 
 @cocotb.test()
@@ -51,6 +52,11 @@ async def test_reset_mid_traffic(dut):
     await RisingEdge(dut.clk)
     dut.a_apb_penable.value = 1
     dut.b_apb_penable.value = 1
+    # two wait states at the registered apb port
+    for _ in range(APB_WAIT_STATES):
+        await RisingEdge(dut.clk)
+        waiting = (int(dut.a_apb_pready.value), int(dut.b_apb_pready.value))
+        assert waiting == (0, 0), f"pready in a wait state of the first access after reset: {waiting}"
     await RisingEdge(dut.clk)
     seen = (int(dut.a_apb_pready.value), int(dut.a_apb_prdata.value), int(dut.a_apb_pslverr.value),
             int(dut.b_apb_pready.value), int(dut.b_apb_pslverr.value))
