@@ -183,6 +183,62 @@ of ``make synth`` (``tools/synth.sh full``, 325 s): no failing endpoint,
 741,979 cells, 147,171 registers and 209,407 um2. Its layout build was not
 synthesized.
 
+The layout build of 45e00ae (main with the send contexts' silence
+operation) was synthesized by the synthesis script with the options of
+``make synth`` and a report of one path from each port added. It fails at
+one group of ports: ``paddr_i[2]`` to ``u_regs/read_data_q[30]``, -27.0 ps,
+total -70.1 ps (567,169 cells, 113,407 registers, 135,051 um2). The APB
+address decoded the whole read multiplexer inside the setup phase behind
+its 833 ps input delay. The port registers of 1631dd5 (Port registers
+above) remove that path, and the layout build of 1631dd5, synthesized by
+``tools/synth.tcl`` with two threads on a copy of its sources, meets the
+target: worst slack +53.5 ps, no failing endpoint, 569,893 cells, 114,042
+registers and 135,372 um2. Its netlist is the one handed to layout below.
+
+The same build with one more change in the receive input buffer (the
+credit pulse from a register set from the next pending count, with the
+same cycle behaviour) failed at 795 endpoints, worst -164 ps, all from
+``u_rx/u_ctx.u_offer.match_ctx_q[]`` to ``u_rx/u_ctx.u_offer.first_q[]``
+and ``second_q[]``. The offer path is therefore close to the period at
+layout size as well, and it moved by more than 200 ps after an edit
+elsewhere in the receive unit. The change was taken out.
+
+The full build of 1631dd5 was synthesized by ``tools/synth.sh full`` (the
+full half of ``make synth``, two threads, 963 s under a load average of
+about 27) and fails, and so ``make synth`` fails on 1631dd5. Every failing
+endpoint lies in the receive unit, which the commit does not change. The
+full build of 45e00ae, synthesized by the same script on an export of that
+commit, fails worse, so the failures predate the port registers.
+
+========================= ========= ========= ========= =========
+Figure                    full      layout    full      layout
+                          45e00ae   45e00ae   1631dd5   1631dd5
+========================= ========= ========= ========= =========
+Cells                     738,260   567,169   743,430   569,893
+Registers                 147,243   113,407   149,462   114,042
+Cell area (um2)           209,291   135,051   210,082   135,372
+Worst setup slack (ps)    -281      -27.0     -65.0     +53.5 (met)
+Total negative slack (ps) -124,080  -70.1     -36,822   0
+Failing endpoints         2,192     not kept  1,439     0
+========================= ========= ========= ========= =========
+
+====== ======= ========================================================================================= ========= ========
+Build  Commit  Start and end                                                                             Endpoints Worst ps
+====== ======= ========================================================================================= ========= ========
+full   45e00ae ``u_reorder/u_stage.u_rowq.read_ptr_q[]`` to ``addr_in`` of the reorder data RAM's macros 72        -281
+full   45e00ae ``u_assembler/open_q[]`` to ``u_assembler/count_q[][]`` and six other groups              422       -229
+full   45e00ae ``u_rx/u_ctx.u_offer.match_ctx_q[]`` to ``first_q[]`` and ``second_q[]``                  1,682     -96
+full   45e00ae ``u_reorder/u_deliver.rel_tick_q[]`` to ``wdata_in`` of the receive context RAM's macros  16        -52
+layout 45e00ae ``paddr_i[2]`` to ``u_regs/read_data_q[30]``                                              not kept  -27.0
+full   1631dd5 ``u_rx/u_ctx.u_offer.match_ctx_q[]`` to ``first_q[]``                                     639       -65.0
+full   1631dd5 ``u_rx/u_ctx.u_offer.match_ctx_q[]`` to ``second_q[]``                                    768       -57
+full   1631dd5 ``u_reorder/u_deliver.rel_tick_q[]`` to ``wdata_in`` of the receive context RAM's macros  32        -54
+====== ======= ========================================================================================= ========= ========
+
+The reorder and assembler groups of 45e00ae do not fail on 1631dd5, which
+changes neither unit, so these paths move by more than 200 ps between
+runs of different sources.
+
 ========================= ========= ========= ========= ========= =========
 Figure                    full      layout    full      full      layout
                           d19136e   d19136e   c017166   b942943   b942943

@@ -132,7 +132,7 @@ per virtual channel:
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a, before the exemption of the packet at U and the piggyback change | 1.4 events per cycle | 1.326 / 1.326 and 1.016 / 1.185 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`); 3,623 events wait with 3% loss | `make test` (top, corner), `make test-long` |
 | Link use, full size, unicast both ways from every core | saturated | 0.982 / 0.983 flits per cycle | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met with the landed RTL (e03b1a6) / met at b942943 | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | -65.0 ps at 1,439 endpoints, all in the receive unit / met (+53.5 ps), both at 1631dd5; -281 ps / -27.0 ps at 45e00ae | `make synth` |
 | Layout size, place and route of the netlist of d19136e | every net routed, no violation, timing met | detailed route: no violation, with the macros moved by hand after clock tree synthesis; setup on extracted wires -70.2 ps at 10 endpoints, hold met; GDS merged | `make pnr`, `make pnr-reroute`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
@@ -190,21 +190,41 @@ per virtual channel:
   review finding R1. The earlier pass came from SACK traffic; the front end
   that limits the copies (packets closing by age over 64 streams) was not
   probed.
-- Full-size synthesis meets the target with the RTL of the last landing
-  (e03b1a6), after the piggyback report's match was given a register stage
-  (it failed at -56 ps on 84 endpoints before); its layout build was not
-  synthesized. Paths close to the period move after unrelated merges
-  (`make synth`, doc/synthesis.rst).
-- Layout size: the detailed route closes with no violation, but only in a
-  run whose macros were moved by hand after clock tree synthesis (netlist of
-  d19136e). The committed flow makes the same move after macro placement
-  and has not been routed to the end, and why the move clears the pin-edge
-  violations is not proven. Timing on extracted wires after detailed route
-  fails setup by 70.2 ps at 10 endpoints, worst on the `ev_data_i` input
-  path with its 833 ps input delay (shortest period 2,848 ps), and no repair
-  after detailed route was tried; hold is met (`make pnr-finish`). The GDS
-  has had no design-rule check beyond the router's and its memory macros
-  are empty cells. The full size has never been laid out.
+- Full-size synthesis fails: at 1631dd5 by 65.0 ps at 1,439 endpoints,
+  all in the receive unit (the offer's match into its first and second
+  registers, and the reorder release tick into the receive context RAM),
+  and at 45e00ae by 281 ps at 2,192 endpoints in the reorder buffer, the
+  assembler and the receive unit. It met at e03b1a6. Paths close to the
+  period move by more than 200 ps after unrelated edits (`make synth`,
+  doc/synthesis.rst).
+- Layout size: the detailed route closed with no violation only in a run
+  whose macros were moved by hand after clock tree synthesis (netlist of
+  d19136e). The flow now places the macros from a committed placement
+  (`syn/macro_place.tcl`, written by `make pnr-macros` with the same move
+  right after macro placement), and no run of it has reached detailed route
+  yet; why the move clears the pin-edge violations is not proven. In the
+  run of d19136e, setup on extracted wires failed by 70.2 ps at 10
+  endpoints, worst on the `ev_data_i` input path; the event, tick and APB
+  pins are registered since 1631dd5, which has not been timed after
+  routing. The GDS has had no design-rule check beyond the router's and its
+  memory macros are empty cells. The full size has never been laid out
+  (`make pnr`, `make pnr-route`, `make pnr-finish`, doc/synthesis.rst).
+- Two ports still have logic between the pin and a register:
+  `m_axis_tready_i` reaches the reorder occupancy count through the
+  delivered-event count (729 ps slack in synthesis), and `link_rx_credit_o`
+  is an OR of each receive input buffer's pending count. Registering the
+  delivered count changes the occupancy timing that the reorder unit model
+  checks, and a credit register in the receive input buffer moved the
+  receive offer path to -164 ps at layout size (`make synth`).
+- The receive offer path (`u_rx/u_ctx.u_offer.match_ctx_q[]` to
+  `first_q[]`) met at layout size on 1631dd5 (+53.5 ps for the block) but
+  failed by 164 ps after an unrelated edit in the receive unit, so it is
+  expected to fail again after a merge (`make synth`).
+- Since the pins are registered, one event port accepts at most one event
+  every three cycles (every two before), its ready rises two cycles after
+  the concentrator takes its event, and the ports stop being ready while six
+  tick markers are pending (seven before). Register accesses take two wait
+  states.
 - Equivalence was proved for eight units and the top of the layout-size
   netlist of b942943, the send side not checked; the netlists after it,
   the full-size netlist and a routed netlist were not checked (`make
