@@ -26,7 +26,7 @@ run that covers it.
      - Each open packet stages its current row of up to three events in
        flops, and only whole rows or the last partial row are written,
        through a four-row write queue.
-     - dv/tests/assembler: row_port_rate, link_rate_two_streams (1.753 copies per cycle), link_rate_six_streams and link_rate_many_streams (expected failures, see the README known issues); dv/tests/top: test_r1_multicast_full_rate (expected failure: 0.618 copies per cycle, link 0.875 flits per cycle)
+     - dv/tests/assembler: row_port_rate, link_rate_two_streams (1.753 copies per cycle), link_rate_six_streams and link_rate_many_streams (expected failures, see the README known issues); dv/tests/top: test_r1_multicast_full_rate (0.686 copies per cycle at 1631dd5; the test checks only the link, 0.959 flits per cycle, and passes)
    * - R2
      - The tick marker leaves the assembler while closes still wait for
        their sequences, a tick-close reads a stream before its close, and

@@ -674,9 +674,9 @@ test_tick_wrap                     pass       ticks from 65,530 through zero
 test_top_random_init               pass
 test_reset_mid_traffic             pass
 test_r2_tick_with_64_open_packets  pass
-test_r1_multicast_full_rate        fails,     link of a 0.875 flits per cycle against 0.9, 0.618
-                                   expected   copies per cycle against R1's 2, measured with the
-                                              piggybacked acknowledgments before their merge
+test_r1_multicast_full_rate        pass       link of a 0.959 flits per cycle against 0.9 at 1631dd5,
+                                              0.686 copies per cycle against R1's 2, which the test
+                                              does not check
 test_throughput                    pass       measurement only
 test_goodput_lossy_short           fails,     1.194 and 0.986 events per cycle delivered, target 1.4
                                    expected   (sender commit 383a213 merged)

@@ -101,9 +101,9 @@ async def measure(env, title):
     return rates
 
 
-# with data packets carrying pending acknowledgments the link of a is no longer full (0.875
-# flits per cycle), and 0.618 copies per cycle stay far below the 2 of review finding R1
-@cocotb.test(expect_fail=True)
+# the link check passes since the pins are registered (0.959 flits per cycle), but 0.686 copies
+# per cycle stay far below the 2 of review finding R1, which this test does not check
+@cocotb.test()
 async def test_r1_multicast_full_rate(dut):
     env = await bring_up(dut, seed=31, layout=LAYOUT, period=600)
     for port in range(env.sizes.cores):

@@ -123,7 +123,7 @@ per virtual channel:
 | --- | --- | --- | --- |
 | Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.97 to 1.09 when last printed) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
-| Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 0.674, link 0.859 flits per cycle (expected failure) | `make test` (top, perf) |
+| Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 0.686, link 0.959 flits per cycle at 1631dd5 (the test checks the link only) | `make test` (top, perf) |
 | Reorder drain with its oldest tick open, events per cycle out / in | 2 | 2.000 / 1.990 | `make test` (reorder) |
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 26 cycles (worst of 28) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
@@ -184,12 +184,13 @@ per virtual channel:
   pause, is not caught; it takes the oldest packet of a stream from
   acknowledgments up to 64 cycles old and does not check the resend order
   or held exempt packets.
-- `test_r1_multicast_full_rate` is an expected failure: with SACKs no
-  longer filling it, the link of a carries 0.859 flits per cycle against
-  0.9, and the assembler takes 0.674 copies per cycle against the 2 of
-  review finding R1. The earlier pass came from SACK traffic; the front end
-  that limits the copies (packets closing by age over 64 streams) was not
-  probed.
+- Review finding R1 is not met: under full-rate multicast the assembler
+  takes 0.686 copies per cycle against 2. `test_r1_multicast_full_rate`
+  checks only the link, which carries 0.959 flits per cycle at 1631dd5
+  against 0.9, so it passes again (it was an expected failure at 0.859
+  flits per cycle before the pins were registered, and the cause of the
+  change was not probed). The front end that limits the copies (packets
+  closing by age over 64 streams) was not probed either.
 - Full-size synthesis fails: at 1631dd5 by 65.0 ps at 1,439 endpoints,
   all in the receive unit (the offer's match into its first and second
   registers, and the reorder release tick into the receive context RAM),
