@@ -770,6 +770,58 @@ most, 889 MB of GDS. The platform has no GDS of its memory macros, so they
 are left as empty cells (``GDS_ALLOW_EMPTY``), and KLayout found no other
 cell without a layout.
 
+Trial of the committed flow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layout-size netlist of 1631dd5 (569,893 cells, +53.5 ps in synthesis,
+see Results) was laid out by the committed flow with no step by hand:
+``make pnr`` with ``PNR_SYNTH=true`` (the netlist of the synthesis run
+above, byte for byte the output of the same script on the same sources,
+was copied to ``build/pnr/netlist`` first), then ``make pnr-route`` and
+``make pnr-finish``, with three router threads on the shared machine at a
+load average of about 27. The macros were placed from
+``syn/macro_place.tcl``, the macro placer found no macro left to place, and
+the room check passed (least room 12.09 um).
+
+``make pnr`` took 58 minutes: floorplan 3.3, global placement 19.8,
+resizing 3.7, detailed placement 5.6, clock tree 12.5 and global route 7.2.
+After global route and its repair the worst slacks over both corners were
++610.9 ps for setup and +1.1 ps for hold, with no setup or hold violation
+and no antenna violation. The metrics count 293 slew violations (worst
+limit slack -0.82), 42.6% utilization and 144,651 um2 of cells and
+macros.
+
+``make pnr-route`` took 8 minutes (detailed route 7.8) and passed its
+check (``detailed route: 0 design-rule violations``). The router's count
+fell from 63,506 after its first round to 611 after the fifth, 3 after the
+sixth and none from the seventh on, with no antenna violation and 5.35 m of
+wire. So the committed macro placement gives a clean route with no move by
+hand, on this netlist.
+
+``make pnr-finish`` timed the routed design on extracted wires at both
+corners (``6_layout.rpt``, written by ``syn/layout_report.tcl``) and merged
+the GDS. Every figure meets its target:
+
+================================= ================ ====================
+Figure                            Target           1631dd5
+================================= ================ ====================
+Setup slack, WC / BC corner       0 ps or more     +594.5 / +1,343.6 ps
+Hold slack, WC / BC corner        0 ps or more     +46.1 / +19.6 ps
+Design-rule violations            0                0
+Unrouted nets                     0                0
+Cell and macro area               reported         144,651 um2
+Utilization                       reported         42.6%
+================================= ================ ====================
+
+The shortest period in the final report is 2,183 ps (458 MHz), and slew,
+capacitance and fan-out have no violation. Against the run of d19136e, the
+failing ``ev_data_i`` path is gone: the event pins now end in
+``thr_ingress_port``. ``make pnr-finish`` took 6 minutes: the final report
+3.5 (1.8 of them for the extraction) and the GDS merge by KLayout 1.8
+(987 MB, the memory macros left as empty cells). Its last step,
+``syn/layout_report.py``, read every figure above and passed. The whole
+flow took 72 minutes from the netlist to the GDS.
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 
@@ -803,12 +855,12 @@ gate-level test has not passed on any netlist.
 Not run
 ~~~~~~~
 
-The whole flow with the committed settings has not been run to the end
-(inset4 moved the macros after clock tree synthesis by hand), and the GDS
-has had no design-rule check of its own beyond the router's. The
-equivalence check of a routed netlist and ``make gate-route`` were not
-run. The
-full-size build has never been laid out.
+The GDS has had no design-rule check of its own beyond the
+router's. The equivalence check of a routed netlist and ``make gate-route``
+were not run, and neither was ``make equiv`` on the netlist of 1631dd5,
+including the send side, which was not checked on any netlist after
+03469ef and 4b97061. ``make gate`` was not run on it. The full-size build
+has never been laid out.
 
 
 Synthesis warnings

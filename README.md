@@ -59,7 +59,8 @@ mutants.
 | `make model` | The Murphi models of the link protocol and the resync handshake, outside CI |
 | `make synth` | Full-size and layout-size synthesis at the slow corner, outside CI |
 | `make equiv` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
-| `make pnr`, `make pnr-route`, `make pnr-reroute`, `make pnr-finish` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, then the final timing report and the GDS, outside CI |
+| `make pnr`, `make pnr-route`, `make pnr-reroute`, `make pnr-finish` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, then the final timing report and the GDS, and the figures of the run read from its reports (failing on any miss), outside CI |
+| `make pnr-macros` | Writes the committed macro placement `syn/macro_place.tcl` from the macro placer's result on the layout-size netlist, outside CI |
 | `make gate`, `make gate-route` | The layout-size basic test on the synthesized or the routed netlist on the team simulator, outside CI |
 
 Requirements: Verilator 5.052, slang, SymbiYosys, Python 3.11 with cocotb
@@ -133,7 +134,7 @@ per virtual channel:
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`); 3,623 events wait with 3% loss | `make test` (top, corner), `make test-long` |
 | Link use, full size, unicast both ways from every core | saturated | 0.982 / 0.983 flits per cycle | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | -65.0 ps at 1,439 endpoints, all in the receive unit / met (+53.5 ps), both at 1631dd5; -281 ps / -27.0 ps at 45e00ae | `make synth` |
-| Layout size, place and route of the netlist of d19136e | every net routed, no violation, timing met | detailed route: no violation, with the macros moved by hand after clock tree synthesis; setup on extracted wires -70.2 ps at 10 endpoints, hold met; GDS merged | `make pnr`, `make pnr-reroute`, `make pnr-finish` |
+| Layout size, place and route of the netlist of 1631dd5, committed flow with no step by hand | every net routed, no violation, timing met | no design-rule violation, no unrouted net; setup slack on extracted wires +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the WC / BC corners; 144,651 um2, 42.6% utilization; GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 as listed (doc/mutants.rst), after m02 and m13 were moved to their new lines | `make mutants` |
@@ -198,18 +199,15 @@ per virtual channel:
   assembler and the receive unit. It met at e03b1a6. Paths close to the
   period move by more than 200 ps after unrelated edits (`make synth`,
   doc/synthesis.rst).
-- Layout size: the detailed route closed with no violation only in a run
-  whose macros were moved by hand after clock tree synthesis (netlist of
-  d19136e). The flow now places the macros from a committed placement
-  (`syn/macro_place.tcl`, written by `make pnr-macros` with the same move
-  right after macro placement), and no run of it has reached detailed route
-  yet; why the move clears the pin-edge violations is not proven. In the
-  run of d19136e, setup on extracted wires failed by 70.2 ps at 10
-  endpoints, worst on the `ev_data_i` input path; the event, tick and APB
-  pins are registered since 1631dd5, which has not been timed after
-  routing. The GDS has had no design-rule check beyond the router's and its
-  memory macros are empty cells. The full size has never been laid out
-  (`make pnr`, `make pnr-route`, `make pnr-finish`, doc/synthesis.rst).
+- Layout size: the committed flow, with the macros placed from
+  `syn/macro_place.tcl`, routed the netlist of 1631dd5 with no violation
+  and met setup and hold on extracted wires at both corners, but that is
+  one netlist; why the macro move of `make pnr-macros` clears the pin-edge
+  violations is not proven, and the placement must be written again when
+  the memories change. The GDS has had no design-rule check beyond the
+  router's and its memory macros are empty cells. The full size has never
+  been laid out (`make pnr`, `make pnr-route`, `make pnr-finish`,
+  doc/synthesis.rst).
 - Two ports still have logic between the pin and a register:
   `m_axis_tready_i` reaches the reorder occupancy count through the
   delivered-event count (729 ps slack in synthesis), and `link_rx_credit_o`
@@ -219,8 +217,8 @@ per virtual channel:
   receive offer path to -164 ps at layout size (`make synth`).
 - The receive offer path (`u_rx/u_ctx.u_offer.match_ctx_q[]` to
   `first_q[]`) met at layout size on 1631dd5 (+53.5 ps for the block) but
-  failed by 164 ps after an unrelated edit in the receive unit, so it is
-  expected to fail again after a merge (`make synth`).
+  failed by 164 ps there after an unrelated edit in the receive unit, and it
+  fails at full size (`make synth`).
 - Since the pins are registered, one event port accepts at most one event
   every three cycles (every two before), its ready rises two cycles after
   the concentrator takes its event, and the ports stop being ready while six
