@@ -536,9 +536,13 @@ it. The file is generated, and ``make pnr-macros`` writes it again: it
 synthesizes the layout build, runs the flow to macro placement with the
 macro placer, the move above, the room check and ``syn/macro_export.tcl``
 (all from ``syn/macro_post.tcl``), and copies the result into ``syn/``.
-The committed file was written this way from the layout-size netlist of
-45e00ae, and a floorplan run that read it placed every macro at the same
-place, to the database unit, as the run that wrote it. The placement names
+The committed file comes from the layout-size netlist of 45e00ae, by the
+same steps run one at a time rather than through the target: the flow to
+macro placement with the move and the room check as its hook, then
+``syn/macro_export.tcl`` on the saved design. ``make pnr-macros`` itself
+has not been run. A floorplan run that read the file placed every macro at
+the same place, to the database unit, as the run that wrote it, and so did
+the layout of 1631dd5 below. The placement names
 the macro instances, so a change of the memories or of their wrappers
 needs ``make pnr-macros`` again, and the flow stops on a name it cannot
 find.
