@@ -44,6 +44,40 @@ with an asynchronous reset. The constraints hold no timing exception.
 Synthesis times setup and recovery only. Hold and removal, and the minimum
 port delays with them, are timed by the layout flow.
 
+Port registers
+~~~~~~~~~~~~~~
+
+Every input enters a register before any logic beyond a short decode, and
+every output leaves from a register, so that the 30% port budgets hold
+after routing as well as in synthesis. The table gives the first or last
+register of each port. Where a register adds a cycle, the interface
+specification gives the port behaviour that results (Event ports, APB4
+slave).
+
+=================================== ===============================================
+Port                                Register
+=================================== ===============================================
+``ev_valid_i``, ``ev_data_i``       transfer and event in ``thr_ingress_port``
+``tick_i``, ``tick_num_i``          pulse and tick number in ``thr_ingress_port``
+``ev_ready_o``                      ready in ``thr_ingress_port``
+APB4 inputs                         request held from the setup phase in
+                                    ``thr_apb_port``
+``prdata_o``, ``pready_o``,         answer in ``thr_apb_port``
+``pslverr_o``
+``link_tx_credit_i``                ``thr_pin_reg`` in ``thr_top``
+``link_rx_*`` inputs                link registers of the receive parser
+``link_rx_credit_o``                the credit pulse is an OR of each receive input
+                                    buffer's pending count (see the README)
+``link_tx_*`` outputs               framer output registers
+``m_axis_t*`` outputs               delivery port register
+``m_axis_tready_i``                 steers the delivery port and skid registers,
+                                    and also reaches the reorder occupancy count
+                                    through logic (see the README)
+``irq_o``, ``link_down_o``          interrupt register, init-done register
+``rst_ni``                          asynchronous reset of every register, timed
+                                    for recovery
+=================================== ===============================================
+
 Results
 -------
 
@@ -148,6 +182,62 @@ is the RTL of main at 557c20d, was synthesized at full size by the script
 of ``make synth`` (``tools/synth.sh full``, 325 s): no failing endpoint,
 741,979 cells, 147,171 registers and 209,407 um2. Its layout build was not
 synthesized.
+
+The layout build of 45e00ae (main with the send contexts' silence
+operation) was synthesized by the synthesis script with the options of
+``make synth`` and a report of one path from each port added. It fails at
+one group of ports: ``paddr_i[2]`` to ``u_regs/read_data_q[30]``, -27.0 ps,
+total -70.1 ps (567,169 cells, 113,407 registers, 135,051 um2). The APB
+address decoded the whole read multiplexer inside the setup phase behind
+its 833 ps input delay. The port registers of 1631dd5 (Port registers
+above) remove that path, and the layout build of 1631dd5, synthesized by
+``tools/synth.tcl`` with two threads on a copy of its sources, meets the
+target: worst slack +53.5 ps, no failing endpoint, 569,893 cells, 114,042
+registers and 135,372 um2. Its netlist is the one handed to layout below.
+
+The same build with one more change in the receive input buffer (the
+credit pulse from a register set from the next pending count, with the
+same cycle behaviour) failed at 795 endpoints, worst -164 ps, all from
+``u_rx/u_ctx.u_offer.match_ctx_q[]`` to ``u_rx/u_ctx.u_offer.first_q[]``
+and ``second_q[]``. The offer path is therefore close to the period at
+layout size as well, and it moved by more than 200 ps after an edit
+elsewhere in the receive unit. The change was taken out.
+
+The full build of 1631dd5 was synthesized by ``tools/synth.sh full`` (the
+full half of ``make synth``, two threads, 963 s under a load average of
+about 27) and fails, and so ``make synth`` fails on 1631dd5. Every failing
+endpoint lies in the receive unit, which the commit does not change. The
+full build of 45e00ae, synthesized by the same script on an export of that
+commit, fails worse, so the failures predate the port registers.
+
+========================= ========= ========= ========= =========
+Figure                    full      layout    full      layout
+                          45e00ae   45e00ae   1631dd5   1631dd5
+========================= ========= ========= ========= =========
+Cells                     738,260   567,169   743,430   569,893
+Registers                 147,243   113,407   149,462   114,042
+Cell area (um2)           209,291   135,051   210,082   135,372
+Worst setup slack (ps)    -281      -27.0     -65.0     +53.5 (met)
+Total negative slack (ps) -124,080  -70.1     -36,822   0
+Failing endpoints         2,192     not kept  1,439     0
+========================= ========= ========= ========= =========
+
+====== ======= ========================================================================================= ========= ========
+Build  Commit  Start and end                                                                             Endpoints Worst ps
+====== ======= ========================================================================================= ========= ========
+full   45e00ae ``u_reorder/u_stage.u_rowq.read_ptr_q[]`` to ``addr_in`` of the reorder data RAM's macros 72        -281
+full   45e00ae ``u_assembler/open_q[]`` to ``u_assembler/count_q[][]`` and six other groups              422       -229
+full   45e00ae ``u_rx/u_ctx.u_offer.match_ctx_q[]`` to ``first_q[]`` and ``second_q[]``                  1,682     -96
+full   45e00ae ``u_reorder/u_deliver.rel_tick_q[]`` to ``wdata_in`` of the receive context RAM's macros  16        -52
+layout 45e00ae ``paddr_i[2]`` to ``u_regs/read_data_q[30]``                                              not kept  -27.0
+full   1631dd5 ``u_rx/u_ctx.u_offer.match_ctx_q[]`` to ``first_q[]``                                     639       -65.0
+full   1631dd5 ``u_rx/u_ctx.u_offer.match_ctx_q[]`` to ``second_q[]``                                    768       -57
+full   1631dd5 ``u_reorder/u_deliver.rel_tick_q[]`` to ``wdata_in`` of the receive context RAM's macros  32        -54
+====== ======= ========================================================================================= ========= ========
+
+The reorder and assembler groups of 45e00ae do not fail on 1631dd5, which
+changes neither unit, so these paths move by more than 200 ps between
+runs of different sources.
 
 ========================= ========= ========= ========= ========= =========
 Figure                    full      layout    full      full      layout
@@ -419,9 +509,11 @@ Room in front of a pin edge     at least 11.5 um, 23 um between two pin
                                 edges (checked after macro placement)
 Macro move against M5 tracks    nearest track 4 nm beyond the inner end of
                                 the pins (``MACRO_PIN_TRACK_INSET``, 0.004 um)
+Macro placement                 ``syn/macro_place.tcl``, written by
+                                ``make pnr-macros``
 Routing layers                  M2 to M7, clock nets from M4 (platform values)
 Detailed-route iterations       at most 64 (flow default)
-Router threads                  4
+Router threads                  3 (``PNR_CORES``), 4 in the runs before c197d29
 =============================== ===============================================
 
 Every pin of the ASAP7 macros sits on M4 along one vertical edge, at a
@@ -431,14 +523,32 @@ to M5 there. The macro placer keeps the halo in front of pin edges, so two
 pin edges that face each other stand twice the halo apart, and it stacks
 edges without pins as close as 0.27 um. It also sets every macro so that
 its pins lie on the M4 tracks, but leaves the M5 tracks anywhere across
-them. Where ``MACRO_PIN_TRACK_INSET`` is set, ``syn/macro_align.tcl`` then
-moves each macro across by at most 24 nm, so that the nearest M5 track over
-the macro lies that far beyond the inner end of its pins (the shift and
+them. ``syn/macro_align.tcl`` then moves each macro across by at most
+24 nm, so that the nearest M5 track over the macro lies
+``MACRO_PIN_TRACK_INSET`` beyond the inner end of its pins (the shift and
 inset4 runs below). The core margin keeps the macros at least 12 um from
 the die edge, along which the ports are placed.
 
-``syn/macro_room.tcl`` runs right after macro placement and that move
-(both from ``syn/macro_post.tcl``) and fails the build
+The flow places the macros from the committed file ``syn/macro_place.tcl``
+(``MACRO_PLACEMENT_TCL``), one ``place_macro -exact`` command per macro, so
+the macro placer finds no macro left to place and nothing is moved after
+it. The file is generated, and ``make pnr-macros`` writes it again: it
+synthesizes the layout build, runs the flow to macro placement with the
+macro placer, the move above, the room check and ``syn/macro_export.tcl``
+(all from ``syn/macro_post.tcl``), and copies the result into ``syn/``.
+The committed file comes from the layout-size netlist of 45e00ae, by the
+same steps run one at a time rather than through the target: the flow to
+macro placement with the move and the room check as its hook, then
+``syn/macro_export.tcl`` on the saved design. ``make pnr-macros`` itself
+has not been run. A floorplan run that read the file placed every macro at
+the same place, to the database unit, as the run that wrote it, and so did
+the layout of 1631dd5 below. The placement names
+the macro instances, so a change of the memories or of their wrappers
+needs ``make pnr-macros`` again, and the flow stops on a name it cannot
+find.
+
+``syn/macro_room.tcl`` runs right after macro placement in every run
+(``POST_MACRO_PLACE_TCL``) and fails the build
 where a pin edge has less room in front of it than ``MACRO_PIN_ROOM``
 (11.5 um), or less than twice that where the macro in front has pins on the
 facing edge. Only the span of the pins counts, and the room is measured to
@@ -460,14 +570,33 @@ Target                              Action
 ``make pnr-reroute``                Global and detailed route again on the clock tree
                                     of the last run, after a change of routing
                                     settings alone
+``make pnr-macros``                 Writes ``syn/macro_place.tcl`` from the macro
+                                    placer's result, as above
 ``make pnr-finish``                 Carries the routed design on to the final report
                                     (timing with extracted wires) and the GDS, which
-                                    KLayout merges with the cells' own GDS
+                                    KLayout merges with the cells' own GDS, and then
+                                    reads the figures of the run (below)
 ``PNR_VARIANT=NAME``                Keeps a run's results, logs and reports apart under
                                     ``build/pnr/*/asap7/thr_top/NAME`` (default
                                     ``base``)
 ``make gate``, ``make gate-route``  Gate-level test, described below
 =================================== =================================================
+
+Figures of a run
+~~~~~~~~~~~~~~~~
+
+After the flow's final report, ``syn/layout_report.tcl``
+(``POST_FINAL_REPORT_TCL``) writes ``6_layout.rpt`` among the reports of
+the run: the worst setup and hold slack at each corner of ``CORNERS``, and
+the number of signal nets with two or more pins and no wire.
+``make pnr-finish`` then runs ``syn/layout_report.py``, which reads that
+report, the detailed router's ``5_route_drc.rpt`` and the flow's metrics of
+the final report (``6_report.json``, cell area and utilization), and
+prints the rows of the README's results table. It fails when a slack is
+negative, a design-rule violation or an unrouted net is left, or a report,
+a line of ``6_layout.rpt`` or a metric cannot be found or read. The netlist
+is named by ``build/pnr/netlist/commit``, which ``make pnr`` writes from
+``git describe`` (with ``-dirty`` for a netlist of uncommitted sources).
 
 Runs
 ~~~~
@@ -645,6 +774,58 @@ most, 889 MB of GDS. The platform has no GDS of its memory macros, so they
 are left as empty cells (``GDS_ALLOW_EMPTY``), and KLayout found no other
 cell without a layout.
 
+Trial of the committed flow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layout-size netlist of 1631dd5 (569,893 cells, +53.5 ps in synthesis,
+see Results) was laid out by the committed flow with no step by hand:
+``make pnr`` with ``PNR_SYNTH=true`` (the netlist of the synthesis run
+above, byte for byte the output of the same script on the same sources,
+was copied to ``build/pnr/netlist`` first), then ``make pnr-route`` and
+``make pnr-finish``, with three router threads on the shared machine at a
+load average of about 27. The macros were placed from
+``syn/macro_place.tcl``, the macro placer found no macro left to place, and
+the room check passed (least room 12.09 um).
+
+``make pnr`` took 58 minutes: floorplan 3.3, global placement 19.8,
+resizing 3.7, detailed placement 5.6, clock tree 12.5 and global route 7.2.
+After global route and its repair the worst slacks over both corners were
++610.9 ps for setup and +1.1 ps for hold, with no setup or hold violation
+and no antenna violation. The metrics count 293 slew violations (worst
+limit slack -0.82), 42.6% utilization and 144,651 um2 of cells and
+macros.
+
+``make pnr-route`` took 8 minutes (detailed route 7.8) and passed its
+check (``detailed route: 0 design-rule violations``). The router's count
+fell from 63,506 after its first round to 611 after the fifth, 3 after the
+sixth and none from the seventh on, with no antenna violation and 5.35 m of
+wire. So the committed macro placement gives a clean route with no move by
+hand, on this netlist.
+
+``make pnr-finish`` timed the routed design on extracted wires at both
+corners (``6_layout.rpt``, written by ``syn/layout_report.tcl``) and merged
+the GDS. Every figure meets its target:
+
+================================= ================ ====================
+Figure                            Target           1631dd5
+================================= ================ ====================
+Setup slack, WC / BC corner       0 ps or more     +594.5 / +1,343.6 ps
+Hold slack, WC / BC corner        0 ps or more     +46.1 / +19.6 ps
+Design-rule violations            0                0
+Unrouted nets                     0                0
+Cell and macro area               reported         144,651 um2
+Utilization                       reported         42.6%
+================================= ================ ====================
+
+The shortest period in the final report is 2,183 ps (458 MHz), and slew,
+capacitance and fan-out have no violation. Against the run of d19136e, the
+failing ``ev_data_i`` path is gone: the event pins now end in
+``thr_ingress_port``. ``make pnr-finish`` took 6 minutes: the final report
+3.5 (1.8 of them for the extraction) and the GDS merge by KLayout 1.8
+(987 MB, the memory macros left as empty cells). Its last step,
+``syn/layout_report.py``, read every figure above and passed. The whole
+flow took 72 minutes from the netlist to the GDS.
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 
@@ -678,12 +859,12 @@ gate-level test has not passed on any netlist.
 Not run
 ~~~~~~~
 
-The whole flow with the committed settings has not been run to the end
-(inset4 moved the macros after clock tree synthesis by hand), and the GDS
-has had no design-rule check of its own beyond the router's. The
-equivalence check of a routed netlist and ``make gate-route`` were not
-run. The
-full-size build has never been laid out.
+The GDS has had no design-rule check of its own beyond the
+router's. The equivalence check of a routed netlist and ``make gate-route``
+were not run, and neither was ``make equiv`` on the netlist of 1631dd5,
+including the send side, which was not checked on any netlist after
+03469ef and 4b97061. ``make gate`` was not run on it. The full-size build
+has never been laid out.
 
 
 Synthesis warnings

@@ -177,7 +177,6 @@ per virtual channel:
   the drain with loss does not depend on them at this seed; other loss
   rates were not run.
 
-<!-- vdrain -->
   run before the exemption of the packet at U and the piggyback change),
   and on 45e00ae 0.609 / 0.742 with loss. In the 20,000-cycle run the link
   is 97% busy, with packets of about 8 events whose headers take about a
@@ -378,24 +377,11 @@ per virtual channel:
   network.
 - `make model`: the window and tick-close runs use a window of 3 (reason
   in the protocol model chapter); the resync run took 166 s of its 300 s
-<<<<<<< HEAD
   limit at a load average of 40, and the drain run 232 s at a load average
   of about 28, so it may run past the limit on a busier machine. The drain
   model checks loss only with one lost data packet and with the other
   streams renewing the pause, and its timers are free, so it cannot show
   a stop that needs pauses to follow each other at set times.
-- `make coverage` (about an hour under load, unit tests only, not in CI):
-  98.9% of lines and 98.0% of branches on d19136e, 12 cover points not
-  hit, with reasons in the verification chapter; not re-run after the
-  later merges.
-- Mutant m04 is judged by an equivalence proof that took 1,906 s on the
-  loaded machine against the 1,200 s limit of `make mutants`, where a
-  time-out counts as a failure.
-- The `duplicates` report still lists same-shape pairs in rtl/ and dv/
-  (package structs, port lists, the two RAM wrappers, Murphi declarations
-  that rumur cannot include, unit tests that set different knobs).
-=======
-  limit at a load average of 40.
 - Coverage now comes from `make test`, over the unit, receive-path and
   top-level tests together, and `make coverage-report` (in CI) checks it.
   The one run made (c2902e0, two workers, 66 minutes at a load average of
@@ -415,4 +401,3 @@ per virtual channel:
   chapter. The two RAM wrappers share nine identical lines of macro tiling
   arithmetic, which were not moved to a shared function because that is an
   RTL change.
->>>>>>> ci
