@@ -3,7 +3,16 @@ import random
 from collections import deque
 from dataclasses import dataclass, field
 
-from dv.model.codec import TYPE_DATA, VC_CTRL, VC_DATA, decode, get_bits
+from dv.model.codec import (
+    TYPE_DATA,
+    TYPE_RS_ACK,
+    TYPE_RS_REQ,
+    VC_CTRL,
+    VC_DATA,
+    decode,
+    encode_ctrl,
+    get_bits,
+)
 
 BLOCK_BUFFER = (32, 16)
 NORMAL_CREDITS = (32, 16)
@@ -90,6 +99,51 @@ class Port:
     taken_flits: list = field(default_factory=lambda: [0, 0])
 
 
+class SilentEndpoint:
+    """An endpoint without an instance behind it. It takes every packet sent to it, and the
+    router returns the credits as for any other port, but it never sends a SACK, NAK, RNR,
+    tick-close, TC_ACK or SKIP_ACK.
+
+    With answer_resync set it answers each RS_REQ with an RS_ACK by the answer rule of an
+    endpoint that has no request of its own open and has never been up, so that the pair comes
+    up at the requester; otherwise it does not answer that either.
+    """
+
+    def __init__(self, ep, epoch=0, answer_resync=False, delay=4):
+        self.ep = ep
+        self.epoch = epoch
+        self.answer_resync = answer_resync
+        self.delay = delay
+        self.packets = []  # (cycle, src, packet) of every intact packet taken
+        self.bad = 0
+        self.answers = []  # (cycle, dst, reset id, epoch) of every RS_ACK sent
+
+    def take(self, router, src, pkt, cycle):
+        if pkt.errors:
+            self.bad += 1
+            return
+        self.packets.append((cycle, src, pkt))
+        if pkt.ptype == TYPE_RS_REQ and self.answer_resync:
+            body = pkt.body
+            if body["kept"] or src > self.ep:
+                epoch = body["new_epoch"]
+            else:
+                epoch = self.epoch
+            flits = encode_ctrl(TYPE_RS_ACK, src, self.ep, epoch, reset_id=body["reset_id"],
+                                new_epoch=epoch, kept=1)
+            router.send_from(self.ep, src, VC_CTRL, flits, cycle + self.delay)
+            self.answers.append((cycle, src, body["reset_id"], epoch))
+
+    def data(self, src=None):
+        """(cycle, src, packet) of the data packets taken, from src or from anyone."""
+        return [(c, s, p) for c, s, p in self.packets
+                if p.ptype == TYPE_DATA and (src is None or s == src)]
+
+    def of_type(self, ptype, src=None):
+        return [(c, s, p) for c, s, p in self.packets
+                if p.ptype == ptype and (src is None or s == src)]
+
+
 class Router:
     """Router with one port per instance, routing by the header's dst field.
 
@@ -120,6 +174,17 @@ class Router:
         self.bad_allowed = False  # a test expects damaged packets on a lossless network
         self.bad_seen = 0
         self.dropped_by_rule = 0
+        self.sinks = {}  # endpoint -> SilentEndpoint
+
+    def add_silent(self, endpoint):
+        self.sinks[endpoint.ep] = endpoint
+        return endpoint
+
+    def send_from(self, src, dst, vc, flits, ready):
+        """A packet from an endpoint without an instance, to arrive at ready or later."""
+        self.serial += 1
+        transit = Transit(ready, self.serial, src, dst, vc, list(flits), decode(flits, vc))
+        heapq.heappush(self.ports[dst].waiting[vc], transit)
 
     def error(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -237,6 +302,9 @@ class Router:
         if pkt.errors and self.lossless and not self.bad_allowed:
             self.error(f"{src}: {pkt}: {', '.join(pkt.errors)}")
         dst = get_bits(flits[0], 4, 6)
+        if dst in self.sinks:
+            self.sinks[dst].take(self, src, pkt, self.cycle)
+            return
         if dst not in self.ports:
             self.error(f"{src}: {pkt} to endpoint {dst}, which has no port")
             return

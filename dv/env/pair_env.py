@@ -44,7 +44,12 @@ REG_TBL_CMD = 0x08C
 REG_STAT = 0x400
 REG_CORE_DROP = 0x600
 
+REG_SILENCE_TIMEOUT = 0x09C
+REG_LOW_MARK = 0x0A0
+
 ID_VALUE = 0x54485241
+SILENCE_TIMEOUT_RESET = 16384
+LOW_MARK_RESET = 32
 RETX_SLOTS = 256
 TBL_WRITE = 1
 
@@ -269,6 +274,7 @@ class PairEnv:
         self.loop = None
         self.collectors = []
         self.stats = {"flits": {EP_A: 0, EP_B: 0}, "beats": {EP_A: 0, EP_B: 0}}
+        self.silence_timeout = {ep: SILENCE_TIMEOUT_RESET for ep in self.sides}
         self.new_life()
 
     def new_life(self):
@@ -320,11 +326,13 @@ class PairEnv:
             on_release()
         self.in_reset = False
 
-    async def configure(self, epoch=3, groups=None):
+    async def configure(self, epoch=3, groups=None, sub=(), peer=()):
+        """Both instances have both endpoints in their masks, and sub and peer besides."""
         groups = groups or {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B],
                             GROUP_EMPTY: []}
         both = [EP_A, EP_B]
-        tasks = [cocotb.start_soon(s.configure(both, both, epoch, groups)) for s in self.sides.values()]
+        tasks = [cocotb.start_soon(s.configure(both + list(sub), both + list(peer), epoch, groups))
+                 for s in self.sides.values()]
         for task in tasks:
             await task
 
@@ -523,7 +531,9 @@ class PairEnv:
         last = self.cycle
         flits = None
         for _ in range(limit):
-            now = (self.wire.flits_sent(EP_A), self.wire.flits_sent(EP_B))
+            # an endpoint without an instance never acknowledges, so what is re-sent to it
+            # does not count
+            now = (self.wire.flits_to_instances(EP_A), self.wire.flits_to_instances(EP_B))
             if now != flits or not self.router.idle():
                 flits, last = now, self.cycle
             elif self.cycle - last >= quiet:
@@ -539,10 +549,11 @@ class PairEnv:
         await self.quiesce()
         failures = []
         for ep, side in self.sides.items():
+            before = stat_check.expected(self, ep)
             stats = await self.read_stats(side, range(stat_check.NUM_STATS))
             self.log.info(f"{ep}: counters " + " ".join(f"{i}:{v}" for i, v in stats.items() if v))
-            failures += [f"{ep}: {m}" for m in stat_check.compare(self, ep, stats,
-                                                                  (overrides or {}).get(ep))]
+            failures += [f"{ep}: {m}" for m in stat_check.compare(
+                self, ep, stats, (overrides or {}).get(ep), before=before)]
             model = side.model
             for core in range(self.sizes.cores):
                 word0 = await side.read(REG_CORE_DROP + 8 * core)

@@ -11,6 +11,7 @@ from dv.model.codec import (
     TYPE_NAMES,
 )
 from dv.model.scoreboard import unwrap
+from dv.model.silence import SilenceModel, events_taken
 
 STAT_NAMES = (
     "events accepted", "events dropped", "copies", "empty bitmaps", "packets closed",
@@ -36,6 +37,10 @@ RETRANSMISSIONS = 6
 RNRS_RECEIVED = 36
 PAIR_RESTARTS = 41
 PAUSED_EXPIRIES = 43
+PACKETS_CLOSED = 4
+STREAM_FAILURES = 37
+FAILED_STREAM_DROPS = 38
+SILENT_ENDPOINTS = 44
 
 # flit kinds of the goodput report
 KIND_NEW = "new data"
@@ -57,6 +62,7 @@ class Port:
     bad: int = 0
     accepted: set = field(default_factory=set)  # data packets to it, by (src, core, index)
     nak_named: int = 0
+    sink_flits: int = 0  # flits from it to endpoints without an instance
 
     def snapshot(self):
         return dict(sent=Counter(self.sent), sent_flits=Counter(self.sent_flits),
@@ -82,6 +88,8 @@ class WireCount:
         if port is None:
             return
         port.sent[pkt.ptype] += 1
+        if pkt.header.get("dst") in self.env.router.sinks:
+            port.sink_flits += len(pkt.flits)
         if pkt.ptype == TYPE_DATA and not pkt.errors:
             h = pkt.header
             st = self.env.scoreboard.stream(src, h["core"], h["dst"])
@@ -114,6 +122,9 @@ class WireCount:
 
     def flits_sent(self, ep):
         return sum(self.ports[ep].sent_flits.values())
+
+    def flits_to_instances(self, ep):
+        return self.flits_sent(ep) - self.ports[ep].sink_flits
 
 
 def tick_before(a, b):
@@ -241,8 +252,22 @@ def expected(env, ep):
         39: port.sent[TYPE_SKIP],
         40: port.received[TYPE_SKIP],
     }
-    for index in (12, 13, 14, 15, 16, RX_EPOCH, RX_WINDOW, 23, 24, 25, 34, 37, 38, 41, 42):
+    for index in (12, 13, 14, 15, 16, RX_EPOCH, RX_WINDOW, 23, 24, 25, 34, 37, 38, 41, 42,
+                  SILENT_ENDPOINTS):
         want[index] = 0
+    # endpoints without an instance never acknowledge: each spell of silence fails the endpoint
+    # and the streams that sent to it, and the copies for it that never left were dropped
+    for sink in env.router.sinks.values():
+        model = SilenceModel(env.silence_timeout[ep])
+        if model.timeout:
+            spells, _ = model.from_sink(sink, ep, env.cycle)
+            want[SILENT_ENDPOINTS] += len(spells)
+            want[STREAM_FAILURES] += sum(len(spell.cores) for spell in spells)
+        copies = env.scoreboard.sink_copies.get((ep, sink.ep), 0)
+        want[FAILED_STREAM_DROPS] += copies - len(events_taken(sink, ep))
+    # whether a packet that closes on a failed stream counts as closed is not specified
+    if want[FAILED_STREAM_DROPS]:
+        want[PACKETS_CLOSED] = None
     # packets sent again at the end of an RNR pause are not retransmissions, which the wire
     # cannot tell apart, so the count is only bounded then
     if port.received[TYPE_RNR]:
@@ -250,16 +275,30 @@ def expected(env, ep):
     return want
 
 
-def compare(env, ep, stats, overrides=None):
-    """Failures of one instance's counters against the model, as messages."""
+def compare(env, ep, stats, overrides=None, before=None):
+    """Failures of one instance's counters against the model, as messages.
+
+    before holds the expected values taken before the counters were read. Traffic to an
+    endpoint that never acknowledges does not stop, so a counter then may lie anywhere between
+    the value expected before its read and the one expected after it."""
     port = env.wire.ports[ep]
     want = expected(env, ep)
     want.update(overrides or {})
+    low = dict(want if before is None else before)
+    low.update(overrides or {})
     failures = []
     for index, value in sorted(want.items()):
-        if value is not None and stats[index] != value:
+        if value is None:
+            continue
+        least = low.get(index, value)
+        least = value if least is None else least
+        if not min(least, value) <= stats[index] <= max(least, value):
+            span = f"{value}" if least == value else f"{least} to {value}"
             failures.append(f"STAT[{index}] ({STAT_NAMES[index]}) reads {stats[index]}, "
-                            f"expected {value}")
+                            f"expected {span}")
+    if want.get(PACKETS_CLOSED, 0) is None and stats[PACKETS_CLOSED] < port.new_data:
+        failures.append(f"STAT[4] (packets closed) reads {stats[PACKETS_CLOSED]}, below the "
+                        f"{port.new_data} new data packets on the wire")
     if RETRANSMISSIONS not in want and stats[RETRANSMISSIONS] > port.retx_data:
         failures.append(f"STAT[6] (retransmissions) reads {stats[RETRANSMISSIONS]}, at most "
                         f"{port.retx_data} repeated sequences")

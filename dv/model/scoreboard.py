@@ -108,6 +108,7 @@ class Scoreboard:
         self.close_epoch = {}
         self.close_pending = {}  # (peer, receiver) -> (epoch, entry) that arrived while it was None
         self.close_cut_due = set()  # (peer, receiver): tick-closes cut at the receiver's restart
+        self.sink_copies = {}  # (source, endpoint without an instance) -> copies accepted
 
     def fail(self, message):
         self.errors.append(message)
@@ -132,6 +133,11 @@ class Scoreboard:
         if result.drop or result.empty_map:
             return
         for dst, event in result.copies:
+            if dst not in self.expected:
+                # an endpoint without an instance: the wire shows what left for it
+                self.sink_copies[(ep, dst)] = self.sink_copies.get((ep, dst), 0) + 1
+                self.stream(ep, result.port, dst).queue.append((event, result.emit_tick))
+                continue
             if event in self.expected[dst] or event in self.optional[dst]:
                 self.fail(f"stimulus reused event {event:#018x}")
             if frozenset((ep, dst)) in self.down:
@@ -199,8 +205,9 @@ class Scoreboard:
         self.packets["events on wire"] += len(events)
         for event in events:
             self.wire[(h["dst"], event)] = (src, h["core"], index)
+        optional = self.optional.get(h["dst"], {})
         for event in events:
-            if event in self.optional[h["dst"]]:
+            if event in optional:
                 continue
             if not st.queue:
                 self.fail(f"{src}: {pkt} carries event {event:#018x} that was never accepted")
@@ -537,7 +544,9 @@ class Scoreboard:
                 self.fail(f"{ep}: {self.pending[ep] - len(lost)} events still wait for later ticks")
         # a reset loses the copies that were accepted but not yet sent
         for (src, core, dst), st in self.streams.items() if drained else ():
-            if st.queue:
+            # copies for an endpoint without an instance may be dropped on a failed stream,
+            # which the statistics check counts
+            if st.queue and dst in self.expected:
                 self.fail(f"{src}: {len(st.queue)} accepted copies for ({core}, {dst}) never sent")
 
     def trace(self, ep, event):

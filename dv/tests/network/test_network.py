@@ -8,8 +8,20 @@ from dv.env.network import (
     ChannelFaults,
     PortIn,
     Router,
+    SilentEndpoint,
 )
-from dv.model.codec import TYPE_TC_ACK, VC_CTRL, VC_DATA, encode_ctrl, encode_data, make_event
+from dv.model.codec import (
+    TYPE_RS_ACK,
+    TYPE_RS_REQ,
+    TYPE_TC_ACK,
+    VC_CTRL,
+    VC_DATA,
+    decode,
+    encode_ctrl,
+    encode_data,
+    make_event,
+)
+from dv.model.silence import SilenceModel
 
 A, B = 4, 9
 
@@ -255,3 +267,44 @@ def test_chosen_drop_takes_one_copy_of_one_sequence():
     assert sorted(got) == sorted([(c, s) for c in (0, 1) for s in range(5)])
     assert len(rule.cycles) == 1 and rule.cycles[0] in sent
     assert not other.cycles and router.dropped == [0, 0]
+
+
+def test_silent_endpoint_takes_everything_and_answers_only_requests():
+    silent = 14
+    for answers in (True, False):
+        router, (a, b) = pair()
+        sink = router.add_silent(SilentEndpoint(silent, epoch=6, answer_resync=answers))
+        a.queue.append((VC_DATA, data(silent, A, 0)))
+        a.queue.append((VC_CTRL, encode_ctrl(TYPE_RS_REQ, silent, A, 0, reset_id=0x21,
+                                             new_epoch=2, kept=0)))
+        b.queue.append((VC_CTRL, encode_ctrl(TYPE_RS_REQ, silent, B, 0, reset_id=0x31,
+                                             new_epoch=5, kept=1)))
+        run(router, [a, b], 200)
+        assert not router.errors
+        assert router.idle()
+        assert len(sink.packets) == 3 and len(sink.data(A)) == 1
+        if not answers:
+            assert not a.received and not b.received
+            continue
+        # a has the lower id and was never up, so the answer takes the silent endpoint's EPOCH;
+        # b's request was kept, so its epoch stands
+        for block, reset_id, epoch in ((a, 0x21, 6), (b, 0x31, 5)):
+            assert len(block.received) == 1
+            pkt = decode(block.received[0][1], block.received[0][0])
+            assert not pkt.errors and pkt.ptype == TYPE_RS_ACK
+            assert (pkt.header["src"], pkt.body["reset_id"], pkt.body["new_epoch"],
+                    pkt.body["kept"]) == (silent, reset_id, epoch, 1)
+
+
+def test_silence_model_spells():
+    model = SilenceModel(1000, margin=100)
+    # cores 1 and 2 fail together; core 3 opens a second spell after the first has ended, and
+    # a packet of core 1 after its failure is ignored
+    packets = [(10, 1), (500, 2), (1100, 1), (1500, 3), (1600, 1)]
+    spells, close = model.spells(packets, now=3000)
+    assert [(s.start, s.end, s.cores) for s in spells] == [(10, 1010, {1, 2}), (1500, 2500, {3})]
+    assert not close
+    spells, close = model.spells([(10, 1), (950, 2)], now=3000)
+    assert close == [(950, 2)]
+    spells, close = model.spells([(10, 1)], now=1000)
+    assert not spells and close == [(1000, None)]
