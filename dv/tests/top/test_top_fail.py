@@ -17,3 +17,13 @@ FAIL_TESTS = ["test_policer", "test_peer_timeout", "test_stream_failure", "test_
 def test_top_fail(name):
     run_pair("cocotb_top_fail", layout=False, testcase=name, extra_env={"THR_LAYOUT": "0"},
              folder=f"fail_{name}")
+
+
+SILENT_TESTS = ["test_silent_endpoint_subscribed", "test_silent_endpoint_peer",
+                "test_silent_endpoint_never_up"]
+
+
+@pytest.mark.parametrize("name", SILENT_TESTS)
+def test_top_silent(name):
+    run_pair("cocotb_top_silent", layout=False, testcase=name, extra_env={"THR_LAYOUT": "0"},
+             folder=f"silent_{name}")

@@ -1,0 +1,241 @@
+import os
+
+import cocotb
+
+from dv.env.network import SilentEndpoint
+from dv.env.pair_env import (
+    EP_A,
+    EP_B,
+    GROUP_EMPTY,
+    GROUP_TO_A,
+    GROUP_TO_B,
+    GROUP_TO_BOTH,
+    LOW_MARK_RESET,
+    REG_INT_STATUS,
+    REG_LOW_MARK,
+    REG_PAIR_UP_LO,
+    REG_SILENCE_TIMEOUT,
+    SILENCE_TIMEOUT_RESET,
+    PairEnv,
+)
+from dv.model.silence import SilenceModel, skipped_cores
+
+from cocotb_top_fail import (
+    CAUSE_PEER_TIMEOUT,
+    INT_PEER_FAIL,
+    INT_STREAM_FAIL,
+    INT_TICK_ERROR,
+    REG_TICK_TIMEOUT,
+    STAT_TICKS_ERROR,
+    read_log,
+)
+
+LAYOUT = os.environ.get("THR_LAYOUT", "0") == "1"
+
+EP_SILENT = 14
+CAUSE_EP_SILENT = 26
+
+GROUP_TO_SILENT = 4
+GROUP_TO_ALL = 5
+GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B], GROUP_EMPTY: [],
+          GROUP_TO_SILENT: [EP_SILENT], GROUP_TO_ALL: [EP_A, EP_B, EP_SILENT]}
+
+# a quarter of the reset value keeps the test short; the peers' TICK_TIMEOUT stays above it
+SILENCE_CYCLES = 4096
+TICK_PERIOD = 400
+WINDOW = 500
+
+# the cores whose streams to the silent endpoint carry data, per instance
+SILENT_CORES = {EP_A: range(0, 8), EP_B: range(8, 16)}
+
+
+class Problems(list):
+    def check(self):
+        assert not self, "; ".join(self)
+
+
+async def start_with_silent(dut, seed, peer, answers, tick_timeout=None):
+    """Both instances with a third endpoint in SUB_MASK, and in PEER_MASK when peer is set,
+    that never acknowledges, sends no tick-close and no RNR."""
+    env = PairEnv(dut, seed=seed, layout=LAYOUT)
+    sink = env.router.add_silent(SilentEndpoint(EP_SILENT, epoch=3, answer_resync=answers))
+    problems = Problems()
+    await env.start()
+    for side in env.sides.values():
+        silence = await side.read(REG_SILENCE_TIMEOUT)
+        low_mark = await side.read(REG_LOW_MARK)
+        if (silence, low_mark) != (SILENCE_TIMEOUT_RESET, LOW_MARK_RESET):
+            problems.append(f"{side.ep}: SILENCE_TIMEOUT reads {silence} and LOW_MARK {low_mark} "
+                            f"after reset, expected {SILENCE_TIMEOUT_RESET} and {LOW_MARK_RESET}")
+        await side.write(REG_SILENCE_TIMEOUT, SILENCE_CYCLES)
+        env.silence_timeout[side.ep] = SILENCE_CYCLES
+        if tick_timeout:
+            await side.write(REG_TICK_TIMEOUT, tick_timeout)
+            env.scoreboard.tick_timeout[side.ep] = tick_timeout
+    await env.configure(groups=GROUPS, sub=[EP_SILENT], peer=[EP_SILENT] if peer else [])
+    await env.wait_pairs_up()
+    env.start_ticks(1000, TICK_PERIOD)
+    await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
+    if answers:
+        for _ in range(40):
+            up = [await side.read(REG_PAIR_UP_LO) >> EP_SILENT & 1 for side in env.sides.values()]
+            if all(up):
+                break
+            await env.cycles(100)
+        else:
+            problems.append(f"pair with the silent endpoint not up at a and b: {up}")
+    return env, sink, problems
+
+
+def offer_exchange(env, per_core):
+    env.offer_random(env.a, per_core * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
+    env.offer_random(env.b, per_core * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
+
+
+def offer_silent(env, group, per_core):
+    for ep, side in env.sides.items():
+        env.offer_random(side, per_core * len(SILENT_CORES[ep]), [group], ahead=(1, 4),
+                         ports=list(SILENT_CORES[ep]))
+
+
+async def exchange_until_silent(env, problems):
+    """a and b exchange while their streams to the silent endpoint wait. Both must keep
+    delivering in every window of 500 cycles until each has failed the endpoint. Returns the
+    delivered events per cycle into a and b over the span."""
+    scoreboard = env.scoreboard
+    start = env.cycle
+    counts = [dict(scoreboard.delivered)]
+    stalls = []
+    failed = {}
+    limit = SILENCE_CYCLES + 6000
+    while len(failed) < len(env.sides) and env.cycle - start < limit:
+        if all(side.queued() < 400 for side in env.sides.values()):
+            offer_exchange(env, 20)
+        await env.cycles(WINDOW)
+        counts.append(dict(scoreboard.delivered))
+        for ep in env.sides:
+            if counts[-1][ep] == counts[-2][ep]:
+                stalls.append((env.cycle, ep))
+        for ep, side in env.sides.items():
+            if ep not in failed and await side.read(REG_INT_STATUS) & INT_STREAM_FAIL:
+                failed[ep] = env.cycle
+    span = env.cycle - start
+    if len(failed) < len(env.sides):
+        problems.append(f"STREAM_FAIL raised at {failed} only, {span} cycles after the first "
+                        f"copies for the silent endpoint")
+    if stalls:
+        problems.append(f"a window of {WINDOW} cycles without a delivery (cycle, endpoint): {stalls[:8]}")
+    rates = {ep: (counts[-1][ep] - counts[0][ep]) / span for ep in env.sides}
+    env.log.info(f"silent span of {span} cycles, failures seen at {failed}, delivered events "
+                 f"per cycle into a {rates[EP_A]:.3f} and b {rates[EP_B]:.3f}")
+    return failed
+
+
+async def check_silence_records(env, sink, problems, logs):
+    """One EP_SILENT per spell of silence, and the streams that failed are those that sent to
+    the endpoint, which the SKIPs name."""
+    for ep, side in env.sides.items():
+        logs[ep] += await read_log(side)
+        model = SilenceModel(env.silence_timeout[ep])
+        spells, close = model.from_sink(sink, ep, env.cycle)
+        if close:
+            problems.append(f"{ep}: stimulus too close to the end of a spell of silence: {close}")
+        records = [e for e in logs[ep] if e[0] == CAUSE_EP_SILENT]
+        if len(records) != len(spells) or any(e[1] != EP_SILENT for e in records):
+            problems.append(f"{ep}: EP_SILENT records {records}, expected {len(spells)} with id "
+                            f"{EP_SILENT}")
+        cores = set().union(*(spell.cores for spell in spells)) if spells else set()
+        skipped = skipped_cores(sink, ep)
+        if skipped != cores:
+            problems.append(f"{ep}: SKIPs to the silent endpoint for cores {sorted(skipped)}, "
+                            f"streams that sent to it {sorted(cores)}")
+
+
+async def silent_case(dut, seed, peer=False, answers=True):
+    tick_timeout = 2000 if peer else None
+    env, sink, problems = await start_with_silent(dut, seed, peer, answers, tick_timeout)
+    scoreboard = env.scoreboard
+    logs = {ep: [] for ep in env.sides}
+    if peer:
+        scoreboard.timeout_flags.update(env.sides)
+    for side in env.sides.values():
+        side.p_valid = 0.5
+
+    if peer:
+        # the first bin of each instance waits TICK_TIMEOUT for the silent peer
+        await env.wait_until(lambda: all(scoreboard.delivered_ticks[ep] for ep in env.sides),
+                             3 * tick_timeout, "first release")
+
+    # copies for the silent endpoint from a few cores, with the exchange running
+    offer_exchange(env, 20)
+    offer_silent(env, GROUP_TO_ALL, 6)
+    failed = await exchange_until_silent(env, problems)
+    await check_silence_records(env, sink, problems, logs)
+
+    # later copies on the failed streams are dropped and counted
+    if failed:
+        offer_silent(env, GROUP_TO_SILENT, 4)
+        offer_exchange(env, 10)
+    await env.drain()
+
+    if peer:
+        await check_peer_failure(env, problems, logs, tick_timeout)
+    overrides = {ep: {STAT_TICKS_ERROR: len(scoreboard.error_ticks[ep])} for ep in env.sides}
+    try:
+        await env.check_counters(overrides=overrides)
+    except AssertionError as error:
+        problems.append(str(error))
+    await check_silence_records(env, sink, problems, logs)
+    problems.check()
+
+
+async def check_peer_failure(env, problems, logs, tick_timeout):
+    """The silent peer fails once by TICK_TIMEOUT on each instance; every later bin carries the
+    error flag, and none waits for it again."""
+    scoreboard = env.scoreboard
+    for ep, side in env.sides.items():
+        logs[ep] += await read_log(side)
+        timeouts = [e for e in logs[ep] if e[0] == CAUSE_PEER_TIMEOUT]
+        if [e[1] for e in timeouts] != [EP_SILENT]:
+            problems.append(f"{ep}: PEER_TIMEOUT records {timeouts}, expected one for {EP_SILENT}")
+        pending = await side.read(REG_INT_STATUS)
+        if pending & (INT_PEER_FAIL | INT_TICK_ERROR) != INT_PEER_FAIL | INT_TICK_ERROR:
+            problems.append(f"{ep}: INT_STATUS {pending:#x} without PEER_FAIL and TICK_ERROR")
+        done = scoreboard.delivered_ticks[ep]
+        flagged = set(scoreboard.error_ticks[ep])
+        clear = [tick for tick in done if tick not in flagged]
+        if clear:
+            problems.append(f"{ep}: ticks {clear[:8]} released without the error flag while the "
+                            f"silent peer had closed none")
+        pulses = {number: when for when, number in scoreboard.tick_times[ep]}
+        waits = []
+        for tick in done[1:]:
+            pulse = pulses.get(tick)
+            if pulse is not None and scoreboard.delivered_at[ep][tick] - pulse >= tick_timeout - 200:
+                waits.append((tick, scoreboard.delivered_at[ep][tick] - pulse))
+        if waits:
+            problems.append(f"{ep}: bins that waited after the failure (tick, cycles after its "
+                            f"pulse): {waits[:8]}")
+
+
+@cocotb.test()
+async def test_silent_endpoint_subscribed(dut):
+    """A third endpoint in SUB_MASK comes up and then never answers: a and b go on exchanging
+    without the error flag, and each fails it once by SILENCE_TIMEOUT."""
+    await silent_case(dut, seed=81)
+
+
+@cocotb.test()
+async def test_silent_endpoint_peer(dut):
+    """As test_silent_endpoint_subscribed with the endpoint in PEER_MASK as well: the first bin
+    of each instance waits TICK_TIMEOUT and carries the error flag, later bins no longer wait."""
+    await silent_case(dut, seed=83, peer=True)
+
+
+# expected to fail by the specification: the silence count is held while the pair is down,
+# and a pair that never answered its request is never up, so the streams to the endpoint never
+# fail and their held packets keep their retransmit slots (README known issues)
+@cocotb.test(expect_fail=True)
+async def test_silent_endpoint_never_up(dut):
+    """The third endpoint in SUB_MASK answers nothing, its resync request included."""
+    await silent_case(dut, seed=85, answers=False)
