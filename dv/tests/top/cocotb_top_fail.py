@@ -54,6 +54,7 @@ REG_LOG_POP = 0x07C
 REG_STREAM_CLEAR = 0x090
 REG_ECC_INJECT = 0x094
 REG_RESYNC = 0x098
+REG_SILENCE_TIMEOUT = 0x09C
 REG_POLICE_CFG = 0x100
 REG_POLICE_PEAK = 0x104
 REG_POLICE_SUST = 0x108
@@ -82,6 +83,7 @@ STAT_FAILED_STREAM_DROPS = 38
 STAT_SKIPS_SENT = 39
 STAT_SKIPS_RECEIVED = 40
 STAT_PAIR_RESTARTS = 41
+STAT_EPOCH_ERRORS = 18
 
 
 async def read_log(side):
@@ -477,6 +479,8 @@ async def resync_case(dut, seed, victim=EP_B, both=False, drop=None, epochs=None
     return env
 
 
+OWN_TRAFFIC_SILENCE = 500
+
 # pair epochs by the answer rule: the side that kept state answers with its epoch plus one
 ONE_SIDE_EPOCHS = {(EP_A, EP_B): 4, (EP_B, EP_B): 9}
 
@@ -489,6 +493,9 @@ async def test_resync_one_side(dut):
     assert (CAUSE_RESYNC_LOSS, EP_B) in [e[:2] for e in env.logs[EP_A]], f"log of a {env.logs[EP_A]}"
 
 
+# expected to fail until the endpoint silence timer is built: the reset peer's held and
+# unacknowledged packets take every retransmit slot, and a fails itself by TICK_TIMEOUT
+# (README known issues)
 @cocotb.test(expect_fail=True)
 async def test_resync_own_traffic(dut):
     """b reset under traffic: a's copies to itself, offered while b is down, are delivered
@@ -496,6 +503,8 @@ async def test_resync_own_traffic(dut):
     env = await start_pair(dut, seed=77)
     a, b = env.a, env.b
     env.scoreboard.kept_own.add(EP_A)
+    # TICK_TIMEOUT is 2,000 here, so the silence timer keeps the ratio of the reset values
+    await a.write(REG_SILENCE_TIMEOUT, OWN_TRAFFIC_SILENCE)
     own_closes = []
 
     def own_close(dst, pkt, time):
@@ -682,6 +691,173 @@ async def test_resync_stale_data_new_epoch(dut):
     await stale_data_case(dut, seed=75, epoch=5, pair_epoch=5)
 
 
+# the wrap cases: an old packet is taken into the new run when the new pair epoch equals its
+# epoch, which the specification allows after both sides were reset, after two resets of its
+# sender, and after a RESYNC write while a confirmation was awaited
+
+HELD_PORTS = list(range(4))
+STAT_PACKETS_ACCEPTED = 21
+
+
+async def send_in_held(env, receiver, held):
+    """Put the held packets back into the network; returns the rise of STAT[18] and STAT[21]
+    of the receiver."""
+    side = env.sides[receiver]
+    before = [await side.read(REG_STAT + 4 * i) for i in (STAT_EPOCH_ERRORS, STAT_PACKETS_ACCEPTED)]
+    for pkt in held:
+        inject(env, pkt.header["src"], receiver, pkt)
+    await env.cycles(300)
+    after = [await side.read(REG_STAT + 4 * i) for i in (STAT_EPOCH_ERRORS, STAT_PACKETS_ACCEPTED)]
+    return after[0] - before[0], after[1] - before[1]
+
+
+async def old_epoch_case(dut, seed, victim, epochs, first_epoch=None, resync_in_reset=False):
+    """The victim's confirmations are lost, so only the victim is up, and its data to the other
+    side is held. The victim is reset once with first_epoch while the confirmations are still
+    lost, or the other side writes RESYNC while the victim is in reset, and the victim then
+    comes back with the EPOCH of the held packets. The held packets are sent in after the
+    handshake: the answer rule gives their epoch, so they are taken into the new run."""
+    env = PairEnv(dut, seed=seed, layout=LAYOUT)
+    env.logs = {ep: [] for ep in env.sides}
+    await env.start()
+    sender = env.sides[victim]
+    waiter = other_side(env, victim)
+    held = []
+
+    def no_conf(src, dst, pkt):
+        return src == victim and dst == waiter.ep and pkt.ptype == TYPE_RS_CONF
+
+    def hold_data(src, dst, pkt):
+        return (src == victim and dst == waiter.ep and pkt.ptype == TYPE_DATA
+                and held.append(pkt) is None)
+
+    async def wait_half_up():
+        for _ in range(100):
+            up = await pair_up_bits(env)
+            bits = {EP_A: up[0], EP_B: up[1]}
+            if bits[victim] >> waiter.ep & 1:
+                break
+            await env.cycles(100)
+        assert bits[victim] >> waiter.ep & 1 and not bits[waiter.ep] >> victim & 1, (
+            f"PAIR_UP_LO a {up[0]:#x}, b {up[1]:#x}")
+
+    env.router.drop_rules += [no_conf, hold_data]
+    await env.configure(epoch=3)
+    env.start_ticks(1000, 400)
+    await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
+    await wait_half_up()
+    group = GROUP_TO_A if waiter.ep == EP_A else GROUP_TO_B
+    env.offer_random(sender, 10 * len(HELD_PORTS), [group], ahead=(1, 4), ports=HELD_PORTS)
+    await env.wait_until(lambda: held, 5000, f"a data packet of {victim} held")
+    await env.wait_offers()
+    await env.cycles(400)
+    env.router.drop_rules.remove(hold_data)
+    old_epoch = held[0].header["epoch"]
+
+    if first_epoch is not None:
+        await reset_one(env, sender, 0x50, first_epoch)
+        await wait_half_up()
+    env.router.drop_rules.clear()
+    if resync_in_reset:
+        reset = cocotb.start_soon(reset_one(env, sender, 0x51, old_epoch))
+        await env.cycles(40)
+        await waiter.write(REG_RESET_ID, 0x61)
+        env.scoreboard.reset_ids[waiter.ep] = 0x61
+        await waiter.write(REG_RESYNC, victim)
+        await reset
+    else:
+        await reset_one(env, sender, 0x51, old_epoch)
+    await pairs_up(env, epochs)
+
+    dropped, accepted = await send_in_held(env, waiter.ep, held)
+    distinct = {(pkt.header["core"], pkt.header["seq"]) for pkt in held}
+    env.log.info(f"{len(held)} held packets ({len(distinct)} distinct) of epoch {old_epoch} sent in: "
+                 f"STAT[18] of {waiter.ep} rose by {dropped}, STAT[21] by {accepted}")
+    assert dropped == 0 and accepted == len(distinct), (
+        f"held packets of epoch {old_epoch} at pair epoch {epochs[(EP_A, EP_B)]}: STAT[18] rose by "
+        f"{dropped}, STAT[21] by {accepted}, {len(distinct)} distinct packets")
+
+    # the streams of the held packets now expect later sequences than the sender's, so the new
+    # run uses the other cores
+    others = [c for c in range(env.sizes.cores) if c not in HELD_PORTS]
+    env.offer_random(sender, 20 * len(others), [group], ahead=(2, 4), ports=others)
+    await env.drain()
+    await check_resync(env, {waiter.ep: 0})
+
+
+@cocotb.test()
+async def test_resync_old_epoch_two_resets(dut):
+    """b's data of epoch 3 is held; b is reset with EPOCH 5 while a awaits its confirmation,
+    and again with EPOCH 3 while a awaits the one on 5: a answers on 3."""
+    await old_epoch_case(dut, seed=89, victim=EP_B, first_epoch=5,
+                         epochs={(EP_A, EP_B): 3, (EP_B, EP_B): 3})
+
+
+@cocotb.test()
+async def test_resync_old_epoch_resync_while_awaited(dut):
+    """a's data of epoch 3 is held while b awaits a's confirmation; b writes RESYNC while a is
+    in reset, so b's own request is open when a's new one arrives, and b answers on its EPOCH 3."""
+    await old_epoch_case(dut, seed=91, victim=EP_A, resync_in_reset=True,
+                         epochs={(EP_A, EP_B): 3, (EP_A, EP_A): 3})
+
+
+@cocotb.test()
+async def test_resync_old_epoch_both_reset(dut):
+    """b's first packet on a core is held during the first run; both instances are reset and b
+    comes back with the EPOCH of that run, a with another: the pair takes b's, and a takes the
+    held copy into the new run."""
+    env = await start_pair(dut, seed=87)
+    a, b = env.a, env.b
+    scoreboard = env.scoreboard
+    core = 7
+    others = [c for c in range(env.sizes.cores) if c != core]
+    held, old_run = [], [True]
+
+    def hold(src, dst, pkt):
+        if src == EP_B and dst == EP_A and pkt.ptype == TYPE_DATA and pkt.header["core"] == core:
+            if not held:
+                held.append(pkt)
+            return old_run[0]
+        return False
+
+    env.router.drop_rules.append(hold)
+    env.offer_random(b, 10, [GROUP_TO_A], ahead=(50, 50), ports=[core])
+    await env.wait_until(lambda: held, 5000, "b's packet on core 7 held")
+    assert held[0].header["seq"] == 0, f"held {held[0]}"
+    env.offer_random(a, 10 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
+    env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4), ports=others)
+    await env.cycles(600)
+
+    old_run[0] = False
+    old_epoch = held[0].header["epoch"]
+    resets = [cocotb.start_soon(reset_one(env, a, 0x12, (old_epoch + 1) % 16)),
+              cocotb.start_soon(reset_one(env, b, 0x22, old_epoch))]
+    for task in resets:
+        await task
+    await pairs_up(env, {(EP_A, EP_B): old_epoch, (EP_A, EP_A): (old_epoch + 1) % 16,
+                         (EP_B, EP_B): old_epoch})
+    dropped, accepted = await send_in_held(env, EP_A, held)
+    env.log.info(f"held copy of epoch {old_epoch} sent in after both resets: STAT[18] of a rose "
+                 f"by {dropped}, STAT[21] by {accepted}")
+    assert (dropped, accepted) == (0, 1), (
+        f"held copy at its own pair epoch {old_epoch}: STAT[18] of a rose by {dropped}, STAT[21] "
+        f"by {accepted}")
+
+    # b's first packet of the new run on the core is a duplicate at a, so its events are lost
+    env.offer_random(b, 10, [GROUP_TO_A], ahead=(2, 4), ports=[core])
+    await env.wait_offers()
+    stale = set(held[0].events)
+    shadowed = {e for e, n in scoreboard.expected[EP_A].items()
+                if n == 0 and event_source(e) == EP_B and e not in stale
+                and event_fields(e)["core"] & 0x1F == core}
+    scoreboard.excuse(EP_A, lambda e: e in shadowed)
+    scoreboard.stream(EP_B, core, EP_A).queue.clear()
+    env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
+    env.offer_random(b, 20 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4), ports=others)
+    await env.drain()
+    await check_resync(env, {EP_A: 0, EP_B: 0})
+
+
 # expected to fail: tick 1001 of b is released without a tick-close for 1000 from a, seen on
 # both simulators; not split between the scoreboard, which cuts the tick-closes at the RESYNC
 # write, and the design, which clears them at the restart (README known issues)
@@ -758,7 +934,6 @@ async def test_resync_late_request(dut):
     await check_resync(env, {EP_A: 0, EP_B: 2})
 
 
-STAT_EPOCH_ERRORS = 18
 
 
 @cocotb.test()
