@@ -109,6 +109,9 @@ class Scoreboard:
         self.close_pending = {}  # (peer, receiver) -> (epoch, entry) that arrived while it was None
         self.close_cut_due = set()  # (peer, receiver): tick-closes cut at the receiver's restart
         self.sink_copies = {}  # (source, endpoint without an instance) -> copies accepted
+        # (peer, receiver) -> (cycle, record) of tick-closes cut by a restart, which still count
+        # for a release whose first beat came before that cycle
+        self.cut_history = {}
 
     def fail(self, message):
         self.errors.append(message)
@@ -256,7 +259,7 @@ class Scoreboard:
         elif pkt.ptype == TYPE_RS_REQ and (src, dst) in self.close_cut_due:
             # the new request restarts the pair at the receiver
             self.close_cut_due.discard((src, dst))
-            self._cut_closes(src, dst)
+            self._cut_closes(src, dst, time)
             self.close_epoch[(src, dst)] = None
         elif pkt.ptype == TYPE_SACK:
             self._ack_arrived(dst, src, pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"])
@@ -360,7 +363,7 @@ class Scoreboard:
         for peer in range(64):
             if not model.peer_mask >> peer & 1 or (peer, ep) in self.no_close_check:
                 continue
-            rec = self.closes.get((peer, ep))
+            rec = self._closes_at(peer, ep, time)
             newest, required, own, later = None, {}, None, None
             for when, number, seqs in rec.history if rec else []:
                 if when >= time:
@@ -417,7 +420,7 @@ class Scoreboard:
         for peer in range(64):
             if not model.peer_mask >> peer & 1:
                 continue
-            rec = self.closes.get((peer, ep))
+            rec = self._closes_at(peer, ep, time)
             ticks = [number for when, number, _ in (rec.history if rec else []) if when < applied_by]
             if not any(tick_at_or_after(number, (tick - 2) % 65536) for number in ticks):
                 return
@@ -427,13 +430,13 @@ class Scoreboard:
                   f"{(tick - 2) % 65536} before the pulse of tick {tick}")
 
     # resync
-    def endpoint_reset(self, ep, model):
+    def endpoint_reset(self, ep, model, time=None):
         """ep was reset: what it held is lost, and its pairs are down until pair_up."""
         self.models[ep] = model
         self.delivered_ticks[ep] = []
         self.first_release_free.add(ep)
         for other in list(self.models):
-            self.pair_down(ep, other, cleared={ep})
+            self.pair_down(ep, other, cleared={ep}, time=time)
             self.close_epoch[(other, ep)] = 0
         for other in list(self.models):
             self.restart_due.discard((ep, other))
@@ -444,15 +447,15 @@ class Scoreboard:
         for other in list(self.models):
             self.close_epoch[(other, ep)] = epoch
 
-    def pair_restarted(self, x, y):
+    def pair_restarted(self, x, y, time=None):
         """A RESYNC write restarted the pair on both sides: the pair epoch moves on by one."""
         epoch = self.pair_epochs.get(frozenset((x, y)))
-        self.pair_down(x, y, cleared={x, y})
+        self.pair_down(x, y, cleared={x, y}, time=time)
         if epoch is not None:
             for key in {(x, y), (y, x)}:
                 self.close_epoch[key] = (epoch + 1) % 16
 
-    def pair_down(self, x, y, cleared=()):
+    def pair_down(self, x, y, cleared=(), time=None):
         """Copies between x and y accepted before the pair is up again may be lost, never repeated.
 
         The tick-close state of the endpoints in cleared is cleared now, that of the others when
@@ -466,7 +469,7 @@ class Scoreboard:
                     st.queue.clear()
             self.restart_due.add((src, dst))
             if dst in cleared:
-                self._cut_closes(src, dst)
+                self._cut_closes(src, dst, time)
                 self.close_cut_due.discard((src, dst))
             else:
                 # the old run's packets are excused, so only the ticks of its tick-closes still count
@@ -508,12 +511,26 @@ class Scoreboard:
         for key in [k for k in self.streams if (k[0], k[2]) == (src, dst)]:
             del self.streams[key]
 
-    def _cut_closes(self, src, dst):
-        """Tick-closes of an earlier run no longer count for releases, but may still be acknowledged."""
+    def _cut_closes(self, src, dst, time=None):
+        """Tick-closes of an earlier run no longer count for releases, but may still be acknowledged.
+
+        A tick is checked when its last beat has been taken, so a release that began before the
+        cut at time is still judged by the tick-closes cut here. The streams of the old run are
+        excused, so only their ticks are kept."""
         record = self.closes.pop((src, dst), None)
         self.close_pending.pop((src, dst), None)
         if record:
             self.earlier_closes.setdefault((src, dst), set()).update(record.seen)
+            if time is not None:
+                kept = CloseRecord(history=[(when, number, {}) for when, number, _ in record.history])
+                self.cut_history.setdefault((src, dst), []).append((time, kept))
+
+    def _closes_at(self, peer, ep, time):
+        """The tick-closes of peer that counted at ep at time."""
+        for cut, record in self.cut_history.get((peer, ep), []):
+            if time < cut:
+                return record
+        return self.closes.get((peer, ep))
 
     def excuse(self, ep, predicate):
         """Events that a failure may lose: taken out of the expected set, still delivered once at most."""

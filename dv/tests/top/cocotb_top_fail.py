@@ -362,7 +362,7 @@ async def reset_one(env, side, reset_id, epoch, reset_cycles=20):
     side.queues = [deque() for _ in range(env.sizes.cores)]
     side.valid = 0
     scoreboard = env.scoreboard
-    scoreboard.endpoint_reset(side.ep, side.model)
+    scoreboard.endpoint_reset(side.ep, side.model, time=env.cycle)
     scoreboard.flagged_losses.update(env.sides)
     scoreboard.timeout_flags.update(env.sides)
     scoreboard.tick_timeout[side.ep] = 65536
@@ -858,10 +858,7 @@ async def test_resync_old_epoch_both_reset(dut):
     await check_resync(env, {EP_A: 0, EP_B: 0})
 
 
-# expected to fail: tick 1001 of b is released without a tick-close for 1000 from a, seen on
-# both simulators; not split between the scoreboard, which cuts the tick-closes at the RESYNC
-# write, and the design, which clears them at the restart (README known issues)
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_resync_software_crossing(dut):
     """Both instances write RESYNC for each other at once under traffic: the requests cross,
     each side restarts once, and both take the pair epoch plus one."""
@@ -872,7 +869,7 @@ async def test_resync_software_crossing(dut):
     await env.a.write(REG_RESET_ID, 0x61)
     await env.b.write(REG_RESET_ID, 0x71)
     env.scoreboard.reset_ids.update({EP_A: 0x61, EP_B: 0x71})
-    env.scoreboard.pair_restarted(EP_A, EP_B)
+    env.scoreboard.pair_restarted(EP_A, EP_B, time=env.cycle)
     env.scoreboard.flagged_losses.update(env.sides)
     env.scoreboard.timeout_flags.update(env.sides)
     writes = [cocotb.start_soon(side.write(REG_RESYNC, other_side(env, side.ep).ep))
@@ -982,7 +979,7 @@ async def test_resync_epoch_wrap(dut):
         epoch = (stale_epoch + number) % 16
         await a.write(REG_RESET_ID, 0x80 + number)
         scoreboard.reset_ids[EP_A] = 0x80 + number
-        scoreboard.pair_down(EP_A, EP_B, cleared={EP_A})
+        scoreboard.pair_down(EP_A, EP_B, cleared={EP_A}, time=env.cycle)
         scoreboard.close_epoch[(EP_B, EP_A)] = epoch
         await a.write(REG_RESYNC, EP_B)
         await env.wait_until(lambda: (EP_A, EP_B) not in scoreboard.restart_due, 2000,
