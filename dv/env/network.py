@@ -222,11 +222,29 @@ class Router:
                 return True
         return False
 
-    def idle(self):
+    def idle(self, ignore_sinks=False):
+        """Nothing in transit; with ignore_sinks, packets on their way to an endpoint without an
+        instance do not count."""
         for port in self.ports.values():
-            if any(port.inbound) or any(port.assembling) or any(port.waiting) or any(port.sending):
+            if any(port.waiting) or any(port.sending):
                 return False
+            for vc in (VC_DATA, VC_CTRL):
+                if ignore_sinks:
+                    if self._to_instances(port, vc):
+                        return False
+                elif port.inbound[vc] or port.assembling[vc]:
+                    return False
         return True
+
+    def _to_instances(self, port, vc):
+        """True when a packet taken from the port on vc, complete or not, is not for a sink."""
+        flits = [(flit, False) for flit in port.assembling[vc]] + list(port.inbound[vc])
+        header = True
+        for flit, last in flits:
+            if header and get_bits(flit, 4, 6) not in self.sinks:
+                return True
+            header = bool(last)
+        return False
 
     # from the instances
     def _take(self, port, inp):

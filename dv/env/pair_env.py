@@ -534,7 +534,7 @@ class PairEnv:
             # an endpoint without an instance never acknowledges, so what is re-sent to it
             # does not count
             now = (self.wire.flits_to_instances(EP_A), self.wire.flits_to_instances(EP_B))
-            if now != flits or not self.router.idle():
+            if now != flits or not self.router.idle(ignore_sinks=True):
                 flits, last = now, self.cycle
             elif self.cycle - last >= quiet:
                 return

@@ -247,12 +247,13 @@ def expected(env, ep):
         31: port.sent[TYPE_TCLOSE],
         32: port.received[TYPE_TCLOSE],
         33: len(env.scoreboard.delivered_ticks[ep]),
+        34: len(env.scoreboard.error_ticks[ep]),
         35: port.sent[TYPE_RNR],
         36: port.received[TYPE_RNR],
         39: port.sent[TYPE_SKIP],
         40: port.received[TYPE_SKIP],
     }
-    for index in (12, 13, 14, 15, 16, RX_EPOCH, RX_WINDOW, 23, 24, 25, 34, 37, 38, 41, 42,
+    for index in (12, 13, 14, 15, 16, RX_EPOCH, RX_WINDOW, 23, 24, 25, 37, 38, 41, 42,
                   SILENT_ENDPOINTS):
         want[index] = 0
     # endpoints without an instance never acknowledge: each spell of silence fails the endpoint

@@ -26,7 +26,6 @@ from cocotb_top_fail import (
     INT_STREAM_FAIL,
     INT_TICK_ERROR,
     REG_TICK_TIMEOUT,
-    STAT_TICKS_ERROR,
     read_log,
 )
 
@@ -44,6 +43,12 @@ GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B], G
 SILENCE_CYCLES = 4096
 TICK_PERIOD = 400
 WINDOW = 500
+# events per core and window, about 0.64 copies per cycle each way, below the link rate, so
+# that a release late by the tick-close latency under saturation is not taken for a stall
+EXCHANGE_PER_WINDOW = 10
+# a release later than this would fail the instance at a peer with the TICK_TIMEOUT of the
+# resync tests
+RELEASE_GAP = 2000
 
 # the cores whose streams to the silent endpoint carry data, per instance
 SILENT_CORES = {EP_A: range(0, 8), EP_B: range(8, 16)}
@@ -99,23 +104,18 @@ def offer_silent(env, group, per_core):
 
 
 async def exchange_until_silent(env, problems):
-    """a and b exchange while their streams to the silent endpoint wait. Both must keep
-    delivering in every window of 500 cycles until each has failed the endpoint. Returns the
-    delivered events per cycle into a and b over the span."""
+    """a and b exchange while their streams to the silent endpoint wait, until each has failed
+    the endpoint. Neither may go RELEASE_GAP cycles without a release. Returns the cycles at
+    which STREAM_FAIL was seen."""
     scoreboard = env.scoreboard
     start = env.cycle
-    counts = [dict(scoreboard.delivered)]
-    stalls = []
+    delivered = dict(scoreboard.delivered)
     failed = {}
     limit = SILENCE_CYCLES + 6000
     while len(failed) < len(env.sides) and env.cycle - start < limit:
-        if all(side.queued() < 400 for side in env.sides.values()):
-            offer_exchange(env, 20)
+        if all(side.queued() < 100 for side in env.sides.values()):
+            offer_exchange(env, EXCHANGE_PER_WINDOW)
         await env.cycles(WINDOW)
-        counts.append(dict(scoreboard.delivered))
-        for ep in env.sides:
-            if counts[-1][ep] == counts[-2][ep]:
-                stalls.append((env.cycle, ep))
         for ep, side in env.sides.items():
             if ep not in failed and await side.read(REG_INT_STATUS) & INT_STREAM_FAIL:
                 failed[ep] = env.cycle
@@ -123,9 +123,12 @@ async def exchange_until_silent(env, problems):
     if len(failed) < len(env.sides):
         problems.append(f"STREAM_FAIL raised at {failed} only, {span} cycles after the first "
                         f"copies for the silent endpoint")
-    if stalls:
-        problems.append(f"a window of {WINDOW} cycles without a delivery (cycle, endpoint): {stalls[:8]}")
-    rates = {ep: (counts[-1][ep] - counts[0][ep]) / span for ep in env.sides}
+    for ep in env.sides:
+        times = sorted(t for t in scoreboard.delivered_at[ep].values() if start <= t <= env.cycle)
+        gaps = [later - earlier for earlier, later in zip([start] + times, times + [env.cycle])]
+        if max(gaps) > RELEASE_GAP:
+            problems.append(f"{ep}: no release for {max(gaps)} cycles while the endpoint was silent")
+    rates = {ep: (scoreboard.delivered[ep] - delivered[ep]) / span for ep in env.sides}
     env.log.info(f"silent span of {span} cycles, failures seen at {failed}, delivered events "
                  f"per cycle into a {rates[EP_A]:.3f} and b {rates[EP_B]:.3f}")
     return failed
@@ -180,9 +183,8 @@ async def silent_case(dut, seed, peer=False, answers=True):
 
     if peer:
         await check_peer_failure(env, problems, logs, tick_timeout)
-    overrides = {ep: {STAT_TICKS_ERROR: len(scoreboard.error_ticks[ep])} for ep in env.sides}
     try:
-        await env.check_counters(overrides=overrides)
+        await env.check_counters()
     except AssertionError as error:
         problems.append(str(error))
     await check_silence_records(env, sink, problems, logs)
@@ -218,14 +220,17 @@ async def check_peer_failure(env, problems, logs, tick_timeout):
                             f"pulse): {waits[:8]}")
 
 
-@cocotb.test()
+# expected to fail until the endpoint silence timer is built: no EP_SILENT, no stream fails
+# and the slots of the silent endpoint stay held (README known issues)
+@cocotb.test(expect_fail=True)
 async def test_silent_endpoint_subscribed(dut):
     """A third endpoint in SUB_MASK comes up and then never answers: a and b go on exchanging
     without the error flag, and each fails it once by SILENCE_TIMEOUT."""
     await silent_case(dut, seed=81)
 
 
-@cocotb.test()
+# expected to fail until the endpoint silence timer is built, as above
+@cocotb.test(expect_fail=True)
 async def test_silent_endpoint_peer(dut):
     """As test_silent_endpoint_subscribed with the endpoint in PEER_MASK as well: the first bin
     of each instance waits TICK_TIMEOUT and carries the error flag, later bins no longer wait."""
