@@ -35,7 +35,8 @@ Network model       One router port per instance, routing by ``dst`` (so a packe
                     own endpoint comes back), per-VC credits both ways, delay, drop,
                     corruption (per packet or by flit error rate) and reordering per VC
                     on fixed seeds, the drop of a chosen data packet by stream and
-                    sequence, and the drop of packets that match a test's rule
+                    sequence, the drop of packets that match a test's rule, and a silent
+                    endpoint without an instance (see Endpoint silence)
 Wire counts         Packets and flits per instance and direction by type, first
                     transmissions and repeats, corrupted packets, distinct data packets
                     received, for the counter check and the goodput report
@@ -91,7 +92,7 @@ Acknowledgments                  A cumulative acknowledgment or SACK bit never c
                                  packet that did not arrive, a NAK never names one that did,
                                  and a tick-close acknowledgment names a tick-close that
                                  arrived.
-Counters                         Every ``STAT`` counter (0 to 43), ``CORE_DROP`` of every core
+Counters                         Every ``STAT`` counter (0 to 44), ``CORE_DROP`` of every core
                                  and the free retransmit slots in ``FREE`` match the model and
                                  the wire at the end of every test (see below).
 Progress                         A test fails when no event transfer, flit or delivery
@@ -126,15 +127,23 @@ Counter                               Expected value
 27 to 32, 35, 36, 39, 40              Packets of each type on the wire, into or out of the
                                       instance
 33 ticks released                     Ticks delivered
+34 ticks with error                   Ticks delivered with the error flag
+37 stream failures                    Streams failed by the silence model (see Endpoint silence)
+38 events dropped on failed streams   Copies for a silent endpoint that never reached it
 43 expiries while paused              Zero without an RNR into the instance or a pair restart
-12 to 16, 18, 19, 23 to 25, 34,       Zero
-37, 38, 41, 42
+44 endpoints failed for silence       Spells of silence of the silence model
+12 to 16, 18, 19, 23 to 25, 41, 42    Zero
 ===================================== ============================================================
 
 Whether a data packet that was not accepted was a duplicate or was refused is not visible on
 the wire, so 17 and 20 are checked as a sum. Packets sent again at the end of an RNR pause
 are not retransmissions, so once an RNR has reached the instance 6 is checked only as an upper
 bound. A test may set the value of a counter it knows exactly (the duplicate case sets 17).
+A silent endpoint is sent tick-closes and SKIPs without end, so the link is taken as idle when
+only packets to it move, and a counter then may read anything from the value expected before
+the counters are read to the value expected after. Whether a packet that closes on a failed
+stream counts in ``STAT[4]`` is not specified, so ``STAT[4]`` is then only bounded below by the
+new data packets on the wire.
 
 Tests
 -----
@@ -443,7 +452,9 @@ The scoreboard follows each pair through the handshake:
   opens.
 * A tick-close counts for a release only while the receiver holds it. The tick-closes held by
   a reset instance are cut at its reset, and those held by the other instance at the arrival
-  of the new request, which restarts the pair there. A tick-close is recorded only when its
+  of the new request, which restarts the pair there. A tick is checked when its TLAST beat
+  is taken, and a tick whose first beat came before a cut is judged by the ticks of the
+  tick-closes that counted before it. A tick-close is recorded only when its
   epoch is the receiver's pair epoch. That is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``,
   the answer's epoch once the answer is sent or reaches the requester, and the old epoch plus
   one after a ``RESYNC`` write. Tick-closes that arrive between a restart and its answer are
@@ -505,14 +516,33 @@ test_resync_epoch_wrap               b's first data packet held in the link, the
                                      ``RESYNC`` written on a 16 times. A copy sent in  restarts;
                                      after the 15th restart must be dropped by the     a 16, b 16
                                      epoch check, one after the 16th is shown
+test_resync_old_epoch_both_reset     b's first packet on core 7 held, both reset, a    a-b 3, a-a 4, b-b 3;
+                                     with ``EPOCH`` 4 and b with 3: the held copy is   none
+                                     taken into the new run
+test_resync_old_epoch_two_resets     b's RS_CONFs lost and its data of epoch 3 held;   a-b 3, b-b 3;
+                                     b reset with ``EPOCH`` 5, then with 3: the held   a 0
+                                     packets are taken into the new run
+test_resync_old_epoch_resync_write   a's RS_CONFs lost and its data of epoch 3 held;   a-b 3, a-a 3;
+                                     b writes ``RESYNC`` while a is in reset, a comes  b 0
+                                     back with ``EPOCH`` 3: the held packets are
+                                     taken into the new run
 ==================================== ================================================= ==================
 
 The two stale data tests must find every held packet dropped by the epoch check (``STAT[18]``
 of a) and none of its events delivered. In the first, a still awaits b's RS_CONF on epoch 3 when
 b's new request arrives, so it answers on epoch 4. The specification still lets an old packet
 into the new run when its epoch comes round again after both sides were reset, after two or
-more resets of its sender, or after a ``RESYNC`` write while a confirmation was awaited. Those
-cases are outside the handshake's guarantee and have no test.
+more resets of its sender, or after a ``RESYNC`` write while a confirmation was awaited. These
+cases lie outside the handshake's guarantee, and the three old-epoch tests check that the
+answer rule gives the old epoch in each and that the held packets are then accepted, not
+dropped: ``STAT[18]`` of the receiver does not rise and ``STAT[21]`` rises by the number of
+distinct held packets. In the two-reset case a answers b's second request on its ``EPOCH``
+because the confirmation it awaits is on epoch 5. In the ``RESYNC`` case b's own request is
+open when a's arrives, so the rule that answers on the pair epoch plus one does not apply,
+and b defers nothing because a has the lower id. The new run then uses only the cores that
+carried no held packet, because the held packets moved the expected sequence of theirs. In the
+both-reset case b's first packet of the new run on core 7 is dropped as a duplicate and its
+events are lost, as in ``test_resync_epoch_wrap``.
 
 ``test_resync_epoch_wrap`` brings the pair epoch round by 16 restarts, which the specification
 also leaves to the rule that no packet stays in the network longer than the time between two
@@ -539,6 +569,50 @@ counts of the table. A RESYNC_LOSS record was owed and found in the one-side, lo
 RS_CONF, second reset, late request and epoch wrap cases, and on both sides in the software
 crossing. After the last resync 925 to 2,169 copies per endpoint were accepted and delivered
 exactly once (640 to a and none to b in the stale data cases, where only b sends).
+
+Endpoint silence
+~~~~~~~~~~~~~~~~
+
+The silence tests form ``test_top_silent`` in ``make test``, one simulation per test at the full
+size. The network model gives endpoint 14 a silent endpoint without an instance. The router
+takes its packets and returns their credits, and it never sends a SACK, NAK, RNR, tick-close,
+TC_ACK or SKIP_ACK. In the first two tests it answers each RS_REQ with an RS_ACK by the answer
+rule of an endpoint that has never been up and has no request of its own (kept bit set,
+``EPOCH`` 3), so the pair comes up at a and b. In the third it answers nothing.
+
+Both instances have endpoint 14 in ``SUB_MASK``, and two multicast groups more, one to 14 and one
+to all three endpoints. ``SILENCE_TIMEOUT`` and ``LOW_MARK`` must read their reset values (16,384
+and 32), and ``SILENCE_TIMEOUT`` is then set to 4,096 on both to keep the test short. a and b
+each offer up to 0.64 events per cycle to the other and to both, below the link rate, while
+cores 0 to 7 of a and 8 to 15 of b offer six events each to all three endpoints. The exchange
+goes on until STREAM_FAIL is pending at both, for at most 10,096 cycles. Then each failed core
+offers four events to endpoint 14 alone, which must be dropped, and the test drains.
+
+The silence model takes the data packets to the silent endpoint from the wire. A spell of
+silence starts with a packet of a stream that has not failed and ends ``SILENCE_TIMEOUT`` cycles
+later, when every stream that sent in it fails. A stream that failed sends nothing more. A new
+stream's first packet within 300 cycles of the end of a spell fails the test as a stimulus error,
+because the wire shows a packet after its slot was taken. The checks are these:
+
+* Neither instance goes 2,000 cycles without a release while the endpoint is silent, which is
+  the ``TICK_TIMEOUT`` of the resync tests.
+* Each instance logs one EP_SILENT with id 14 per spell.
+* The cores that send SKIPs to endpoint 14 are exactly the cores of the spells.
+* ``STAT[44]`` counts the spells, ``STAT[37]`` the streams of the spells, and ``STAT[38]`` the
+  copies for endpoint 14 that never reached it. Every other counter and ``FREE`` are checked as
+  in the other tests, so every slot must be free at the end.
+
+``test_silent_endpoint_peer`` has endpoint 14 in ``PEER_MASK`` as well, with ``TICK_TIMEOUT``
+2,000 on both, and starts the exchange once each instance has released its first bin, which
+waits ``TICK_TIMEOUT`` for the silent peer. Each instance must log exactly one PEER_TIMEOUT with
+id 14 and have PEER_FAIL and TICK_ERROR pending. Every tick it releases carries the error flag,
+because the silent peer closes none, and no bin after the first may come 1,800 cycles or more
+after its pulse. ``STAT[34]`` must equal the ticks delivered with the flag.
+
+``test_silent_endpoint_never_up`` runs the first test with an endpoint that answers no request.
+By the specification the pair is never up, the silence count stays at zero while the pair is
+down, and the held packets to the endpoint keep their slots, so no stream fails and ``FREE``
+stays below 256. The test is an expected failure for that reason.
 
 Memory errors, error log and failed streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -794,7 +794,7 @@ async def test_resync_old_epoch_two_resets(dut):
 
 
 @cocotb.test()
-async def test_resync_old_epoch_resync_while_awaited(dut):
+async def test_resync_old_epoch_resync_write(dut):
     """a's data of epoch 3 is held while b awaits a's confirmation; b writes RESYNC while a is
     in reset, so b's own request is open when a's new one arrives, and b answers on its EPOCH 3."""
     await old_epoch_case(dut, seed=91, victim=EP_A, resync_in_reset=True,

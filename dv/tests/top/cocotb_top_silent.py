@@ -43,7 +43,7 @@ GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B], G
 SILENCE_CYCLES = 4096
 TICK_PERIOD = 400
 WINDOW = 500
-# events per core and window, about 0.64 copies per cycle each way, below the link rate, so
+# events per core and window, up to 0.64 events per cycle from each instance, below the link rate, so
 # that a release late by the tick-close latency under saturation is not taken for a stall
 EXCHANGE_PER_WINDOW = 10
 # a release later than this would fail the instance at a peer with the TICK_TIMEOUT of the

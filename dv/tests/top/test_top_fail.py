@@ -11,7 +11,7 @@ FAIL_TESTS = ["test_policer", "test_peer_timeout", "test_stream_failure", "test_
               "test_ecc_double_bit_retx_data", "test_resync_stale_data",
               "test_resync_software_crossing", "test_resync_late_request",
               "test_resync_stale_data_new_epoch", "test_resync_epoch_wrap",
-              "test_resync_old_epoch_two_resets", "test_resync_old_epoch_resync_while_awaited",
+              "test_resync_old_epoch_two_resets", "test_resync_old_epoch_resync_write",
               "test_resync_old_epoch_both_reset"]
 
 
