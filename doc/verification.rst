@@ -557,18 +557,26 @@ first packet of the new run on that core as a duplicate, so its ten events were 
 effects lie outside the guarantee of the specification, so the test reports them and does
 not fail on them.
 
-At the full size eleven tests passed on Verilator (``make test``) and on the team simulator
-(``make test-team``) before the RNR exemption, the two-stage tick tracker and the piggyback
-offer were merged, with the same cycle counts on both, and test_resync_own_traffic failed as
-expected. On the merged design test_resync_software_crossing fails on both simulators: b
-releases tick 1001 without a tick-close for 1000 from a. The scoreboard is told of the restart
-at the RESYNC writes and cuts the tick-closes seen before them, while the design clears them
-at the restart a handshake later, which is the likely cause. It is an expected failure until
-that is settled. Every pair came up at the epoch that the answer rule gives, with the restart
-counts of the table. A RESYNC_LOSS record was owed and found in the one-side, lost RS_ACK, lost
-RS_CONF, second reset, late request and epoch wrap cases, and on both sides in the software
-crossing. After the last resync 925 to 2,169 copies per endpoint were accepted and delivered
-exactly once (640 to a and none to b in the stale data cases, where only b sends).
+On the current design at the full size, Verilator only, 14 of the 15 resync tests pass and
+test_resync_own_traffic fails as expected (``make test``). Every pair came up at the epoch
+that the answer rule gives, with the restart counts of the table. A RESYNC_LOSS record was owed
+and found in the one-side, lost RS_ACK, lost RS_CONF, second reset, late request and epoch wrap
+cases, and on both sides in the software crossing. After the last resync 560 to 2,080 copies
+per endpoint were accepted and delivered exactly once (640 or 560 to the receiver and none to
+the sender in the stale data and old-epoch cases with one sender). The team simulator was not
+run on these tests since the last merges.
+
+test_resync_software_crossing was an expected failure after the last merges: b released tick
+1001 without a tick-close for 1000 from a. A probe of the wire showed that b took that
+tick-close (epoch 3) at cycle 5,919 and began to deliver tick 1001 at cycle 6,147, before the
+``RESYNC`` writes at cycle 6,166, and that its TLAST beat came after them. The scoreboard judged
+the tick when its last beat was taken, against the tick-closes left after the cut, so the fault
+was in the scoreboard. A tick is now judged by the tick-closes that counted when its first
+beat came, and the test passes.
+
+The old-epoch tests with one sender keep the tick-closes that the receiver holds from the
+sender's earlier runs. The receiver has never been up there, so the sender's new request
+restarts nothing at the receiver and clears none of its tick-close state.
 
 Endpoint silence
 ~~~~~~~~~~~~~~~~

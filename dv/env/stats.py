@@ -260,14 +260,17 @@ def expected(env, ep):
     # and the streams that sent to it, and the copies for it that never left were dropped
     for sink in env.router.sinks.values():
         model = SilenceModel(env.silence_timeout[ep])
-        if model.timeout:
-            spells, _ = model.from_sink(sink, ep, env.cycle)
-            want[SILENT_ENDPOINTS] += len(spells)
-            want[STREAM_FAILURES] += sum(len(spell.cores) for spell in spells)
-        copies = env.scoreboard.sink_copies.get((ep, sink.ep), 0)
-        want[FAILED_STREAM_DROPS] += copies - len(events_taken(sink, ep))
-    # whether a packet that closes on a failed stream counts as closed is not specified
-    if want[FAILED_STREAM_DROPS]:
+        spells = model.from_sink(sink, ep, env.cycle)[0] if model.timeout else []
+        failed = set().union(*(spell.cores for spell in spells)) if spells else set()
+        want[SILENT_ENDPOINTS] += len(spells)
+        want[STREAM_FAILURES] += len(failed)
+        for core in failed:
+            copies = env.scoreboard.sink_copies.get((ep, sink.ep, core), 0)
+            want[FAILED_STREAM_DROPS] += copies - len(events_taken(sink, ep, core))
+    # whether a packet that closes on a failed stream counts as closed is not specified, and
+    # packets held for a pair that is down have closed but are not on the wire
+    never_up = any(not sink.answer_resync for sink in env.router.sinks.values())
+    if want[FAILED_STREAM_DROPS] or never_up:
         want[PACKETS_CLOSED] = None
     # packets sent again at the end of an RNR pause are not retransmissions, which the wire
     # cannot tell apart, so the count is only bounded then
@@ -320,7 +323,10 @@ def compare(env, ep, stats, overrides=None, before=None):
                         f"packets named by NAKs")
     # expiries in or just after a pause, or just after a pair came up again, count in 43 instead
     # of 26, so only an RNR or a pair restart allows them
-    if stats[PAUSED_EXPIRIES] and not stats[RNRS_RECEIVED] and not stats[PAIR_RESTARTS]:
+    # a pair that never came up holds its streams as a pause does
+    never_up = any(not sink.answer_resync for sink in env.router.sinks.values())
+    if (stats[PAUSED_EXPIRIES] and not stats[RNRS_RECEIVED] and not stats[PAIR_RESTARTS]
+            and not never_up):
         failures.append(f"STAT[43] (expiries while paused) reads {stats[PAUSED_EXPIRIES]} "
                         f"without an RNR received or a pair restart")
     return failures

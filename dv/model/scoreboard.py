@@ -108,7 +108,7 @@ class Scoreboard:
         self.close_epoch = {}
         self.close_pending = {}  # (peer, receiver) -> (epoch, entry) that arrived while it was None
         self.close_cut_due = set()  # (peer, receiver): tick-closes cut at the receiver's restart
-        self.sink_copies = {}  # (source, endpoint without an instance) -> copies accepted
+        self.sink_copies = {}  # (source, endpoint without an instance, core) -> copies accepted
         # (peer, receiver) -> (cycle, record) of tick-closes cut by a restart, which still count
         # for a release whose first beat came before that cycle
         self.cut_history = {}
@@ -138,7 +138,8 @@ class Scoreboard:
         for dst, event in result.copies:
             if dst not in self.expected:
                 # an endpoint without an instance: the wire shows what left for it
-                self.sink_copies[(ep, dst)] = self.sink_copies.get((ep, dst), 0) + 1
+                key = (ep, dst, result.port)
+                self.sink_copies[key] = self.sink_copies.get(key, 0) + 1
                 self.stream(ep, result.port, dst).queue.append((event, result.emit_tick))
                 continue
             if event in self.expected[dst] or event in self.optional[dst]:

@@ -62,6 +62,7 @@ def skipped_cores(sink, src):
     return {pkt.body["core"] for _, _, pkt in sink.of_type(TYPE_SKIP, src)}
 
 
-def events_taken(sink, src):
-    """Distinct events that reached the endpoint in data packets from src."""
-    return {event for _, _, pkt in sink.of_type(TYPE_DATA, src) for event in pkt.events}
+def events_taken(sink, src, core=None):
+    """Distinct events that reached the endpoint in data packets from src, of one core or all."""
+    return {event for _, _, pkt in sink.of_type(TYPE_DATA, src)
+            if core is None or pkt.header["core"] == core for event in pkt.events}

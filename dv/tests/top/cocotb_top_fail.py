@@ -353,8 +353,10 @@ def other_side(env, ep):
     return env.b if ep == EP_A else env.a
 
 
-async def reset_one(env, side, reset_id, epoch, reset_cycles=20):
-    """Reset one instance while the other keeps running, and set it up again."""
+async def reset_one(env, side, reset_id, epoch, reset_cycles=20, peer_restarts=True):
+    """Reset one instance while the other keeps running, and set it up again. With
+    peer_restarts clear the other instance has never been up with it, so its request restarts
+    nothing there and the tick-closes held there are kept."""
     env.in_reset = True
     side.sig["rst_n"].value = 0
     side.model = InstanceModel(env.sizes, local_ep=side.ep)
@@ -363,6 +365,8 @@ async def reset_one(env, side, reset_id, epoch, reset_cycles=20):
     side.valid = 0
     scoreboard = env.scoreboard
     scoreboard.endpoint_reset(side.ep, side.model, time=env.cycle)
+    if not peer_restarts:
+        scoreboard.close_cut_due.discard((side.ep, other_side(env, side.ep).ep))
     scoreboard.flagged_losses.update(env.sides)
     scoreboard.timeout_flags.update(env.sides)
     scoreboard.tick_timeout[side.ep] = 65536
@@ -754,19 +758,22 @@ async def old_epoch_case(dut, seed, victim, epochs, first_epoch=None, resync_in_
     env.router.drop_rules.remove(hold_data)
     old_epoch = held[0].header["epoch"]
 
+    async def reset_victim(reset_id, epoch):
+        await reset_one(env, sender, reset_id, epoch, peer_restarts=False)
+
     if first_epoch is not None:
-        await reset_one(env, sender, 0x50, first_epoch)
+        await reset_victim(0x50, first_epoch)
         await wait_half_up()
     env.router.drop_rules.clear()
     if resync_in_reset:
-        reset = cocotb.start_soon(reset_one(env, sender, 0x51, old_epoch))
+        reset = cocotb.start_soon(reset_victim(0x51, old_epoch))
         await env.cycles(40)
         await waiter.write(REG_RESET_ID, 0x61)
         env.scoreboard.reset_ids[waiter.ep] = 0x61
         await waiter.write(REG_RESYNC, victim)
         await reset
     else:
-        await reset_one(env, sender, 0x51, old_epoch)
+        await reset_victim(0x51, old_epoch)
     await pairs_up(env, epochs)
 
     dropped, accepted = await send_in_held(env, waiter.ep, held)

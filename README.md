@@ -218,22 +218,30 @@ per virtual channel:
   bound of 267. Sequence reads come last in the send-context pipeline
   (behind acknowledgments and closes), the assembler closes one packet per
   two cycles, and heavy bursts hold the front back.
-- While a peer is silent or down, its unacknowledged and held packets can
-  take every retransmit slot and stop all other traffic, the loopback pair
-  included: in `test_resync_own_traffic` (expected failure) 199 slots wait
-  on the reset peer, the tick marker waits behind a copy that needs a slot,
-  and a fails itself by `TICK_TIMEOUT` and drops 101 of its own events. The
-  specification bounds neither the slots of one endpoint nor how long a
-  silent peer may hold them. Tick-close rebuilds to a peer that never
-  acknowledges delay the others' tick-closes (107 cycles at worst in
-  `tclose_silent_peer`). The bench has no third endpoint.
-- `test_resync_software_crossing` is an expected failure on both
-  simulators since the last merges: b releases tick 1001 without a
-  tick-close for 1000 from a around the crossing `RESYNC` writes. The test
-  tells the scoreboard of the restart at the writes, which cuts the
-  tick-closes seen before them, while the design clears them only at the
-  restart a handshake later, so the reading is a scoreboard fault; the
-  two-stage tick tracker, merged at the same time, was not ruled out.
+- The endpoint silence timer (`SILENCE_TIMEOUT`, EP_SILENT, `STAT[44]`) is
+  specified but not built on this line, so its tests are expected failures:
+  `test_silent_endpoint_subscribed` and `test_silent_endpoint_peer` (no
+  EP_SILENT is logged, no stream fails and the slots of the silent endpoint
+  stay held), and `test_resync_own_traffic`, in which 199 slots wait on the
+  reset peer, the tick marker waits behind a copy that needs a slot, and a
+  fails itself by `TICK_TIMEOUT` and drops 101 of its own events. The first
+  two and `test_resync_own_traffic` should pass once the silence timer of the
+  send contexts and the send side lands. Tick-close rebuilds to a peer that
+  never acknowledges delay the others' tick-closes (107 cycles at worst in
+  `tclose_silent_peer`).
+- `test_silent_endpoint_never_up` is an expected failure by the
+  specification: an endpoint in `SUB_MASK` that never answers its resync
+  request is never up, the silence count stays at zero while a pair is down,
+  and held packets of a down pair count neither toward the backlog bound nor
+  toward any timer, so they keep their retransmit slots for good. Enough
+  traffic to such an endpoint would take every slot and stop all traffic.
+- Found by reasoning, not tested: with traffic on all 32 streams to a silent
+  endpoint whose pair is up, 256 slots fill in about 500 cycles (one packet per
+  stream every 64 cycles), far below the `SILENCE_TIMEOUT` reset value of
+  16,384 cycles, so the exchange with other endpoints can stop for most of
+  that time. The specification bounds neither the slots of one endpoint nor
+  that stall. The silence tests offer to the silent endpoint from eight cores
+  per instance only.
 - The resync tests accept lost events in ticks delivered with the error
   flag. The scoreboard does not check flagged releases against
   tick-closes, allows 64 cycles between the arrival and the application of
@@ -241,12 +249,13 @@ per virtual channel:
   restart at the arrival of a new request. After 16 `RESYNC` restarts an
   old packet enters the new run: its events are delivered after
   RESYNC_LOSS and the sender's next packet on that stream is dropped as a
-  duplicate, as the specification allows (`test_resync_epoch_wrap`). The
-  other wrap cases (both sides reset, two or more resets of the sender, a
-  `RESYNC` write while a confirmation is awaited) are not tested. Data that
+  duplicate, as the specification allows (`test_resync_epoch_wrap`). Old
+  packets are taken into the new run in the three other wrap cases as well
+  (both sides reset, two resets of the sender, a `RESYNC` write while a
+  confirmation is awaited), which the old-epoch tests check. Data that
   overtakes RS_CONF is dropped and waits for its timeout, and restarts run
-  one peer at a time. The resync and memory error tests were not rerun
-  after the RNR change before the last CI run.
+  one peer at a time. The memory error tests were not rerun after the RNR
+  change before the last CI run.
 - Each memory's double-bit test hits it once, with one seed, wherever the
   next write lands; the free-list case of a reorder link error is tested at
   unit level only. The double-bit tests that fail a stream do not check
