@@ -591,8 +591,10 @@ rule of an endpoint that has never been up and has no request of its own (kept b
 Both instances have endpoint 14 in ``SUB_MASK``, and two multicast groups more, one to 14 and one
 to all three endpoints. ``SILENCE_TIMEOUT`` and ``LOW_MARK`` must read their reset values (16,384
 and 32), and ``SILENCE_TIMEOUT`` is then set to 4,096 on both to keep the test short. a and b
-each offer up to 0.64 events per cycle to the other and to both, below the link rate, while
-cores 0 to 7 of a and 8 to 15 of b offer six events each to all three endpoints. The exchange
+each offer up to 0.32 events per cycle to the other and to both, while cores 0 to 7 of a and 8
+to 15 of b offer six events each to all three endpoints. At twice that offer the link is
+saturated, and releases stalled for up to 2,832 cycles in a probe that sent nothing to the
+silent endpoint. The lower offer leaves the release check to the effect of the silent endpoint. The exchange
 goes on until STREAM_FAIL is pending at both, for at most 10,096 cycles. Then each failed core
 offers four events to endpoint 14 alone, which must be dropped, and the test drains.
 

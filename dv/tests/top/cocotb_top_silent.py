@@ -43,9 +43,10 @@ GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B], G
 SILENCE_CYCLES = 4096
 TICK_PERIOD = 400
 WINDOW = 500
-# events per core and window, up to 0.64 events per cycle from each instance, below the link rate, so
-# that a release late by the tick-close latency under saturation is not taken for a stall
-EXCHANGE_PER_WINDOW = 10
+# events per core and window, up to 0.32 events per cycle from each instance, so that the link
+# is not saturated: at twice that, releases stalled for up to 2,832 cycles without any traffic
+# to the silent endpoint
+EXCHANGE_PER_WINDOW = 5
 # a release later than this would fail the instance at a peer with the TICK_TIMEOUT of the
 # resync tests
 RELEASE_GAP = 2000
@@ -170,7 +171,7 @@ async def silent_case(dut, seed, peer=False, answers=True):
                              3 * tick_timeout, "first release")
 
     # copies for the silent endpoint from a few cores, with the exchange running
-    offer_exchange(env, 20)
+    offer_exchange(env, EXCHANGE_PER_WINDOW)
     offer_silent(env, GROUP_TO_ALL, 6)
     failed = await exchange_until_silent(env, problems)
     await check_silence_records(env, sink, problems, logs)
@@ -178,7 +179,7 @@ async def silent_case(dut, seed, peer=False, answers=True):
     # later copies on the failed streams are dropped and counted
     if failed:
         offer_silent(env, GROUP_TO_SILENT, 4)
-        offer_exchange(env, 10)
+        offer_exchange(env, EXCHANGE_PER_WINDOW)
     await env.drain()
 
     if peer:

@@ -140,9 +140,10 @@ per virtual channel:
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs | no error | all eight runs without error | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
 | Line / branch coverage of the unit tests, measured on d19136e | 90% | 98.9% / 98.0% | `make coverage` |
-| Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | ten of the twelve resync tests pass; `test_resync_own_traffic` and `test_resync_software_crossing` are expected failures (see Known issues) | `make test` (top, fail) |
+| Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | 14 of the 15 resync tests pass on Verilator; `test_resync_own_traffic` is an expected failure (see Known issues) | `make test` (top, fail) |
+| Silent third endpoint in `SUB_MASK`, in `PEER_MASK`, never up | failed once by `SILENCE_TIMEOUT`, no error flag without it in `PEER_MASK`, no hang | all three expected failures: the silence timer is not built on this line, and the never-up case is not covered by the specification | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten | `make test` (top, ecc) |
-| Team simulator | every folder passes | 101 passed and 1 skipped, with test_resync_software_crossing failing before it was marked as an expected failure | `make test-team` |
+| Team simulator | every folder passes | 101 passed and 1 skipped, with test_resync_software_crossing failing before it was marked as an expected failure; the scoreboard fix of that test and the silence and old-epoch tests were not run on it | `make test-team` |
 
 ## Known issues
 
