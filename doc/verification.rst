@@ -1017,12 +1017,14 @@ Known issues
   restarts the pair. In ``test_resync_one_side`` a built no tick-close for ten ticks, failed
   itself by ``TICK_TIMEOUT`` and dropped 108 of its own events as late, in ticks delivered with
   the error flag. The other resync tests accept such losses in flagged ticks.
-  ``test_resync_own_traffic`` does not, and is marked as an expected failure. In its last run
-  a's tick-closes to itself stopped after tick 1003 (cycle 6,877, b reset at cycle 6,162) until
-  both pairs were seen up at cycle 11,164, a logged PEER_TIMEOUT with its own endpoint on tick
-  1004 and dropped 101 of its own events as late. This is the hold-back by a peer that stops
-  acknowledging, listed in the README. The testbench has two instances, so traffic to a third
-  endpoint while a peer is reset is not tested.
+  ``test_resync_own_traffic`` does not, and is marked as an expected failure until the endpoint
+  silence timer is built. It sets ``SILENCE_TIMEOUT`` of a to 500, a quarter of its
+  ``TICK_TIMEOUT`` as for the reset values. In its last run b was reset at cycle 6,164, both
+  pairs were seen up at cycle 11,034, a sent itself four tick-closes in between with a longest
+  gap of 3,750 cycles, logged PEER_TIMEOUT with its own endpoint on tick 1005, and 79 of its own
+  events arrived after their tick was released. This is the hold-back by a peer that stops
+  acknowledging, listed in the README. Traffic to a third endpoint while a peer is reset is not
+  tested.
 * The policer is tested at the top level only by ``test_policer``; the other top-level tests
   run with it disabled.
 * Each memory is hit once, with one seed, wherever the next write lands. The multicast test

@@ -223,9 +223,12 @@ per virtual channel:
   specified but not built on this line, so its tests are expected failures:
   `test_silent_endpoint_subscribed` and `test_silent_endpoint_peer` (no
   EP_SILENT is logged, no stream fails and the slots of the silent endpoint
-  stay held), and `test_resync_own_traffic`, in which 199 slots wait on the
-  reset peer, the tick marker waits behind a copy that needs a slot, and a
-  fails itself by `TICK_TIMEOUT` and drops 101 of its own events. The first
+  stay held), and `test_resync_own_traffic`, in which the reset peer's
+  packets take the retransmit slots, the tick marker waits behind a copy
+  that needs a slot, and a fails itself by `TICK_TIMEOUT` (in the last run a
+  PEER_TIMEOUT for itself on tick 1005, and 79 of its own events arrived
+  after their tick was released). That test sets `SILENCE_TIMEOUT` to 500,
+  a quarter of its `TICK_TIMEOUT` of 2,000 as for the reset values. The first
   two and `test_resync_own_traffic` should pass once the silence timer of the
   send contexts and the send side lands. Tick-close rebuilds to a peer that
   never acknowledges delay the others' tick-closes (107 cycles at worst in
