@@ -958,6 +958,14 @@ test_top_random_init               46           full size
 turn, and 548 seconds on the team simulator with two workers, under a load average of about
 30.
 
+``test_top_fail`` with the silence tests (26 simulations) took 1,096 seconds on two workers
+with the build done, under a load average of about 28. Of the new tests,
+``test_silent_endpoint_subscribed`` took 61 seconds, ``test_silent_endpoint_peer`` 66,
+``test_silent_endpoint_never_up`` 80, ``test_resync_old_epoch_two_resets`` 71,
+``test_resync_old_epoch_resync_write`` 53 and ``test_resync_old_epoch_both_reset`` 51, for
+12,000 to 22,000 simulated cycles each. The silence tests stop early on this line, because the silence
+timer is not built. With it they run to the end of the drain, which was not measured.
+
 The top-level folder without the failure tests took 32 minutes of wall time on four workers
 under that load, 20 of them waiting for the full-size build. In the last ``make test-long``
 the long runs took 271 seconds (slow ticks), 634 (lossy, stopped on a failure since fixed), 565
