@@ -742,7 +742,8 @@ merge of the design, ``test_r2_tick_with_64_open_packets``, ``test_all_cores``,
 ``test_ticks_ahead``, ``test_nak_recovery_light``, ``test_timeout_recovery`` and the corner
 cases ran again with the results below; the other rows are from the run before it. The rows
 from ``test_policer`` to ``test_stream_clear_under_traffic`` ran on the current design on
-Verilator and on the team simulator.
+Verilator and on the team simulator, and the resync and silence rows after them on Verilator
+only.
 
 ================================== ========== =========================================================
 Test                               Status     Note
@@ -797,6 +798,16 @@ test_ecc_double_bit_rob_data       pass
 test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 copies lost
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
+test_resync_software_crossing      pass       with the scoreboard fix (see Resync tests)
+test_resync_old_epoch_both_reset   pass       held copy accepted, ``STAT[21]`` of a rose by 1
+test_resync_old_epoch_two_resets   pass       4 held packets accepted at pair epoch 3
+test_resync_old_epoch_resync_write pass
+test_silent_endpoint_subscribed    fails,     silence timer not built: no EP_SILENT, no stream failed,
+                                   expected   ``FREE`` 241 and 244; every other counter matched
+test_silent_endpoint_peer          fails,     as above; one PEER_TIMEOUT with id 14 on each, every
+                                   expected   release flagged, no bin waited after the first
+test_silent_endpoint_never_up      fails,     by the specification: no stream fails, ``FREE`` 235 and
+                                   expected   234, 21 and 22 held packets counted in ``STAT[4]``
 test_slow_ticks_far_ahead          pass       ``make test-long``
 test_goodput_lossy                 fails,     ``make test-long``, 1.016 and 1.185 events per cycle,
                                    expected   1,252 and 808 refusals (exemption before T only)
