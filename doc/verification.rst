@@ -592,11 +592,12 @@ Both instances have endpoint 14 in ``SUB_MASK``, and two multicast groups more, 
 to all three endpoints. ``SILENCE_TIMEOUT`` and ``LOW_MARK`` must read their reset values (16,384
 and 32), and ``SILENCE_TIMEOUT`` is then set to 4,096 on both to keep the test short. a and b
 each offer up to 0.32 events per cycle to the other and to both, while cores 0 to 7 of a and 8
-to 15 of b offer six events each to all three endpoints. At twice that offer the link is
-saturated, and releases stalled for up to 2,832 cycles in a probe that sent nothing to the
-silent endpoint. The lower offer leaves the release check to the effect of the silent endpoint. The exchange
-goes on until STREAM_FAIL is pending at both, for at most 10,096 cycles. Then each failed core
-offers four events to endpoint 14 alone, which must be dropped, and the test drains.
+to 15 of b offer six events each to all three endpoints. The offer stays below the link rate
+because a probe with 20 events per core offered whenever fewer than 400 waited saturated the
+link, and its releases stalled for up to 2,832 cycles with nothing sent to the silent
+endpoint. The exchange goes on until STREAM_FAIL is pending at both, for at most 10,096
+cycles. Then each failed core offers four events to endpoint 14 alone, which must be dropped,
+and the test drains.
 
 The silence model takes the data packets to the silent endpoint from the wire. A spell of
 silence starts with a packet of a stream that has not failed and ends ``SILENCE_TIMEOUT`` cycles
@@ -609,7 +610,7 @@ because the wire shows a packet after its slot was taken. The checks are these:
 * Each instance logs one EP_SILENT with id 14 per spell.
 * The cores that send SKIPs to endpoint 14 are exactly the cores of the spells.
 * ``STAT[44]`` counts the spells, ``STAT[37]`` the streams of the spells, and ``STAT[38]`` the
-  copies for endpoint 14 that never reached it. Every other counter and ``FREE`` are checked as
+  copies on those streams that never reached endpoint 14. Every other counter and ``FREE`` are checked as
   in the other tests, so every slot must be free at the end.
 
 ``test_silent_endpoint_peer`` has endpoint 14 in ``PEER_MASK`` as well, with ``TICK_TIMEOUT``

@@ -44,8 +44,8 @@ SILENCE_CYCLES = 4096
 TICK_PERIOD = 400
 WINDOW = 500
 # events per core and window, up to 0.32 events per cycle from each instance, so that the link
-# is not saturated: at twice that, releases stalled for up to 2,832 cycles without any traffic
-# to the silent endpoint
+# is not saturated; with the link saturated, releases stalled for up to 2,832 cycles without
+# any traffic to the silent endpoint
 EXCHANGE_PER_WINDOW = 5
 # a release later than this would fail the instance at a peer with the TICK_TIMEOUT of the
 # resync tests
