@@ -452,10 +452,11 @@ The scoreboard follows each pair through the handshake:
   opens.
 * A tick-close counts for a release only while the receiver holds it. The tick-closes held by
   a reset instance are cut at its reset, and those held by the other instance at the arrival
-  of the new request, which restarts the pair there. A tick is checked when its TLAST beat
+  of the new request, which restarts the pair there. A receiver that has never been up with
+  the reset instance does not restart, so it keeps them. A tick is checked when its TLAST beat
   is taken, and a tick whose first beat came before a cut is judged by the ticks of the
-  tick-closes that counted before it. A tick-close is recorded only when its
-  epoch is the receiver's pair epoch. That is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``,
+  tick-closes that counted before it. A tick-close is recorded only when its epoch is the
+  receiver's pair epoch. That is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``,
   the answer's epoch once the answer is sent or reaches the requester, and the old epoch plus
   one after a ``RESYNC`` write. Tick-closes that arrive between a restart and its answer are
   recorded when the answer gives their epoch. The tick-closes that a reset instance sent
