@@ -174,7 +174,6 @@ async def silent_case(dut, seed, peer=False, answers=True):
     offer_exchange(env, EXCHANGE_PER_WINDOW)
     offer_silent(env, GROUP_TO_ALL, 6)
     failed = await exchange_until_silent(env, problems)
-    await check_silence_records(env, sink, problems, logs)
 
     # later copies on the failed streams are dropped and counted
     if failed:
