@@ -564,8 +564,9 @@ that the answer rule gives, with the restart counts of the table. A RESYNC_LOSS 
 and found in the one-side, lost RS_ACK, lost RS_CONF, second reset, late request and epoch wrap
 cases, and on both sides in the software crossing. After the last resync 560 to 2,080 copies
 per endpoint were accepted and delivered exactly once (640 or 560 to the receiver and none to
-the sender in the stale data and old-epoch cases with one sender). The team simulator was not
-run on these tests since the last merges.
+the sender in the stale data and old-epoch cases with one sender). Of these tests only
+test_resync_software_crossing was run on the team simulator since the last merges, and it
+passes there with the same simulated time as on Verilator.
 
 test_resync_software_crossing was an expected failure after the last merges: b released tick
 1001 without a tick-close for 1000 from a. A probe of the wire showed that b took that
@@ -800,7 +801,8 @@ test_ecc_double_bit_rob_data       pass
 test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 copies lost
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
-test_resync_software_crossing      pass       with the scoreboard fix (see Resync tests)
+test_resync_software_crossing      pass       with the scoreboard fix (see Resync tests), on both
+                                              simulators
 test_resync_old_epoch_both_reset   pass       held copy accepted, ``STAT[21]`` of a rose by 1
 test_resync_old_epoch_two_resets   pass       4 held packets accepted at pair epoch 3
 test_resync_old_epoch_resync_write pass

@@ -143,7 +143,7 @@ per virtual channel:
 | Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | 14 of the 15 resync tests pass on Verilator; `test_resync_own_traffic` is an expected failure (see Known issues) | `make test` (top, fail) |
 | Silent third endpoint in `SUB_MASK`, in `PEER_MASK`, never up | failed once by `SILENCE_TIMEOUT`, no error flag without it in `PEER_MASK`, no hang | all three expected failures: the silence timer is not built on this line, and the never-up case is not covered by the specification | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten | `make test` (top, ecc) |
-| Team simulator | every folder passes | 101 passed and 1 skipped, with test_resync_software_crossing failing before it was marked as an expected failure; the scoreboard fix of that test and the silence and old-epoch tests were not run on it | `make test-team` |
+| Team simulator | every folder passes | 101 passed and 1 skipped, with test_resync_software_crossing failing before it was marked as an expected failure; with the scoreboard fix that test passes on it, and the silence and old-epoch tests were not run on it | `make test-team` |
 
 ## Known issues
 
