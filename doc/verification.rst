@@ -810,8 +810,8 @@ test_silent_endpoint_subscribed    fails,     silence timer not built: no EP_SIL
                                    expected   ``FREE`` 241 and 244; every other counter matched
 test_silent_endpoint_peer          fails,     as above; one PEER_TIMEOUT with id 14 on each, every
                                    expected   release flagged, no bin waited after the first
-test_silent_endpoint_never_up      fails,     by the specification: no stream fails, ``FREE`` 235 and
-                                   expected   234, 21 and 22 held packets counted in ``STAT[4]``
+test_silent_endpoint_never_up      fails,     by the specification: no stream fails, ``FREE`` 238 and
+                                   expected   241 at the end; every counter matched
 test_slow_ticks_far_ahead          pass       ``make test-long``
 test_goodput_lossy                 fails,     ``make test-long``, 1.016 and 1.185 events per cycle,
                                    expected   1,252 and 808 refusals (exemption before T only)
