@@ -371,6 +371,7 @@ class PairEnv:
             await RisingEdge(clk)
             self.cycle = cycles_of(get_sim_time())
             cycle = self.cycle
+            self.scoreboard.now = cycle
 
             # transfers at this edge belong to the tick before any pulse of this edge
             for side in self.sides.values():

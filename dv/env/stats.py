@@ -11,7 +11,7 @@ from dv.model.codec import (
     TYPE_NAMES,
 )
 from dv.model.scoreboard import unwrap
-from dv.model.silence import SilenceModel, events_taken
+from dv.model.silence import SilenceModel
 
 STAT_NAMES = (
     "events accepted", "events dropped", "copies", "empty bitmaps", "packets closed",
@@ -257,16 +257,17 @@ def expected(env, ep):
                   SILENT_ENDPOINTS):
         want[index] = 0
     # endpoints without an instance never acknowledge: each spell of silence fails the endpoint
-    # and the streams that sent to it, and the copies for it that never left were dropped
+    # and the streams that had packets for it, and the copies accepted on those streams after
+    # the failure are dropped
     for sink in env.router.sinks.values():
         model = SilenceModel(env.silence_timeout[ep])
-        spells = model.from_sink(sink, ep, env.cycle)[0] if model.timeout else []
-        failed = set().union(*(spell.cores for spell in spells)) if spells else set()
+        accepted = env.scoreboard.sink_accepted.get((ep, sink.ep), [])
+        spells = model.from_sink(sink, ep, env.cycle, accepted)[0] if model.timeout else []
         want[SILENT_ENDPOINTS] += len(spells)
-        want[STREAM_FAILURES] += len(failed)
-        for core in failed:
-            copies = env.scoreboard.sink_copies.get((ep, sink.ep, core), 0)
-            want[FAILED_STREAM_DROPS] += copies - len(events_taken(sink, ep, core))
+        for spell in spells:
+            want[STREAM_FAILURES] += len(spell.cores)
+            want[FAILED_STREAM_DROPS] += sum(1 for cycle, core in accepted
+                                             if core in spell.cores and cycle >= spell.end)
     # whether a packet that closes on a failed stream counts as closed is not specified, and
     # packets held for a pair that is down have closed but are not on the wire
     never_up = any(not sink.answer_resync for sink in env.router.sinks.values())

@@ -109,6 +109,8 @@ class Scoreboard:
         self.close_pending = {}  # (peer, receiver) -> (epoch, entry) that arrived while it was None
         self.close_cut_due = set()  # (peer, receiver): tick-closes cut at the receiver's restart
         self.sink_copies = {}  # (source, endpoint without an instance, core) -> copies accepted
+        self.sink_accepted = {}  # (source, endpoint without an instance) -> [(cycle, core)]
+        self.now = 0  # cycle of the last clock edge, kept by the testbench
         # (peer, receiver) -> (cycle, record) of tick-closes cut by a restart, which still count
         # for a release whose first beat came before that cycle
         self.cut_history = {}
@@ -140,6 +142,7 @@ class Scoreboard:
                 # an endpoint without an instance: the wire shows what left for it
                 key = (ep, dst, result.port)
                 self.sink_copies[key] = self.sink_copies.get(key, 0) + 1
+                self.sink_accepted.setdefault((ep, dst), []).append((self.now, result.port))
                 self.stream(ep, result.port, dst).queue.append((event, result.emit_tick))
                 continue
             if event in self.expected[dst] or event in self.optional[dst]:

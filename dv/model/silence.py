@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from .codec import TYPE_DATA, TYPE_SKIP
+from .codec import TYPE_SKIP
 
 
 @dataclass
@@ -15,16 +15,16 @@ class SilentSpell:
 class SilenceModel:
     """Endpoint silence failures that a sender owes toward an endpoint that never acknowledges.
 
-    The count starts with the first data packet that the sender has outstanding to the
-    endpoint and is never restarted by an acknowledgment, so the endpoint fails SILENCE_TIMEOUT
-    cycles later, and with it every stream that sent to it in that time. A stream that failed
-    sends nothing more, so the next spell starts with a packet of another stream. The wire
-    shows a packet some cycles after its slot was taken, so a spell is taken to end a little
-    earlier than the model says; margin gives the cycles that a stimulus must keep a new
-    stream's first packet away from the end of a spell.
+    The count starts with the first packet that the sender holds for the endpoint or has sent
+    to it, and no acknowledgment restarts it, so the endpoint fails SILENCE_TIMEOUT cycles
+    later or a little after, and with it every stream that had a packet for it. A
+    stream that failed sends nothing more, so the next spell starts with a packet of another
+    stream. The model takes a packet from the acceptance of its first copy or from the wire;
+    margin gives the cycles that a stimulus must keep a new stream's first packet away from the
+    end of a spell, and that the end of a spell may lie after the model's end.
     """
 
-    def __init__(self, timeout, margin=300):
+    def __init__(self, timeout, margin=600):
         self.timeout = timeout
         self.margin = margin
 
@@ -52,17 +52,13 @@ class SilenceModel:
             close.append((now, None))
         return found, close
 
-    def from_sink(self, sink, src, now):
+    def from_sink(self, sink, src, now, accepted=()):
+        """Spells from the data packets that reached the sink and the (cycle, core) at which
+        copies for it were accepted."""
         packets = [(cycle, pkt.header["core"]) for cycle, _, pkt in sink.data(src)]
-        return self.spells(packets, now)
+        return self.spells(packets + list(accepted), now)
 
 
 def skipped_cores(sink, src):
     """Cores of the sender whose streams to the endpoint sent a SKIP, that is, failed."""
     return {pkt.body["core"] for _, _, pkt in sink.of_type(TYPE_SKIP, src)}
-
-
-def events_taken(sink, src, core=None):
-    """Distinct events that reached the endpoint in data packets from src, of one core or all."""
-    return {event for _, _, pkt in sink.of_type(TYPE_DATA, src)
-            if core is None or pkt.header["core"] == core for event in pkt.events}

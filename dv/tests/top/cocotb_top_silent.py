@@ -22,6 +22,7 @@ from dv.model.silence import SilenceModel, skipped_cores
 
 from cocotb_top_fail import (
     CAUSE_PEER_TIMEOUT,
+    CAUSE_RETRY_LIMIT,
     INT_PEER_FAIL,
     INT_STREAM_FAIL,
     INT_TICK_ERROR,
@@ -141,13 +142,17 @@ async def check_silence_records(env, sink, problems, logs):
     for ep, side in env.sides.items():
         logs[ep] += await read_log(side)
         model = SilenceModel(env.silence_timeout[ep])
-        spells, close = model.from_sink(sink, ep, env.cycle)
+        accepted = env.scoreboard.sink_accepted.get((ep, sink.ep), [])
+        spells, close = model.from_sink(sink, ep, env.cycle, accepted)
         if close:
             problems.append(f"{ep}: stimulus too close to the end of a spell of silence: {close}")
         records = [e for e in logs[ep] if e[0] == CAUSE_EP_SILENT]
         if len(records) != len(spells) or any(e[1] != EP_SILENT for e in records):
-            problems.append(f"{ep}: EP_SILENT records {records}, expected {len(spells)} with id "
-                            f"{EP_SILENT}")
+            problems.append(f"{ep}: EP_SILENT records (cause, id, tick) {records}, expected "
+                            f"{len(spells)} with id {EP_SILENT}")
+        retry = [e for e in logs[ep] if e[0] == CAUSE_RETRY_LIMIT]
+        if retry:
+            problems.append(f"{ep}: RETRY_LIMIT records {retry} after a silence failure")
         cores = set().union(*(spell.cores for spell in spells)) if spells else set()
         skipped = skipped_cores(sink, ep)
         if skipped != cores:
