@@ -141,7 +141,7 @@ per virtual channel:
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
 | Line / branch coverage of the unit tests, measured on d19136e | 90% | 98.9% / 98.0% | `make coverage` |
 | Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | 14 of the 15 resync tests pass on Verilator; `test_resync_own_traffic` is an expected failure (see Known issues) | `make test` (top, fail) |
-| Silent third endpoint in `SUB_MASK`, in `PEER_MASK`, never up | failed once by `SILENCE_TIMEOUT`, no error flag without it in `PEER_MASK`, no hang | all three expected failures: the silence timer is not built on this line, and the never-up case is not covered by the specification | `make test` (top, fail) |
+| Silent third endpoint in `SUB_MASK`, in `PEER_MASK`, never up | failed once by `SILENCE_TIMEOUT`, no error flag without it in `PEER_MASK`, no hang | all three expected failures: the silence timer is not built on this line, and the never-up case is not covered by its specification; the first passes on the design of 724c28b (see Known issues) | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten | `make test` (top, ecc) |
 | Team simulator | every folder passes | 101 passed and 1 skipped, with test_resync_software_crossing failing before it was marked as an expected failure; with the scoreboard fix that test passes on it, and the silence and old-epoch tests were not run on it | `make test-team` |
 
@@ -234,11 +234,21 @@ per virtual channel:
   never acknowledges delay the others' tick-closes (107 cycles at worst in
   `tclose_silent_peer`).
 - `test_silent_endpoint_never_up` is an expected failure by the
-  specification: an endpoint in `SUB_MASK` that never answers its resync
-  request is never up, the silence count stays at zero while a pair is down,
-  and held packets of a down pair count neither toward the backlog bound nor
-  toward any timer, so they keep their retransmit slots for good. Enough
-  traffic to such an endpoint would take every slot and stop all traffic.
+  specification of this line: an endpoint in `SUB_MASK` that never answers
+  its resync request is never up, the silence count stays at zero while a
+  pair is down, and held packets of a down pair count neither toward the
+  backlog bound nor toward any timer, so they keep their retransmit slots for
+  good. Enough traffic to such an endpoint would take every slot and stop all
+  traffic. The specification at 724c28b runs the count while a pair is down,
+  so the test should pass once that is merged here.
+- The design at 724c28b was merged here and taken out again: the
+  send-context assertion `read_waits_for_two_closes` stops every top-level
+  simulation with traffic on it, `test_top_basic` and
+  `test_resync_one_side` included. On that merge
+  `test_silent_endpoint_subscribed` passed with the silence timer (EP_SILENT
+  once on each instance, the eight streams of each failed, every counter and
+  `FREE` matched), and so did `test_resync_old_epoch_two_resets`; the other
+  silence and resync tests run there stopped on the assertion.
 - Found by reasoning, not tested: with traffic on all 32 streams to a silent
   endpoint whose pair is up, 256 slots fill in about 500 cycles (one packet per
   stream every 64 cycles), far below the `SILENCE_TIMEOUT` reset value of
