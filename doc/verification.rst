@@ -807,7 +807,10 @@ test_resync_old_epoch_both_reset   pass       held copy accepted, ``STAT[21]`` o
 test_resync_old_epoch_two_resets   pass       4 held packets accepted at pair epoch 3
 test_resync_old_epoch_resync_write pass
 test_silent_endpoint_subscribed    fails,     silence timer not built: no EP_SILENT, no stream failed,
-                                   expected   ``FREE`` 241 and 244; every other counter matched
+                                   expected   ``FREE`` 241 and 244; every other counter matched. On the
+                                              design of 724c28b it passed: STREAM_FAIL at both about
+                                              5,040 cycles after the first copies for endpoint 14,
+                                              ``STAT[37]`` 8, ``STAT[38]`` 32, ``STAT[44]`` 1 on each
 test_silent_endpoint_peer          fails,     as above; one PEER_TIMEOUT with id 14 on each, every
                                    expected   release flagged, no bin waited after the first
 test_silent_endpoint_never_up      fails,     by the specification: no stream fails, ``FREE`` 238 and
