@@ -625,7 +625,10 @@ after its pulse. ``STAT[34]`` must equal the ticks delivered with the flag.
 ``test_silent_endpoint_never_up`` runs the first test with an endpoint that answers no request.
 By the specification the pair is never up, the silence count stays at zero while the pair is
 down, and the held packets to the endpoint keep their slots, so no stream fails and ``FREE``
-stays below 256. The test is an expected failure for that reason.
+stays below 256. The test is an expected failure for that reason. The silence model starts a
+spell at the acceptance of the first copy for the endpoint as well as at its first packet on
+the wire, so it expects the held packets to fail, as the specification at 724c28b has it,
+where the count runs while a pair is down.
 
 Memory errors, error log and failed streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -813,8 +816,9 @@ test_silent_endpoint_subscribed    fails,     silence timer not built: no EP_SIL
                                               ``STAT[37]`` 8, ``STAT[38]`` 32, ``STAT[44]`` 1 on each
 test_silent_endpoint_peer          fails,     as above; one PEER_TIMEOUT with id 14 on each, every
                                    expected   release flagged, no bin waited after the first
-test_silent_endpoint_never_up      fails,     by the specification: no stream fails, ``FREE`` 238 and
-                                   expected   241 at the end; every counter matched
+test_silent_endpoint_never_up      fails,     by the specification: no stream fails, ``FREE`` below
+                                   expected   256 at the end; the model expects the failure of
+                                              the specification at 724c28b
 test_slow_ticks_far_ahead          pass       ``make test-long``
 test_goodput_lossy                 fails,     ``make test-long``, 1.016 and 1.185 events per cycle,
                                    expected   1,252 and 808 refusals (exemption before T only)
