@@ -35,7 +35,8 @@ Network model       One router port per instance, routing by ``dst`` (so a packe
                     own endpoint comes back), per-VC credits both ways, delay, drop,
                     corruption (per packet or by flit error rate) and reordering per VC
                     on fixed seeds, the drop of a chosen data packet by stream and
-                    sequence, and the drop of packets that match a test's rule
+                    sequence, the drop of packets that match a test's rule, and a silent
+                    endpoint without an instance (see Endpoint silence)
 Wire counts         Packets and flits per instance and direction by type, first
                     transmissions and repeats, corrupted packets, distinct data packets
                     received, for the counter check and the goodput report
@@ -91,7 +92,7 @@ Acknowledgments                  A cumulative acknowledgment or SACK bit never c
                                  packet that did not arrive, a NAK never names one that did,
                                  and a tick-close acknowledgment names a tick-close that
                                  arrived.
-Counters                         Every ``STAT`` counter (0 to 43), ``CORE_DROP`` of every core
+Counters                         Every ``STAT`` counter (0 to 44), ``CORE_DROP`` of every core
                                  and the free retransmit slots in ``FREE`` match the model and
                                  the wire at the end of every test (see below).
 Progress                         A test fails when no event transfer, flit or delivery
@@ -126,15 +127,23 @@ Counter                               Expected value
 27 to 32, 35, 36, 39, 40              Packets of each type on the wire, into or out of the
                                       instance
 33 ticks released                     Ticks delivered
+34 ticks with error                   Ticks delivered with the error flag
+37 stream failures                    Streams failed by the silence model (see Endpoint silence)
+38 events dropped on failed streams   Copies for a silent endpoint that never reached it
 43 expiries while paused              Zero without an RNR into the instance or a pair restart
-12 to 16, 18, 19, 23 to 25, 34,       Zero
-37, 38, 41, 42
+44 endpoints failed for silence       Spells of silence of the silence model
+12 to 16, 18, 19, 23 to 25, 41, 42    Zero
 ===================================== ============================================================
 
 Whether a data packet that was not accepted was a duplicate or was refused is not visible on
 the wire, so 17 and 20 are checked as a sum. Packets sent again at the end of an RNR pause
 are not retransmissions, so once an RNR has reached the instance 6 is checked only as an upper
 bound. A test may set the value of a counter it knows exactly (the duplicate case sets 17).
+A silent endpoint is sent tick-closes and SKIPs without end, so the link is taken as idle when
+only packets to it move, and a counter then may read anything from the value expected before
+the counters are read to the value expected after. Whether a packet that closes on a failed
+stream counts in ``STAT[4]`` is not specified, so ``STAT[4]`` is then only bounded below by the
+new data packets on the wire.
 
 Tests
 -----
@@ -468,8 +477,11 @@ The scoreboard follows each pair through the handshake:
   opens.
 * A tick-close counts for a release only while the receiver holds it. The tick-closes held by
   a reset instance are cut at its reset, and those held by the other instance at the arrival
-  of the new request, which restarts the pair there. A tick-close is recorded only when its
-  epoch is the receiver's pair epoch. That is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``,
+  of the new request, which restarts the pair there. A receiver that has never been up with
+  the reset instance does not restart, so it keeps them. A tick is checked when its TLAST beat
+  is taken, and a tick whose first beat came before a cut is judged by the ticks of the
+  tick-closes that counted before it. A tick-close is recorded only when its epoch is the
+  receiver's pair epoch. That is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``,
   the answer's epoch once the answer is sent or reaches the requester, and the old epoch plus
   one after a ``RESYNC`` write. Tick-closes that arrive between a restart and its answer are
   recorded when the answer gives their epoch. The tick-closes that a reset instance sent
@@ -530,14 +542,33 @@ test_resync_epoch_wrap               b's first data packet held in the link, the
                                      ``RESYNC`` written on a 16 times. A copy sent in  restarts;
                                      after the 15th restart must be dropped by the     a 16, b 16
                                      epoch check, one after the 16th is shown
+test_resync_old_epoch_both_reset     b's first packet on core 7 held, both reset, a    a-b 3, a-a 4, b-b 3;
+                                     with ``EPOCH`` 4 and b with 3: the held copy is   none
+                                     taken into the new run
+test_resync_old_epoch_two_resets     b's RS_CONFs lost and its data of epoch 3 held;   a-b 3, b-b 3;
+                                     b reset with ``EPOCH`` 5, then with 3: the held   a 0
+                                     packets are taken into the new run
+test_resync_old_epoch_resync_write   a's RS_CONFs lost and its data of epoch 3 held;   a-b 3, a-a 3;
+                                     b writes ``RESYNC`` while a is in reset, a comes  b 0
+                                     back with ``EPOCH`` 3: the held packets are
+                                     taken into the new run
 ==================================== ================================================= ==================
 
 The two stale data tests must find every held packet dropped by the epoch check (``STAT[18]``
 of a) and none of its events delivered. In the first, a still awaits b's RS_CONF on epoch 3 when
 b's new request arrives, so it answers on epoch 4. The specification still lets an old packet
 into the new run when its epoch comes round again after both sides were reset, after two or
-more resets of its sender, or after a ``RESYNC`` write while a confirmation was awaited. Those
-cases are outside the handshake's guarantee and have no test.
+more resets of its sender, or after a ``RESYNC`` write while a confirmation was awaited. These
+cases lie outside the handshake's guarantee, and the three old-epoch tests check that the
+answer rule gives the old epoch in each and that the held packets are then accepted, not
+dropped: ``STAT[18]`` of the receiver does not rise and ``STAT[21]`` rises by the number of
+distinct held packets. In the two-reset case a answers b's second request on its ``EPOCH``
+because the confirmation it awaits is on epoch 5. In the ``RESYNC`` case b's own request is
+open when a's arrives, so the rule that answers on the pair epoch plus one does not apply,
+and b defers nothing because a has the lower id. The new run then uses only the cores that
+carried no held packet, because the held packets moved the expected sequence of theirs. In the
+both-reset case b's first packet of the new run on core 7 is dropped as a duplicate and its
+events are lost, as in ``test_resync_epoch_wrap``.
 
 ``test_resync_epoch_wrap`` brings the pair epoch round by 16 restarts, which the specification
 also leaves to the rule that no packet stays in the network longer than the time between two
@@ -552,18 +583,77 @@ first packet of the new run on that core as a duplicate, so its ten events were 
 effects lie outside the guarantee of the specification, so the test reports them and does
 not fail on them.
 
-At the full size eleven tests passed on Verilator (``make test``) and on the team simulator
-(``make test-team``) before the RNR exemption, the two-stage tick tracker and the piggyback
-offer were merged, with the same cycle counts on both, and test_resync_own_traffic failed as
-expected. On the merged design test_resync_software_crossing fails on both simulators: b
-releases tick 1001 without a tick-close for 1000 from a. The scoreboard is told of the restart
-at the RESYNC writes and cuts the tick-closes seen before them, while the design clears them
-at the restart a handshake later, which is the likely cause. It is an expected failure until
-that is settled. Every pair came up at the epoch that the answer rule gives, with the restart
-counts of the table. A RESYNC_LOSS record was owed and found in the one-side, lost RS_ACK, lost
-RS_CONF, second reset, late request and epoch wrap cases, and on both sides in the software
-crossing. After the last resync 925 to 2,169 copies per endpoint were accepted and delivered
-exactly once (640 to a and none to b in the stale data cases, where only b sends).
+On the current design at the full size, Verilator only, 14 of the 15 resync tests pass and
+test_resync_own_traffic fails as expected (``make test``). Every pair came up at the epoch
+that the answer rule gives, with the restart counts of the table. A RESYNC_LOSS record was owed
+and found in the one-side, lost RS_ACK, lost RS_CONF, second reset, late request and epoch wrap
+cases, and on both sides in the software crossing. After the last resync 560 to 2,080 copies
+per endpoint were accepted and delivered exactly once (640 or 560 to the receiver and none to
+the sender in the stale data and old-epoch cases with one sender). Of these tests only
+test_resync_software_crossing was run on the team simulator since the last merges, and it
+passes there with the same simulated time as on Verilator.
+
+test_resync_software_crossing was an expected failure after the last merges: b released tick
+1001 without a tick-close for 1000 from a. A probe of the wire showed that b took that
+tick-close (epoch 3) at cycle 5,919 and began to deliver tick 1001 at cycle 6,147, before the
+``RESYNC`` writes at cycle 6,166, and that its TLAST beat came after them. The scoreboard judged
+the tick when its last beat was taken, against the tick-closes left after the cut, so the fault
+was in the scoreboard. A tick is now judged by the tick-closes that counted when its first
+beat came, and the test passes.
+
+The old-epoch tests with one sender keep the tick-closes that the receiver holds from the
+sender's earlier runs. The receiver has never been up there, so the sender's new request
+restarts nothing at the receiver and clears none of its tick-close state.
+
+Endpoint silence
+~~~~~~~~~~~~~~~~
+
+The silence tests form ``test_top_silent`` in ``make test``, one simulation per test at the full
+size. The network model gives endpoint 14 a silent endpoint without an instance. The router
+takes its packets and returns their credits, and it never sends a SACK, NAK, RNR, tick-close,
+TC_ACK or SKIP_ACK. In the first two tests it answers each RS_REQ with an RS_ACK by the answer
+rule of an endpoint that has never been up and has no request of its own (kept bit set,
+``EPOCH`` 3), so the pair comes up at a and b. In the third it answers nothing.
+
+Both instances have endpoint 14 in ``SUB_MASK``, and two multicast groups more, one to 14 and one
+to all three endpoints. ``SILENCE_TIMEOUT`` and ``LOW_MARK`` must read their reset values (16,384
+and 32), and ``SILENCE_TIMEOUT`` is then set to 4,096 on both to keep the test short. a and b
+each offer up to 0.32 events per cycle to the other and to both, while cores 0 to 7 of a and 8
+to 15 of b offer six events each to all three endpoints. The offer stays below the link rate
+because a probe with 20 events per core offered whenever fewer than 400 waited saturated the
+link, and its releases stalled for up to 2,832 cycles with nothing sent to the silent
+endpoint. The exchange goes on until STREAM_FAIL is pending at both, for at most 10,096
+cycles. Then each failed core offers four events to endpoint 14 alone, which must be dropped,
+and the test drains.
+
+The silence model takes the data packets to the silent endpoint from the wire. A spell of
+silence starts with a packet of a stream that has not failed and ends ``SILENCE_TIMEOUT`` cycles
+later, when every stream that sent in it fails. A stream that failed sends nothing more. A new
+stream's first packet within 300 cycles of the end of a spell fails the test as a stimulus error,
+because the wire shows a packet after its slot was taken. The checks are these:
+
+* Neither instance goes 2,000 cycles without a release while the endpoint is silent, which is
+  the ``TICK_TIMEOUT`` of the resync tests.
+* Each instance logs one EP_SILENT with id 14 per spell.
+* The cores that send SKIPs to endpoint 14 are exactly the cores of the spells.
+* ``STAT[44]`` counts the spells, ``STAT[37]`` the streams of the spells, and ``STAT[38]`` the
+  copies on those streams that never reached endpoint 14. Every other counter and ``FREE`` are checked as
+  in the other tests, so every slot must be free at the end.
+
+``test_silent_endpoint_peer`` has endpoint 14 in ``PEER_MASK`` as well, with ``TICK_TIMEOUT``
+2,000 on both, and starts the exchange once each instance has released its first bin, which
+waits ``TICK_TIMEOUT`` for the silent peer. Each instance must log exactly one PEER_TIMEOUT with
+id 14 and have PEER_FAIL and TICK_ERROR pending. Every tick it releases carries the error flag,
+because the silent peer closes none, and no bin after the first may come 1,800 cycles or more
+after its pulse. ``STAT[34]`` must equal the ticks delivered with the flag.
+
+``test_silent_endpoint_never_up`` runs the first test with an endpoint that answers no request.
+By the specification the pair is never up, the silence count stays at zero while the pair is
+down, and the held packets to the endpoint keep their slots, so no stream fails and ``FREE``
+stays below 256. The test is an expected failure for that reason. The silence model starts a
+spell at the acceptance of the first copy for the endpoint as well as at its first packet on
+the wire, so it expects the held packets to fail, as the specification at 724c28b has it,
+where the count runs while a pair is down.
 
 Memory errors, error log and failed streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -683,7 +773,8 @@ merge of the design, ``test_r2_tick_with_64_open_packets``, ``test_all_cores``,
 ``test_ticks_ahead``, ``test_nak_recovery_light``, ``test_timeout_recovery`` and the corner
 cases ran again with the results below; the other rows are from the run before it. The rows
 from ``test_policer`` to ``test_stream_clear_under_traffic`` ran on the current design on
-Verilator and on the team simulator.
+Verilator and on the team simulator, and the resync and silence rows after them on Verilator
+only.
 
 ================================== ========== =========================================================
 Test                               Status     Note
@@ -750,6 +841,21 @@ test_ecc_double_bit_rob_data       pass
 test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 copies lost
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
+test_resync_software_crossing      pass       with the scoreboard fix (see Resync tests), on both
+                                              simulators
+test_resync_old_epoch_both_reset   pass       held copy accepted, ``STAT[21]`` of a rose by 1
+test_resync_old_epoch_two_resets   pass       4 held packets accepted at pair epoch 3
+test_resync_old_epoch_resync_write pass
+test_silent_endpoint_subscribed    fails,     silence timer not built: no EP_SILENT, no stream failed,
+                                   expected   ``FREE`` 241 and 244; every other counter matched. On the
+                                              design of 724c28b it passed: STREAM_FAIL at both about
+                                              5,040 cycles after the first copies for endpoint 14,
+                                              ``STAT[37]`` 8, ``STAT[38]`` 32, ``STAT[44]`` 1 on each
+test_silent_endpoint_peer          fails,     as above; one PEER_TIMEOUT with id 14 on each, every
+                                   expected   release flagged, no bin waited after the first
+test_silent_endpoint_never_up      fails,     by the specification: no stream fails, ``FREE`` below
+                                   expected   256 at the end; the model expects the failure of
+                                              the specification at 724c28b
 test_slow_ticks_far_ahead          pass       ``make test-long``
 test_goodput_lossy                 fails,     ``make test-long``, 0.609 and 0.742 events per cycle,
                                    expected   4,827 and 3,691 refusals, and the drain stops with
@@ -1004,6 +1110,14 @@ comes from the shared machine, so the cost of the probe was not measured.
 turn, and 548 seconds on the team simulator with two workers, under a load average of about
 30.
 
+``test_top_fail`` with the silence tests (26 simulations) took 1,096 seconds on two workers
+with the build done, under a load average of about 28. Of the new tests,
+``test_silent_endpoint_subscribed`` took 61 seconds, ``test_silent_endpoint_peer`` 66,
+``test_silent_endpoint_never_up`` 80, ``test_resync_old_epoch_two_resets`` 71,
+``test_resync_old_epoch_resync_write`` 53 and ``test_resync_old_epoch_both_reset`` 51, for
+12,000 to 22,000 simulated cycles each. The silence tests stop early on this line, because the silence
+timer is not built. With it they run to the end of the drain, which was not measured.
+
 The top-level folder without the failure tests took 32 minutes of wall time on four workers
 under that load, 20 of them waiting for the full-size build. In the last ``make test-long``
 the long runs took 271 seconds (slow ticks), 634 (lossy, stopped on a failure since fixed), 565
@@ -1077,12 +1191,14 @@ Known issues
   restarts the pair. In ``test_resync_one_side`` a built no tick-close for ten ticks, failed
   itself by ``TICK_TIMEOUT`` and dropped 108 of its own events as late, in ticks delivered with
   the error flag. The other resync tests accept such losses in flagged ticks.
-  ``test_resync_own_traffic`` does not, and is marked as an expected failure. In its last run
-  a's tick-closes to itself stopped after tick 1003 (cycle 6,877, b reset at cycle 6,162) until
-  both pairs were seen up at cycle 11,164, a logged PEER_TIMEOUT with its own endpoint on tick
-  1004 and dropped 101 of its own events as late. This is the hold-back by a peer that stops
-  acknowledging, listed in the README. The testbench has two instances, so traffic to a third
-  endpoint while a peer is reset is not tested.
+  ``test_resync_own_traffic`` does not, and is marked as an expected failure until the endpoint
+  silence timer is built. It sets ``SILENCE_TIMEOUT`` of a to 500, a quarter of its
+  ``TICK_TIMEOUT`` as for the reset values. In its last run b was reset at cycle 6,164, both
+  pairs were seen up at cycle 11,034, a sent itself four tick-closes in between with a longest
+  gap of 3,750 cycles, logged PEER_TIMEOUT with its own endpoint on tick 1005, and 79 of its own
+  events arrived after their tick was released. This is the hold-back by a peer that stops
+  acknowledging, listed in the README. Traffic to a third endpoint while a peer is reset is not
+  tested.
 * The policer is tested at the top level only by ``test_policer``; the other top-level tests
   run with it disabled.
 * Each memory is hit once, with one seed, wherever the next write lands. The multicast test

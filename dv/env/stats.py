@@ -11,6 +11,7 @@ from dv.model.codec import (
     TYPE_NAMES,
 )
 from dv.model.scoreboard import unwrap
+from dv.model.silence import SilenceModel
 
 STAT_NAMES = (
     "events accepted", "events dropped", "copies", "empty bitmaps", "packets closed",
@@ -36,6 +37,10 @@ RETRANSMISSIONS = 6
 RNRS_RECEIVED = 36
 PAIR_RESTARTS = 41
 PAUSED_EXPIRIES = 43
+PACKETS_CLOSED = 4
+STREAM_FAILURES = 37
+FAILED_STREAM_DROPS = 38
+SILENT_ENDPOINTS = 44
 
 # flit kinds of the goodput report
 KIND_NEW = "new data"
@@ -57,6 +62,7 @@ class Port:
     bad: int = 0
     accepted: set = field(default_factory=set)  # data packets to it, by (src, core, index)
     nak_named: int = 0
+    sink_flits: int = 0  # flits from it to endpoints without an instance
 
     def snapshot(self):
         return dict(sent=Counter(self.sent), sent_flits=Counter(self.sent_flits),
@@ -82,6 +88,8 @@ class WireCount:
         if port is None:
             return
         port.sent[pkt.ptype] += 1
+        if pkt.header.get("dst") in self.env.router.sinks:
+            port.sink_flits += len(pkt.flits)
         if pkt.ptype == TYPE_DATA and not pkt.errors:
             h = pkt.header
             st = self.env.scoreboard.stream(src, h["core"], h["dst"])
@@ -114,6 +122,9 @@ class WireCount:
 
     def flits_sent(self, ep):
         return sum(self.ports[ep].sent_flits.values())
+
+    def flits_to_instances(self, ep):
+        return self.flits_sent(ep) - self.ports[ep].sink_flits
 
 
 def tick_before(a, b):
@@ -236,13 +247,32 @@ def expected(env, ep):
         31: port.sent[TYPE_TCLOSE],
         32: port.received[TYPE_TCLOSE],
         33: len(env.scoreboard.delivered_ticks[ep]),
+        34: len(env.scoreboard.error_ticks[ep]),
         35: port.sent[TYPE_RNR],
         36: port.received[TYPE_RNR],
         39: port.sent[TYPE_SKIP],
         40: port.received[TYPE_SKIP],
     }
-    for index in (12, 13, 14, 15, 16, RX_EPOCH, RX_WINDOW, 23, 24, 25, 34, 37, 38, 41, 42):
+    for index in (12, 13, 14, 15, 16, RX_EPOCH, RX_WINDOW, 23, 24, 25, 37, 38, 41, 42,
+                  SILENT_ENDPOINTS):
         want[index] = 0
+    # endpoints without an instance never acknowledge: each spell of silence fails the endpoint
+    # and the streams that had packets for it, and the copies accepted on those streams after
+    # the failure are dropped
+    for sink in env.router.sinks.values():
+        model = SilenceModel(env.silence_timeout[ep])
+        accepted = env.scoreboard.sink_accepted.get((ep, sink.ep), [])
+        spells = model.from_sink(sink, ep, env.cycle, accepted)[0] if model.timeout else []
+        want[SILENT_ENDPOINTS] += len(spells)
+        for spell in spells:
+            want[STREAM_FAILURES] += len(spell.cores)
+            want[FAILED_STREAM_DROPS] += sum(1 for cycle, core in accepted
+                                             if core in spell.cores and cycle >= spell.end)
+    # whether a packet that closes on a failed stream counts as closed is not specified, and
+    # packets held for a pair that is down have closed but are not on the wire
+    never_up = any(not sink.answer_resync for sink in env.router.sinks.values())
+    if want[FAILED_STREAM_DROPS] or never_up:
+        want[PACKETS_CLOSED] = None
     # packets sent again at the end of an RNR pause are not retransmissions, which the wire
     # cannot tell apart, so the count is only bounded then
     if port.received[TYPE_RNR]:
@@ -250,16 +280,30 @@ def expected(env, ep):
     return want
 
 
-def compare(env, ep, stats, overrides=None):
-    """Failures of one instance's counters against the model, as messages."""
+def compare(env, ep, stats, overrides=None, before=None):
+    """Failures of one instance's counters against the model, as messages.
+
+    before holds the expected values taken before the counters were read. Traffic to an
+    endpoint that never acknowledges does not stop, so a counter then may lie anywhere between
+    the value expected before its read and the one expected after it."""
     port = env.wire.ports[ep]
     want = expected(env, ep)
     want.update(overrides or {})
+    low = dict(want if before is None else before)
+    low.update(overrides or {})
     failures = []
     for index, value in sorted(want.items()):
-        if value is not None and stats[index] != value:
+        if value is None:
+            continue
+        least = low.get(index, value)
+        least = value if least is None else least
+        if not min(least, value) <= stats[index] <= max(least, value):
+            span = f"{value}" if least == value else f"{least} to {value}"
             failures.append(f"STAT[{index}] ({STAT_NAMES[index]}) reads {stats[index]}, "
-                            f"expected {value}")
+                            f"expected {span}")
+    if want.get(PACKETS_CLOSED, 0) is None and stats[PACKETS_CLOSED] < port.new_data:
+        failures.append(f"STAT[4] (packets closed) reads {stats[PACKETS_CLOSED]}, below the "
+                        f"{port.new_data} new data packets on the wire")
     if RETRANSMISSIONS not in want and stats[RETRANSMISSIONS] > port.retx_data:
         failures.append(f"STAT[6] (retransmissions) reads {stats[RETRANSMISSIONS]}, at most "
                         f"{port.retx_data} repeated sequences")
@@ -280,7 +324,10 @@ def compare(env, ep, stats, overrides=None):
                         f"packets named by NAKs")
     # expiries in or just after a pause, or just after a pair came up again, count in 43 instead
     # of 26, so only an RNR or a pair restart allows them
-    if stats[PAUSED_EXPIRIES] and not stats[RNRS_RECEIVED] and not stats[PAIR_RESTARTS]:
+    # a pair that never came up holds its streams as a pause does
+    never_up = any(not sink.answer_resync for sink in env.router.sinks.values())
+    if (stats[PAUSED_EXPIRIES] and not stats[RNRS_RECEIVED] and not stats[PAIR_RESTARTS]
+            and not never_up):
         failures.append(f"STAT[43] (expiries while paused) reads {stats[PAUSED_EXPIRIES]} "
                         f"without an RNR received or a pair restart")
     return failures

@@ -108,6 +108,12 @@ class Scoreboard:
         self.close_epoch = {}
         self.close_pending = {}  # (peer, receiver) -> (epoch, entry) that arrived while it was None
         self.close_cut_due = set()  # (peer, receiver): tick-closes cut at the receiver's restart
+        self.sink_copies = {}  # (source, endpoint without an instance, core) -> copies accepted
+        self.sink_accepted = {}  # (source, endpoint without an instance) -> [(cycle, core)]
+        self.now = 0  # cycle of the last clock edge, kept by the testbench
+        # (peer, receiver) -> (cycle, record) of tick-closes cut by a restart, which still count
+        # for a release whose first beat came before that cycle
+        self.cut_history = {}
 
     def fail(self, message):
         self.errors.append(message)
@@ -132,6 +138,13 @@ class Scoreboard:
         if result.drop or result.empty_map:
             return
         for dst, event in result.copies:
+            if dst not in self.expected:
+                # an endpoint without an instance: the wire shows what left for it
+                key = (ep, dst, result.port)
+                self.sink_copies[key] = self.sink_copies.get(key, 0) + 1
+                self.sink_accepted.setdefault((ep, dst), []).append((self.now, result.port))
+                self.stream(ep, result.port, dst).queue.append((event, result.emit_tick))
+                continue
             if event in self.expected[dst] or event in self.optional[dst]:
                 self.fail(f"stimulus reused event {event:#018x}")
             if frozenset((ep, dst)) in self.down:
@@ -199,8 +212,9 @@ class Scoreboard:
         self.packets["events on wire"] += len(events)
         for event in events:
             self.wire[(h["dst"], event)] = (src, h["core"], index)
+        optional = self.optional.get(h["dst"], {})
         for event in events:
-            if event in self.optional[h["dst"]]:
+            if event in optional:
                 continue
             if not st.queue:
                 self.fail(f"{src}: {pkt} carries event {event:#018x} that was never accepted")
@@ -249,7 +263,7 @@ class Scoreboard:
         elif pkt.ptype == TYPE_RS_REQ and (src, dst) in self.close_cut_due:
             # the new request restarts the pair at the receiver
             self.close_cut_due.discard((src, dst))
-            self._cut_closes(src, dst)
+            self._cut_closes(src, dst, time)
             self.close_epoch[(src, dst)] = None
         elif pkt.ptype == TYPE_SACK:
             self._ack_arrived(dst, src, pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"])
@@ -353,7 +367,7 @@ class Scoreboard:
         for peer in range(64):
             if not model.peer_mask >> peer & 1 or (peer, ep) in self.no_close_check:
                 continue
-            rec = self.closes.get((peer, ep))
+            rec = self._closes_at(peer, ep, time)
             newest, required, own, later = None, {}, None, None
             for when, number, seqs in rec.history if rec else []:
                 if when >= time:
@@ -410,7 +424,7 @@ class Scoreboard:
         for peer in range(64):
             if not model.peer_mask >> peer & 1:
                 continue
-            rec = self.closes.get((peer, ep))
+            rec = self._closes_at(peer, ep, time)
             ticks = [number for when, number, _ in (rec.history if rec else []) if when < applied_by]
             if not any(tick_at_or_after(number, (tick - 2) % 65536) for number in ticks):
                 return
@@ -420,13 +434,13 @@ class Scoreboard:
                   f"{(tick - 2) % 65536} before the pulse of tick {tick}")
 
     # resync
-    def endpoint_reset(self, ep, model):
+    def endpoint_reset(self, ep, model, time=None):
         """ep was reset: what it held is lost, and its pairs are down until pair_up."""
         self.models[ep] = model
         self.delivered_ticks[ep] = []
         self.first_release_free.add(ep)
         for other in list(self.models):
-            self.pair_down(ep, other, cleared={ep})
+            self.pair_down(ep, other, cleared={ep}, time=time)
             self.close_epoch[(other, ep)] = 0
         for other in list(self.models):
             self.restart_due.discard((ep, other))
@@ -437,15 +451,15 @@ class Scoreboard:
         for other in list(self.models):
             self.close_epoch[(other, ep)] = epoch
 
-    def pair_restarted(self, x, y):
+    def pair_restarted(self, x, y, time=None):
         """A RESYNC write restarted the pair on both sides: the pair epoch moves on by one."""
         epoch = self.pair_epochs.get(frozenset((x, y)))
-        self.pair_down(x, y, cleared={x, y})
+        self.pair_down(x, y, cleared={x, y}, time=time)
         if epoch is not None:
             for key in {(x, y), (y, x)}:
                 self.close_epoch[key] = (epoch + 1) % 16
 
-    def pair_down(self, x, y, cleared=()):
+    def pair_down(self, x, y, cleared=(), time=None):
         """Copies between x and y accepted before the pair is up again may be lost, never repeated.
 
         The tick-close state of the endpoints in cleared is cleared now, that of the others when
@@ -459,7 +473,7 @@ class Scoreboard:
                     st.queue.clear()
             self.restart_due.add((src, dst))
             if dst in cleared:
-                self._cut_closes(src, dst)
+                self._cut_closes(src, dst, time)
                 self.close_cut_due.discard((src, dst))
             else:
                 # the old run's packets are excused, so only the ticks of its tick-closes still count
@@ -501,12 +515,26 @@ class Scoreboard:
         for key in [k for k in self.streams if (k[0], k[2]) == (src, dst)]:
             del self.streams[key]
 
-    def _cut_closes(self, src, dst):
-        """Tick-closes of an earlier run no longer count for releases, but may still be acknowledged."""
+    def _cut_closes(self, src, dst, time=None):
+        """Tick-closes of an earlier run no longer count for releases, but may still be acknowledged.
+
+        A tick is checked when its last beat has been taken, so a release that began before the
+        cut at time is still judged by the tick-closes cut here. The streams of the old run are
+        excused, so only their ticks are kept."""
         record = self.closes.pop((src, dst), None)
         self.close_pending.pop((src, dst), None)
         if record:
             self.earlier_closes.setdefault((src, dst), set()).update(record.seen)
+            if time is not None:
+                kept = CloseRecord(history=[(when, number, {}) for when, number, _ in record.history])
+                self.cut_history.setdefault((src, dst), []).append((time, kept))
+
+    def _closes_at(self, peer, ep, time):
+        """The tick-closes of peer that counted at ep at time."""
+        for cut, record in self.cut_history.get((peer, ep), []):
+            if time < cut:
+                return record
+        return self.closes.get((peer, ep))
 
     def excuse(self, ep, predicate):
         """Events that a failure may lose: taken out of the expected set, still delivered once at most."""
@@ -537,7 +565,9 @@ class Scoreboard:
                 self.fail(f"{ep}: {self.pending[ep] - len(lost)} events still wait for later ticks")
         # a reset loses the copies that were accepted but not yet sent
         for (src, core, dst), st in self.streams.items() if drained else ():
-            if st.queue:
+            # copies for an endpoint without an instance may be dropped on a failed stream,
+            # which the statistics check counts
+            if st.queue and dst in self.expected:
                 self.fail(f"{src}: {len(st.queue)} accepted copies for ({core}, {dst}) never sent")
 
     def trace(self, ep, event):
