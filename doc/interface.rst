@@ -548,7 +548,7 @@ changes the packet is classed, in this order:
 
 A context sends a SACK (cumulative E and bitmap R) after ``ACK_COUNT``
 packets accepted since its last SACK or since a data packet last carried
-its E (see below), or ``ACK_AGE`` cycles after the oldest accepted packet
+its whole state (see below), or ``ACK_AGE`` cycles after the oldest accepted packet
 that no acknowledgment has covered since, whichever is first.
 
 The acknowledgment of a context is pending from the first packet it
@@ -561,10 +561,10 @@ peer carries, as its piggybacked acknowledgment, the current E of the
 first context kept, or, when none is pending, the acknowledgment carried
 last. When a data packet leaves carrying the E that the first context
 still holds, that context is no longer kept and the next one becomes
-first, and the count of the ``ACK_COUNT`` rule of that context starts
-again from zero. If its R is empty as well, the packets it has accepted
-are covered, so the context is no longer pending and sends no SACK for
-them by ``ACK_AGE``. A SACK that was already due is still sent, and so is
+first. If its R is empty as well, the packets it has accepted are
+covered, so the context is no longer pending, sends no SACK for them by
+``ACK_AGE``, and counts the packets of the ``ACK_COUNT`` rule again from
+zero. A SACK that was already due is still sent, and so is
 the SACK after a duplicate. A restart of the pair forgets the contexts
 kept.
 

@@ -202,8 +202,8 @@ blocked          The context holds back the closure of the tick being judged
 guarded          E is behind the requirement but the head was refused, so blocked depends on
                  the tick
 recheck          A guarded context whose blocked bit must be computed again for a new tick
-count_reset      A data header carried the context's E since its last accepted packet, so
-                 the next accepted packet counts from zero
+count_reset      A data header carried the context's E with R empty since its last accepted
+                 packet, so the next accepted packet counts from zero
 ================ ============================================================================
 
 A scanner registers one bit per group of 32 contexts (8 peers for the receiver-not-ready
@@ -248,8 +248,8 @@ The framer reports each data header that leaves with a piggybacked acknowledgmen
 that names the first entry with its current E moves the second entry up, or marks the first one
 sent when there is no second. If the first entry's R was empty, the age bits of its context are
 cleared, so the aging makes no SACK due for what the header carried. A SACK that is already due
-is not cancelled. Every matching report sets the context's count_reset bit, because the SACK
-count lives in the context word, which only the pipeline writes. S3 reads the bit with the due
+is not cancelled. Such a report also sets the context's count_reset bit, because the SACK count
+lives in the context word, which only the pipeline writes. S3 reads the bit with the due
 bits, and an accepted packet that saw it stores a count of one and clears it in S4. A report
 that lands while its context is in S3 leaves the bit set for the next accepted packet, which
 then counts from zero, one packet late.
@@ -453,9 +453,9 @@ rx_piggyback_choice              Three contexts of one peer become pending, the 
                                  offered in order and their headers stop their SACK by age while
                                  the third sends one, a report of an older E changes nothing, and
                                  a context with a gap is moved on but still sends its SACK
-rx_carried_restarts_count        A header that carried E after five packets: no SACK for the
-                                 next seven, one after the eighth. A header with an older E: the
-                                 SACK comes after eight packets since the last one
+rx_carried_restarts_count        A header that carried E with R empty after five packets: no
+                                 SACK for the next seven, one after the eighth. A header with an
+                                 older E: the SACK comes after eight packets since the last one
 rx_held_report_retried           A report in the cycle the entries take another context of its
                                  peer is held back, then moves the second entry up, and no SACK
                                  follows by age

@@ -409,7 +409,6 @@ module thr_rx_ctx
   assign req_done_o = r4_valid_q && r4_op_q.kind == OP_REQ;
 
   // due, age and blocked bits
-  logic                carried_valid;
   logic                covered_valid;
   logic [RX_CTX_W-1:0] covered_ctx;
   logic sack_set;
@@ -456,7 +455,6 @@ module thr_rx_ctx
       .sack_clear_i      (sack_clear),
       .nak_clear_i       (nak_clear),
       .count_clear_i     (count_clear),
-      .carried_valid_i   (carried_valid),
       .covered_valid_i   (covered_valid),
       .covered_ctx_i     (covered_ctx),
       .peer_blocked_o    (peer_blocked_o),
@@ -550,7 +548,6 @@ module thr_rx_ctx
       .carried_core_i (carried_core_i),
       .carried_seq_i  (carried_seq_i),
       .pb_ack_o       (pb_ack_o),
-      .carried_valid_o(carried_valid),
       .covered_valid_o(covered_valid),
       .covered_ctx_o  (covered_ctx)
   );

@@ -42,7 +42,6 @@ module thr_rx_ctx_bits
     input  logic                                 count_clear_i,
 
     // acknowledgment carried by a data header
-    input  logic                                 carried_valid_i,
     input  logic                                 covered_valid_i,
     input  logic        [      RX_CTX_W-1:0]     covered_ctx_i,
 
@@ -131,7 +130,7 @@ module thr_rx_ctx_bits
   ctx_bits_t              nak_clear;
   ctx_bits_t              age_set;
   ctx_bits_t              age_clear;
-  ctx_bits_t              carried;
+  ctx_bits_t              covered;
   ctx_bits_t              count_clear;
   ctx_bits_t              newly_guarded;
   logic                   write_blocks;
@@ -155,9 +154,9 @@ module thr_rx_ctx_bits
   assign age_set = age_set_i ? write_onehot : '0;
   assign nak_set = nak_set_i ? write_onehot : '0;
   assign sack_clear = sack_clear_i ? write_onehot : '0;
-  assign age_clear = sack_clear | (covered_valid_i ? ctx_bits_t'(1) << covered_ctx_i : '0);
+  assign covered = covered_valid_i ? ctx_bits_t'(1) << covered_ctx_i : '0;
+  assign age_clear = sack_clear | covered;
   assign nak_clear = nak_clear_i ? write_onehot : '0;
-  assign carried = carried_valid_i ? ctx_bits_t'(1) << covered_ctx_i : '0;
   assign count_clear = count_clear_i ? write_onehot : '0;
   assign write_blocks = blocks_tick(write_word_i, tick_now);
   assign write_guarded = !write_word_i.lost &&
@@ -184,7 +183,7 @@ module thr_rx_ctx_bits
           (write_blocks ? write_onehot : '0);
       guarded_q <= (guarded_q & ~write_onehot) | (write_guarded ? write_onehot : '0);
       recheck_q <= (recheck_q | newly_guarded) & ~write_onehot;
-      count_reset_q <= (count_reset_q & ~count_clear) | carried;
+      count_reset_q <= (count_reset_q & ~count_clear) | covered;
       tick_q <= tick_now;
     end
   end
@@ -216,9 +215,6 @@ module thr_rx_ctx_bits
               !((sack_set_i || nak_set_i || age_set_i) && (sack_clear_i || nak_clear_i)))
   `THR_ASSERT(set_needs_write, sack_set_i || nak_set_i || age_set_i |-> write_valid_i)
   `THR_ASSERT(covered_not_written, covered_valid_i |-> !(write_valid_i && write_ctx_i == covered_ctx_i))
-  `THR_ASSERT(carried_not_written,
-              carried_valid_i |-> !(write_valid_i && write_ctx_i == covered_ctx_i))
-  `THR_ASSERT(covered_is_carried, covered_valid_i |-> carried_valid_i)
   `THR_ASSERT(count_clear_needs_write, count_clear_i |-> write_valid_i)
   // verilator lint_on SYNCASYNCNET
 

@@ -23,7 +23,6 @@ module thr_rx_pb_offer
     input logic [      SEQ_W-1:0] carried_seq_i,
 
     output thr_pb_ack_t [NUM_ENDPOINTS-1:0] pb_ack_o,
-    output logic                            carried_valid_o,
     output logic                            covered_valid_o,
     output logic        [     RX_CTX_W-1:0] covered_ctx_o
 );
@@ -243,9 +242,7 @@ module thr_rx_pb_offer
     end
   end
 
-  // a header that carried E restarts the ACK_COUNT count, and one that carried the whole state
-  // stops the age
-  assign carried_valid_o = match_apply;
+  // a header that carried the whole state stops the age and restarts the ACK_COUNT count
   assign covered_valid_o = match_apply && match_clean_q;
   assign covered_ctx_o   = match_ctx_q;
 

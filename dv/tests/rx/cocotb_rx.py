@@ -925,8 +925,8 @@ async def rx_piggyback_choice(dut):
 
 @cocotb.test()
 async def rx_carried_restarts_count(dut):
-    """A header that carried the E a context holds restarts its ACK_COUNT count, and a header
-    that carried an older E does not."""
+    """A header that carried the E a context holds with R empty restarts its ACK_COUNT count, and
+    a header that carried an older E does not."""
     bench = Bench(dut, random.Random(37), dict(CFG, ack_age=254))
     await bench.start()
 

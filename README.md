@@ -156,9 +156,14 @@ per virtual channel:
   there is no refusal or RNR. The 100,000-cycle lossy run had refusals with
   both delivery ports ready, whose cause is not found. The piggyback of a pending acknowledgment halved the SACKs (0.31
   per data packet, was 0.7); the rest came from the `ACK_COUNT` rule and
-  from contexts beyond the two kept per peer. A carried acknowledgment now
-  restarts the `ACK_COUNT` count too, and the SACK rate has not been
-  measured since. With TREADY of b high in 60% of the cycles
+  from contexts beyond the two kept per peer. A carried acknowledgment
+  that covers the whole state (R empty) now restarts the `ACK_COUNT` count
+  too. Restarting it on every carried E, R or not, gave 1.008 / 0.671 in
+  `test_goodput_lossy_short` (run on its own with pytest), with 293 / 697
+  refusals. The design with this rule, the held framer reports and the
+  registered delivery count gave 1.303 / 1.146 there, with 67 refusals
+  into one instance, against 1.296 / 1.223 and none before them. That is
+  one seed, and which change brought the refusals is not isolated. With TREADY of b high in 60% of the cycles
   (`test_goodput_backpressure`, no goodput target), retransmissions take
   47% of a's link and goodput into b is 0.32 events per cycle.
 - `test_rob_full_retransmissions` is an expected failure: with 3% of a's
