@@ -258,8 +258,10 @@ A report is held back while the last stage or the register behind it holds an op
 same context, because that operation can change E and set the age bits in the same cycle. The
 match is registered and applied one cycle after the report, to keep the entry select, the
 compare and the update out of one cycle. A report is therefore also held back when an operation
-of the same peer changes the entries in its own cycle, and a registered match is held back when
-its context enters the last stage in the next cycle. A held report waits in a one-entry
+of the same peer changes the entries in its own cycle, and a match is held back when its
+context is in S3 in the report cycle, because it may enter the last stage as the match is
+applied. That compare is made in the report cycle and registered, which keeps it out of the
+entry update. A held report waits in a one-entry
 register and is compared again two cycles later, once the change that stopped it has reached
 the entries, so it matches only if the context still holds the E it carried. A new report is
 compared first and the held one a cycle later, which is free because headers leave at most

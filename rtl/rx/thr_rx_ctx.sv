@@ -543,6 +543,8 @@ module thr_rx_ctx
       .event_clean_i  (s4_word.received == '0),
       .stage_valid_i  (r4_valid_q),
       .stage_ctx_i    (r4_op_q.ctx),
+      .before_valid_i (r3_valid_q),
+      .before_ctx_i   (r3_op_q.ctx),
       .carried_valid_i(carried_valid_i),
       .carried_peer_i (carried_peer_i),
       .carried_core_i (carried_core_i),

@@ -15,6 +15,8 @@ module thr_rx_pb_offer
     input logic                            event_clean_i,
     input logic                            stage_valid_i,
     input logic             [RX_CTX_W-1:0] stage_ctx_i,
+    input logic                            before_valid_i,
+    input logic             [RX_CTX_W-1:0] before_ctx_i,
 
     // data headers that left with a piggybacked acknowledgment
     input logic                   carried_valid_i,
@@ -78,6 +80,7 @@ module thr_rx_pb_offer
   logic          [      SEQ_W-1:0] match_seq_q;
   logic          [   RX_CTX_W-1:0] match_ctx_q;
   logic                            match_clean_q;
+  logic                            match_stage_q;
   logic                            match_apply;
   logic                            match_lost;
 
@@ -117,6 +120,7 @@ module thr_rx_pb_offer
       match_seq_q   <= '0;
       match_ctx_q   <= '0;
       match_clean_q <= 1'b0;
+      match_stage_q <= 1'b0;
     end else begin
       match_q       <= report_match;
       match_peer_q  <= report_peer;
@@ -124,10 +128,13 @@ module thr_rx_pb_offer
       match_seq_q   <= report_seq;
       match_ctx_q   <= report_ctx;
       match_clean_q <= report_first.clean;
+      match_stage_q <= before_valid_i && before_ctx_i == report_ctx;
     end
   end
 
-  assign match_apply = match_q && !(stage_valid_i && stage_ctx_i == match_ctx_q);
+  // The stage before the last is compared in the report cycle, which keeps the compare out of
+  // the update. A match whose context stalls there instead of moving on is held back as well.
+  assign match_apply = match_q && !match_stage_q;
   assign match_lost = match_q && !match_apply;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -254,6 +261,8 @@ module thr_rx_pb_offer
     `THR_ASSERT(two_contexts, second_q[peer].valid |-> second_q[peer].core != first_q[peer].core)
   end
   `THR_ASSERT(new_report_first, carried_valid_i |-> !retry_offer)
+  `THR_ASSERT(applied_match_not_in_stage,
+              match_apply |-> !(stage_valid_i && stage_ctx_i == match_ctx_q))
   `THR_COVER(report_held_back, report_held)
   `THR_COVER(held_report_matches, retry_offer && report_match)
   `THR_COVER(applied_match_lost, match_lost)
