@@ -163,7 +163,9 @@ per virtual channel:
   refusals. The design with this rule, the held framer reports and the
   registered delivery count gave 1.303 / 1.146 there, with 67 refusals
   into one instance, against 1.296 / 1.223 and none before them. That is
-  one seed, and which change brought the refusals is not isolated. With TREADY of b high in 60% of the cycles
+  one seed, and which change brought the refusals is not isolated. The
+  registered stage compare of the piggyback offer came after that run and
+  was not measured. With TREADY of b high in 60% of the cycles
   (`test_goodput_backpressure`, no goodput target), retransmissions take
   47% of a's link and goodput into b is 0.32 events per cycle.
 - `test_rob_full_retransmissions` is an expected failure: with 3% of a's
