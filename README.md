@@ -270,6 +270,10 @@ per virtual channel:
   sweep, but a third list cut while two are swept waits for the older one,
   so its blocks can return up to about 2,560 cycles after its error, above
   the 2,048 of the specification. No test cuts three lists in one sweep.
+- At the register defaults a packet emitted at or after R is refused from
+  about 188 free reorder blocks (64 never promised plus `ROB_RESERVE` 124),
+  above `RNR_THRESHOLD` 160, so the low-space RNR comes only after the first
+  refusal (the goodput probe's samples and reading; no default changed).
 - The receive data grant can leave an issue slot empty when the chosen
   scanner group has emptied; the effect on throughput was not measured.
 - Two reports lost in one cycle in the send side count once in the overflow.
