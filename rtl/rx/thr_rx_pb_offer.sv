@@ -15,6 +15,8 @@ module thr_rx_pb_offer
     input logic                            event_clean_i,
     input logic                            stage_valid_i,
     input logic             [RX_CTX_W-1:0] stage_ctx_i,
+    input logic                            before_valid_i,
+    input logic             [RX_CTX_W-1:0] before_ctx_i,
 
     // data headers that left with a piggybacked acknowledgment
     input logic                   carried_valid_i,
@@ -23,7 +25,6 @@ module thr_rx_pb_offer
     input logic [      SEQ_W-1:0] carried_seq_i,
 
     output thr_pb_ack_t [NUM_ENDPOINTS-1:0] pb_ack_o,
-    output logic                            carried_valid_o,
     output logic                            covered_valid_o,
     output logic        [     RX_CTX_W-1:0] covered_ctx_o
 );
@@ -79,6 +80,7 @@ module thr_rx_pb_offer
   logic          [      SEQ_W-1:0] match_seq_q;
   logic          [   RX_CTX_W-1:0] match_ctx_q;
   logic                            match_clean_q;
+  logic                            match_stage_q;
   logic                            match_apply;
   logic                            match_lost;
 
@@ -118,6 +120,7 @@ module thr_rx_pb_offer
       match_seq_q   <= '0;
       match_ctx_q   <= '0;
       match_clean_q <= 1'b0;
+      match_stage_q <= 1'b0;
     end else begin
       match_q       <= report_match;
       match_peer_q  <= report_peer;
@@ -125,10 +128,13 @@ module thr_rx_pb_offer
       match_seq_q   <= report_seq;
       match_ctx_q   <= report_ctx;
       match_clean_q <= report_first.clean;
+      match_stage_q <= before_valid_i && before_ctx_i == report_ctx;
     end
   end
 
-  assign match_apply = match_q && !(stage_valid_i && stage_ctx_i == match_ctx_q);
+  // The stage before the last is compared in the report cycle, which keeps the compare out of
+  // the update. A match whose context stalls there instead of moving on is held back as well.
+  assign match_apply = match_q && !match_stage_q;
   assign match_lost = match_q && !match_apply;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,9 +249,7 @@ module thr_rx_pb_offer
     end
   end
 
-  // a header that carried E restarts the ACK_COUNT count, and one that carried the whole state
-  // stops the age
-  assign carried_valid_o = match_apply;
+  // a header that carried the whole state stops the age and restarts the ACK_COUNT count
   assign covered_valid_o = match_apply && match_clean_q;
   assign covered_ctx_o   = match_ctx_q;
 
@@ -257,6 +261,8 @@ module thr_rx_pb_offer
     `THR_ASSERT(two_contexts, second_q[peer].valid |-> second_q[peer].core != first_q[peer].core)
   end
   `THR_ASSERT(new_report_first, carried_valid_i |-> !retry_offer)
+  `THR_ASSERT(applied_match_not_in_stage,
+              match_apply |-> !(stage_valid_i && stage_ctx_i == match_ctx_q))
   `THR_COVER(report_held_back, report_held)
   `THR_COVER(held_report_matches, retry_offer && report_match)
   `THR_COVER(applied_match_lost, match_lost)

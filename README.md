@@ -163,9 +163,16 @@ per virtual channel:
   there is no refusal or RNR. The 100,000-cycle lossy run had refusals with
   both delivery ports ready, whose cause is not found. The piggyback of a pending acknowledgment halved the SACKs (0.31
   per data packet, was 0.7); the rest came from the `ACK_COUNT` rule and
-  from contexts beyond the two kept per peer. A carried acknowledgment now
-  restarts the `ACK_COUNT` count too, and the SACK rate has not been
-  measured since. With TREADY of b high in 60% of the cycles
+  from contexts beyond the two kept per peer. A carried acknowledgment
+  that covers the whole state (R empty) now restarts the `ACK_COUNT` count
+  too. Restarting it on every carried E, R or not, gave 1.008 / 0.671 in
+  `test_goodput_lossy_short` (run on its own with pytest), with 293 / 697
+  refusals. The design with this rule, the held framer reports and the
+  registered delivery count gave 1.303 / 1.146 there, with 67 refusals
+  into one instance, against 1.296 / 1.223 and none before them. That is
+  one seed, and which change brought the refusals is not isolated. The
+  registered stage compare of the piggyback offer came after that run and
+  was not measured. With TREADY of b high in 60% of the cycles
   (`test_goodput_backpressure`, no goodput target), retransmissions take
   47% of a's link and goodput into b is 0.32 events per cycle.
 - The drain after an overload with 3% of a's data dropped
@@ -339,6 +346,10 @@ per virtual channel:
   sweep, but a third list cut while two are swept waits for the older one,
   so its blocks can return up to about 2,560 cycles after its error, above
   the 2,048 of the specification. No test cuts three lists in one sweep.
+- At the register defaults a packet emitted at or after R is refused from
+  about 188 free reorder blocks (64 never promised plus `ROB_RESERVE` 124),
+  above `RNR_THRESHOLD` 160, so the low-space RNR comes only after the first
+  refusal (the goodput probe's samples and reading; no default changed).
 - The receive data grant can leave an issue slot empty when the chosen
   scanner group has emptied; the effect on throughput was not measured.
 - `.ci/run` took about 47 minutes on 8 cores in its last full run, before
