@@ -3,10 +3,15 @@ from itertools import combinations
 from dv.model.scoreboard import CheckError
 
 # data widths of the context words; the wider ones carry bits added since
-SEND_WIDTHS = (62, 61, 60)
+SEND_WIDTHS = (102, 62, 61, 60)
 RECEIVE_WIDTHS = (119, 117)
-# the receive context word is coded as two slices
+# a word wider than this is coded as two slices
 RECEIVE_LOW = 64
+SEND_LOW = 64
+# from 102 data bits: the first sequence of the last close's tick at bit 62 and four copies of
+# the top two bits of N from bit 94
+SEND_TICK_FIRST = 62
+SEND_TOP_COPIES = 94
 
 
 def check_width(data_w):
@@ -84,12 +89,38 @@ class SendContexts:
     def index(self, core, dst):
         return core * self.endpoints + dst
 
+    @staticmethod
+    def slices(data_w):
+        return [SEND_LOW, data_w - SEND_LOW] if data_w > SEND_LOW else [data_w]
+
+    def decode(self, word, data_w):
+        """The data word, or None when a slice is no code word."""
+        data, shift = 0, 0
+        for slice_w in self.slices(data_w):
+            code_w = slice_w + check_width(slice_w)
+            code = word & ((1 << code_w) - 1)
+            if not is_code(code, slice_w):
+                return None
+            data |= (code & ((1 << slice_w) - 1)) << shift
+            word >>= code_w
+            shift += slice_w
+        return data
+
+    def encode(self, data, data_w):
+        word, shift = 0, 0
+        for slice_w in self.slices(data_w):
+            word |= encode(data & ((1 << slice_w) - 1), slice_w) << shift
+            data >>= slice_w
+            shift += slice_w + check_width(slice_w)
+        return word
+
     def calibrate(self, core, dst, next_seq):
         """Find the word width from a stream whose N and U both equal next_seq."""
         word = self.ram.read(self.index(core, dst))
         for data_w in SEND_WIDTHS:
-            if is_code(word & ((1 << (data_w + check_width(data_w))) - 1), data_w):
-                data = word & 0xFFFFFFFF
+            data = self.decode(word, data_w)
+            if data is not None:
+                data &= 0xFFFFFFFF
                 if data != next_seq << 16 | next_seq:
                     raise CheckError(f"send context ({core}, {dst}) holds N {data & 0xFFFF} and U "
                                      f"{data >> 16}, expected {next_seq}")
@@ -99,8 +130,14 @@ class SendContexts:
                          f"{' or '.join(map(str, SEND_WIDTHS))} data bits")
 
     def preload(self, core, dst, seq):
-        """An idle stream with N = U = seq and every other field zero."""
-        self.ram.write(self.index(core, dst), encode(seq << 16 | seq, self.data_w))
+        """An idle stream with N = U = seq, and from 102 data bits the first sequence of the last
+        tick and the copies of N's top bits to match, every other field zero."""
+        data = seq << 16 | seq
+        if self.data_w >= 102:
+            data |= seq << SEND_TICK_FIRST
+            for copy in range(4):
+                data |= (seq >> 14) << (SEND_TOP_COPIES + 2 * copy)
+        self.ram.write(self.index(core, dst), self.encode(data, self.data_w))
 
 
 class ReceiveContexts:
