@@ -123,7 +123,7 @@ per virtual channel:
 | --- | --- | --- | --- |
 | Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.97 to 1.09 when last printed) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
-| Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 0.674, link 0.859 flits per cycle (expected failure) | `make test` (top, perf) |
+| Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 0.566, link 0.935 flits per cycle (the test checks the link only) | `make test` (top, perf) |
 | Reorder drain with its oldest tick open, events per cycle out / in | 2 | 2.000 / 1.990 | `make test` (reorder) |
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 26 cycles (worst of 28) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
@@ -186,12 +186,14 @@ per virtual channel:
   pause, is not caught; it takes the oldest packet of a stream from
   acknowledgments up to 64 cycles old and does not check the resend order
   or held exempt packets.
-- `test_r1_multicast_full_rate` is an expected failure: with SACKs no
-  longer filling it, the link of a carries 0.859 flits per cycle against
-  0.9, and the assembler takes 0.674 copies per cycle against the 2 of
-  review finding R1. The earlier pass came from SACK traffic; the front end
-  that limits the copies (packets closing by age over 64 streams) was not
-  probed.
+- `test_r1_multicast_full_rate` passes on the link alone: the link of a
+  carries 0.935 flits per cycle (0.859 in the run before, an expected
+  failure then) with 10,986 data packets for 19,200 copies, about 1.75
+  copies per packet and no retransmission, and the assembler takes 0.566
+  copies per cycle against the 2 of review finding R1. Why the packets are
+  smaller than in the run before (after the send-context changes and the
+  assembler lane change) was not probed, nor the front end that limits the
+  copies (packets closing by age over 64 streams).
 - Full-size synthesis meets the target with the RTL of the last landing
   (e03b1a6), after the piggyback report's match was given a register stage
   (it failed at -56 ps on 84 endpoints before); its layout build was not
