@@ -109,8 +109,10 @@ module thr_send_admit
 
   assign push = push_i && push_ready;
 
-  // A resend entry is stale once its endpoint has ended a block after the context pipeline read
-  // the block for it (S1, two cycles before the push). The end has noted a full resend of every
+  // A resend entry is stale once its endpoint has ended a block in or after the cycle before the
+  // context pipeline read the block for it (S1, two cycles before the push). The walk stops a
+  // cycle after the end, so the operation issued in the cycle of the end is stale too. ended_i
+  // comes from a register, one cycle after the end. The end has noted a full resend of every
   // stream, so a stale entry is dropped whole.
   assign ended_recent = ended_i | ended_q | ended_2_q;
 

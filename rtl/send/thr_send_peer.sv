@@ -154,7 +154,6 @@ module thr_send_peer
 
   assign blocked_o = blocked_q;
   assign paused_o = pausing_q;
-  assign ended_o = ended;
   assign pair_up_o = pair_up_q;
   assign quiet_o = quiet_q;
 
@@ -382,11 +381,34 @@ module thr_send_peer
   logic                 silent_take;
   logic                 resume_take;
 
-  // A resume walk whose endpoint ends a block stops at once and issues nothing more in that cycle.
-  // The end notes a full walk, and the entries this one has queued are dropped as stale by the
-  // new-data queue, so no packet is sent twice.
+  // A resume walk whose endpoint has ended a block stops one cycle after the end, from a register
+  // because the end comes late from the RNR compare. The end notes a full walk, and the entries
+  // this one has queued, the one issued in the cycle of the end included, are dropped as stale by
+  // the new-data queue, so no packet is sent twice.
+  // The end of the walk's own endpoint, for a resume walk only, is picked before the register, so
+  // that the operation offer to the contexts sees one flop and not a mux over the endpoints.
+  logic [NUM_ENDPOINTS-1:0] ended_q;
+  logic                     walk_ended_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_q <= '0;
+      walk_ended_q <= 1'b0;
+    end else begin
+      ended_q <= ended;
+      if (restart_take || silent_take) begin
+        walk_ended_q <= 1'b0;
+      end else if (resume_take) begin
+        walk_ended_q <= ended[resume_peer];
+      end else begin
+        walk_ended_q <= (walk_op_q == OP_RESUME) && ended[walk_peer_q];
+      end
+    end
+  end
+
+  assign ended_o = ended_q;
   assign walk_last = CORE_W'(walk_core_q + 1'b1) == walk_first_q;
-  assign walk_abort = walk_q && (walk_op_q == OP_RESUME) && ended[walk_peer_q];
+  assign walk_abort = walk_q && walk_ended_q;
   assign walk_live = walk_q && !walk_abort;
   assign walk_step = walk_live && op_ready_i;
   assign restart_ready_o = enable_i && !walk_q;
@@ -475,6 +497,8 @@ module thr_send_peer
               restart_valid_i && !restart_ready_o |=> restart_valid_i && $stable(restart_peer_i))
   `THR_ASSERT(one_walk, restart_take |-> !walk_q)
   `THR_ASSERT(one_start, $onehot0({restart_take, silent_take, resume_take}))
+  `THR_ASSERT(walk_ended_copy,
+              walk_q && (walk_op_q == OP_RESUME) |-> walk_ended_q == ended_q[walk_peer_q])
   `THR_ASSERT(sweep_offer_copy, sweep_offer_q == (sweep_q && !rebuild_q))
   for (genvar p = 0; p < NUM_ENDPOINTS; p++) begin : gen_pause_checks
     `THR_ASSERT(pausing_copy, pausing_q[p] == (pause_q[p] != '0))
