@@ -248,9 +248,10 @@ resume noted, lowest endpoint first), a fail from the retransmit buffer, a clear
 the operations of other endpoints. ``restart_done_o`` pulses when the last restart operation leaves
 S3, and RESYNC_LOSS is logged then if any of the 32 streams had an unacknowledged packet.
 
-A resume walk stops at once, issuing nothing in that cycle, when its endpoint ends a block. The
-end notes a full walk, which starts afresh from the rotated core, and the entries the stopped walk
-has queued are dropped as stale by the new-data queue. A walk noted by an RNR that has not started
+A resume walk stops one cycle after its endpoint ends a block, because the end comes late from
+the RNR compare and is registered before it reaches the operation offer. The end notes a full
+walk, which starts afresh from the rotated core, and the entries the stopped walk has queued,
+including the one issued in the cycle of the end, are dropped as stale by the new-data queue. A walk noted by an RNR that has not started
 when the pause ends is the same walk as the one the end notes, so it runs once and in full.
 
 A restart walk goes from core 0 to core 31. A resume walk starts at the core after the last one
@@ -340,9 +341,10 @@ block is issued after the entry and comes behind it in the queue, so the entry m
 before the held packets of its stream. For the same reason an entry is held while a resume has
 been noted for its endpoint and the resume walk has not yet passed its stream.
 
-A resend entry is stale when its endpoint has ended a block since the context pipeline read the
-block for it in S1. The queue keeps the end of each endpoint for two cycles to cover the entries
-still in S2 and S3, and marks the queued entries of an endpoint at its end. A stale entry is
+A resend entry is stale when its endpoint has ended a block in or after the cycle before the
+context pipeline read the block for it in S1. The queue takes the ends registered by the peer
+control and keeps them for three cycles in all, to cover the entries still in S1 to S3, and marks
+the queued entries of an endpoint at its end. A stale entry is
 popped whole without a directory search, because the full walk noted at the end resends every
 stream.
 
