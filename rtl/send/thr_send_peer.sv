@@ -389,27 +389,46 @@ module thr_send_peer
   // that the operation offer to the contexts sees one flop and not a mux over the endpoints.
   logic [NUM_ENDPOINTS-1:0] ended_q;
   logic                     walk_ended_q;
+  logic                     walk_ended_d;
+  logic                     walk_d;
+  logic                     walk_live_q;
+
+  always_comb begin
+    if (restart_take || silent_take) begin
+      walk_ended_d = 1'b0;
+    end else if (resume_take) begin
+      walk_ended_d = ended[resume_peer];
+    end else begin
+      walk_ended_d = (walk_op_q == OP_RESUME) && ended[walk_peer_q];
+    end
+    if (restart_take || silent_take || resume_take) begin
+      walk_d = 1'b1;
+    end else if (walk_step) begin
+      walk_d = !walk_last;
+    end else if (walk_abort) begin
+      walk_d = 1'b0;
+    end else begin
+      walk_d = walk_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ended_q <= '0;
       walk_ended_q <= 1'b0;
+      walk_live_q <= 1'b0;
     end else begin
       ended_q <= ended;
-      if (restart_take || silent_take) begin
-        walk_ended_q <= 1'b0;
-      end else if (resume_take) begin
-        walk_ended_q <= ended[resume_peer];
-      end else begin
-        walk_ended_q <= (walk_op_q == OP_RESUME) && ended[walk_peer_q];
-      end
+      walk_ended_q <= walk_ended_d;
+      // the walk offers an operation from this one flop
+      walk_live_q <= walk_d && !walk_ended_d;
     end
   end
 
   assign ended_o = ended_q;
   assign walk_last = CORE_W'(walk_core_q + 1'b1) == walk_first_q;
   assign walk_abort = walk_q && walk_ended_q;
-  assign walk_live = walk_q && !walk_abort;
+  assign walk_live = walk_live_q;
   assign walk_step = walk_live && op_ready_i;
   assign restart_ready_o = enable_i && !walk_q;
   assign restart_take = restart_valid_i && restart_ready_o;
@@ -497,6 +516,7 @@ module thr_send_peer
               restart_valid_i && !restart_ready_o |=> restart_valid_i && $stable(restart_peer_i))
   `THR_ASSERT(one_walk, restart_take |-> !walk_q)
   `THR_ASSERT(one_start, $onehot0({restart_take, silent_take, resume_take}))
+  `THR_ASSERT(walk_live_copy, walk_live_q == (walk_q && !walk_ended_q))
   `THR_ASSERT(walk_ended_copy,
               walk_q && (walk_op_q == OP_RESUME) |-> walk_ended_q == ended_q[walk_peer_q])
   `THR_ASSERT(sweep_offer_copy, sweep_offer_q == (sweep_q && !rebuild_q))

@@ -190,6 +190,14 @@ per virtual channel:
   review finding R1. The earlier pass came from SACK traffic; the front end
   that limits the copies (packets closing by age over 64 streams) was not
   probed.
+- Full-size synthesis of the send-side changes (silence count, release at
+  U, walk stop, age-close gate, `make synth` full build with two threads)
+  fails setup: the first run at -518 ps on the RNR compare into the walk
+  stop, which was then registered; the run at adaf3fc leaves the send side
+  at -139 ps (7 endpoints, `init_done_q` into the context pipeline's S1
+  through the operation offer), and the one-flop offer added after it
+  (the last commit of these changes) was not synthesized. The same runs fail in the reorder buffer (-281 ps), the
+  receive side (-96 ps) and the assembler (-11 ps), outside the send side.
 - Full-size synthesis meets the target with the RTL of the last landing
   (e03b1a6), after the piggyback report's match was given a register stage
   (it failed at -56 ps on 84 endpoints before); its layout build was not
