@@ -5,7 +5,12 @@ The plan was reviewed before design work by working concrete cases through
 it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and the budgets recomputed. A second review of the plan
 added cases S1 to S6. Rows T1 and T2 were found later by the top-level
-memory error tests, and T3 by the top-level overload tests. Each row gives the failing case as found, its
+memory error tests, and T3 by the top-level overload tests. A review of
+three proposed changes after the feature-complete build (a work-conserving
+age close, a share of the retransmit buffer per endpoint, and a fix of the
+stalled drain under RNR) gave rows L1 to L5. Rows T4 to T9 were found by
+reasoning, by unit tests or by the protocol model while those changes were
+built. Each row gives the failing case as found, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it.
 
@@ -200,3 +205,125 @@ run that covers it.
        test_rob_full_retransmissions (expected failure with loss, see the
        README known issues); dv/tests/send unit cases; ``make model`` runs
        rnr, rnr_chain and rnr_cause
+   * - L1
+     - The age close is gated by a global backlog mark. An RNR from B takes
+       B's packets out of the count, so B's packets close at 64 cycles with
+       about four events and are then held, using up slots at about 0.6
+       events per cycle.
+     - missed goodput
+     - A packet past its age closes only when its endpoint is not paused,
+       its stream is inside its window and the sendable new data is below
+       ``LOW_MARK``. The hold at low free slots stays. The send side exports
+       the gate and answers a window query per candidate.
+     - dv/tests/assembler: age_close_paused_endpoint,
+       age_close_window_closed, age_close_above_mark, eviction_while_held,
+       age_close_back_to_back; dv/tests/send: close_gate_and_window_query;
+       dv/tests/top: test_r1_multicast_full_rate, the goodput runs
+   * - L2
+     - With age closes no longer stopping lane 1, lane 1 appends to the
+       entry that an age close frees in the same cycle, so an event is lost
+       from the packet's count and CRC. During a marker sweep a copy of tick
+       t+1 can join a packet of tick t.
+     - silent loss, failed stream
+     - Lane 1 waits when the age close takes its own packet, and neither
+       lane moves beside a marker. Assertions check that every packet leaves
+       with the next copies of its stream and that no append reaches a
+       packet opened before the last marker.
+     - dv/tests/assembler: age_close_lane_b_collision,
+       marker_then_same_stream, age_closes_beside_two_lanes, and the
+       assembler's assertions in every test
+   * - L3
+     - A share of the retransmit buffer per endpoint cannot isolate
+       endpoints, because the front end is one in-order queue. A copy for an
+       endpoint at its share stops every port, the marker and the
+       tick-closes. An endpoint that stops acknowledging therefore holds its
+       slots until its streams fail, and the block can fail itself or its
+       peers by ``TICK_TIMEOUT``.
+     - hang of all traffic, false peer failure
+     - No share. The send side fails every stream to an endpoint that makes
+       no acknowledgment progress for ``SILENCE_TIMEOUT`` cycles
+       (EP_SILENT, ``STAT[44]``). A paused endpoint can hold the front end
+       for its pause only, as the specification states.
+     - dv/tests/send: silence_fails_endpoint, silence_fails_streams,
+       silence_off_and_reset_by_acks, silence_waits_for_pause,
+       silent_endpoint_fails_busy_streams; dv/tests/top:
+       test_silent_endpoint_subscribed, test_silent_endpoint_peer,
+       test_resync_own_traffic
+   * - L4
+     - A silent peer keeps its slots until the eighth expiry (up to 261,120
+       cycles), and the receive-side tick timeout never fires for an
+       endpoint that is only in ``SUB_MASK``. An endpoint that never
+       completes its handshake keeps its held packets for good.
+     - stall of all traffic, false failure of the healthy instance
+     - The silence count of L3. It also runs while the pair is down and
+       counts held packets, so an endpoint that never comes up is failed
+       too.
+     - dv/tests/top: test_silent_endpoint_never_up, and the tests of L3
+   * - L5
+     - A tick-close sequence read may return N after closes of the next
+       tick, so the tick-close for t requires packets emitted in t+1. The
+       RNR exemption (emit tick before T) does not let them through, and
+       the drain after an overload with loss stops.
+     - hang
+     - Each context keeps the emit tick of its last close and the first
+       sequence closed with it, and a read answers as of the newest marker.
+       Reads take every other issue slot of the context pipeline, and the
+       tick-close builder sends the tick of its build with the reads.
+     - dv/tests/send: read_answers_for_the_marker, read_keeps_its_share,
+       assertions read_lists_no_later_tick and
+       read_lists_every_earlier_tick; dv/tests/top:
+       test_tick_close_as_of_marker, test_rob_full_retransmissions,
+       test_rob_overload_drops_1, test_rob_overload_drops_10;
+       the model run drain_l5 (``dv/murphi/run.sh``, finds the fault on the old read)
+   * - T4
+     - A held packet that an acknowledgment makes the packet at U waits for
+       the next RNR or the end of the pause, and a resend walk processed
+       after its pause ended sends packets a second time.
+     - hang in the drain, wasted link
+     - The packet leaves at once. A walk cut short by the end of its pause
+       is stopped and its queued entries dropped, because the end starts a
+       full walk. An RNR that leaves its endpoint unpaused marks nothing.
+     - dv/tests/send: held_packet_at_u_leaves_at_ack,
+       chained_pauses_rotate_the_resend, unpaused_rnr_marks_nothing;
+       the model run drain_walk (``LATE_WALK=1``, double send on the old walk)
+   * - T5
+     - An operation that takes its context word from the forwarding path
+       while the stored word holds an uncorrectable error logs CTX_ECC but
+       fails nothing.
+     - specified outcome missing
+     - The stream fails once. A flag carried with the word keeps a second
+       operation from failing it again.
+     - dv/tests/send: ctx_error_behind_a_write_fails_once
+   * - T6
+     - The SKIP after a send-context error carries N read from the damaged
+       word, which can lie behind the receiver's expected sequence or more
+       than 32,767 ahead of it.
+     - stream stuck or lost
+     - U and N become a value derived from the majority of N and four kept
+       copies of its top bits, always 8,193 to 24,576 ahead of N, so the
+       receiver applies the SKIP and passes every packet sent.
+     - dv/tests/send: ctx_error_skip_moves_past_every_packet; dv/tests/top:
+       test_ecc_double_bit_send_ctx
+   * - T7
+     - Two error reports lost in one cycle in the send side count once in
+       ``LOG_STATUS.OVERFLOW``.
+     - wrong count
+     - The send side passes a count of lost reports per cycle.
+     - ``make formal`` (err_log tasks); dv/tests/regs error log cases
+   * - T8
+     - A second list cut in the reorder buffer waits for the first one's
+       sweep, so its blocks return up to about 2,560 cycles after the error,
+       above the 2,048 of the specification.
+     - lesser
+     - The sweep has two slots, so a second cut list joins the running
+       sweep and returns within about 1,280 cycles. A third list still
+       waits (see the README known issues).
+     - dv/tests/reorder: two_lists_in_one_sweep
+   * - T9
+     - Tick-close rebuilds to a peer that never acknowledges delay the
+       first tick-closes to the other peers (107 cycles).
+     - latency
+     - First builds to peers that acknowledged go first, then other first
+       builds, then rebuilds.
+     - dv/tests/tx: tclose_silent_peer (93 cycles at worst, see the README
+       known issues)
