@@ -122,7 +122,8 @@ async def read_keeps_its_share(dut):
 
 async def silent_walk(tb, peer):
     """Starts a walk of silent operations over the 32 streams of one endpoint, as the peer
-    control does at the silence timeout, by loading its walk registers."""
+    control does at the silence timeout, by loading its walk registers and the flop that
+    offers the walk's operation."""
     peer_ctl = tb.dut.u_peer
     assert await tb.run_until(lambda: not int(peer_ctl.walk_q.value) and not tb.restarts, 200)
     peer_ctl.walk_op_q.value = OP_SILENT
@@ -131,6 +132,7 @@ async def silent_walk(tb, peer):
     peer_ctl.walk_first_q.value = 0
     peer_ctl.walk_left_q.value = (1 << 32) - 1
     peer_ctl.walk_q.value = 1
+    peer_ctl.walk_live_q.value = 1
 
 
 @cocotb.test()
