@@ -310,8 +310,7 @@ async def test_rob_overload_drops_1(dut):
     await overload_case(dut, 86, drop=0.01, name="rob_overload_drops_1")
 
 
-# the drain stops with loss as with 3%, see the README known issues
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_rob_overload_drops_10(dut):
     """As test_rob_full_retransmissions with 10% of the data packets from a lost."""
     await overload_case(dut, 87, drop=0.10, name="rob_overload_drops_10")
@@ -345,8 +344,7 @@ class FirstTickCloses:
         return found
 
 
-# the sequence read can come after closes of the next tick, see the README known issues
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_tick_close_as_of_marker(dut):
     """Every core of a sends to b in every cycle across the tick pulses; the first tick-close for
     tick t must not require a packet emitted after t."""
