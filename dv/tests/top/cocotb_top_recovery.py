@@ -292,14 +292,13 @@ async def test_timeout_recovery(dut):
         if naks and naks[0] <= retx:
             raise CheckError(f"a NAK for packet 2 of core {core} entered a at {naks[0]}")
         ack = probe.acks(core, 2)[0]
-        start = max(first, ack)
+        # the timer restarts when U advances past packets 0 and 1, even while packet 2 still
+        # waits to leave, and the acknowledgment's arrival at the port comes before that restart
+        start = ack
         expiry = start + BASE_TIMEOUT
         env.log.info(f"timeout: core {core} packet 2 first sent {first}, acknowledgment of 0 "
                      f"and 1 in {ack}, reference expiry {expiry}, sent again {retx}: "
                      f"{retx - expiry} cycles")
-        if ack <= first:
-            raise CheckError(f"core {core}: packets 0 and 1 acknowledged at {ack}, before packet 2 "
-                             f"left at {first}; the timer start is not bounded at the ports")
         values.append(retx - expiry)
         spans.append(ack - first)
     limit = TIMEOUT_TARGET + WHEEL_STEP
