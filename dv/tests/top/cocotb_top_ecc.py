@@ -215,8 +215,9 @@ class Watch:
 
 async def arm(env, side, mem):
     await side.write(REG_ECC_INJECT, mem | TWO_BITS)
+    # a busy memory can take the flip before the read, and ARMED is then clear already
     value = await side.read(REG_ECC_INJECT)
-    assert value & (ARMED | TWO_BITS | 0xF) == ARMED | TWO_BITS | mem, (
+    assert value & (TWO_BITS | 0xF) == TWO_BITS | mem, (
         f"{MEMORIES[mem]}: ECC_INJECT reads {value:#x} after the write")
 
 

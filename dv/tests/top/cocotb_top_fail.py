@@ -497,10 +497,7 @@ async def test_resync_one_side(dut):
     assert (CAUSE_RESYNC_LOSS, EP_B) in [e[:2] for e in env.logs[EP_A]], f"log of a {env.logs[EP_A]}"
 
 
-# expected to fail until the endpoint silence timer is built: the reset peer's held and
-# unacknowledged packets take every retransmit slot, and a fails itself by TICK_TIMEOUT
-# (README known issues)
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_resync_own_traffic(dut):
     """b reset under traffic: a's copies to itself, offered while b is down, are delivered
     exactly once, and a never fails itself."""

@@ -225,27 +225,21 @@ async def check_peer_failure(env, problems, logs, tick_timeout):
                             f"pulse): {waits[:8]}")
 
 
-# expected to fail until the endpoint silence timer is built: no EP_SILENT, no stream fails
-# and the slots of the silent endpoint stay held (README known issues)
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_silent_endpoint_subscribed(dut):
     """A third endpoint in SUB_MASK comes up and then never answers: a and b go on exchanging
     without the error flag, and each fails it once by SILENCE_TIMEOUT."""
     await silent_case(dut, seed=81)
 
 
-# expected to fail until the endpoint silence timer is built, as above
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_silent_endpoint_peer(dut):
     """As test_silent_endpoint_subscribed with the endpoint in PEER_MASK as well: the first bin
     of each instance waits TICK_TIMEOUT and carries the error flag, later bins no longer wait."""
     await silent_case(dut, seed=83, peer=True)
 
 
-# expected to fail by the specification: the silence count is held while the pair is down,
-# and a pair that never answered its request is never up, so the streams to the endpoint never
-# fail and their held packets keep their retransmit slots (README known issues)
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_silent_endpoint_never_up(dut):
     """The third endpoint in SUB_MASK answers nothing, its resync request included."""
     await silent_case(dut, seed=85, answers=False)

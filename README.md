@@ -88,19 +88,27 @@ per virtual channel:
   the subscriber mask, and a duplicator making two copies per cycle; a table
   entry with an uncorrectable error is treated as empty until rewritten.
 - Packet assembler with 64 open packets in a two-port CAM, row staging,
-  CRC residue, close on 14 events, 64 cycles, tick marker or eviction.
+  CRC residue, close on 14 events, a tick marker, eviction, or 64 cycles
+  of age once the link can take the packet (endpoint not paused, stream
+  inside its window, sendable new data below `LOW_MARK`); one close per
+  cycle.
 - Send contexts with sequence assignment, window of 32 with parking,
   cumulative, SACK and NAK acknowledgments; retransmit buffer with SECDED,
   slot directory and deferred free; timer wheel with exponential backoff.
 - Receiver-not-ready pause per peer: packets emitted before the receiver's
   release tick, which the RNR carries, and the oldest unacknowledged packet
-  of each stream pass the pause; held packets are resent in sequence order
+  of each stream pass the pause, and a held packet leaves as soon as it
+  becomes exempt; held packets are resent in sequence order
   at the end of the pause, expiries while paused or just after it are not
   counted as retries; unsent backlog bounded to one round trip of link
   time, with the excess held at the event ports.
 - Stream failure after the retry limit or an uncorrectable memory error:
   slots freed, later events dropped and counted, SKIP re-sent until
-  acknowledged, software clear through `STREAM_CLEAR`.
+  acknowledged, software clear through `STREAM_CLEAR`. Endpoint silence:
+  every stream to an endpoint that makes no acknowledgment progress for
+  `SILENCE_TIMEOUT` cycles fails the same way, logged once as EP_SILENT.
+- Tick-closes list each core's next sequence as of the tick's marker, and
+  their sequence reads take every other slot of the send-context pipeline.
 - Scheduler with the three-in-four rule and whole-packet credit checks,
   framer with the piggybacked acknowledgment, zlib CRC-32 and the pair
   epoch of each peer, control generator (SACK, NAK, RNR, TC_ACK, SKIP,
@@ -123,6 +131,10 @@ per virtual channel:
   interrupt, error injection into any ECC memory through `ECC_INJECT`
   (cancelled by a write with ARMED clear), C header.
 - Link restart on reset (`link_down_o`) with fresh credits on both sides.
+- Input pins go into a register before any logic beyond a short decode,
+  and outputs leave from registers (event ports, APB4 with two wait states,
+  tick, router port, delivery port), except the receive credit return
+  (see Known issues).
 
 ## Measured results
 
