@@ -1316,9 +1316,10 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason:
   ``secded_columns`` (ECC package, used by the SECDED encoder and decoder), which run during
   elaboration only, so Verilator reports them as never reached. A file whose only code is
   such a function (the ECC package) counts as present in the data.
-* The send-side package (``thr_send_pkg``), which holds types and constants only, and the
-  transmit wrapper (``thr_tx``), which holds instances and one continuous assignment that only
-  feeds lint. Verilator places no coverage point in either.
+* The send-side package (``thr_send_pkg``) and the register package (``thr_regs_pkg``), which
+  hold types and constants only, and the transmit wrapper (``thr_tx``), which holds instances
+  and one continuous assignment that only feeds lint. Verilator places no coverage point in
+  them.
 
 Repeated code
 -------------
