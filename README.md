@@ -138,289 +138,173 @@ per virtual channel:
 
 ## Measured results
 
+Figures from the CI run of 14ccaaf name the simulator when only the team
+simulator had finished the test by the time of writing; the Verilator
+suite gives the same cycle counts for these tests.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.97 to 1.09 when last printed) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
-| Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 0.716, link 0.975 flits per cycle (the test checks the link only, and passes) | `make test` (top, perf) |
+| Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
 | Reorder drain with its oldest tick open, events per cycle out / in | 2 | 2.000 / 1.990 | `make test` (reorder) |
-| NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 26 cycles (worst of 28) | `make test` (top, recovery) |
+| NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 27 cycles (worst of 28, team simulator, 14ccaaf) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
-| Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32) | `make test` (top, recovery) |
-| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,000 cycles, delivered into b / a | 1.4 events per cycle | 1.296 / 1.223, no refusal or RNR | `make test` (top, goodput) |
-| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a, before the exemption of the packet at U and the piggyback change | 1.4 events per cycle | 1.326 / 1.326 and 1.016 / 1.185 | `make test-long` |
-| Drain after an overload with RNR, every accepted event delivered in its bin | every event | passes without loss (`test_rob_overload_rnr`, `test_goodput_backpressure`) and with 3% loss (`test_rob_full_retransmissions`, one seed) | `make test` (top, corner), `make test-long` |
-| Link use, full size, unicast both ways from every core | saturated | 0.973 / 0.975 flits per cycle | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met with the landed RTL (e03b1a6) / met at b942943 | `make synth` |
-| Layout size, place and route of the netlist of d19136e | every net routed, no violation, timing met | detailed route: no violation, with the macros moved by hand after clock tree synthesis; setup on extracted wires -70.2 ps at 10 endpoints, hold met; GDS merged | `make pnr`, `make pnr-reroute`, `make pnr-finish` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked | `make equiv` |
+| Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, last landing); the test refused its own reference on 14ccaaf and now counts from the acknowledgment, not rerun | `make test` (top, recovery) |
+| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
+| Goodput as above over 100,000 cycles, lossless / lossy | 1.4 events per cycle | not run on the landed RTL; 0.609 / 0.742 with loss on the RTL at the start of this work | `make test-long` |
+| Drain after an overload with RNR, every accepted event delivered in its bin | every event | with 1%, 3% and 10% of a's data packets lost (`test_rob_overload_drops_1`, `test_rob_full_retransmissions`, `test_rob_overload_drops_10`) every event is delivered; without loss (`test_rob_overload_rnr`) the drain stops (see Known issues) | `make test` (top, corner) |
+| Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at full size, -65.0 ps at 1,439 endpoints in the receive unit (1631dd5); layout size met, +53.5 ps (1631dd5); the merged RTL was not synthesized | `make synth` |
+| Layout size, place and route of the netlist of 1631dd5 in the committed flow, no step by hand | every net routed, no violation, timing met | every net routed, no design-rule violation, setup +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the slow / fast corner on extracted wires, 144,651 um2, 42.6% utilization, GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked; not run since | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
-| Mutants killed, equivalent or waived | 30 of 30 | 29 of 30 as listed in the last run (doc/mutants.rst); m29's waiver was replaced by a proof that passed outside `make mutants`, and its row waits for the register test to pass again; m04 judged equivalent in 53 s with its new proof (`python3 dv/mutants/run.py m04`) | `make mutants` |
+| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 11.6 minutes | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
-| Line / branch coverage of the whole Verilator suite | 90% | 98.9% / 98.3% at c2902e0, from a run with eight unit tests failing on its base, so not accepted | `make test`, `make coverage-report` |
-| Peer reset mid-tick, one side reset with traffic both ways | no hang, exactly once after the resync | ten of the twelve resync tests pass; `test_resync_own_traffic` and `test_resync_software_crossing` are expected failures (see Known issues) | `make test` (top, fail) |
-| Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten | `make test` (top, ecc) |
-| Team simulator | every folder passes | 101 passed and 1 skipped, with test_resync_software_crossing failing before it was marked as an expected failure | `make test-team` |
+| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.0%, 121 of 126 cover points hit, in the CI run of 14ccaaf, whose report refused the figures because eleven tests failed in that run (fixed or marked since) | `make test`, `make coverage-report` |
+| Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes but `test_resync_epoch_wrap` (see Known issues) | `make test` (top, fail) |
+| Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten once the read-back of `ECC_INJECT` accepts an injection already taken | `make test` (top, ecc) |
+| Team simulator | every folder passes | 100 passed, 11 failed and 1 skipped in the CI run of 14ccaaf, the same failures as on Verilator (fixed or marked since) | `make test-team` |
 
 ## Known issues
 
-- Goodput misses its target of 1.4 events per cycle into each instance at
-  full size (all expected failures): 1.296 / 1.223 over 20,000 cycles with
-  loss (`test_goodput_lossy_short`, `make test`), and over 100,000 cycles
-  1.326 / 1.326 without loss and 1.016 / 1.185 with loss (`make test-long`,
-  run before the exemption of the packet at U and the piggyback change, not
-  run since). In the 20,000-cycle run the link is 97% busy, with packets of
-  about 8 events whose headers take about a sixth of it and SACKs 6%, and
-  there is no refusal or RNR. The 100,000-cycle lossy run had refusals with
-  both delivery ports ready, whose cause is not found. The piggyback of a pending acknowledgment halved the SACKs (0.31
-  per data packet, was 0.7); the rest came from the `ACK_COUNT` rule and
-  from contexts beyond the two kept per peer. A carried acknowledgment
-  that covers the whole state (R empty) now restarts the `ACK_COUNT` count
-  too. Restarting it on every carried E, R or not, gave 1.008 / 0.671 in
-  `test_goodput_lossy_short` (run on its own with pytest), with 293 / 697
-  refusals. The design with this rule, the held framer reports and the
-  registered delivery count gave 1.303 / 1.146 there, with 67 refusals
-  into one instance, against 1.296 / 1.223 and none before them. That is
-  one seed, and which change brought the refusals is not isolated. The
-  registered stage compare of the piggyback offer came after that run and
-  was not measured. With TREADY of b high in 60% of the cycles
-  (`test_goodput_backpressure`, no goodput target), retransmissions take
-  47% of a's link and goodput into b is 0.32 events per cycle.
-- The drain after an overload with 3% of a's data dropped
-  (`test_rob_full_retransmissions`) passes since a held packet that
-  becomes the packet at U leaves at once and a resend is never repeated by
-  a later one (unit cases `held_packet_at_u_leaves_at_ack`,
-  `chained_pauses_rotate_the_resend`). It has one seed, and it passed
-  before the tick-close sequences of review finding L5 were changed, so
-  the drain with loss does not depend on them at this seed; other loss
-  rates were not run.
-
-  run before the exemption of the packet at U and the piggyback change),
-  and on 45e00ae 0.609 / 0.742 with loss. In the 20,000-cycle run the link
-  is 97% busy, with packets of about 8 events whose headers take about a
-  sixth of it and SACKs 6%, and there is no refusal or RNR. The
-  100,000-cycle lossy run on 45e00ae refuses packets with both delivery
-  ports ready from about cycle 30,000 on (4,827 and 3,691 refusals), and
-  its drain stops with 7,004 events waiting at a, as in the overload
-  tests. Its occupancy probe shows the first refusals with about 188 free
-  blocks, above `RNR_THRESHOLD` (160): at the register defaults a packet
-  emitted at or after the release tick is refused before an RNR for low
-  space can be sent. The traffic needs about 330 to 340 blocks there,
-  against 324 that such packets may fill (verification chapter,
-  Goodput). The piggyback of a pending acknowledgment halved the SACKs (0.31
-  per data packet, was 0.7); the rest come from the `ACK_COUNT` rule,
-  which a carried acknowledgment does not reset, and from contexts beyond
-  the two kept per peer. With TREADY of b high in 60% of the cycles
-  (`test_goodput_backpressure`, no goodput target), retransmissions take
-  47% of a's link and goodput into b is 0.32 events per cycle.
-- `test_rob_full_retransmissions` and `test_rob_overload_drops_10` are
-  expected failures: with 3% or 10% of a's data packets dropped, the drain
-  after the overload stops. With 3%, 3,623 events wait and 27 accepted
-  copies are never sent. With 10%, 2,348 events wait at b, 64 accepted
-  copies on 21 streams of a are never sent and b refused 3,662 packets for
-  room. An earlier probe shows b refusing, a paused about 99% of the time,
-  and contexts waiting for a packet at E that a has not sent. A held
-  packet that becomes the packet at U when an acknowledgment moves U waits
-  for the next RNR or the end of the pause (found by reasoning). With 1%
-  loss the drain completes (`test_rob_overload_drops_1`), and so it does
-  without loss (`test_rob_overload_rnr`). The
-  drain model (`make model`, run `drain`) passes on the specified rule
-  and does not show the stop (see the protocol model chapter). A revision
-  of the send side in which a held packet that becomes exempt leaves at
-  once, and a resend cut short by the end of its pause is dropped, was
-  reported to pass the 3% case; it is not merged here and the 1% and 10%
-  cases were not run on it. The tick-close read below may also hold the
-  drain back.
-- `test_goodput_backpressure` (`make test-long`) is an expected failure
-  on 45e00ae, with and without the occupancy probe: its window checks of
-  review finding R10 pass (no retry inside a pause, every RNR with a right
-  T), but the drain stops with 6,783 events waiting at a and 544 at b, and
-  accepted copies of b on 32 streams never sent. It passed when last run,
-  on an earlier send side with the exemption of the packet at U.
-- `test_tick_close_as_of_marker` is an expected failure: the first
-  tick-close from a for a tick can list a next sequence that already
-  counts packets emitted in the tick after it (5 of the streams listed in
-  18 tick-closes). Such a tick-close makes the receiver's release of the
-  next bin wait for packets that the RNR exemption by emit tick does not
-  let through. The drain model finds the same read as soon as it is
-  allowed (run with `TC_READ=1`). A tick-close that is sent again is
-  built from current state, as specified, so it may list such packets
-  too, and the test checks only the first one.
-- The RNR exemption (send side): every RNR that leaves its endpoint paused
-  walks that endpoint's 32 streams, and the load of these walks was not
-  measured. A resume walk still running when its pause ends is stopped,
-  and its queued entries are dropped, because the end starts a full walk.
-  Exempt slots of a
-  paused endpoint stay excused from the backlog bound, and a resend range
-  waits for room in the new-data register even when every slot it finds is
-  held.
-  The send side grew from 126,956 to 169,510 cells, mostly by a 16-bit tick
-  compare per slot. The RNR models have no real timer lengths, so a stop
-  that depends on how pauses follow each other is not shown by them.
-- The overload pause check cannot see when a packet closed, so a packet
-  closed in a pause from events accepted before it, and sent inside the
-  pause, is not caught; it takes the oldest packet of a stream from
-  acknowledgments up to 64 cycles old and does not check the resend order
-  or held exempt packets.
-- `test_r1_multicast_full_rate` passes its link check (0.975 flits per
-  cycle of a against 0.9) since lane 1 moves beside an age close, but the
-  assembler takes 0.716 copies per cycle against the 2 of review finding
-  R1. Letting the lanes append while an age close waits for a row raised
-  it from 0.569. A probe of the run at 0.569 (2,400 cycles) found packets
-  of 1.27 events on average, 0.37 age closes per cycle, the row write port
-  stalled by the
-  retransmit buffer in 44% of the cycles and the row queue 5.7 of 8 rows
-  full on average. Over 64 streams every packet closes by age with about
-  one event, so each event costs a row write, a descriptor and a header
-  flit. The age close that waits for the link (Packets and sequences) is
-  meant to let these packets fill, but it is not active at the top level
-  until the send side drives its gate (see below). The multicast
-  duplicator was not the limit: both lanes offered a copy in every
-  cycle.
-- Full-size synthesis meets the target with the RTL of the last landing
-  (e03b1a6), after the piggyback report's match was given a register stage
-  (it failed at -56 ps on 84 endpoints before); its layout build was not
-  synthesized. Paths close to the period move after unrelated merges
-  (`make synth`, doc/synthesis.rst).
-- Layout size: the detailed route closes with no violation, but only in a
-  run whose macros were moved by hand after clock tree synthesis (netlist of
-  d19136e). The committed flow makes the same move after macro placement
-  and has not been routed to the end, and why the move clears the pin-edge
-  violations is not proven. Timing on extracted wires after detailed route
-  fails setup by 70.2 ps at 10 endpoints, worst on the `ev_data_i` input
-  path with its 833 ps input delay (shortest period 2,848 ps), and no repair
-  after detailed route was tried; hold is met (`make pnr-finish`). The GDS
-  has had no design-rule check beyond the router's and its memory macros
-  are empty cells. The full size has never been laid out.
-- Equivalence was proved for eight units and the top of the layout-size
-  netlist of b942943, the send side not checked; the netlists after it,
-  the full-size netlist and a routed netlist were not checked (`make
-  equiv`, about 1.5 hours, not in CI). Five constant X values are checked as
-  free.
-- The gate-level test (`make gate`) has not run to the end on any netlist:
-  it needs about 100 minutes and 12.4 GB, and could not run beside the
-  router.
-- `test_tick_close_behind_closes` is an expected failure: at full size the
-  first tick-close leaves up to 585 cycles after the tick pulse against a
-  bound of 267 (822 before the sequence reads took every other issue slot
-  of the send-context pipeline). The assembler closes one packet per two
-  cycles, and heavy bursts hold the front back. The second endpoint's
-  tick-close follows the first by 77 to 98 cycles.
-- While a peer is silent or down, its unacknowledged and held packets can
-  take every retransmit slot and stop all other traffic, the loopback pair
-  included: in `test_resync_own_traffic` (expected failure) 199 slots wait
-  on the reset peer, the tick marker waits behind a copy that needs a slot,
-  and a fails itself by `TICK_TIMEOUT` and drops 101 of its own events. The
-  specification bounds neither the slots of one endpoint nor how long a
-  silent peer may hold them. Tick-close builds to a peer that acknowledged
-  its last one now go before the others, and rebuilds last, but a rebuild
-  already reading at a marker still delays the others: 93 cycles at worst
-  in `tclose_silent_peer` against 76 with the silent peer left out (107
-  before). The bench has no third endpoint.
-- `test_resync_software_crossing` is an expected failure on both
-  simulators since the last merges: b releases tick 1001 without a
-  tick-close for 1000 from a around the crossing `RESYNC` writes. The test
-  tells the scoreboard of the restart at the writes, which cuts the
-  tick-closes seen before them, while the design clears them only at the
-  restart a handshake later, so the reading is a scoreboard fault; the
-  two-stage tick tracker, merged at the same time, was not ruled out.
-- The resync tests accept lost events in ticks delivered with the error
-  flag. The scoreboard does not check flagged releases against
-  tick-closes, allows 64 cycles between the arrival and the application of
-  a tick-close, and cuts the tick-closes of a receiver that does not
-  restart at the arrival of a new request. After 16 `RESYNC` restarts an
-  old packet enters the new run: its events are delivered after
-  RESYNC_LOSS and the sender's next packet on that stream is dropped as a
-  duplicate, as the specification allows (`test_resync_epoch_wrap`). The
-  other wrap cases (both sides reset, two or more resets of the sender, a
-  `RESYNC` write while a confirmation is awaited) are not tested. Data that
-  overtakes RS_CONF is dropped and waits for its timeout, and restarts run
-  one peer at a time. The resync and memory error tests were not rerun
-  after the RNR change before the last CI run.
-- Each memory's double-bit test hits it once, with one seed, wherever the
-  next write lands; the free-list case of a reorder link error is tested at
-  unit level only. The double-bit tests that fail a stream do not check
-  STAT[4] or STAT[38]. The sequence of the SKIP after a send-context error
-  is checked at unit level only.
-- A tick-close read carries no tick and answers for the newest tick marker
-  through the send contexts, so a tick-close for t whose reads are served
-  after the marker of t+1 also lists the packets of t+1, and a stream
-  whose last close is more than 32,767 ticks older than the marker would
-  have that close's tick left out (both found by reasoning, no test). A
-  read of a damaged context word returns what was read and fails nothing
-  until the next operation that writes the word.
-- As specified, a lost receive context of an idle stream stays lost until
-  its sender sends a SKIP, and the STREAM_SKIP record holds the context,
-  not the skipped range.
+- `test_rob_overload_rnr` (drain after an overload without loss) passed
+  at the last landing and now fails: on the merged RTL the drain stops
+  with 8,133 events waiting at b for later ticks (team simulator, CI run
+  of 14ccaaf). The change that stops it is not found yet.
+  The same drain with 1%, 3% and 10% of the data packets lost completes.
+- `test_resync_epoch_wrap` passed at the last landing and now fails on the
+  team simulator: b releases tick 1002 without a tick-close for 1001 from
+  a after the sixteenth restart. Not probed.
+- The 100,000-cycle goodput runs (`make test-long`) were not run on the
+  landed RTL. On the RTL at the start of this work the lossy run gave
+  0.609 / 0.742 events per cycle, with refusals while both delivery ports
+  were ready from about cycle 30,000 and a drain that stopped with 7,004
+  events waiting, and `test_goodput_backpressure` stopped in its drain the
+  same way (it is marked as an expected failure). At the register defaults
+  a packet emitted at or after the release tick is refused from about 188
+  free reorder blocks (64 never promised plus `ROB_RESERVE` 124), above
+  `RNR_THRESHOLD` 160, so the low-space RNR comes only after the first
+  refusal (the goodput probe's samples and reading; no default changed).
+- Review finding R1: with every core multicasting to both endpoints the
+  assembler takes 1.127 copies per cycle against 2, with the link of a at
+  0.922 flits per cycle; `test_r1_multicast_full_rate` checks only the
+  link. With copies to 24 streams in turn the assembler bench reaches
+  1.2 copies per cycle, the limit now written in the specification
+  (`link_rate_many_streams`, expected failure against its 1.75).
+- `test_tick_close_behind_closes` is an expected failure: the first
+  tick-close leaves up to 585 cycles after the tick pulse against a bound
+  of 267 (822 before the sequence reads took every other issue slot of
+  the send-context pipeline, measured before the one-close-per-cycle
+  assembler was merged).
+- Timing: full-size synthesis failed by 65.0 ps at 1,439 endpoints in the
+  receive unit on the RTL with the port registers (1631dd5), the send side
+  by 139 ps on its own revision (`init_done_q` into the contexts' first
+  stage), and the reorder row-queue pointer to the data RAM address by
+  281 ps on an earlier one; the layout size met timing (+53.5 ps). The
+  merged RTL was not synthesized. The receive offer path has no margin at
+  either size.
+- Layout: the committed flow ran from netlist to GDS without a step by
+  hand on the layout-size netlist of 1631dd5 only, not on the landed RTL.
+  The macro placement file names instances, so it must be written again
+  (`make pnr-macros`, not yet run through the target) when the memories
+  change, and why the placement clears the pin-edge violations is not
+  proven. The GDS has had no design-rule check beyond the router's and its
+  memory macros are empty cells. `rst_ni` has no synchronizer. The full
+  size has never been laid out. The receive credit return
+  (`link_rx_credit_o`) is still an OR of a pending count, not a register.
+- Equivalence was last proved for eight units and the top of the
+  layout-size netlist of b942943, without the send side; no later netlist
+  was checked (`make equiv`, about 1.5 hours). The gate-level test (`make
+  gate`) has not run to the end on any netlist (about 100 minutes and
+  12.4 GB).
+- Endpoint silence: the count moves in steps of 256 cycles, so it fires
+  between `SILENCE_TIMEOUT` and 512 cycles later. A pair that is down for
+  longer than `SILENCE_TIMEOUT` with held packets fails its streams, which
+  then stay failed until a `STREAM_CLEAR` write or a resync (a staggered
+  boot can do this). With traffic on all 32 streams to a silent endpoint
+  whose pair is up, the 256 retransmit slots fill in about 500 cycles,
+  far below the reset value of 16,384, so other traffic can stall for most
+  of that time (by reasoning; the tests offer to the silent endpoint from
+  eight cores per instance).
+- Tick-close sequences: the read answers for the newest marker in the send
+  contexts, so a tick-close whose reads are served after the next marker
+  has passed also lists that tick's packets; the tick-close builder now
+  sends the tick of its build with the reads, but the send side does not
+  use it yet. The tick compare is modulo 2^16, so a stream whose last
+  close is more than 32,767 ticks older than the marker would have it left
+  out. A read of a damaged context word returns what was read. Reads now
+  take every other issue slot, so `ack_ready_o` of the send side can drop
+  while a tick-close is read. A rebuild already reading at a marker still
+  delays the other peers' tick-closes (93 cycles at worst in
+  `tclose_silent_peer`).
+- Age-close gate: the window answer counts live slots, so a SACK hole
+  above U can make it report an open window for a close that will park;
+  the window answer and the pause bits are one or two cycles old; an age
+  candidate that closes in the same cycle for another reason leaves one
+  cycle without an age close.
+- RNR exemption: every RNR that leaves its endpoint paused walks that
+  endpoint's 32 streams, and the load of these walks was not measured.
+  Exempt slots of a paused endpoint stay excused from the backlog bound,
+  and a resend range waits for room in the new-data register even when
+  every slot it finds is held. A released packet at U waits up to two
+  cycles in its register, and still leaves if its pair goes down then. The
+  overload pause check cannot see when a packet closed, and does not check
+  the resend order or held exempt packets.
 - Reorder buffer: delivery stops for 1,026 cycles while the free list is
   rebuilt after a bad link read by the refill. Two cut lists share one
   sweep, but a third list cut while two are swept waits for the older one,
   so its blocks can return up to about 2,560 cycles after its error, above
   the 2,048 of the specification. No test cuts three lists in one sweep.
-- At the register defaults a packet emitted at or after R is refused from
-  about 188 free reorder blocks (64 never promised plus `ROB_RESERVE` 124),
-  above `RNR_THRESHOLD` 160, so the low-space RNR comes only after the first
-  refusal (the goodput probe's samples and reading; no default changed).
-- The receive data grant can leave an issue slot empty when the chosen
-  scanner group has emptied; the effect on throughput was not measured.
-- `.ci/run` took about 47 minutes on 8 cores in its last full run, before
-  the test run was moved to the front with lint, elaboration and the proofs
-  beside it, the top-level builds to the start of the test order, and the
-  mutants beside the team simulator. The new order has not been run as a
-  whole, on 8 cores or on 2, so the 30-minute aim on 8 cores and the
-  120-minute limit on 2 are not shown; the parts measured on the shared
-  machine are in the CI section of the verification chapter. The
-  full-size build with coverage took about 20 minutes at a load average of
-  about 30.
-- Assembler: with copies to 24 streams the eight-row write queue overruns
-  (`link_rate_many_streams`, expected failure). An age candidate that
-  closes in the same cycle for another reason (full, sweep or eviction)
-  leaves one cycle without an age close.
-- The send side does not yet drive the age-close gate or answer the window
-  query of the assembler. Until it does, the top level ties the pause bits
-  low and the window answer high, and holds age closes with the old
-  backlog and free-slot hold in place of the low mark, so the age close
-  that waits for the link (Packets and sequences) is tested only in the
-  assembler unit bench.
-- While seven tick-closes are owed at the ingress, the event ports are held
+- Receive side: a carried acknowledgment restarts the `ACK_COUNT` count
+  only when it covers the whole state (R empty), and the restart lands
+  one packet late when the report arrives while its context is in the
+  third stage; a held framer report replaces another that still waits. A
+  data packet lost on the link loses the acknowledgment it carried, and
+  the sender's timeout recovers it. The receive data grant can leave an
+  issue slot empty when the chosen scanner group has emptied.
+- While six tick-closes are owed at the ingress, the event ports are held
   not ready, and the ingress keeps separate round robins for even and odd
   cycles (found by reasoning, no test).
-- The counters STAT[17] and STAT[20] are checked only as a sum, STAT[26] as
-  a lower bound and STAT[43] as zero without an RNR or restart.
-- A data packet lost on the link loses the acknowledgment it carried, and
-  its context sends no SACK by age for that state and counts `ACK_COUNT`
-  again from zero, so the sender's timeout recovers it. A framer report held back while the receive pipeline
-  changes its peer's entries is compared again two cycles later, but one
-  held report replaces another that still waits. The receive-path bench
-  drives no framer reports, and only the unit tests check an RNR's release
-  tick.
-- The transmit credit proof counts a flit when the framer loads it, one
-  cycle before the port, against a router model rather than the test
-  network.
+- Checks: STAT[17] and STAT[20] are checked only as a sum, STAT[26] as a
+  lower bound and STAT[43] as zero without an RNR or restart, and STAT[4]
+  from below for packets closed on failed streams. Each memory's
+  double-bit test hits it once, with one seed, wherever the next write
+  lands, and those that fail a stream do not check STAT[4] or STAT[38];
+  the free-list case of a reorder link error is tested at unit level only.
+  The resync tests accept lost events in ticks delivered with the error
+  flag, and the scoreboard cuts the tick-closes of a receiver that
+  restarts at the arrival of a new request.
+- The invariants of the block (retransmit slot states, reorder block
+  lists, timer wheel membership, ingress order, assembler packets, send
+  window) are checked by assertions in simulation but have no SymbiYosys
+  proof; `make formal` proves the FIFO, the error log and the transmit
+  credit counters only. The transmit credit proof counts a flit when the
+  framer loads it, one cycle before the port.
 - `make model`: the window and tick-close runs use a window of 3 (reason
   in the protocol model chapter); the resync run took 166 s of its 300 s
   limit at a load average of 40, and the drain run 232 s at a load average
-  of about 28, so it may run past the limit on a busier machine. The drain
-  model checks loss only with one lost data packet and with the other
-  streams renewing the pause, and its timers are free, so it cannot show
-  a stop that needs pauses to follow each other at set times.
-- Coverage now comes from `make test`, over the unit, receive-path and
-  top-level tests together, and `make coverage-report` (in CI) checks it.
-  The one run made (c2902e0, two workers, 66 minutes at a load average of
-  about 30) gave 98.9% of lines and 98.3% of branches with 109 of 119
-  cover points hit, but eight unit tests failed in it on the base of this
-  change (benches that pack the configuration structure by hand, fixed on
-  their owners' branches), so the report refused it. The cost of coverage
-  was measured on the send unit only (135 s against 122 s for its build and
-  one case); for the top level it was not measured.
-- Mutant m04 is now judged by a yosys equivalence proof that took 12 to
-  17 s at both sizes on the loaded machine, and m29 by one that took about
-  7 minutes; m17 stays waived on a reading, because no proof of the
-  assembler finished within the 1,200 s limit (doc/mutants.rst). `make
-  mutants` was not run as a whole after these changes.
-- The `duplicates` report still lists pairs in dv/ and rtl/common that are
-  the same only in shape, with the reason for each in the verification
-  chapter. The two RAM wrappers share nine identical lines of macro tiling
-  arithmetic, which were not moved to a shared function because that is an
-  RTL change.
+  of about 28. The drain model checks loss with one lost data packet, and
+  its timers are free, so it cannot show a stop that needs pauses to
+  follow each other at set times.
+- CI time: in the run of 14ccaaf on 8 cores `make test` took 28.8 minutes
+  with the team simulator (19 minutes, two workers) and the mutants (11.6
+  minutes, two at a time) beside it, on a machine that also ran other
+  simulations (load average 5 to 19). The run on an idle machine and the
+  run on 2 cores were not measured, so the 30-minute aim on 8 cores and
+  the 120-minute limit on 2 cores are not shown.
+- Coverage comes from `make test`, over the unit, receive-path and
+  top-level tests together, and `make coverage-report` (in CI) checks it;
+  its figures were last accepted by no run (the run of 14ccaaf had
+  failures). Five cover points were not hit (reorder row write waiting
+  for a block, software-held resync, full read tags of the tick-close
+  builder, full new and retransmit queues of the scheduler).
+- Mutant m17 stays waived on a reading, because no proof of the assembler
+  finished within the 1,200 s limit (doc/mutants.rst).
+- The `duplicates` report lists pairs that are the same only in shape
+  (port lists of split units, package structs, Murphi declarations that
+  rumur cannot include, unit tests that set different knobs). Repeated
+  code that was not merged: the candidate search of the assembler (free
+  and sweep candidates), the set-up of the silence and failure tests, and
+  nine lines of macro tiling arithmetic in the two RAM wrappers.
