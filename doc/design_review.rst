@@ -31,7 +31,7 @@ run that covers it.
      - Each open packet stages its current row of up to three events in
        flops, and only whole rows or the last partial row are written,
        through a four-row write queue.
-     - dv/tests/assembler: row_port_rate, link_rate_two_streams (1.753 copies per cycle), link_rate_ten_streams (1.845), link_rate_many_streams (expected failure, limit of 1.2 copies per cycle at 24 streams in the specification); dv/tests/top: test_r1_multicast_full_rate (1.127 copies per cycle on the merged design, 14ccaaf; the test checks only the link, 0.922 flits per cycle, and passes; the miss is in the README known issues)
+     - dv/tests/assembler: row_port_rate, link_rate_two_streams (1.753 copies per cycle), link_rate_six_streams, link_rate_ten_streams (1.845), link_rate_many_streams (expected failure, limit of 1.2 copies per cycle at 24 streams in the specification); dv/tests/top: test_r1_multicast_full_rate (1.127 copies per cycle on the merged design, 14ccaaf; the test checks only the link, 0.922 flits per cycle, and passes; the miss is in the README known issues)
    * - R2
      - The tick marker leaves the assembler while closes still wait for
        their sequences, a tick-close reads a stream before its close, and
