@@ -23,7 +23,7 @@ async def test_slow_ticks_far_ahead(dut):
     await env.check_counters()
 
 
-# goodput below the target, see test_goodput_lossy_short
+# goodput below the target and the drain stops, see the README known issues
 @cocotb.test(expect_fail=True)
 async def test_goodput_lossy(dut):
     _, rows, _ = await goodput_run(dut, "lossy", 52, LONG_WINDOW, lossy=True,
@@ -31,8 +31,7 @@ async def test_goodput_lossy(dut):
     assert_goodput(rows)
 
 
-# goodput below the target, see test_goodput_lossy_short
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_goodput_lossless(dut):
     _, rows, _ = await goodput_run(dut, "lossless", 54, LONG_WINDOW, lossy=False,
                                    title="goodput, 540-cycle round trip, no corruption")
