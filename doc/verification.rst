@@ -864,11 +864,11 @@ test_silent_endpoint_peer          pass       14ccaaf, both simulators
 test_silent_endpoint_never_up      pass       14ccaaf, both simulators, with the silence count
                                               running while the pair is down
 test_slow_ticks_far_ahead          pass       ``make test-long``
-test_goodput_lossy                 fails,     ``make test-long``, 0.609 and 0.742 events per cycle,
-                                   expected   4,827 and 3,691 refusals, and the drain stops with
-                                              7,004 events waiting at a (45e00ae)
-test_goodput_lossless              fails,     ``make test-long``, 1.326 and 1.326 events per cycle
-                                   expected
+test_goodput_lossy                 fails,     ``make test-long``, 0.724 and 0.780 events per cycle,
+                                   expected   the drain stops with 4,536 events waiting at b
+                                              (18b1213); 0.609 and 0.742 on 45e00ae
+test_goodput_lossless              pass       ``make test-long``, 1.539 and 1.542 events per cycle
+                                              (18b1213)
 test_goodput_backpressure          fails,     ``make test-long`` on 45e00ae, with and without the
                                    expected   occupancy probe: R10 checks pass (6,415 refusals at
                                               b, 137 RNRs into a, no retry inside a pause), the

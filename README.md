@@ -152,7 +152,7 @@ suite gives the same cycle counts for these tests.
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, last landing); the test refused its own reference on 14ccaaf and now counts from the acknowledgment, not rerun | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
-| Goodput as above over 100,000 cycles, lossless / lossy | 1.4 events per cycle | not run on the landed RTL; 0.609 / 0.742 with loss on the RTL at the start of this work | `make test-long` |
+| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | with 1%, 3% and 10% of a's data packets lost (`test_rob_overload_drops_1`, `test_rob_full_retransmissions`, `test_rob_overload_drops_10`) every event is delivered; without loss (`test_rob_overload_rnr`) the drain stops (see Known issues) | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at full size, -65.0 ps at 1,439 endpoints in the receive unit (1631dd5); layout size met, +53.5 ps (1631dd5); the merged RTL was not synthesized | `make synth` |
@@ -177,12 +177,13 @@ suite gives the same cycle counts for these tests.
 - `test_resync_epoch_wrap` passed at the last landing and now fails on the
   team simulator: b releases tick 1002 without a tick-close for 1001 from
   a after the sixteenth restart. Not probed.
-- The 100,000-cycle goodput runs (`make test-long`) were not run on the
-  landed RTL. On the RTL at the start of this work the lossy run gave
-  0.609 / 0.742 events per cycle, with refusals while both delivery ports
-  were ready from about cycle 30,000 and a drain that stopped with 7,004
-  events waiting, and `test_goodput_backpressure` stopped in its drain the
-  same way (it is marked as an expected failure). At the register defaults
+- The 100,000-cycle lossy goodput run (`make test-long`, RTL of
+  18b1213) delivers 0.724 / 0.780 events per cycle against 1.4, and its
+  drain stops with 4,536 events waiting for later ticks;
+  `test_goodput_backpressure` stops the same way with 4,613 waiting (both
+  expected failures). The lossless run meets the target (1.539 / 1.542).
+  The probe puts the tick-close latency at about 740 cycles on average
+  and up to 2,444 with loss, against about 455 without. At the register defaults
   a packet emitted at or after the release tick is refused from about 188
   free reorder blocks (64 never promised plus `ROB_RESERVE` 124), above
   `RNR_THRESHOLD` 160, so the low-space RNR comes only after the first
