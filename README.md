@@ -172,7 +172,11 @@ suite gives the same cycle counts for these tests.
 - `test_rob_overload_rnr` (drain after an overload without loss) passed
   at the last landing and now fails: on the merged RTL the drain stops
   with 8,133 events waiting at b for later ticks (team simulator, CI run
-  of 14ccaaf). The change that stops it is not found yet.
+  of 14ccaaf). Run alone it passes on the merge before the port registers
+  (1f2ecaf) and fails on the merge that brought them (9752168), so the
+  port change (an event port takes one event every three cycles, two APB
+  wait states, the registered tick and credit pins) either causes the
+  stop or exposes it; not probed further.
   The same drain with 1%, 3% and 10% of the data packets lost completes.
 - `test_resync_epoch_wrap` passed at the last landing and now fails on the
   team simulator: b releases tick 1002 without a tick-close for 1001 from
