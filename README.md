@@ -138,9 +138,9 @@ per virtual channel:
 
 ## Measured results
 
-Figures from the CI run of 14ccaaf name the simulator when only the team
-simulator had finished the test by the time of writing; the Verilator
-suite gives the same cycle counts for these tests.
+Figures name the commit they were measured on. Figures from the team
+simulator give the same cycle counts as the Verilator run of the same
+test.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -159,13 +159,13 @@ suite gives the same cycle counts for these tests.
 | Layout size, place and route of the netlist of 1631dd5 in the committed flow, no step by hand | every net routed, no violation, timing met | every net routed, no design-rule violation, setup +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the slow / fast corner on extracted wires, 144,651 um2, 42.6% utilization, GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked; not run since | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
-| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 11.6 minutes | `make mutants` |
+| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
-| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.0%, 121 of 126 cover points hit, in the CI run of 14ccaaf, whose report refused the figures because eleven tests failed in that run (fixed or marked since) | `make test`, `make coverage-report` |
+| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI run of 18b1213) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes but `test_resync_epoch_wrap` (see Known issues) | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten once the read-back of `ECC_INJECT` accepts an injection already taken | `make test` (top, ecc) |
-| Team simulator | every folder passes | 100 passed, 11 failed and 1 skipped in the CI run of 14ccaaf, the same failures as on Verilator (fixed or marked since) | `make test-team` |
+| Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator | `make test-team` |
 
 ## Known issues
 
@@ -293,16 +293,16 @@ suite gives the same cycle counts for these tests.
   of about 28. The drain model checks loss with one lost data packet, and
   its timers are free, so it cannot show a stop that needs pauses to
   follow each other at set times.
-- CI time: in the run of 14ccaaf on 8 cores `make test` took 28.8 minutes
-  with the team simulator (19 minutes, two workers) and the mutants (11.6
-  minutes, two at a time) beside it, on a machine that also ran other
-  simulations (load average 5 to 19). The run on an idle machine and the
-  run on 2 cores were not measured, so the 30-minute aim on 8 cores and
-  the 120-minute limit on 2 cores are not shown.
+- CI time: the full `.ci/run` of 18b1213 on 8 cores passed in 30.5
+  minutes, with `make test` (30.4 minutes) the longest step and the team
+  simulator (17.6 minutes) and the mutants (10.8 minutes) beside it, on a
+  machine that also ran the long goodput runs and other simulations. It is
+  above the 30-minute aim. A run on an idle machine and a run on 2 cores
+  were not measured, so the 120-minute limit on 2 cores is not shown.
 - Coverage comes from `make test`, over the unit, receive-path and
-  top-level tests together, and `make coverage-report` (in CI) checks it;
-  its figures were last accepted by no run (the run of 14ccaaf had
-  failures). Five cover points were not hit (reorder row write waiting
+  top-level tests together, and `make coverage-report` (in CI) checks it
+  (99.6% of lines, 99.1% of branches in the run of 18b1213). Five cover
+  points were not hit (reorder row write waiting
   for a block, software-held resync, full read tags of the tick-close
   builder, full new and retransmit queues of the scheduler).
 - Mutant m17 stays waived on a reading, because no proof of the assembler
