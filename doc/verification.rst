@@ -808,11 +808,10 @@ test_goodput_lossy_short           pass       1.405 into b and 1.459 into a, tar
 test_nak_recovery_light            pass       worst 21 cycles (14ccaaf)
 test_nak_recovery_control          pass       worst 22 cycles (14ccaaf)
 test_nak_recovery_new_data         pass       worst 27 cycles (14ccaaf)
-test_timeout_recovery              pass       worst 32 cycles after the expiry at the last landing;
-                                              on 14ccaaf the acknowledgment of packets 0 and 1 came
-                                              one cycle before packet 2 left and the test refused
-                                              its reference, which now counts from that
-                                              acknowledgment
+test_timeout_recovery              pass       worst 32 cycles after the expiry (18b1213); the
+                                              reference counts from the acknowledgment that moves
+                                              U, also when packet 2 leaves after it, as it did on
+                                              14ccaaf
 test_tick_close_behind_closes      fails,     up to 585 cycles against a bound of 267 (send side
                                    expected   revision before the merge)
 test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends

@@ -150,7 +150,7 @@ test.
 | Reorder drain with its oldest tick open, events per cycle out / in | 2 | 2.000 / 1.990 | `make test` (reorder) |
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 27 cycles (worst of 28, team simulator, 14ccaaf) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
-| Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, last landing); the test refused its own reference on 14ccaaf and now counts from the acknowledgment, not rerun | `make test` (top, recovery) |
+| Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | with 1%, 3% and 10% of a's data packets lost (`test_rob_overload_drops_1`, `test_rob_full_retransmissions`, `test_rob_overload_drops_10`) every event is delivered; without loss (`test_rob_overload_rnr`) the drain stops (see Known issues) | `make test` (top, corner) |
