@@ -172,6 +172,54 @@ module thr_rx_pb_offer
   assign event_peer = event_ctx_q[RX_CTX_W-1:CORE_W];
   assign event_core = event_ctx_q[CORE_W-1:0];
 
+  // The event's peer is read from the registers, and a match applied to the same peer in the
+  // same cycle is folded into that read. The match decode thus stays out of the event path.
+  always_comb begin
+    first  = first_q[event_peer];
+    second = second_q[event_peer];
+    sent   = sent_q[event_peer];
+    if (match_apply && match_peer_q == event_peer) begin
+      if (second.valid) begin
+        first = second;
+        second.valid = 1'b0;
+      end else begin
+        sent = 1'b1;
+      end
+    end
+
+    unique case (event_kind_q)
+      OFFER_RESTART: begin
+        first.valid = 1'b0;
+        second.valid = 1'b0;
+        sent = 1'b0;
+      end
+      OFFER_SKIP: begin
+        if (first.valid && first.core == event_core) begin
+          first.seq   = event_seq_q;
+          first.clean = 1'b1;
+        end else if (second.valid && second.core == event_core) begin
+          second.seq   = event_seq_q;
+          second.clean = 1'b1;
+        end
+      end
+      default: begin
+        if (first.valid && first.core == event_core) begin
+          first.seq = event_seq_q;
+          first.clean = event_clean_q;
+          sent = 1'b0;
+        end else if (second.valid && second.core == event_core) begin
+          second.seq   = event_seq_q;
+          second.clean = event_clean_q;
+        end else if (!first.valid || sent) begin
+          first = '{valid: 1'b1, core: event_core, seq: event_seq_q, clean: event_clean_q};
+          sent  = 1'b0;
+        end else if (!second.valid) begin
+          second = '{valid: 1'b1, core: event_core, seq: event_seq_q, clean: event_clean_q};
+        end
+      end
+    endcase
+  end
+
   always_comb begin
     first_d  = first_q;
     second_d = second_q;
@@ -188,41 +236,7 @@ module thr_rx_pb_offer
     end
 
     // context change
-    first  = first_d[event_peer];
-    second = second_d[event_peer];
-    sent   = sent_d[event_peer];
     if (event_valid_q) begin
-      unique case (event_kind_q)
-        OFFER_RESTART: begin
-          first.valid = 1'b0;
-          second.valid = 1'b0;
-          sent = 1'b0;
-        end
-        OFFER_SKIP: begin
-          if (first.valid && first.core == event_core) begin
-            first.seq   = event_seq_q;
-            first.clean = 1'b1;
-          end else if (second.valid && second.core == event_core) begin
-            second.seq   = event_seq_q;
-            second.clean = 1'b1;
-          end
-        end
-        default: begin
-          if (first.valid && first.core == event_core) begin
-            first.seq = event_seq_q;
-            first.clean = event_clean_q;
-            sent = 1'b0;
-          end else if (second.valid && second.core == event_core) begin
-            second.seq   = event_seq_q;
-            second.clean = event_clean_q;
-          end else if (!first.valid || sent) begin
-            first = '{valid: 1'b1, core: event_core, seq: event_seq_q, clean: event_clean_q};
-            sent  = 1'b0;
-          end else if (!second.valid) begin
-            second = '{valid: 1'b1, core: event_core, seq: event_seq_q, clean: event_clean_q};
-          end
-        end
-      endcase
       first_d[event_peer]  = first;
       second_d[event_peer] = second;
       sent_d[event_peer]   = sent;
