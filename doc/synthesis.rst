@@ -66,8 +66,8 @@ APB4 inputs                         request held from the setup phase in
 ``pslverr_o``
 ``link_tx_credit_i``                ``thr_pin_reg`` in ``thr_top``
 ``link_rx_*`` inputs                link registers of the receive parser
-``link_rx_credit_o``                the credit pulse is an OR of each receive input
-                                    buffer's pending count (see the README)
+``link_rx_credit_o``                credit register of each receive input buffer,
+                                    loaded from the next pending count
 ``link_tx_*`` outputs               framer output registers
 ``m_axis_t*`` outputs               delivery port register
 ``m_axis_tready_i``                 steers the delivery port and skid registers,

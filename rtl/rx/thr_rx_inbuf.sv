@@ -302,31 +302,45 @@ module thr_rx_inbuf
   assign rd_data_b_o  = mem_q[rd_addr_b_i];
 
   // credit return, one pulse per cycle
+  // The pulse leaves from a register loaded from the next pending count, so the port keeps the
+  // cycle of a pulse taken straight from the count.
   logic [CreditW-1:0] credit_add;
+  logic [CreditW-1:0] credit_pend_d;
+  logic               init_seen_d;
+  logic               credit_q;
 
-  assign credit_o = init_seen_q && credit_pend_q != '0;
+  assign credit_o = credit_q;
   assign credit_add = CreditW'(free_i) + CreditW'(discard) +
       (rollback ? CreditW'(ptr_t'(chk_end_q - chk_start_q)) : '0);
+
+  always_comb begin
+    if (!init_seen_q) begin
+      init_seen_d   = init_done_i;
+      credit_pend_d = init_done_i ? CreditW'(DEPTH) : '0;
+    end else begin
+      init_seen_d   = 1'b1;
+      credit_pend_d = credit_pend_q + credit_add - CreditW'(credit_q);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_seen_q   <= 1'b0;
       credit_pend_q <= '0;
       credits_out_q <= '0;
+      credit_q      <= 1'b0;
     end else begin
-      if (!init_seen_q) begin
-        init_seen_q   <= init_done_i;
-        credit_pend_q <= init_done_i ? CreditW'(DEPTH) : '0;
-      end else begin
-        credit_pend_q <= credit_pend_q + credit_add - CreditW'(credit_o);
-      end
-      credits_out_q <= credits_out_q + CreditW'(credit_o) - CreditW'(arrive);
+      init_seen_q   <= init_seen_d;
+      credit_pend_q <= credit_pend_d;
+      credits_out_q <= credits_out_q + CreditW'(credit_q) - CreditW'(arrive);
+      credit_q      <= init_seen_d && credit_pend_d != '0;
     end
   end
 
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(flit_has_credit, flit_valid_i |-> credits_out_q != '0)
+  `THR_ASSERT(credit_from_count, credit_q == (init_seen_q && credit_pend_q != '0))
   `THR_ASSERT(no_flit_before_init, flit_valid_i |-> init_seen_q)
   `THR_ASSERT(no_overflow, ptr_t'(wr_ptr_q - free_ptr_q) <= ptr_t'(DEPTH))
   `THR_ASSERT(commit_behind_write,

@@ -133,8 +133,7 @@ per virtual channel:
 - Link restart on reset (`link_down_o`) with fresh credits on both sides.
 - Input pins go into a register before any logic beyond a short decode,
   and outputs leave from registers (event ports, APB4 with two wait states,
-  tick, router port, delivery port), except the receive credit return
-  (see Known issues).
+  tick, router port, delivery port).
 
 ## Measured results
 
@@ -217,8 +216,7 @@ test.
   change, and why the placement clears the pin-edge violations is not
   proven. The GDS has had no design-rule check beyond the router's and its
   memory macros are empty cells. `rst_ni` has no synchronizer. The full
-  size has never been laid out. The receive credit return
-  (`link_rx_credit_o`) is still an OR of a pending count, not a register.
+  size has never been laid out.
 - Equivalence was last proved for eight units and the top of the
   layout-size netlist of b942943, without the send side; no later netlist
   was checked (`make equiv`, about 1.5 hours). The gate-level test (`make
