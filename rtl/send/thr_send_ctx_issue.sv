@@ -145,7 +145,7 @@ module thr_send_ctx_issue
   // issue, acknowledgments and timer checks first
   // Every op is issued only when the queues behind the pipeline have room for the ops already in
   // flight, so the pipeline itself never stalls.
-  logic running;
+  logic running_q;
   logic ack_go;
   logic due_go;
   logic peer_go;
@@ -162,24 +162,23 @@ module thr_send_ctx_issue
   // so the reads of a tick-close keep half of the issue slots under any other load. While a close
   // or marker that came before the read is still queued, that close goes first and the turn is
   // kept. A read answers for the newest marker, so the closes behind it need not go first.
-  assign running = enable_i && ram_ready_i;
-  assign turn = running && seq_q_valid && !turn_taken_q;
+  assign turn = running_q && seq_q_valid && !turn_taken_q;
   assign close_room = ins_space_i && (admit_count_i <= CloseAdmitLimit);
   assign seq_turn = turn && !seq_ahead;
   assign close_turn = turn && seq_ahead && close_q_valid && close_room;
   assign skip_room = skip_count_i <= SkipLimit;
-  assign ack_go = running && ack_q_valid && ins_space_i && (admit_count_i <= AckAdmitLimit)
+  assign ack_go = running_q && ack_q_valid && ins_space_i && (admit_count_i <= AckAdmitLimit)
                   && !seq_turn && !close_turn;
-  assign due_go = running && due_valid_i && ins_space_i && skip_room && !ack_go && !seq_turn
+  assign due_go = running_q && due_valid_i && ins_space_i && skip_room && !ack_go && !seq_turn
                   && !close_turn;
   // the rebuild sweep is long and lets closes go first
-  assign peer_go = running && peer_op_valid_i && ins_space_i && skip_room
+  assign peer_go = running_q && peer_op_valid_i && ins_space_i && skip_room
                    && (admit_count_i <= CloseAdmitLimit) && !ack_go && !due_go && !seq_turn
                    && !close_turn && !((peer_op_i.op == OP_REARM) && close_q_valid);
   // A close never passes a read that may go, so the count out never passes a read's count in.
-  assign close_go = close_turn || (running && close_q_valid && close_room && !ack_go && !due_go
+  assign close_go = close_turn || (running_q && close_q_valid && close_room && !ack_go && !due_go
                                    && !peer_go && !(seq_q_valid && !seq_ahead));
-  assign seq_go = seq_turn || (running && seq_q_valid && !seq_ahead && !ack_go && !due_go
+  assign seq_go = seq_turn || (running_q && seq_q_valid && !seq_ahead && !ack_go && !due_go
                                && !peer_go && !close_go);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,6 +186,16 @@ module thr_send_ctx_issue
       turn_taken_q <= 1'b0;
     end else begin
       turn_taken_q <= seq_turn;
+    end
+  end
+
+  // The enable reaches most of the block, so issue starts from a register of its own, a cycle
+  // after the enable and the memory are ready. Both only rise after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= enable_i && ram_ready_i;
     end
   end
 
@@ -232,7 +241,7 @@ module thr_send_ctx_issue
   `THR_ASSERT_KNOWN(issue_known, issue_o.op)
   `THR_ASSERT(one_issue, $onehot0({ack_go, due_go, peer_go, close_go, seq_go}))
   `THR_ASSERT(read_waits_one_cycle,
-              seq_q_valid && !seq_ahead && running && !seq_go |=> seq_go || !running)
+              seq_q_valid && !seq_ahead && running_q && !seq_go |=> seq_go || !running_q)
   `THR_ASSERT(read_waits_for_two_closes,
               seq_q_valid |-> STAMP_W'(seq_head.stamp - close_out_q) <= 2)
   `THR_ASSERT(closes_counted, STAMP_W'(close_in_q - close_out_q) <= 2)
