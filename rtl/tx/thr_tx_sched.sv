@@ -117,6 +117,18 @@ module thr_tx_sched
   logic                              commit;
   thr_txq_entry_t                    chosen;
 
+  // The init flag reaches most of the block, so the scheduler starts from a register of its own,
+  // a cycle after it.
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= init_done_i;
+    end
+  end
+
   // A retransmission goes first unless the last three starts were all retransmissions
   // and new data waits.
   assign force_new = new_valid && (history_q == 3'b111);
@@ -124,7 +136,7 @@ module thr_tx_sched
   assign take_new = new_valid && !take_retx;
   assign chosen = take_retx ? retx_head : new_head;
 
-  assign commit = init_done_i && (take_retx || take_new) && (!req_valid_q || rd_req_ready_i) &&
+  assign commit = running_q && (take_retx || take_new) && (!req_valid_q || rd_req_ready_i) &&
       tag_push_ready && (outstanding_q <= OutstandingW'(PREFETCH_FLITS));
 
   assign retx_pop = commit && take_retx;
@@ -224,10 +236,10 @@ module thr_tx_sched
   logic data_stalled;
 
   assign data_stalled = data_ready_i && !data_credit_ok;
-  assign data_ok = init_done_i && boundary_i && data_ready_i && data_credit_ok;
-  assign ctrl_ok = init_done_i && boundary_i && ctrl_ready_i && (credits_q[VC_CTRL] != '0) &&
+  assign data_ok = running_q && boundary_i && data_ready_i && data_credit_ok;
+  assign ctrl_ok = running_q && boundary_i && ctrl_ready_i && (credits_q[VC_CTRL] != '0) &&
       (!retx_waiting || !ctrl_passed_q || data_stalled);
-  assign tclose_ok = init_done_i && boundary_i && tclose_ready_i && tclose_credit_ok &&
+  assign tclose_ok = running_q && boundary_i && tclose_ready_i && tclose_credit_ok &&
       (!retx_waiting || data_stalled);
 
   always_comb begin
