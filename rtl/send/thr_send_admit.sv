@@ -100,6 +100,10 @@ module thr_send_admit
   logic [DEPTH-1:0]           seen_q;
   logic [DEPTH-1:0]           seen_down_q;
   logic [DEPTH-1:0]           stale_q;
+  logic [DEPTH-1:0][SEQ_W-1:0] seq_mem_q;
+  logic [SEQ_W-1:0]           seq_q;
+  logic [SEQ_W-1:0]           seq_d;
+  logic [PTR_W-1:0]           next_ptr;
   logic [PTR_W-1:0]           write_ptr_q;
   logic [PTR_W-1:0]           read_ptr_q;
   logic                       push;
@@ -122,6 +126,7 @@ module thr_send_admit
       seen_q <= '0;
       seen_down_q <= '0;
       stale_q <= '0;
+      seq_mem_q <= '0;
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       ended_q <= '0;
@@ -139,6 +144,7 @@ module thr_send_admit
         seen_q[write_ptr_q] <= blocked_i[push_entry_i.stream[EP_W-1:0]];
         seen_down_q[write_ptr_q] <= !up_i[push_entry_i.stream[EP_W-1:0]];
         stale_q[write_ptr_q] <= ended_recent[push_entry_i.stream[EP_W-1:0]];
+        seq_mem_q[write_ptr_q] <= push_entry_i.seq;
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       if (pop) begin
@@ -152,7 +158,7 @@ module thr_send_admit
   assign dir_req_o = head_valid && head.range && !drop;
   assign dir_resume_o = head.resume;
   assign dir_stream_o = head.stream;
-  assign dir_seq_o = head.seq + offset_q;
+  assign dir_seq_o = seq_q;
 
   // An entry of a blocked endpoint is held in the directory and does not wait for the register.
   // The pause does not hold an exempt packet, but the order behind a resend still does.
@@ -212,6 +218,30 @@ module thr_send_admit
     end
   end
 
+  // The sequence sent to the directory is kept in a register, head sequence plus offset, so the
+  // queue read and the add stay out of the directory search. After a pop it takes the next
+  // entry, or the one pushed in the same cycle when the queue empties.
+  assign next_ptr = read_ptr_q + 1'b1;
+
+  always_comb begin
+    seq_d = seq_q;
+    if (!head_valid) begin
+      seq_d = push_entry_i.seq;
+    end else if (pop) begin
+      seq_d = (next_ptr == write_ptr_q) ? push_entry_i.seq : seq_mem_q[next_ptr];
+    end else if (advance && head.range) begin
+      seq_d = seq_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= '0;
+    end else begin
+      seq_q <= seq_d;
+    end
+  end
+
   assign release_take_o = release_load;
   assign resent_valid_o = load && head.resume;
   assign resent_stream_o = head.stream;
@@ -225,6 +255,7 @@ module thr_send_admit
   `THR_ASSERT(range_not_empty, push_i && push_entry_i.range |-> push_entry_i.count != '0)
   `THR_ASSERT(seen_in_step, head_valid |-> peer_q[read_ptr_q] == head.stream[EP_W-1:0])
   `THR_ASSERT(one_load, !(release_load && load))
+  `THR_ASSERT(seq_in_step, head_valid |-> seq_q == SEQ_W'(head.seq + offset_q))
   // verilator lint_on SYNCASYNCNET
 
 endmodule
