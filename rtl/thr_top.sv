@@ -125,6 +125,7 @@ module thr_top
   logic              slot_take;
   thr_close_gate_t   close_gate;
   logic [STREAM_W-1:0] win_stream;
+  logic              win_keep;
   logic              win_open;
   logic              row_wr_valid;
   logic              row_wr_ready;
@@ -376,6 +377,7 @@ module thr_top
     .slot_take_o    (slot_take),
     .close_gate_i   (close_gate),
     .win_stream_o   (win_stream),
+    .win_keep_o     (win_keep),
     .win_open_i     (win_open),
     .row_wr_valid_o (row_wr_valid),
     .row_wr_ready_i (row_wr_ready),
@@ -451,6 +453,7 @@ module thr_top
     .free_slots_o   (free_slots),
     .close_gate_o   (close_gate),
     .win_stream_i   (win_stream),
+    .win_keep_i     (win_keep),
     .win_open_o     (win_open),
     .timeout_o      (send_timeout),
     .paused_expiry_o(send_paused_expiry),

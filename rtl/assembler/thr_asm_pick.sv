@@ -17,6 +17,7 @@ module thr_asm_pick
     // send-side gate and window query
     input  thr_close_gate_t                close_gate_i,
     output logic            [STREAM_W-1:0] win_stream_o,
+    output logic                           win_keep_o,
     input  logic                           win_open_i,
 
     // decisions of the current cycle
@@ -148,13 +149,22 @@ module thr_asm_pick
   logic                           gate_open;
   logic                           age_keep;
 
+  // The stream of the next candidate goes straight to the send side's window count, so it is
+  // picked by a tree of pairs, the lower entry first, rather than behind the one-hot search.
   always_comb begin
+    logic [OPEN_ASM-1:0]               found;
+    logic [OPEN_ASM-1:0][STREAM_W-1:0] stream;
     age_search = expiring & ~deferred_q & ~age_cand_q;
     age_next = lowest_entry(age_search);
-    age_next_stream = '0;
-    for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
-      age_next_stream |= age_next[entry] ? stream_i[entry] : '0;
+    found = age_search;
+    stream = stream_i;
+    for (int unsigned width = OPEN_ASM / 2; width >= 1; width /= 2) begin
+      for (int unsigned node = 0; node < width; node++) begin
+        stream[node] = found[2*node] ? stream[2*node] : stream[2*node+1];
+        found[node]  = found[2*node] || found[2*node+1];
+      end
     end
+    age_next_stream = found[0] ? stream[0] : '0;
   end
 
   assign stream_refused = (|(age_cand_q & expired)) && (age_cand_paused_q || !win_open_i);
@@ -164,7 +174,10 @@ module thr_asm_pick
   assign age_pick_o = age_live_o ? open_i & age_cand_q : '0;
   assign age_index_o = age_cand_index_q;
   assign age_keep = (|(age_cand_q & open_i)) && !age_close_i && !stream_refused;
-  assign win_stream_o = age_keep ? age_cand_stream_q : age_next_stream;
+  // The keep flag is late, so the send side gets the next stream and the flag apart and keeps the
+  // candidate's stream itself.
+  assign win_stream_o = age_next_stream;
+  assign win_keep_o = age_keep;
 
   always_comb begin
     deferred_d = (deferred_q | (stream_refused ? age_cand_q : '0)) & open_i;
@@ -185,7 +198,7 @@ module thr_asm_pick
       gate_q <= close_gate_i;
       age_cand_q <= age_keep ? age_cand_q : age_next;
       age_cand_index_q <= age_keep ? age_cand_index_q : entry_index(age_next);
-      age_cand_stream_q <= win_stream_o;
+      age_cand_stream_q <= age_keep ? age_cand_stream_q : age_next_stream;
       age_cand_paused_q <= age_keep ? gate_q.paused[age_cand_stream_q[EP_W-1:0]] :
                                       gate_q.paused[age_next_stream[EP_W-1:0]];
       deferred_q <= deferred_d;
@@ -268,6 +281,8 @@ module thr_asm_pick
   `THR_ASSERT(age_pick_expired, (age_pick_o & ~expired) == '0)
   `THR_ASSERT(age_index_matches, age_pick_o == '0 || entry_index(age_pick_o) == age_index_o)
   `THR_ASSERT(sweep_index_matches, sweep_pick_o == '0 || entry_index(sweep_pick_o) == sweep_index_o)
+  `THR_ASSERT(next_stream_of_pick,
+              age_next_stream == (age_next == '0 ? '0 : stream_i[entry_index(age_next)]))
   // verilator lint_on SYNCASYNCNET
 
 endmodule

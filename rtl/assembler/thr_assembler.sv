@@ -23,6 +23,7 @@ module thr_assembler
     // age-close gate and window query
     input  thr_close_gate_t                close_gate_i,
     output logic            [STREAM_W-1:0] win_stream_o,
+    output logic                           win_keep_o,
     input  logic                           win_open_i,
 
     // retransmit buffer writes
@@ -144,6 +145,7 @@ module thr_assembler
       .stream_i       (stream),
       .close_gate_i   (close_gate_i),
       .win_stream_o   (win_stream_o),
+      .win_keep_o     (win_keep_o),
       .win_open_i     (win_open_i),
       .slot_take_i    (slot_take_o),
       .age_close_i    (age_close),

@@ -19,6 +19,7 @@ module thr_send_dir
     output logic                below_mark_o,
     output logic                slots_low_o,
     input  logic [STREAM_W-1:0] win_stream_i,
+    input  logic                win_keep_i,
     output logic                win_open_o,
 
     // context pipeline
@@ -631,32 +632,52 @@ module thr_send_dir
   // Window query: a stream is taken as full when it has a parked packet or 32 live ones. Packets
   // freed by a SACK above U still count in the window, so a stream with such holes can be shown
   // open when its next close would park.
-  logic win_open_d;
-  logic win_open_q;
+  // With win_keep_i the query is for the stream of the cycle before, which is kept here as well.
+  // Both streams are answered and the choice is made after the registers, because the keep flag
+  // is late.
+  logic [STREAM_W-1:0] win_kept_q;
+  logic                win_keep_q;
+  logic                win_open_new_d;
+  logic                win_open_new_q;
+  logic                win_open_kept_d;
+  logic                win_open_kept_q;
 
   always_comb begin
-    logic [NUM_SLOTS-1:0]  mine;
-    logic                  parked;
-    logic [SLOT_W:0]       live;
-    parked = 1'b0;
+    logic [NUM_SLOTS-1:0] counted;
+    logic [NUM_SLOTS-1:0] mine_new;
+    logic [NUM_SLOTS-1:0] mine_kept;
+    logic                 parked_new;
+    logic                 parked_kept;
+    parked_new  = 1'b0;
+    parked_kept = 1'b0;
     for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
-      mine[i] = (dir_q[i].stream == win_stream_i) && !dir_q[i].acked
-                && (dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT, SLOT_HELD});
-      parked |= mine[i] && (dir_q[i].state == SLOT_PARKED);
+      counted[i] = !dir_q[i].acked
+                   && (dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT, SLOT_HELD});
+      mine_new[i] = counted[i] && (dir_q[i].stream == win_stream_i);
+      mine_kept[i] = counted[i] && (dir_q[i].stream == win_kept_q);
+      parked_new |= mine_new[i] && (dir_q[i].state == SLOT_PARKED);
+      parked_kept |= mine_kept[i] && (dir_q[i].state == SLOT_PARKED);
     end
-    live = (SLOT_W + 1)'($countones(mine));
-    win_open_d = !parked && (live < (SLOT_W + 1)'(WINDOW));
+    win_open_new_d = !parked_new && ((SLOT_W + 1)'($countones(mine_new)) < (SLOT_W + 1)'(WINDOW));
+    win_open_kept_d = !parked_kept
+                      && ((SLOT_W + 1)'($countones(mine_kept)) < (SLOT_W + 1)'(WINDOW));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      win_open_q <= 1'b0;
+      win_kept_q      <= '0;
+      win_keep_q      <= 1'b0;
+      win_open_new_q  <= 1'b0;
+      win_open_kept_q <= 1'b0;
     end else begin
-      win_open_q <= win_open_d;
+      win_kept_q      <= win_keep_i ? win_kept_q : win_stream_i;
+      win_keep_q      <= win_keep_i;
+      win_open_new_q  <= win_open_new_d;
+      win_open_kept_q <= win_open_kept_d;
     end
   end
 
-  assign win_open_o = win_open_q;
+  assign win_open_o = win_keep_q ? win_open_kept_q : win_open_new_q;
 
   // unsent backlog in three steps, flits of parked and queued packets not yet read once
   localparam int unsigned PART = 8;

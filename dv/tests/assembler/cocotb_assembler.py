@@ -107,7 +107,8 @@ class Bench:
         # the window answer is for the stream queried in the cycle before
         dut.win_open_i.value = int(self.win_stream not in self.closed_windows)
         await ReadOnly()
-        self.win_stream = int(dut.win_stream_o.value)
+        if not int(dut.win_keep_o.value):
+            self.win_stream = int(dut.win_stream_o.value)
         # sample
         ready = int(dut.in_ready_o.value)
         moved = 0
