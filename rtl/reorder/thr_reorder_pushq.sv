@@ -5,6 +5,7 @@ module thr_reorder_pushq #(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 8,
     parameter  int unsigned PUSHES = 2,
+    parameter  bit          REGISTERED_HEAD = 1'b0,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
     input  logic                         clk_i,
@@ -32,7 +33,6 @@ module thr_reorder_pushq #(
   logic pop;
 
   assign pop_valid_o   = count_q != '0;
-  assign pop_data_o    = mem_q[read_ptr_q];
   assign count_o       = count_q;
   assign entry_valid_o = entry_valid_q;
   assign entry_data_o  = mem_q;
@@ -84,6 +84,46 @@ module thr_reorder_pushq #(
         mem_q[slot[k]] <= push_data_i[k];
       end
     end
+  end
+
+  // head
+  // A registered head is loaded with the entry that sits at the read pointer in the next cycle,
+  // so a reader starts from a flop. The pop, which comes late, only picks one of two candidates.
+  if (REGISTERED_HEAD) begin : g_head_reg
+    logic [ WIDTH-1:0] head_q;
+    logic [ WIDTH-1:0] stay;
+    logic [ WIDTH-1:0] move;
+    logic [  PtrW-1:0] next_ptr;
+
+    always_comb begin
+      next_ptr = read_ptr_q + 1'b1;
+      stay     = head_q;
+      move     = mem_q[next_ptr];
+      for (int unsigned k = 0; k < PUSHES; k++) begin
+        if (push_valid_i[k] && slot[k] == read_ptr_q) begin
+          stay = push_data_i[k];
+        end
+        if (push_valid_i[k] && slot[k] == next_ptr) begin
+          move = push_data_i[k];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q <= '0;
+      end else begin
+        head_q <= pop ? move : stay;
+      end
+    end
+
+    assign pop_data_o = head_q;
+
+    // verilator lint_off SYNCASYNCNET
+    `THR_ASSERT(head_in_step, pop_valid_o |-> head_q == mem_q[read_ptr_q])
+    // verilator lint_on SYNCASYNCNET
+  end else begin : g_head_read
+    assign pop_data_o = mem_q[read_ptr_q];
   end
 
   // checks

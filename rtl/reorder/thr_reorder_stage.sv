@@ -188,11 +188,12 @@ module thr_reorder_stage
   assign take_events_o = stage_q[rel_tick_i[BIN_W-1:0]];
   assign take_count_o  = count_q[rel_tick_i[BIN_W-1:0]];
 
-  // row queue
+  // row queue, with a registered head because the store indexes its bin lists by it
   thr_reorder_pushq #(
-      .WIDTH (EntryW),
-      .DEPTH (ROWQ_DEPTH),
-      .PUSHES(2)
+      .WIDTH          (EntryW),
+      .DEPTH          (ROWQ_DEPTH),
+      .PUSHES         (2),
+      .REGISTERED_HEAD(1'b1)
   ) u_rowq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
