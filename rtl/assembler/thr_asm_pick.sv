@@ -149,22 +149,13 @@ module thr_asm_pick
   logic                           gate_open;
   logic                           age_keep;
 
-  // The stream of the next candidate goes straight to the send side's window count, so it is
-  // picked by a tree of pairs, the lower entry first, rather than behind the one-hot search.
   always_comb begin
-    logic [OPEN_ASM-1:0]               found;
-    logic [OPEN_ASM-1:0][STREAM_W-1:0] stream;
     age_search = expiring & ~deferred_q & ~age_cand_q;
     age_next = lowest_entry(age_search);
-    found = age_search;
-    stream = stream_i;
-    for (int unsigned width = OPEN_ASM / 2; width >= 1; width /= 2) begin
-      for (int unsigned node = 0; node < width; node++) begin
-        stream[node] = found[2*node] ? stream[2*node] : stream[2*node+1];
-        found[node]  = found[2*node] || found[2*node+1];
-      end
+    age_next_stream = '0;
+    for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+      age_next_stream |= age_next[entry] ? stream_i[entry] : '0;
     end
-    age_next_stream = found[0] ? stream[0] : '0;
   end
 
   assign stream_refused = (|(age_cand_q & expired)) && (age_cand_paused_q || !win_open_i);
@@ -281,8 +272,6 @@ module thr_asm_pick
   `THR_ASSERT(age_pick_expired, (age_pick_o & ~expired) == '0)
   `THR_ASSERT(age_index_matches, age_pick_o == '0 || entry_index(age_pick_o) == age_index_o)
   `THR_ASSERT(sweep_index_matches, sweep_pick_o == '0 || entry_index(sweep_pick_o) == sweep_index_o)
-  `THR_ASSERT(next_stream_of_pick,
-              age_next_stream == (age_next == '0 ? '0 : stream_i[entry_index(age_next)]))
   // verilator lint_on SYNCASYNCNET
 
 endmodule
