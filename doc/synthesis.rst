@@ -202,6 +202,8 @@ same cycle behaviour) failed at 795 endpoints, worst -164 ps, all from
 and ``second_q[]``. The offer path is therefore close to the period at
 layout size as well, and it moved by more than 200 ps after an edit
 elsewhere in the receive unit. The change was taken out.
+The same register is in the RTL from 951eabf, after the offer was
+restructured in 40b0b3e.
 
 The full build of 1631dd5 was synthesized by ``tools/synth.sh full`` (the
 full half of ``make synth``, two threads, 963 s under a load average of
@@ -255,6 +257,60 @@ The 8 failing endpoints of d19136e all run from
 ``u_rx/u_tracker.hdr_q[]`` to ``u_rx/u_tracker.pend_valid_q[]``. The
 layout-size netlist of d19136e is the one handed to layout. The split adds
 340 registers and 4,749 cells to the receive side at full size.
+
+The merged design, main at 2570ff5, was synthesized by ``make synth``
+(three threads) and fails at both sizes. The commits after it, up to
+3c101c0, pipeline or restructure the failing paths (see Retiming). Each
+column below is a ``make synth`` run on a copy of the sources of the commit
+named. The RTL of 3c101c0 is that of 700c79f with the stream pick of the age
+candidate taken back, because it gave no gain (last two columns).
+
+========================= ========= ========= ========= ========= ========= ========= ========= =========
+Figure                    full      layout    full      layout    full      layout    full      layout
+                          2570ff5   2570ff5   2cab418   2cab418   3c101c0   3c101c0   700c79f   700c79f
+========================= ========= ========= ========= ========= ========= ========= ========= =========
+Cells                     793,055   599,803   793,102   599,604   795,776   604,525   795,747   604,928
+Registers                 153,994   116,009   153,998   116,013   154,284   116,298   154,284   116,298
+Cell area (um2)           216,472   139,078   216,463   139,050   216,912   139,649   216,877   139,727
+Worst setup slack (ps)    -398      -141      -128      -156      -222      -103      -234      -157
+Total negative slack (ps) -33,086   -169      -1,506    -2,412    -222      -103      -235      -157
+Failing endpoints         528       4         34        30        1         1         2         1
+========================= ========= ========= ========= ========= ========= ========= ========= =========
+
+====== ======= ========================================================================================= ========= ========
+Build  Commit  Start and end                                                                             Endpoints Worst ps
+====== ======= ========================================================================================= ========= ========
+full   2570ff5 ``init_done_q`` to ``u_send/u_ctx.s1_q[]``                                                7         -398
+full   2570ff5 ``u_assembler/u_store.open_q[]`` to ``u_send/u_dir.win_open_q``                           1         -224
+full   2570ff5 ``u_send/u_admit.u_fifo.read_ptr_q[]`` to ``u_send/u_dir.release_q[]``                    207       -115
+full   2570ff5 ``init_done_q`` to ``raddr_in`` of the send context RAM's macros                          224       -105
+full   2570ff5 ``u_send/u_admit.u_fifo.read_ptr_q[]`` to ``u_send/u_dir.dir_q[]``                        87        -83
+full   2570ff5 ``init_done_q`` to ``u_tx/u_sched.outstanding_q[]``                                       2         -59
+layout 2570ff5 ``u_assembler/u_store.open_q[]`` to ``u_send/u_dir.win_open_q``                           1         -141
+layout 2570ff5 ``u_rx/u_ctx.u_offer.match_ctx_q[]`` to ``u_rx/u_ctx.u_offer.first_q[]``                  3         -24
+full   2cab418 ``u_assembler/u_store.open_q[]`` to ``u_send/u_dir.win_open_q``                           1         -128
+full   2cab418 ``u_reorder/u_stage.u_rowq.read_ptr_q[]`` to ``addr_in`` of the reorder data RAM's macros 8         -109
+full   2cab418 ``u_send/u_admit.u_fifo.read_ptr_q[]`` to ``u_send/u_dir.release_q[]``                    16        -78
+full   2cab418 ``u_send/u_admit.u_fifo.read_ptr_q[]`` to ``u_send/u_dir.dir_q[]``                        1         -7
+full   2cab418 ``u_reorder/u_stage.u_rowq.read_ptr_q[]`` to ``ce_in`` of the reorder data RAM's macros   8         -2
+layout 2cab418 ``u_assembler/u_store.open_q[]`` to ``u_send/u_dir.win_open_q``                           1         -156
+layout 2cab418 ``u_assembler/u_window.window_count_q[]`` to ``u_assembler/u_window.match_q[]``           29        -87
+full   3c101c0 ``u_assembler/u_store.open_q[]`` to ``u_send/u_dir.win_open_new_q``                       1         -222
+layout 3c101c0 ``u_assembler/u_store.open_q[]`` to ``u_send/u_dir.win_open_new_q``                       1         -103
+full   700c79f ``u_assembler/u_store.open_q[]`` to ``u_send/u_dir.win_open_new_q``                       1         -234
+full   700c79f ``u_assembler/u_window.window_count_q[]`` to ``u_assembler/u_store.count_q[]``            1         -0.01
+layout 700c79f ``u_assembler/u_store.open_q[]`` to ``u_send/u_dir.win_open_new_q``                       1         -157
+====== ======= ========================================================================================= ========= ========
+
+One path still fails at both sizes, so ``make synth`` fails on 3c101c0. It
+starts at the assembler's open flags, runs through the search for the next
+age candidate and the pick of its stream (about 1.5 ns), and ends in the
+send directory's count of the live slots of that stream (256 compares and a
+count, about 1.4 ns). The answer is needed in the next cycle, because an
+expired candidate closes in the cycle after it is chosen and the age closes
+of packets opened one per cycle must follow one per cycle. The assembler's
+window path of 2cab418 and its count path of 700c79f do not come from a
+change of the assembler, and both pass in the other runs.
 
 Units
 -----
@@ -382,6 +438,23 @@ A fifth round cleared the tick tracker at full size:
   second stage, the last row of a record, a tick applied, a restart) are
   forwarded, and a header of the same peer kept in the select cycle
   replaces the picked record before it is loaded.
+
+A sixth round cleared the paths of the merged design, all but one:
+
+* the send contexts' issue and the transmit scheduler start from a register
+  of the enable of their own, a cycle after ``init_done_q``, whose fan-out
+  reaches every unit;
+* the send admission keeps the sequence it sends to the directory (head
+  sequence plus offset) in a register, loaded from the next entry on a pop;
+* the reorder row queue keeps its head in a register, loaded with the entry
+  at the read pointer of the next cycle, so that the store indexes its bin
+  lists from a flop;
+* the receive offer reads the event's peer from its registers and folds in
+  a match applied to the same peer in the same cycle, instead of reading
+  the entries after the match;
+* the assembler sends the next age candidate's stream and its keep flag
+  apart, and the send directory keeps the candidate's stream, answers the
+  window for both streams and chooses after the registers.
 
 Note that a change in one unit moves the slacks of others. After one
 merge that left the ingress RTL unchanged, the concentrator went from

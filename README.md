@@ -154,7 +154,7 @@ test.
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | with 1%, 3% and 10% of a's data packets lost (`test_rob_overload_drops_1`, `test_rob_full_retransmissions`, `test_rob_overload_drops_10`) every event is delivered; without loss (`test_rob_overload_rnr`) the drain stops (see Known issues) | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at full size, -65.0 ps at 1,439 endpoints in the receive unit (1631dd5); layout size met, +53.5 ps (1631dd5); the merged RTL was not synthesized | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at both sizes by one endpoint, -222 ps / -103 ps, the assembler's age candidate into the send directory's window count (3c101c0); the merged RTL before the fixes failed by -398 ps at 528 endpoints / -141 ps at 4 (2570ff5) | `make synth` |
 | Layout size, place and route of the netlist of 1631dd5 in the committed flow, no step by hand | every net routed, no violation, timing met | every net routed, no design-rule violation, setup +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the slow / fast corner on extracted wires, 144,651 um2, 42.6% utilization, GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked; not run since | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
@@ -202,13 +202,19 @@ test.
   of 267 (822 before the sequence reads took every other issue slot of
   the send-context pipeline, measured before the one-close-per-cycle
   assembler was merged).
-- Timing: full-size synthesis failed by 65.0 ps at 1,439 endpoints in the
-  receive unit on the RTL with the port registers (1631dd5), the send side
-  by 139 ps on its own revision (`init_done_q` into the contexts' first
-  stage), and the reorder row-queue pointer to the data RAM address by
-  281 ps on an earlier one; the layout size met timing (+53.5 ps). The
-  merged RTL was not synthesized. The receive offer path has no margin at
-  either size.
+- Timing: `make synth` fails at both sizes on 3c101c0, by one endpoint,
+  -222 ps at full size and -103 ps at layout size. The path runs from the
+  assembler's open flags through the search for the next age candidate
+  into the send directory's count of that stream's live slots
+  (`u_assembler/u_store.open_q[]` to `u_send/u_dir.win_open_new_q`). Two
+  attempts reduced it from -224 / -141 ps but did not close it: the late
+  keep flag now passes the registers, and a tree for the stream pick gave
+  no gain and was taken back. Closing it needs the next candidate from a
+  register, a cycle earlier, without losing the back-to-back age closes,
+  or a window answer one cycle later. Every other failing path of the
+  merged design was fixed. Paths near the period move between runs: an
+  assembler path that the fixes did not touch failed by 87 ps at layout
+  size in one run (2cab418) and passed in the others.
 - Layout: the committed flow ran from netlist to GDS without a step by
   hand on the layout-size netlist of 1631dd5 only, not on the landed RTL.
   The macro placement file names instances, so it must be written again
