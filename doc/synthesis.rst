@@ -312,6 +312,12 @@ of packets opened one per cycle must follow one per cycle. The assembler's
 window path of 2cab418 and its count path of 700c79f do not come from a
 change of the assembler, and both pass in the other runs.
 
+Synthesis sizes the logic against its own estimate of the layout, which
+adds buffers on large fan-outs. By that estimate the full build of 3c101c0
+meets the clock with 27 ps to spare, while the timing report that the
+target reads, with wire loads from fan-out and no buffering, fails by
+222 ps. The target follows the report.
+
 Units
 -----
 
