@@ -2,11 +2,11 @@
 
 // flop queue with several push ports, packed in port order
 module thr_reorder_pushq #(
-    parameter  int unsigned WIDTH  = 8,
-    parameter  int unsigned DEPTH  = 8,
-    parameter  int unsigned PUSHES = 2,
+    parameter  int unsigned WIDTH           = 8,
+    parameter  int unsigned DEPTH           = 8,
+    parameter  int unsigned PUSHES          = 2,
     parameter  bit          REGISTERED_HEAD = 1'b0,
-    localparam int unsigned CountW = $clog2(DEPTH + 1)
+    localparam int unsigned CountW          = $clog2(DEPTH + 1)
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -90,10 +90,10 @@ module thr_reorder_pushq #(
   // A registered head is loaded with the entry that sits at the read pointer in the next cycle,
   // so a reader starts from a flop. The pop, which comes late, only picks one of two candidates.
   if (REGISTERED_HEAD) begin : g_head_reg
-    logic [ WIDTH-1:0] head_q;
-    logic [ WIDTH-1:0] stay;
-    logic [ WIDTH-1:0] move;
-    logic [  PtrW-1:0] next_ptr;
+    logic [WIDTH-1:0] head_q;
+    logic [WIDTH-1:0] stay;
+    logic [WIDTH-1:0] move;
+    logic [ PtrW-1:0] next_ptr;
 
     always_comb begin
       next_ptr = read_ptr_q + 1'b1;

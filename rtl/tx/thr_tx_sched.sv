@@ -119,7 +119,7 @@ module thr_tx_sched
 
   // The init flag reaches most of the block, so the scheduler starts from a register of its own,
   // a cycle after it.
-  logic running_q;
+  logic                              running_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
