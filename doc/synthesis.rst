@@ -302,6 +302,9 @@ full   700c79f ``u_assembler/u_window.window_count_q[]`` to ``u_assembler/u_stor
 layout 700c79f ``u_assembler/u_store.open_q[]`` to ``u_send/u_dir.win_open_new_q``                       1         -157
 ====== ======= ========================================================================================= ========= ========
 
+``make synth`` on 0cfe4f5, which only reformats two files of 3c101c0,
+gives the same cells, area and slacks at both sizes.
+
 One path still fails at both sizes, so ``make synth`` fails on 3c101c0. It
 starts at the assembler's open flags, runs through the search for the next
 age candidate and the pick of its stream (about 1.5 ns), and ends in the

@@ -154,7 +154,7 @@ test.
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | with 1%, 3% and 10% of a's data packets lost (`test_rob_overload_drops_1`, `test_rob_full_retransmissions`, `test_rob_overload_drops_10`) every event is delivered; without loss (`test_rob_overload_rnr`) the drain stops (see Known issues) | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at both sizes by one endpoint, -222 ps / -103 ps, the assembler's age candidate into the send directory's window count (3c101c0); the merged RTL before the fixes failed by -398 ps at 528 endpoints / -141 ps at 4 (2570ff5) | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at both sizes by one endpoint, -222 ps / -103 ps, the assembler's age candidate into the send directory's window count (3c101c0, the same on 0cfe4f5); the merged RTL before the fixes failed by -398 ps at 528 endpoints / -141 ps at 4 (2570ff5) | `make synth` |
 | Layout size, place and route of the netlist of 1631dd5 in the committed flow, no step by hand | every net routed, no violation, timing met | every net routed, no design-rule violation, setup +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the slow / fast corner on extracted wires, 144,651 um2, 42.6% utilization, GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked; not run since | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
