@@ -10,9 +10,9 @@ three proposed changes after the feature-complete build (a work-conserving
 age close, a share of the retransmit buffer per endpoint, and a fix of the
 stalled drain under RNR) gave rows L1 to L5. Rows T4 to T9 were found by
 reasoning, by unit tests or by the protocol model while those changes were
-built. Each row gives the failing case as found, its
-severity, the fix now in the design or the reason for none, and the test or
-run that covers it.
+built, and T10 by a probe of the stopped overload drain. Each row gives the
+failing case as found, its severity, the fix now in the design or the reason
+for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -327,3 +327,16 @@ run that covers it.
        builds, then rebuilds.
      - dv/tests/tx: tclose_silent_peer (93 cycles at worst, see the README
        known issues)
+   * - T10
+     - Under a sustained overload the reorder buffer fills with events for
+       bins after R. Packets emitted at or before R - 1 are admitted from
+       the reserve, but their events stay until their own bins are
+       released, so the gating packets of successive ticks use the reserve
+       up. A packet of tick R - 1 is then refused for room, and tick R - 1
+       can close only after a release. Sizing the reserve for one emission
+       tick (row S5) does not prevent it.
+     - hang until ``TICK_TIMEOUT`` fails the peer
+     - None yet. The admission follows the specification, whose reserve
+       rule needs a change (see the README known issues).
+     - dv/tests/top: test_rob_overload_rnr (expected failure), found by a
+       probe of its stop

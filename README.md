@@ -172,11 +172,21 @@ test.
 - `test_rob_overload_rnr` (drain after an overload without loss) passed
   at the last landing and now fails: on the merged RTL the drain stops
   with 8,133 events waiting at b for later ticks (team simulator, CI run
-  of 14ccaaf). Run alone it passes on the merge before the port registers
-  (1f2ecaf) and fails on the merge that brought them (9752168), so the
-  port change (an event port takes one event every three cycles, two APB
-  wait states, the registered tick and credit pins) either causes the
-  stop or exposes it; not probed further.
+  of 14ccaaf; Verilator, 2570ff5). Run alone it passes on the merge before
+  the port registers (1f2ecaf) and fails on the merge that brought them
+  (9752168). A probe of the stop on 2570ff5 finds the reorder buffer of b
+  full of events for bins that cannot be released: R is 1022, the
+  admission count is 7,164 of 7,168 events, all in bins 1022 to 1084, and
+  13 contexts hold at E a packet of emit tick 1021 refused for room. Tick
+  1021 closes only when those packets are admitted, and the space comes
+  only from a release, so nothing moves until `TICK_TIMEOUT` fails the
+  peer. The reserve rule of the specification allows this: packets
+  emitted at or before R - 1 are admitted from the reserve, but their
+  events go into bins up to 63 ticks later and stay there, so under a
+  sustained overload the gating packets of successive ticks use up the
+  reserve. The port change moved the traffic, it does not cause the stop:
+  on 1f2ecaf the same case with seed 84 stops with 7,519 events waiting
+  (Verilator, run alone).
   The same drain with 1%, 3% and 10% of the data packets lost completes.
 - `test_resync_epoch_wrap` passed at the last landing and now fails on the
   team simulator: b releases tick 1002 without a tick-close for 1001 from
