@@ -265,11 +265,15 @@ for none, and the test or run that covers it.
        RNR exemption (emit tick before T) does not let them through, and
        the drain after an overload with loss stops.
      - hang
-     - Each context keeps the emit tick of its last close and the first
-       sequence closed with it, and a read answers as of the newest marker.
-       Reads take every other issue slot of the context pipeline, and the
-       tick-close builder sends the tick of its build with the reads.
-     - dv/tests/send: read_answers_for_the_marker, read_keeps_its_share,
+     - Each context keeps the emit tick of its last close, the first
+       sequence closed with it and the number of packets closed in the tick
+       before. The tick-close builder sends the tick of
+       its build with the reads, and a read answers as of the marker of
+       that tick, exactly while the stream has closed packets in at most
+       two later ticks (see the README known issues). Reads take every
+       other issue slot of the context pipeline.
+     - dv/tests/send: read_answers_for_the_marker, read_answers_for_its_tick,
+       read_keeps_its_share,
        assertions read_lists_no_later_tick and
        read_lists_every_earlier_tick; dv/tests/top:
        test_tick_close_as_of_marker, test_rob_full_retransmissions,

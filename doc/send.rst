@@ -88,8 +88,9 @@ Send contexts
 A context holds N (next sequence), U (oldest unacknowledged sequence), the retry count, the
 deadline, the on-wheel bit, the failed bit, the SKIP-wait bit and the wheel generation of its
 last insertion. While the SKIP-wait bit is set the deadline is the time of the next SKIP
-request. For the tick-close reads it also holds the emit tick of its last close and the first
-sequence closed with that tick, and for a damaged word four copies of the top two bits of N. The release point of parked packets is not stored, because it is always
+request. For the tick-close reads it also holds the emit tick of its last close, the first
+sequence closed with that tick and the number of packets closed in the tick before it (10 bits,
+saturating), and for a damaged word four copies of the top two bits of N. The release point of parked packets is not stored, because it is always
 min(U + 32, N). The current timeout is not stored either. It is ``base_timeout`` shifted left by the retry count (at most 7), saturated at
 2^20 - 1 cycles. Deadlines and the wheel use a 22-bit cycle count.
 
@@ -106,13 +107,17 @@ after the first one was accepted (``read_keeps_its_share``, ``make test``). An o
 issued only while the new-data queue, the wheel's insertion queue and the SKIP queue have room
 for it and for every operation already in the pipeline, so the pipeline never stalls.
 
-A sequence read answers for the newest tick marker that has passed S2. A close that takes a
-sequence with an emit tick other than the last one of its stream records that tick and its own
-sequence as the first of it. A read returns that first sequence when the recorded tick lies after
-the newest marker (modulo 2^16, as for any tick), and N otherwise. Every close that came after the
-marker carries a later emit tick than the marker, and until the next marker they all carry the
-tick that the next marker ends. The read therefore lists every packet up to
-the marker and none after it, whether or not the closes of the next tick have passed.
+A sequence read carries the tick of the tick-close build that issues it (``seq_rd_tick_i``) and
+answers as of the marker of that tick. A close that takes a sequence with an emit tick other
+than the last one of its stream records that tick and its own sequence as the first of it, and
+keeps the number of packets closed with the tick before as a count (zero when the recorded tick
+was not the one before). With t the read's tick and L the recorded tick, a read returns N when
+L is not after t (modulo 2^16, as for any tick), the first sequence of L when t is L - 1, and
+that first sequence less the count otherwise. Emit ticks rise with the sequence, so the read
+lists every packet up to the marker of its tick and none after it while the stream has closed
+packets in at most two ticks after t, which covers a build whose reads are served after the
+next marker and closes of the tick after it. In any other case the answer lists packets of a
+later tick and never leaves one of an earlier tick out (see Known issues).
 
 ============ =============================================================================
 Stage        Work
@@ -144,9 +149,9 @@ close        the packet takes sequence N and N becomes N + 1. It is admitted whe
              ``chg_valid_o`` pulses in S3. On a failed stream the close takes no sequence,
              its slot is freed and ``fail_drop_o`` reports its events.
 marker       no change. ``mark_valid_o`` pulses in S3, after every close ahead of it has
-             written its context. The marker's tick becomes the newest marker for the reads.
-sequence     no change. ``seq_rsp_valid_o`` pulses in S3 with N as of the newest marker
-read         (see above).
+             written its context.
+sequence     no change. ``seq_rsp_valid_o`` pulses in S3 with N as of the marker of the
+read         read's tick (see above).
 ACK_CUM      taken when 0 < A - U <= N - U, otherwise ignored. U becomes A, the timer restarts
              at ``base_timeout`` and the retry count is cleared. Parked sequences from
              U + 32 up to min(A + 32, N) are released.
@@ -419,7 +424,7 @@ Memory         Words x bits    Kind             Access
 payload rows   1,024 x 256     ECC, 1 port      write on even cycles, read on odd cycles
 descriptors    256 x 55        ECC, 1 port      read per request, assembler writes otherwise
 contexts       NUM_STREAMS x   ECC, 1R1W        one read and one write per cycle
-               102
+               112
 wheel heads    1,024 x 12      ECC, 1 port      walk and insertion
 next pointers  NUM_STREAMS x   ECC, 1 port      walk and insertion
                12
@@ -515,13 +520,15 @@ Known issues
 * The backlog bound does not limit packets that are already open in the assembler.
 * A pause is applied at the head of the new-data queue. Packets already handed to the
   scheduler, up to the backlog bound of unsent flits, still leave during the pause.
-* A sequence read carries no tick. It answers for the newest marker that has passed S2, so a
-  read of a tick-close for t that is served after the marker of t+1 lists the packets of t+1
-  as well. Its reads are answered within 4 + 2k cycles, so this needs the next marker to pass
-  during the reads of one tick-close (found by reasoning, no test).
-* The emit tick of a stream's last close is compared with the newest marker modulo 2^16. A
+* A context keeps the closes of its last two emit ticks only. A read for t served after the
+  stream has closed packets in three ticks after t lists the packets of the middle ones, and
+  the assertion ``read_lists_no_later_tick`` fails. So does a read for t - 2 when the tick
+  before the last one had more than 1,023 packets on the stream. The builder reads right after
+  a marker and answers are given within 4 + 2k cycles, so this needs two markers to pass
+  during the reads of one build (found by reasoning, no test).
+* The emit tick of a stream's last close is compared with the read's tick modulo 2^16. A
   stream still listed in a tick-close whose last close lies more than 32,767 ticks before the
-  marker would leave the packets of that close's tick out of the list (found by reasoning, no
+  read's tick would leave the packets of that close's tick out of the list (found by reasoning, no
   test).
 * A sequence read of a damaged word returns what was read and fails nothing. The word is
   rewritten, and the stream failed, only by the next operation that writes it, which for an

@@ -172,8 +172,10 @@ builds of the peers that answer, so they no longer hold them back at a marker. A
 is already reading when a marker arrives is not stopped, and it still delays the other peers by
 its remaining reads (see Measured results).
 
-Because the sequences are read after the marker, a tick-close may list sequences of packets
-from later ticks. This delays a release at the peer and never releases a tick early.
+The send contexts answer each read as of the marker of the tick it carries, so the sequences
+read after the marker list no packet of a later tick while the stream has closed packets in at
+most two later ticks (see the send chapter). A later packet listed would delay a release at the
+peer and never release a tick early.
 
 Parameters
 ----------

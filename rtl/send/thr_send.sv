@@ -57,10 +57,7 @@ module thr_send
     input  logic                seq_rd_valid_i,
     output logic                seq_rd_ready_o,
     input  logic [STREAM_W-1:0] seq_rd_stream_i,
-    // tick of the tick-close build that reads, not yet used by the contexts
-    // verilator lint_off UNUSEDSIGNAL
     input  logic [  TICK_W-1:0] seq_rd_tick_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                seq_rsp_valid_o,
     output logic [   SEQ_W-1:0] seq_rsp_seq_o,
 
@@ -348,6 +345,7 @@ module thr_send
       .seq_rd_valid_i (seq_rd_valid_i),
       .seq_rd_ready_o (seq_rd_ready_o),
       .seq_rd_stream_i(seq_rd_stream_i),
+      .seq_rd_tick_i  (seq_rd_tick_i),
       .due_valid_i    (due_valid),
       .due_ready_o    (due_ready),
       .due_stream_i   (due_stream),
@@ -667,7 +665,7 @@ module thr_send
   `THR_ASSUME(req_stable, rd_req_valid_i && !rd_req_ready_o |=> rd_req_valid_i && $stable
                           (rd_req_slot_i))
   `THR_ASSUME(seq_rd_stable, seq_rd_valid_i && !seq_rd_ready_o |=> seq_rd_valid_i && $stable
-                             (seq_rd_stream_i))
+                             ({seq_rd_stream_i, seq_rd_tick_i}))
   `THR_ASSERT(silent_take_free, silent_take |-> !silent_log_q)
   `THR_ASSERT(
       nothing_before_init,

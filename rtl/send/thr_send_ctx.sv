@@ -21,6 +21,7 @@ module thr_send_ctx
     input  logic                                         seq_rd_valid_i,
     output logic                                         seq_rd_ready_o,
     input  logic         [     STREAM_W-1:0]             seq_rd_stream_i,
+    input  logic         [       TICK_W-1:0]             seq_rd_tick_i,
     input  logic                                         due_valid_i,
     output logic                                         due_ready_o,
     input  logic         [     STREAM_W-1:0]             due_stream_i,
@@ -103,6 +104,7 @@ module thr_send_ctx
       .seq_rd_valid_i (seq_rd_valid_i),
       .seq_rd_ready_o (seq_rd_ready_o),
       .seq_rd_stream_i(seq_rd_stream_i),
+      .seq_rd_tick_i  (seq_rd_tick_i),
       .due_valid_i    (due_valid_i),
       .due_ready_o    (due_ready_o),
       .due_stream_i   (due_stream_i),
@@ -129,8 +131,6 @@ module thr_send_ctx
   logic                           s2_piped_q;
   logic                           s2_seen_q;
   logic                           s2_wait_q;
-  logic                           mark_seen_q;
-  logic            [  TICK_W-1:0] mark_tick_q;
 
   thr_ctx_result_t                s3_q;
   thr_ctx_result_t                s2_result;
@@ -248,17 +248,6 @@ module thr_send_ctx
     end
   end
 
-  // newest marker through the modify stage, for the sequence reads behind it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mark_seen_q <= 1'b0;
-      mark_tick_q <= '0;
-    end else if (s2_q.op == OP_MARKER) begin
-      mark_seen_q <= 1'b1;
-      mark_tick_q <= s2_q.close.tick;
-    end
-  end
-
   // modify
   thr_send_ctx_update u_update (
       .clk_i         (clk_i),
@@ -274,8 +263,6 @@ module thr_send_ctx
       .seen_i        (s2_seen_q),
       .fwd_seen_i    (s3_q.unc_seen),
       .unc_i         (s2_unc_q),
-      .mark_seen_i   (mark_seen_q),
-      .mark_tick_i   (mark_tick_q),
       .blocked_i     (s2_blocked_q),
       .quiet_i       (s2_quiet_q),
       .down_i        (s2_down_q),
@@ -363,7 +350,7 @@ module thr_send_ctx
 
   // checks
   // The emit tick of each of the last 32 sequences of every stream is kept beside the design. A
-  // sequence read must list every packet emitted up to the marker it answers for, and none after.
+  // sequence read must list every packet emitted up to the tick it carries, and none after.
 `ifndef SYNTHESIS
   localparam int unsigned ShadowDepth = WINDOW;
   localparam int unsigned ShadowW = $clog2(ShadowDepth);
@@ -400,7 +387,7 @@ module thr_send_ctx
     end
   end
 
-  assign shadow_read = seq_rsp_valid_o && mark_seen_q && !s3_unc_q;
+  assign shadow_read = seq_rsp_valid_o && !s3_unc_q;
   assign shadow_last = seq_rsp_seq_o - 1'b1;
   assign shadow_before_index = ShadowW'(shadow_last);
   assign shadow_after_index = ShadowW'(seq_rsp_seq_o);
@@ -423,9 +410,9 @@ module thr_send_ctx
   `THR_ASSERT(waiting_on_wheel, s3_q.write && s3_q.ctx.skip_wait |-> s3_q.ctx.on_wheel)
   `THR_ASSERT_HANDSHAKE(skip_handshake, skip_valid_o, skip_ready_i, skip_o)
   `THR_ASSERT(unacked_behind_next, s3_q.write |-> s3_q.ctx.next - s3_q.ctx.unacked < 16'h8000)
-  `THR_ASSERT(read_lists_no_later_tick, shadow_before_known |-> !tick_before(mark_tick_q,
+  `THR_ASSERT(read_lists_no_later_tick, shadow_before_known |-> !tick_before(s3_q.op.close.tick,
                                                                              shadow_before_tick))
-  `THR_ASSERT(read_lists_every_earlier_tick, shadow_after_known |-> tick_before(mark_tick_q,
+  `THR_ASSERT(read_lists_every_earlier_tick, shadow_after_known |-> tick_before(s3_q.op.close.tick,
                                                                                 shadow_after_tick))
   // verilator lint_on SYNCASYNCNET
 

@@ -22,6 +22,7 @@ module thr_send_ctx_issue
     input  logic                        seq_rd_valid_i,
     output logic                        seq_rd_ready_o,
     input  logic         [STREAM_W-1:0] seq_rd_stream_i,
+    input  logic         [  TICK_W-1:0] seq_rd_tick_i,
     input  logic                        due_valid_i,
     output logic                        due_ready_o,
     input  logic         [STREAM_W-1:0] due_stream_i,
@@ -43,6 +44,7 @@ module thr_send_ctx_issue
   // a read with the count of closes and markers queued when it arrived
   typedef struct packed {
     logic [STAMP_W-1:0]  stamp;
+    logic [TICK_W-1:0]   tick;
     logic [STREAM_W-1:0] stream;
   } seq_entry_t;
   localparam logic [3:0] AckAdmitLimit = 4'd4;
@@ -108,6 +110,7 @@ module thr_send_ctx_issue
 
   assign close_push = close_valid_i && close_ready_o;
   assign seq_push.stamp = close_in_q + STAMP_W'(close_push);
+  assign seq_push.tick = seq_rd_tick_i;
   assign seq_push.stream = seq_rd_stream_i;
   assign seq_ahead = close_out_q != seq_head.stamp;
 
@@ -161,7 +164,7 @@ module thr_send_ctx_issue
   // A sequence read at the head of its queue has the turn unless a read went in the cycle before,
   // so the reads of a tick-close keep half of the issue slots under any other load. While a close
   // or marker that came before the read is still queued, that close goes first and the turn is
-  // kept. A read answers for the newest marker, so the closes behind it need not go first.
+  // kept. A read answers for the tick it carries, so the closes behind it need not go first.
   assign running = enable_i && ram_ready_i;
   assign turn = running && seq_q_valid && !turn_taken_q;
   assign close_room = ins_space_i && (admit_count_i <= CloseAdmitLimit);
@@ -203,6 +206,7 @@ module thr_send_ctx_issue
     if (seq_turn) begin
       issue_o.op = OP_SEQ_RD;
       issue_o.stream = seq_head.stream;
+      issue_o.close.tick = seq_head.tick;
     end else if (close_turn) begin
       issue_o.op = close_head.marker ? OP_MARKER : OP_CLOSE;
       issue_o.stream = close_head.stream;
@@ -222,6 +226,7 @@ module thr_send_ctx_issue
     end else if (seq_go) begin
       issue_o.op = OP_SEQ_RD;
       issue_o.stream = seq_head.stream;
+      issue_o.close.tick = seq_head.tick;
     end else begin
       issue_o.op = OP_NONE;
     end

@@ -23,10 +23,6 @@ module thr_send_ctx_update
     input logic          fwd_seen_i,
     input logic          unc_i,
 
-    // newest tick marker that has passed this stage
-    input logic              mark_seen_i,
-    input logic [TICK_W-1:0] mark_tick_i,
-
     // endpoint state sampled with the read
     input logic              blocked_i,
     input logic              quiet_i,
@@ -137,6 +133,17 @@ module thr_send_ctx_update
   assign beyond = next_off - Window;
   assign held_count = (next_off > Window) ? Window : next_off;
 
+  // closes of the last tick, kept as the count of the tick before when the next tick closes
+  logic [       TICK_W-1:0] tick_after_last;
+  logic [       TICK_W-1:0] tick_before_last;
+  logic [        SEQ_W-1:0] last_closes;
+  logic [PREV_COUNT_W-1:0] last_count;
+
+  assign tick_after_last = ctx.last_tick + 1'b1;
+  assign tick_before_last = ctx.last_tick - 1'b1;
+  assign last_closes = ctx.next - ctx.tick_first;
+  assign last_count = (last_closes > SEQ_W'({PREV_COUNT_W{1'b1}})) ? '1 : PREV_COUNT_W'(last_closes);
+
   // A deadline that has not passed is less than 2^21 cycles ahead and the base timeout is below
   // 2^16, so the sign of deadline - restart tells whether the deadline comes first.
   assign left = ctx.deadline - now_i;
@@ -210,6 +217,7 @@ module thr_send_ctx_update
           if (op_i.close.tick != ctx.last_tick) begin
             result_o.ctx.last_tick  = op_i.close.tick;
             result_o.ctx.tick_first = ctx.next;
+            result_o.ctx.prev_count = (op_i.close.tick == tick_after_last) ? last_count : '0;
           end
           result_o.close_wr.admit = (next_off < Window) && !ctx.skip_wait;
           result_o.admit = (next_off < Window) && !ctx.skip_wait;
@@ -369,11 +377,17 @@ module thr_send_ctx_update
         end
       end
 
-      // Only closes up to the newest marker count. Closes of later ticks come after that
-      // marker, so they all carry emit ticks after it.
+      // Only closes up to the read's tick count. The record holds the first sequence of the
+      // last close's tick and the closes of the tick before it, so the answer is exact while
+      // the stream has closed in at most two ticks after the read's.
       OP_SEQ_RD: begin
-        result_o.rsp_seq = (mark_seen_i && tick_before(mark_tick_i, ctx.last_tick)) ?
-            ctx.tick_first : ctx.next;
+        if (!tick_before(op_i.close.tick, ctx.last_tick)) begin
+          result_o.rsp_seq = ctx.next;
+        end else if (op_i.close.tick == tick_before_last) begin
+          result_o.rsp_seq = ctx.tick_first;
+        end else begin
+          result_o.rsp_seq = ctx.tick_first - SEQ_W'(ctx.prev_count);
+        end
       end
 
       OP_REARM: begin
@@ -394,6 +408,7 @@ module thr_send_ctx_update
         result_o.ctx.next = '0;
         result_o.ctx.unacked = '0;
         result_o.ctx.tick_first = '0;
+        result_o.ctx.prev_count = '0;
         result_o.ctx.retry = '0;
         result_o.ctx.failed = 1'b0;
         result_o.ctx.skip_wait = 1'b0;
@@ -425,6 +440,7 @@ module thr_send_ctx_update
       result_o.ctx.next = safe_seq;
       result_o.ctx.unacked = safe_seq;
       result_o.ctx.tick_first = safe_seq;
+      result_o.ctx.prev_count = '0;
       result_o.skip_seq = safe_seq;
       result_o.match.all = 1'b1;
       result_o.ecc_fail = 1'b1;

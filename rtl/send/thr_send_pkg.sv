@@ -44,8 +44,12 @@ package thr_send_pkg;
   parameter int unsigned NEXT_TOP_W = 2;
   parameter int unsigned NEXT_COPIES = 4;
 
+  // packets closed in the tick before the last close's tick, saturating
+  parameter int unsigned PREV_COUNT_W = 10;
+
   // one send context, one word per stream
   typedef struct packed {
+    logic [PREV_COUNT_W-1:0]                prev_count;
     logic [NEXT_COPIES-1:0][NEXT_TOP_W-1:0] next_top;
     logic [TICK_W-1:0]                      last_tick;
     logic [SEQ_W-1:0]                       tick_first;

@@ -39,6 +39,15 @@ async def read_after(tb, streams, limit=200):
     return [v for _, v, _ in tb.seq_rsp_log[first:]]
 
 
+async def read_after_tick(tb, streams, tick, limit=200):
+    """Sequence reads of one tick issued together, returns their answers in order."""
+    first = len(tb.seq_rsp_log)
+    for s in streams:
+        tb.seq_read(s, tick)
+    assert await tb.run_until(lambda: len(tb.seq_rsp_log) == first + len(streams), limit)
+    return [v for _, v, _ in tb.seq_rsp_log[first:]]
+
+
 async def ack_sent(tb, stream):
     """Cumulative acknowledgment of everything the stream has sent."""
     await tb.drain()
@@ -77,6 +86,60 @@ async def read_answers_for_the_marker(dut):
     tb.marker(8)
     assert await tb.run_until(lambda: len(tb.mark_log) == 2, 100)
     assert await read_after(tb, [a, b, c]) == [5, 2, 1]
+    for s in (a, b, c):
+        await ack_sent(tb, s)
+    tb.check()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
+async def read_answers_for_its_tick(dut):
+    """Review finding L5: a read carries the tick of its build and answers as of that tick's
+    marker, also when it is served after the next marker and closes of the tick after it."""
+    tb = SendTb(dut, seed=43)
+    await tb.start()
+    a = stream_of(3, 5)
+    b = stream_of(4, 5)
+    c = stream_of(5, 5)
+    for _ in range(2):
+        tb.send(tb.packet(a, 1, tick=7))
+    tb.send(tb.packet(b, 1, tick=7))
+    assert await tb.run_until(lambda: len(tb.close_log) == 3, 500)
+    tb.marker(7)
+    for _ in range(3):
+        tb.send(tb.packet(a, 1, tick=8))
+    tb.send(tb.packet(c, 1, tick=8))
+    assert await tb.run_until(lambda: len(closes_of(tb, a)) == 5 and closes_of(tb, c), 500)
+    tb.marker(8)
+    assert await tb.run_until(lambda: len(tb.mark_log) == 2, 100)
+
+    # b closes again only in tick 9, which leaves tick 8 without closes on it
+    tb.send(tb.packet(b, 1, tick=9))
+    assert await tb.run_until(lambda: len(closes_of(tb, b)) == 2, 200)
+    await tb.run(6)
+    assert await read_after_tick(tb, [a, b, c], 7) == [2, 1, 0]
+    assert await read_after_tick(tb, [a, b, c], 8) == [5, 1, 1]
+    assert await read_after_tick(tb, [a, b, c], 9) == [5, 2, 1]
+
+    # reads of one tick-close split by the next marker and a close after it answer alike
+    first = len(tb.seq_rsp_log)
+    tb.seq_read(a, 9)
+    tb.marker(9)
+    tb.send(tb.packet(a, 1, tick=10))
+    assert await tb.run_until(lambda: len(closes_of(tb, a)) == 6, 200)
+    await tb.run(6)
+    tb.seq_read(a, 9)
+    tb.seq_read(c, 9)
+    assert await tb.run_until(lambda: len(tb.seq_rsp_log) == first + 3, 200)
+    assert [v for _, v, _ in tb.seq_rsp_log[first:]] == [5, 5, 1]
+
+    # closes of two ticks after the read's: the count of the tick between them is taken off
+    tb.marker(10)
+    tb.send(tb.packet(a, 1, tick=11))
+    assert await tb.run_until(lambda: len(closes_of(tb, a)) == 7, 200)
+    await tb.run(6)
+    assert await read_after_tick(tb, [a, b, c], 9) == [5, 2, 1]
+    assert await read_after_tick(tb, [a, b], 10) == [6, 2]
     for s in (a, b, c):
         await ack_sent(tb, s)
     tb.check()

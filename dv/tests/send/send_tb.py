@@ -137,6 +137,10 @@ class SendTb:
         self.closes = deque()
         self.acks = deque()
         self.seq_reads = deque()
+        # tick that a read carries unless told: the newest marker, or before any the newest tick
+        # of a packet, so that the answer is N as it was before reads carried a tick
+        self.read_tick = 0
+        self.marked = False
         self.want_slots = 0
         self.taken = deque()
 
@@ -267,6 +271,8 @@ class SendTb:
     def packet(self, stream, nflits=None, tick=0):
         nflits = nflits or self.rng.randint(1, 7)
         flits = [self.rng.getrandbits(FLIT_W) for _ in range(nflits)]
+        if not self.marked:
+            self.read_tick = max(self.read_tick, tick)
         return Packet(stream, flits, tick)
 
     def send(self, pkt):
@@ -312,9 +318,11 @@ class SendTb:
 
     def marker(self, tick):
         self.closes.append(("marker", tick))
+        self.marked = True
+        self.read_tick = tick
 
-    def seq_read(self, stream):
-        self.seq_reads.append(stream)
+    def seq_read(self, stream, tick=None):
+        self.seq_reads.append((stream, self.read_tick if tick is None else tick))
 
     def model_seq(self, stream):
         return self.next_seq.get(stream, 0)
@@ -489,9 +497,10 @@ class SendTb:
         # sequence reads
         if self.seq_reads:
             dut.seq_rd_valid_i.value = 1
-            dut.seq_rd_stream_i.value = self.seq_reads[0]
+            dut.seq_rd_stream_i.value = self.seq_reads[0][0]
+            dut.seq_rd_tick_i.value = self.seq_reads[0][1]
             if int(dut.seq_rd_ready_o.value):
-                stream = self.seq_reads.popleft()
+                stream, _ = self.seq_reads.popleft()
                 self.seq_req_log.append((self.cycle, stream, self.model_seq(stream)))
         else:
             dut.seq_rd_valid_i.value = 0

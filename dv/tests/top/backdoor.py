@@ -3,7 +3,7 @@ from itertools import combinations
 from dv.model.scoreboard import CheckError
 
 # data widths of the context words; the wider ones carry bits added since
-SEND_WIDTHS = (102, 62, 61, 60)
+SEND_WIDTHS = (112, 102, 62, 61, 60)
 RECEIVE_WIDTHS = (119, 117)
 # a word wider than this is coded as two slices
 RECEIVE_LOW = 64

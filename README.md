@@ -243,17 +243,18 @@ test.
   far below the reset value of 16,384, so other traffic can stall for most
   of that time (by reasoning; the tests offer to the silent endpoint from
   eight cores per instance).
-- Tick-close sequences: the read answers for the newest marker in the send
-  contexts, so a tick-close whose reads are served after the next marker
-  has passed also lists that tick's packets; the tick-close builder now
-  sends the tick of its build with the reads, but the send side does not
-  use it yet. The tick compare is modulo 2^16, so a stream whose last
-  close is more than 32,767 ticks older than the marker would have it left
-  out. A read of a damaged context word returns what was read. Reads now
-  take every other issue slot, so `ack_ready_o` of the send side can drop
-  while a tick-close is read. A rebuild already reading at a marker still
-  delays the other peers' tick-closes (93 cycles at worst in
-  `tclose_silent_peer`).
+- Tick-close sequences: a read answers as of the marker of the tick it
+  carries, from the closes of the stream's last two emit ticks. A read for
+  t served after the stream has closed packets in three later ticks still
+  lists the packets of the middle ones, and the assertion
+  `read_lists_no_later_tick` fails (by reasoning, no test; it needs two
+  markers to pass during the reads of one build). The tick compare is
+  modulo 2^16, so a stream whose last close is more than 32,767 ticks
+  older than the read's tick would have it left out. A read of a damaged
+  context word returns what was read. Reads now take every other issue
+  slot, so `ack_ready_o` of the send side can drop while a tick-close is
+  read. A rebuild already reading at a marker still delays the other
+  peers' tick-closes (93 cycles at worst in `tclose_silent_peer`).
 - Age-close gate: the window answer counts live slots, so a SACK hole
   above U can make it report an open window for a close that will park;
   the window answer and the pause bits are one or two cycles old; an age
