@@ -340,7 +340,14 @@ for none, and the test or run that covers it.
        can close only after a release. Sizing the reserve for one emission
        tick (row S5) does not prevent it.
      - hang until ``TICK_TIMEOUT`` fails the peer
-     - None yet. The admission follows the specification, whose reserve
-       rule needs a change (see the README known issues).
-     - dv/tests/top: test_rob_overload_rnr (expected failure), found by a
-       probe of its stop
+     - No admission rule can hold such traffic: with leads spread over 1 to
+       63 ticks the events that the next release needs are about 32 ticks
+       of emission, twice the buffer. The specification now gives the
+       sizing rule (the events alive between emission and release, over
+       all peers, below 7,168 - 16 x ``ROB_RESERVE``) and the outcome
+       beyond it, a peer failure by ``TICK_TIMEOUT`` with flagged ticks and
+       late events counted, after which the pair recovers.
+     - dv/tests/top: test_rob_overload_short_leads (inside the rule),
+       test_rob_overload_tick_timeout (beyond it), test_rob_overload_rnr
+       (beyond it with the reset value of ``TICK_TIMEOUT``, expected
+       failure)

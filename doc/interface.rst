@@ -670,6 +670,28 @@ The tick tracker reports a tick closed only after the events of every
 packet accepted before that moment have entered the reorder buffer. RNR is sent to
 the peers that send while fewer than ``RNR_THRESHOLD`` blocks are free.
 
+To release bin R the buffer must hold, at that moment, every event emitted
+at or before R - 1 for bin R or later. The reserve keeps room for them only
+while the traffic fits: summed over all peers, the events emitted and not
+yet released, which live for their delivery lead plus the lag of the
+release behind the local tick, must stay below 7,168 - 16 x ``ROB_RESERVE``
+events. The policers' sustained rates and the tick period are what keep
+them there. For example, 525 events per tick with leads spread evenly over
+1 to 63 ticks keep about 16,800 events alive, more than the buffer holds,
+while leads of 1 to 3 ticks keep about 1,100 plus the lag.
+
+Beyond that bound a packet that the next release needs can be refused for
+room while every event in the buffer waits for a later bin. Nothing is
+then released until ``TICK_TIMEOUT`` fails the peer (Peer failure), and
+the bin is released with the error flag. A peer whose tick-closes are
+current rejoins at once, so each following bin whose gating packets still
+find no room waits ``TICK_TIMEOUT`` cycles again. Every flagged release
+frees the room of its bin, so the releases go on at one bin per
+``TICK_TIMEOUT`` cycles at worst until the gating packets fit. The peer's
+events that arrive after their bin was released are dropped as late
+(``STAT[23]``, LATE_EVENT), and its events for later bins are delivered.
+With ``TICK_TIMEOUT`` at 0 the release stops for good.
+
 Ticks
 -----
 

@@ -307,10 +307,13 @@ The delivered rates include the beat of one event that a tick can end with.
 Limitations
 -----------
 
-The reserve keeps a release from being blocked only while senders pause on receiver-not-ready.
-When they do not, the buffer can fill with events admitted from the reserve for later ticks.
-The next packet that gates a release then finds no room and the buffer stops
-(``overload_without_rnr``).
+The reserve keeps a release from being blocked only while the events alive between emission and
+release stay inside the sizing rule of the interface specification. Beyond it the buffer fills
+with events admitted from the reserve for later ticks, also while senders pause on
+receiver-not-ready, because the packets that gate a release are exempt from the pause. The next
+packet that gates a release then finds no room and the buffer stops until ``TICK_TIMEOUT``
+fails the peer (``overload_without_rnr``; at the top level ``test_rob_overload_rnr`` and
+``test_rob_overload_tick_timeout``).
 
 Delivery stops while the free list is rebuilt (1,026 cycles for each bad link read by the
 refill). Events keep arriving meanwhile. A third list cut while two are being swept waits for

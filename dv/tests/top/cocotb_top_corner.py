@@ -5,7 +5,8 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from dv.common.runner import BUILD
-from dv.env.pair_env import EP_A, EP_B, GROUP_TO_B, REG_FREE, REG_STAT, bring_up
+from dv.env.pair_env import (EP_A, EP_B, GROUP_TO_B, REG_FREE, REG_INT_STATUS, REG_STAT,
+                             STAT_EV_LATE, bring_up)
 from dv.env.stats import PauseLog, RnrRecord, tick_before
 from dv.model.codec import (MAX_EVENTS, SEQ_MOD, TYPE_DATA, TYPE_NAK, TYPE_RNR, TYPE_SACK,
                             TYPE_TCLOSE, event_tick)
@@ -16,9 +17,14 @@ from cocotb_top_recovery import NAK_TARGET, LinkProbe
 RESULTS = Path(BUILD) / "results"
 
 REG_BASE_TIMEOUT = 0x030
+REG_TICK_TIMEOUT = 0x040
 RETX_SLOTS = 256
 STAT_RX_DUPLICATE = 17
 STAT_NO_ROOM = 20
+STAT_TICKS_ERROR = 34
+STAT_FAILED_PEER_PACKETS = 42
+INT_PEER_FAIL = 1 << 3
+INT_TICK_ERROR = 1 << 7
 
 # cycles from an RNR at the link port of a to the start of its pause; the specification
 # gives no figure, this is the allowance of the testbench
@@ -167,7 +173,7 @@ class Overload:
         acknowledgments take up to RNR_REACTION cycles to reach the send side."""
         return self.oldest(core, cycle - RNR_REACTION) <= index <= self.oldest(core, cycle)
 
-    async def run(self, cycles, busy=0.9):
+    async def run(self, cycles, busy=0.9, ahead=(1, 63)):
         env = self.env
         env.random_ready(env.b, busy)
         env.a.p_valid = 1.0
@@ -176,7 +182,7 @@ class Overload:
         while env.cycle < end:
             for port, queue in enumerate(env.a.queues):
                 while len(queue) < 2:
-                    env.a.offer(port, GROUP_TO_B, env.rng.randint(1, 63), env.rng)
+                    env.a.offer(port, GROUP_TO_B, env.rng.randint(*ahead), env.rng)
             if env.cycle >= poll:
                 self.refusals.append((env.cycle, await env.b.read(REG_STAT + 4 * STAT_NO_ROOM)))
                 poll = env.cycle + POLL
@@ -237,19 +243,23 @@ class Overload:
         return sum(any(t0 <= e < t1 for t0, t1 in spans) for e in self.retx_in)
 
 
-async def overload_case(dut, seed, drop, name=None):
+async def overload_case(dut, seed, drop, name=None, ahead=(1, 63), setup=None, drain_ticks=200,
+                        overrides=None):
     env = await bring_up(dut, seed=seed, layout=False, period=300)
+    if setup:
+        await setup(env)
     overload = Overload(env)
     rng = random.Random(seed)
     end = env.cycle + OVERLOAD
     if drop:
         env.router.drop_if.append(lambda src, dst, pkt, cycle: src == EP_A and pkt.ptype == TYPE_DATA
                                   and cycle < end and rng.random() < drop)
-    await overload.run(OVERLOAD)
+    await overload.run(OVERLOAD, ahead=ahead)
     refused = overload.refusals[-1][1]
     rnrs = env.wire.ports[EP_B].sent[TYPE_RNR]
     late = overload.ignored()
     lines = [f"reorder buffer overload, TREADY of b high in 10% of the cycles for {OVERLOAD} cycles"
+             f", delivery {ahead[0]} to {ahead[1]} ticks ahead"
              f"{f', {drop:.0%} of the data packets from a dropped' if drop else ''}",
              f"refusals at b {refused}, RNRs from b {rnrs}, RNRs into a {len(overload.pauses.rnrs)}, "
              f"retransmissions into b {len(overload.retx_in)}, of them while b refused "
@@ -265,7 +275,7 @@ async def overload_case(dut, seed, drop, name=None):
         raise CheckError(f"the case was not reached: {refused} refusals and {rnrs} RNRs at b")
     # refused packets come back on their timers, so the drain may run up to 200 ticks
     try:
-        await env.drain(ticks=200, limit=200000)
+        await env.drain(ticks=drain_ticks, limit=1000 * drain_ticks)
     finally:
         missed = overload.missed_resends()
         wrong_t = overload.rnrs_out.errors(env.scoreboard.delivered_at[EP_B], RNR_REACTION)
@@ -275,21 +285,21 @@ async def overload_case(dut, seed, drop, name=None):
                       for edge, core, index, emit in missed[:10]]
         lines += [f"RNRs from b with a wrong T: {len(wrong_t)}"] + [f"  {e}" for e in wrong_t[:5]]
         write_results(f"{name}.txt", lines)
-    await env.check_counters()
+    await env.check_counters(overrides=await overrides(env) if overrides else None)
     if wrong_t:
         raise CheckError(f"{len(wrong_t)} RNRs from b with a wrong release tick, first: {wrong_t[0]}")
     if missed:
         edge, core, index, emit = missed[0]
         raise CheckError(f"{len(missed)} exempt packets not sent again within their pause, first "
                          f"(core {core}, index {index}, emit tick {emit}) after the RNR at {edge}")
-    return overload, late
+    return env, overload, late
 
 
 # the drain stops on the merged design, see the README known issues
 @cocotb.test(expect_fail=True)
 async def test_rob_overload_rnr(dut):
     """The reorder buffer of b fills; a must obey every RNR and no stream may fail."""
-    _, late = await overload_case(dut, 83, drop=0.0)
+    _, _, late = await overload_case(dut, 83, drop=0.0)
     if late:
         start, cycle, core, seq, newest = late[0]
         raise CheckError(f"{len(late)} data packets closed inside RNR pauses left a, first (core "
@@ -298,9 +308,84 @@ async def test_rob_overload_rnr(dut):
 
 
 @cocotb.test()
+async def test_rob_overload_short_leads(dut):
+    """The overload of test_rob_overload_rnr with delivery 1 to 3 ticks ahead, inside the sizing
+    rule of the reorder buffer: every event is delivered in its bin."""
+    _, _, late = await overload_case(dut, 83, drop=0.0, ahead=(1, 3), name="rob_overload_short_leads")
+    if late:
+        start, cycle, core, seq, newest = late[0]
+        raise CheckError(f"{len(late)} data packets closed inside RNR pauses left a, first (core "
+                         f"{core}, seq {seq}) at {cycle} in the pause from {start} with an event "
+                         f"accepted at {newest}")
+
+
+# far shorter than the reset value, so that the stop of the overload ends within the drain; a
+# peer whose tick-closes are current rejoins at once, so every bin that still lacks room waits
+# this long again
+OVERLOAD_TICK_TIMEOUT = 1000
+RESET_TICK_TIMEOUT = 65536
+
+
+def lost_at(env, ep):
+    return [e for e, n in env.scoreboard.expected[ep].items() if n == 0]
+
+
+@cocotb.test()
+async def test_rob_overload_tick_timeout(dut):
+    """The overload of test_rob_overload_rnr, beyond the sizing rule, with a short TICK_TIMEOUT at
+    b: the stop ends in a failure of peer a, the ticks it holds are released with the error flag,
+    every event missing from them counts as late, and new traffic afterwards is delivered without
+    a flag."""
+
+    async def setup(env):
+        await env.b.write(REG_TICK_TIMEOUT, OVERLOAD_TICK_TIMEOUT)
+        env.scoreboard.tick_timeout[EP_B] = OVERLOAD_TICK_TIMEOUT
+        env.scoreboard.flagged_losses.add(EP_B)
+        env.scoreboard.timeout_flags.add(EP_B)
+
+    async def overrides(env):
+        # packets of a that arrive while a is failed are not modelled
+        return {EP_B: {STAT_EV_LATE: len(lost_at(env, EP_B)), STAT_FAILED_PEER_PACKETS: None}}
+
+    env, _, _ = await overload_case(dut, 83, drop=0.0, name="rob_overload_tick_timeout", setup=setup,
+                                    overrides=overrides, drain_ticks=800)
+    b = env.b
+    status = await b.read(REG_INT_STATUS)
+    flagged = list(env.scoreboard.error_ticks[EP_B])
+    lost = len(lost_at(env, EP_B))
+    late = await b.read(REG_STAT + 4 * STAT_EV_LATE)
+    ticks = await b.read(REG_STAT + 4 * STAT_TICKS_ERROR)
+    lines = [f"TICK_TIMEOUT of b {OVERLOAD_TICK_TIMEOUT}, INT_STATUS of b {status:#x}",
+             f"ticks of b delivered with the error flag {len(flagged)} (STAT[34] {ticks}), "
+             f"first {flagged[:5]}, events lost in them {lost} (STAT[23] {late})"]
+    if not status & INT_PEER_FAIL or not flagged:
+        write_results("rob_overload_tick_timeout.txt", lines)
+        raise CheckError(f"the stop was not reached: INT_STATUS {status:#x}, {len(flagged)} "
+                         f"flagged ticks")
+    if not status & INT_TICK_ERROR:
+        raise CheckError(f"INT_STATUS {status:#x} of b without TICK_ERROR")
+
+    # the pair recovers: traffic after the drain is delivered without a flag, with the timeout back
+    # at its reset value
+    await b.write(REG_TICK_TIMEOUT, RESET_TICK_TIMEOUT)
+    env.scoreboard.tick_timeout[EP_B] = RESET_TICK_TIMEOUT
+    await b.write(REG_INT_STATUS, 0xFF)
+    env.offer_random(env.a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(1, 3))
+    await env.drain()
+    again = env.scoreboard.error_ticks[EP_B][len(flagged):]
+    status = await b.read(REG_INT_STATUS)
+    lines.append(f"after the recovery: ticks flagged {len(again)}, INT_STATUS of b {status:#x}")
+    write_results("rob_overload_tick_timeout.txt", lines)
+    if again or status & (INT_PEER_FAIL | INT_TICK_ERROR):
+        raise CheckError(f"new traffic after the stop: ticks {again[:5]} flagged, INT_STATUS "
+                         f"{status:#x}")
+    await env.check_counters(overrides=await overrides(env))
+
+
+@cocotb.test()
 async def test_rob_full_retransmissions(dut):
     """Retransmissions reach a full reorder buffer; every event is still delivered once."""
-    overload, _ = await overload_case(dut, 84, drop=0.03)
+    _, overload, _ = await overload_case(dut, 84, drop=0.03)
     if not overload.retx_while_refusing():
         raise CheckError("no retransmission reached b while it refused packets")
 

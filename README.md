@@ -153,7 +153,7 @@ test.
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
-| Drain after an overload with RNR, every accepted event delivered in its bin | every event | with 1%, 3% and 10% of a's data packets lost (`test_rob_overload_drops_1`, `test_rob_full_retransmissions`, `test_rob_overload_drops_10`) every event is delivered; without loss (`test_rob_overload_rnr`) the drain stops (see Known issues) | `make test` (top, corner) |
+| Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of the drain branch); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at full size, -65.0 ps at 1,439 endpoints in the receive unit (1631dd5); layout size met, +53.5 ps (1631dd5); the merged RTL was not synthesized | `make synth` |
 | Layout size, place and route of the netlist of 1631dd5 in the committed flow, no step by hand | every net routed, no violation, timing met | every net routed, no design-rule violation, setup +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the slow / fast corner on extracted wires, 144,651 um2, 42.6% utilization, GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
@@ -169,25 +169,24 @@ test.
 
 ## Known issues
 
-- `test_rob_overload_rnr` (drain after an overload without loss) passed
-  at the last landing and now fails: on the merged RTL the drain stops
-  with 8,133 events waiting at b for later ticks (team simulator, CI run
-  of 14ccaaf; Verilator, 2570ff5). Run alone it passes on the merge before
-  the port registers (1f2ecaf) and fails on the merge that brought them
-  (9752168). A probe of the stop on 2570ff5 finds the reorder buffer of b
-  full of events for bins that cannot be released: R is 1022, the
-  admission count is 7,164 of 7,168 events, all in bins 1022 to 1084, and
-  13 contexts hold at E a packet of emit tick 1021 refused for room. Tick
-  1021 closes only when those packets are admitted, and the space comes
-  only from a release, so nothing moves until `TICK_TIMEOUT` fails the
-  peer. The reserve rule of the specification allows this: packets
-  emitted at or before R - 1 are admitted from the reserve, but their
-  events go into bins up to 63 ticks later and stay there, so under a
-  sustained overload the gating packets of successive ticks use up the
-  reserve. The port change moved the traffic, it does not cause the stop:
-  on 1f2ecaf the same case with seed 84 stops with 7,519 events waiting
-  (Verilator, run alone).
-  The same drain with 1%, 3% and 10% of the data packets lost completes.
+- `test_rob_overload_rnr` (drain after an overload without loss) stays an
+  expected failure: its traffic lies beyond the sizing rule of the reorder
+  buffer (interface specification, Reorder buffer and release). About 525
+  events per tick with leads of 1 to 63 ticks keep about 16,800 events
+  alive, twice the buffer, so no admission rule can hold them. A probe of
+  the stop on 2570ff5 finds the buffer of b full of events for bins that
+  cannot be released (R 1022, 7,164 of 7,168 events in bins 1022 to 1084)
+  and 13 contexts holding at E a packet of emit tick 1021 refused for
+  room. With `TICK_TIMEOUT` at its reset value the stop outlasts the
+  test's 20,000-cycle drain. It passed on 1f2ecaf by chance: the same case
+  with seed 84 stops there in the same state (7,168 of 7,168 events,
+  R 1022). `test_rob_overload_short_leads` (leads of 1 to 3 ticks, inside
+  the rule) delivers every event, and `test_rob_overload_tick_timeout`
+  (the same overload, `TICK_TIMEOUT` 1,000) checks the outcome beyond the
+  rule: flagged ticks, late events counted, then clean traffic.
+  The same drain with 1%, 3% and 10% of the data packets lost completes,
+  but its traffic lies beyond the rule as well, so another seed can stop
+  it in the same way (by the reading above, not run).
 - `test_resync_epoch_wrap` passed at the last landing and now fails on the
   team simulator: b releases tick 1002 without a tick-close for 1001 from
   a after the sixteenth restart. Not probed.
