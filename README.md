@@ -153,7 +153,7 @@ test.
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
-| Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of the drain branch); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
+| Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at full size, -65.0 ps at 1,439 endpoints in the receive unit (1631dd5); layout size met, +53.5 ps (1631dd5); the merged RTL was not synthesized | `make synth` |
 | Layout size, place and route of the netlist of 1631dd5 in the committed flow, no step by hand | every net routed, no violation, timing met | every net routed, no design-rule violation, setup +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the slow / fast corner on extracted wires, 144,651 um2, 42.6% utilization, GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
@@ -195,6 +195,20 @@ test.
   drain stops with 4,536 events waiting for later ticks;
   `test_goodput_backpressure` stops the same way with 4,613 waiting (both
   expected failures). The lossless run meets the target (1.539 / 1.542).
+  A probe of the backpressure run (team simulator, RTL of c78c511) gives
+  0.317 / 0.524 events per cycle, 6,853 / 5,592 refusals and 151 / 125
+  RNRs. The release of b falls behind the local tick (R 1,049 at cycle
+  86,433, about 30 ticks late), so that run lies beyond the sizing rule of
+  the reorder buffer, because a offers 1.75 events per cycle and b
+  delivers at most 1.2. Its stop differs from the overload stop: the
+  buffer holds 3,621 events, no context has a refused head, a is not
+  paused, and the contexts that hold tick 1077 back wait for packets that
+  a holds in flight (90 slots, up to 7 per stream, the first of each
+  already accepted at b). Their recovery then rests on the expiry of the
+  packet at U, one packet per stream and timeout, which the drain does
+  not outlast. Whether the timers had backed off was not read (the probe
+  could not decode the wider context word); the lossy 100,000-cycle run
+  was not run again.
   The probe puts the tick-close latency at about 740 cycles on average
   and up to 2,444 with loss, against about 455 without. At the register defaults
   a packet emitted at or after the release tick is refused from about 188
