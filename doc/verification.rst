@@ -222,6 +222,11 @@ test_rob_overload_drops_1          As test_rob_overload_rnr, with 1% of the   Ov
                                    data packets from a dropped                with loss
 test_rob_overload_drops_10         As test_rob_overload_rnr, with 10% of the  Overload drain
                                    data packets from a dropped                with loss
+test_rob_overload_short_leads      As test_rob_overload_rnr, with delivery 1  Overload inside
+                                   to 3 ticks ahead                           the sizing rule
+test_rob_overload_tick_timeout     As test_rob_overload_rnr, with             Outcome beyond the
+                                   ``TICK_TIMEOUT`` 1,000 at b, then traffic  sizing rule, and
+                                   1 to 3 ticks ahead at the reset value      recovery
 test_tick_close_as_of_marker       Every core of a sends to b in every cycle  Tick-close read
                                    for 3,000 cycles, ticks every 300 cycles   (review finding
                                                                               L5)
@@ -819,7 +824,13 @@ test_duplicate_after_release       pass       copy sent 2,793 cycles after its t
 test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18 cycles
 test_rob_overload_rnr              fails      passed at the last landing; on 14ccaaf the drain
                                               stops with 8,133 events waiting at b for later
-                                              ticks, on both simulators (README known issues)
+                                              ticks, on both simulators; traffic beyond the
+                                              sizing rule (README known issues)
+test_rob_overload_short_leads      pass       363 refusals, 6 RNRs, every event delivered
+                                              (c78c511, both simulators)
+test_rob_overload_tick_timeout     pass       9 ticks of b flagged, 28 events lost in them
+                                              and counted in STAT[23], then no flag (c78c511,
+                                              both simulators)
 test_rob_full_retransmissions      pass       with the held packet at U released at once and
                                               no resend repeated (sender commit dc4a9cb): 396
                                               refusals, 11 RNRs, 622 retransmissions into b,
