@@ -206,9 +206,11 @@ test.
   a holds in flight (90 slots, up to 7 per stream, the first of each
   already accepted at b). Their recovery then rests on the expiry of the
   packet at U, one packet per stream and timeout, which the drain does
-  not outlast. Whether the timers had backed off was not read (the probe
-  could not decode the wider context word); the lossy 100,000-cycle run
-  was not run again.
+  not outlast: a second probe run found every waiting stream with retry
+  count 0 and its deadline about 540 cycles ahead, so the drain is slow
+  (up to 6 packets per stream at about `BASE_TIMEOUT` plus a round trip
+  each), not stopped. No NAK helps, because nothing arrives beyond the
+  gap. The lossy 100,000-cycle run was not run again.
   The probe puts the tick-close latency at about 740 cycles on average
   and up to 2,444 with loss, against about 455 without. At the register defaults
   a packet emitted at or after the release tick is refused from about 188
