@@ -162,7 +162,10 @@ module thr_send_admit
   assign first = head.resume && (offset_q == '0);
   assign exempt = head.range ? first || (dir_exempt_i && exempt_ok) : head.exempt;
   assign exempt_hold = !up_i[head_peer] || head.down || seen_down_q[read_ptr_q];
-  assign paused = blocked_i[head_peer] || head.blocked || seen_q[read_ptr_q];
+  // The block follows the pair going down one cycle late, so a pair that is down counts as
+  // paused here as well. Otherwise a range whose slots are all held would load the register over
+  // an entry that waits for the scheduler.
+  assign paused = blocked_i[head_peer] || head.blocked || seen_q[read_ptr_q] || exempt_hold;
   assign blocked = head.hold || (exempt ? exempt_hold : paused);
 
   // During a pause the resend of an RNR sends an exempt slot in flight only when that RNR made
