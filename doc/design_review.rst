@@ -10,9 +10,9 @@ three proposed changes after the feature-complete build (a work-conserving
 age close, a share of the retransmit buffer per endpoint, and a fix of the
 stalled drain under RNR) gave rows L1 to L5. Rows T4 to T9 were found by
 reasoning, by unit tests or by the protocol model while those changes were
-built. Each row gives the failing case as found, its
-severity, the fix now in the design or the reason for none, and the test or
-run that covers it.
+built, and T10 by a probe of the stopped overload drain. Each row gives the
+failing case as found, its severity, the fix now in the design or the reason
+for none, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -265,11 +265,15 @@ run that covers it.
        RNR exemption (emit tick before T) does not let them through, and
        the drain after an overload with loss stops.
      - hang
-     - Each context keeps the emit tick of its last close and the first
-       sequence closed with it, and a read answers as of the newest marker.
-       Reads take every other issue slot of the context pipeline, and the
-       tick-close builder sends the tick of its build with the reads.
-     - dv/tests/send: read_answers_for_the_marker, read_keeps_its_share,
+     - Each context keeps the emit tick of its last close, the first
+       sequence closed with it and the number of packets closed in the tick
+       before. The tick-close builder sends the tick of
+       its build with the reads, and a read answers as of the marker of
+       that tick, exactly while the stream has closed packets in at most
+       two later ticks (see the README known issues). Reads take every
+       other issue slot of the context pipeline.
+     - dv/tests/send: read_answers_for_the_marker, read_answers_for_its_tick,
+       read_keeps_its_share,
        assertions read_lists_no_later_tick and
        read_lists_every_earlier_tick; dv/tests/top:
        test_tick_close_as_of_marker, test_rob_full_retransmissions,
@@ -327,3 +331,23 @@ run that covers it.
        builds, then rebuilds.
      - dv/tests/tx: tclose_silent_peer (93 cycles at worst, see the README
        known issues)
+   * - T10
+     - Under a sustained overload the reorder buffer fills with events for
+       bins after R. Packets emitted at or before R - 1 are admitted from
+       the reserve, but their events stay until their own bins are
+       released, so the gating packets of successive ticks use the reserve
+       up. A packet of tick R - 1 is then refused for room, and tick R - 1
+       can close only after a release. Sizing the reserve for one emission
+       tick (row S5) does not prevent it.
+     - hang until ``TICK_TIMEOUT`` fails the peer
+     - No admission rule can hold such traffic: with leads spread over 1 to
+       63 ticks the events that the next release needs are about 32 ticks
+       of emission, twice the buffer. The specification now gives the
+       sizing rule (the events alive between emission and release, over
+       all peers, below 7,168 - 16 x ``ROB_RESERVE``) and the outcome
+       beyond it, a peer failure by ``TICK_TIMEOUT`` with flagged ticks and
+       late events counted, after which the pair recovers.
+     - dv/tests/top: test_rob_overload_short_leads (inside the rule),
+       test_rob_overload_tick_timeout (beyond it), test_rob_overload_rnr
+       (beyond it with the reset value of ``TICK_TIMEOUT``, expected
+       failure)

@@ -152,7 +152,7 @@ test.
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
-| Drain after an overload with RNR, every accepted event delivered in its bin | every event | with 1%, 3% and 10% of a's data packets lost (`test_rob_overload_drops_1`, `test_rob_full_retransmissions`, `test_rob_overload_drops_10`) every event is delivered; without loss (`test_rob_overload_rnr`) the drain stops (see Known issues) | `make test` (top, corner) |
+| Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at both sizes by one endpoint, -222 ps / -103 ps, the assembler's age candidate into the send directory's window count (3c101c0, the same on 0cfe4f5); the merged RTL before the fixes failed by -398 ps at 528 endpoints / -141 ps at 4 (2570ff5) | `make synth` |
 | Layout size, place and route of the netlist of 1631dd5 in the committed flow, no step by hand | every net routed, no violation, timing met | every net routed, no design-rule violation, setup +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the slow / fast corner on extracted wires, 144,651 um2, 42.6% utilization, GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
@@ -168,15 +168,24 @@ test.
 
 ## Known issues
 
-- `test_rob_overload_rnr` (drain after an overload without loss) passed
-  at the last landing and now fails: on the merged RTL the drain stops
-  with 8,133 events waiting at b for later ticks (team simulator, CI run
-  of 14ccaaf). Run alone it passes on the merge before the port registers
-  (1f2ecaf) and fails on the merge that brought them (9752168), so the
-  port change (an event port takes one event every three cycles, two APB
-  wait states, the registered tick and credit pins) either causes the
-  stop or exposes it; not probed further.
-  The same drain with 1%, 3% and 10% of the data packets lost completes.
+- `test_rob_overload_rnr` (drain after an overload without loss) stays an
+  expected failure: its traffic lies beyond the sizing rule of the reorder
+  buffer (interface specification, Reorder buffer and release). About 525
+  events per tick with leads of 1 to 63 ticks keep about 16,800 events
+  alive, twice the buffer, so no admission rule can hold them. A probe of
+  the stop on 2570ff5 finds the buffer of b full of events for bins that
+  cannot be released (R 1022, 7,164 of 7,168 events in bins 1022 to 1084)
+  and 13 contexts holding at E a packet of emit tick 1021 refused for
+  room. With `TICK_TIMEOUT` at its reset value the stop outlasts the
+  test's 20,000-cycle drain. It passed on 1f2ecaf by chance: the same case
+  with seed 84 stops there in the same state (7,168 of 7,168 events,
+  R 1022). `test_rob_overload_short_leads` (leads of 1 to 3 ticks, inside
+  the rule) delivers every event, and `test_rob_overload_tick_timeout`
+  (the same overload, `TICK_TIMEOUT` 1,000) checks the outcome beyond the
+  rule: flagged ticks, late events counted, then clean traffic.
+  The same drain with 1%, 3% and 10% of the data packets lost completes,
+  but its traffic lies beyond the rule as well, so another seed can stop
+  it in the same way (by the reading above, not run).
 - `test_resync_epoch_wrap` passed at the last landing and now fails on the
   team simulator: b releases tick 1002 without a tick-close for 1001 from
   a after the sixteenth restart. Not probed.
@@ -185,6 +194,22 @@ test.
   drain stops with 4,536 events waiting for later ticks;
   `test_goodput_backpressure` stops the same way with 4,613 waiting (both
   expected failures). The lossless run meets the target (1.539 / 1.542).
+  A probe of the backpressure run (team simulator, RTL of c78c511) gives
+  0.317 / 0.524 events per cycle, 6,853 / 5,592 refusals and 151 / 125
+  RNRs. The release of b falls behind the local tick (R 1,049 at cycle
+  86,433, about 30 ticks late), so that run lies beyond the sizing rule of
+  the reorder buffer, because a offers 1.75 events per cycle and b
+  delivers at most 1.2. Its stop differs from the overload stop: the
+  buffer holds 3,621 events, no context has a refused head, a is not
+  paused, and the contexts that hold tick 1077 back wait for packets that
+  a holds in flight (90 slots, up to 7 per stream, the first of each
+  already accepted at b). Their recovery then rests on the expiry of the
+  packet at U, one packet per stream and timeout, which the drain does
+  not outlast: a second probe run found every waiting stream with retry
+  count 0 and its deadline about 540 cycles ahead, so the drain is slow
+  (up to 6 packets per stream at about `BASE_TIMEOUT` plus a round trip
+  each), not stopped. No NAK helps, because nothing arrives beyond the
+  gap. The lossy 100,000-cycle run was not run again.
   The probe puts the tick-close latency at about 740 cycles on average
   and up to 2,444 with loss, against about 455 without. At the register defaults
   a packet emitted at or after the release tick is refused from about 188
@@ -237,17 +262,18 @@ test.
   far below the reset value of 16,384, so other traffic can stall for most
   of that time (by reasoning; the tests offer to the silent endpoint from
   eight cores per instance).
-- Tick-close sequences: the read answers for the newest marker in the send
-  contexts, so a tick-close whose reads are served after the next marker
-  has passed also lists that tick's packets; the tick-close builder now
-  sends the tick of its build with the reads, but the send side does not
-  use it yet. The tick compare is modulo 2^16, so a stream whose last
-  close is more than 32,767 ticks older than the marker would have it left
-  out. A read of a damaged context word returns what was read. Reads now
-  take every other issue slot, so `ack_ready_o` of the send side can drop
-  while a tick-close is read. A rebuild already reading at a marker still
-  delays the other peers' tick-closes (93 cycles at worst in
-  `tclose_silent_peer`).
+- Tick-close sequences: a read answers as of the marker of the tick it
+  carries, from the closes of the stream's last two emit ticks. A read for
+  t served after the stream has closed packets in three later ticks still
+  lists the packets of the middle ones, and the assertion
+  `read_lists_no_later_tick` fails (by reasoning, no test; it needs two
+  markers to pass during the reads of one build). The tick compare is
+  modulo 2^16, so a stream whose last close is more than 32,767 ticks
+  older than the read's tick would have it left out. A read of a damaged
+  context word returns what was read. Reads now take every other issue
+  slot, so `ack_ready_o` of the send side can drop while a tick-close is
+  read. A rebuild already reading at a marker still delays the other
+  peers' tick-closes (93 cycles at worst in `tclose_silent_peer`).
 - Age-close gate: the window answer counts live slots, so a SACK hole
   above U can make it report an open window for a close that will park;
   the window answer and the pause bits are one or two cycles old; an age
