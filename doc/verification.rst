@@ -479,8 +479,11 @@ The scoreboard follows each pair through the handshake:
   a reset instance are cut at its reset, and those held by the other instance at the arrival
   of the new request, which restarts the pair there. A receiver that has never been up with
   the reset instance does not restart, so it keeps them. A tick is checked when its TLAST beat
-  is taken, and a tick whose first beat came before a cut is judged by the ticks of the
-  tick-closes that counted before it. A tick-close is recorded only when its epoch is the
+  is taken, and a tick whose first beat came less than 16 cycles after a cut is judged by the
+  ticks of the tick-closes that counted before it. The 16 cycles cover the time from the cut
+  to the restart (6 to 7 cycles after the start of the ``RESYNC`` write or the arrival of the
+  request) and from a release to its first beat (5 cycles), neither of which the
+  specification gives. A tick-close is recorded only when its epoch is the
   receiver's pair epoch. That is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``,
   the answer's epoch once the answer is sent or reaches the requester, and the old epoch plus
   one after a ``RESYNC`` write. Tick-closes that arrive between a restart and its answer are
@@ -595,11 +598,24 @@ passes there with the same simulated time as on Verilator.
 
 In the CI run of 14ccaaf, after the send-side silence timer and the other changes were merged,
 test_resync_own_traffic and the three silent-endpoint tests passed on both simulators, and
-test_resync_epoch_wrap failed on both: b released tick 1002 without a tick-close for 1001
-from a. It is listed in the README known issues and was not probed. On the team simulator
+test_resync_epoch_wrap failed on both: a released tick 1002 without a tick-close for 1001
+from b. On the team simulator
 test_resync_software_crossing passed its checks, but the tick tracker's request handshake check
 fired when a restart of the walked peer withdrew its request. The withdrawal is part of the
 restart, so the check now allows it.
+
+A probe of the tick tracker of a showed the cause of the epoch wrap failure. a applied b's
+tick-close for 1001 at cycle 6,356 and released bin 1002 at cycle 6,384. The test started its
+fifth ``RESYNC`` write at cycle 6,385, where the scoreboard cut the tick-closes of b, and the
+restart reached the tick tracker at cycle 6,392. The first beat of tick 1002 came at cycle
+6,389, after the cut, so the scoreboard judged it by the empty record of the new run. The
+release came before the write, so the fault was in the scoreboard. Which of the merges moved
+the write and the release against each other was not bisected. A cut now counts for first beats up to 16 cycles later (see above), and the test
+passes on both simulators: the 16 restarts took 3,492 cycles, the copy sent in after the 15th
+was dropped by the epoch check, and the one after the 16th was acknowledged and its ten events
+delivered. With the change every test of ``test_top_fail.py`` passed on Verilator (26 passed,
+``python3 -m pytest -n 2 dv/tests/top/test_top_fail.py``) and on the team simulator (the same
+command with ``THR_SIM=team``).
 
 test_resync_software_crossing was an expected failure after the last merges: b released tick
 1001 without a tick-close for 1000 from a. A probe of the wire showed that b took that

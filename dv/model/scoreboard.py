@@ -21,6 +21,11 @@ from .refmodel import SendStream
 
 
 CLOSE_APPLY_CYCLES = 64
+# A restart clears the tick-close state 6 to 7 cycles after the start of its RESYNC write or the
+# arrival of the request at the port, where the scoreboard cuts, and a release shows its first
+# beat 5 cycles after it is decided. Tick-closes cut by a restart therefore still count for a
+# first beat up to this many cycles after the cut.
+RESTART_SLACK = 16
 
 
 class CheckError(AssertionError):
@@ -519,7 +524,7 @@ class Scoreboard:
         """Tick-closes of an earlier run no longer count for releases, but may still be acknowledged.
 
         A tick is checked when its last beat has been taken, so a release that began before the
-        cut at time is still judged by the tick-closes cut here. The streams of the old run are
+        restart is still judged by the tick-closes cut here. The streams of the old run are
         excused, so only their ticks are kept."""
         record = self.closes.pop((src, dst), None)
         self.close_pending.pop((src, dst), None)
@@ -530,9 +535,12 @@ class Scoreboard:
                 self.cut_history.setdefault((src, dst), []).append((time, kept))
 
     def _closes_at(self, peer, ep, time):
-        """The tick-closes of peer that counted at ep at time."""
+        """The tick-closes of peer that counted at ep for a release whose first beat came at time.
+
+        No tick-close of the new run arrives within the slack, because the pair must come up
+        first."""
         for cut, record in self.cut_history.get((peer, ep), []):
-            if time < cut:
+            if time < cut + RESTART_SLACK:
                 return record
         return self.closes.get((peer, ep))
 

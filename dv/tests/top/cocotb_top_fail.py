@@ -937,8 +937,7 @@ async def test_resync_late_request(dut):
 
 
 
-# a tick is released without the tick-close of its peer, see the README known issues
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_resync_epoch_wrap(dut):
     """A data packet of b held in the link while a restarts the pair by RESYNC 16 times: a copy
     sent in after 15 restarts is dropped by the epoch check, and one sent in after the 16th,

@@ -163,7 +163,7 @@ test.
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI run of 18b1213) | `make test`, `make coverage-report` |
-| Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes but `test_resync_epoch_wrap` (see Known issues) | `make test` (top, fail) |
+| Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten once the read-back of `ECC_INJECT` accepts an injection already taken | `make test` (top, ecc) |
 | Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator | `make test-team` |
 
@@ -178,9 +178,6 @@ test.
   wait states, the registered tick and credit pins) either causes the
   stop or exposes it; not probed further.
   The same drain with 1%, 3% and 10% of the data packets lost completes.
-- `test_resync_epoch_wrap` passed at the last landing and now fails on the
-  team simulator: b releases tick 1002 without a tick-close for 1001 from
-  a after the sixteenth restart. Not probed.
 - The 100,000-cycle lossy goodput run (`make test-long`, RTL of
   18b1213) delivers 0.724 / 0.780 events per cycle against 1.4, and its
   drain stops with 4,536 events waiting for later ticks;
