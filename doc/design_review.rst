@@ -324,6 +324,6 @@ run that covers it.
        first tick-closes to the other peers (107 cycles).
      - latency
      - First builds to peers that acknowledged go first, then other first
-       builds, then rebuilds.
-     - dv/tests/tx: tclose_silent_peer (93 cycles at worst, see the README
-       known issues)
+       builds, then rebuilds. A rebuild still reading when a first build of
+       its own endpoint becomes due is cut and dropped unsent.
+     - dv/tests/tx: tclose_silent_peer (75 cycles at worst)

@@ -169,8 +169,11 @@ A peer that never acknowledges, because its pair is down or it has been reset, i
 every ``tc_resend`` cycles with every core changed since its last acknowledgment, up to 32
 sequence reads each time, and its first builds list as many. These builds come after the first
 builds of the peers that answer, so they no longer hold them back at a marker. A rebuild that
-is already reading when a marker arrives is not stopped, and it still delays the other peers by
-its remaining reads (see Measured results).
+is still reading when a first build of its own endpoint becomes due is cut: its next read is
+issued as its last, and its buffer is dropped unsent when its turn to leave comes, because the
+newer build replaces it. The other peers then wait for one more read at most. A rebuild for an
+endpoint that has left ``sub_mask`` gets no first build, so it is not cut (see Measured
+results).
 
 Because the sequences are read after the marker, a tick-close may list sequences of packets
 from later ticks. This delays a release at the peer and never releases a tick early.
@@ -228,7 +231,8 @@ payload flit three cycles later.
    * - marker to the first tick-close of each answering peer, one of three peers silent, marks
        every 150 cycles, ``tc_resend`` 100
      - before the next marker
-     - 93 cycles (worst seen), 76 with the silent peer left out of ``sub_mask``
+     - 75 cycles (worst seen, team simulator), 93 before rebuilds were cut and 76 with the
+       silent peer left out of ``sub_mask``
 
 The 22-cycle target is this unit's share of the 32 cycles from a NAK's arrival to the
 retransmission leaving.

@@ -97,6 +97,8 @@ module thr_tclose_build
   logic          [        CRC_W-1:0] buf_crc_q      [   NumBuffers];
   logic          [       FLIT_W-1:0] buf_hdr_q      [   NumBuffers];
   thr_tick_opt_t                     buf_carried_q  [   NumBuffers];
+  logic                              buf_drop_q     [   NumBuffers];
+  logic                              drop_free;
   logic          [       FLIT_W-1:0] buf_flit_q     [   NumBuffers] [MAX_TC_FLITS];
   logic                              wr_ptr_q;
   logic                              fin_ptr_q;
@@ -187,6 +189,9 @@ module thr_tclose_build
   logic        [    TICK_W-1:0] req_tick_q;
   logic                         req_buffer_q;
   logic        [    CountW-1:0] req_index_q;
+  logic                         req_rebuild_q;
+  logic                         req_cut_q;
+  logic                         req_cut;
   logic        [    CORE_W-1:0] req_core;
   logic        [ NUM_CORES-1:0] req_rest;
   logic                         read_take;
@@ -217,30 +222,44 @@ module thr_tclose_build
   assign tag_push.buffer = req_buffer_q;
   assign tag_push.flit = FlitIndexW'(req_index_q >> SlotW);
   assign tag_push.slot = SlotW'(req_index_q);
-  assign tag_push.last = req_rest == '0;
+  assign tag_push.last = (req_rest == '0) || req_cut_q;
+
+  // A rebuild still reading when a new tick-close for its endpoint becomes due is superseded by
+  // that build. Its next read is made its last and the buffer is dropped unsent, so that the
+  // first builds of the other peers do not wait behind the rest of its reads.
+  assign req_cut = req_busy_q && req_rebuild_q && !req_cut_q && new_due_q[req_ep_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_busy_q   <= 1'b0;
-      req_mask_q   <= '0;
-      req_ep_q     <= '0;
-      req_tick_q   <= '0;
-      req_buffer_q <= 1'b0;
-      req_index_q  <= '0;
-      next_ep_q    <= '0;
+      req_busy_q    <= 1'b0;
+      req_mask_q    <= '0;
+      req_ep_q      <= '0;
+      req_tick_q    <= '0;
+      req_buffer_q  <= 1'b0;
+      req_index_q   <= '0;
+      req_rebuild_q <= 1'b0;
+      req_cut_q     <= 1'b0;
+      next_ep_q     <= '0;
     end else if (pick) begin
-      req_busy_q   <= pick_mask != '0;
-      req_mask_q   <= pick_mask;
-      req_ep_q     <= pick_ep;
+      req_busy_q    <= pick_mask != '0;
+      req_mask_q    <= pick_mask;
+      req_ep_q      <= pick_ep;
+      req_rebuild_q <= !pick_first;
+      req_cut_q     <= 1'b0;
       // the tick the build is for, so that the contexts can answer for that tick
-      req_tick_q   <= pick_first ? mark_tick_q : built_tick_q[pick_ep];
-      req_buffer_q <= wr_ptr_q;
-      req_index_q  <= '0;
-      next_ep_q    <= pick_ep + 1'b1;
-    end else if (read_take) begin
-      req_busy_q  <= req_rest != '0;
-      req_mask_q  <= req_rest;
-      req_index_q <= req_index_q + 1'b1;
+      req_tick_q    <= pick_first ? mark_tick_q : built_tick_q[pick_ep];
+      req_buffer_q  <= wr_ptr_q;
+      req_index_q   <= '0;
+      next_ep_q     <= pick_ep + 1'b1;
+    end else begin
+      if (req_cut) begin
+        req_cut_q <= 1'b1;
+      end
+      if (read_take) begin
+        req_busy_q  <= (req_rest != '0) && !req_cut_q;
+        req_mask_q  <= req_rest;
+        req_index_q <= req_index_q + 1'b1;
+      end
     end
   end
 
@@ -402,6 +421,7 @@ module thr_tclose_build
         buf_mask_q[b]   <= '0;
         buf_nflits_q[b] <= '0;
         buf_crc_q[b]    <= '1;
+        buf_drop_q[b]   <= 1'b0;
       end
     end else begin
       if (pick) begin
@@ -411,7 +431,11 @@ module thr_tclose_build
         buf_mask_q[wr_ptr_q]   <= pick_mask;
         buf_nflits_q[wr_ptr_q] <= '0;
         buf_crc_q[wr_ptr_q]    <= '1;
+        buf_drop_q[wr_ptr_q]   <= 1'b0;
         wr_ptr_q               <= !wr_ptr_q;
+      end
+      if (req_cut) begin
+        buf_drop_q[req_buffer_q] <= 1'b1;
       end
       if (start_valid_q) begin
         buf_tick_q[start_buffer_q]   <= built_tick_q[start_ep_q];
@@ -426,7 +450,7 @@ module thr_tclose_build
         buf_state_q[fin_ptr_q] <= BUF_READY;
         fin_ptr_q              <= !fin_ptr_q;
       end
-      if (done_i) begin
+      if (done_i || drop_free) begin
         buf_state_q[send_ptr_q] <= BUF_FREE;
         send_ptr_q              <= !send_ptr_q;
       end
@@ -444,8 +468,9 @@ module thr_tclose_build
     end
   end
 
-  // to the link
-  assign valid_o = buf_state_q[send_ptr_q] == BUF_READY;
+  // to the link, a dropped build is freed in its turn
+  assign drop_free = (buf_state_q[send_ptr_q] == BUF_READY) && buf_drop_q[send_ptr_q];
+  assign valid_o = (buf_state_q[send_ptr_q] == BUF_READY) && !buf_drop_q[send_ptr_q];
   assign hdr_o = buf_hdr_q[send_ptr_q];
   assign nflits_o = buf_nflits_q[send_ptr_q];
   assign dst_o = buf_ep_q[send_ptr_q];
@@ -455,7 +480,7 @@ module thr_tclose_build
   always_comb begin
     pending_o = '0;
     for (int b = 0; b < NumBuffers; b++) begin
-      if (buf_state_q[b] != BUF_FREE) begin
+      if ((buf_state_q[b] != BUF_FREE) && !buf_drop_q[b]) begin
         pending_o[buf_ep_q[b]] = 1'b1;
       end
     end
@@ -590,7 +615,11 @@ module thr_tclose_build
               start_valid_q && closed_valid_q |-> closed_buffer_q != start_buffer_q)
   `THR_COVER(both_buffers_busy, buf_state_q[0] != BUF_FREE && buf_state_q[1] != BUF_FREE)
   `THR_COVER(read_tags_full, tag_count == ReadCountW'(READ_DEPTH))
+  `THR_ASSERT(cut_only_rebuild, req_cut_q |-> req_rebuild_q)
+  `THR_ASSERT(dropped_never_sent, start_i |-> !buf_drop_q[send_ptr_q])
   `THR_COVER(rebuild_started, pick && !pick_first)
+  `THR_COVER(rebuild_cut, req_cut)
+  `THR_COVER(dropped_build_freed, drop_free)
   `THR_COVER(
       old_ack_ignored,
       tc_acked_valid_i && built_q[tc_acked_ep_i] && tc_acked_tick_i != built_tick_q[tc_acked_ep_i])

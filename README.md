@@ -238,9 +238,10 @@ test.
   close is more than 32,767 ticks older than the marker would have it left
   out. A read of a damaged context word returns what was read. Reads now
   take every other issue slot, so `ack_ready_o` of the send side can drop
-  while a tick-close is read. A rebuild already reading at a marker still
-  delays the other peers' tick-closes (93 cycles at worst in
-  `tclose_silent_peer`).
+  while a tick-close is read. A rebuild still reading when a first build of its
+  endpoint becomes due is cut and dropped, but a rebuild for an endpoint
+  that has left `SUB_MASK` is not, and still delays the other peers'
+  tick-closes by its remaining reads.
 - Age-close gate: the window answer counts live slots, so a SACK hole
   above U can make it report an open window for a close that will park;
   the window answer and the pause bits are one or two cycles old; an age
