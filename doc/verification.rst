@@ -502,8 +502,11 @@ The scoreboard follows each pair through the handshake:
 * When ``PAIR_UP_LO`` of both instances shows both endpoints, the pair epochs are compared with
   the answer rule of the specification. Copies accepted from then on must be delivered exactly
   once in their tick.
-* Copies of the instance that kept its state to itself may be lost only in a tick delivered
-  with the error flag, except in test_resync_own_traffic, where none may be lost.
+* A tick delivered with the error flag may lack a copy only when its source had not closed the
+  tick before it at the receiver 64 cycles before the first beat, that is, when by then no
+  tick-close of the source for that tick or later had arrived together with every packet it
+  required. Releases wait for every peer that has closed, so only a failed peer can lose
+  copies as late. In test_resync_own_traffic no copy of a to itself may be lost at all.
 * At the end ``STAT[41]`` of each instance must hold its restarts, and every RESYNC_LOSS owed
   must be in the error log. The cycle watchdog of the testbench (20,000 cycles without a
   transfer, flit or delivery) and a bound of 30,000 cycles for the pairs to come up catch a
@@ -1212,7 +1215,8 @@ Known issues
 * While a peer is reset, the instance that kept its state sends nothing to itself until it
   restarts the pair. In ``test_resync_one_side`` a built no tick-close for ten ticks, failed
   itself by ``TICK_TIMEOUT`` and dropped 108 of its own events as late, in ticks delivered with
-  the error flag. The other resync tests accept such losses in flagged ticks.
+  the error flag. The other resync tests accept such losses in flagged ticks, from a source
+  that had not closed the tick before.
   ``test_resync_own_traffic`` does not, and is marked as an expected failure until the endpoint
   silence timer is built. It sets ``SILENCE_TIMEOUT`` of a to 500, a quarter of its
   ``TICK_TIMEOUT`` as for the reset values. In its last run b was reset at cycle 6,164, both

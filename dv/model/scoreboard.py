@@ -561,10 +561,12 @@ class Scoreboard:
                     and last is not None and not tick_after(event_tick(e), last)]
             flagged = set(self.error_ticks[ep]) if ep in self.flagged_losses else set()
             missing = [e for e in lost if event_tick(e) not in flagged
-                       or ep in self.kept_own and event_source(e) == ep]
+                       or ep in self.kept_own and event_source(e) == ep
+                       or self._closed_before(event_source(e), ep, event_tick(e))]
             if len(missing) < len(lost) and self.log:
-                self.log.info(f"{ep}: {len(lost) - len(missing)} events lost in ticks delivered "
-                              f"with the error flag")
+                sources = sorted({event_source(e) for e in lost if e not in set(missing)})
+                self.log.info(f"{ep}: {len(lost) - len(missing)} events of {sources} lost in ticks "
+                              f"delivered with the error flag")
             if missing:
                 self.fail(f"{ep}: {len(missing)} events never delivered in their tick, "
                           f"first {missing[0]:#018x} for tick {event_tick(missing[0])}, "
@@ -577,6 +579,38 @@ class Scoreboard:
             # which the statistics check counts
             if st.queue and dst in self.expected:
                 self.fail(f"{src}: {len(st.queue)} accepted copies for ({core}, {dst}) never sent")
+
+    def _closed_before(self, peer, ep, tick):
+        """Whether peer had closed the tick before tick at ep well before tick was released.
+
+        A bin released with the error flag may lack only the events of a peer that had not
+        closed the tick before it, a failed one, because the release waited for every other
+        peer. A tick-close counts when it arrived CLOSE_APPLY_CYCLES before the first beat, and
+        so does every packet it requires."""
+        released = self.delivered_at[ep].get(tick)
+        if released is None:
+            return False
+        before = (tick - 1) % 65536
+        by = released - CLOSE_APPLY_CYCLES
+        rec = self._closes_at(peer, ep, released)
+        newest, required = None, {}
+        for when, number, seqs in rec.history if rec else []:
+            if when >= by:
+                break
+            if newest is not None and not tick_after(number, newest):
+                continue
+            newest = number
+            required.update(seqs)
+        if newest is None or not tick_at_or_after(newest, before):
+            return False
+        for core, need in required.items():
+            st = self.streams.get((peer, core, ep))
+            if st is None:
+                return False
+            upto = unwrap(need, st.next_new)
+            if any(st.arrived.get(index, by) >= by for index in range(max(0, upto - 64), upto)):
+                return False
+        return True
 
     def trace(self, ep, event):
         """Where an event was last seen, for failure messages."""

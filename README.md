@@ -276,9 +276,13 @@ test.
   double-bit test hits it once, with one seed, wherever the next write
   lands, and those that fail a stream do not check STAT[4] or STAT[38];
   the free-list case of a reorder link error is tested at unit level only.
-  The resync tests accept lost events in ticks delivered with the error
-  flag, and the scoreboard cuts the tick-closes of a receiver that
-  restarts at the arrival of a new request.
+  The resync tests accept a lost event in a tick delivered with the error
+  flag when its source had not closed the tick before it at the receiver
+  64 cycles before the first beat. The scoreboard cuts the tick-closes of
+  a receiver that restarts at the arrival of the new request, or at the
+  start of the `RESYNC` write, and still judges a tick whose first beat
+  comes within 16 cycles by the tick-closes before the cut, since neither
+  the restart's latency nor the release's is specified.
 - The invariants of the block (retransmit slot states, reorder block
   lists, timer wheel membership, ingress order, assembler packets, send
   window) are checked by assertions in simulation but have no SymbiYosys
