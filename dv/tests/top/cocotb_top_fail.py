@@ -97,6 +97,24 @@ async def read_log(side):
     return entries
 
 
+async def read_logs(env, logs):
+    """Every instance's log records so far, appended to logs per endpoint."""
+    for ep, side in env.sides.items():
+        logs[ep] += await read_log(side)
+
+
+async def set_timers(env, side, tick_timeout=None, tc_resend=None, silence=None):
+    """Timer registers of one instance, with the values the checks of the environment need."""
+    if tick_timeout is not None:
+        await side.write(REG_TICK_TIMEOUT, tick_timeout)
+        env.scoreboard.tick_timeout[side.ep] = tick_timeout
+    if tc_resend is not None:
+        await side.write(REG_TC_RESEND, tc_resend)
+    if silence is not None:
+        await side.write(REG_SILENCE_TIMEOUT, silence)
+        env.silence_timeout[side.ep] = silence
+
+
 def inject(env, src, dst, pkt):
     """Put a held packet back into the network, to arrive at once."""
     env.router.serial += 1
@@ -347,6 +365,8 @@ async def test_stale_sack_after_reset(dut):
 # resync
 
 GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B]}
+RESYNC_TICK_TIMEOUT = 2000
+RESYNC_TC_RESEND = 256
 
 
 def other_side(env, ep):
@@ -377,9 +397,7 @@ async def reset_one(env, side, reset_id, epoch, reset_cycles=20, peer_restarts=T
     env.in_reset = False
     await side.write(REG_RESET_ID, reset_id)
     scoreboard.reset_ids[side.ep] = reset_id
-    await side.write(REG_TICK_TIMEOUT, 2000)
-    scoreboard.tick_timeout[side.ep] = 2000
-    await side.write(REG_TC_RESEND, 256)
+    await set_timers(env, side, RESYNC_TICK_TIMEOUT, RESYNC_TC_RESEND)
     await side.configure([EP_A, EP_B], [EP_A, EP_B], epoch, GROUPS)
     scoreboard.request_opened(side.ep, epoch)
 
@@ -409,16 +427,15 @@ async def pairs_up(env, epochs, limit=30000):
         if (x, y) in epochs and epoch != epochs[(x, y)]:
             wrong.append(f"pair ({x}, {y}) up at epoch {epoch}, expected {epochs[(x, y)]}")
     assert not wrong, "; ".join(wrong)
-    for ep, side in env.sides.items():
-        env.logs[ep] += await read_log(side)
+    await read_logs(env, env.logs)
     env.run_start = {ep: len(table) for ep, table in env.scoreboard.expected.items()}
 
 
 async def check_resync(env, restarts):
     """Restart counts, and a RESYNC_LOSS record wherever a restart freed unacknowledged packets."""
     problems = list(getattr(env, "problems", []))
+    await read_logs(env, env.logs)
     for ep, side in env.sides.items():
-        env.logs[ep] += await read_log(side)
         count = await side.read(REG_STAT + 4 * STAT_PAIR_RESTARTS)
         if ep in restarts and count != restarts[ep]:
             problems.append(f"STAT[41] of {ep} reads {count}, expected {restarts[ep]}")
@@ -444,9 +461,7 @@ async def start_pair(dut, seed):
     env.logs = {ep: [] for ep in env.sides}
     env.problems = []
     for side in env.sides.values():
-        await side.write(REG_TICK_TIMEOUT, 2000)
-        env.scoreboard.tick_timeout[side.ep] = 2000
-        await side.write(REG_TC_RESEND, 256)
+        await set_timers(env, side, RESYNC_TICK_TIMEOUT, RESYNC_TC_RESEND)
     await pairs_up(env, {})
     for side in env.sides.values():
         side.p_valid = 0.5
@@ -505,7 +520,7 @@ async def test_resync_own_traffic(dut):
     a, b = env.a, env.b
     env.scoreboard.kept_own.add(EP_A)
     # TICK_TIMEOUT is 2,000 here, so the silence timer keeps the ratio of the reset values
-    await a.write(REG_SILENCE_TIMEOUT, OWN_TRAFFIC_SILENCE)
+    await set_timers(env, a, silence=OWN_TRAFFIC_SILENCE)
     own_closes = []
 
     def own_close(dst, pkt, time):
@@ -554,22 +569,22 @@ def drop_first(ptype, count):
     return rule, lost
 
 
+async def lost_message_case(dut, seed, ptype, name):
+    rule, lost = drop_first(ptype, 2)
+    env = await resync_case(dut, seed=seed, drop=rule, epochs=ONE_SIDE_EPOCHS)
+    await env.drain()
+    assert lost[0] == 2, f"no {name} was dropped"
+    await check_resync(env, {EP_A: 1, EP_B: 0})
+
+
 @cocotb.test()
 async def test_resync_lost_ack(dut):
-    rule, lost = drop_first(TYPE_RS_ACK, 2)
-    env = await resync_case(dut, seed=53, drop=rule, epochs=ONE_SIDE_EPOCHS)
-    await env.drain()
-    assert lost[0] == 2, "no RS_ACK was dropped"
-    await check_resync(env, {EP_A: 1, EP_B: 0})
+    await lost_message_case(dut, 53, TYPE_RS_ACK, "RS_ACK")
 
 
 @cocotb.test()
 async def test_resync_lost_conf(dut):
-    rule, lost = drop_first(TYPE_RS_CONF, 2)
-    env = await resync_case(dut, seed=55, drop=rule, epochs=ONE_SIDE_EPOCHS)
-    await env.drain()
-    assert lost[0] == 2, "no RS_CONF was dropped"
-    await check_resync(env, {EP_A: 1, EP_B: 0})
+    await lost_message_case(dut, 55, TYPE_RS_CONF, "RS_CONF")
 
 
 @cocotb.test()
@@ -805,16 +820,9 @@ async def test_resync_old_epoch_resync_write(dut):
                          epochs={(EP_A, EP_B): 3, (EP_A, EP_A): 3})
 
 
-@cocotb.test()
-async def test_resync_old_epoch_both_reset(dut):
-    """b's first packet on a core is held during the first run; both instances are reset and b
-    comes back with the EPOCH of that run, a with another: the pair takes b's, and a takes the
-    held copy into the new run."""
-    env = await start_pair(dut, seed=87)
-    a, b = env.a, env.b
-    scoreboard = env.scoreboard
-    core = 7
-    others = [c for c in range(env.sizes.cores) if c != core]
+async def hold_first_packet(env, core):
+    """Every copy of b's first packet on a core is kept from a while old_run[0] is set, ten
+    events 50 ticks ahead. Returns the held copies and old_run."""
     held, old_run = [], [True]
 
     def hold(src, dst, pkt):
@@ -825,9 +833,23 @@ async def test_resync_old_epoch_both_reset(dut):
         return False
 
     env.router.drop_rules.append(hold)
-    env.offer_random(b, 10, [GROUP_TO_A], ahead=(50, 50), ports=[core])
-    await env.wait_until(lambda: held, 5000, "b's packet on core 7 held")
+    env.offer_random(env.b, 10, [GROUP_TO_A], ahead=(50, 50), ports=[core])
+    await env.wait_until(lambda: held, 5000, f"b's packet on core {core} held")
     assert held[0].header["seq"] == 0, f"held {held[0]}"
+    return held, old_run
+
+
+@cocotb.test()
+async def test_resync_old_epoch_both_reset(dut):
+    """b's first packet on a core is held during the first run; both instances are reset and b
+    comes back with the EPOCH of that run, a with another: the pair takes b's, and a takes the
+    held copy into the new run."""
+    env = await start_pair(dut, seed=87)
+    a, b = env.a, env.b
+    scoreboard = env.scoreboard
+    core = 7
+    others = [c for c in range(env.sizes.cores) if c != core]
+    held, old_run = await hold_first_packet(env, core)
     env.offer_random(a, 10 * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
     env.offer_random(b, 10 * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4), ports=others)
     await env.cycles(600)
@@ -950,16 +972,6 @@ async def test_resync_epoch_wrap(dut):
     core = 7
     others = [c for c in range(env.sizes.cores) if c != core]
 
-    # every copy of b's first packet on the core is kept from a during the first run
-    held, old_run = [], [True]
-
-    def hold(src, dst, pkt):
-        if src == EP_B and dst == EP_A and pkt.ptype == TYPE_DATA and pkt.header["core"] == core:
-            if not held:
-                held.append(pkt)
-            return old_run[0]
-        return False
-
     # acknowledgments of a for the stream (b, core), as (cycle, next expected sequence)
     acks = []
 
@@ -971,11 +983,8 @@ async def test_resync_epoch_wrap(dut):
         elif pkt.ptype == TYPE_DATA and pkt.header["ack_valid"] and pkt.header["ack_core"] == core:
             acks.append((time, pkt.header["ack_seq"]))
 
-    env.router.drop_rules.append(hold)
     env.router.on_sent.append(ack_of_core)
-    env.offer_random(b, 10, [GROUP_TO_A], ahead=(50, 50), ports=[core])
-    await env.wait_until(lambda: held, 5000, "b's packet on core 7 held")
-    assert held[0].header["seq"] == 0, f"held {held[0]}"
+    held, old_run = await hold_first_packet(env, core)
     stale_events = list(held[0].events)
     stale_epoch = held[0].header["epoch"]
 

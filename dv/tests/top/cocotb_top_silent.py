@@ -1,5 +1,3 @@
-import os
-
 import cocotb
 
 from dv.env.network import SilentEndpoint
@@ -7,9 +5,6 @@ from dv.env.pair_env import (
     EP_A,
     EP_B,
     GROUP_EMPTY,
-    GROUP_TO_A,
-    GROUP_TO_B,
-    GROUP_TO_BOTH,
     LOW_MARK_RESET,
     REG_INT_STATUS,
     REG_LOW_MARK,
@@ -23,22 +18,23 @@ from dv.model.silence import SilenceModel, skipped_cores
 from cocotb_top_fail import (
     CAUSE_PEER_TIMEOUT,
     CAUSE_RETRY_LIMIT,
+    GROUPS as PAIR_GROUPS,
     INT_PEER_FAIL,
     INT_STREAM_FAIL,
     INT_TICK_ERROR,
-    REG_TICK_TIMEOUT,
-    read_log,
+    LAYOUT,
+    offer_both,
+    read_logs,
+    set_timers,
 )
-
-LAYOUT = os.environ.get("THR_LAYOUT", "0") == "1"
 
 EP_SILENT = 14
 CAUSE_EP_SILENT = 26
 
 GROUP_TO_SILENT = 4
 GROUP_TO_ALL = 5
-GROUPS = {GROUP_TO_B: [EP_B], GROUP_TO_A: [EP_A], GROUP_TO_BOTH: [EP_A, EP_B], GROUP_EMPTY: [],
-          GROUP_TO_SILENT: [EP_SILENT], GROUP_TO_ALL: [EP_A, EP_B, EP_SILENT]}
+GROUPS = {**PAIR_GROUPS, GROUP_EMPTY: [], GROUP_TO_SILENT: [EP_SILENT],
+          GROUP_TO_ALL: [EP_A, EP_B, EP_SILENT]}
 
 # a quarter of the reset value keeps the test short; the peers' TICK_TIMEOUT stays above it
 SILENCE_CYCLES = 4096
@@ -74,11 +70,7 @@ async def start_with_silent(dut, seed, peer, answers, tick_timeout=None):
         if (silence, low_mark) != (SILENCE_TIMEOUT_RESET, LOW_MARK_RESET):
             problems.append(f"{side.ep}: SILENCE_TIMEOUT reads {silence} and LOW_MARK {low_mark} "
                             f"after reset, expected {SILENCE_TIMEOUT_RESET} and {LOW_MARK_RESET}")
-        await side.write(REG_SILENCE_TIMEOUT, SILENCE_CYCLES)
-        env.silence_timeout[side.ep] = SILENCE_CYCLES
-        if tick_timeout:
-            await side.write(REG_TICK_TIMEOUT, tick_timeout)
-            env.scoreboard.tick_timeout[side.ep] = tick_timeout
+        await set_timers(env, side, tick_timeout or None, silence=SILENCE_CYCLES)
     await env.configure(groups=GROUPS, sub=[EP_SILENT], peer=[EP_SILENT] if peer else [])
     await env.wait_pairs_up()
     env.start_ticks(1000, TICK_PERIOD)
@@ -92,11 +84,6 @@ async def start_with_silent(dut, seed, peer, answers, tick_timeout=None):
         else:
             problems.append(f"pair with the silent endpoint not up at a and b: {up}")
     return env, sink, problems
-
-
-def offer_exchange(env, per_core):
-    env.offer_random(env.a, per_core * env.sizes.cores, [GROUP_TO_B, GROUP_TO_BOTH], ahead=(1, 4))
-    env.offer_random(env.b, per_core * env.sizes.cores, [GROUP_TO_A, GROUP_TO_BOTH], ahead=(1, 4))
 
 
 def offer_silent(env, group, per_core):
@@ -116,7 +103,7 @@ async def exchange_until_silent(env, problems):
     limit = SILENCE_CYCLES + 6000
     while len(failed) < len(env.sides) and env.cycle - start < limit:
         if all(side.queued() < 100 for side in env.sides.values()):
-            offer_exchange(env, EXCHANGE_PER_WINDOW)
+            offer_both(env, EXCHANGE_PER_WINDOW)
         await env.cycles(WINDOW)
         for ep, side in env.sides.items():
             if ep not in failed and await side.read(REG_INT_STATUS) & INT_STREAM_FAIL:
@@ -139,8 +126,8 @@ async def exchange_until_silent(env, problems):
 async def check_silence_records(env, sink, problems, logs):
     """One EP_SILENT per spell of silence, and the streams that failed are those that sent to
     the endpoint, which the SKIPs name."""
-    for ep, side in env.sides.items():
-        logs[ep] += await read_log(side)
+    await read_logs(env, logs)
+    for ep in env.sides:
         model = SilenceModel(env.silence_timeout[ep])
         accepted = env.scoreboard.sink_accepted.get((ep, sink.ep), [])
         spells, close = model.from_sink(sink, ep, env.cycle, accepted)
@@ -176,14 +163,14 @@ async def silent_case(dut, seed, peer=False, answers=True):
                              3 * tick_timeout, "first release")
 
     # copies for the silent endpoint from a few cores, with the exchange running
-    offer_exchange(env, EXCHANGE_PER_WINDOW)
+    offer_both(env, EXCHANGE_PER_WINDOW)
     offer_silent(env, GROUP_TO_ALL, 6)
     failed = await exchange_until_silent(env, problems)
 
     # later copies on the failed streams are dropped and counted
     if failed:
         offer_silent(env, GROUP_TO_SILENT, 4)
-        offer_exchange(env, EXCHANGE_PER_WINDOW)
+        offer_both(env, EXCHANGE_PER_WINDOW)
     await env.drain()
 
     if peer:
@@ -200,8 +187,8 @@ async def check_peer_failure(env, problems, logs, tick_timeout):
     """The silent peer fails once by TICK_TIMEOUT on each instance; every later bin carries the
     error flag, and none waits for it again."""
     scoreboard = env.scoreboard
+    await read_logs(env, logs)
     for ep, side in env.sides.items():
-        logs[ep] += await read_log(side)
         timeouts = [e for e in logs[ep] if e[0] == CAUSE_PEER_TIMEOUT]
         if [e[1] for e in timeouts] != [EP_SILENT]:
             problems.append(f"{ep}: PEER_TIMEOUT records {timeouts}, expected one for {EP_SILENT}")

@@ -313,5 +313,5 @@ test.
   (port lists of split units, package structs, Murphi declarations that
   rumur cannot include, unit tests that set different knobs). Repeated
   code that was not merged: the candidate search of the assembler (free
-  and sweep candidates), the set-up of the silence and failure tests, and
-  nine lines of macro tiling arithmetic in the two RAM wrappers.
+  and sweep candidates), and nine lines of macro tiling arithmetic in the
+  two RAM wrappers.
