@@ -831,8 +831,8 @@ test_timeout_recovery              pass       worst 32 cycles after the expiry (
                                               reference counts from the acknowledgment that moves
                                               U, also when packet 2 leaves after it, as it did on
                                               14ccaaf
-test_tick_close_behind_closes      fails,     up to 585 cycles against a bound of 267 (send side
-                                   expected   revision before the merge)
+test_tick_close_behind_closes      fails,     286 to 569 cycles against a bound of 267 (team
+                                   expected   simulator, 2570ff5)
 test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends
 test_duplicate_after_release       pass       copy sent 2,793 cycles after its tick was delivered
 test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18 cycles
@@ -1078,23 +1078,34 @@ A tick pulse counts as near the NAK when it falls between 32 cycles before the N
 and the retransmission.
 
 Tick-close latency at the full size from ``test_tick_close_behind_closes`` (``make test``), in
-cycles from the tick pulse to the first tick-close header out of a, against a bound of 267.
-Packets of the tick counts the data packets from a with the ended tick as emit tick, and after
-pulse those of them whose header left a after the pulse.
+cycles from the tick pulse to the first tick-close header out of a, against a bound of 267,
+on the team simulator at 2570ff5. Packets of the tick counts the data packets from a with the
+ended tick as emit tick, and after pulse those of them whose header left a after the pulse.
+The last three columns come from a probe of the tick-close builder and the issue stage of the
+send contexts of a: the cycle after the pulse in which the marker entered the send contexts,
+the cycles in which the builder offered a sequence read that was not taken (64 reads were
+taken in each case), and the cycle of the last read.
 
-========== ===== ===== ===== ========== ===========
-Burst/core Lead  To a  To b  Packets of After pulse
+========== ===== ===== ===== ========== =========== ====== ======= =========
+Burst/core Lead  To a  To b  Packets of After pulse Marker Refused Last read
                              the tick
-========== ===== ===== ===== ========== ===========
-4          8     314   488   80         80
-4          30    529   571   211        122
-13         8     291   602   112        80
-13         30    605   766   527        151
-40         10    411   702   400        114
-40         40    573   920   1,487      213
-100        20    563   737   1,301      152
-100        60    802   983   447        183
-========== ===== ===== ===== ========== ===========
+========== ===== ===== ===== ========== =========== ====== ======= =========
+4          8     286   364   80         80          229    51      350
+4          30    369   449   206        129         305    58      435
+13         8     290   372   120        80          228    59      357
+13         30    447   543   445        149         360    97      528
+40         10    319   401   332        109         249    66      386
+40         40    351   445   809        137         293    66      430
+100        20    355   441   678        131         284    73      427
+100        60    473   569   342        185         394    90      555
+========== ===== ===== ===== ========== =========== ====== ======= =========
+
+The bound gives 174 cycles to the copies and closes ahead of the marker and 64 to the reads.
+The marker came 228 to 394 cycles after the pulse, and from the marker to the last read took
+117 to 163 cycles, because a read gets the issue slot only every other cycle and the closes
+queued before it go first. The builder left a read unoffered in three cycles of each case (its pick, and the step
+from the first endpoint to the second), and its header left 12 cycles after the last read, 8 of
+them the response time of the send contexts.
 
 In ``test_stale_tick_close`` (``make test``) the control link from b to a was cut for 9,572
 cycles and 273 control packets were dropped. Each instance sent 60 tick-closes to the other for
@@ -1197,8 +1208,9 @@ Known issues
 * The pause check cannot see when a packet closed. A packet whose events were all accepted
   before a pause but which closed during it, and then left inside the pause, is not caught.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
-  size the first tick-close leaves a 291 to 983 cycles after the pulse against a bound of 267.
-  At the layout size the worst was 187 against 141.
+  size the first tick-close leaves a 286 to 569 cycles after the pulse against a bound of 267
+  (team simulator, 2570ff5). At the layout size the worst was 187 against 141 on an earlier
+  revision.
 * The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` and
   ``STAT[43]`` together only as a lower bound and ``STAT[43]`` only as zero without an RNR or a restart, because the wire
   does not show which packets were refused and which expiries happened.

@@ -196,10 +196,15 @@ test.
   1.2 copies per cycle, the limit now written in the specification
   (`link_rate_many_streams`, expected failure against its 1.75).
 - `test_tick_close_behind_closes` is an expected failure: the first
-  tick-close leaves up to 585 cycles after the tick pulse against a bound
-  of 267 (822 before the sequence reads took every other issue slot of
-  the send-context pipeline, measured before the one-close-per-cycle
-  assembler was merged).
+  tick-close leaves 286 to 569 cycles after the tick pulse against a bound
+  of 267 (team simulator, 2570ff5). The marker reaches the send contexts
+  228 to 394 cycles after the pulse, against 174 cycles for the copies and
+  closes ahead of it in the bound, and the 64 sequence reads of the two
+  endpoints take 117 to 163 cycles against 64, because a read gets every
+  other issue slot of the send-context pipeline and the closes queued
+  before it go first. The tick-close builder offers a read in every cycle
+  of a build but three and adds 12 cycles after the last read, so the
+  remedy lies in the send-context pipeline and ahead of the marker.
 - Timing: full-size synthesis failed by 65.0 ps at 1,439 endpoints in the
   receive unit on the RTL with the port registers (1631dd5), the send side
   by 139 ps on its own revision (`init_done_q` into the contexts' first
