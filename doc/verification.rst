@@ -619,6 +619,10 @@ was dropped by the epoch check, and the one after the 16th was acknowledged and 
 delivered. With the change every test of ``test_top_fail.py`` passed on Verilator (26 passed,
 ``python3 -m pytest -n 2 dv/tests/top/test_top_fail.py``) and on the team simulator (the same
 command with ``THR_SIM=team``).
+With the tick-close builder's cut of superseded rebuilds, the narrower excuse of losses in
+flagged ticks and the shared set-up of the failure and silence tests, the transmit unit test
+and ``test_top_fail.py`` passed again on both simulators (27 passed on each). No test lost a
+copy in a tick delivered with the error flag, so the excuse itself was not exercised.
 
 test_resync_software_crossing was an expected failure after the last merges: b released tick
 1001 without a tick-close for 1000 from a. A probe of the wire showed that b took that
