@@ -836,8 +836,9 @@ test_timeout_recovery              pass       worst 32 cycles after the expiry (
                                               U, also when packet 2 leaves after it, as it did on
                                               14ccaaf
 test_tick_close_behind_closes      fails,     286 to 569 cycles against a bound of 267 (team
-                                   expected   simulator, 2570ff5)
-test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends
+                                   expected   simulator, 2570ff5 and 516ae0c)
+test_stale_tick_close              pass       no stale tick-close, 14 and 24 re-sends (516ae0c), 19
+                                              and 24 before rebuilds were cut
 test_duplicate_after_release       pass       copy sent 2,793 cycles after its tick was delivered
 test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18 cycles
 test_rob_overload_rnr              fails      passed at the last landing; on 14ccaaf the drain
