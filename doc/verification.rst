@@ -484,8 +484,11 @@ The scoreboard follows each pair through the handshake:
   a reset instance are cut at its reset, and those held by the other instance at the arrival
   of the new request, which restarts the pair there. A receiver that has never been up with
   the reset instance does not restart, so it keeps them. A tick is checked when its TLAST beat
-  is taken, and a tick whose first beat came before a cut is judged by the ticks of the
-  tick-closes that counted before it. A tick-close is recorded only when its epoch is the
+  is taken, and a tick whose first beat came less than 16 cycles after a cut is judged by the
+  ticks of the tick-closes that counted before it. The 16 cycles cover the time from the cut
+  to the restart (6 to 7 cycles after the start of the ``RESYNC`` write or the arrival of the
+  request) and from a release to its first beat (5 cycles), neither of which the
+  specification gives. A tick-close is recorded only when its epoch is the
   receiver's pair epoch. That is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``,
   the answer's epoch once the answer is sent or reaches the requester, and the old epoch plus
   one after a ``RESYNC`` write. Tick-closes that arrive between a restart and its answer are
@@ -504,8 +507,11 @@ The scoreboard follows each pair through the handshake:
 * When ``PAIR_UP_LO`` of both instances shows both endpoints, the pair epochs are compared with
   the answer rule of the specification. Copies accepted from then on must be delivered exactly
   once in their tick.
-* Copies of the instance that kept its state to itself may be lost only in a tick delivered
-  with the error flag, except in test_resync_own_traffic, where none may be lost.
+* A tick delivered with the error flag may lack a copy only when its source had not closed the
+  tick before it at the receiver 64 cycles before the first beat, that is, when by then no
+  tick-close of the source for that tick or later had arrived together with every packet it
+  required. Releases wait for every peer that has closed, so only a failed peer can lose
+  copies as late. In test_resync_own_traffic no copy of a to itself may be lost at all.
 * At the end ``STAT[41]`` of each instance must hold its restarts, and every RESYNC_LOSS owed
   must be in the error log. The cycle watchdog of the testbench (20,000 cycles without a
   transfer, flit or delivery) and a bound of 30,000 cycles for the pairs to come up catch a
@@ -600,11 +606,28 @@ passes there with the same simulated time as on Verilator.
 
 In the CI run of 14ccaaf, after the send-side silence timer and the other changes were merged,
 test_resync_own_traffic and the three silent-endpoint tests passed on both simulators, and
-test_resync_epoch_wrap failed on both: b released tick 1002 without a tick-close for 1001
-from a. It is listed in the README known issues and was not probed. On the team simulator
+test_resync_epoch_wrap failed on both: a released tick 1002 without a tick-close for 1001
+from b. On the team simulator
 test_resync_software_crossing passed its checks, but the tick tracker's request handshake check
 fired when a restart of the walked peer withdrew its request. The withdrawal is part of the
 restart, so the check now allows it.
+
+A probe of the tick tracker of a showed the cause of the epoch wrap failure. a applied b's
+tick-close for 1001 at cycle 6,356 and released bin 1002 at cycle 6,384. The test started its
+fifth ``RESYNC`` write at cycle 6,385, where the scoreboard cut the tick-closes of b, and the
+restart reached the tick tracker at cycle 6,392. The first beat of tick 1002 came at cycle
+6,389, after the cut, so the scoreboard judged it by the empty record of the new run. The
+release came before the write, so the fault was in the scoreboard. Which of the merges moved
+the write and the release against each other was not bisected. A cut now counts for first beats up to 16 cycles later (see above), and the test
+passes on both simulators: the 16 restarts took 3,492 cycles, the copy sent in after the 15th
+was dropped by the epoch check, and the one after the 16th was acknowledged and its ten events
+delivered. With the change every test of ``test_top_fail.py`` passed on Verilator (26 passed,
+``python3 -m pytest -n 2 dv/tests/top/test_top_fail.py``) and on the team simulator (the same
+command with ``THR_SIM=team``).
+With the tick-close builder's cut of superseded rebuilds, the narrower excuse of losses in
+flagged ticks and the shared set-up of the failure and silence tests, the transmit unit test
+and ``test_top_fail.py`` passed again on both simulators (27 passed on each). No test lost a
+copy in a tick delivered with the error flag, so the excuse itself was not exercised.
 
 test_resync_software_crossing was an expected failure after the last merges: b released tick
 1001 without a tick-close for 1000 from a. A probe of the wire showed that b took that
@@ -817,9 +840,10 @@ test_timeout_recovery              pass       worst 32 cycles after the expiry (
                                               reference counts from the acknowledgment that moves
                                               U, also when packet 2 leaves after it, as it did on
                                               14ccaaf
-test_tick_close_behind_closes      fails,     up to 585 cycles against a bound of 267 (send side
-                                   expected   revision before the merge)
-test_stale_tick_close              pass       no stale tick-close, 19 and 24 re-sends
+test_tick_close_behind_closes      fails,     286 to 569 cycles against a bound of 267 (team
+                                   expected   simulator, 2570ff5 and 516ae0c)
+test_stale_tick_close              pass       no stale tick-close, 14 and 24 re-sends (516ae0c), 19
+                                              and 24 before rebuilds were cut
 test_duplicate_after_release       pass       copy sent 2,793 cycles after its tick was delivered
 test_sequence_wrap_gap             pass       NAK recovery across the wrap in 18 cycles
 test_rob_overload_rnr              fails      passed at the last landing; on 14ccaaf the drain
@@ -1070,23 +1094,34 @@ A tick pulse counts as near the NAK when it falls between 32 cycles before the N
 and the retransmission.
 
 Tick-close latency at the full size from ``test_tick_close_behind_closes`` (``make test``), in
-cycles from the tick pulse to the first tick-close header out of a, against a bound of 267.
-Packets of the tick counts the data packets from a with the ended tick as emit tick, and after
-pulse those of them whose header left a after the pulse.
+cycles from the tick pulse to the first tick-close header out of a, against a bound of 267,
+on the team simulator at 2570ff5. Packets of the tick counts the data packets from a with the
+ended tick as emit tick, and after pulse those of them whose header left a after the pulse.
+The last three columns come from a probe of the tick-close builder and the issue stage of the
+send contexts of a: the cycle after the pulse in which the marker entered the send contexts,
+the cycles in which the builder offered a sequence read that was not taken (64 reads were
+taken in each case), and the cycle of the last read.
 
-========== ===== ===== ===== ========== ===========
-Burst/core Lead  To a  To b  Packets of After pulse
+========== ===== ===== ===== ========== =========== ====== ======= =========
+Burst/core Lead  To a  To b  Packets of After pulse Marker Refused Last read
                              the tick
-========== ===== ===== ===== ========== ===========
-4          8     314   488   80         80
-4          30    529   571   211        122
-13         8     291   602   112        80
-13         30    605   766   527        151
-40         10    411   702   400        114
-40         40    573   920   1,487      213
-100        20    563   737   1,301      152
-100        60    802   983   447        183
-========== ===== ===== ===== ========== ===========
+========== ===== ===== ===== ========== =========== ====== ======= =========
+4          8     286   364   80         80          229    51      350
+4          30    369   449   206        129         305    58      435
+13         8     290   372   120        80          228    59      357
+13         30    447   543   445        149         360    97      528
+40         10    319   401   332        109         249    66      386
+40         40    351   445   809        137         293    66      430
+100        20    355   441   678        131         284    73      427
+100        60    473   569   342        185         394    90      555
+========== ===== ===== ===== ========== =========== ====== ======= =========
+
+The bound gives 174 cycles to the copies and closes ahead of the marker and 64 to the reads.
+The marker came 228 to 394 cycles after the pulse, and from the marker to the last read took
+117 to 163 cycles, because a read gets the issue slot only every other cycle and the closes
+queued before it go first. The builder left a read unoffered in three cycles of each case (its pick, and the step
+from the first endpoint to the second), and its header left 12 cycles after the last read, 8 of
+them the response time of the send contexts.
 
 In ``test_stale_tick_close`` (``make test``) the control link from b to a was cut for 9,572
 cycles and 273 control packets were dropped. Each instance sent 60 tick-closes to the other for
@@ -1189,8 +1224,9 @@ Known issues
 * The pause check cannot see when a packet closed. A packet whose events were all accepted
   before a pause but which closed during it, and then left inside the pause, is not caught.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
-  size the first tick-close leaves a 291 to 983 cycles after the pulse against a bound of 267.
-  At the layout size the worst was 187 against 141.
+  size the first tick-close leaves a 286 to 569 cycles after the pulse against a bound of 267
+  (team simulator, 2570ff5). At the layout size the worst was 187 against 141 on an earlier
+  revision.
 * The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` and
   ``STAT[43]`` together only as a lower bound and ``STAT[43]`` only as zero without an RNR or a restart, because the wire
   does not show which packets were refused and which expiries happened.
@@ -1207,7 +1243,8 @@ Known issues
 * While a peer is reset, the instance that kept its state sends nothing to itself until it
   restarts the pair. In ``test_resync_one_side`` a built no tick-close for ten ticks, failed
   itself by ``TICK_TIMEOUT`` and dropped 108 of its own events as late, in ticks delivered with
-  the error flag. The other resync tests accept such losses in flagged ticks.
+  the error flag. The other resync tests accept such losses in flagged ticks, from a source
+  that had not closed the tick before.
   ``test_resync_own_traffic`` does not, and is marked as an expected failure until the endpoint
   silence timer is built. It sets ``SILENCE_TIMEOUT`` of a to 500, a quarter of its
   ``TICK_TIMEOUT`` as for the reset values. In its last run b was reset at cycle 6,164, both

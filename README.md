@@ -162,7 +162,7 @@ test.
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI run of 18b1213) | `make test`, `make coverage-report` |
-| Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes but `test_resync_epoch_wrap` (see Known issues) | `make test` (top, fail) |
+| Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten once the read-back of `ECC_INJECT` accepts an injection already taken | `make test` (top, ecc) |
 | Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator | `make test-team` |
 
@@ -186,9 +186,6 @@ test.
   The same drain with 1%, 3% and 10% of the data packets lost completes,
   but its traffic lies beyond the rule as well, so another seed can stop
   it in the same way (by the reading above, not run).
-- `test_resync_epoch_wrap` passed at the last landing and now fails on the
-  team simulator: b releases tick 1002 without a tick-close for 1001 from
-  a after the sixteenth restart. Not probed.
 - The 100,000-cycle lossy goodput run (`make test-long`, RTL of
   18b1213) delivers 0.724 / 0.780 events per cycle against 1.4, and its
   drain stops with 4,536 events waiting for later ticks;
@@ -223,10 +220,15 @@ test.
   1.2 copies per cycle, the limit now written in the specification
   (`link_rate_many_streams`, expected failure against its 1.75).
 - `test_tick_close_behind_closes` is an expected failure: the first
-  tick-close leaves up to 585 cycles after the tick pulse against a bound
-  of 267 (822 before the sequence reads took every other issue slot of
-  the send-context pipeline, measured before the one-close-per-cycle
-  assembler was merged).
+  tick-close leaves 286 to 569 cycles after the tick pulse against a bound
+  of 267 (team simulator, 2570ff5). The marker reaches the send contexts
+  228 to 394 cycles after the pulse, against 174 cycles for the copies and
+  closes ahead of it in the bound, and the 64 sequence reads of the two
+  endpoints take 117 to 163 cycles against 64, because a read gets every
+  other issue slot of the send-context pipeline and the closes queued
+  before it go first. The tick-close builder offers a read in every cycle
+  of a build but three and adds 12 cycles after the last read, so the
+  remedy lies in the send-context pipeline and ahead of the marker.
 - Timing: `make synth` fails at both sizes on 3c101c0, by one endpoint,
   -222 ps at full size and -103 ps at layout size. The path runs from the
   assembler's open flags through the search for the next age candidate
@@ -272,8 +274,10 @@ test.
   older than the read's tick would have it left out. A read of a damaged
   context word returns what was read. Reads now take every other issue
   slot, so `ack_ready_o` of the send side can drop while a tick-close is
-  read. A rebuild already reading at a marker still delays the other
-  peers' tick-closes (93 cycles at worst in `tclose_silent_peer`).
+  read. A rebuild still reading when a first build of its
+  endpoint becomes due is cut and dropped, but a rebuild for an endpoint
+  that has left `SUB_MASK` is not, and still delays the other peers'
+  tick-closes by its remaining reads.
 - Age-close gate: the window answer counts live slots, so a SACK hole
   above U can make it report an open window for a close that will park;
   the window answer and the pause bits are one or two cycles old; an age
@@ -308,9 +312,13 @@ test.
   double-bit test hits it once, with one seed, wherever the next write
   lands, and those that fail a stream do not check STAT[4] or STAT[38];
   the free-list case of a reorder link error is tested at unit level only.
-  The resync tests accept lost events in ticks delivered with the error
-  flag, and the scoreboard cuts the tick-closes of a receiver that
-  restarts at the arrival of a new request.
+  The resync tests accept a lost event in a tick delivered with the error
+  flag when its source had not closed the tick before it at the receiver
+  64 cycles before the first beat. The scoreboard cuts the tick-closes of
+  a receiver that restarts at the arrival of the new request, or at the
+  start of the `RESYNC` write, and still judges a tick whose first beat
+  comes within 16 cycles by the tick-closes before the cut, since neither
+  the restart's latency nor the release's is specified.
 - The invariants of the block (retransmit slot states, reorder block
   lists, timer wheel membership, ingress order, assembler packets, send
   window) are checked by assertions in simulation but have no SymbiYosys
@@ -341,5 +349,5 @@ test.
   (port lists of split units, package structs, Murphi declarations that
   rumur cannot include, unit tests that set different knobs). Repeated
   code that was not merged: the candidate search of the assembler (free
-  and sweep candidates), the set-up of the silence and failure tests, and
-  nine lines of macro tiling arithmetic in the two RAM wrappers.
+  and sweep candidates), and nine lines of macro tiling arithmetic in the
+  two RAM wrappers.
