@@ -159,6 +159,12 @@ module thr_reorder_free
   `THR_ASSERT(give_in_read_cycle, give_i |-> !write_phase_i)
   `THR_ASSERT(refill_lands_in_read_cycle, refill_q != REFILL_NONE |-> !write_phase_i)
   `THR_ASSERT(no_double_give, give_i |-> 32'(free_q) < ROB_BLOCKS)
+  `THR_ASSERT(stack_in_range, 32'(stack_count_q) <= STACK_DEPTH)
+  `THR_ASSERT(list_in_range, 32'(list_count_q) <= ROB_BLOCKS)
+  `THR_ASSERT(fresh_in_range, 32'(fresh_q) <= ROB_BLOCKS)
+  `THR_ASSERT(refill_has_room,
+              refill_q != REFILL_NONE |-> 32'(stack_count_q) < STACK_DEPTH && !write_phase_i)
+  `THR_ASSERT(refill_from_list, refill_q == REFILL_LIST |-> list_count_q != '0)
   `THR_COVER(list_push, link_wr_req_o)
   `THR_COVER(list_refill, refill_q == REFILL_LIST)
   // verilator lint_on SYNCASYNCNET

@@ -527,6 +527,12 @@ module thr_reorder_store
               sweep_give && !orphan_give |-> !used_q[sweep_block_q] && !on_stack)
   `THR_ASSERT(owned_plus_free, sweep_q == SWEEP_IDLE |-> 32'($countones(used_q)
                                ) + 32'(free_count_o) == ROB_BLOCKS)
+  `THR_ASSERT(drain_rows_in_range,
+              active_q |-> last_rows_q != '0 && 32'(last_rows_q) <= RowsPerBlock)
+  `THR_ASSERT(drain_index_in_last_block,
+              active_q && cur_block_q == last_block_q |-> 32'(cur_index_q) < 32'(last_rows_q))
+  `THR_ASSERT(link_wait_after_first_row,
+              link_wait_q |-> active_q && write_phase_q && cur_index_q == RowIdxW'(1))
   `THR_COVER(drain_cut_on_link_error, read_row && cut && !last_row)
   `THR_COVER(free_list_dropped, list_bad)
   `THR_COVER(sweep_returns_block, sweep_give)
@@ -534,6 +540,60 @@ module thr_reorder_store
   `THR_COVER(sweep_waits_for_drain, sweep_q == SWEEP_RUN && !write_phase_q && drain_give)
   `THR_COVER(two_lists_in_one_sweep, &orphan_q)
   `THR_COVER(cut_beside_rebuild_end, read_row && cut && sweep_q == SWEEP_RUN)
+
+  for (genvar b = 0; b < NUM_BINS; b++) begin : g_bin_check
+    `THR_ASSERT(tail_rows_in_range,
+                nonempty_q[b] |-> tail_rows_q[b] != '0 && 32'(tail_rows_q[b]) <= RowsPerBlock)
+  end
+
+`ifndef SYNTHESIS
+  // Ghost owner of every block, kept from the take, hand-over and give events. A block left
+  // behind by a cut list becomes an orphan when its drain ends, and a block of a dropped free
+  // list stays free, so the sweep may give back only orphans and free blocks.
+  typedef enum logic [1:0] {
+    GHOST_FREE,
+    GHOST_BIN,
+    GHOST_DRAIN,
+    GHOST_ORPHAN
+  } ghost_e;
+
+  ghost_e ghost_q[ROB_BLOCKS];
+  logic [ROB_BLOCKS-1:0][BIN_W-1:0] ghost_bin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < ROB_BLOCKS; k++) begin
+        ghost_q[k] <= GHOST_FREE;
+        ghost_bin_q[k] <= '0;
+      end
+    end else begin
+      for (int unsigned k = 0; k < ROB_BLOCKS; k++) begin
+        if (read_row && drain_end && ghost_q[k] == GHOST_DRAIN) begin
+          ghost_q[k] <= GHOST_ORPHAN;
+        end
+        if (drain_start_i && ghost_q[k] == GHOST_BIN && ghost_bin_q[k] == drain_bin_i) begin
+          ghost_q[k] <= GHOST_DRAIN;
+        end
+        if (write_row && need_block && take_block == BLOCK_W'(k)) begin
+          ghost_q[k] <= GHOST_BIN;
+          ghost_bin_q[k] <= row_bin_i;
+        end
+        if (give && give_block == BLOCK_W'(k)) begin
+          ghost_q[k] <= GHOST_FREE;
+        end
+      end
+    end
+  end
+
+  `THR_ASSERT(ghost_take_free, write_row && need_block |-> ghost_q[take_block] == GHOST_FREE)
+  `THR_ASSERT(ghost_drain_gives_own, drain_give |-> ghost_q[cur_block_q] == GHOST_DRAIN)
+  `THR_ASSERT(ghost_orphan_given, orphan_give |-> ghost_q[sweep_block_q] == GHOST_ORPHAN)
+  `THR_ASSERT(ghost_rebuild_gives_free,
+              sweep_give && !orphan_give |-> ghost_q[sweep_block_q] == GHOST_FREE)
+  `THR_ASSERT(ghost_swept_owner_bit,
+              used_q[sweep_block_q] == (ghost_q[sweep_block_q] != GHOST_FREE))
+  `THR_ASSERT(ghost_drain_owner_bit, active_q |-> used_q[cur_block_q])
+`endif
   // verilator lint_on SYNCASYNCNET
 
 endmodule
