@@ -127,7 +127,7 @@ model:
 FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:count2 err_log:records \
 	tx_credit:typical tx_credit:minimum tx_credit:reach \
 	ing_banks:banks ing_banks:reach ing_knockout:ports8 ing_knockout:reach \
-	rob_free:prove rob_free:reach rob_blocks:prove rob_blocks:reach
+	rob_free:prove rob_free:reach rob_blocks:prove rob_blocks:reach asm_window:prove asm_window:reach
 
 .PHONY: formal coverage coverage-report
 
