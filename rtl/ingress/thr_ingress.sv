@@ -390,6 +390,25 @@ module thr_ingress
   end
 
   `THR_ASSERT(marker_in_order, marker_q && marker_seen_q |-> marker_newer)
+
+  // each winner is a register granted in the cycle before, and no register wins twice
+  logic [NUM_CORES-1:0] grant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= '0;
+    end else begin
+      grant_q <= grant;
+    end
+  end
+
+  for (genvar j = 0; j < NumSections; j++) begin : gen_winner_check
+    `THR_ASSERT(winner_was_granted, win_valid_q[j] |-> grant_q[win_index_q[j]])
+    for (genvar k = j + 1; k < NumSections; k++) begin : gen_pair
+      `THR_ASSERT(winners_distinct,
+                  win_valid_q[j] && win_valid_q[k] |-> win_index_q[j] != win_index_q[k])
+    end
+  end
 `endif
 
   `THR_ASSERT(pending_room, marker_push |-> pending_count_q != PendingCountW'(PendingDepth))

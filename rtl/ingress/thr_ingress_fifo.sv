@@ -135,6 +135,30 @@ module thr_ingress_fifo
               (pop_entry_o[1]))
   `THR_ASSERT_KNOWN(entry0_known, pop_valid_o[0] ? pop_entry_o[0] : '0)
   `THR_ASSERT_KNOWN(entry1_known, pop_valid_o[1] ? pop_entry_o[1] : '0)
+`ifndef SYNTHESIS
+  // Reference queue with its head at slot zero, pushed in lane order. The banks must act as
+  // this one queue.
+  thr_ing_entry_t shadow_q[Capacity];
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Capacity; i++) begin
+      int source;
+      int lane;
+      source = i + int'(pop_count);
+      lane   = i + int'(pop_count) - int'(count_q);
+      if (source < int'(count_q)) begin
+        shadow_q[i] <= shadow_q[source];
+      end else if (lane >= 0 && lane < NUM_BANKS && push_valid_i[lane]) begin
+        shadow_q[i] <= push_entry_i[lane];
+      end
+    end
+  end
+
+  `THR_ASSERT(lane0_is_oldest, pop_valid_o[0] |-> pop_entry_o[0] == shadow_q[0])
+  `THR_ASSERT(lane1_is_second, pop_valid_o[1] |-> pop_entry_o[1] == shadow_q[1])
+  `THR_ASSERT(lanes_follow_count,
+              pop_valid_o == {count_q > COUNT_W'(1), count_q != '0})
+`endif
   `THR_COVER(queue_full, count_q == COUNT_W'(Capacity))
   `THR_COVER(two_out, lane_pop == 2'b11)
   // verilator lint_on SYNCASYNCNET

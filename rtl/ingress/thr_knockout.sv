@@ -200,6 +200,8 @@ module thr_knockout #(
   `THR_ASSERT(stages_disjoint, (first_grant & last_grant) == '0)
   `THR_ASSERT(limit_in_range, 32'(limit_i) <= NUM_OUTPUTS)
   `THR_ASSERT(winners_packed, ((win_valid_o + 1'b1) & win_valid_o) == '0)
+  `THR_ASSERT(carry_sits_out, (carry_q & ~busy_q) == '0)
+  `THR_ASSERT(owed_within_carry, 32'(owed_q) <= $countones(carry_q) && carry_limit_q >= owed_q)
   `THR_ASSERT_KNOWN(request_known, request_i)
   `THR_COVER(all_outputs_busy,
              grant_count_o == LIMIT_W'(NUM_OUTPUTS) && offer_count > CountW'(NUM_OUTPUTS))
