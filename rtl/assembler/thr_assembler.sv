@@ -325,6 +325,24 @@ module thr_assembler
   end
 
   `THR_ASSERT(slot_not_shared, slot_take_o |-> !slot_owned_q[slot_id_i])
+
+  // the close of a packet names the stream and tick of the copy that opened its slot
+  logic [NUM_SLOTS-1:0][STREAM_W-1:0] slot_stream_q;
+  logic [NUM_SLOTS-1:0][TICK_W-1:0] slot_tick_q;
+
+  always_ff @(posedge clk_i) begin
+    if (slot_take_o) begin
+      slot_stream_q[slot_id_i] <= open_a ? head[0].stream : head[1].stream;
+      slot_tick_q[slot_id_i] <= open_a ? head[0].emit_tick : head[1].emit_tick;
+    end
+  end
+
+  `THR_ASSERT(close_names_stream,
+              close_valid_o && !close_o.marker |-> close_o.stream == slot_stream_q[close_o.slot])
+  `THR_ASSERT(close_names_tick,
+              close_valid_o && !close_o.marker |-> close_o.tick == slot_tick_q[close_o.slot])
+  `THR_ASSERT(desc_names_tick,
+              desc_wr_valid_o |-> desc_wr_o.desc.emit_tick == slot_tick_q[desc_wr_o.slot])
   `THR_ASSERT(events_conserved, appended_q == closed_events_q + held_events)
 
   // Each stream counts its copies taken and closed, and each entry keeps the count of its stream
