@@ -3,39 +3,59 @@ Formal proofs
 
 The proofs cover the units whose faults a random test reaches least easily: the common FIFO
 (``thr_fifo``), which carries every queue of the block, the error log (``thr_err_log``),
-whose overflow count must account for every report it could not keep, and the transmit credit
+whose overflow count must account for every report it could not keep, the transmit credit
 counters of the scheduler (``thr_tx_sched``) together with the framer (``thr_framer``) that
-loads the flits they count. Each proof pairs the unit with a small reference model in a
-wrapper under ``dv/formal``. The wrapper drives the unit's inputs freely after a reset in the
+loads the flits they count, the block lists of the reorder buffer, the ingress queue and the
+input window of the packet assembler. The assembler's packets have a wrapper but no proof
+(see Assembler). Each proof pairs the unit
+with a small reference model or ghost state in a wrapper under ``dv/formal``. The wrapper drives the unit's inputs freely after a reset in the
 first cycle and compares the unit with the model every cycle. SymbiYosys reads the RTL through Yosys with ``read_slang`` and ``SYNTHESIS``
 defined, so the RTL's own concurrent assertions are left out and the proofs rest on the
 wrapper's immediate assertions only.
 
 ``make formal`` runs every task below, writes each run to ``build/formal/<file>_<task>`` and
 its log to ``build/formal-<file>_<task>.log``, and fails on any result other than the one
-expected. The whole target took 386 s on the shared machine under load, 333 s of them in task
-``records``, whose row gives its process time.
+expected. Before the ingress, reorder and window tasks were added, the whole target took 386 s
+on the shared machine under load, 333 s of them in task ``records``, whose row gives its
+process time. The eight ingress and reorder tasks took 186 s together and the two window tasks
+16 s, run one after another with the target's command at a load average of 31 to 35.
 
-========== ======== ================= ========================= ============ ========
-File       Task     Size              Mode                      Result       Time
-========== ======== ================= ========================= ============ ========
-fifo       depth4   4 entries, 4 bits k-induction, depth 6      proved       < 1 s
-fifo       depth3   3 entries, 4 bits k-induction, depth 5      proved       1 s
-err_log    count4   16 entries,       k-induction, depth 2      proved       < 1 s
-                    4-bit count
-err_log    count3   16 entries,       k-induction, depth 2      proved       < 1 s
-                    3-bit count
-err_log    count2   16 entries,       k-induction, depth 2      proved       < 1 s
-                    2-bit count
-err_log    records  16 entries,       k-induction, depth 2      proved       71 s
-                    8-bit count
-tx_credit  typical  router of 32 and  k-induction, depth 8      proved       7 s
-                    16 credits
-tx_credit  minimum  router of 8 and   k-induction, depth 8      proved       6 s
-                    5 credits
-tx_credit  reach    router of 8 and   cover, depth 24           all six      11 s
-                    5 credits                                   reached
-========== ======== ================= ========================= ============ ========
+============ ======== ================= ========================= ============ ========
+File         Task     Size              Mode                      Result       Time
+============ ======== ================= ========================= ============ ========
+fifo         depth4   4 entries, 4 bits k-induction, depth 6      proved       < 1 s
+fifo         depth3   3 entries, 4 bits k-induction, depth 5      proved       1 s
+err_log      count4   16 entries,       k-induction, depth 2      proved       < 1 s
+                      4-bit count
+err_log      count3   16 entries,       k-induction, depth 2      proved       < 1 s
+                      3-bit count
+err_log      count2   16 entries,       k-induction, depth 2      proved       < 1 s
+                      2-bit count
+err_log      records  16 entries,       k-induction, depth 2      proved       71 s
+                      8-bit count
+tx_credit    typical  router of 32 and  k-induction, depth 8      proved       7 s
+                      16 credits
+tx_credit    minimum  router of 8 and   k-induction, depth 8      proved       6 s
+                      5 credits
+tx_credit    reach    router of 8 and   cover, depth 24           all six      11 s
+                      5 credits                                   reached
+ing_banks    banks    4 banks of 2      k-induction, depth 1      proved       67 s
+ing_banks    reach    4 banks of 2      cover, depth 10           both reached 12 s
+ing_knockout ports8   8 ports, queue    k-induction, depth 2      proved       13 s
+                      of 8
+ing_knockout reach    8 ports, queue    cover, depth 12           all four     6 s
+                      of 8                                        reached
+rob_free     prove    8 blocks, stack   k-induction, depth 1      proved       37 s
+                      of 2
+rob_free     reach    8 blocks, stack   cover, depth 24           all four     16 s
+                      of 2                                        reached
+rob_blocks   prove    2 bins, 4 blocks  k-induction, depth 1      proved       21 s
+rob_blocks   reach    2 bins, 4 blocks  cover, depth 40           all five     14 s
+                                                                  reached
+asm_window   prove    4 copies          k-induction, depth 1      proved       9 s
+asm_window   reach    4 copies          cover, depth 10           all three    7 s
+                                                                  reached
+============ ======== ================= ========================= ============ ========
 
 FIFO
 ----
@@ -96,13 +116,182 @@ task ``minimum`` the smallest router the specification allows (8 and 5 credits),
 packet and of a five-flit tick-close, the last credit of each channel taken by a flit, a
 control grant with every credit of VC1 at hand, and a data packet held back for credits.
 
+Reorder blocks
+--------------
+
+The block lists of the reorder buffer are proved in two parts, whose contract is the way the
+store takes, gives back and links blocks. Both read a copy of the package with smaller sizes,
+which the proof script writes from the package and checks before it is read.
+
+Task ``prove`` of ``rob_free`` pairs the free list (``thr_reorder_free``, eight blocks and a
+stack of two) with a link RAM of flops that serves it as the store does: the list reads links
+in write cycles and writes them in read cycles, the store links blocks it holds in write
+cycles, and the drain reads links in read cycles. The store is free within its rules: it takes
+a block only in a write cycle while one is ready, and gives back only a block it holds, in a
+read cycle. The wrapper keeps a ghost free bit per block and, for each block on the list, its
+place counted from the list head. Every cycle it asserts that a block taken is free and comes
+from the stack, that the stack and the blocks above the fresh counter are free and apart, that
+the list holds every other free block, ``list_count`` of them, at distinct places with the head
+at place zero and each link leading one place on, and that the free count is the number of
+free blocks. A walk of ``list_count`` links from the head therefore visits each listed block
+exactly once. For the induction step it also asserts that a refill from the list lands in a
+read cycle with room on the stack and returns the link of the head it was issued for.
+
+Task ``prove`` of ``rob_blocks`` pairs the store (``thr_reorder_store``) and its free list with
+two bins and four blocks of 16 events. The data and link RAMs are replaced by a model in
+``dv/formal`` with the ports and the read timing of ``thr_ecc_ram``: a flop array, ready from
+reset, whose read of an address being written returns the old word. The release side is free
+within the rules of ``thr_reorder_deliver``: a bin is handed to the drain only while the drain
+is idle and no row of that bin waits. Rows, bins, the drain credit, the tick and ``enable_i``
+are free in every cycle. The wrapper keeps a ghost owner for every block (free, a bin, or the
+drain), driven by the unit's own events (a block taken for a row, the hand-over of a bin to the
+drain and a block given back), and a ghost place per block. A block taken for a bin gets the
+place after the bin's tail, the drain keeps the places of its bin, and the free list moves
+every place by one when it is pushed or popped at its head. Every cycle the wrapper asserts:
+
+* a block is taken only when it is free and not on the free list, and given back only by the
+  drain, and only the block it is reading,
+* the unit's owner bits and free count match the ghost owners,
+* the free list holds the free blocks that are neither on the stack nor above the fresh
+  counter, as in ``rob_free``,
+* each bin is non-empty exactly when it owns a block, its head has place zero and its tail is
+  its own, and the drain is active exactly when it owns a block, from the current block to the
+  last,
+* every block of a list other than its last links to a block of the same owner one place on,
+  and the places within each list are distinct,
+* the store keeps the contract of ``rob_free``: takes in write cycles while a block is ready,
+  gives in read cycles, links written in write cycles only to blocks it holds, and drain link
+  reads in read cycles.
+
+Since the places of a list are distinct and each link leads one place on, a walk from the head
+of any bin or of the drain visits every block of its owner exactly once, so the free list, the
+bin lists and the drain account for each block once. For the induction step the wrapper also
+asserts that a link read by the drain returns the link of its current block, that the row
+counts of the tails lie between one and four, and that block numbers in use name real blocks.
+
+The split keeps each induction within a minute. With eight blocks and four bins in one proof,
+the same properties had not decided after nine minutes on the shared machine. With four blocks the stack of four holds
+every free block, so the store proof never reaches the free list, which ``rob_free`` covers.
+Task ``reach`` of each file shows that the proofs are not vacuous. It reaches a push onto the
+list in the cycle of a refill from it, a list of three blocks, a take in the cycle that reads the list for a refill, a drain that crosses from one block
+to the next, a row that extends a bin by a new block, a hand-over beside a row write, every
+block in use, and a block given back while a refill lands.
+
+The proofs leave out the RAM errors and the sweep that follows them. The RAM model never
+returns an uncorrectable word, and the wrapper asserts that the sweep stays idle. The
+staging, the admission count and the stream are outside the proofs. In simulation the store
+keeps the same ghost owner (``ghost_take_free``, ``ghost_drain_gives_own``,
+``ghost_orphan_given``, ``ghost_rebuild_gives_free``, ``ghost_swept_owner_bit``,
+``ghost_drain_owner_bit``), where a block left behind by a cut list becomes an orphan when its
+drain ends, so the sweep is checked there. The row counts are checked by
+``tail_rows_in_range``, ``drain_rows_in_range``, ``drain_index_in_last_block`` and
+``link_wait_after_first_row``, and the free list by ``stack_in_range``, ``list_in_range``,
+``fresh_in_range``, ``refill_has_room`` and ``refill_from_list``.
+
+Ingress queue
+-------------
+
+The ingress queue is proved in two parts, whose contract is the order in which winners enter
+the queue. Task ``banks`` of ``ing_banks`` pairs the shifter and the four banks
+(``thr_ingress_fifo``, two entries per bank) with a reference queue of eight entries that is
+pushed in lane order and read two entries at a time. It assumes what the concentrator
+guarantees: pushes are packed from lane 0 and never exceed the free entries, and lane 1 is
+read only with lane 0. The wrapper asserts that the fill level, both valid outputs and both
+output entries follow the reference, so the four banks act as one queue that loses, repeats
+and reorders nothing. For induction it also asserts that the bank pointers differ by the fill
+level modulo four, that each bank holds the entries of the reference whose positions fall in
+it, and that each held entry sits where the read pointers put it. Pushed entries differ only
+in their ``core`` field, with every other bit zero, because the banks move whole entries and
+never look into them.
+
+Task ``ports8`` of ``ing_knockout`` joins the concentrator (``thr_knockout``, eight inputs and
+four outputs) with the port registers and the credit counter of ``thr_ingress``, written in
+the wrapper as the unit writes them, and a queue kept as its count only. A port may offer in
+any cycle while its register is empty, and the queue may be read in any cycle. Every event
+is numbered per port when it is stored. The wrapper asserts that a grant goes only to an
+occupied register, that the winners are packed and at most one of them belongs to a port,
+that the events stored by a port equal those still in its register, those on their way in
+the winner register and those already pushed, and that each winner carries the next number
+of its port. Together with the bank proof this means that no stored event is lost or
+duplicated and the events of one port leave the queue in the order they were stored. The
+wrapper also asserts that the credits, the queue, the winners on their way and the winners
+owed by the second stage add up to the queue size, so the queue never overflows. For the
+induction step it asserts that the second stage works only on registers of its own set and
+owes exactly what it will grant.
+
+Task ``reach`` of each file shows that the proofs are not vacuous. It reaches a full queue,
+four pushes with two reads in one cycle, four winners in one cycle, a second stage held back
+by the credits, no credits at all, and a register that sits out a set.
+
+The ingress proofs leave out the tick markers, the port checks and the policer, and the
+wrapper's copy of the port registers and credits stands in for those lines of
+``thr_ingress``. Their simulation counterparts are the unit's assertions
+``store_into_empty``, ``grant_only_eligible``, ``one_entry_per_grant``, ``credits_balance``,
+``winner_was_granted`` and ``winners_distinct``, the queue's ``lane0_is_oldest``,
+``lane1_is_second`` and ``lanes_follow_count`` against a reference queue of its own, and the
+concentrator's ``carry_sits_out`` and ``owed_within_carry``.
+
+Assembler
+---------
+
+Task ``prove`` of ``asm_window`` pairs the input window of the assembler
+(``thr_asm_window``, four copies) with a reference queue that is filled in lane order and
+read by the decide stage's lanes. The multicast unit is free to offer lane 1 with lane 0,
+and the decide stage takes only copies it holds, lane 1 only with lane 0. The wrapper asserts
+that the window takes copies only while it has room for them, takes every offered copy while
+two slots are free, and that both lanes show the reference queue's two oldest copies, so the
+window loses, repeats and reorders no copy. For the induction step it asserts that the fill
+level and the held copies match the reference. Copies differ only in their stream, with every
+other bit zero, because the window moves whole copies. Task ``reach`` reaches a full window,
+two copies in and two out in one cycle, and a second copy refused for room. The CAM match
+that the window registers is not part of the proof (simulation checks it with
+``match_current_a`` and ``match_current_b``).
+
+The wrapper ``asm_packets`` joins the whole assembler at two cores, four endpoints, four open
+assemblers, eight slots and an age limit of eight cycles, read through a copy of the package
+with these sizes. The CRC step (``thr_crc32_step``) is replaced by a free value, because no
+packet property depends on the CRC. Copies arrive in tick order with a marker after the
+copies of each tick. Each copy carries its number within its stream in the neuron field and
+its stream in the payload field. The send side offers only slots that no packet holds and
+takes a slot back only after the packet's close has left. The wrapper asserts that the copies
+taken equal those held by open entries plus those in released packets, that each copy is
+appended in its stream's order to an entry of its own stream, tick and tick epoch, that
+packets leave their entries in stream order, that a marker finds every entry closed, that each
+row written holds the next copies of its packet with zeros after the last, and that the
+descriptor and the close name the packet's tick and stream.
+
+Its bounded run (task ``bounded``) did not reach a useful depth within the time of
+``make formal``. On the shared machine the solver needed about 30 s for the first six cycles
+and then did not finish the seventh in 13 minutes. With the copies held to two streams, a run
+outside the task checked eight cycles in under two minutes and then stalled on the ninth. Both
+stop before a packet can fill or close by age. The wrapper is
+therefore not a task of ``make formal``, and no proof covers the assembler beyond its input
+window. Its packet properties are checked in simulation only, by the unit's assertions ``events_conserved``,
+``released_in_stream_order``, ``append_in_epoch_a``, ``append_in_epoch_b``,
+``append_same_tick_a``, ``append_same_tick_b`` and ``marker_after_closes``, and by
+``close_names_stream``, ``close_names_tick`` and ``desc_names_tick``, which compare the close
+and the descriptor with the copy that opened the slot.
+
 Known issues
 ------------
 
 * The credit proof counts a flit when the framer loads it, one cycle before it is on the
   router port, and the router model is a bound on the router, not the network model of the
   top-level tests.
-* The properties exist only as immediate assertions in the wrappers. They are not yet written
-  as concurrent assertions and are not run on the simulator. The RTL's own assertions in the
-  FIFO and the error log cover part of them (``count_up``, ``count_down``, ``pointers_match_count``,
-  ``overflow_counts_losses``) and run in every simulation.
+* The properties of the FIFO, error log and credit proofs exist only as immediate assertions in
+  the wrappers. They are not yet written as concurrent assertions and are not run on the
+  simulator. The RTL's own assertions in the FIFO and the error log cover part of them
+  (``count_up``, ``count_down``, ``pointers_match_count``, ``overflow_counts_losses``) and run in
+  every simulation. The reorder and ingress properties have the concurrent counterparts named
+  in their sections, which state the same rules at full size but not the ghost places.
+* The packet assembler is proved only at its input window. The bounded run of its packets did
+  not get past the seventh cycle within 13 minutes, so ``asm_packets`` is not a task of
+  ``make formal``.
+* The reorder proofs leave out RAM errors, the sweep and the rebuild of the free list, and
+  prove the store only at four blocks, where the free list is never used. The free list is
+  proved at eight blocks against a store that keeps its contract, which the store proof asserts.
+* The ingress proofs leave out the tick markers, and the port registers and credits of
+  ``thr_ingress`` enter the concentrator proof as a copy in the wrapper.
+* The reorder and assembler proofs read a copy of the package written by ``sed`` in the proof
+  script. The script fails if a size it changes is not found, but a renamed parameter would
+  need the script changed with it.

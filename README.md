@@ -281,12 +281,19 @@ test.
   The resync tests accept lost events in ticks delivered with the error
   flag, and the scoreboard cuts the tick-closes of a receiver that
   restarts at the arrival of a new request.
-- The invariants of the block (retransmit slot states, reorder block
-  lists, timer wheel membership, ingress order, assembler packets, send
-  window) are checked by assertions in simulation but have no SymbiYosys
-  proof; `make formal` proves the FIFO, the error log and the transmit
-  credit counters only. The transmit credit proof counts a flit when the
-  framer loads it, one cycle before the port.
+- The invariants of the retransmit slot states, the timer wheel
+  membership, the assembler packets and the send window are checked by
+  assertions in simulation but have no SymbiYosys proof. `make formal`
+  proves the FIFO, the error log, the transmit credit counters, the
+  reorder block lists, the ingress queue and the assembler's input
+  window. The reorder proofs leave out RAM errors and the sweep, and
+  prove the store at two bins and four blocks, where the free list is
+  never used, and the free list apart at eight blocks. The ingress proofs
+  leave out the tick markers and take the port registers and credits of
+  `thr_ingress` as a copy in the wrapper. The assembler packet wrapper
+  (`dv/formal/asm_packets`) did not get past its seventh cycle in 13
+  minutes and is not run. The transmit credit proof counts a flit when
+  the framer loads it, one cycle before the port.
 - `make model`: the window and tick-close runs use a window of 3 (reason
   in the protocol model chapter); the resync run took 166 s of its 300 s
   limit at a load average of 40, and the drain run 232 s at a load average
