@@ -1,11 +1,9 @@
 // Stand-in for thr_ecc_ram in the proofs: a flop array with the same ports and read timing,
-// ready from reset. With ERRORS set a read may come back uncorrectable with any data, as a word
-// with two flipped bits would.
+// ready from reset and without errors.
 module thr_ecc_ram #(
     parameter int unsigned WORDS = 256,
     parameter int unsigned WIDTH = 64,
-    parameter bit TWO_PORT = 0,
-    parameter bit ERRORS = 0
+    parameter bit TWO_PORT = 0
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -26,12 +24,8 @@ module thr_ecc_ram #(
 
   logic [WIDTH-1:0] mem_q[WORDS];
   logic [WIDTH-1:0] read_q;
-  logic read_valid_q;
   logic [$clog2(WORDS)-1:0] read_addr_q;
   logic read;
-
-  (* anyseq *) logic corrupt;
-  (* anyseq *) logic [WIDTH-1:0] garbage;
 
   // a single-port array keeps the write and drops the read
   assign read = rd_req_i && (TWO_PORT || !wr_req_i);
@@ -48,10 +42,8 @@ module thr_ecc_ram #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-      read_addr_q  <= '0;
+      read_addr_q <= '0;
     end else begin
-      read_valid_q <= read;
       if (read) begin
         read_addr_q <= rd_addr_i;
       end
@@ -59,8 +51,8 @@ module thr_ecc_ram #(
   end
 
   assign init_done_o = 1'b1;
-  assign err_unc_o = ERRORS && read_valid_q && corrupt;
-  assign rd_data_o = err_unc_o ? garbage : read_q;
+  assign err_unc_o = 1'b0;
+  assign rd_data_o = read_q;
   assign err_cor_o = 1'b0;
   assign err_addr_o = read_addr_q;
   assign inj_done_o = 1'b0;
