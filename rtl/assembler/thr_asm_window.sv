@@ -169,6 +169,27 @@ module thr_asm_window
   // a lane without a copy holds unknown data in four states
   `THR_ASSERT(match_current_a, head_valid_o[0] |-> match_q[0] == match_direct[0])
   `THR_ASSERT(match_current_b, head_valid_o[1] |-> match_q[1] == match_direct[1])
+
+  // Reference queue with its head at slot zero, filled in lane order. The lanes must show its
+  // two oldest copies.
+  thr_copy_t shadow_q[WINDOW_SLOTS];
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      int source;
+      int lane;
+      source = slot + int'(consumed_i[0]) + int'(consumed_i[1]);
+      lane   = source - int'(window_count_q);
+      if (source < int'(window_count_q)) begin
+        shadow_q[slot] <= shadow_q[source];
+      end else if (lane >= 0 && lane < 2 && accept[lane]) begin
+        shadow_q[slot] <= in_copy_i[lane];
+      end
+    end
+  end
+
+  `THR_ASSERT(lane_a_is_oldest, head_valid_o[0] |-> head_o[0] == shadow_q[0])
+  `THR_ASSERT(lane_b_is_second, head_valid_o[1] |-> head_o[1] == shadow_q[1])
 `endif
   // verilator lint_on SYNCASYNCNET
 
