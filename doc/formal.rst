@@ -2,23 +2,23 @@ Formal proofs
 =============
 
 The proofs cover the units whose faults a random test reaches least easily: the common FIFO
-(``thr_fifo``), which carries every queue of the block, the error log (``thr_err_log``),
-whose overflow count must account for every report it could not keep, the transmit credit
-counters of the scheduler (``thr_tx_sched``) together with the framer (``thr_framer``) that
-loads the flits they count, the block lists of the reorder buffer, the ingress queue and the
-input window of the packet assembler. The assembler's packets have a wrapper but no proof
-(see Assembler). Each proof pairs the unit
-with a small reference model or ghost state in a wrapper under ``dv/formal``. The wrapper drives the unit's inputs freely after a reset in the
-first cycle and compares the unit with the model every cycle. SymbiYosys reads the RTL through Yosys with ``read_slang`` and ``SYNTHESIS``
-defined, so the RTL's own concurrent assertions are left out and the proofs rest on the
-wrapper's immediate assertions only.
+(``thr_fifo``), which carries every queue of the block, the error log (``thr_err_log``), whose
+overflow count must account for every report it could not keep, the transmit credit counters of
+the scheduler (``thr_tx_sched``) together with the framer (``thr_framer``) that loads the flits
+they count, the block lists of the reorder buffer, the ingress queue and the input window of
+the packet assembler. The assembler's packets have a wrapper but no proof (see Assembler). Each
+proof pairs the unit with a small reference model or ghost state in a wrapper under
+``dv/formal``. The wrapper drives the unit's inputs freely after a reset in the first cycle and
+compares the unit with the model every cycle. SymbiYosys reads the RTL through Yosys with
+``read_slang`` and ``SYNTHESIS`` defined, so the RTL's own concurrent assertions are left out
+and the proofs rest on the wrapper's immediate assertions only.
 
 ``make formal`` runs every task below, writes each run to ``build/formal/<file>_<task>`` and
 its log to ``build/formal-<file>_<task>.log``, and fails on any result other than the one
-expected. Before the ingress, reorder and window tasks were added, the whole target took 386 s
-on the shared machine under load, 333 s of them in task ``records``, whose row gives its
-process time. The eight ingress and reorder tasks took 186 s together and the two window tasks
-16 s, run one after another with the target's command at a load average of 31 to 35.
+expected. The whole target took 548 s on the shared machine at a load average of about 29,
+313 s of them in task ``records``, whose row gives its process time, and 176 s in the ten
+ingress, reorder and window tasks. The times in the rows of these ten tasks come from an
+earlier run of the same tasks, one after another, at a load average of 31 to 35.
 
 ============ ======== ================= ========================= ============ ========
 File         Task     Size              Mode                      Result       Time
@@ -170,12 +170,13 @@ asserts that a link read by the drain returns the link of its current block, tha
 counts of the tails lie between one and four, and that block numbers in use name real blocks.
 
 The split keeps each induction within a minute. With eight blocks and four bins in one proof,
-the same properties had not decided after nine minutes on the shared machine. With four blocks the stack of four holds
-every free block, so the store proof never reaches the free list, which ``rob_free`` covers.
-Task ``reach`` of each file shows that the proofs are not vacuous. It reaches a push onto the
-list in the cycle of a refill from it, a list of three blocks, a take in the cycle that reads the list for a refill, a drain that crosses from one block
-to the next, a row that extends a bin by a new block, a hand-over beside a row write, every
-block in use, and a block given back while a refill lands.
+the same properties had not decided after nine minutes on the shared machine. With four blocks
+the stack of four holds every free block, so the store proof never reaches the free list, which
+``rob_free`` covers. Task ``reach`` of each file shows that the proofs are not vacuous. It
+reaches a push onto the list in the cycle of a refill from it, a list of three blocks, a take
+in the cycle that reads the list for a refill, a drain that crosses from one block to the next,
+a row that extends a bin by a new block, a hand-over beside a row write, every block in use,
+and a block given back while a refill lands.
 
 The proofs leave out the RAM errors and the sweep that follows them. The RAM model never
 returns an uncorrectable word, and the wrapper asserts that the sweep stays idle. The
@@ -243,9 +244,10 @@ two slots are free, and that both lanes show the reference queue's two oldest co
 window loses, repeats and reorders no copy. For the induction step it asserts that the fill
 level and the held copies match the reference. Copies differ only in their stream, with every
 other bit zero, because the window moves whole copies. Task ``reach`` reaches a full window,
-two copies in and two out in one cycle, and a second copy refused for room. The CAM match
-that the window registers is not part of the proof (simulation checks it with
-``match_current_a`` and ``match_current_b``).
+two copies in and two out in one cycle, and a second copy refused for room. The window keeps
+the same reference queue in simulation (``lane_a_is_oldest``, ``lane_b_is_second``). The CAM
+match that the window registers is not part of the proof, and simulation checks it with
+``match_current_a`` and ``match_current_b``.
 
 The wrapper ``asm_packets`` joins the whole assembler at two cores, four endpoints, four open
 assemblers, eight slots and an age limit of eight cycles, read through a copy of the package
@@ -260,13 +262,13 @@ packets leave their entries in stream order, that a marker finds every entry clo
 row written holds the next copies of its packet with zeros after the last, and that the
 descriptor and the close name the packet's tick and stream.
 
-Its bounded run (task ``bounded``) did not reach a useful depth within the time of
-``make formal``. On the shared machine the solver needed about 30 s for the first six cycles
-and then did not finish the seventh in 13 minutes. With the copies held to two streams, a run
-outside the task checked eight cycles in under two minutes and then stalled on the ninth. Both
-stop before a packet can fill or close by age. The wrapper is
-therefore not a task of ``make formal``, and no proof covers the assembler beyond its input
-window. Its packet properties are checked in simulation only, by the unit's assertions ``events_conserved``,
+Its bounded run (task ``bounded``) did not reach a useful depth within the time of ``make
+formal``. On the shared machine the solver needed about 30 s for the first six cycles and then
+did not finish the seventh in 13 minutes. With the copies held to two streams, a run outside
+the task checked eight cycles in under two minutes and then stalled on the ninth. Both stop
+before a packet can fill or close by age. The wrapper is therefore not a task of ``make
+formal``, and no proof covers the assembler beyond its input window. Its packet properties are
+checked in simulation only, by the unit's assertions ``events_conserved``,
 ``released_in_stream_order``, ``append_in_epoch_a``, ``append_in_epoch_b``,
 ``append_same_tick_a``, ``append_same_tick_b`` and ``marker_after_closes``, and by
 ``close_names_stream``, ``close_names_tick`` and ``desc_names_tick``, which compare the close
