@@ -314,6 +314,9 @@ def compare(env, ep, stats, overrides=None, before=None):
     if classed != refused:
         failures.append(f"STAT[17] + STAT[18] + STAT[19] + STAT[20] read {classed}, expected "
                         f"{refused} (intact data packets in less packets accepted)")
+    record = getattr(env, "counters", None)
+    if record is not None:
+        failures += _timed_counters(env, ep, stats, want, record, refused)
 
     # a retransmission follows an expiry or a NAK that names it; an expiry in or just after a
     # pause still sends an exempt packet at U, and counts in 43
@@ -332,3 +335,32 @@ def compare(env, ep, stats, overrides=None, before=None):
                         f"without an RNR received or a pair restart")
     return failures
 
+
+def _timed_counters(env, ep, stats, want, record, refused):
+    """STAT[17], STAT[20], STAT[26] and STAT[43] against the bounds that the times at the
+    link ports allow; a bound with equal ends is an exact figure."""
+    port = env.wire.ports[ep]
+    failures = []
+    known = [want.get(i) for i in (RX_EPOCH, RX_WINDOW)]
+    if None not in known and want.get(RX_DUPLICATE, 0) is not None \
+            and want.get(RX_NO_ROOM, 0) is not None:
+        duplicates = record.duplicates(ep)
+        classed = refused - sum(known)
+        duplicates.high = min(duplicates.high, classed)
+        env.log.info(f"{ep}: STAT[17] bounds {duplicates}, STAT[17] + STAT[20] {classed}")
+        if not duplicates.holds(stats[RX_DUPLICATE]):
+            failures.append(f"STAT[17] (rx duplicate) reads {stats[RX_DUPLICATE]}, expected "
+                            f"{duplicates}")
+        if not port.sent[TYPE_RNR] and stats[RX_NO_ROOM]:
+            failures.append(f"STAT[20] (rx no room) reads {stats[RX_NO_ROOM]} with no RNR sent")
+    never_up = any(not sink.answer_resync for sink in env.router.sinks.values())
+    quiet = not port.received[TYPE_RNR] and not stats[PAIR_RESTARTS] and not never_up
+    if quiet and want.get(TIMEOUTS, 0) is not None:
+        expiries = record.expiries(ep, record.base_timeout[ep], stats[STREAM_FAILURES])
+        env.log.info(f"{ep}: STAT[26] bounds {expiries}")
+        if not expiries.holds(stats[TIMEOUTS]):
+            failures.append(f"STAT[26] (timeouts) reads {stats[TIMEOUTS]}, expected {expiries}")
+        if stats[PAUSED_EXPIRIES]:
+            failures.append(f"STAT[43] (expiries while paused) reads {stats[PAUSED_EXPIRIES]} "
+                            f"without an RNR received or a pair restart")
+    return failures

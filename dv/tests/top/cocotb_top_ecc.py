@@ -1,4 +1,5 @@
 import os
+import random
 
 import cocotb
 
@@ -8,6 +9,7 @@ from dv.env.pair_env import (
     GROUP_TO_A,
     GROUP_TO_B,
     REG_INT_STATUS,
+    REG_LOW_MARK,
     REG_STAT,
     REG_TBL_ADDR,
     REG_TBL_CMD,
@@ -17,6 +19,7 @@ from dv.env.pair_env import (
     cycles_of,
 )
 from dv.model.codec import TYPE_DATA, TYPE_SKIP, TYPE_SKIP_ACK, event_fields, event_tick, tick_sub
+from dv.model.counters import CounterRecord
 from dv.model.scoreboard import unwrap
 
 from cocotb_top_fail import (
@@ -54,6 +57,7 @@ WHEEL_LINK_ID = 0x8000
 CAUSE_ROB_ECC = 21
 
 STAT_PACKETS_CLOSED = 4
+STAT_DATA_SENT = 5
 STAT_RX_EPOCH = 18
 
 ARMED = 0x100
@@ -93,12 +97,25 @@ class Watch:
         self.arrivals = []  # (cycle, dst, type, core, seq) of SKIP and SKIP_ACK
         self.first_sent = {}  # (src, core, dst, index) -> cycle
         self.cut_short = 0  # copies lost in ticks that ended with the error flag
+        self.damaged_allowed = False
+        self.damaged_sent = []  # (cycle, src, core, dst, seq) of data packets that failed the CRC
+        self.lost_copies = []  # (dst, copy) carried by them
         env.take_frame = self.take_frame
         env.router.on_sent[:] = [env.wire.packet_sent, self.packet_sent, env._count_flits]
         env.router.on_arrived.append(self.packet_arrived)
 
     def packet_sent(self, src, pkt, time):
         scoreboard = self.env.scoreboard
+        if pkt.ptype == TYPE_DATA and pkt.errors and self.damaged_allowed:
+            # a packet sent from a damaged row takes its sequence and its copies
+            h = pkt.header
+            st = scoreboard.stream(src, h["core"], h["dst"])
+            st.acks.close()
+            st.next_new += 1
+            self.damaged_sent.append((time, src, h["core"], h["dst"], h["seq"]))
+            for _ in range(min(h["nevents"], len(st.queue))):
+                self.lost_copies.append((h["dst"], st.queue.popleft()[0]))
+            return
         if pkt.ptype in (TYPE_SKIP, TYPE_SKIP_ACK) and not pkt.errors:
             self.control.append((time, src, pkt.ptype, pkt.body["core"], pkt.body["seq"]))
         if pkt.ptype == TYPE_DATA and not pkt.errors:
@@ -298,23 +315,42 @@ def error_ticks_within(env, ep, span=64):
     return [t for t in flagged if tick_sub(t, flagged[0]) > span]
 
 
-async def setup(dut, seed, name):
-    env = await bring_up(dut, seed=seed, layout=LAYOUT, period=400)
+async def fresh(dut, seed, env=None):
+    """The pair for one case: brought up, or with env both instances reset and brought up
+    again, so that several cases share one simulation."""
+    if env is None:
+        return await bring_up(dut, seed=seed, layout=LAYOUT, period=400)
+    await env.restart()
+    env.seed = seed
+    env.rng = random.Random(seed)
+    for side in env.sides.values():
+        side.p_valid = 1.0
+    await env.configure()
+    await env.wait_pairs_up()
+    env.start_ticks(1000, 400)
+    await env.wait_until(lambda: all(s.tick_seen for s in env.sides.values()), 1000, "first tick")
+    return env
+
+
+async def setup(dut, seed, name, env=None):
+    env = await fresh(dut, seed, env)
+    env.log.info(f"{name}: case with seed {seed}")
     a, b = env.a, env.b
     for side in (a, b):
         await side.write(REG_TICK_TIMEOUT, 1 << 23)
         side.p_valid = 0.3
     watch = Watch(env)
+    env.counters = CounterRecord(env)
     side = a if name in SEND_SIDE else b
     await side.write(REG_INT_ENABLE, INT_ECC_UNCORR)
     return env, watch, side
 
 
-async def inject_case(dut, seed, name, limit, writes=(), flagged=False):
+async def inject_case(dut, seed, name, limit, writes=(), flagged=False, env=None):
     """Set up, write the case's registers in order (side, register, value), then traffic both
     ways and a double flip in the memory of name; flagged lets b deliver ticks with the error
     flag. Returns the environment, the watch and the cycle of the first bad read."""
-    env, watch, side = await setup(dut, seed, name)
+    env, watch, side = await setup(dut, seed, name, env)
     for where, register, value in writes:
         await getattr(env, where).write(register, value)
     if flagged:
@@ -343,13 +379,17 @@ async def stream_failure(env, watch, log, causes, reads=1, problems=None):
     return core
 
 
-async def finish(env, watch, failed=None, overrides=None, since=None, until=None):
+async def finish(env, watch, failed=None, overrides=None, since=None, until=None, quiet=False,
+                 closed_unseen=None):
     """Traffic after the error, drain, and the counters with those the error moves left open.
 
     With since, packets of the failed stream that first arrived from since up to until were
-    dropped by a lost context, so they are neither delivered nor accepted."""
+    dropped by a lost context, so they are neither delivered nor accepted. With quiet the core
+    of the failed stream offers nothing more. closed_unseen is the number of packets of a that
+    closed but never left intact, which makes ``STAT[4]`` exact."""
     a, b = env.a, env.b
-    env.offer_random(a, 8 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 5))
+    ports = [c for c in range(env.sizes.cores) if not quiet or c != failed]
+    env.offer_random(a, 8 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 5), ports=ports)
     env.offer_random(b, 8 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 5))
     await drain(env, lambda: failed is not None and watch.excuse_stream(EP_A, failed, EP_B, since))
     if since is not None:
@@ -365,6 +405,11 @@ async def finish(env, watch, failed=None, overrides=None, since=None, until=None
         # packets closed and never sent before the failure count as closed
         want[EP_A].update({STAT_STREAM_FAILURES: 1, STAT_FAILED_STREAM_DROPS: None,
                            STAT_PACKETS_CLOSED: None})
+    if closed_unseen is not None:
+        port = env.wire.ports[EP_A]
+        want[EP_A][STAT_PACKETS_CLOSED] = port.new_data + closed_unseen
+        # a packet sent from a damaged row left, but the wire does not count it as data
+        want[EP_A][STAT_DATA_SENT] = port.new_data + port.retx_data + len(watch.damaged_sent)
     for ep, values in (overrides or {}).items():
         want[ep].update(values)
     await env.check_counters(overrides=want)
@@ -385,13 +430,13 @@ async def uncorrected(side, least=1, most=None):
 
 # multicast table
 
-@cocotb.test()
-async def test_ecc_double_bit_mcast(dut):
+async def mcast_case(dut, seed, env=None):
     """A bad table entry drops every event that looks it up until software writes it again."""
     name = "MCAST"
-    env, watch, side = await setup(dut, 71, name)
+    env, watch, side = await setup(dut, seed, name, env)
     a = env.a
-    port, bitmap = 5, 1 << EP_B
+    port = 5 if seed == 71 else env.rng.randrange(env.sizes.cores)
+    bitmap = 1 << EP_B
     index = port << 7 | GROUP_TO_B
 
     await arm(env, a, MEMORIES.index(name))
@@ -434,23 +479,30 @@ async def test_ecc_double_bit_mcast(dut):
     await finish(env, watch, overrides={EP_A: {STAT_ECC_UNCORRECTED: lookups + 1,
                                                STAT_ECC_CORRECTED: 0}})
     assert a.model.empty_maps == lookups
+    return env
+
+
+@cocotb.test()
+async def test_ecc_double_bit_mcast(dut):
+    env = None
+    for seed in (71, 131):
+        env = await mcast_case(dut, seed, env)
 
 
 # send side
 
-async def send_side_failure(dut, seed, name):
+async def send_side_failure(dut, seed, name, env=None):
     env, watch, _ = await inject_case(dut, seed, name, 6000,
                                       [("a", REG_INT_ENABLE, INT_ECC_UNCORR | INT_STREAM_FAIL)],
-                                      flagged=True)
+                                      flagged=True, env=env)
     await env.cycles(200)
     return env, watch
 
 
-@cocotb.test()
-async def test_ecc_double_bit_retx_desc(dut):
+async def retx_desc_case(dut, seed, env=None):
     """A bad descriptor sends nothing and fails its stream; the SKIP lets b release again."""
     name = "RETX_DESC"
-    env, watch = await send_side_failure(dut, 73, name)
+    env, watch = await send_side_failure(dut, seed, name, env)
     a, b = env.a, env.b
 
     await check_pending(a, INT_ECC_UNCORR | INT_STREAM_FAIL, 0)
@@ -465,13 +517,19 @@ async def test_ecc_double_bit_retx_desc(dut):
     await finish(env, watch, failed=core)
     assert not error_ticks_within(env, EP_B), "ticks flagged long after the SKIP"
     assert not problems, "; ".join(problems)
+    return env
 
 
 @cocotb.test()
-async def test_ecc_double_bit_send_ctx(dut):
-    """A bad send context fails its stream with CTX_ECC; the SKIP carries N as read."""
+async def test_ecc_double_bit_retx_desc(dut):
+    await retx_desc_case(dut, 73)
+
+
+async def send_ctx_case(dut, seed, env=None):
+    """A bad send context fails its stream with CTX_ECC; the SKIP carries the middle of the
+    quarter of the sequences after the one that holds N."""
     name = "SEND_CTX"
-    env, watch = await send_side_failure(dut, 75, name)
+    env, watch = await send_side_failure(dut, seed, name, env)
     a = env.a
 
     pending = await a.read(REG_INT_STATUS)
@@ -485,13 +543,153 @@ async def test_ecc_double_bit_send_ctx(dut):
     await finish(env, watch, failed=core)
     skips = [c for c in watch.control if c[1] == EP_A and c[2] == TYPE_SKIP and c[3] == core]
     env.log.info(f"SKIPs of stream ({core}, {EP_B}): {skips}")
+    # a stream holds at most 288 sequences from U to N, so N lies in the first quarter here
+    sent = len({index for _, index, _ in env.counters.sends[(EP_A, core, EP_B)]})
+    assert sent + 288 < 1 << 14, f"{sent} sequences sent on the failed stream"
+    assert all(c[4] == 3 << 13 for c in skips), (
+        f"SKIPs {skips} of the failed stream, expected sequence {3 << 13}")
+    return env
 
 
-async def wheel_case(dut, seed, name):
+@cocotb.test()
+async def test_ecc_double_bit_send_ctx(dut):
+    await send_ctx_case(dut, 75)
+
+
+# send side, one stream at a set point of a packet
+
+EVENTS_PER_ROW = 4
+FULL_PACKET = 14
+AFTER_FAILURE = 19  # one packet closed by count and one by the tick marker
+
+
+def offer_core(env, side, core, count, group, ahead):
+    for _ in range(count):
+        side.queues[core].append(side.new_event(group, ahead, env.rng))
+
+
+async def taken(env, side, core, limit=2000):
+    await env.wait_until(lambda: not side.queues[core] and not side.valid >> core & 1, limit,
+                         f"offers of core {core} taken")
+
+
+async def tick_start(env, room=300):
+    """Wait until the tick has at least room cycles left, so that what is offered next shares
+    one emit tick."""
+    await env.wait_until(lambda: env.next_tick - env.cycle > room, 2 * env.tick_period,
+                         "start of a tick")
+
+
+async def stream_acknowledged(env, core, limit=6000):
+    st = env.scoreboard.stream(EP_A, core, EP_B)
+    await env.wait_until(lambda: st.next_new and not st.acks.outstanding(), limit,
+                         f"packets of core {core} acknowledged ({st.next_new} sent, "
+                         f"{len(st.queue)} copies not sent, U {st.acks.oldest}, "
+                         f"N {st.acks.next_seq})")
+    return st
+
+
+async def send_hit_case(dut, seed, name, row=0, env=None):
+    """One packet of a single stream of a carries the double flip, armed after row rows of it
+    were offered. a closes packets only when they hold 14 events or at a tick marker
+    (``LOW_MARK`` 0), and its other cores are quiet, so the packets closed, sent and dropped are
+    known exactly. The stream fails, 19 copies offered after the failure are dropped, and
+    ``STAT[4]`` and ``STAT[38]`` are compared exactly."""
+    env, watch, _ = await setup(dut, seed, name, env)
+    a, b = env.a, env.b
+    mem = MEMORIES.index(name)
+    await a.write(REG_INT_ENABLE, INT_ECC_UNCORR | INT_STREAM_FAIL)
+    await a.write(REG_LOW_MARK, 0)
+    env.scoreboard.error_ok.add(EP_B)
+    env.router.bad_allowed = True
+    watch.damaged_allowed = True
+    a.p_valid = 1.0
+    core = env.rng.randrange(env.sizes.cores)
+    env.offer_random(b, 6 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 5))
+
+    # a few whole packets of the stream, acknowledged
+    for _ in range(env.rng.randint(1, 3)):
+        await tick_start(env)
+        offer_core(env, a, core, FULL_PACKET, GROUP_TO_B, 3)
+        await taken(env, a, core)
+    await stream_acknowledged(env, core)
+
+    # the packet that takes the flip
+    await tick_start(env)
+    ahead = FULL_PACKET - EVENTS_PER_ROW * row
+    offer_core(env, a, core, EVENTS_PER_ROW * row, GROUP_TO_B, 3)
+    await taken(env, a, core)
+    await env.cycles(20)
+    await arm(env, a, mem)
+    armed = await a.read(REG_ECC_INJECT)
+    assert armed & ARMED, (
+        f"{name}: the flip was taken before the rest of the packet was offered ({armed:#x})")
+    offer_core(env, a, core, ahead, GROUP_TO_B, 3)
+    await taken(env, a, core)
+    await wait_irq(env, a, lambda: None, 6000, f"{name} at row {row}")
+    await env.cycles(200)
+    assert not await a.read(REG_ECC_INJECT) & ARMED, f"{name}: still armed after the packet"
+
+    log = await read_log(a)
+    cause = CAUSE_CTX_ECC if name == "SEND_CTX" else CAUSE_RETX_ECC
+    failed = await stream_failure(env, watch, log, (cause,), reads=1)
+    assert failed == core, f"stream of core {failed} failed, only core {core} was offering"
+    await uncorrected(a, 1, 1)
+
+    # copies offered to the failed stream are dropped
+    await tick_start(env)
+    offer_core(env, a, core, AFTER_FAILURE, GROUP_TO_B, 3)
+    await taken(env, a, core)
+    await env.cycles(env.tick_period + 100)
+
+    st = env.scoreboard.stream(EP_A, core, EP_B)
+    unsent = 1 if name == "RETX_DESC" else 0
+    damaged = len(watch.damaged_sent)
+    assert damaged == (1 if name == "RETX_DATA" else 0), (
+        f"{name}: {damaged} packets with a bad CRC on the wire {watch.damaged_sent}")
+    skips = [c for c in watch.control if c[1] == EP_A and c[2] == TYPE_SKIP and c[3] == core]
+    assert skips, f"no SKIP of stream ({core}, {EP_B}) on the wire"
+    taken_sequences = len({index for _, index, _ in env.counters.sends[(EP_A, core, EP_B)]})
+    taken_sequences += unsent
+    if name == "SEND_CTX":
+        # N is not trusted: the SKIP carries the middle of the next quarter of the sequences
+        want = (((taken_sequences >> 14) + 1) * (1 << 14) + (1 << 13)) % 65536
+    else:
+        # U becomes N, the sequence after the packet that never arrived intact
+        want = taken_sequences % 65536
+    assert all(c[4] == want for c in skips), (
+        f"{name}: SKIPs {skips} of the failed stream, expected sequence {want}")
+    lost = {e for _, e in watch.lost_copies}
+    env.scoreboard.excuse(EP_B, lambda e: e in lost)
+    env.log.info(f"{name} row {row}: stream ({core}, {EP_B}) failed, SKIPs {skips[:2]}")
+    await finish(env, watch, failed=core, quiet=True, closed_unseen=unsent + damaged + 2,
+                 overrides={EP_A: {STAT_FAILED_STREAM_DROPS: AFTER_FAILURE,
+                                   STAT_ECC_UNCORRECTED: 1}})
+    return env
+
+
+@cocotb.test()
+async def test_ecc_double_bit_retx_data_rows(dut):
+    """RETX_DATA at the first, a middle and the last row of a packet, one seed each."""
+    env = None
+    for seed, row in ((101, 0), (103, 1), (105, 3)):
+        env = await send_hit_case(dut, seed, "RETX_DATA", row, env)
+
+
+@cocotb.test()
+async def test_ecc_double_bit_send_words(dut):
+    """RETX_DESC and SEND_CTX on a single stream, two seeds each."""
+    env = None
+    for seed, name in ((107, "RETX_DESC"), (109, "SEND_CTX"), (111, "RETX_DESC"),
+                       (113, "SEND_CTX")):
+        env = await send_hit_case(dut, seed, name, 0, env)
+
+
+async def wheel_case(dut, seed, name, env=None):
     """A bad wheel word is counted and the sweep puts every waiting stream back on the wheel:
     nothing is lost, no stream fails and no tick is flagged. A few data packets are lost in
     the network, so that delivery depends on the timers."""
-    env, watch, side = await setup(dut, seed, name)
+    env, watch, side = await setup(dut, seed, name, env)
     a = env.a
     await a.write(REG_BASE_TIMEOUT, 300)
     lost = [0]
@@ -521,26 +719,29 @@ async def wheel_case(dut, seed, name):
     assert not [e for e in log if e[0] in (CAUSE_RETRY_LIMIT, CAUSE_RETX_ECC)], f"log of a {log}"
     await finish(env, watch)
     assert not env.scoreboard.error_ticks[EP_B], f"ticks flagged {env.scoreboard.error_ticks[EP_B]}"
-
+    return env
 
 @cocotb.test()
 async def test_ecc_double_bit_wheel_head(dut):
-    await wheel_case(dut, 77, "WHEEL_HD")
+    env = None
+    for seed in (77, 137):
+        env = await wheel_case(dut, seed, "WHEEL_HD", env)
 
 
 @cocotb.test()
 async def test_ecc_double_bit_wheel_link(dut):
-    await wheel_case(dut, 79, "WHEEL_NX")
+    env = None
+    for seed in (79, 139):
+        env = await wheel_case(dut, seed, "WHEEL_NX", env)
 
 
 # receive side
 
-@cocotb.test()
-async def test_ecc_double_bit_rx_ctx(dut):
+async def rx_ctx_case(dut, seed, env=None):
     """A lost receive context drops its stream until the sender fails it and its SKIP arrives."""
     writes = [("a", REG_BASE_TIMEOUT, 64), ("b", REG_ACK_CTRL, 1 | 16 << 8),
               ("a", REG_INT_ENABLE, INT_STREAM_FAIL)]
-    env, watch, seen = await inject_case(dut, 81, "RX_CTX", 6000, writes, flagged=True)
+    env, watch, seen = await inject_case(dut, seed, "RX_CTX", 6000, writes, flagged=True, env=env)
     a, b = env.a, env.b
     since = seen - 64
 
@@ -581,12 +782,20 @@ async def test_ecc_double_bit_rx_ctx(dut):
                  and t not in env.scoreboard.error_ticks[EP_B]]
     env.log.info(f"SKIP at {skip_at}, ticks flagged {env.scoreboard.error_ticks[EP_B]}")
     assert not unflagged, f"ticks released without the flag while the context was lost: {unflagged}"
+    return env
 
 
 @cocotb.test()
-async def test_ecc_double_bit_tick_req(dut):
+async def test_ecc_double_bit_rx_ctx(dut):
+    env = None
+    for seed in (81, 141):
+        env = await rx_ctx_case(dut, seed, env)
+
+
+async def tick_req_case(dut, seed, env=None):
     """A bad tick-close record is dropped unapplied and the peer's resend closes the tick."""
-    env, watch, _ = await inject_case(dut, 83, "TICK_REQ", 4000, [("a", REG_TC_RESEND, 256)])
+    env, watch, _ = await inject_case(dut, seed, "TICK_REQ", 4000, [("a", REG_TC_RESEND, 256)],
+                                      env=env)
     b = env.b
     await env.cycles(1000)
     log = await read_log(b)
@@ -596,6 +805,14 @@ async def test_ecc_double_bit_tick_req(dut):
     await uncorrected(b, 1, 1)
     await finish(env, watch)
     assert not env.scoreboard.error_ticks[EP_B], f"ticks flagged {env.scoreboard.error_ticks[EP_B]}"
+    return env
+
+
+@cocotb.test()
+async def test_ecc_double_bit_tick_req(dut):
+    env = None
+    for seed in (83, 143):
+        env = await tick_req_case(dut, seed, env)
 
 
 async def quiet_then_burst(env, feed_group, ahead=3, per_core=2):
@@ -622,10 +839,10 @@ async def burst_then_inject(env, name):
     await wait_irq(env, b, lambda: None, 4000, name)
 
 
-async def rob_case(dut, seed, name, settle, ids, lossy=False):
+async def rob_case(dut, seed, name, settle, ids, lossy=False, env=None):
     """One reorder double flip under a burst: one ROB_ECC entry with its id in ids, the tick
     error pending and STAT[25] exactly 1; returns the environment, the watch and the entry."""
-    env, watch, side = await setup(dut, seed, name)
+    env, watch, side = await setup(dut, seed, name, env)
     b = env.b
     watch.lossy_ticks = lossy
     await burst_then_inject(env, name)
@@ -651,12 +868,11 @@ async def test_ecc_double_bit_rob_data(dut):
     await finish(env, watch)
 
 
-@cocotb.test()
-async def test_ecc_double_bit_rob_link(dut):
+async def rob_link_case(dut, seed, env=None):
     """A bad block link in a bin ends its tick early with the error flag; the sweep returns
     every block and later ticks are whole."""
-    env, watch, link = await rob_case(dut, 87, "ROB_LINK", 2500, range(LINK_ID, LINK_ID + 512),
-                                      lossy=True)
+    env, watch, link = await rob_case(dut, seed, "ROB_LINK", 2500, range(LINK_ID, LINK_ID + 512),
+                                      lossy=True, env=env)
     flagged = list(env.scoreboard.error_ticks[EP_B])
     assert len(flagged) == 1, f"ticks flagged {flagged}, the bad link is in one bin"
     assert watch.cut_short, f"tick {flagged[0]} ended with the error flag and lost nothing"
@@ -665,6 +881,139 @@ async def test_ecc_double_bit_rob_link(dut):
     assert env.scoreboard.error_ticks[EP_B] == flagged
     free = await env.b.read(0x054) >> 16 & 0x3FF
     assert free == 512, f"FREE of b reads {free} free reorder blocks after the sweep"
+    return env
+
+
+@cocotb.test()
+async def test_ecc_double_bit_rob_link(dut):
+    env = None
+    for seed in (87, 145):
+        env = await rob_link_case(dut, seed, env)
+
+
+# reorder buffer, one bin at a set point
+
+AHEAD = 4
+
+
+async def bin_packet(env, core, tick, count):
+    """count copies from core of a for tick, taken and on the wire 64 cycles later."""
+    a = env.a
+    offer_core(env, a, core, count, GROUP_TO_B, (tick - a.model.cur_tick) % 65536)
+    await taken(env, a, core)
+
+
+async def quiet_bin(env, name):
+    """Case set-up for a reorder memory of b: a offers at full rate, b drains, and a tick with
+    at least 300 cycles left begins; returns the core of a that sends and the bin's tick."""
+    a, b = env.a, env.b
+    a.p_valid = 1.0
+    env.scoreboard.error_ok.add(EP_B)
+    env.offer_random(a, 2 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 5))
+    await env.wait_offers()
+    await env.wait_until(lambda: env.scoreboard.pending[EP_B] == 0, 6000, "b drained")
+    await env.cycles(2 * env.tick_period)
+    await tick_start(env, 330)
+    return env.rng.randrange(env.sizes.cores), (a.model.cur_tick + AHEAD) % 65536
+
+
+async def armed_until_written(env, side, mem, limit=4000):
+    """Cycle at which ARMED cleared, polled every 20 cycles."""
+    start = env.cycle
+    while env.cycle - start < limit:
+        if not await side.read(REG_ECC_INJECT) & ARMED:
+            return env.cycle
+        await env.cycles(20)
+    raise AssertionError(f"{MEMORIES[mem]}: still armed {limit} cycles after the flip was armed")
+
+
+async def rob_row_case(dut, seed, before, count, env=None):
+    """ROB_DATA: the bin holds before copies when the flip is armed, and the next packet of
+    count copies writes the row that takes it (the first row of a block, one in its middle, or
+    its last row). Exactly one delivered copy of that tick is damaged, in a flagged beat, and
+    only that tick is flagged."""
+    name = "ROB_DATA"
+    env, watch, b = await setup(dut, seed, name, env)
+    core, tick = await quiet_bin(env, name)
+    if before:
+        await bin_packet(env, core, tick, before)
+        await env.cycles(300)
+    await arm(env, b, MEMORIES.index(name))
+    armed = await b.read(REG_ECC_INJECT)
+    assert armed & ARMED, f"{name}: the flip was taken before the packet of the hit ({armed:#x})"
+    await bin_packet(env, core, tick, count)
+    await armed_until_written(env, b, MEMORIES.index(name))
+    await wait_irq(env, b, lambda: None, 4000, f"{name} after {before} copies")
+    await env.cycles(200)
+
+    log = await read_log(b)
+    entries = [e for e in log if e[0] == CAUSE_ROB_ECC]
+    assert len(entries) == 1 and entries[0][1] < LINK_ID, f"log of b {log}"
+    await check_pending(b, INT_ECC_UNCORR | INT_ERROR_LOGGED | INT_TICK_ERROR, INT_PEER_FAIL)
+    await uncorrected(b, 1, 1)
+    assert len(watch.damaged) == 1, f"damaged copies delivered: {watch.damaged}"
+    ep, hit, copy = watch.damaged[0]
+    assert (ep, hit) == (EP_B, tick), f"damaged copy {copy:#018x} in tick {hit}, the bin is {tick}"
+    assert env.scoreboard.error_ticks[EP_B] == [tick], (
+        f"ticks flagged {env.scoreboard.error_ticks[EP_B]}, the damaged row is in tick {tick}")
+    env.log.info(f"{name}: row {entries[0][1]:#x} of tick {tick} after {before} copies, damaged "
+                 f"copy {copy:#018x}")
+    await finish(env, watch)
+    return env
+
+
+@cocotb.test()
+async def test_ecc_double_bit_rob_rows(dut):
+    """ROB_DATA at the first row of a block, one in its middle and its last row."""
+    env = None
+    for seed, before, count in ((121, 0, 4), (123, 6, 4), (125, 14, 2)):
+        env = await rob_row_case(dut, seed, before, count, env)
+
+
+async def rob_free_list_case(dut, seed, env=None):
+    """ROB_LINK: a bin of two blocks is filled, then the flip is armed while nothing arrives at
+    b, so the next link written is one of the bin's blocks going back to the free list after
+    its delivery. Traffic then takes blocks from the free list until the bad link is read: the
+    free blocks are found again by the sweep, nothing is lost or flagged, and ``FREE`` shows
+    512 free blocks afterwards."""
+    name = "ROB_LINK"
+    env, watch, b = await setup(dut, seed, name, env)
+    mem = MEMORIES.index(name)
+    core, tick = await quiet_bin(env, name)
+    env.scoreboard.error_ok.discard(EP_B)
+    await bin_packet(env, core, tick, FULL_PACKET)
+    await bin_packet(env, core, tick, 6)
+    await env.cycles(300)
+    await arm(env, b, mem)
+    written = await armed_until_written(env, b, mem, 8 * env.tick_period)
+    delivered = env.scoreboard.delivered_at[EP_B].get(tick)
+    assert delivered is not None and written >= delivered, (
+        f"{name}: flip written at cycle {written}, tick {tick} delivered from {delivered}: the "
+        f"link written was not one returned to the free list")
+
+    feed = feeder(env, env.a, GROUP_TO_B, per_core=2)
+    seen = await wait_irq(env, b, feed, 20000, f"{name} on the free list")
+    await env.cycles(2600)
+    log = await read_log(b)
+    entries = [e for e in log if e[0] == CAUSE_ROB_ECC]
+    assert len(entries) == 1 and entries[0][1] & LINK_ID, f"log of b {log}"
+    await check_pending(b, INT_ECC_UNCORR | INT_ERROR_LOGGED, INT_TICK_ERROR | INT_PEER_FAIL)
+    await uncorrected(b, 1, 1)
+    env.log.info(f"{name}: free-list link {entries[0][1]:#x} written at cycle {written}, read at "
+                 f"cycle {seen}")
+    await finish(env, watch)
+    assert not env.scoreboard.error_ticks[EP_B], f"ticks flagged {env.scoreboard.error_ticks[EP_B]}"
+    free = await b.read(0x054) >> 16 & 0x3FF
+    assert free == 512, f"FREE of b reads {free} free reorder blocks after the sweep"
+    return env
+
+
+@cocotb.test()
+async def test_ecc_double_bit_rob_free_list(dut):
+    """ROB_LINK on the free list, two seeds."""
+    env = None
+    for seed in (127, 129):
+        env = await rob_free_list_case(dut, seed, env)
 
 
 # software clear of a failed stream
@@ -676,10 +1025,11 @@ async def test_stream_clear_under_traffic(dut):
     later ones are delivered once, in their bin, after the new SKIP is acknowledged."""
     env = await bring_up(dut, seed=89, layout=LAYOUT, period=400)
     a, b = env.a, env.b
+    watch = Watch(env)
+    env.counters = CounterRecord(env)
     await a.write(REG_BASE_TIMEOUT, 64)
     await b.write(REG_TICK_TIMEOUT, 1 << 23)
     await a.write(REG_INT_ENABLE, INT_STREAM_FAIL)
-    watch = Watch(env)
     env.scoreboard.error_ok.add(EP_B)
     core = 6
     stream = stream_id(env, core, EP_B)
