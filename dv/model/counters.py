@@ -62,6 +62,7 @@ class CounterRecord:
         self.acks = defaultdict(list)  # (src, core, dst) -> (time, E, bitmap) acks into src
         self.accepted_at = {}  # (src, event) -> cycle
         self.base_timeout = {ep: BASE_TIMEOUT_RESET for ep in env.sides}
+        self.dropped = {}  # (src, core, dst) -> (since, until) of arrivals a lost context drops
         self.attach()
 
     def attach(self):
@@ -151,6 +152,9 @@ class CounterRecord:
             if dst != ep:
                 continue
             covered = self._covered(key)
+            since, until = self.dropped.get(key, (None, None))
+            if since is not None:
+                arrivals = [(t, i) for t, i in arrivals if not since <= t < until]
             last_rnr = max(self.rnrs.get((ep, src), [-1]))
             by_index = defaultdict(list)
             for time, index in arrivals:

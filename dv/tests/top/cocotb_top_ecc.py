@@ -792,6 +792,84 @@ async def test_ecc_double_bit_rx_ctx(dut):
         env = await rx_ctx_case(dut, seed, env)
 
 
+async def rx_ctx_stream_case(dut, seed, env=None):
+    """RX_CTX on a single stream: the flips are armed after the stream's packets were
+    acknowledged, so the next context word written is that of the stream's next packet P1.
+    Every later arrival of the stream reads the lost context and is dropped as an epoch error
+    until the SKIP, so ``STAT[18]`` of b is exact. ``STAT[4]`` and ``STAT[38]`` are exact as in
+    the single-stream send cases."""
+    name = "RX_CTX"
+    env, watch, b = await setup(dut, seed, name, env)
+    a = env.a
+    mem = MEMORIES.index(name)
+    await a.write(REG_BASE_TIMEOUT, 64)
+    await b.write(REG_ACK_CTRL, 1 | 16 << 8)
+    await a.write(REG_INT_ENABLE, INT_STREAM_FAIL)
+    await a.write(REG_LOW_MARK, 0)
+    env.scoreboard.error_ok.add(EP_B)
+    a.p_valid = 1.0
+    core = env.rng.randrange(env.sizes.cores)
+    key = (EP_A, core, EP_B)
+    for _ in range(env.rng.randint(1, 3)):
+        await tick_start(env)
+        offer_core(env, a, core, FULL_PACKET, GROUP_TO_B, 3)
+        await taken(env, a, core)
+    st = await stream_acknowledged(env, core)
+    # b sends no data and the tick-closes that list the core are applied and acknowledged,
+    # so nothing else writes the context before the next packet
+    await env.cycles(2 * env.tick_period)
+
+    await tick_start(env)
+    await arm(env, b, mem)
+    first = st.next_new
+    offer_core(env, a, core, FULL_PACKET, GROUP_TO_B, 3)
+    start = last_armed = env.cycle
+    while await b.read(REG_ECC_INJECT) & ARMED:
+        last_armed = env.cycle
+        assert last_armed - start < 4000, f"{name}: still armed after the packet"
+    arrivals = env.counters.arrivals[key]
+    hit = next(t for t, index in arrivals if index == first)
+    assert last_armed >= hit - 16, (
+        f"{name}: flip written before cycle {last_armed}, the packet of the hit arrived at {hit}")
+    env.offer_random(b, 6 * env.sizes.cores, [GROUP_TO_A], ahead=(2, 5))
+    if not int(b.sig["irq"].value):
+        offer_core(env, a, core, FULL_PACKET, GROUP_TO_B, 3)
+        await taken(env, a, core)
+    seen = await wait_irq(env, b, lambda: None, 4000, f"{name} on a single stream")
+    st.release_checked = st.next_new + 32
+    log = await read_log(b)
+    bits = (env.sizes.cores - 1).bit_length()
+    assert [e[:2] for e in log] == [(CAUSE_CTX_ECC, EP_A << bits | core)], f"log of b {log}"
+    await uncorrected(b, 1, 1)
+
+    await wait_irq(env, a, lambda: None, 40000, "STREAM_FAIL after the lost context")
+    failed = await stream_failure(env, watch, await read_log(a), (CAUSE_RETRY_LIMIT,))
+    assert failed == core, f"stream of core {failed} failed, context of core {core} was lost"
+    await env.wait_until(lambda: any(c[1] == EP_B and c[2] == TYPE_SKIP and c[3] == core
+                                     for c in watch.arrivals), 4000, "SKIP at b")
+    skip_at = min(c[0] for c in watch.arrivals if c[1] == EP_B and c[2] == TYPE_SKIP
+                  and c[3] == core)
+    await tick_start(env)
+    offer_core(env, a, core, AFTER_FAILURE, GROUP_TO_B, 3)
+    await taken(env, a, core)
+    await env.cycles(env.tick_period + 100)
+
+    dropped = [t for t, _ in arrivals if hit < t < skip_at]
+    env.counters.dropped[key] = (hit + 1, skip_at)
+    env.log.info(f"{name}: context (a, core {core}) written at cycle {hit}, read at {seen}, "
+                 f"{len(dropped)} arrivals dropped up to the SKIP at {skip_at}")
+    await finish(env, watch, failed=core, quiet=True, since=hit + 1, until=skip_at,
+                 closed_unseen=2,
+                 overrides={EP_A: {STAT_FAILED_STREAM_DROPS: AFTER_FAILURE},
+                            EP_B: {STAT_RX_EPOCH: len(dropped), STAT_ECC_UNCORRECTED: 1}})
+    return env
+
+
+@cocotb.test()
+async def test_ecc_double_bit_rx_ctx_stream(dut):
+    await rx_ctx_stream_case(dut, 147)
+
+
 async def tick_req_case(dut, seed, env=None):
     """A bad tick-close record is dropped unapplied and the peer's resend closes the tick."""
     env, watch, _ = await inject_case(dut, seed, "TICK_REQ", 4000, [("a", REG_TC_RESEND, 256)],
