@@ -136,7 +136,7 @@ Counter                               Expected value
 ===================================== ============================================================
 
 Whether a data packet that was not accepted was a duplicate or was refused is not visible on
-the wire, so 17 and 20 are checked as a sum. Packets sent again at the end of an RNR pause
+the wire, so 17 and 20 are checked as a sum in most tests. Packets sent again at the end of an RNR pause
 are not retransmissions, so once an RNR has reached the instance 6 is checked only as an upper
 bound. A test may set the value of a counter it knows exactly (the duplicate case sets 17).
 A silent endpoint is sent tick-closes and SKIPs without end, so the link is taken as idle when
@@ -144,6 +144,41 @@ only packets to it move, and a counter then may read anything from the value exp
 the counters are read to the value expected after. Whether a packet that closes on a failed
 stream counts in ``STAT[4]`` is not specified, so ``STAT[4]`` is then only bounded below by the
 new data packets on the wire.
+
+The memory error tests also keep a record of the times at both link ports (the arrivals and
+acknowledgments of each receive context, the RNRs of each pair, the sends and NAKs of each
+stream, and the cycle at which each copy was accepted at its event port). It bounds four more
+counters from the specification's rules, and a bound whose two ends meet is an exact figure.
+
+=========================== ===================================================================
+Counter                     Bound
+=========================== ===================================================================
+17 rx duplicate             Each packet is accepted at one arrival, so at most every arrival
+                            but one is a duplicate. At least the arrivals at or after the first
+                            acknowledgment from the receiver that covers the packet are
+                            duplicates, and so are the arrivals after one that came later than
+                            the receiver's last RNR to the sender, because a refused packet is
+                            always followed by an RNR to its sender. Without an RNR sent the two
+                            ends meet.
+20 rx no room               Zero when the receiver sent no RNR, else the sum less 17.
+26 timeouts                 At least the retransmissions that no NAK explains (a NAK explains a
+                            retransmission when it names the packet and arrived after the
+                            packet's previous send). At most every retransmission, plus one
+                            expiry for each failed stream, plus one for each acknowledgment that
+                            moved U, and each first send of the packet at U, at which the timer
+                            could have run out. Checked when no RNR reached the instance and no
+                            pair restarted.
+43 expiries while paused    Zero under the same conditions.
+=========================== ===================================================================
+
+The timer could have run out when ``BASE_TIMEOUT`` less 64 cycles had passed since the later
+of the last acknowledgment that moved U and the acceptance of the last copy of the packet at U,
+which closed no earlier. The 64 cycles allow for the latency from the link port to the timer
+and the 8-cycle slots of the wheel, which the specification leaves free. The bound of 26
+therefore becomes exact only when no NAK explains a retransmission and no acknowledgment or
+first send came close to a timeout. Which arrival of a packet a receiver refused for room, and
+which of its retransmissions followed an expiry when a NAK also named it, is not visible at the
+link ports, so these counters are bounded rather than exact in the runs with RNRs or NAKs.
 
 Tests
 -----
@@ -694,8 +729,33 @@ specification allows, so the flips are armed again, up to three times. The test 
 the outcome below, offers eight more events per core each way, drains and compares the
 counters. ``STAT[25]`` must be at least 1 (exact where the table gives a number) and
 ``STAT[34]`` must equal the ticks delivered with the error flag at each instance. When a
-stream has failed, ``STAT[37]`` must be 1 and ``STAT[4]`` and ``STAT[38]`` are left open,
-because packets that were closed but never sent are not visible on the wire.
+stream has failed under traffic from every core, ``STAT[37]`` must be 1 and ``STAT[4]`` and
+``STAT[38]`` are left open, because packets that were closed but never sent, and those still
+open at the failure, are not visible on the wire.
+
+Each test runs its cases in one simulation, one case for each seed or hit point. The tests
+under traffic from every core run two seeds each (71 and 131, 77 and 137, 79 and 139, 81 and
+141, 83 and 143, 87 and 145), except ``test_ecc_double_bit_retx_desc`` (73),
+``test_ecc_double_bit_send_ctx`` (75) and ``test_ecc_double_bit_rob_data`` (85), whose memories
+the single-stream and row cases cover at further seeds. The second multicast case damages the entry of a
+core chosen by its seed. Between two
+cases both instances are reset, configured again and their pairs brought up, so a case starts
+from the state after reset. The seeds choose the traffic, the core and, where the case does,
+the table entry. The hit point is set through the ports and registers: the flips are armed
+after a known part of a packet or bin has been written, and ``ARMED`` must still read 1 then,
+so the next word written is the one the case aims at.
+
+The single-stream cases fail a stream with known packets, so ``STAT[4]`` and ``STAT[38]`` are
+exact. a closes packets only when they hold 14 events or at a tick marker (``LOW_MARK`` 0,
+so none closes by age) and only one of its cores offers. The stream first sends one to three
+whole packets, which b acknowledges. The flips are armed, and the packet that takes them is
+offered in one tick. After the failure the core offers 19 more copies in one tick, which close
+as one packet of 14 and one of 5 and are dropped. ``STAT[38]`` must be 19 and ``STAT[4]`` must
+be the new data packets on the wire, plus the packet that never left intact, plus those two.
+The reading that a packet closed on a failed stream counts in ``STAT[4]`` is the test's, since
+the specification calls it closed but does not name the counter. Every SKIP of the failed
+stream must carry N, the sequence after the damaged packet, or after a context error the
+middle of the next quarter of the sequence space (24,576 here, since N is small).
 
 =================================== ========= ========================================================
 Test                                Memory    Outcome checked
@@ -715,7 +775,8 @@ test_ecc_double_bit_retx_desc       RETX_DESC No flit of the packet leaves. One 
                                               (STREAM_SKIP). No tick is flagged more than 64 ticks
                                               after the first flagged one.
 test_ecc_double_bit_send_ctx        SEND_CTX  The stream of the damaged word fails with one CTX_ECC
-                                              that names it, and its SKIP leaves.
+                                              that names it, and every SKIP of it carries 24,576
+                                              (N stays below 2^14 in the test).
 test_ecc_double_bit_wheel_head,     WHEEL_HD, ``BASE_TIMEOUT`` 300, and 3% of the data packets of a
 test_ecc_double_bit_wheel_link      WHEEL_NX  are dropped until 400 cycles after the read, so that
                                               delivery depends on the timers. No stream fails, nothing
@@ -741,6 +802,37 @@ test_ecc_double_bit_rob_link        ROB_LINK  As above, with 64 events in the bi
                                               with the flag and loses copies, only that tick is
                                               flagged, one ROB_ECC names 0x8000 + block, and ``FREE``
                                               shows 512 free reorder blocks after the sweep.
+test_ecc_double_bit_retx_data_rows  RETX_DATA Single stream, flips armed after 0, 4 and 12 copies of
+                                              the packet were taken (its first, second and last row
+                                              of four), seeds 101, 103 and 105. The packet leaves with
+                                              a bad CRC (``STAT[11]`` of b), one RETX_ECC names the
+                                              stream, which fails, and its SKIP carries N.
+test_ecc_double_bit_send_words      RETX_DESC Single stream, flips armed before the packet, seeds 107
+                                    SEND_CTX  and 111 for RETX_DESC and 109 and 113 for SEND_CTX. The
+                                              descriptor case sends no flit of the packet. The
+                                              context case fails with CTX_ECC at the next operation
+                                              on the stream, and its SKIP carries 24,576.
+test_ecc_double_bit_rob_rows        ROB_DATA  The bin of a tick holds 0, 6 or 14 copies from one core
+                                              of a when the flips are armed, and the next packet
+                                              (4, 4 and 2 copies) writes the first row of a block, a
+                                              row in its middle or its last row; seeds 121, 123 and
+                                              125. Checks as in the ROB_DATA row above.
+test_ecc_double_bit_rob_free_list   ROB_LINK  A bin of 20 copies (two blocks) is filled and the flips
+                                              are armed while nothing arrives at b. ``ARMED`` must
+                                              clear only after the bin's delivery began, so the link
+                                              written is on the free list. Traffic from every core of
+                                              a then takes free blocks until the link is read: one
+                                              ROB_ECC names 0x8000 + block, no tick is flagged,
+                                              nothing is lost, and ``FREE`` shows 512 free blocks
+                                              after the sweep. Seeds 127 and 129.
+test_ecc_double_bit_rx_ctx_stream   RX_CTX    Single stream, settings as in the RX_CTX row above. The
+                                              flips are armed after the stream's packets were
+                                              acknowledged, so the next packet writes the word. Every
+                                              later arrival of the stream up to the SKIP is dropped,
+                                              and ``STAT[18]`` of b must equal their number. One
+                                              CTX_ECC names the context, the stream fails at the
+                                              retry limit, and ``STAT[4]`` and ``STAT[38]`` are exact.
+                                              Seed 147.
 =================================== ========= ========================================================
 
 The memory tests read the delivery port through their own frame handler. A tick's error flag is
@@ -782,7 +874,8 @@ merge of the design, ``test_r2_tick_with_64_open_packets``, ``test_all_cores``,
 cases ran again with the results below; the other rows are from the run before it. The rows
 from ``test_policer`` to ``test_stream_clear_under_traffic`` ran on the current design on
 Verilator and on the team simulator, and the resync and silence rows after them on Verilator
-only.
+only. The memory error rows from ``test_ecc_double_bit_mcast`` on ran last on the RTL of
+2570ff5 with the seeds and cases given above, on both simulators.
 
 ================================== ========== =========================================================
 Test                               Status     Note
@@ -841,13 +934,23 @@ test_ecc_single_bit                pass
 test_ecc_double_bit_retx_data      pass
 test_ecc_double_bit_mcast          pass       six lookups logged, ``STAT[25]`` 7
 test_ecc_double_bit_retx_desc      pass       one RETX_ECC entry per read, ``STAT[25]`` counts one
-test_ecc_double_bit_send_ctx       pass       stream (2, 9) failed with CTX_ECC, SKIP with sequence 2
+test_ecc_double_bit_send_ctx       pass       stream (12, 9) failed with CTX_ECC, SKIP with sequence
+                                              24,576
 test_ecc_double_bit_wheel_head     pass       one WHEEL_ECC record per read, with the slot
 test_ecc_double_bit_wheel_link     pass       one WHEEL_ECC record per read, 0x8000 plus the stream
 test_ecc_double_bit_rx_ctx         pass       context (a, 30) lost, SKIP at b 16,364 cycles later
 test_ecc_double_bit_tick_req       pass
 test_ecc_double_bit_rob_data       pass
 test_ecc_double_bit_rob_link       pass       tick 1,010 ended early with 48 copies lost
+test_ecc_double_bit_retx_data_rows pass       three rows, each SKIP carries N, ``STAT[4]`` and
+                                              ``STAT[38]`` (19) exact
+test_ecc_double_bit_send_words     pass       SKIPs carry 2 and 4 (descriptor) and 24,576 (context),
+                                              ``STAT[4]`` and ``STAT[38]`` (19) exact
+test_ecc_double_bit_rob_rows       pass       ROB_ECC rows 0x20, 0x21 and 0x1f, the last of its block
+test_ecc_double_bit_rob_free_list  pass       links 0x8008 and 0x8007 read 150 cycles after their
+                                              write, ``FREE`` 512 after the sweep
+test_ecc_double_bit_rx_ctx_stream  pass       9 arrivals dropped as epoch errors up to the SKIP,
+                                              ``STAT[17]`` of b exact at 7
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
 test_resync_software_crossing      pass       with the scoreboard fix (see Resync tests), on both
@@ -1112,9 +1215,35 @@ seven tests took 605 seconds in one simulation. ``test_goodput_lossy_short``
 took 103 seconds with the occupancy probe and 205 in an earlier run without it, a spread that
 comes from the shared machine, so the cost of the probe was not measured.
 
-``test_top_ecc`` took 778 seconds on one worker with the build done, its ten simulations in
-turn, and 548 seconds on the team simulator with two workers, under a load average of about
-30.
+``test_top_ecc`` now runs 15 simulations with 30 cases. With the build done it took 1,330
+seconds on two workers on Verilator (2,578 seconds of simulations), and 760 seconds on the team
+simulator with two workers for the 14 tests before ``test_ecc_double_bit_rx_ctx_stream``, on
+the shared machine. Before the added seeds and cases it took 778 seconds on one worker on
+Verilator. The times of each test, Verilator in the full run and the team simulator as above,
+were these.
+
+=================================== ========= ============== ==============
+Test                                Cases     Verilator (s)  Team (s)
+=================================== ========= ============== ==============
+test_ecc_double_bit_mcast           2         114            88
+test_ecc_double_bit_retx_desc       1         110            66
+test_ecc_double_bit_send_ctx        1         98             69
+test_ecc_double_bit_wheel_head      2         135            71
+test_ecc_double_bit_wheel_link      2         126            83
+test_ecc_double_bit_rx_ctx          2         418            240
+test_ecc_double_bit_tick_req        2         120            85
+test_ecc_double_bit_rob_data        1         95             46
+test_ecc_double_bit_rob_link        2         206            102
+test_ecc_double_bit_retx_data_rows  3         256            136
+test_ecc_double_bit_send_words      4         310            180
+test_ecc_double_bit_rob_rows        3         182            120
+test_ecc_double_bit_rob_free_list   2         156            113
+test_ecc_double_bit_rx_ctx_stream   1         152            37 (alone)
+test_stream_clear_under_traffic     1         99             91
+=================================== ========= ============== ==============
+
+The second seed of ``test_ecc_double_bit_rx_ctx`` is the most costly case (its stream reaches
+the retry limit at ``BASE_TIMEOUT`` 64, about 16,000 cycles).
 
 ``test_top_fail`` with the silence tests (26 simulations) took 1,096 seconds on two workers
 with the build done, under a load average of about 28. Of the new tests,
@@ -1180,9 +1309,14 @@ Known issues
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
   size the first tick-close leaves a 291 to 983 cycles after the pulse against a bound of 267.
   At the layout size the worst was 187 against 141.
-* The counters ``STAT[17]`` and ``STAT[20]`` are checked only as a sum, ``STAT[26]`` and
-  ``STAT[43]`` together only as a lower bound and ``STAT[43]`` only as zero without an RNR or a restart, because the wire
-  does not show which packets were refused and which expiries happened.
+* Outside the memory error tests the counters ``STAT[17]`` and ``STAT[20]`` are checked only
+  as a sum, ``STAT[26]`` and ``STAT[43]`` together only as a lower bound and ``STAT[43]`` only as
+  zero without an RNR or a restart. In the memory error tests the record of link port times
+  bounds them (Statistics counters), but once an RNR has reached an instance its ``STAT[26]``
+  and ``STAT[43]`` keep the lower bound, because the resends of a pause cannot be told from
+  retransmissions at the link port. The timer bound takes the latency from the link port to the
+  timer, with the wheel's slots, as at most 64 cycles, which the specification does not give.
+  No memory error test sends an RNR, so the ``STAT[17]`` bound with RNRs has never run.
 * The sequence-wrap case depends on the word layouts of the send and receive contexts and on
   the names of the macro instances below them. It checks both on a known stream first and fails
   if they have changed, as it did once when the send context grew to 62 data bits. The known
@@ -1207,15 +1341,28 @@ Known issues
   tested.
 * The policer is tested at the top level only by ``test_policer``; the other top-level tests
   run with it disabled.
-* Each memory is hit once, with one seed, wherever the next write lands. The multicast test
-  hits one lane pair of one entry, and the reorder link test is steered to a link inside a bin,
-  so the free-list case of a link error is tested only in the reorder unit tests.
-* The SKIP after a send context error carries N as read from the damaged word. Which field data
-  bits 0 and 1 hold is not given by the specification, so the test does not check that value.
+* Under traffic from every core, a memory is hit wherever the next write lands, at one or two
+  seeds. Set hit points are reached only for the retransmit rows, the descriptor, the send
+  context and the receive context of a single stream, the reorder rows and the reorder links
+  (in a bin and on the free list). The tick-close record, timer wheel and multicast cases have
+  no set hit point, and the multicast cases hit one lane pair of one entry each. The receive
+  context case waits two ticks after the stream's packets were acknowledged and keeps b from
+  sending data while the flips are armed, because other activity also writes the context word.
+  In a first version without the wait, the aimed packet was itself dropped as from a lost
+  context. A probe of that version found ``ARMED`` clear 28 cycles before the packet arrived,
+  with no data sent by b since the flips were armed, so another write took them, most likely
+  the requirement of a tick-close; the outcome then follows the specification. The row cases aim at a
+  row by the number of copies written before the flips are armed, which assumes that the
+  retransmit buffer writes a row of four as it fills and that the reorder buffer writes the
+  rows of a packet as it arrives; the delivered damaged copy confirms the bin but not the row.
+* The SKIP after a send context error is checked against 24,576 only, because every case keeps
+  N below 2^14. The majority of the five copies of the top two bits of N is not tested with N in
+  the other quarters.
 * Context ids in CTX_ECC entries of the receive contexts are read as {source endpoint, source
   core}, which the specification does not spell out.
-* ``STAT[4]`` and ``STAT[38]`` are not checked in the double-bit tests that fail a stream, and
-  ``STAT[38]`` is checked only between bounds in ``test_stream_clear_under_traffic``.
+* ``STAT[4]`` and ``STAT[38]`` are exact in the single-stream failure cases only. Under traffic
+  from every core they stay open when a stream fails, and ``STAT[38]`` is checked only between
+  bounds in ``test_stream_clear_under_traffic``.
 * While a receive context is lost, its own stream is left out of the release check; every tick
   released from the loss until 400 cycles after the SKIP must carry the error flag instead.
 * The release check uses the arrival of a packet at the port, not its acceptance, so a tick

@@ -164,7 +164,7 @@ test.
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI run of 18b1213) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes but `test_resync_epoch_wrap` (see Known issues) | `make test` (top, fail) |
-| Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten once the read-back of `ECC_INJECT` accepts an injection already taken | `make test` (top, ecc) |
+| Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5) | `make test` (top, ecc) |
 | Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator | `make test-team` |
 
 ## Known issues
@@ -272,12 +272,21 @@ test.
 - While six tick-closes are owed at the ingress, the event ports are held
   not ready, and the ingress keeps separate round robins for even and odd
   cycles (found by reasoning, no test).
-- Checks: STAT[17] and STAT[20] are checked only as a sum, STAT[26] as a
-  lower bound and STAT[43] as zero without an RNR or restart, and STAT[4]
-  from below for packets closed on failed streams. Each memory's
-  double-bit test hits it once, with one seed, wherever the next write
-  lands, and those that fail a stream do not check STAT[4] or STAT[38];
-  the free-list case of a reorder link error is tested at unit level only.
+- Checks: outside the memory error tests STAT[17] and STAT[20] are checked
+  only as a sum, STAT[26] as a lower bound and STAT[43] as zero without an
+  RNR or restart. The memory error tests bound them from the times at the
+  link ports, exactly only when no RNR was sent, no NAK explains a
+  retransmission and no acknowledgment came near a timeout; the timer
+  bound takes the latency from the link port to the timer as at most 64
+  cycles, which the specification does not give. No memory error test
+  sends an RNR, so the STAT[17] bound with RNRs has never run. STAT[4]
+  and STAT[38] are exact only in the single-stream failure cases, and
+  STAT[4] is bounded from below for streams that fail under traffic from
+  every core. The exact STAT[4] counts a packet closed on a failed
+  stream, a reading of the specification. The tick-close record, timer
+  wheel and multicast double-bit cases are hit wherever the next write
+  lands, at two seeds each; the other memories also have cases aimed at a
+  set word.
   The resync tests accept lost events in ticks delivered with the error
   flag, and the scoreboard cuts the tick-closes of a receiver that
   restarts at the arrival of a new request.
