@@ -729,9 +729,11 @@ specification allows, so the flips are armed again, up to three times. The test 
 the outcome below, offers eight more events per core each way, drains and compares the
 counters. ``STAT[25]`` must be at least 1 (exact where the table gives a number) and
 ``STAT[34]`` must equal the ticks delivered with the error flag at each instance. When a
-stream has failed under traffic from every core, ``STAT[37]`` must be 1 and ``STAT[4]`` and
-``STAT[38]`` are left open, because packets that were closed but never sent, and those still
-open at the failure, are not visible on the wire.
+stream has failed under traffic from every core, ``STAT[37]`` must be 1, ``STAT[4]`` is bounded
+below by the new data packets on the wire, and ``STAT[38]`` must lie between the copies of the
+stream accepted from the cycle at which the failure was seen (``irq_o``) and the copies of the
+stream that never left. Packets that were closed but never sent, and those still open at the
+failure, are not visible on the wire, so neither is exact there.
 
 Each test runs its cases in one simulation, one case for each seed or hit point. The tests
 under traffic from every core run two seeds each (71 and 131, 77 and 137, 79 and 139, 81 and
@@ -1361,8 +1363,10 @@ Known issues
 * Context ids in CTX_ECC entries of the receive contexts are read as {source endpoint, source
   core}, which the specification does not spell out.
 * ``STAT[4]`` and ``STAT[38]`` are exact in the single-stream failure cases only. Under traffic
-  from every core they stay open when a stream fails, and ``STAT[38]`` is checked only between
-  bounds in ``test_stream_clear_under_traffic``.
+  from every core ``STAT[38]`` is checked between bounds, which were 12 to 13, 13 to 15, 8 to 141
+  and 1 to 134 in the last runs (the upper bound also counts the copies of packets that closed
+  before the failure and never left, such as those parked by the window), and ``STAT[4]`` only
+  from below.
 * While a receive context is lost, its own stream is left out of the release check; every tick
   released from the loss until 400 cycles after the SKIP must carry the error flag instead.
 * The release check uses the arrival of a packet at the port, not its acceptance, so a tick

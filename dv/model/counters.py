@@ -61,6 +61,7 @@ class CounterRecord:
         self.naks = defaultdict(list)  # (src, core, dst) -> (time, E, bitmap) NAKs into src
         self.acks = defaultdict(list)  # (src, core, dst) -> (time, E, bitmap) acks into src
         self.accepted_at = {}  # (src, event) -> cycle
+        self.copies = defaultdict(list)  # (src, core, dst) -> (cycle, copy) as accepted
         self.base_timeout = {ep: BASE_TIMEOUT_RESET for ep in env.sides}
         self.dropped = {}  # (src, core, dst) -> (since, until) of arrivals a lost context drops
         self.attach()
@@ -73,8 +74,9 @@ class CounterRecord:
 
         def accepted(ep, result):
             take(ep, result)
-            for _, event in result.copies:
+            for dst, event in result.copies:
                 self.accepted_at[(ep, event)] = env.cycle
+                self.copies[(ep, result.port, dst)].append((env.cycle, event))
 
         env.scoreboard.accepted = accepted
 
@@ -123,6 +125,15 @@ class CounterRecord:
             key = (dst, pkt.body["core"], h["src"])
             self.naks[key].append((time, pkt.body["seq"], pkt.body["bitmap"]))
             self.acks[key].append((time, pkt.body["seq"], 0))
+
+    def failed_drops(self, key, failed_at):
+        """Bounds of the copies of a stream dropped after it failed: at least those accepted
+        from the cycle its failure was seen, at most those that never left."""
+        wire = self.env.scoreboard.wire
+        copies = self.copies.get(key, [])
+        low = sum(1 for cycle, _ in copies if cycle >= failed_at)
+        high = sum(1 for _, event in copies if (key[2], event) not in wire)
+        return Bounds(low, high)
 
     # receive classes
     def _covered(self, key):

@@ -380,13 +380,14 @@ async def stream_failure(env, watch, log, causes, reads=1, problems=None):
 
 
 async def finish(env, watch, failed=None, overrides=None, since=None, until=None, quiet=False,
-                 closed_unseen=None):
+                 closed_unseen=None, failed_at=None):
     """Traffic after the error, drain, and the counters with those the error moves left open.
 
     With since, packets of the failed stream that first arrived from since up to until were
     dropped by a lost context, so they are neither delivered nor accepted. With quiet the core
     of the failed stream offers nothing more. closed_unseen is the number of packets of a that
-    closed but never left intact, which makes ``STAT[4]`` exact."""
+    closed but never left intact, which makes ``STAT[4]`` exact. failed_at is the cycle at
+    which the failure was seen, which bounds ``STAT[38]``."""
     a, b = env.a, env.b
     ports = [c for c in range(env.sizes.cores) if not quiet or c != failed]
     env.offer_random(a, 8 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 5), ports=ports)
@@ -413,6 +414,11 @@ async def finish(env, watch, failed=None, overrides=None, since=None, until=None
     for ep, values in (overrides or {}).items():
         want[ep].update(values)
     await env.check_counters(overrides=want)
+    if failed_at is not None:
+        drops = env.counters.failed_drops((EP_A, failed, EP_B), failed_at)
+        dropped = await a.read(REG_STAT + 4 * STAT_FAILED_STREAM_DROPS)
+        env.log.info(f"STAT[38] of a reads {dropped}, bounds {drops}")
+        assert drops.holds(dropped), f"STAT[38] of a reads {dropped}, expected {drops}"
 
 
 async def check_pending(side, wanted, unwanted):
@@ -492,17 +498,17 @@ async def test_ecc_double_bit_mcast(dut):
 # send side
 
 async def send_side_failure(dut, seed, name, env=None):
-    env, watch, _ = await inject_case(dut, seed, name, 6000,
-                                      [("a", REG_INT_ENABLE, INT_ECC_UNCORR | INT_STREAM_FAIL)],
-                                      flagged=True, env=env)
+    env, watch, seen = await inject_case(dut, seed, name, 6000,
+                                         [("a", REG_INT_ENABLE, INT_ECC_UNCORR | INT_STREAM_FAIL)],
+                                         flagged=True, env=env)
     await env.cycles(200)
-    return env, watch
+    return env, watch, seen
 
 
 async def retx_desc_case(dut, seed, env=None):
     """A bad descriptor sends nothing and fails its stream; the SKIP lets b release again."""
     name = "RETX_DESC"
-    env, watch = await send_side_failure(dut, seed, name, env)
+    env, watch, seen = await send_side_failure(dut, seed, name, env)
     a, b = env.a, env.b
 
     await check_pending(a, INT_ECC_UNCORR | INT_STREAM_FAIL, 0)
@@ -514,7 +520,7 @@ async def retx_desc_case(dut, seed, env=None):
     await env.cycles(2000)
     blog = await read_log(b)
     assert (CAUSE_STREAM_SKIP,) in [e[:1] for e in blog], f"log of b {blog}"
-    await finish(env, watch, failed=core)
+    await finish(env, watch, failed=core, failed_at=seen)
     assert not error_ticks_within(env, EP_B), "ticks flagged long after the SKIP"
     assert not problems, "; ".join(problems)
     return env
@@ -529,7 +535,7 @@ async def send_ctx_case(dut, seed, env=None):
     """A bad send context fails its stream with CTX_ECC; the SKIP carries the middle of the
     quarter of the sequences after the one that holds N."""
     name = "SEND_CTX"
-    env, watch = await send_side_failure(dut, seed, name, env)
+    env, watch, seen = await send_side_failure(dut, seed, name, env)
     a = env.a
 
     pending = await a.read(REG_INT_STATUS)
@@ -540,7 +546,7 @@ async def send_ctx_case(dut, seed, env=None):
     await uncorrected(a)
     await env.wait_until(lambda: any(c[1] == EP_A and c[2] == TYPE_SKIP and c[3] == core
                                      for c in watch.control), 8000, "SKIP of the failed stream")
-    await finish(env, watch, failed=core)
+    await finish(env, watch, failed=core, failed_at=seen)
     skips = [c for c in watch.control if c[1] == EP_A and c[2] == TYPE_SKIP and c[3] == core]
     env.log.info(f"SKIPs of stream ({core}, {EP_B}): {skips}")
     # a stream holds at most 288 sequences from U to N, so N lies in the first quarter here
@@ -764,7 +770,7 @@ async def rx_ctx_case(dut, seed, env=None):
         if not a.queues[core]:
             a.offer(core, GROUP_TO_B, env.rng.randint(2, 5), env.rng)
 
-    await wait_irq(env, a, feed_lost, 40000, "STREAM_FAIL after the lost context")
+    failed_at = await wait_irq(env, a, feed_lost, 40000, "STREAM_FAIL after the lost context")
     alog = await read_log(a)
     failed = await stream_failure(env, watch, alog, (CAUSE_RETRY_LIMIT,))
     assert failed == core, f"stream of core {failed} failed, context of core {core} was lost"
@@ -775,7 +781,7 @@ async def rx_ctx_case(dut, seed, env=None):
 
     skip_at = min((c[0] for c in watch.arrivals if c[1] == EP_B and c[2] == TYPE_SKIP
                    and c[3] == core), default=None)
-    await finish(env, watch, failed=core, since=since, until=skip_at,
+    await finish(env, watch, failed=core, since=since, until=skip_at, failed_at=failed_at,
                  overrides={EP_B: {STAT_RX_EPOCH: None}})
     delivered = env.scoreboard.delivered_at[EP_B]
     unflagged = [t for t, when in delivered.items() if seen <= when <= skip_at + 400
