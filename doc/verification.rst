@@ -163,13 +163,24 @@ Counter                     Bound
 20 rx no room               Zero when the receiver sent no RNR, else the sum less 17.
 26 timeouts                 At least the retransmissions that no NAK explains (a NAK explains a
                             retransmission when it names the packet and arrived after the
-                            packet's previous send). At most every retransmission, plus one
-                            expiry for each failed stream, plus one for each acknowledgment that
-                            moved U, and each first send of the packet at U, at which the timer
-                            could have run out. Checked when no RNR reached the instance and no
-                            pair restarted.
+                            packet's previous send). At most these, plus the retransmissions
+                            that a NAK explains of a packet whose predecessors were all
+                            acknowledged at the link port by then (an expiry sends the packet
+                            at U), plus one expiry for each failed stream, plus one for each
+                            acknowledgment that moved U, and each first send of the packet at
+                            U, at which the timer could have run out. Checked when no RNR
+                            reached the instance and no pair restarted.
 43 expiries while paused    Zero under the same conditions.
 =========================== ===================================================================
+
+In the last runs ``STAT[17]`` was exact in every case (no memory error test sends an RNR) and
+``STAT[26]`` was exact at 0 in the cases without loss. The wheel cases read 1, 1, 1 and 3, the
+low end of bounds whose high ends lie between 73 and 91, because with ``BASE_TIMEOUT`` 300
+many acknowledgments arrive after the timer could have run out. The receive context cases read
+126 and 129 within 91 to 375 and 95 to 394, and ``test_stream_clear_under_traffic`` 235 within
+170 to 501, both with ``BASE_TIMEOUT`` 64, below the round trip. An upper bound that also
+required the expiry to fall within 64 cycles before such an acknowledgment (the recovery target)
+would be tighter, but a wheel error delays expiries by its sweep, and it was not tried.
 
 The timer could have run out when ``BASE_TIMEOUT`` less 64 cycles had passed since the later
 of the last acknowledgment that moved U and the acceptance of the last copy of the packet at U,

@@ -186,10 +186,12 @@ class CounterRecord:
         """Bounds of the expiries of ep's streams that counted, with no RNR and no restart.
 
         A retransmission that no NAK explains follows an expiry. A NAK explains one when it
-        names the packet and arrived after the packet's previous send. At most, every
-        retransmission followed an expiry, each failure took one expiry that sent nothing, and
-        an expiry sent nothing where an acknowledgment moved U when the timer could have run
-        out, or where the packet at U left for the first time when it could have."""
+        names the packet and arrived after the packet's previous send. An expiry sends the
+        packet at U, so a retransmission that a NAK explains followed an expiry only when every
+        packet before it had been acknowledged at the link port by then. At most, each failure
+        took one expiry that sent nothing, and an expiry sent nothing where an acknowledgment
+        moved U when the timer could have run out, or where the packet at U left for the first
+        time when it could have."""
         low = high = 0
         for key, sends in self.sends.items():
             src, core, dst = key
@@ -205,17 +207,43 @@ class CounterRecord:
             first_send = {}
             last_send = {}
             events = {}
+            oldest = self._oldest_before(key)
             for time, index, carried in sends:
                 if index in last_send:
-                    high += 1
                     if not any(last_send[index] < t <= time for t in named.get(index, [])):
                         low += 1
+                        high += 1
+                    elif index <= oldest(time):
+                        high += 1
                 else:
                     first_send[index] = time
                     events[index] = carried
                 last_send[index] = time
             high += self._silent_expiries(key, first_send, events, base_timeout)
         return Bounds(low, high + failures)
+
+    def _oldest_before(self, key):
+        """U as the acknowledgments that reached the link port by a cycle leave it, for cycles
+        asked in rising order."""
+        numbers = self.numbers[key]
+        acks = sorted(self.acks.get(key, []))
+        acked = set()
+        state = {"next": 0, "oldest": min((i for _, i, _ in self.sends.get(key, [])), default=0)}
+
+        def oldest(time):
+            while state["next"] < len(acks) and acks[state["next"]][0] <= time:
+                _, ack, bitmap = acks[state["next"]]
+                upto = near(ack, numbers.last)
+                acked.update(range(state["oldest"], upto))
+                for i in range(WINDOW):
+                    if bitmap >> i & 1:
+                        acked.add(upto + 1 + i)
+                state["next"] += 1
+            while state["oldest"] in acked:
+                state["oldest"] += 1
+            return state["oldest"]
+
+        return oldest
 
     def _silent_expiries(self, key, first_send, events, base_timeout):
         src = key[0]
