@@ -13,9 +13,7 @@ module thr_ram_1p #(
 );
 
   localparam int unsigned AddrWidth = unsigned'($clog2(WORDS));
-  localparam int unsigned FlopLimit = 4096;
   localparam int unsigned MacroCount = 15;
-  localparam longint unsigned Halo = 400;
 
   // single-port macros, footprint in units of 10 nm
   localparam int unsigned MacroWords[MacroCount] = '{
@@ -87,27 +85,7 @@ module thr_ram_1p #(
       1120
   };
 
-  // Pick the tiling with the least area, halos included, so that many small macros lose to
-  // a few large ones.
-  function automatic int unsigned best_macro();
-    int unsigned best;
-    int unsigned rows;
-    int unsigned columns;
-    longint unsigned best_area;
-    longint unsigned area;
-    best = 0;
-    best_area = '1;
-    for (int unsigned index = 0; index < MacroCount; index++) begin
-      rows = (WORDS + MacroWords[index] - 1) / MacroWords[index];
-      columns = (WIDTH + MacroBits[index] - 1) / MacroBits[index];
-      area = 64'(rows) * 64'(columns) * (MacroWidth[index] + Halo) * (MacroHeight[index] + Halo);
-      if (area < best_area) begin
-        best = index;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
+  `include "common/thr_ram_tiling.svh"
 
   if (WORDS < 2) begin : g_bad_words
     $error("thr_ram_1p needs at least two words");
@@ -129,16 +107,6 @@ module thr_ram_1p #(
     assign rdata_o = rdata_q;
 
   end else begin : g_macros
-    localparam int unsigned Macro = best_macro();
-    localparam int unsigned MacroDepth = MacroWords[Macro];
-    localparam int unsigned MacroWordBits = MacroBits[Macro];
-    localparam int unsigned MacroAddrWidth = unsigned'($clog2(MacroDepth));
-    localparam int unsigned Rows = (WORDS + MacroDepth - 1) / MacroDepth;
-    localparam int unsigned Columns = (WIDTH + MacroWordBits - 1) / MacroWordBits;
-    localparam int unsigned RowWidth = Rows > 1 ? unsigned'($clog2(Rows)) : 1;
-    localparam int unsigned PaddedWidth = Columns * MacroWordBits;
-    localparam int unsigned MuxRows = 1 << RowWidth;
-
     logic [PaddedWidth-1:0] wdata_padded;
     // verilator lint_off UNUSEDSIGNAL
     // the padding bits of the last column are never read
