@@ -43,13 +43,18 @@ of their delivery tick, on an AXI4-Stream port.
 The test command is `make test`. The CI script `.ci/run` installs the
 system and Python packages and runs `make lint`, `make elab`,
 `make formal`, `make test`, `make coverage-report`, `make test-team` and
-`make mutants`. With eight cores or more `make test` starts first, because
-its full-size build is the longest step, and lint, elaboration and the
-proofs run beside it; the team simulator (two workers) and the mutants (two
-at a time) follow beside the rest of it. With fewer cores the steps run one
-after another and the team simulator runs only the unit directories and
-the two layout-size top-level tests (`TEAM_SUBSET` in the Makefile), not
-the full-size top level.
+`make mutants`. With eight cores or more `make test` starts first with six
+workers, because its full-size build and the top-level tests after it are
+the longest chain, and lint, elaboration and the proofs run beside it; the
+team simulator (two workers) and the mutants (two at a time) follow beside
+the rest of it. Every step but the test run and the mutants runs at a lower
+priority (`nice`). With fewer cores the steps run one after another and the
+team simulator runs only the unit directories and the two layout-size
+top-level tests (`TEAM_SUBSET` in the Makefile), not the full-size top
+level. The order of the tests is set in `dv/tests/conftest.py`, and
+`python3 dv/common/schedule.py build/test-report.xml -n 4 6` replays the
+times of the last run on a number of workers in that order (a model of the
+scheduler, not a measurement).
 
 | Target | What it runs |
 | --- | --- |
