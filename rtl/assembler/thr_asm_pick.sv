@@ -50,83 +50,85 @@ module thr_asm_pick
 
   assign free_entries_o = ~open_i & ~closing_i;
 
-  // free entry candidates
-  // The two lowest free entries are found a cycle ahead. An entry freed in
-  // that cycle is offered one cycle later, and the one taken in it is
-  // skipped, which keeps the priority search out of the lane decisions.
-  logic [OPEN_ASM-1:0] candidate_first;
-  logic [OPEN_ASM-1:0] candidate_second;
-  logic [OPEN_ASM-1:0] candidate_first_q;
-  logic [OPEN_ASM-1:0] candidate_second_q;
-  logic [ ENTRY_W-1:0] candidate_first_index_q;
-  logic [ ENTRY_W-1:0] candidate_second_index_q;
-  logic                first_taken_q;
-  logic                second_taken_q;
-  logic                first_usable;
-  logic                second_usable;
+  // free and sweep candidates
+  // The two lowest entries of each set are found a cycle ahead, and the one taken in that cycle
+  // is skipped, which keeps the priority searches out of the lane decisions. An entry freed in
+  // that cycle is offered one cycle later, and an entry opened in it is swept a cycle later.
+  localparam int unsigned Searches = 2;
+  localparam int unsigned FreeSearch = 0;
+  localparam int unsigned SweepSearch = 1;
 
-  assign candidate_first = lowest_entry(free_entries_o);
-  assign candidate_second = lowest_entry(free_entries_o & ~candidate_first);
+  logic [Searches-1:0][OPEN_ASM-1:0] search_set;
+  logic [Searches-1:0][OPEN_ASM-1:0] search_pick;
+  logic [Searches-1:0]               search_take;
+  logic [Searches-1:0][OPEN_ASM-1:0] first;
+  logic [Searches-1:0][OPEN_ASM-1:0] second;
+  logic [Searches-1:0][ ENTRY_W-1:0] first_index;
+  logic [Searches-1:0][ ENTRY_W-1:0] second_index;
+  logic [Searches-1:0]               first_taken;
+  logic [Searches-1:0]               second_taken;
 
-  assign first_usable = (|candidate_first_q) && !first_taken_q;
-  assign second_usable = (|candidate_second_q) && !second_taken_q;
+  assign search_set[FreeSearch]   = free_entries_o;
+  assign search_pick[FreeSearch]  = free_pick_o;
+  assign search_take[FreeSearch]  = slot_take_i;
+  assign search_set[SweepSearch]  = open_i;
+  assign search_pick[SweepSearch] = sweep_pick_o;
+  assign search_take[SweepSearch] = sweep_close_i;
+
+  for (genvar search = 0; search < Searches; search++) begin : g_search
+    logic [OPEN_ASM-1:0] first_next;
+    logic [OPEN_ASM-1:0] second_next;
+    logic [OPEN_ASM-1:0] first_q;
+    logic [OPEN_ASM-1:0] second_q;
+    logic [ ENTRY_W-1:0] first_index_q;
+    logic [ ENTRY_W-1:0] second_index_q;
+    logic                first_taken_q;
+    logic                second_taken_q;
+
+    assign first_next  = lowest_entry(search_set[search]);
+    assign second_next = lowest_entry(search_set[search] & ~first_next);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_q <= '0;
+        second_q <= '0;
+        first_index_q <= '0;
+        second_index_q <= '0;
+        first_taken_q <= 1'b0;
+        second_taken_q <= 1'b0;
+      end else begin
+        first_q <= first_next;
+        second_q <= second_next;
+        first_index_q <= entry_index(first_next);
+        second_index_q <= entry_index(second_next);
+        first_taken_q <= search_take[search] && (|(first_next & search_pick[search]));
+        second_taken_q <= search_take[search] && (|(second_next & search_pick[search]));
+      end
+    end
+
+    assign first[search] = first_q;
+    assign second[search] = second_q;
+    assign first_index[search] = first_index_q;
+    assign second_index[search] = second_index_q;
+    assign first_taken[search] = first_taken_q;
+    assign second_taken[search] = second_taken_q;
+  end
+
+  // free entry offer
+  logic first_usable;
+  logic second_usable;
+
+  assign first_usable = (|first[FreeSearch]) && !first_taken[FreeSearch];
+  assign second_usable = (|second[FreeSearch]) && !second_taken[FreeSearch];
   assign free_ready_o = first_usable || second_usable;
-  assign free_pick_o = first_usable ? candidate_first_q : second_usable ? candidate_second_q : '0;
-  assign free_index_o = first_usable ? candidate_first_index_q : candidate_second_index_q;
+  assign free_pick_o = first_usable ? first[FreeSearch] : second_usable ? second[FreeSearch] : '0;
+  assign free_index_o = first_usable ? first_index[FreeSearch] : second_index[FreeSearch];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      candidate_first_q <= '0;
-      candidate_second_q <= '0;
-      candidate_first_index_q <= '0;
-      candidate_second_index_q <= '0;
-      first_taken_q <= 1'b0;
-      second_taken_q <= 1'b0;
-    end else begin
-      candidate_first_q <= candidate_first;
-      candidate_second_q <= candidate_second;
-      candidate_first_index_q <= entry_index(candidate_first);
-      candidate_second_index_q <= entry_index(candidate_second);
-      first_taken_q <= slot_take_i && (|(candidate_first & free_pick_o));
-      second_taken_q <= slot_take_i && (|(candidate_second & free_pick_o));
-    end
-  end
-
-  // sweep candidates
-  // The two lowest open entries are found a cycle ahead, like the free candidates, and the one
-  // closed in that cycle is skipped. An entry opened in that cycle is swept a cycle later.
-  logic [OPEN_ASM-1:0] sweep_first;
-  logic [OPEN_ASM-1:0] sweep_second;
-  logic [OPEN_ASM-1:0] sweep_first_q;
-  logic [OPEN_ASM-1:0] sweep_second_q;
-  logic [ ENTRY_W-1:0] sweep_first_index_q;
-  logic [ ENTRY_W-1:0] sweep_second_index_q;
-  logic                sweep_first_taken_q;
-  logic                sweep_second_taken_q;
-
-  assign sweep_first = lowest_entry(open_i);
-  assign sweep_second = lowest_entry(open_i & ~sweep_first);
-  assign sweep_pick_o = open_i & (!sweep_first_taken_q ? sweep_first_q :
-                                  sweep_second_taken_q ? '0 : sweep_second_q);
-  assign sweep_index_o = sweep_first_taken_q ? sweep_second_index_q : sweep_first_index_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_first_q <= '0;
-      sweep_second_q <= '0;
-      sweep_first_index_q <= '0;
-      sweep_second_index_q <= '0;
-      sweep_first_taken_q <= 1'b0;
-      sweep_second_taken_q <= 1'b0;
-    end else begin
-      sweep_first_q <= sweep_first;
-      sweep_second_q <= sweep_second;
-      sweep_first_index_q <= entry_index(sweep_first);
-      sweep_second_index_q <= entry_index(sweep_second);
-      sweep_first_taken_q <= sweep_close_i && (|(sweep_first & sweep_pick_o));
-      sweep_second_taken_q <= sweep_close_i && (|(sweep_second & sweep_pick_o));
-    end
-  end
+  // sweep offer
+  assign sweep_pick_o = open_i & (!first_taken[SweepSearch] ? first[SweepSearch] :
+                                  second_taken[SweepSearch] ? '0 : second[SweepSearch]);
+  assign sweep_index_o = first_taken[SweepSearch] ? second_index[SweepSearch] :
+                                                    first_index[SweepSearch];
 
   // age candidate
   // One entry at a time is offered for an age close. It is chosen a cycle ahead, and its stream
