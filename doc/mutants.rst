@@ -161,7 +161,8 @@ eqy proof of m04 (804 partitions), since replaced, took the rest. Its last eqy r
 on the loaded machine, above the 1,200 s limit. The yosys proof of m04 at both sizes took 17 s
 of wall time (10 s of CPU) under a load average of about 25, and the whole judge of m04 (the tx
 test on the mutated copy and the proof) 53 s with ``python3 dv/mutants/run.py m04`` at a load
-of about 20.
+of about 20. Run again on six of the eight cores (``taskset -c 0-5``) under a load average of 30
+to 36, the judge took 196 s, a sixth of the 1,200 s limit.
 
 Known issues
 ------------
@@ -175,12 +176,6 @@ Known issues
   (``sack_sent_o`` without its packet type term) when tried on the former eqy scripts, so eqy
   is no longer used for the rows.
 * A proof covers the two shipped parameter sets (layout and full size), not every size.
-* The status of m29 in the table is that of its last run, before its waiver was replaced by a
-  proof. The run script's proof step passed in 240 s on a copy mutated by hand, but the row
-  has not been run through ``make mutants`` since: the register unit test
-  fails on the base of this change (its bench predates two new register fields), and a test
-  that fails without the mutant would count as a kill. Until that test passes again, m29 is
-  neither killed nor shown equivalent by a run.
 * Mutant m17 is waived on a reading of the assembler, not on a proof. The eqy run of the
   whole assembler (``dv/mutants/eqy/m17.eqy``) was stopped after 72 of its 6,069 partitions. A
   yosys proof of the form above, at the layout size only, stopped at its 1,200 s limit twice:
@@ -189,6 +184,15 @@ Known issues
   default reaches registers whose contents differ while their qualifier is clear, so an
   induction over matched names would leave those registers unproven and more time alone may
   not close it (not tried). A test cannot see it either, because every read is qualified.
+  Since the assembler was split into modules the mutated line stands in ``thr_asm_decide``, and
+  the unqualified default reaches ``append_entry`` between the modules, ``y_entry_q`` of the
+  store and the flit CRC inputs derived from it. A proof of the whole assembler at the layout
+  size that left exactly those signals unmatched (``equiv_make -blacklist``), merged the rest
+  with ``equiv_struct`` (30,714 cells left unproven) and went straight to ``equiv_induct -seq
+  3`` ran out of memory under a 6 GB cap after 15 minutes of wall time (94 s of CPU, load
+  average 30 to 36); the SAT problem holds two copies of the 16,845 store registers per step.
+  With ``-seq 4`` it passed 5 GB before it was stopped. The full size was not tried. A proof of
+  the store alone would still carry those registers, so the waiver stays.
 * The control and data marking is a name and operator rule, so a few lines are marked by their
   signal names rather than by their role (``dir_q``, the send directory, is marked data).
 * The send mutants leave out the ``sequence_wrap`` case, so a fault that only that case would
@@ -202,6 +206,13 @@ Results
 Every row below is a deliberate test bug, applied only to a copy of the repository. The table
 is written from ``dv/mutants/mutants.csv`` by ``python3 dv/mutants/run.py --doc``, so the CSV
 is edited and the table regenerated, never the reverse.
+
+The statuses are those of ``make mutants`` in the two-core CI run of 2570ff5, which took 19.1
+minutes with two at a time: 30 passed, 27 killed, m04 and m29 shown equivalent by their
+proofs (61 s and 316 s for the whole judge) and m17 survived under its waiver. It was the
+first run of m29 with its proof through ``make mutants``. After the merges of the RAM tiling
+and the assembler candidates, m06 (now at line 306 of ``thr_ram_1p``) was killed again and m17
+survived again, with ``python3 dv/mutants/run.py m06 m17``.
 
 .. results table, written by dv/mutants/run.py --doc
 
@@ -233,7 +244,7 @@ m24  rx           control  off_by_one_constant  ``test_rx.py::test_rx_contexts``
 m25  rx           control  off_by_one_constant  ``test_rx.py``                             killed
 m26  rx           control  invert_condition     ``test_rx.py::test_rx_contexts``           killed
 m28  regs         data     hold_register        ``test_regs.py``                           killed
-m29  regs         data     swap_add_sub         ``test_regs.py``                           survived
+m29  regs         data     swap_add_sub         ``test_regs.py``                           equivalent
 m31  rx           control  invert_condition     ``test_rx.py::test_rx_parser``             killed
 m32  ingress      control  invert_condition     ``test_ingress.py``                        killed
 m33  send         control  drop_term            ``test_send.py::test_send`` (filtered)     killed
