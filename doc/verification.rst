@@ -1311,7 +1311,8 @@ Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason:
 
 * The behavioural models of the memory macros (``rtl/macros``), which the macros replace in
   layout.
-* The constant functions ``step_matrix`` (CRC step), ``best_macro`` (both RAM wrappers) and
+* The constant functions ``step_matrix`` (CRC step), ``best_macro`` and ``tiles`` (the tiling
+  include of the RAM wrappers) and
   ``secded_columns`` (ECC package, used by the SECDED encoder and decoder), which run during
   elaboration only, so Verilator reports them as never reached. A file whose only code is
   such a function (the ECC package) counts as present in the data.
@@ -1325,12 +1326,24 @@ Repeated code
 
 The ``duplicates`` command lists places that share six or more lines, the same or of the same
 shape. On ``dv/`` it listed 100 pairs in 104 files before the merge below, 91 of them of the
-same shape only, and 99 pairs in 105 files after it (90 by shape), and on ``rtl/common`` six
-pairs. The per-memory steps of the memory error tests were merged: the
+same shape only, and 99 pairs in 105 files after it (90 by shape); the suite has grown since,
+and it now lists 107 pairs in 110 files (94 by shape). The per-memory steps of the memory
+error tests were merged: the
 set-up, register writes, traffic and injection of the send context, retransmit descriptor,
 receive context and tick-close record cases are one step (``inject_case``), and the two reorder
-cases share their injection and first checks (``rob_case``). What remains is listed below with
-the reason it stays.
+cases share their injection and first checks (``rob_case``).
+
+In the RTL two searches were merged. The macro tiling arithmetic of the two RAM wrappers moved
+to one include, which shortened the longest run the wrappers share from 33 to 23 lines. The
+free and sweep candidates of the assembler, two copies of the same search for the two lowest
+entries of a set with their registers, are now one generate block used for both sets, and the
+pairs that ``duplicates`` finds inside ``thr_asm_pick`` went from nine runs to five, all in
+the eviction search. Both merges keep every register and its next-state logic. ``make lint``
+and ``make elab`` are clean on them, the common unit tests (19 passed), the assembler unit test
+and ``test_top_basic`` passed, and a yosys proof of the form used for the mutants (Mutation
+testing, Running) showed the new ``thr_asm_pick`` equal to the old one at both sizes. On
+``rtl/common`` and ``rtl/assembler`` the command still lists 6 and 17 pairs, most of them of
+the same shape only. What remains is listed below with the reason it stays.
 
 =========================================== =====================================================
 Pairs                                       Reason
@@ -1359,13 +1372,26 @@ Field table of the register test            Rows of one table (port, register, o
 Import lists (memory error, failure,        The lists name the same constants of the codec and
 performance and reset tests, the codec      the failure tests; the imports are not code.
 and the scoreboard)
-The two RAM wrappers                        The macro tiling arithmetic (nine identical
-(``thr_ram_1p``, ``thr_ram_1r1w``)          ``localparam`` lines) and the macro instance blocks
-                                            are the same in both. The instance blocks connect
-                                            one-port and two-port macros, which differ in ports.
-                                            The tiling lines could move to a shared package
-                                            function; that is an RTL change and was not made
-                                            here.
+The two RAM wrappers                        The macro tiling arithmetic is shared: the area
+(``thr_ram_1p``, ``thr_ram_1r1w``)          search, the flop limit, the halo and the macro grid
+                                            stand once in ``rtl/common/thr_ram_tiling.svh``,
+                                            which each wrapper includes after its own macro
+                                            table. What remains alike are the declarations of
+                                            the macro grid, the address split and the unused
+                                            rows of the read mux, and the macro instance
+                                            blocks. The first group follows the port set (one
+                                            address or a read and a write address). The
+                                            instance blocks name a different macro in each case
+                                            item, because SystemVerilog cannot choose a module
+                                            by parameter.
+Eviction search of the assembler            The pairwise compares of the oldest-entry search
+(``thr_asm_pick``)                          stand twice, 64 entries down to 8 finalists and then
+                                            8 down to one, on either side of a pipeline
+                                            register. The arrays differ in size, and a shared
+                                            function would have to take the wider one in both.
+Port lists of the assembler modules         Decisions and candidates pass from one module to
+(``thr_asm_decide``, ``thr_asm_store``,     the next, so their port lists and the declarations
+``thr_asm_close``, ``thr_asm_pick``)        of ``thr_assembler`` share shape and names.
 File headers of the common RTL              Module headers with ``import`` and parameter lines
 (``thr_fifo``, the SECDED pair)             of the same shape.
 =========================================== =====================================================
