@@ -1401,29 +1401,107 @@ CI
 
 ``.ci/run`` runs on a clean clone. It installs the system and Python packages, checks that
 Verilator, ``verilator_coverage``, slang, SymbiYosys and yosys are present, and then runs the
-steps below. Every step's exit status is checked; a step that fails stops the run.
+steps below. Every step's exit status is checked; a step that fails stops the run. Each step
+prints its start time in seconds from the end of the installs.
 
-On a machine with 8 cores or more, ``make test`` starts first with four workers, because the
-full-size top-level build is the longest single step. Lint, elaboration and the proofs run
-beside it. Then ``make test-team`` (two workers) and ``make mutants`` (two at a time) start
-beside the rest of the test run, and ``make coverage-report`` follows the test run. On a
-smaller machine the steps run one after another, with as many workers as cores, and the team
-simulator runs ``TEAM_SUBSET`` (the unit directories and the two layout-size top-level tests)
-instead of the whole suite.
+On a machine with 8 cores or more, ``make test`` starts first with six workers, because the
+full-size top-level build and the top-level tests that wait for it are the longest chain. Lint,
+elaboration and the proofs run beside it, then ``make test-team`` (two workers) and ``make
+mutants`` (two at a time) start beside the rest of the test run, and ``make coverage-report``
+follows the test run. Lint, elaboration, the proofs and the team simulator run at a lower
+priority (``nice -n 10``), so that they take the cores the test run leaves idle. The mutants
+keep the normal priority, because each has a wall-clock limit of its own. On a smaller machine
+the steps run one after another, with as many workers as cores, and the team simulator runs
+``TEAM_SUBSET`` (the unit directories and the two layout-size top-level tests) instead of the
+whole suite.
 
 Pytest gets the tests in the order of ``dv/tests/conftest.py`` and hands them to the workers
 one at a time (``--maxschedchunk 1``). A short full-size top-level test comes first and a
 layout-size one third, so that xdist's first batch of two tests per worker starts the two
 top-level builds on different workers at once; the unit tests, longest first, run while they
-build, and the top-level tests follow, longest first. Before this order the top-level tests
-came late in the collection and their build started only after most unit tests had run.
-``make test`` and ``make test-team`` write per-test times to ``build/test-report.xml`` and
-``build/test-team-report.xml``.
+build, and the top-level tests follow, longest first. ``make test`` and ``make test-team``
+write per-test times to ``build/test-report.xml`` and ``build/test-team-report.xml``.
 
-The parts below were measured on the shared 8-core machine while other jobs held the load
-average at the figure given, so an idle runner takes less. The whole of ``.ci/run`` in this
-order was not run, on 8 cores or on 2, so neither the 30-minute aim on 8 cores nor the
-120-minute limit on 2 cores is shown by a run.
+Two-core run
+~~~~~~~~~~~~
+
+The whole of ``.ci/run`` at 2570ff5 ran on a clean clone with an empty ``HOME`` and
+``CI=true`` on two cores kept free of other work (``taskset -c 6,7``, so ``nproc`` gave 2),
+while the other six cores of the machine ran other jobs at a load average of 30 to 38. The
+step times come from the run's log.
+
+=================================== ============ ==========================================
+Step                                Wall time    Result
+=================================== ============ ==========================================
+Packages (apt and pip, present)     about 10 s   nothing to install
+``make lint``, ``elab``, ``formal`` 75 s         clean, every proof passed
+``make test``, two workers          3,348 s      111 passed, 1 skipped (``test_top_long``)
+``make coverage-report``            about 5 s    99.6% of lines, 99.1% of branches, 121 of
+                                                 126 cover points
+``make mutants``, two at a time     1,146 s      30 passed: 27 killed, m04 and m29
+                                                 equivalent, m17 waived
+``make test-team``, subset, two     328 s        66 passed
+workers
+Whole run                           4,908 s      passed, 81.8 minutes against the 120-minute
+                                                 limit
+=================================== ============ ==========================================
+
+The ten longest tests of that test run, with the build of their top in the first two:
+
+============================================ ======= =========================================
+Test                                         Seconds Contents
+============================================ ======= =========================================
+``test_top_full_size``                       1,048   full-size build, then review finding R2
+``test_top_reset_layout``                    850     layout-size build, then the reset test
+``test_top_corner``                          366     corner cases
+``test_send``                                259     send unit, build and cases
+``test_resync``                              236     resync unit, build and cases
+``test_top_basic``                           175     basic module, full size
+``test_top_recovery``                        165     recovery tests
+``test_rxpath``                              164     receive path, build and cases
+``test_holdback``                            145     concentrator holdback, build and runs
+``test_top_model_cases``                     117     protocol model cases
+============================================ ======= =========================================
+
+The two builds ran at once on the two cores. The run ends 38 minutes inside the limit, so the
+small-machine branch of ``.ci/run`` was left as it was: the team simulator's subset, the mutant
+jobs and the lengths of the tests are unchanged.
+
+Eight-core run
+~~~~~~~~~~~~~~
+
+The CI machine's run of 18b1213 took 1,601 s on 8 cores with four test workers. An 8-core
+run was not made here: the shared machine has no eight free cores. The critical path of
+``make test`` is the full-size build followed by the full-size top-level tests, which wait for
+it. With four workers, three of them run the layout-size build and the unit tests meanwhile,
+and the full-size tests then share all four.
+
+``python3 dv/common/schedule.py REPORT -n N`` replays the per-test times of a junit report on
+N workers with xdist's load scheduling (two tests per worker at the start, one more each time
+a worker finishes one, the later tests of a build waiting for it) in the order of the conftest.
+It is a model, not a measurement. On the times of the two-core run it gives 3,344 s for two
+workers against the 3,348 s measured, and on those of the loaded two-worker run of c2902e0
+3,982 s against 3,979 s. In the two-core run both builds shared the two cores, so the table
+also gives the replay with shorter builds (``--build top_pair_full=S``), as on a machine with
+cores to spare.
+
+================================ ============ ============ ============ ============
+Full-size / layout build (s)     4 workers    5 workers    6 workers    8 workers
+================================ ============ ============ ============ ============
+1,048 / 850 (as measured)        1,722 s      1,601 s      1,518 s      1,458 s
+600 / 500                        1,473 s      1,228 s      1,070 s      1,010 s
+300 / 250                        1,330 s      1,084 s      906 s        733 s
+================================ ============ ============ ============ ============
+
+Six workers shorten the replayed test run by 12% to 32% against four, so ``.ci/run`` now gives
+``make test`` six workers on 8 cores. The order of the tests changes little: spreading the long
+top-level tests between short ones, tried on the replay, moved the result by at most 6% in
+either direction and was taken back. Beside six workers the 8-core machine also runs the team
+simulator and the mutants, so the replay leaves out their load; the run of 18b1213 had them
+too, with four workers. Whether the change keeps the 8-core run well under 30 minutes will be
+shown by the next CI run on that machine.
+
+Other parts measured on the shared 8-core machine:
 
 ============================================ ============ ===================================
 Part                                         Wall time    Conditions
@@ -1432,30 +1510,7 @@ Part                                         Wall time    Conditions
                                                           build of the full-size top level
 ``make elab``                                17 s         load 28
 ``make formal``                              263 s        load 29 to 34
-``make lint``, ``elab``, ``formal`` on two   32, 5 and    ``taskset -c 0,1``, cores shared with
-cores                                        65 s         other jobs, load 20 to 24
-Full-size top-level build with coverage      19.6 min     two build threads, load about 30,
-                                                          beside the layout-size build
-Layout-size top-level build with coverage    14.8 min     as above
-Send unit build and one case, without and    122 s and    both at once, load about 30
-with coverage                                135 s
-``make test``, two workers, coverage on      66 min       load 20 to 33; 103 tests, 8 unit
-                                                          tests failing on the base (Coverage);
-                                                          7,932 s of test time, 5,567 of them
-                                                          top level
-``make coverage-report``                     3 s          load about 20
-Proof of mutant m04, both sizes              12 to 17 s   load 25 to 30
-Judge of mutant m04 (tx test and proof)      53 s         load about 20
-``make test-team`` with ``TEAM_SUBSET``,     555 s        load about 20; 63 tests, the same 8
-one worker                                                unit tests failing on the base
+Judge of mutant m04 (tx test and proof)      196 s        ``taskset -c 0-5``, load 30 to 36
 Proof of mutant m29, both sizes              240 to 437 s load about 30
+``make coverage-report``                     3 s          load about 20
 ============================================ ============ ===================================
-
-In that test run the first two tests, which wait for the two top-level builds, took 1,214 s
-(full size) and 934 s (layout size) including their builds, and the unit tests ran on the other
-worker meanwhile. The longest unit test was the resync unit (632 s with its build). The two
-workers shared the machine with a load average near 30 on 8 cores, so they had well under two
-cores between them; a 2-core runner with no other load should take less, which was not
-measured. Mutants were not run as a whole in this order; ``make mutants`` took about 9 minutes
-after the tests in the last full CI run, and m04's judge, the longest part then, now takes
-seconds.

@@ -54,7 +54,8 @@ top-level tests (`TEAM_SUBSET` in the Makefile), not the full-size top
 level. The order of the tests is set in `dv/tests/conftest.py`, and
 `python3 dv/common/schedule.py build/test-report.xml -n 4 6` replays the
 times of the last run on a number of workers in that order (a model of the
-scheduler, not a measurement).
+scheduler, not a measurement). A whole run on 2 cores took 81.8 minutes
+at 2570ff5 (verification chapter, CI).
 
 | Target | What it runs |
 | --- | --- |
@@ -164,10 +165,10 @@ test.
 | Layout size, place and route of the netlist of 1631dd5 in the committed flow, no step by hand | every net routed, no violation, timing met | every net routed, no design-rule violation, setup +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the slow / fast corner on extracted wires, 144,651 um2, 42.6% utilization, GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked; not run since | `make equiv` |
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
-| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213) | `make mutants` |
+| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
-| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI run of 18b1213) | `make test`, `make coverage-report` |
+| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes but `test_resync_epoch_wrap` (see Known issues) | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten once the read-back of `ECC_INJECT` accepts an injection already taken | `make test` (top, ecc) |
 | Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator | `make test-team` |
@@ -298,23 +299,30 @@ test.
   of about 28. The drain model checks loss with one lost data packet, and
   its timers are free, so it cannot show a stop that needs pauses to
   follow each other at set times.
-- CI time: the full `.ci/run` of 18b1213 on 8 cores passed in 30.5
-  minutes, with `make test` (30.4 minutes) the longest step and the team
-  simulator (17.6 minutes) and the mutants (10.8 minutes) beside it, on a
-  machine that also ran the long goodput runs and other simulations. It is
-  above the 30-minute aim. A run on an idle machine and a run on 2 cores
-  were not measured, so the 120-minute limit on 2 cores is not shown.
+- CI time: the full `.ci/run` of 2570ff5 on 2 cores passed in 81.8
+  minutes against the 120-minute limit (`make test` 55.8 minutes, the
+  mutants 19.1, the team simulator's subset 5.5), on two cores kept free
+  while the rest of the machine ran at a load average of 30 to 38. The
+  8-core machine's run of 18b1213 took 1,601 s with four test workers. CI
+  now gives `make test` six workers on 8 cores, which the replay of the
+  two-core run's test times puts 12% to 32% below four workers; no 8-core
+  run has shown it yet, and the replay leaves out the team simulator and
+  the mutants that run beside the tests. The team simulator now runs at a
+  lower priority there, so it could end after the test run.
 - Coverage comes from `make test`, over the unit, receive-path and
   top-level tests together, and `make coverage-report` (in CI) checks it
   (99.6% of lines, 99.1% of branches in the run of 18b1213). Five cover
   points were not hit (reorder row write waiting
   for a block, software-held resync, full read tags of the tick-close
   builder, full new and retransmit queues of the scheduler).
-- Mutant m17 stays waived on a reading, because no proof of the assembler
-  finished within the 1,200 s limit (doc/mutants.rst).
+- Mutant m17 stays waived on a reading. No test can see it, because every
+  read of the mutated default is qualified, and an induction proof of the
+  whole assembler with the affected signals left unmatched ran out of
+  memory under a 6 GB cap (Mutation testing, Known issues).
 - The `duplicates` report lists pairs that are the same only in shape
   (port lists of split units, package structs, Murphi declarations that
   rumur cannot include, unit tests that set different knobs). Repeated
-  code that was not merged: the candidate search of the assembler (free
-  and sweep candidates), the set-up of the silence and failure tests, and
-  nine lines of macro tiling arithmetic in the two RAM wrappers.
+  code that was not merged: the set-up of the silence and failure tests,
+  the two halves of the assembler's eviction search, and the macro
+  instance blocks and address split of the two RAM wrappers (reasons in
+  the verification chapter).
