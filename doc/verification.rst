@@ -1408,9 +1408,7 @@ On a machine with 8 cores or more, ``make test`` starts first with six workers, 
 full-size top-level build and the top-level tests that wait for it are the longest chain. Lint,
 elaboration and the proofs run beside it, then ``make test-team`` (two workers) and ``make
 mutants`` (two at a time) start beside the rest of the test run, and ``make coverage-report``
-follows the test run. Lint, elaboration, the proofs and the team simulator run at a lower
-priority (``nice -n 10``), so that they take the cores the test run leaves idle. The mutants
-keep the normal priority, because each has a wall-clock limit of its own. On a smaller machine
+follows the test run. On a smaller machine
 the steps run one after another, with as many workers as cores, and the team simulator runs
 ``TEAM_SUBSET`` (the unit directories and the two layout-size top-level tests) instead of the
 whole suite.
@@ -1500,6 +1498,13 @@ either direction and was taken back. Beside six workers the 8-core machine also 
 simulator and the mutants, so the replay leaves out their load; the run of 18b1213 had them
 too, with four workers. Whether the change keeps the 8-core run well under 30 minutes will be
 shown by the next CI run on that machine.
+
+A lower priority (``nice``) for the steps beside the test run was tried in ``.ci/run`` and
+taken back before any run. The 8-core machine is busy through the whole test run, so the team
+simulator would then run mostly after it, on two workers, and leave most cores idle at the end.
+Of the CPU time of the two-core run (``make test`` 6,700 core-seconds, the mutants 2,300, the
+team simulator's subset 660), eight such cores need at least 20 minutes with no idle core;
+the whole team suite on 8 cores adds more.
 
 Other parts measured on the shared 8-core machine:
 

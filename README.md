@@ -47,8 +47,7 @@ system and Python packages and runs `make lint`, `make elab`,
 workers, because its full-size build and the top-level tests after it are
 the longest chain, and lint, elaboration and the proofs run beside it; the
 team simulator (two workers) and the mutants (two at a time) follow beside
-the rest of it. Every step but the test run and the mutants runs at a lower
-priority (`nice`). With fewer cores the steps run one after another and the
+the rest of it. With fewer cores the steps run one after another and the
 team simulator runs only the unit directories and the two layout-size
 top-level tests (`TEAM_SUBSET` in the Makefile), not the full-size top
 level. The order of the tests is set in `dv/tests/conftest.py`, and
@@ -307,8 +306,7 @@ test.
   now gives `make test` six workers on 8 cores, which the replay of the
   two-core run's test times puts 12% to 32% below four workers; no 8-core
   run has shown it yet, and the replay leaves out the team simulator and
-  the mutants that run beside the tests. The team simulator now runs at a
-  lower priority there, so it could end after the test run.
+  the mutants that run beside the tests.
 - Coverage comes from `make test`, over the unit, receive-path and
   top-level tests together, and `make coverage-report` (in CI) checks it
   (99.6% of lines, 99.1% of branches in the run of 18b1213). Five cover
