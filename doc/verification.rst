@@ -1463,7 +1463,10 @@ Test                                         Seconds Contents
 
 The two builds ran at once on the two cores. The run ends 38 minutes inside the limit, so the
 small-machine branch of ``.ci/run`` was left as it was: the team simulator's subset, the mutant
-jobs and the lengths of the tests are unchanged.
+jobs and the lengths of the tests are unchanged. The ten proof tasks of the reorder buffer,
+ingress queue and assembler window, not yet in this run, took 176 s on a loaded machine
+(table below), well inside that margin. On 8 cores the proofs run before the team simulator
+and the mutants start, so they delay both by their time.
 
 Eight-core run
 ~~~~~~~~~~~~~~
@@ -1515,6 +1518,9 @@ Part                                         Wall time    Conditions
                                                           build of the full-size top level
 ``make elab``                                17 s         load 28
 ``make formal``                              263 s        load 29 to 34
+``make formal`` with the ten reorder,        548 s        load about 29, measured on the branch
+ingress and assembler window tasks                        that adds them (176 s in the new
+                                                          tasks, 313 s in ``err_log:records``)
 Judge of mutant m04 (tx test and proof)      196 s        ``taskset -c 0-5``, load 30 to 36
 Proof of mutant m29, both sizes              240 to 437 s load about 30
 ``make coverage-report``                     3 s          load about 20
