@@ -654,7 +654,63 @@ module thr_send
   assign stream_fail_o = fail_q;
 
   // checks
+`ifndef SYNTHESIS
+  // shadow owner of every slot, checks only: the assembler, the scheduler or the packet read
+  logic [NUM_SLOTS-1:0]      slot_asm_q;
+  logic [NUM_SLOTS-1:0][1:0] slot_sched_q;
+  logic [NUM_SLOTS-1:0][1:0] slot_reading_q;
+  logic                      slot_take;
+  logic                      newq_take;
+  logic                      retxq_take;
+  logic                      read_take;
+
+  assign slot_take = slot_valid_o && slot_take_i;
+  assign newq_take = newq_valid_o && newq_ready_i;
+  assign retxq_take = retxq_valid_o && retxq_ready_i;
+  assign read_take = rd_req_valid_i && rd_req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_asm_q <= '0;
+      slot_sched_q <= '0;
+      slot_reading_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+        slot_sched_q[i] <= slot_sched_q[i] + 2'(newq_take && (newq_o.slot == SLOT_W'(i)))
+                           + 2'(retxq_take && (retxq_o.slot == SLOT_W'(i)))
+                           - 2'(read_take && (rd_req_slot_i == SLOT_W'(i)));
+        slot_reading_q[i] <= slot_reading_q[i] + 2'(read_take && (rd_req_slot_i == SLOT_W'(i)))
+                             - 2'(done && (done_slot == SLOT_W'(i)))
+                             - 2'(discard && (discard_slot == SLOT_W'(i)));
+      end
+      if (slot_take) begin
+        slot_asm_q[slot_id_o] <= 1'b1;
+      end
+      if (close_wr.valid) begin
+        slot_asm_q[close_wr.slot] <= 1'b0;
+      end
+    end
+  end
+`endif
+
   // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT(slot_offer_unowned,
+              slot_valid_o |-> !slot_asm_q[slot_id_o] && (slot_sched_q[slot_id_o] == '0)
+                               && (slot_reading_q[slot_id_o] == '0))
+  `THR_ASSERT(slot_close_taken, close_wr.valid |-> slot_asm_q[close_wr.slot])
+  `THR_ASSERT(slot_new_once,
+              newq_take |-> (slot_sched_q[newq_o.slot] == '0) && (slot_reading_q[newq_o.slot] == '0))
+  `THR_ASSERT(slot_retx_once,
+              retxq_take |-> (slot_sched_q[retxq_o.slot] == '0)
+                             && (slot_reading_q[retxq_o.slot] == '0)
+                             && !(newq_take && (newq_o.slot == retxq_o.slot)))
+  `THR_ASSUME(slot_read_handed,
+              read_take |-> (slot_sched_q[rd_req_slot_i] != '0)
+                            || (newq_take && (newq_o.slot == rd_req_slot_i))
+                            || (retxq_take && (retxq_o.slot == rd_req_slot_i)))
+  `THR_ASSERT(slot_done_of_read, done |-> slot_reading_q[done_slot] != '0)
+  `THR_ASSERT(slot_discard_of_read, discard |-> slot_reading_q[discard_slot] != '0)
+  `THR_ASSERT(slot_read_ends_once, done && discard |-> done_slot != discard_slot)
   `THR_ASSERT_HANDSHAKE(newq_handshake, newq_valid_o, newq_ready_i, newq_o)
   `THR_ASSERT_HANDSHAKE(retxq_handshake, retxq_valid_o, retxq_ready_i, retxq_o)
   `THR_ASSERT_HANDSHAKE(info_handshake, rd_info_valid_o, rd_info_ready_i, rd_info_o)

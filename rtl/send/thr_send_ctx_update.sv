@@ -467,8 +467,32 @@ module thr_send_ctx_update
   endfunction
 
   // checks
+  // A word from the pipeline is clean, one from the RAM unless it had an uncorrectable error. The
+  // window and wheel checks below hold for every clean word that keeps the rules of a written one.
+  logic             word_ok;
+  logic [SEQ_W-1:0] new_next_off;
+  logic [SEQ_W-1:0] range_end;
+
+  assign word_ok = (!unc_i || piped_i) && (next_off < 16'h7fff) && (!ctx.failed || idle)
+                   && (ctx.on_wheel || (idle && !ctx.skip_wait));
+  assign new_next_off = result_o.ctx.next - result_o.ctx.unacked;
+  assign range_end = result_o.admit_entry.seq + result_o.admit_entry.count
+                     - result_o.ctx.unacked;
+
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(check_on_wheel, op_i.op == OP_CHECK |-> ctx.on_wheel)
+  `THR_ASSERT(window_close, result_o.close_wr.admit |-> result_o.close_wr.seq - ctx.unacked < Window)
+  `THR_ASSERT(window_range,
+              word_ok && result_o.admit && result_o.admit_entry.range
+              |-> (range_end <= Window) && (range_end <= new_next_off))
+  `THR_ASSERT(expiry_at_unacked,
+              result_o.match.valid && (result_o.match.action == MATCH_RETX) && (op_i.op != OP_ACK)
+              |-> (result_o.match.base == ctx.unacked) && (result_o.match.mask == MATCH_W'(1)))
+  `THR_ASSERT(insert_off_wheel,
+              word_ok && result_o.ins |-> !ctx.on_wheel || (op_i.op == OP_CHECK) || (ctx.gen != gen))
+  `THR_ASSERT(leave_wheel_at_check,
+              word_ok && result_o.write && ctx.on_wheel && !result_o.ctx.on_wheel
+              |-> op_i.op == OP_CHECK)
   // verilator lint_on SYNCASYNCNET
 
 endmodule
