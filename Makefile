@@ -125,7 +125,8 @@ model:
 
 # proofs at small sizes, each task in its own folder under build/formal (doc/formal.rst)
 FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:count2 err_log:records \
-	tx_credit:typical tx_credit:minimum tx_credit:reach
+	tx_credit:typical tx_credit:minimum tx_credit:reach send_ctx:window send_ctx:wheel send_ctx:reach \
+	retx_slot:slots
 
 .PHONY: formal coverage coverage-report
 

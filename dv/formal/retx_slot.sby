@@ -1,0 +1,35 @@
+[tasks]
+slots
+pairdown
+reach
+
+[options]
+slots: mode prove
+slots: depth 2
+pairdown: mode bmc
+pairdown: depth 12
+pairdown: expect fail
+reach: mode cover
+reach: depth 14
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+! grep -q 'NUM_SLOTS = 256;' rtl/thr_pkg.sv
+! sed 's/NUM_SLOTS = 256;/NUM_SLOTS = 64;/' rtl/thr_pkg.sv > thr_pkg_small.sv
+slots: read_slang -DSYNTHESIS -I rtl --top retx_slot_props thr_pkg_small.sv rtl/send/thr_send_pkg.sv rtl/common/thr_fifo.sv rtl/send/thr_send_dir.sv rtl/send/thr_send_admit.sv retx_slot_props.sv
+pairdown: read_slang -DSYNTHESIS -DPEER_TIMING -I rtl --top retx_slot_props thr_pkg_small.sv rtl/send/thr_send_pkg.sv rtl/common/thr_fifo.sv rtl/send/thr_send_dir.sv rtl/send/thr_send_admit.sv retx_slot_props.sv
+reach: read_slang -DSYNTHESIS -DCHECK_REACH -I rtl --top retx_slot_props thr_pkg_small.sv rtl/send/thr_send_pkg.sv rtl/common/thr_fifo.sv rtl/send/thr_send_dir.sv rtl/send/thr_send_admit.sv retx_slot_props.sv
+prep -top retx_slot_props
+cutpoint w:u_dir.backlog_full_q
+opt_clean
+
+[files]
+rtl/thr_assert.svh ../../rtl/thr_assert.svh
+rtl/thr_pkg.sv ../../rtl/thr_pkg.sv
+rtl/send/thr_send_pkg.sv ../../rtl/send/thr_send_pkg.sv
+rtl/common/thr_fifo.sv ../../rtl/common/thr_fifo.sv
+rtl/send/thr_send_dir.sv ../../rtl/send/thr_send_dir.sv
+rtl/send/thr_send_admit.sv ../../rtl/send/thr_send_admit.sv
+retx_slot_props.sv
