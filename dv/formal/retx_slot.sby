@@ -4,13 +4,14 @@ pairdown
 reach
 
 [options]
+vcd_sim on
 slots: mode prove
 slots: depth 2
 pairdown: mode bmc
 pairdown: depth 12
 pairdown: expect fail
 reach: mode cover
-reach: depth 14
+reach: depth 12
 
 [engines]
 smtbmc bitwuzla

@@ -458,7 +458,7 @@ module retx_slot_props
       cover (retxq_take && (retxq.slot == watch_q));
       cover (hold_here && (entry_next.state == SLOT_HELD));
       cover (release_valid && (release_slot == watch_q));
-      cover (u_dir.admit_go && u_dir.admit_hit[watch_q] && (entry_next.state == SLOT_QUEUED));
+      cover (admit_go && u_dir.admit_hit[watch_q] && (entry_next.state == SLOT_QUEUED));
       cover (drop_here);
     end
   end
