@@ -55,7 +55,7 @@ the full-size top level.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds |
 | `make elab` | The synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the FIFO, the error log and the transmit credit counters at small sizes |
+| `make formal` | SymbiYosys proofs of the FIFO, the error log, the transmit credit counters, the send window, the on-wheel bit and the retransmit slot states at small sizes |
 | `make test` | Unit, receive-path and top-level cocotb tests on Verilator, fixed seeds, assertions on, four workers, built with line, branch and cover-point coverage; the top level runs at full size with a layout-size subset |
 | `make coverage-report` | The coverage report of the last `make test`: fails below 90% of lines or of branches, on an RTL file without data, or when that run failed or did not finish |
 | `make coverage` | `make test`, then `make coverage-report` |
@@ -162,6 +162,7 @@ test.
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
+| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots | proved | proved by induction; the pair-down check fails as expected (see Known issues) | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI run of 18b1213) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes but `test_resync_epoch_wrap` (see Known issues) | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten once the read-back of `ECC_INJECT` accepts an injection already taken | `make test` (top, ecc) |
@@ -281,12 +282,26 @@ test.
   The resync tests accept lost events in ticks delivered with the error
   flag, and the scoreboard cuts the tick-closes of a receiver that
   restarts at the arrival of a new request.
-- The invariants of the block (retransmit slot states, reorder block
-  lists, timer wheel membership, ingress order, assembler packets, send
-  window) are checked by assertions in simulation but have no SymbiYosys
-  proof; `make formal` proves the FIFO, the error log and the transmit
-  credit counters only. The transmit credit proof counts a flit when the
-  framer loads it, one cycle before the port.
+- The invariants of the block (reorder block lists, timer wheel lists,
+  ingress order, assembler packets) are checked by assertions in
+  simulation but have no SymbiYosys proof. On the send side `make formal`
+  proves the retransmit slot states on a directory of 64 slots, and the
+  send window and the on-wheel bit one context update at a time; the
+  context pipeline's forwarding and the wheel's own lists are not proved
+  (Formal proofs chapter). The transmit credit proof counts a flit when
+  the framer loads it, one cycle before the port.
+- A range of the new-data queue overwrites an entry waiting in the
+  `newq_*` register in the first cycle after the pair of its endpoint goes
+  down, because the peer control shows the pair down one cycle before the
+  block. The overwritten slot stays queued and is never sent or freed, so
+  one retransmit slot is lost until reset each time. Found by the proof
+  task `retx_slot:pairdown`, which is expected to fail and is left out of
+  the default `make formal` list because its bounded run takes about two
+  minutes (`make formal FORMAL_TASKS=retx_slot:pairdown`); no simulation
+  test reaches it yet.
+- A cumulative acknowledgment more than 32 past U, which only a faulty
+  peer can send, releases a range of up to N - U - 32 sequences that the
+  new-data queue walks one per cycle (found by the window proof).
 - `make model`: the window and tick-close runs use a window of 3 (reason
   in the protocol model chapter); the resync run took 166 s of its 300 s
   limit at a load average of 40, and the drain run 232 s at a load average
