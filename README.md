@@ -60,7 +60,7 @@ at 2570ff5 (verification chapter, CI).
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds |
 | `make elab` | The synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the FIFO, the error log and the transmit credit counters at small sizes |
+| `make formal` | SymbiYosys proofs of the FIFO, the error log, the transmit credit counters, the send window, the on-wheel bit and the retransmit slot states at small sizes |
 | `make test` | Unit, receive-path and top-level cocotb tests on Verilator, fixed seeds, assertions on, four workers, built with line, branch and cover-point coverage; the top level runs at full size with a layout-size subset |
 | `make coverage-report` | The coverage report of the last `make test`: fails below 90% of lines or of branches, on an RTL file without data, or when that run failed or did not finish |
 | `make coverage` | `make test`, then `make coverage-report` |
@@ -166,6 +166,7 @@ test.
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
+| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots | proved | proved by induction; the pair-down check fails as expected (see Known issues) | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5) | `make test` (top, ecc) |
@@ -333,19 +334,25 @@ test.
   start of the `RESYNC` write, and still judges a tick whose first beat
   comes within 16 cycles by the tick-closes before the cut, since neither
   the restart's latency nor the release's is specified.
-- The invariants of the retransmit slot states, the timer wheel
-  membership, the assembler packets and the send window are checked by
-  assertions in simulation but have no SymbiYosys proof. `make formal`
-  proves the FIFO, the error log, the transmit credit counters, the
-  reorder block lists, the ingress queue and the assembler's input
-  window. The reorder proofs leave out RAM errors and the sweep, and
-  prove the store at two bins and four blocks, where the free list is
-  never used, and the free list apart at eight blocks. The ingress proofs
-  leave out the tick markers and take the port registers and credits of
-  `thr_ingress` as a copy in the wrapper. The assembler packet wrapper
+- Proofs (Formal proofs chapter): `make formal` proves the FIFO, the
+  error log, the transmit credit counters, the reorder block lists, the
+  ingress queue, the assembler's input window, the retransmit slot states
+  on a directory of 64 slots, and the send window and the on-wheel bit one
+  context update at a time. The assembler's packets, the timer wheel's own
+  lists and the context pipeline's forwarding have no proof and are
+  checked by assertions in simulation only; the assembler packet wrapper
   (`dv/formal/asm_packets`) did not get past its seventh cycle in 13
-  minutes and is not run. The transmit credit proof counts a flit when
-  the framer loads it, one cycle before the port.
+  minutes and is not run. The reorder proofs leave out RAM errors and the
+  sweep, and prove the store at two bins and four blocks, where the free
+  list is never used, and the free list apart at eight blocks. The
+  ingress proofs leave out the tick markers and take the port registers
+  and credits of `thr_ingress` as a copy in the wrapper. The transmit
+  credit proof counts a flit when the framer loads it, one cycle before
+  the port.
+PAIRDOWN_ITEM
+- A cumulative acknowledgment more than 32 past U, which only a faulty
+  peer can send, releases a range of up to N - U - 32 sequences that the
+  new-data queue walks one per cycle (found by the window proof).
 - `make model`: the window and tick-close runs use a window of 3 (reason
   in the protocol model chapter); the resync run took 166 s of its 300 s
   limit at a load average of 40, and the drain run 232 s at a load average
