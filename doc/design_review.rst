@@ -10,7 +10,8 @@ three proposed changes after the feature-complete build (a work-conserving
 age close, a share of the retransmit buffer per endpoint, and a fix of the
 stalled drain under RNR) gave rows L1 to L5. Rows T4 to T9 were found by
 reasoning, by unit tests or by the protocol model while those changes were
-built, and T10 by a probe of the stopped overload drain. Each row gives the
+built, T10 by a probe of the stopped overload drain, and T11 by a proof of the
+retransmit slot states. Each row gives the
 failing case as found, its severity, the fix now in the design or the reason
 for none, and the test or run that covers it.
 
@@ -351,3 +352,14 @@ for none, and the test or run that covers it.
        test_rob_overload_tick_timeout (beyond it), test_rob_overload_rnr
        (beyond it with the reset value of ``TICK_TIMEOUT``, expected
        failure)
+   * - T11
+     - In the first cycle after a pair goes down the peer control shows the
+       pair down but not yet the block. A range at the head of the new-data
+       queue then advances without room and loads its slot over an entry
+       still waiting in the ``newq_*`` register. The overwritten slot stays
+       queued with nothing pointing at it, so it is never sent, resent or
+       freed, and one retransmit slot is lost until reset.
+     - slot leak, packet loss
+     - The new-data queue counts a pair that is down as paused.
+     - make formal: retx_slot pairdown (bounded, depth 12; failed at step 8
+       before the fix)

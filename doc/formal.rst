@@ -15,11 +15,11 @@ cycle. SymbiYosys reads the RTL through Yosys with ``read_slang`` and ``SYNTHESI
 the RTL's own concurrent assertions are left out and the proofs rest on the wrapper's immediate
 assertions only.
 
-``make formal`` runs every task below except ``pairdown`` and ``reach`` of ``retx_slot``, writes
-each run to ``build/formal/<file>_<task>`` and its log to ``build/formal-<file>_<task>.log``,
-and fails on any result other than the one expected. The two bounded runs of ``retx_slot`` take
-2 and 11 minutes on a directory of 64 slots, more than the target's share of the CI time. They
-are run by naming them, as in ``make formal FORMAL_TASKS=retx_slot:pairdown``. The Time column
+``make formal`` runs every task below except ``reach`` of ``retx_slot``, writes each run to
+``build/formal/<file>_<task>`` and its log to ``build/formal-<file>_<task>.log``, and fails on
+any result other than the one expected. The cover run of ``retx_slot`` takes 11 minutes on a
+directory of 64 slots, more than the target's share of the CI time, and is run by naming it
+(``make formal FORMAL_TASKS=retx_slot:reach``). The Time column
 gives process time, measured with each group of tasks on its own branch on the shared machine
 under load (load average 28 to 35). The time of the whole target with every task is given with
 the CI run in the verification chapter.
@@ -64,7 +64,7 @@ send_ctx     wheel    context update    k-induction, depth 2      proved       1
 send_ctx     reach    context update    cover, depth 2            all eight    2 s
                                                                   reached
 retx_slot    slots    64 slots          k-induction, depth 2      proved       147 s
-retx_slot    pairdown 64 slots          bounded, depth 12         PAIRDOWN     109 s
+retx_slot    pairdown 64 slots          bounded, depth 12         passed       98 s
 retx_slot    reach    64 slots          cover, depth 12           all seven    633 s
                                                                   reached
 ============ ======== ================= ========================= ============ ========
@@ -369,15 +369,15 @@ failure or a restart, and the data path of the retransmit buffer, are left out.
 
 Task ``pairdown`` drops the assumption on the block and takes the pair state and the block with
 the peer control's timing instead: the pair state is registered, and the block follows it one
-cycle later. It checks only that the ``newq_*`` register keeps its entry and that a slot is
-handed to the scheduler once, from reset to a bounded depth, and is expected to fail. In the
-first cycle after
-a pair goes down the new-data queue sees the pair down but the endpoint not yet blocked. A range
-at its head then advances without room in the ``newq_*`` register and loads a slot over the
-entry that waits there, and the overwritten slot stays queued with nothing pointing at it. The
-shortest sequence that shows it (two slots offered and taken, an admitted and a parked close,
-the close entry loaded into the register, a range and the drop of the pair) takes eight cycles
-from reset, where the check fails, so a depth of 12 is enough. Task ``reach`` shows that the slot proof is not
+cycle later. It checks that the ``newq_*`` register keeps its entry and that a slot is handed
+to the scheduler once, from reset to a depth of 12. Before the new-data queue counted a pair
+that is down as paused, it failed at step 8. In the first cycle after a pair went down the
+queue saw the pair down but the endpoint not yet blocked, so a range at its head advanced
+without room in the ``newq_*`` register and loaded a slot over the entry that waited there,
+and the overwritten slot stayed queued with nothing pointing at it. The shortest sequence that
+showed it (two slots offered and taken, an admitted and a parked close, the close entry loaded
+into the register, a range and the drop of the pair) took eight cycles from reset, so a depth
+of 12 covers it with margin. Task ``reach`` shows that the slot proof is not
 vacuous: one slot is freed at the end of its read after an acknowledgment, freed in flight by
 a covering match, handed out as a retransmission, held at the head of the new-data queue,
 released at U, queued by a range and dropped at its close. The last of these, the
@@ -410,9 +410,12 @@ Known issues
 * The reorder and assembler proofs read a copy of the package written by ``sed`` in the proof
   script. The script fails if a size it changes is not found, but a renamed parameter would
   need the script changed with it.
-* Task ``pairdown`` fails: a range of the new-data queue overwrites an entry waiting in the
-  ``newq_*`` register in the first cycle after the pair of its endpoint goes down. Task
-  ``slots`` assumes a block in the same cycle as the pair going down, so it does not see this.
+* Task ``slots`` assumes that an endpoint is blocked in the same cycle as its pair goes down.
+  The design shows the block one cycle later, so task ``pairdown`` checks that cycle with the
+  real timing of the peer control, by a bounded run of depth 12. It first failed at step 8: a
+  range of the new-data queue overwrote an entry waiting in the ``newq_*`` register, and the
+  overwritten slot was never sent or freed. The new-data queue now counts a pair that is down
+  as paused, and the run passes.
 * The slot proof is built with 64 slots and the context proofs check one operation at a time.
   The context pipeline's forwarding, the timer wheel's lists and the retransmit buffer's read
   engine have no proof.

@@ -9,7 +9,6 @@ slots: mode prove
 slots: depth 2
 pairdown: mode bmc
 pairdown: depth 12
-pairdown: expect fail
 reach: mode cover
 reach: depth 12
 
