@@ -60,7 +60,7 @@ at 2570ff5 (verification chapter, CI).
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds |
 | `make elab` | The synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the FIFO, the error log, the transmit credit counters, the send window, the on-wheel bit and the retransmit slot states at small sizes |
+| `make formal` | SymbiYosys proofs at small sizes: the FIFO, the error log, the transmit credit counters, the reorder block lists, the ingress queue, the assembler's input window, the send window, the on-wheel bit and the retransmit slot states |
 | `make test` | Unit, receive-path and top-level cocotb tests on Verilator, fixed seeds, assertions on, four workers, built with line, branch and cover-point coverage; the top level runs at full size with a layout-size subset |
 | `make coverage-report` | The coverage report of the last `make test`: fails below 90% of lines or of branches, on an RTL file without data, or when that run failed or did not finish |
 | `make coverage` | `make test`, then `make coverage-report` |
@@ -165,7 +165,7 @@ test.
 | Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
-| Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
+| Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
 | Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots | proved | proved by induction, and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
