@@ -101,11 +101,14 @@ pnr-finish: | build
 	@test -s $(PNR_COMMIT) || { echo "missing $(PNR_COMMIT)"; exit 1; }
 	python3 syn/layout_report.py build/pnr $(PNR_VARIANT) "the netlist of $$(cat $(PNR_COMMIT))"
 
-# layout-size basic test on the synthesized netlist and on the routed one, outside CI
-GATE_CASES ?= test_tick_wrap
+# layout-size pair tests on the synthesized netlist and on the routed one, outside CI
+# GATE_MODULE=cocotb_gate_basic GATE_CASES=test_tick_wrap runs a basic test instead of the short cases
+GATE_MODULE ?= cocotb_gate_short
+GATE_CASES  ?=
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_TEST   = THR_SIM=team THR_SEED=$(SEED) THR_GATE_CELLS="$(GATE_CELLS)" THR_GATE_CASES=$(GATE_CASES) \
+GATE_TEST   = THR_SIM=team THR_SEED=$(SEED) THR_GATE_CELLS="$(GATE_CELLS)" THR_GATE_MODULE=$(GATE_MODULE) \
+              THR_GATE_CASES=$(GATE_CASES) \
               $(PYTEST) -q -p no:cacheprovider dv/gate
 
 gate: | build
