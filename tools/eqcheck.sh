@@ -5,7 +5,8 @@ set -u
 : "${FLOW_HOME:?the ASAP7 libraries are read from FLOW_HOME}"
 build=${1:?name a build}
 shift
-modules=${*:-thr_ingress thr_mcast thr_assembler thr_send thr_tx thr_rx thr_reorder thr_regs thr_resync thr_top}
+# longest check first, so that an undecided send side shows early
+modules=${*:-thr_send thr_assembler thr_rx thr_reorder thr_tx thr_ingress thr_regs thr_mcast thr_resync thr_top}
 threads=${EQ_THREADS:-4}
 wall=${EQ_WALL:-3600}
 root=$(cd -P "$(dirname "$0")/.." && pwd)
