@@ -36,3 +36,6 @@ EQUIV_THREADS ?= 4
 EQUIV_WALL    ?= 3600
 EQUIV_SYNTH = SYNTH_STAGES=1 SYNTH_SLACK=report $(SYNTH_RUN)
 EQUIV_RUN   = EQ_THREADS=$(EQUIV_THREADS) EQ_WALL=$(EQUIV_WALL) sh tools/eqcheck.sh
+
+# routed netlist of a layout run against the netlist handed to it, as one flat check
+EQUIV_ROUTE = EQ_THREADS=$(EQUIV_THREADS) EQ_WALL=$(EQUIV_WALL) sh tools/eqcheck_route.sh
