@@ -101,6 +101,11 @@ pnr-finish: | build
 	@test -s $(PNR_COMMIT) || { echo "missing $(PNR_COMMIT)"; exit 1; }
 	python3 syn/layout_report.py build/pnr $(PNR_VARIANT) "the netlist of $$(cat $(PNR_COMMIT))"
 
+# final netlist of the last layout run against the netlist it was given, reports in build/pnr/eq
+.PHONY: equiv-route
+equiv-route: | build
+	$(EQUIV_ROUTE) $(PNR_NETLIST) $(PNR_RESULTS)/6_final.v build/pnr/eq/$(PNR_VARIANT)
+
 # layout-size pair tests on the synthesized netlist and on the routed one, outside CI
 # GATE_MODULE=cocotb_gate_basic GATE_CASES=test_tick_wrap runs a basic test instead of the short cases
 GATE_MODULE ?= cocotb_gate_short
