@@ -536,13 +536,16 @@ it. The file is generated, and ``make pnr-macros`` writes it again: it
 synthesizes the layout build, runs the flow to macro placement with the
 macro placer, the move above, the room check and ``syn/macro_export.tcl``
 (all from ``syn/macro_post.tcl``), and copies the result into ``syn/``.
-The committed file comes from the layout-size netlist of 45e00ae, by the
-same steps run one at a time rather than through the target: the flow to
-macro placement with the move and the room check as its hook, then
-``syn/macro_export.tcl`` on the saved design. ``make pnr-macros`` itself
-has not been run. A floorplan run that read the file placed every macro at
-the same place, to the database unit, as the run that wrote it, and so did
-the layout of 1631dd5 below. The placement names
+The committed file was written by ``make pnr-macros`` on the layout-size
+netlist of 2570ff5 (599,803 cells). The macro placer put the 70 macros in
+47 s, the move shifted 69 of them, and the room check found no edge short
+of room (least room 12.09 um). In the ``make pnr`` run that followed, the
+macro placer found no macro left to place, the room check gave the same
+least room, and an export of that run's placement by
+``syn/macro_export.tcl`` was equal to the committed file line for line. The
+earlier file, from the netlist of 45e00ae, named six receive-context macros
+by a path that the receive contexts no longer have (``u_rx/u_ctx.u_ram``,
+now ``u_rx/u_ctx.u_read.u_ram``). The placement names
 the macro instances, so a change of the memories or of their wrappers
 needs ``make pnr-macros`` again, and the flow stops on a name it cannot
 find.
