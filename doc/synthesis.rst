@@ -832,19 +832,48 @@ flow took 72 minutes from the netlist to the GDS.
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gate`` runs the layout-size basic test on the synthesized layout
-netlist (``build/syn/layout``) in place of the RTL of both instances of the
-pair testbench, on the team simulator. The test module
-(``dv/gate/cocotb_gate_basic.py``) runs each test of the RTL module
-unchanged, with its scoreboard and counter checks, and logs the simulated
-time every microsecond. The netlist starts from X and runs on the
-platform's cell models without their timing, and the memory macros run on
-the behavioural models of the RTL runs. ``GATE_CASES`` names the tests to
-run. The default is ``test_tick_wrap``, the test with the shortest run time
-at RTL (19 s of 210 s for the module on the team simulator, 18.8 us
-simulated). ``make gate-route`` has the router write the netlist of the
-routed design of the last run and runs the same test on it. A missing
-netlist or cell model fails either target.
+``make gate`` runs layout-size pair tests on the synthesized layout netlist
+(``build/syn/layout``) in place of the RTL of both instances of the pair
+testbench, on the team simulator. The netlist starts from X and runs on
+the platform's cell models without their timing, and the memory macros
+run on the behavioural models of the RTL runs. ``make gate-route`` has the
+router write the netlist of the routed design of the last run and runs the
+same tests on it. A missing netlist or cell model fails either target.
+
+By default both targets run the two short cases of
+``dv/gate/cocotb_gate_short.py``, in this order:
+
+``test_reset_known``
+    Holds every input of both instances low, asserts the reset before the
+    first clock edge and holds it for 10 cycles, then watches 40 cycles
+    after its release. Every control output of both instances must be 0 or
+    1 in the last reset cycle and in each of those 40 cycles:
+    ``ev_ready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o``,
+    ``irq_o``, ``link_down_o``, ``link_tx_valid_o`` and
+    ``link_rx_credit_o``. Outputs qualified by one of these (data, keep,
+    last, user, flit, virtual channel and read data) are not checked.
+
+``test_events_one_tick``
+    Resets the pair again, configures one multicast group that reaches
+    both endpoints, waits until both pairs are up and the first tick
+    (1000) has been seen, then offers one event on each of the 8 core
+    ports of each instance, all due in tick 1001. Ticks follow every 100
+    cycles. The case ends when the scoreboard has every copy delivered (16
+    events at each endpoint, the local and the remote copies), runs the
+    scoreboard's final checks and requires tick 1001 among the delivered
+    ticks at both endpoints. The counter check of the basic tests is left
+    out, because its idle wait alone takes 1,500 cycles.
+
+At RTL on the team simulator (``THR_SIM=team THR_GATE_NETLIST=rtl
+python3 -m pytest dv/gate``, which runs the same cases on the RTL) both
+cases pass in 7.0 us of simulated time. The memories are cleared after
+each reset, which takes 5.7 us at layout size (``link_down_o`` falls at
+5.87 us), so a case with a reset cannot be shorter than that. The traffic
+from the first tick to the last delivery takes 0.6 us. ``GATE_MODULE``
+and ``GATE_CASES`` select other tests, for example
+``GATE_MODULE=cocotb_gate_basic GATE_CASES=test_tick_wrap`` for the
+basic test that earlier runs used (18.8 us simulated), which
+``dv/gate/cocotb_gate_basic.py`` runs unchanged with its counter checks.
 
 Two runs of ``make gate`` were made, and neither gave a result. The
 first, beside the first layout run, grew to 9.4 GB and was ended by the
