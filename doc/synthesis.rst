@@ -829,6 +829,57 @@ failing ``ev_data_i`` path is gone: the event pins now end in
 ``syn/layout_report.py``, read every figure above and passed. The whole
 flow took 72 minutes from the netlist to the GDS.
 
+Run of 2570ff5
+~~~~~~~~~~~~~~
+
+The RTL of main at 2570ff5 was laid out by the committed flow through its
+make targets, on branch commits that change no RTL (the netlist is named
+0c52c1f in ``build/pnr/netlist/commit``). ``make pnr-macros`` synthesized
+the layout build (``tools/synth.sh layout`` with three threads and
+``SYNTH_STAGES=1``, so that the same run served the equivalence check, 261
+s) and wrote the macro placement above. That netlist misses the clock in
+synthesis at four endpoints: -141 ps from ``u_assembler/u_store.open_q[]``
+into ``u_send/u_dir.win_open_q`` (a count of 256 slot matches built as a
+chain of full adders) and -24 ps at three endpoints of the receive offer
+(``u_rx/u_ctx.u_offer.match_ctx_q[]`` into ``first_q[]``). It has 599,803
+cells, 116,009 registers and 139,078 um2. ``make pnr PNR_SYNTH=true`` then
+laid out the same netlist, followed by ``make pnr-route`` and ``make
+pnr-finish``, with three router threads on the shared machine at a load
+average of 20 to 33.
+
+========================== ========== ==============
+Stage                      Wall (min) Peak memory (GB)
+========================== ========== ==============
+Floorplan and macros       4.6        2.9
+Global placement           19.1       5.3
+Resizing                   3.7        3.6
+Detailed placement         5.6        3.9
+Clock tree                 24.5       6.8
+Global route               16.5       6.9
+Detailed route             24.0       8.8
+========================== ========== ==============
+
+``make pnr`` took 75 minutes. The clock tree stage's repair closed the
+-141 ps path. After global route and its repair the worst slacks were
++194.6 ps for setup and +0.07 ps for hold, with no setup or hold violation,
+6,151 hold buffers and no antenna violation, 148,201 um2 of cells and
+macros (42.5% utilization) and 6.94 m of wire. Three stages went above the
+6 GB that the team gives one process on the shared machine: the clock
+tree (6.8 GB), global route (6.9 GB) and detailed route (8.8 GB).
+
+``make pnr-route`` failed. The router fell from 64,632 violations before
+its first round to 1,026 before its fifth and 366 during the sixth, then
+stopped because the count no longer fell, with 406 violations left after 24
+minutes: 204 metal spacing, 126 end-of-line spacing, 48 shorts, 24
+end-of-line keep-out and 4 cut spacing, 397 of them on M4. All of them lie
+at the pin edges of five ``fakeregfile_128x64`` macros (two of the
+receive context RAM, one of the send context RAM and two of the reorder
+link RAM), the same kind of macro as in room12 above. The
+macro placement of this netlist passed the room check and carries the
+4 nm inset, so neither the room nor the inset is enough to clear these
+edges on every netlist. Why the other 12 ``fakeregfile_128x64`` macros routed
+clean is not known.
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 
