@@ -156,9 +156,9 @@ test.
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | with 1%, 3% and 10% of a's data packets lost (`test_rob_overload_drops_1`, `test_rob_full_retransmissions`, `test_rob_overload_drops_10`) every event is delivered; without loss (`test_rob_overload_rnr`) the drain stops (see Known issues) | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at full size, -65.0 ps at 1,439 endpoints in the receive unit (1631dd5); layout size met, +53.5 ps (1631dd5); the merged RTL was not synthesized | `make synth` |
-| Layout size, place and route of the netlist of 1631dd5 in the committed flow, no step by hand | every net routed, no violation, timing met | every net routed, no design-rule violation, setup +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the slow / fast corner on extracted wires, 144,651 um2, 42.6% utilization, GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked; not run since | `make equiv` |
-| Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
+| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, so the target fails (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 2570ff5: assembler proved, send undecided after 3,610 s at one compare point (`u_dir.win_open_q`), the other units still running at the time of writing; eight units and the top proved on b942943 | `make equiv` |
+| Gate-level test, layout size (short pair case and reset from X) | passes | not run on a netlist: the run needs about 12.4 GB and the machine never had 15 GB free beside the layout; both cases pass at RTL in 7.0 us simulated | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
@@ -210,20 +210,26 @@ test.
   281 ps on an earlier one; the layout size met timing (+53.5 ps). The
   merged RTL was not synthesized. The receive offer path has no margin at
   either size.
-- Layout: the committed flow ran from netlist to GDS without a step by
-  hand on the layout-size netlist of 1631dd5 only, not on the landed RTL.
-  The macro placement file names instances, so it must be written again
-  (`make pnr-macros`, not yet run through the target) when the memories
-  change, and why the placement clears the pin-edge violations is not
-  proven. The GDS has had no design-rule check beyond the router's and its
-  memory macros are empty cells. `rst_ni` has no synchronizer. The full
-  size has never been laid out. The receive credit return
-  (`link_rx_credit_o`) is still an OR of a pending count, not a register.
-- Equivalence was last proved for eight units and the top of the
-  layout-size netlist of b942943, without the send side; no later netlist
-  was checked (`make equiv`, about 1.5 hours). The gate-level test (`make
-  gate`) has not run to the end on any netlist (about 100 minutes and
-  12.4 GB).
+- Layout: on the RTL of 2570ff5 the committed flow fails at detailed
+  route (`make pnr-route`): 406 violations are left, all at the pin edges
+  of five `fakeregfile_128x64` macros, although the macro placement written
+  by `make pnr-macros` passed the room check and carries the 4 nm track
+  inset. The room and the inset are therefore not enough on every netlist,
+  and why the other register-file macros route clean is not known. The run
+  went above 6 GB in three stages (6.8, 6.9 and 8.8 GB). The netlist of
+  2570ff5 also misses setup in synthesis by 141 ps (`u_assembler/u_store.open_q`
+  into `u_send/u_dir.win_open_q`), which the clock tree repair closed. The
+  GDS has had no design-rule check beyond the router's and its memory
+  macros are empty cells. `rst_ni` has no synchronizer. The full size has
+  never been laid out. The receive credit return (`link_rx_credit_o`) is
+  still an OR of a pending count, not a register.
+- Equivalence: on the netlist of 2570ff5 the send check ends without an
+  answer after 3,610 s; the one open compare point is the D input of
+  `u_dir.win_open_q`, a 256-bit count compared with the window (41,497
+  gates over 3,080 inputs and registers). A check of the whole top with
+  the synthesis stages as hints was started to decide it. The gate-level
+  test has not run on any netlist (about 12.4 GB needed); its short cases
+  pass at RTL only.
 - Endpoint silence: the count moves in steps of 256 cycles, so it fires
   between `SILENCE_TIMEOUT` and 512 cycles later. A pair that is down for
   longer than `SILENCE_TIMEOUT` with held packets fails its streams, which
