@@ -463,6 +463,39 @@ reorder    proved   746      388     1,478
 assembler  proved   846      828     1,371
 ========== ======== ======== ======= ===========
 
+The layout-size netlist of 2570ff5, synthesized by ``make pnr-macros``
+with the stages kept (see Layout), was checked by ``make equiv
+EQUIV_SYNTH=true EQUIV_THREADS=2``, which skips the second synthesis of
+the same sources and runs the hook with two threads. The hook now takes
+the units longest first, so that the send side shows first. The machine
+ran at a load average of 20 to 33 beside the layout run.
+
+========== ================== ======== ===========================================
+Module     2570ff5            Wall (s) Note
+========== ================== ======== ===========================================
+send       no answer (exit 2) 3,610    one compare point open, see below
+assembler  proved             2,496
+others     not finished                still running when this was written
+========== ================== ======== ===========================================
+
+The send unit has grown to 191,700 cells and 26,818 registers (124,489
+and 19,643 at 4b97061, when its check took 2,215 s). The checker decided
+every compare point but one, the D input of ``u_dir.win_open_q``: the
+window query, which counts the matches of all 256 slots with
+``$countones`` and compares the count with the window of 32. Its cone
+holds 41,497 gates over 3,080 inputs and registers, and synthesis builds
+the count as a chain of full adders (the same register ends the -141 ps
+path of the netlist). A wide count that synthesis has restructured is a
+known hard case for a SAT-based check, and the budget ran out on it. 435
+golden registers had no partner (merged or constant), which the check
+allows.
+
+The stages of synthesis do describe the whole top, so the whole top can be
+checked in one job with them as hints, which the per-unit jobs cannot use.
+Such a job (the RTL of ``thr_top`` with no black box against the whole
+netlist, ``hints: ['stages']``, one thread, 4,800 s) was started by hand
+beside ``make equiv`` and had not ended when this was written.
+
 The full-size netlist has not been checked. The layout-size checks of one
 netlist took 5,063 s one after another, and the full-size units are up to
 twice as large (the receive side has 153,506 cells against 72,947), so that
@@ -942,12 +975,15 @@ gate-level test has not passed on any netlist.
 Not run
 ~~~~~~~
 
-The GDS has had no design-rule check of its own beyond the
-router's. The equivalence check of a routed netlist and ``make gate-route``
-were not run, and neither was ``make equiv`` on the netlist of 1631dd5,
-including the send side, which was not checked on any netlist after
-03469ef and 4b97061. ``make gate`` was not run on it. The full-size build
-has never been laid out.
+The GDS has had no design-rule check of its own beyond the router's. On
+the RTL of 2570ff5 the layout did not close (406 violations after detailed
+route), and no change of the macro placement or of the routing settings
+was tried in the time left. ``make gate`` and ``make gate-route`` were not
+run on any netlist: they need about 12.4 GB, and while the layout ran the
+machine had 1 to 14 GB available, never the 15 GB set as the condition to
+start. The short cases ran on the RTL only. The full-size build has never
+been laid out, and the full-size netlist has not been checked for
+equivalence.
 
 
 Synthesis warnings
