@@ -913,6 +913,15 @@ macro placement of this netlist passed the room check and carries the
 edges on every netlist. Why the other 12 ``fakeregfile_128x64`` macros routed
 clean is not known.
 
+``make pnr-finish`` was run on the routed design as it stood and failed
+after 4 minutes (4.5 GB at most): the extraction of the final report found
+46 faults of the layout (the shorts above) and kept no parasitics
+(``RCX-0577``), as it had refused room12. No timing on extracted wires was
+reported, the GDS was not merged and ``syn/layout_report.py`` was not
+reached, so the run has none of the figures that script reads. The final
+netlist (``6_final.v``) was written before the extraction and is the one
+checked below.
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 

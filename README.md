@@ -156,7 +156,7 @@ test.
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | with 1%, 3% and 10% of a's data packets lost (`test_rob_overload_drops_1`, `test_rob_full_retransmissions`, `test_rob_overload_drops_10`) every event is delivered; without loss (`test_rob_overload_rnr`) the drain stops (see Known issues) | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at full size, -65.0 ps at 1,439 endpoints in the receive unit (1631dd5); layout size met, +53.5 ps (1631dd5); the merged RTL was not synthesized | `make synth` |
-| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, so the target fails (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
+| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 2570ff5: assembler proved, send undecided after 3,610 s at one compare point (`u_dir.win_open_q`), the other units still running at the time of writing; eight units and the top proved on b942943 | `make equiv` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | not run on a netlist: the run needs about 12.4 GB and the machine never had 15 GB free beside the layout; both cases pass at RTL in 7.0 us simulated | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213) | `make mutants` |
