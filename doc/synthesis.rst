@@ -496,6 +496,18 @@ Such a job (the RTL of ``thr_top`` with no black box against the whole
 netlist, ``hints: ['stages']``, one thread, 4,800 s) was started by hand
 beside ``make equiv`` and had not ended when this was written.
 
+The routed netlist of the same run was checked by ``make equiv-route``
+(one thread): the final netlist of the router (``6_final.v``, written
+before the extraction that failed, see Layout) against the synthesized
+netlist that the router was given, as one flat job. It was proved equal in
+290 s (136 s of CPU, 2.1 GB), with all 326,127 compare points compared, the
+340 outputs and the 4,961 pins of the 70 macros among them. The routed
+netlist has 115,758 registers against 116,009. The 251 missing ones were
+already gone after floorplan, and the proof holds without them. The same check on the
+netlist after floorplan, as a trial of the hook, was proved in 280 s. With
+the unit proofs of ``make equiv`` this ties the routed netlist to the RTL
+for every unit proved, and so not yet for the send side.
+
 The full-size netlist has not been checked. The layout-size checks of one
 netlist took 5,063 s one after another, and the full-size units are up to
 twice as large (the receive side has 153,506 cells against 72,947), so that
