@@ -470,13 +470,24 @@ the same sources and runs the hook with two threads. The hook now takes
 the units longest first, so that the send side shows first. The machine
 ran at a load average of 20 to 33 beside the layout run.
 
-========== ================== ======== ===========================================
-Module     2570ff5            Wall (s) Note
-========== ================== ======== ===========================================
-send       no answer (exit 2) 3,610    one compare point open, see below
+========== ================== ========
+Module     2570ff5            Wall (s)
+========== ================== ========
+send       no answer (exit 2) 3,610
 assembler  proved             2,496
-others     not finished                still running when this was written
-========== ================== ======== ===========================================
+rx         proved             677
+reorder    proved             117
+tx         proved             65
+ingress    proved             21
+regs       proved             9
+mcast      proved             5
+resync     proved             3
+top level  proved             3
+========== ================== ========
+
+Every check but the send side's ended in a proof, so ``make equiv`` failed
+on the send side alone. The load fell during the run, which explains most
+of the spread of the times against earlier netlists.
 
 The send unit has grown to 191,700 cells and 26,818 registers (124,489
 and 19,643 at 4b97061, when its check took 2,215 s). The checker decided

@@ -158,7 +158,7 @@ test.
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at full size, -65.0 ps at 1,439 endpoints in the receive unit (1631dd5); layout size met, +53.5 ps (1631dd5); the merged RTL was not synthesized | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 2570ff5: assembler proved, send undecided after 3,610 s at one compare point (`u_dir.win_open_q`), the other units still running at the time of writing; eight units and the top proved on b942943 | `make equiv` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at one compare point (`u_dir.win_open_q`), so the target fails | `make equiv` |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 2570ff5 in 290 s, one flat job (the send side's unit proof is still open, so the chain to the RTL is not complete for it) | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | not run on a netlist: the run needs about 12.4 GB and the machine never had 15 GB free beside the layout; both cases pass at RTL in 7.0 us simulated | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213) | `make mutants` |
