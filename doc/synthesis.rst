@@ -486,8 +486,8 @@ top level  proved             3
 ========== ================== ========
 
 Every check but the send side's ended in a proof, so ``make equiv`` failed
-on the send side alone. The load fell during the run, which explains most
-of the spread of the times against earlier netlists.
+on the send side alone. The load average fell during the run, from about
+30 to about 10.
 
 The send unit has grown to 191,700 cells and 26,818 registers (124,489
 and 19,643 at 4b97061, when its check took 2,215 s). The checker decided
