@@ -504,8 +504,16 @@ allows.
 The stages of synthesis do describe the whole top, so the whole top can be
 checked in one job with them as hints, which the per-unit jobs cannot use.
 Such a job (the RTL of ``thr_top`` with no black box against the whole
-netlist, ``hints: ['stages']``, one thread, 4,800 s) was started by hand
-beside ``make equiv`` and had not ended when this was written.
+netlist, ``hints: ['stages']``, one thread, 4,800 s) was run by hand beside
+``make equiv``. It ended without an answer after 4,144 s (1,568 s of CPU,
+4.7 GB): time or memory ran short while the ladder of stages was read, and
+without it no relation between the registers was found. The checker
+suggested naming the reset (``rst_ni`` at 0) in the job, which was not
+tried in the time left. The send side of this netlist is therefore not
+proved, by the unit job or by the whole-top job. A count kept in registered
+groups, as the free-slot count of the same unit already is, would likely
+make both the window path and its check smaller, and is for the owners of
+the send side to weigh.
 
 The routed netlist of the same run was checked by ``make equiv-route``
 (one thread): the final netlist of the router (``6_final.v``, written

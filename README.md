@@ -229,7 +229,8 @@ test.
   answer after 3,610 s; the one open compare point is the D input of
   `u_dir.win_open_q`, a 256-bit count compared with the window (41,497
   gates over 3,080 inputs and registers). A check of the whole top with
-  the synthesis stages as hints was started to decide it. The gate-level
+  the synthesis stages as hints also ended without an answer (4,144 s),
+  so the send side of this netlist is not proved. The gate-level
   test has not run on any netlist (about 12.4 GB needed); its short cases
   pass at RTL only.
 - Endpoint silence: the count moves in steps of 256 cycles, so it fires
