@@ -1012,16 +1012,29 @@ netlist of d19136e, because the layout runs and the other jobs on the
 machine left 5 to 11 GB free, less than the 12.4 GB it needs. The
 gate-level test has not passed on any netlist.
 
+On the layout-size netlist of 2570ff5 (the netlist laid out above),
+``make gate`` passed: both short cases passed on the team simulator, on
+the netlist from X. ``test_reset_known`` found every control output of
+both instances known in the last reset cycle and in the 40 cycles after
+it. ``test_events_one_tick`` delivered all 16 events at each endpoint in
+tick 1001, with the same simulated times as at RTL (memories cleared at
+5.87 us, events delivered at 6.98 us), and the scoreboard's final checks
+passed. The run started with 17 GB available on the machine and took 17
+minutes in all: 26 s to build, 44 s for the reset case and 947 s for the
+event case, 0.42 us of simulated time per wall minute over the whole run
+(about 2 minutes a microsecond, 3 at the start while the layout's other
+jobs ran). The processes of the run held at most 10.7 GB, and the machine
+kept at least 7.1 GB available throughout.
+
 Not run
 ~~~~~~~
 
 The GDS has had no design-rule check of its own beyond the router's. On
 the RTL of 2570ff5 the layout did not close (406 violations after detailed
 route), and no change of the macro placement or of the routing settings
-was tried in the time left. ``make gate`` and ``make gate-route`` were not
-run on any netlist: they need about 12.4 GB, and while the layout ran the
-machine had 1 to 14 GB available, never the 15 GB set as the condition to
-start. The short cases ran on the RTL only. The full-size build has never
+was tried in the time left. ``make gate-route`` was started on the routed
+netlist of that run at the end of the time available and its result is
+not given here. The full-size build has never
 been laid out, and the full-size netlist has not been checked for
 equivalence.
 

@@ -160,7 +160,7 @@ test.
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at one compare point (`u_dir.win_open_q`), so the target fails | `make equiv` |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 2570ff5 in 290 s, one flat job (the send side's unit proof is still open, so the chain to the RTL is not complete for it) | `make equiv-route` |
-| Gate-level test, layout size (short pair case and reset from X) | passes | not run on a netlist: the run needs about 12.4 GB and the machine never had 15 GB free beside the layout; both cases pass at RTL in 7.0 us simulated | `make gate` |
+| Gate-level test, layout size (short pair case and reset from X) | passes | passes on the synthesized netlist of 2570ff5: every control output known from X through reset, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes (0.42 us per minute), at most 10.7 GB; the routed netlist not yet run | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters | proved | proved by induction | `make formal` |
@@ -231,8 +231,9 @@ test.
   gates over 3,080 inputs and registers). A check of the whole top with
   the synthesis stages as hints also ended without an answer (4,144 s),
   so the send side of this netlist is not proved. The gate-level
-  test has not run on any netlist (about 12.4 GB needed); its short cases
-  pass at RTL only.
+  short cases passed on the synthesized netlist of 2570ff5 only; the
+  routed netlist and the longer basic tests have not been run at gate
+  level.
 - Endpoint silence: the count moves in steps of 256 cycles, so it fires
   between `SILENCE_TIMEOUT` and 512 cycles later. A pair that is down for
   longer than `SILENCE_TIMEOUT` with held packets fails its streams, which
