@@ -1009,8 +1009,7 @@ microsecond, used up to 12.4 GB, and was stopped at 3 us of the 18.8 us of
 ``test_tick_wrap`` after 21 minutes. At that rate the one test needs about
 100 minutes on this machine under load. No gate-level run was made on the
 netlist of d19136e, because the layout runs and the other jobs on the
-machine left 5 to 11 GB free, less than the 12.4 GB it needs. The
-gate-level test has not passed on any netlist.
+machine left 5 to 11 GB free, less than the 12.4 GB it needs.
 
 On the layout-size netlist of 2570ff5 (the netlist laid out above),
 ``make gate`` passed: both short cases passed on the team simulator, on
@@ -1022,8 +1021,8 @@ tick 1001, with the same simulated times as at RTL (memories cleared at
 passed. The run started with 17 GB available on the machine and took 17
 minutes in all: 26 s to build, 44 s for the reset case and 947 s for the
 event case, 0.42 us of simulated time per wall minute over the whole run
-(about 2 minutes a microsecond, 3 at the start while the layout's other
-jobs ran). The processes of the run held at most 10.7 GB, and the machine
+(about 2 minutes a microsecond, 3 at the start while the whole-top
+equivalence check still ran beside it). The processes of the run held at most 10.7 GB, and the machine
 kept at least 7.1 GB available throughout.
 
 Not run
