@@ -999,7 +999,7 @@ and ``GATE_CASES`` select other tests, for example
 basic test that earlier runs used (18.8 us simulated), which
 ``dv/gate/cocotb_gate_basic.py`` runs unchanged with its counter checks.
 
-Two runs of ``make gate`` were made, and neither gave a result. The
+Two earlier runs of ``make gate`` on the basic test gave no result. The
 first, beside the first layout run, grew to 9.4 GB and was ended by the
 kernel's out-of-memory handler after 51 minutes. It had no progress log, so
 its simulated time is not known. The second ran after the first two layout runs
