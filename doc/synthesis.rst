@@ -545,6 +545,70 @@ reorder    proved   746      388     1,478
 assembler  proved   846      828     1,371
 ========== ======== ======== ======= ===========
 
+The layout-size netlist of 2570ff5, synthesized by ``make pnr-macros``
+with the stages kept (see Layout), was checked by ``make equiv
+EQUIV_SYNTH=true EQUIV_THREADS=2``, which skips the second synthesis of
+the same sources and runs the hook with two threads. The hook now takes
+the units longest first, so that the send side shows first. The machine
+ran at a load average of 20 to 33 beside the layout run.
+
+========== ================== ========
+Module     2570ff5            Wall (s)
+========== ================== ========
+send       no answer (exit 2) 3,610
+assembler  proved             2,496
+rx         proved             677
+reorder    proved             117
+tx         proved             65
+ingress    proved             21
+regs       proved             9
+mcast      proved             5
+resync     proved             3
+top level  proved             3
+========== ================== ========
+
+Every check but the send side's ended in a proof, so ``make equiv`` failed
+on the send side alone. The load average fell during the run, from about
+30 to about 10.
+
+The send unit has grown to 191,700 cells and 26,818 registers (124,489
+and 19,643 at 4b97061, when its check took 2,215 s). The checker decided
+every compare point but one, the D input of ``u_dir.win_open_q``: the
+window query, which counts the matches of all 256 slots with
+``$countones`` and compares the count with the window of 32. Its cone
+holds 41,497 gates over 3,080 inputs and registers, and synthesis builds
+the count as a chain of full adders (the same register ends the -141 ps
+path of the netlist). A wide count that synthesis has restructured is a
+known hard case for a SAT-based check, and the budget ran out on it. 435
+golden registers had no partner (merged or constant), which the check
+allows.
+
+The stages of synthesis do describe the whole top, so the whole top can be
+checked in one job with them as hints, which the per-unit jobs cannot use.
+Such a job (the RTL of ``thr_top`` with no black box against the whole
+netlist, ``hints: ['stages']``, one thread, 4,800 s) was run by hand beside
+``make equiv``. It ended without an answer after 4,144 s (1,568 s of CPU,
+4.7 GB): time or memory ran short while the ladder of stages was read, and
+without it no relation between the registers was found. The checker
+suggested naming the reset (``rst_ni`` at 0) in the job, which was not
+tried in the time left. The send side of this netlist is therefore not
+proved, by the unit job or by the whole-top job. A count kept in registered
+groups, as the free-slot count of the same unit already is, would likely
+make both the window path and its check smaller, and is for the owners of
+the send side to weigh.
+
+The routed netlist of the same run was checked by ``make equiv-route``
+(one thread): the final netlist of the router (``6_final.v``, written
+before the extraction that failed, see Layout) against the synthesized
+netlist that the router was given, as one flat job. It was proved equal in
+290 s (136 s of CPU, 2.1 GB), with all 326,127 compare points compared, the
+340 outputs and the 4,961 pins of the 70 macros among them. The routed
+netlist has 115,758 registers against 116,009. The 251 missing ones were
+already gone after floorplan, and the proof holds without them. The same check on the
+netlist after floorplan, as a trial of the hook, was proved in 280 s. With
+the unit proofs of ``make equiv`` this ties the routed netlist to the RTL
+for every unit proved, and so not yet for the send side.
+
 The full-size netlist has not been checked. The layout-size checks of one
 netlist took 5,063 s one after another, and the full-size units are up to
 twice as large (the receive side has 153,506 cells against 72,947), so that
@@ -618,13 +682,16 @@ it. The file is generated, and ``make pnr-macros`` writes it again: it
 synthesizes the layout build, runs the flow to macro placement with the
 macro placer, the move above, the room check and ``syn/macro_export.tcl``
 (all from ``syn/macro_post.tcl``), and copies the result into ``syn/``.
-The committed file comes from the layout-size netlist of 45e00ae, by the
-same steps run one at a time rather than through the target: the flow to
-macro placement with the move and the room check as its hook, then
-``syn/macro_export.tcl`` on the saved design. ``make pnr-macros`` itself
-has not been run. A floorplan run that read the file placed every macro at
-the same place, to the database unit, as the run that wrote it, and so did
-the layout of 1631dd5 below. The placement names
+The committed file was written by ``make pnr-macros`` on the layout-size
+netlist of 2570ff5 (599,803 cells). The macro placer put the 70 macros in
+47 s, the move shifted 69 of them, and the room check found no edge short
+of room (least room 12.09 um). In the ``make pnr`` run that followed, the
+macro placer found no macro left to place, the room check gave the same
+least room, and an export of that run's placement by
+``syn/macro_export.tcl`` was equal to the committed file line for line. The
+earlier file, from the netlist of 45e00ae, named six receive-context macros
+by a path that the receive contexts no longer have (``u_rx/u_ctx.u_ram``,
+now ``u_rx/u_ctx.u_read.u_ram``). The placement names
 the macro instances, so a change of the memories or of their wrappers
 needs ``make pnr-macros`` again, and the flow stops on a name it cannot
 find.
@@ -908,24 +975,113 @@ failing ``ev_data_i`` path is gone: the event pins now end in
 ``syn/layout_report.py``, read every figure above and passed. The whole
 flow took 72 minutes from the netlist to the GDS.
 
+Run of 2570ff5
+~~~~~~~~~~~~~~
+
+The RTL of main at 2570ff5 was laid out by the committed flow through its
+make targets, on branch commits that change no RTL (the netlist is named
+0c52c1f in ``build/pnr/netlist/commit``). ``make pnr-macros`` synthesized
+the layout build (``tools/synth.sh layout`` with three threads and
+``SYNTH_STAGES=1``, so that the same run served the equivalence check, 261
+s) and wrote the macro placement above. That netlist misses the clock in
+synthesis at four endpoints: -141 ps from ``u_assembler/u_store.open_q[]``
+into ``u_send/u_dir.win_open_q`` (a count of 256 slot matches built as a
+chain of full adders) and -24 ps at three endpoints of the receive offer
+(``u_rx/u_ctx.u_offer.match_ctx_q[]`` into ``first_q[]``). It has 599,803
+cells, 116,009 registers and 139,078 um2. ``make pnr PNR_SYNTH=true`` then
+laid out the same netlist, followed by ``make pnr-route`` and ``make
+pnr-finish``, with three router threads on the shared machine at a load
+average of 20 to 33.
+
+========================== ========== ==============
+Stage                      Wall (min) Peak memory (GB)
+========================== ========== ==============
+Floorplan and macros       4.6        2.9
+Global placement           19.1       5.3
+Resizing                   3.7        3.6
+Detailed placement         5.6        3.9
+Clock tree                 24.5       6.8
+Global route               16.5       6.9
+Detailed route             24.0       8.8
+========================== ========== ==============
+
+``make pnr`` took 75 minutes. The clock tree stage's repair closed the
+-141 ps path. After global route and its repair the worst slacks were
++194.6 ps for setup and +0.07 ps for hold, with no setup or hold violation,
+6,151 hold buffers and no antenna violation, 148,201 um2 of cells and
+macros (42.5% utilization) and 6.94 m of wire. Three stages went above the
+6 GB that the team gives one process on the shared machine: the clock
+tree (6.8 GB), global route (6.9 GB) and detailed route (8.8 GB).
+
+``make pnr-route`` failed. The router fell from 64,632 violations before
+its first round to 1,026 before its fifth and 366 during the sixth, then
+stopped because the count no longer fell, with 406 violations left after 24
+minutes: 204 metal spacing, 126 end-of-line spacing, 48 shorts, 24
+end-of-line keep-out and 4 cut spacing, 397 of them on M4. All of them lie
+at the pin edges of five ``fakeregfile_128x64`` macros (two of the
+receive context RAM, one of the send context RAM and two of the reorder
+link RAM), the same kind of macro as in room12 above. The
+macro placement of this netlist passed the room check and carries the
+4 nm inset, so neither the room nor the inset is enough to clear these
+edges on every netlist. Why the other 12 ``fakeregfile_128x64`` macros routed
+clean is not known.
+
+``make pnr-finish`` was run on the routed design as it stood and failed
+after 4 minutes (4.5 GB at most): the extraction of the final report found
+46 faults of the layout (the shorts above) and kept no parasitics
+(``RCX-0577``), as it had refused room12. No timing on extracted wires was
+reported, the GDS was not merged and ``syn/layout_report.py`` was not
+reached, so the run has none of the figures that script reads. The final
+netlist (``6_final.v``) was written before the extraction and is the one
+checked below.
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gate`` runs the layout-size basic test on the synthesized layout
-netlist (``build/syn/layout``) in place of the RTL of both instances of the
-pair testbench, on the team simulator. The test module
-(``dv/gate/cocotb_gate_basic.py``) runs each test of the RTL module
-unchanged, with its scoreboard and counter checks, and logs the simulated
-time every microsecond. The netlist starts from X and runs on the
-platform's cell models without their timing, and the memory macros run on
-the behavioural models of the RTL runs. ``GATE_CASES`` names the tests to
-run. The default is ``test_tick_wrap``, the test with the shortest run time
-at RTL (19 s of 210 s for the module on the team simulator, 18.8 us
-simulated). ``make gate-route`` has the router write the netlist of the
-routed design of the last run and runs the same test on it. A missing
-netlist or cell model fails either target.
+``make gate`` runs layout-size pair tests on the synthesized layout netlist
+(``build/syn/layout``) in place of the RTL of both instances of the pair
+testbench, on the team simulator. The netlist starts from X and runs on
+the platform's cell models without their timing, and the memory macros
+run on the behavioural models of the RTL runs. ``make gate-route`` has the
+router write the netlist of the routed design of the last run and runs the
+same tests on it. A missing netlist or cell model fails either target.
 
-Two runs of ``make gate`` were made, and neither gave a result. The
+By default both targets run the two short cases of
+``dv/gate/cocotb_gate_short.py``, in this order:
+
+``test_reset_known``
+    Holds every input of both instances low, asserts the reset before the
+    first clock edge and holds it for 10 cycles, then watches 40 cycles
+    after its release. Every control output of both instances must be 0 or
+    1 in the last reset cycle and in each of those 40 cycles:
+    ``ev_ready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o``,
+    ``irq_o``, ``link_down_o``, ``link_tx_valid_o`` and
+    ``link_rx_credit_o``. Outputs qualified by one of these (data, keep,
+    last, user, flit, virtual channel and read data) are not checked.
+
+``test_events_one_tick``
+    Resets the pair again, configures one multicast group that reaches
+    both endpoints, waits until both pairs are up and the first tick
+    (1000) has been seen, then offers one event on each of the 8 core
+    ports of each instance, all due in tick 1001. Ticks follow every 100
+    cycles. The case ends when the scoreboard has every copy delivered (16
+    events at each endpoint, the local and the remote copies), runs the
+    scoreboard's final checks and requires tick 1001 among the delivered
+    ticks at both endpoints. The counter check of the basic tests is left
+    out, because its idle wait alone takes 1,500 cycles.
+
+At RTL on the team simulator (``THR_SIM=team THR_GATE_NETLIST=rtl
+python3 -m pytest dv/gate``, which runs the same cases on the RTL) both
+cases pass in 7.0 us of simulated time. The memories are cleared after
+each reset, which takes 5.7 us at layout size (``link_down_o`` falls at
+5.87 us), so a case with a reset cannot be shorter than that. The traffic
+from the first tick to the last delivery takes 0.6 us. ``GATE_MODULE``
+and ``GATE_CASES`` select other tests, for example
+``GATE_MODULE=cocotb_gate_basic GATE_CASES=test_tick_wrap`` for the
+basic test that earlier runs used (18.8 us simulated), which
+``dv/gate/cocotb_gate_basic.py`` runs unchanged with its counter checks.
+
+Two earlier runs of ``make gate`` on the basic test gave no result. The
 first, beside the first layout run, grew to 9.4 GB and was ended by the
 kernel's out-of-memory handler after 51 minutes. It had no progress log, so
 its simulated time is not known. The second ran after the first two layout runs
@@ -935,18 +1091,33 @@ microsecond, used up to 12.4 GB, and was stopped at 3 us of the 18.8 us of
 ``test_tick_wrap`` after 21 minutes. At that rate the one test needs about
 100 minutes on this machine under load. No gate-level run was made on the
 netlist of d19136e, because the layout runs and the other jobs on the
-machine left 5 to 11 GB free, less than the 12.4 GB it needs. The
-gate-level test has not passed on any netlist.
+machine left 5 to 11 GB free, less than the 12.4 GB it needs.
+
+On the layout-size netlist of 2570ff5 (the netlist laid out above),
+``make gate`` passed: both short cases passed on the team simulator, on
+the netlist from X. ``test_reset_known`` found every control output of
+both instances known in the last reset cycle and in the 40 cycles after
+it. ``test_events_one_tick`` delivered all 16 events at each endpoint in
+tick 1001, with the same simulated times as at RTL (memories cleared at
+5.87 us, events delivered at 6.98 us), and the scoreboard's final checks
+passed. The run started with 17 GB available on the machine and took 17
+minutes in all: 26 s to build, 44 s for the reset case and 947 s for the
+event case, 0.42 us of simulated time per wall minute over the whole run
+(about 2 minutes a microsecond, 3 at the start while the whole-top
+equivalence check still ran beside it). The processes of the run held at most 10.7 GB, and the machine
+kept at least 7.1 GB available throughout.
 
 Not run
 ~~~~~~~
 
-The GDS has had no design-rule check of its own beyond the
-router's. The equivalence check of a routed netlist and ``make gate-route``
-were not run, and neither was ``make equiv`` on the netlist of 1631dd5,
-including the send side, which was not checked on any netlist after
-03469ef and 4b97061. ``make gate`` was not run on it. The full-size build
-has never been laid out.
+The GDS has had no design-rule check of its own beyond the router's. On
+the RTL of 2570ff5 the layout did not close (406 violations after detailed
+route), and no change of the macro placement or of the routing settings
+was tried in the time left. ``make gate-route`` was started on the routed
+netlist of that run at the end of the time available and its result is
+not given here. The full-size build has never
+been laid out, and the full-size netlist has not been checked for
+equivalence.
 
 
 Synthesis warnings

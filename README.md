@@ -71,7 +71,8 @@ at 2570ff5 (verification chapter, CI).
 | `make synth` | Full-size and layout-size synthesis at the slow corner, outside CI |
 | `make equiv` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
 | `make pnr`, `make pnr-route`, `make pnr-reroute`, `make pnr-finish` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, then the final timing report and the GDS, outside CI |
-| `make gate`, `make gate-route` | The layout-size basic test on the synthesized or the routed netlist on the team simulator, outside CI |
+| `make equiv-route` | Equivalence of the routed netlist of the last layout run with the netlist it was given, one flat check, outside CI |
+| `make gate`, `make gate-route` | Short layout-size pair cases (reset from X, events through both instances in one tick) on the synthesized or the routed netlist on the team simulator, outside CI |
 
 Requirements: Verilator 5.052 with `verilator_coverage`, slang, SymbiYosys,
 Yosys 0.69 with its slang plugin for the mutant proofs, Python 3.11 with
@@ -160,9 +161,10 @@ test.
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at both sizes by one endpoint, -222 ps / -103 ps, the assembler's age candidate into the send directory's window count (3c101c0, the same on 0cfe4f5); the merged RTL before the fixes failed by -398 ps at 528 endpoints / -141 ps at 4 (2570ff5) | `make synth` |
-| Layout size, place and route of the netlist of 1631dd5 in the committed flow, no step by hand | every net routed, no violation, timing met | every net routed, no design-rule violation, setup +594.5 / +1,343.6 ps and hold +46.1 / +19.6 ps at the slow / fast corner on extracted wires, 144,651 um2, 42.6% utilization, GDS merged | `make pnr`, `make pnr-route`, `make pnr-finish` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | eight units and the top proved on the netlist of b942943, send not checked; not run since | `make equiv` |
-| Gate-level basic test, layout size | passes | not run to the end (about 100 minutes and 12.4 GB needed) | `make gate` |
+| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at one compare point (`u_dir.win_open_q`), so the target fails | `make equiv` |
+| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 2570ff5 in 290 s, one flat job (the send side's unit proof is still open, so the chain to the RTL is not complete for it) | `make equiv-route` |
+| Gate-level test, layout size (short pair case and reset from X) | passes | passes on the synthesized netlist of 2570ff5: every control output known from X through reset, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes (0.42 us per minute), at most 10.7 GB; the routed netlist not yet run | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
@@ -248,19 +250,27 @@ test.
   merged design was fixed. Paths near the period move between runs: an
   assembler path that the fixes did not touch failed by 87 ps at layout
   size in one run (2cab418) and passed in the others.
-- Layout: the committed flow ran from netlist to GDS without a step by
-  hand on the layout-size netlist of 1631dd5 only, not on the landed RTL.
-  The macro placement file names instances, so it must be written again
-  (`make pnr-macros`, not yet run through the target) when the memories
-  change, and why the placement clears the pin-edge violations is not
-  proven. The GDS has had no design-rule check beyond the router's and its
-  memory macros are empty cells. `rst_ni` has no synchronizer. The full
-  size has never been laid out.
-- Equivalence was last proved for eight units and the top of the
-  layout-size netlist of b942943, without the send side; no later netlist
-  was checked (`make equiv`, about 1.5 hours). The gate-level test (`make
-  gate`) has not run to the end on any netlist (about 100 minutes and
-  12.4 GB).
+- Layout: on the RTL of 2570ff5 the committed flow fails at detailed
+  route (`make pnr-route`): 406 violations are left, all at the pin edges
+  of five `fakeregfile_128x64` macros, although the macro placement written
+  by `make pnr-macros` passed the room check and carries the 4 nm track
+  inset. The room and the inset are therefore not enough on every netlist,
+  and why the other register-file macros route clean is not known. The run
+  went above 6 GB in three stages (6.8, 6.9 and 8.8 GB). The netlist of
+  2570ff5 also misses setup in synthesis by 141 ps (`u_assembler/u_store.open_q`
+  into `u_send/u_dir.win_open_q`), which the clock tree repair closed. The
+  GDS has had no design-rule check beyond the router's and its memory
+  macros are empty cells. `rst_ni` has no synchronizer. The full size has
+  never been laid out.
+- Equivalence: on the netlist of 2570ff5 the send check ends without an
+  answer after 3,610 s; the one open compare point is the D input of
+  `u_dir.win_open_q`, a 256-bit count compared with the window (41,497
+  gates over 3,080 inputs and registers). A check of the whole top with
+  the synthesis stages as hints also ended without an answer (4,144 s),
+  so the send side of this netlist is not proved. The gate-level
+  short cases passed on the synthesized netlist of 2570ff5 only; the
+  routed netlist and the longer basic tests have not been run at gate
+  level.
 - Endpoint silence: the count moves in steps of 256 cycles, so it fires
   between `SILENCE_TIMEOUT` and 512 cycles later. A pair that is down for
   longer than `SILENCE_TIMEOUT` with held packets fails its streams, which
