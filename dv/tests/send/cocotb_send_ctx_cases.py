@@ -55,24 +55,30 @@ async def ack_sent(tb, stream):
     await tb.drain()
 
 
-@cocotb.test()
-async def read_answers_for_the_marker(dut):
-    """Review finding L5: reads of a tick-close served after closes of the next tick list only
-    the packets up to the marker, and a later marker takes in the new ones."""
-    tb = SendTb(dut, seed=41)
-    await tb.start()
+async def closes_around_marker(tb, b_tick):
+    """Closes of a and b before a marker of tick 7, and of a and c after it."""
     a = stream_of(3, 5)
     b = stream_of(4, 5)
     c = stream_of(5, 5)
     for _ in range(2):
         tb.send(tb.packet(a, 1, tick=7))
-    tb.send(tb.packet(b, 1, tick=6))
+    tb.send(tb.packet(b, 1, tick=b_tick))
     assert await tb.run_until(lambda: len(tb.close_log) == 3, 500)
     tb.marker(7)
     for _ in range(3):
         tb.send(tb.packet(a, 1, tick=8))
     tb.send(tb.packet(c, 1, tick=8))
     assert await tb.run_until(lambda: len(closes_of(tb, a)) == 5 and closes_of(tb, c), 500)
+    return a, b, c
+
+
+@cocotb.test()
+async def read_answers_for_the_marker(dut):
+    """Review finding L5: reads of a tick-close served after closes of the next tick list only
+    the packets up to the marker, and a later marker takes in the new ones."""
+    tb = SendTb(dut, seed=41)
+    await tb.start()
+    a, b, c = await closes_around_marker(tb, 6)
     await tb.run(6)
     assert [t for _, t, _ in tb.mark_log] == [7]
     assert await read_after(tb, [a, b, c]) == [2, 1, 0]
@@ -98,18 +104,7 @@ async def read_answers_for_its_tick(dut):
     marker, also when it is served after the next marker and closes of the tick after it."""
     tb = SendTb(dut, seed=43)
     await tb.start()
-    a = stream_of(3, 5)
-    b = stream_of(4, 5)
-    c = stream_of(5, 5)
-    for _ in range(2):
-        tb.send(tb.packet(a, 1, tick=7))
-    tb.send(tb.packet(b, 1, tick=7))
-    assert await tb.run_until(lambda: len(tb.close_log) == 3, 500)
-    tb.marker(7)
-    for _ in range(3):
-        tb.send(tb.packet(a, 1, tick=8))
-    tb.send(tb.packet(c, 1, tick=8))
-    assert await tb.run_until(lambda: len(closes_of(tb, a)) == 5 and closes_of(tb, c), 500)
+    a, b, c = await closes_around_marker(tb, 7)
     tb.marker(8)
     assert await tb.run_until(lambda: len(tb.mark_log) == 2, 100)
 
