@@ -18,8 +18,6 @@ module send_ctx_props
     input logic          seen_i,
     input logic          fwd_seen_i,
     input logic          unc_i,
-    input logic          mark_seen_i,
-    input logic [TICK_W-1:0] mark_tick_i,
 
     // endpoint state
     input logic              blocked_i,
@@ -49,8 +47,6 @@ module send_ctx_props
       .seen_i        (seen_i),
       .fwd_seen_i    (fwd_seen_i),
       .unc_i         (unc_i),
-      .mark_seen_i   (mark_seen_i),
-      .mark_tick_i   (mark_tick_i),
       .blocked_i     (blocked_i),
       .quiet_i       (quiet_i),
       .down_i        (down_i),

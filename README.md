@@ -221,6 +221,10 @@ test.
   free reorder blocks (64 never promised plus `ROB_RESERVE` 124), above
   `RNR_THRESHOLD` 160, so the low-space RNR comes only after the first
   refusal (the goodput probe's samples and reading; no default changed).
+  An `RNR_THRESHOLD` of at least 64 + `ROB_RESERVE` + 32 (220 at the
+  reset values) would send the RNR first; the short lossy goodput run saw
+  207 free blocks at its lowest, so that default needs the goodput runs
+  measured again before it is taken.
 - Review finding R1: with every core multicasting to both endpoints the
   assembler takes 1.127 copies per cycle against 2, with the link of a at
   0.922 flits per cycle; `test_r1_multicast_full_rate` checks only the
