@@ -30,6 +30,9 @@ export MACRO_PIN_TRACK_INSET = 0.004
 export MACRO_PLACEMENT_TCL   = $(syn_dir)macro_place.tcl
 export POST_MACRO_PLACE_TCL  = $(syn_dir)macro_room.tcl
 
+# no via from M5 onto M4 over a macro, see syn/macro_vias.tcl
+export PRE_DETAIL_ROUTE_TCL  = $(syn_dir)macro_vias.tcl
+
 # slow and fast corners
 export CORNER       = WC
 export CORNERS      = WC BC
