@@ -3,8 +3,9 @@
 
 usage: syn/layout_report.py WORK_HOME VARIANT [COMMIT]
 
-Exits 1 when a figure misses its target or when a report or one of its
-lines cannot be found.
+Exits 1 when a figure misses its target, when a report, a corner of
+CORNERS in syn/config.mk or the GDS cannot be found, or when a line of a
+report cannot be read.
 """
 
 import json
@@ -25,7 +26,15 @@ def read(path):
     return path.read_text()
 
 
-def corner_figures(text, path):
+def config_corners():
+    path = Path(__file__).with_name("config.mk")
+    match = re.search(r"^export CORNERS\s*=\s*(.+)$", read(path), re.MULTILINE)
+    if not match:
+        raise Missing(f"no CORNERS in {path}")
+    return match[1].split()
+
+
+def corner_figures(text, path, corners):
     slacks = {}
     unrouted = None
     for line in text.splitlines():
@@ -39,20 +48,23 @@ def corner_figures(text, path):
             continue
         if line.strip():
             raise Missing(f"unread line in {path}: {line.strip()}")
-    corners = sorted({corner for _, corner in slacks})
-    if not corners:
-        raise Missing(f"no slack in {path}")
     for kind in ("setup", "hold"):
         for corner in corners:
             if (kind, corner) not in slacks:
                 raise Missing(f"no {kind} slack for corner {corner} in {path}")
     if unrouted is None:
         raise Missing(f"no unrouted net count in {path}")
-    return corners, slacks, unrouted
+    return slacks, unrouted
 
 
-def drc_count(text):
-    return sum(1 for line in text.splitlines() if line.startswith("violation type"))
+def drc_count(text, path):
+    count = 0
+    for line in text.splitlines():
+        if line.startswith("violation type"):
+            count += 1
+        elif line.strip() and not re.match(r"\s+(srcs:|bbox = |comment)", line):
+            raise Missing(f"unread line in {path}: {line.strip()}")
+    return count
 
 
 def metric(metrics, key, path):
@@ -72,9 +84,13 @@ def main():
 
     try:
         corner_path = reports / "6_layout.rpt"
-        corners, slacks, unrouted = corner_figures(read(corner_path), corner_path)
+        corners = config_corners()
+        slacks, unrouted = corner_figures(read(corner_path), corner_path, corners)
         drc_path = reports / "5_route_drc.rpt"
-        drc = drc_count(read(drc_path))
+        drc = drc_count(read(drc_path), drc_path)
+        gds_path = work / "results" / "asap7" / "thr_top" / variant / "6_final.gds"
+        if not gds_path.is_file() or gds_path.stat().st_size == 0:
+            raise Missing(f"no GDS {gds_path}")
         json_path = logs / "6_report.json"
         try:
             metrics = json.loads(read(json_path))
