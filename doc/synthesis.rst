@@ -657,15 +657,19 @@ Macro move against M5 tracks    nearest track 4 nm beyond the inner end of
                                 the pins (``MACRO_PIN_TRACK_INSET``, 0.004 um)
 Macro placement                 ``syn/macro_place.tcl``, written by
                                 ``make pnr-macros``
+Via blockage over macros        V4 over every macro before detailed route
+                                (``syn/macro_vias.tcl``)
 Routing layers                  M2 to M7, clock nets from M4 (platform values)
 Detailed-route iterations       at most 64 (flow default)
 Router threads                  3 (``PNR_CORES``), 4 in the runs before c197d29
+                                and in the run of 91763ae
 =============================== ===============================================
 
 Every pin of the ASAP7 macros sits on M4 along one vertical edge, at a
-pitch of 0.144 um, and the macro blocks M1 to M4 over its whole area, so
-each pin is reached on M4 from the channel beside that edge and taken up
-to M5 there. The macro placer keeps the halo in front of pin edges, so two
+pitch of 0.144 um. The macro blocks M1 to M4 over its whole area (M4 of the
+register files only from 100 nm inside the pin edge, see below), so each pin
+is reached on M4 from the channel beside that edge and taken up to M5
+there. The macro placer keeps the halo in front of pin edges, so two
 pin edges that face each other stand twice the halo apart, and it stacks
 edges without pins as close as 0.27 um. It also sets every macro so that
 its pins lie on the M4 tracks, but leaves the M5 tracks anywhere across
@@ -705,6 +709,41 @@ the die edge or to the nearest macro in that span. Each edge, its room and
 what stands in front of it are written to ``2_2_macro_room.rpt`` among the
 reports of the run. The script can also read a saved design named by
 ``MACRO_ROOM_DB``.
+
+Pin access of the register-file macros
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``fakeregfile_128x64`` macros differ from the other macros of the
+platform in their M4 obstruction. It starts 100 nm inside the pin edge,
+while that of every other macro covers M4 up to the edge and over the pins.
+The M4 supply stripes of the macro, 96 nm wide, end 48 nm inside the pin
+edge, level with every third pin. Over the open strip the router can drop a
+via from M5 onto a pin, and the M4 landing of that via (46 nm across) then
+ends 1 to 25 nm from a stripe end, against 72 nm of spacing to a wide
+stripe and 40 nm at a corner. The router places such vias and does not
+remove them all in its later rounds where the channel is crowded. Whether
+an M5 track crosses the pins only changes how often it takes them, which
+is why the move of the macros against the M5 tracks (the shift and inset4
+runs below) helped on one netlist and not on the next.
+
+``syn/macro_vias.tcl`` (``PRE_DETAIL_ROUTE_TCL``) therefore places a
+blockage on V4, the cut layer above the pins, over the whole area of every
+macro before detailed route. The router then reaches every pin on M4 from
+the channel and takes it up to M5 there. That is already the only way into
+the pins of the other macros, where a via onto a pin would land on the M4
+obstruction, so the blockage changes nothing for them. M5 and the layers
+above stay open over every macro.
+
+The cause and the remedy were shown on a small test block that is not part
+of the repository: four ``fakeregfile_128x64`` macros with a flop on every
+pin, two of them with their pin edges facing at 24 um, laid out by the same
+flow on the same platform with a 2 um halo. Without the blockage the router
+stopped after six rounds with 1,036 violations, 868 of them on M4 and 682
+between a signal net and a supply stripe of a macro, 1,031 of them less
+than 0.2 um from a pin edge and the rest within 2 um.
+With the blockage it ended with none after nine rounds. The same block with
+``fakeram_256x64`` macros, whose M4 obstruction reaches the edge, routed
+clean both without and with the blockage, in the same seven rounds.
 
 =================================== =================================================
 Target                              Action
