@@ -1074,6 +1074,68 @@ reached, so the run has none of the figures that script reads. The final
 netlist (``6_final.v``) was written before the extraction and is the one
 checked below.
 
+Run of 91763ae
+~~~~~~~~~~~~~~
+
+The RTL of main at 91763ae was laid out with the via blockage of
+``syn/macro_vias.tcl`` in the flow, on branch commits that change no RTL,
+with four router threads (``PNR_CORES=4``). ``make pnr`` synthesized the
+layout build: 604,660 cells, 116,357 registers and 139,726 um2, with one
+endpoint failing by -40.3 ps (``u_assembler/u_store.open_q[2]`` into
+``u_send/u_dir.win_open_new_q``, the path of the timing known issue). The
+committed macro placement, written for the netlist of 2570ff5, named every
+macro of this netlist, the macro placer found none left to place, and the
+room check passed (least room 12.09 um).
+
+The machine was shared with the jobs of the other members, at a load
+average of 25 to 64 on 8 cores, with 3 GB or less of memory available for
+long stretches. Floorplan and macros took 1.8 minutes, global placement
+17.3 (5.6 GB at most) and resizing 4.6. Detailed placement was ended after
+14.8 minutes by the kernel's out-of-memory handler, which chose the layout
+process (4.0 GB) when the machine as a whole ran out of memory. ``make
+pnr-route`` then carried the flow on from detailed placement, with the
+stages before it kept. Detailed placement took 23.4 minutes the second
+time, the clock tree 25.4 (7.0 GB at most, 13,231 hold buffers) and global
+route 8.5 (7.2 GB). The repair after the clock tree closed the -40.3 ps
+path of synthesis. After global route and its repair the worst setup slack
+was +222.2 ps, one hold violation of -0.88 ps was left (``ev_data_i[129]``
+with its 50 ps minimum input delay into ``u_ingress_port.data_q[129]``),
+and there was no antenna violation.
+
+The via blockage was placed over all 70 macros, and detailed route closed
+in 5.0 minutes (9.1 GB at most). The router left 66,571 violations after
+its first round, 10,379, 2,673, 1,143, 785 and 224 after the next five, and
+none from the seventh on, with no antenna violation and 5.60 m of wire.
+``make pnr-route`` passed its check (``detailed route: 0 design-rule
+violations``).
+
+``make pnr-finish`` took 8 minutes: the final report 2.9 (6.8 GB at most)
+and the GDS merge by KLayout 3.0 (1,056 MB, the memory macros left as empty
+cells). On extracted wires every figure meets its target, and
+``syn/layout_report.py`` read them all and passed:
+
+================================= ================ ====================
+Figure                            Target           91763ae
+================================= ================ ====================
+Setup slack, WC / BC corner       0 ps or more     +329.7 / +1,298.8 ps
+Hold slack, WC / BC corner        0 ps or more     +29.6 / +1.2 ps
+Design-rule violations            0                0
+Unrouted nets                     0                0
+Cell and macro area               reported         148,430 um2
+Utilization                       reported         42.3%
+================================= ================ ====================
+
+The shortest period in the final report is 2,448 ps (408 MHz), and slew,
+capacitance and fan-out have no violation. The hold violation left by
+global route is gone on extracted wires, but the fast corner holds with
+only 1.2 ps to spare. From the netlist to the GDS the flow took 93 minutes
+of stage time (23 of them in the second detailed placement), besides the
+14.8 minutes of the detailed placement that was killed.
+
+``make equiv-route`` proved the final netlist of this run (``6_final.v``)
+equal to the synthesized netlist that the flow was given, as one flat job
+with its 70 macros compared at their pins, in 63 s.
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 
@@ -1151,10 +1213,9 @@ Not run
 
 The GDS has had no design-rule check of its own beyond the router's. On
 the RTL of 2570ff5 the layout did not close (406 violations after detailed
-route), and no change of the macro placement or of the routing settings
-was tried in the time left. ``make gate-route`` was started on the routed
-netlist of that run at the end of the time available and its result is
-not given here. The full-size build has never
+route), and the via blockage that removes the cause was not tried on it.
+``make gate-route`` has not been run to the end on any routed netlist. The
+GDS of 91763ae has its memory macros as empty cells. The full-size build has never
 been laid out, and the full-size netlist has not been checked for
 equivalence.
 

@@ -161,9 +161,9 @@ test.
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at both sizes by one endpoint, -222 ps / -103 ps, the assembler's age candidate into the send directory's window count (3c101c0, the same on 0cfe4f5); the merged RTL before the fixes failed by -398 ps at 528 endpoints / -141 ps at 4 (2570ff5) | `make synth` |
-| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
+| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 91763ae with the via blockage over the macros: 0 design-rule violations, 0 unrouted nets, setup +329.7 / +1,298.8 ps and hold +29.6 / +1.2 ps at the WC / BC corners on extracted wires, 148,430 um2 and 42.3% utilization, GDS merged; the RTL of 2570ff5 without the blockage left 406 violations at the pin edges of five `fakeregfile_128x64` macros | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at one compare point (`u_dir.win_open_q`), so the target fails | `make equiv` |
-| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 2570ff5 in 290 s, one flat job (the send side's unit proof is still open, so the chain to the RTL is not complete for it) | `make equiv-route` |
+| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 91763ae in 63 s (70 macros compared at their pins), and on the run of 2570ff5 in 290 s, one flat job (the send side's unit proof is still open, so the chain to the RTL is not complete for it) | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | passes on the synthesized netlist of 2570ff5: every control output known from X through reset, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes (0.42 us per minute), at most 10.7 GB; the routed netlist not yet run | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
@@ -254,18 +254,20 @@ test.
   merged design was fixed. Paths near the period move between runs: an
   assembler path that the fixes did not touch failed by 87 ps at layout
   size in one run (2cab418) and passed in the others.
-- Layout: on the RTL of 2570ff5 the committed flow fails at detailed
-  route (`make pnr-route`): 406 violations are left, all at the pin edges
-  of five `fakeregfile_128x64` macros, although the macro placement written
-  by `make pnr-macros` passed the room check and carries the 4 nm track
-  inset. The room and the inset are therefore not enough on every netlist,
-  and why the other register-file macros route clean is not known. The run
-  went above 6 GB in three stages (6.8, 6.9 and 8.8 GB). The netlist of
-  2570ff5 also misses setup in synthesis by 141 ps (`u_assembler/u_store.open_q`
-  into `u_send/u_dir.win_open_q`), which the clock tree repair closed. The
-  GDS has had no design-rule check beyond the router's and its memory
-  macros are empty cells. `rst_ni` has no synchronizer. The full size has
-  never been laid out.
+- Layout: the run of 91763ae meets the layout target, but its fast
+  corner holds with only 1.2 ps to spare, and global route had left one
+  hold violation of -0.88 ps on a port path (`ev_data_i[129]`), so a later
+  netlist can miss hold. The violations of 2570ff5 came from vias dropped
+  from M5 onto the pins of the `fakeregfile_128x64` macros, whose M4
+  obstruction leaves a 100 nm strip open behind the pin edge. The via
+  blockage of `syn/macro_vias.tcl` removes them. Its detailed placement
+  was ended once by the kernel's out-of-memory handler when the shared
+  machine ran out of memory and was carried on by `make pnr-route`.
+  Detailed route peaked at 9.1 GB, above the 6 GB the team gives one job.
+  `make gate-route` has not been run on it. The GDS has had no
+  design-rule check beyond the router's and its memory macros are empty
+  cells. `rst_ni` has no synchronizer. The full size has never been laid
+  out.
 - Equivalence: on the netlist of 2570ff5 the send check ends without an
   answer after 3,610 s; the one open compare point is the D input of
   `u_dir.win_open_q`, a 256-bit count compared with the window (41,497
