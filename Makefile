@@ -134,7 +134,7 @@ model:
 # proofs at small sizes, each task in its own folder under build/formal (doc/formal.rst)
 FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:count2 err_log:records \
 	tx_credit:typical tx_credit:minimum tx_credit:reach send_ctx:window send_ctx:wheel send_ctx:reach \
-	retx_slot:slots retx_slot:pairdown \
+	retx_slot:slots retx_slot:pairdown wheel_lists:prove wheel_lists:reach \
 	ing_banks:banks ing_banks:reach ing_knockout:ports8 ing_knockout:reach \
 	rob_free:prove rob_free:reach rob_blocks:prove rob_blocks:reach asm_window:prove asm_window:reach
 

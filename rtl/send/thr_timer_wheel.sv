@@ -5,6 +5,7 @@ module thr_timer_wheel
   import thr_send_pkg::*;
 #(
     parameter int unsigned STREAMS = NUM_STREAMS,
+    parameter int unsigned MAX_LAG = 64,
     localparam int unsigned SW = $clog2(STREAMS)
 ) (
     input  logic              clk_i,
@@ -44,7 +45,6 @@ module thr_timer_wheel
   localparam int unsigned INS_CNT_W = $clog2(INS_DEPTH + 1);
   localparam int unsigned INS_RESERVE = 4;
   localparam int unsigned DUE_DEPTH = 4;
-  localparam int unsigned MAX_LAG = 64;
   localparam logic [TIME_W-1:0] MaxAhead = TIME_W'((WHEEL_SLOTS - 2 * MAX_LAG) * WHEEL_STEP);
   localparam logic [TIME_W-1:0] RoundUp = TIME_W'(WHEEL_STEP - 1);
 
@@ -495,8 +495,54 @@ module thr_timer_wheel
     end
   end
 
+  // Shadow lengths of the slot lists and of the lists taken by the walk, and the streams emitted
+  // but not yet handed out. A due stream shown through a flush is still owed.
+  logic [WHEEL_SLOTS-1:0][SW:0] slot_length_q;
+  logic [SW:0] walk_length_q;
+  logic [STREAMS-1:0] due_owed_q;
+  logic walk_has_stream;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_length_q <= '0;
+      walk_length_q <= '0;
+      due_owed_q <= '0;
+    end else if (flush_i) begin
+      slot_length_q <= '0;
+      walk_length_q <= '0;
+      due_owed_q <= '0;
+      if (due_shown_q && !due_ready_i) begin
+        due_owed_q[due_stream_o] <= 1'b1;
+      end
+    end else begin
+      if (ins_start) begin
+        slot_length_q[ins_slot] <= slot_length_q[ins_slot] + 1'b1;
+      end
+      if (walk_read) begin
+        slot_length_q[walk_slot_q] <= '0;
+      end
+      walk_length_q <= walk_length_q + (walk_read ? slot_length_q[walk_slot_q] : '0) -
+                       (SW + 1)'(emit);
+      if (due_valid_o && due_ready_i) begin
+        due_owed_q[due_stream_o] <= 1'b0;
+      end
+      if (emit) begin
+        due_owed_q[cur] <= 1'b1;
+      end
+    end
+  end
+
+  assign walk_has_stream = walk_rd_q || head_buf_valid_q || held ||
+                           (next_rd_q && next_rd_data.valid);
+
   `THR_ASSERT(once_on_wheel, ins_valid_i && !flush_i && !damaged_q |-> !on_wheel_q[ins_stream_i])
   `THR_ASSERT(emit_from_wheel, emit && !damaged_q |-> on_wheel_q[cur])
+  `THR_ASSERT(insert_marks_slot,
+              ins_start && !damaged_q |-> ins_slot_busy == (slot_length_q[ins_slot] != '0))
+  `THR_ASSERT(walk_marks_slot, walk_step && !damaged_q |->
+              head_valid_q[walk_slot_q] == (slot_length_q[walk_slot_q] != '0))
+  `THR_ASSERT(walk_ends_with_lists, !damaged_q |-> walk_has_stream == (walk_length_q != '0))
+  `THR_ASSERT(due_once, due_valid_o && due_ready_i && !damaged_q |-> due_owed_q[due_stream_o])
 `endif
   // verilator lint_on SYNCASYNCNET
 
