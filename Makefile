@@ -136,7 +136,8 @@ FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:co
 	tx_credit:typical tx_credit:minimum tx_credit:reach send_ctx:window send_ctx:wheel send_ctx:reach \
 	retx_slot:slots retx_slot:pairdown wheel_lists:prove wheel_lists:reach \
 	ing_banks:banks ing_banks:reach ing_knockout:ports8 ing_knockout:reach \
-	rob_free:prove rob_free:reach rob_blocks:prove rob_blocks:reach asm_window:prove asm_window:reach
+	rob_free:prove rob_free:reach rob_blocks:prove rob_blocks:reach asm_window:prove asm_window:reach \
+	asm_packets:prove asm_packets:bounded asm_packets:reach
 
 .PHONY: formal coverage coverage-report
 

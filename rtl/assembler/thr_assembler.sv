@@ -407,6 +407,59 @@ module thr_assembler
   `THR_ASSERT(append_in_epoch_a, append[0] && !open_a |-> same_epoch_a)
   `THR_ASSERT(append_in_epoch_b, append[1] && !open_b && !open_a |-> same_epoch_b)
   `THR_ASSERT(marker_after_closes, marker_taken |-> open == '0)
+
+  // Invariants that the packet proof needs for its induction step. Each closing entry has one
+  // item on its way to the closer, counted from the push of the decide stage to its release.
+  int unsigned entry_queued_q[OPEN_ASM];
+  logic        entries_valid;
+  logic        streams_chained;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+        entry_queued_q[entry] <= 0;
+      end
+    end else begin
+      for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+        entry_queued_q[entry] <= entry_queued_q[entry] +
+            32'(push_valid[0] && !push_item[0].marker &&
+                push_item[0].value[ENTRY_W-1:0] == ENTRY_W'(entry)) +
+            32'(push_valid[1] && push_item[1].value[ENTRY_W-1:0] == ENTRY_W'(entry)) -
+            32'(released && released_entry == ENTRY_W'(entry));
+      end
+    end
+  end
+
+  always_comb begin
+    entries_valid = 1'b1;
+    streams_chained = 1'b1;
+    for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
+      if (entry_queued_q[entry] != 32'(closing[entry])) entries_valid = 1'b0;
+      if ((open[entry] || closing[entry]) &&
+          (count[entry] == '0 || count[entry] > NEVENTS_W'(MAX_EVENTS))) begin
+        entries_valid = 1'b0;
+      end
+      if (open[entry] && count[entry] == NEVENTS_W'(MAX_EVENTS)) entries_valid = 1'b0;
+      if (open[entry] && entry_first_q[entry] + 32'(count[entry]) != stream_taken_q[stream[entry]]) begin
+        streams_chained = 1'b0;
+      end
+      if (open[entry] && entry_epoch_q[entry] != epoch_q) streams_chained = 1'b0;
+      for (int unsigned other = entry + 1; other < OPEN_ASM; other++) begin
+        if ((open[entry] || closing[entry]) && (open[other] || closing[other])) begin
+          if (slot[entry] == slot[other]) entries_valid = 1'b0;
+          if (open[entry] && open[other] && stream[entry] == stream[other]) begin
+            entries_valid = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  `THR_ASSERT(entries_consistent, entries_valid)
+  `THR_ASSERT(open_entry_ends_stream, streams_chained)
+  `THR_ASSERT(age_pick_single, $onehot0(age_pick) && (age_pick & ~open) == '0)
+  `THR_ASSERT(sweep_pick_single, $onehot0(sweep_pick) && (sweep_pick & ~open) == '0)
+  `THR_ASSERT(free_pick_single, $onehot0(free_pick) && (free_pick & ~free_entries) == '0)
 `endif
   // verilator lint_on SYNCASYNCNET
 
