@@ -497,18 +497,22 @@ module thr_timer_wheel
 
   // Shadow lengths of the slot lists and of the lists taken by the walk, and the streams emitted
   // but not yet handed out. A due stream shown through a flush is still owed.
-  logic [WHEEL_SLOTS-1:0][SW:0] slot_length_q;
+  logic [SW:0] slot_length_q[WHEEL_SLOTS];
   logic [SW:0] walk_length_q;
   logic [STREAMS-1:0] due_owed_q;
   logic walk_has_stream;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_length_q <= '0;
+      for (int unsigned slot = 0; slot < WHEEL_SLOTS; slot++) begin
+        slot_length_q[slot] <= '0;
+      end
       walk_length_q <= '0;
       due_owed_q <= '0;
     end else if (flush_i) begin
-      slot_length_q <= '0;
+      for (int unsigned slot = 0; slot < WHEEL_SLOTS; slot++) begin
+        slot_length_q[slot] <= '0;
+      end
       walk_length_q <= '0;
       due_owed_q <= '0;
       if (due_shown_q && !due_ready_i) begin
