@@ -5,10 +5,10 @@ The proofs cover the units whose faults a random test reaches least easily: the 
 (``thr_fifo``), which carries every queue of the block, the error log (``thr_err_log``), whose
 overflow count must account for every report it could not keep, the transmit credit counters of
 the scheduler (``thr_tx_sched``) together with the framer (``thr_framer``) that loads the flits
-they count, the block lists of the reorder buffer, the ingress queue, the input window of the
-packet assembler, and on the send side the context update (``thr_send_ctx_update``) and the
-retransmit slot directory (``thr_send_dir``) with the new-data queue (``thr_send_admit``). The
-assembler's packets have a wrapper but no proof (see Assembler). Each proof pairs the unit with
+they count, the block lists of the reorder buffer, the ingress queue, the packet assembler
+and its input window, and on the send side the context update (``thr_send_ctx_update``), the
+timer wheel's lists and the retransmit slot directory (``thr_send_dir``) with the new-data
+queue (``thr_send_admit``). Each proof pairs the unit with
 a small reference model or ghost state in a wrapper under ``dv/formal``. The wrapper drives the
 unit's inputs freely after a reset in the first cycle and compares the unit with the model every
 cycle. SymbiYosys reads the RTL through Yosys with ``read_slang`` and ``SYNTHESIS`` defined, so
@@ -59,6 +59,12 @@ rob_blocks   reach    2 bins, 4 blocks  cover, depth 40           all five     1
 asm_window   prove    4 copies          k-induction, depth 1      proved       9 s
 asm_window   reach    4 copies          cover, depth 10           all three    7 s
                                                                   reached
+asm_packets  prove    2 open, 4 slots,  k-induction, depth 4      proved       16 s
+                      6 events
+asm_packets  bounded  2 open, 4 slots,  bounded, depth 12         passed       150 s
+                      6 events
+asm_packets  reach    2 open, 4 slots,  cover, depth 12           all nine     23 s
+                      6 events                                    reached
 send_ctx     window   context update    k-induction, depth 2      proved       5 s
 send_ctx     wheel    context update    k-induction, depth 2      proved       1 s
 send_ctx     reach    context update    cover, depth 2            all eight    2 s
@@ -67,6 +73,10 @@ retx_slot    slots    64 slots          k-induction, depth 2      proved       1
 retx_slot    pairdown 64 slots          bounded, depth 12         passed       98 s
 retx_slot    reach    64 slots          cover, depth 12           all seven    633 s
                                                                   reached
+wheel_lists  prove    4 streams,        k-induction, depth 4      proved       12 s
+                      8 slots
+wheel_lists  reach    4 streams,        cover, depth 30           all seven    2 s
+                      8 slots                                     reached
 ============ ======== ================= ========================= ============ ========
 
 FIFO
@@ -261,30 +271,59 @@ the same reference queue in simulation (``lane_a_is_oldest``, ``lane_b_is_second
 match that the window registers is not part of the proof, and simulation checks it with
 ``match_current_a`` and ``match_current_b``.
 
-The wrapper ``asm_packets`` joins the whole assembler at two cores, four endpoints, four open
-assemblers, eight slots and an age limit of eight cycles, read through a copy of the package
-with these sizes. The CRC step (``thr_crc32_step``) is replaced by a free value, because no
-packet property depends on the CRC. Copies arrive in tick order with a marker after the
-copies of each tick. Each copy carries its number within its stream in the neuron field and
-its stream in the payload field. The send side offers only slots that no packet holds and
-takes a slot back only after the packet's close has left. The wrapper asserts that the copies
-taken equal those held by open entries plus those in released packets, that each copy is
-appended in its stream's order to an entry of its own stream, tick and tick epoch, that
-packets leave their entries in stream order, that a marker finds every entry closed, that each
-row written holds the next copies of its packet with zeros after the last, and that the
-descriptor and the close name the packet's tick and stream.
+The wrapper ``asm_packets`` joins the rest of the assembler at the smallest size at which two
+streams and two ticks meet: two cores and two endpoints (the copies are held to streams 0 and
+1), two open assemblers, four slots, packets of six events and an age limit of four cycles,
+read through a copy of the package with these sizes. Six events keep the row layout of the
+shipped fourteen: full rows of four events and a last row of two. Two parts are replaced. The
+CRC step (``thr_crc32_step``) gives a free value, because no packet property depends on the
+CRC. The input window is a queue of two copies (``asm_window_free.sv``) that shows its copies in
+the lanes and matches them with the open entries directly, because the window and its
+reference queue are proved above and simulation checks its registered match. Copies arrive in
+tick order, a marker after the copies of each tick and the next tick one higher. Each copy
+carries its number within its stream in the neuron field and its stream in the payload field.
+The send side offers only slots that no packet holds and takes a slot back only after the
+packet's close has left.
 
-Its bounded run (task ``bounded``) did not reach a useful depth within the time of ``make
-formal``. On the shared machine the solver needed about 30 s for the first six cycles and then
-did not finish the seventh in 13 minutes. With the copies held to two streams, a run outside
-the task checked eight cycles in under two minutes and then stalled on the ninth. Both stop
-before a packet can fill or close by age. The wrapper is therefore not a task of ``make
-formal``, and no proof covers the assembler beyond its input window. Its packet properties are
-checked in simulation only, by the unit's assertions ``events_conserved``,
-``released_in_stream_order``, ``append_in_epoch_a``, ``append_in_epoch_b``,
-``append_same_tick_a``, ``append_same_tick_b`` and ``marker_after_closes``, and by
-``close_names_stream``, ``close_names_tick`` and ``desc_names_tick``, which compare the close
-and the descriptor with the copy that opened the slot.
+The wrapper keeps its own record of the copies taken and the events released per stream and
+the first copy, tick epoch, stream and tick of every packet. Task ``prove`` asserts:
+
+* the copies taken equal those held by open and closing entries plus those released, per stream
+  and in total, so every copy taken is in exactly one packet,
+* each copy is appended in its stream's order to an entry of its own stream, tick and tick
+  epoch, so no packet holds copies of two ticks,
+* packets leave their entries in stream order, each beginning with the copy after the last one
+  released for its stream,
+* a marker finds every entry closed, and the close names the packet's stream and tick.
+
+For the induction step it asserts that the window's copies carry the next numbers of their
+streams and the tick order above, that an open entry ends its stream's copies and holds the
+decide stage's tick, that every closing entry has exactly one item in the close queue or in
+the store's push register, that of two packets of one stream the one queued first ends where
+the other begins, that each held slot belongs to exactly one live entry, the second close stage
+or a close in the done queue, which name its stream and tick, that the pick stage's candidates
+are single and open (or free), and the pointer relations of the close and done queues. The
+proof reads these from the close queue's banks, the done queue, the store's push register and
+the pick stage's search registers, so a change of those registers needs the wrapper changed
+with it. Deliberate faults on a copy, a pair append that adds one instead of two and an age close
+beside an append to the same entry, failed the proof.
+
+Task ``bounded`` adds the row and descriptor checks: each row written holds the next copies of
+its packet with zeros after the last, and the descriptor names the packet's tick and a count of
+1 to 6 events. These depend on the staging registers and the tags of the write queues, which
+the invariants above do not describe, so they are checked from reset to a depth of 12 cycles.
+Task ``reach`` shows that the proofs are not vacuous and that the bound covers a whole packet.
+It reaches a pair of appends to one stream (step 3), a sweep close (step 5), a marker waiting
+while two streams hold open entries (step 5), an age close, a marker close and a release while
+the window holds a copy of the next tick (step 7), a release of a full packet and the second row
+of a packet written (step 9), and the descriptor of a full packet written (step 11).
+
+The unit's concurrent assertions state the same properties at full size in simulation
+(``events_conserved``, ``released_in_stream_order``, ``append_in_epoch_a``,
+``append_in_epoch_b``, ``append_same_tick_a``, ``append_same_tick_b``, ``marker_after_closes``,
+``close_names_stream``, ``close_names_tick`` and ``desc_names_tick``), and the invariants of the
+induction step that the unit can see (``entries_consistent``, ``open_entry_ends_stream``,
+``age_pick_single``, ``sweep_pick_single``, ``free_pick_single``).
 
 Send window and wheel bit
 -------------------------
@@ -319,8 +358,50 @@ which is not proved here, they give the send window: a new packet leaves only th
 admitted close or a range, both below U + 32, and U never moves back while a slot of the stream
 is live. A NAK retransmits only slots in flight, which entered through the window. The bound of
 N - U by the window plus the parked slots rests on the directory and is assumed. The wheel's
-own lists (a stream inserted once is handed out once) are not proved. The wheel checks them in
-simulation (``once_on_wheel``, ``emit_from_wheel``).
+own lists are proved on their own (Timer wheel below).
+
+Timer wheel
+-----------
+
+Task ``prove`` of ``wheel_lists`` builds the timer wheel (``thr_timer_wheel``) with four streams,
+eight slots of two cycles and a lag bound (``MAX_LAG``) of two slots, the slot sizes read through a
+copy of the package. Its two RAMs are flop arrays without errors (``ecc_ram_model.sv``). The
+context side is free: it enables the wheel, inserts any stream at any time, takes due streams
+and flushes at will, within two rules. A stream is inserted only while it is off the wheel, and a
+flush comes only when no entry queued before the previous flush is still waiting in the
+insertion or due queue (see Known issues).
+
+The wrapper keeps a record of the inputs: a stream is on the wheel from its accepted insertion
+to its due handshake, and a flush drops every stream but the due stream shown in that cycle,
+which the wheel keeps. A ghost place for every stream follows the wheel's steps: in the
+insertion queue, in the list of a slot at a place counted from its head, in the list that the
+walk will read next, in the list it is walking, or in the due queue. Each cycle the wrapper
+asserts:
+
+* a stream is on the wheel by the record exactly when its ghost place is not off, so a stream
+  with packets in flight is on the wheel,
+* the insertion and due queues hold each stream of the current generation once if its place is
+  there and never otherwise, so no stream is on the wheel twice,
+* every list is a chain: its head (the slot's head word, the walk's buffered head or the next
+  word read) is the stream at place zero, each stream's link leads to the next place, the last
+  has no link, and places within a list are distinct, with the link and head writes still on
+  their way taken into account,
+* a slot is marked in ``head_valid_q`` exactly when its list holds streams, so nothing is lost
+  from a slot, and a stream is handed out only while it is on the wheel.
+
+For the induction step it asserts the pointer relations of both queues and the exclusions of
+the wheel's pipeline (a head write only after an insertion read, no link write beside it, no
+walk read beside a buffered head). Task ``reach`` reaches an insertion into a busy slot and a
+late insertion redirected to the walk's slot, an emit through a link, a walk read while the
+current list is still walked, a list of three streams taken by the walk, a flush with two
+streams on the wheel and a due stream handed out after a flush. A deliberate fault on a copy,
+a link write that drops its valid bit, failed the induction step.
+
+The wheel's concurrent assertions check the same lists at full size in simulation with shadow
+lengths: ``insert_marks_slot`` and ``walk_marks_slot`` compare the slot's mark with the number
+of streams inserted into it, ``walk_ends_with_lists`` compares the walk's state with the streams
+it took and has not yet emitted, and ``due_once`` hands out only streams emitted and not yet
+taken, beside ``once_on_wheel`` and ``emit_from_wheel``.
 
 Retransmit slots
 ----------------
@@ -399,16 +480,23 @@ Known issues
   ``slot_retx_once``, ``slot_read_handed``, ``slot_done_of_read``, ``slot_discard_of_read``,
   ``slot_read_ends_once``) and of ``thr_send_ctx_update`` (``window_close``, ``window_range``,
   ``expiry_at_unacked``, ``insert_off_wheel``, ``leave_wheel_at_check``).
-* The packet assembler is proved only at its input window. The bounded run of its packets did
-  not get past the seventh cycle within 13 minutes, so ``asm_packets`` is not a task of
-  ``make formal``.
+* The assembler's packets are proved at two open assemblers and two streams, with the input
+  window replaced by a queue of two and the CRC left free. The rows and the descriptor are
+  checked only to a depth of 12 cycles, which covers the first full packet. The induction reads
+  registers of the close queue, the done queue, the store and the pick stage by name.
+* The timer wheel's lists are proved at eight slots and four streams without memory errors. The
+  proof assumes that no flush comes while an entry queued before the previous flush still waits
+  in the insertion or due queue. The generation bit that marks those entries has one bit, so a
+  second flush that soon makes them current again, and a stream can then be on the wheel twice
+  (by reasoning, no test). The context side asks for a rebuild on every uncorrectable error of
+  the wheel or of a context read, so two errors a few cycles apart give two such flushes.
 * The reorder proofs leave out RAM errors, the sweep and the rebuild of the free list, and
   prove the store only at four blocks, where the free list is never used. The free list is
   proved at eight blocks against a store that keeps its contract, which the store proof asserts.
 * The ingress proofs leave out the tick markers, and the port registers and credits of
   ``thr_ingress`` enter the concentrator proof as a copy in the wrapper.
-* The reorder and assembler proofs read a copy of the package written by ``sed`` in the proof
-  script. The script fails if a size it changes is not found, but a renamed parameter would
+* The reorder, assembler and timer wheel proofs read a copy of the package written by ``sed``
+  in the proof script. The script fails if a size it changes is not found, but a renamed parameter would
   need the script changed with it.
 * Task ``slots`` assumes that an endpoint is blocked in the same cycle as its pair goes down.
   The design shows the block one cycle later, so task ``pairdown`` checks that cycle with the
@@ -417,8 +505,7 @@ Known issues
   overwritten slot was never sent or freed. The new-data queue now counts a pair that is down
   as paused, and the run passes.
 * The slot proof is built with 64 slots and the context proofs check one operation at a time.
-  The context pipeline's forwarding, the timer wheel's lists and the retransmit buffer's read
-  engine have no proof.
+  The context pipeline's forwarding and the retransmit buffer's read engine have no proof.
 * A cumulative acknowledgment more than 32 past U, which only a faulty peer can send because
   the packets beyond U + 32 were never sent, releases a range that starts before the new U, up
   to N - U - 32 sequences long. The new-data queue walks its freed sequences one per cycle.

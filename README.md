@@ -60,7 +60,7 @@ at 2570ff5 (verification chapter, CI).
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds |
 | `make elab` | The synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs at small sizes: the FIFO, the error log, the transmit credit counters, the reorder block lists, the ingress queue, the assembler's input window, the send window, the on-wheel bit and the retransmit slot states |
+| `make formal` | SymbiYosys proofs at small sizes: the FIFO, the error log, the transmit credit counters, the reorder block lists, the ingress queue, the assembler's input window and packets, the send window, the on-wheel bit, the timer wheel's lists and the retransmit slot states |
 | `make test` | Unit, receive-path and top-level cocotb tests on Verilator, fixed seeds, assertions on, four workers, built with line, branch and cover-point coverage; the top level runs at full size with a layout-size subset |
 | `make coverage-report` | The coverage report of the last `make test`: fails below 90% of lines or of branches, on an RTL file without data, or when that run failed or did not finish |
 | `make coverage` | `make test`, then `make coverage-report` |
@@ -168,7 +168,8 @@ test.
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
-| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots | proved | proved by induction, and the pair-down timing by a bounded run of depth 12 | `make formal` |
+| Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 16 s; the rows and descriptors by a bounded run of depth 12 in 150 s (process time, load average about 27) | `make formal` |
+| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (the wheel lists in 12 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5) | `make test` (top, ecc) |
@@ -352,17 +353,29 @@ test.
   error log, the transmit credit counters, the reorder block lists, the
   ingress queue, the assembler's input window, the retransmit slot states
   on a directory of 64 slots, and the send window and the on-wheel bit one
-  context update at a time. The assembler's packets, the timer wheel's own
-  lists and the context pipeline's forwarding have no proof and are
-  checked by assertions in simulation only; the assembler packet wrapper
-  (`dv/formal/asm_packets`) did not get past its seventh cycle in 13
-  minutes and is not run. The reorder proofs leave out RAM errors and the
+  context update at a time. The assembler's packets are proved by
+  induction at two open assemblers, two streams, four slots and packets of
+  six events, with the input window replaced by a queue of two and the CRC
+  left free; the rows and descriptors are checked by a bounded run of depth
+  12 only, which covers the first full packet. The timer wheel's lists are
+  proved at eight slots and four streams without memory errors. The
+  context pipeline's forwarding has no proof and is checked by assertions
+  in simulation only. The reorder proofs leave out RAM errors and the
   sweep, and prove the store at two bins and four blocks, where the free
   list is never used, and the free list apart at eight blocks. The
   ingress proofs leave out the tick markers and take the port registers
   and credits of `thr_ingress` as a copy in the wrapper. The transmit
   credit proof counts a flit when the framer loads it, one cycle before
   the port.
+- Timer wheel flushes: the wheel marks the entries queued before a flush
+  with a one-bit generation, so a second flush before they are dropped
+  (up to nine cycles for the insertion queue, longer behind a due stream
+  held through the flush) makes them current again, and a stream can then
+  be on the wheel twice or be checked without being on it. A rebuild is
+  asked for on every uncorrectable error of the wheel or of a context
+  read, so two such errors a few cycles apart can do this (found by
+  reasoning for the wheel proof, which assumes the flushes that far apart;
+  no test).
 - A cumulative acknowledgment more than 32 past U, which only a faulty
   peer can send, releases a range of up to N - U - 32 sequences that the
   new-data queue walks one per cycle (found by the window proof).
