@@ -410,7 +410,7 @@ module thr_assembler
 
   // Invariants that the packet proof needs for its induction step. Each closing entry has one
   // item on its way to the closer, counted from the push of the decide stage to its release.
-  int unsigned entry_queued_q[OPEN_ASM];
+  int unsigned entry_queued_q  [OPEN_ASM];
   logic        entries_valid;
   logic        streams_chained;
 
@@ -431,7 +431,7 @@ module thr_assembler
   end
 
   always_comb begin
-    entries_valid = 1'b1;
+    entries_valid   = 1'b1;
     streams_chained = 1'b1;
     for (int unsigned entry = 0; entry < OPEN_ASM; entry++) begin
       if (entry_queued_q[entry] != 32'(closing[entry])) entries_valid = 1'b0;
@@ -440,7 +440,8 @@ module thr_assembler
         entries_valid = 1'b0;
       end
       if (open[entry] && count[entry] == NEVENTS_W'(MAX_EVENTS)) entries_valid = 1'b0;
-      if (open[entry] && entry_first_q[entry] + 32'(count[entry]) != stream_taken_q[stream[entry]]) begin
+      if (open[entry] &&
+          entry_first_q[entry] + 32'(count[entry]) != stream_taken_q[stream[entry]]) begin
         streams_chained = 1'b0;
       end
       if (open[entry] && entry_epoch_q[entry] != epoch_q) streams_chained = 1'b0;

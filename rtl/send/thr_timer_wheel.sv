@@ -543,8 +543,9 @@ module thr_timer_wheel
   `THR_ASSERT(emit_from_wheel, emit && !damaged_q |-> on_wheel_q[cur])
   `THR_ASSERT(insert_marks_slot,
               ins_start && !damaged_q |-> ins_slot_busy == (slot_length_q[ins_slot] != '0))
-  `THR_ASSERT(walk_marks_slot, walk_step && !damaged_q |->
-              head_valid_q[walk_slot_q] == (slot_length_q[walk_slot_q] != '0))
+  `THR_ASSERT(
+      walk_marks_slot,
+      walk_step && !damaged_q |-> head_valid_q[walk_slot_q] == (slot_length_q[walk_slot_q] != '0))
   `THR_ASSERT(walk_ends_with_lists, !damaged_q |-> walk_has_stream == (walk_length_q != '0))
   `THR_ASSERT(due_once, due_valid_o && due_ready_i && !damaged_q |-> due_owed_q[due_stream_o])
 `endif
