@@ -193,6 +193,24 @@ Known issues
   average 30 to 36); the SAT problem holds two copies of the 16,845 store registers per step.
   With ``-seq 4`` it passed 5 GB before it was stopped. The full size was not tried. A proof of
   the store alone would still carry those registers, so the waiver stays.
+  At the size of the assembler packet proof (two cores, two endpoints, two open assemblers, four
+  slots, packets of six events), a proof of the same form with the default's signals hidden on
+  both sides (``rename -hide`` of ``append_entry``, ``entry_sel``, ``y_entry_q`` and the
+  staging and CRC selects built from it) left 15,561 signals to prove. With ``equiv_simple``
+  first it proved 13,769 of them, and ``equiv_induct -seq 3`` then ran for about 25 minutes
+  before it was stopped. With ``equiv_struct`` first (7,230 merges) ``equiv_induct -seq 3`` ran
+  for 47 minutes without an answer (load average about 60). A blacklist of bare names
+  does not match the flattened names (``u_store.y_entry_q``), while the wildcards of
+  ``rename -hide`` do. Three steps are the fewest
+  that constrain the hidden ``y_entry_q`` on both sides. The flit CRC step lies between it and
+  the CRC registers, so the solver has to show two copies of the CRC's XOR tree equal under the
+  append qualifier, which is the likely cost. A SymbiYosys miter of two copies of the store
+  alone at that size, one fed the lane entries with zeros and the other with ones where a lane
+  does not append, asserting every output and register equal (the lane entries only where they
+  append), gave no answer to its induction step in 10 minutes with bitwuzla, which points to
+  the CRC as well. The scripts are not kept, because a row whose proof runs out of time counts
+  as failed. The run of the row itself (``python3 dv/mutants/run.py --no-record m17``) gave
+  survived in 166 s, passed under the waiver.
 * The control and data marking is a name and operator rule, so a few lines are marked by their
   signal names rather than by their role (``dir_q``, the send directory, is marked data).
 * The send mutants leave out the ``sequence_wrap`` case, so a fault that only that case would

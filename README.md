@@ -403,7 +403,10 @@ test.
 - Mutant m17 stays waived on a reading. No test can see it, because every
   read of the mutated default is qualified, and an induction proof of the
   whole assembler with the affected signals left unmatched ran out of
-  memory under a 6 GB cap (Mutation testing, Known issues).
+  memory under a 6 GB cap. At the size of the packet proof the same
+  induction, with those signals hidden on both sides, gave no answer in
+  47 minutes, likely because two copies of the flit CRC lie
+  behind the qualifier (Mutation testing, Known issues).
 - The `duplicates` report lists pairs that are the same only in shape
   (port lists of split units, package structs, Murphi declarations that
   rumur cannot include, unit tests that set different knobs). Repeated
