@@ -21,8 +21,11 @@ any result other than the one expected. The cover run of ``retx_slot`` takes 11 
 directory of 64 slots, more than the target's share of the CI time, and is run by naming it
 (``make formal FORMAL_TASKS=retx_slot:reach``). The Time column
 gives process time, measured with each group of tasks on its own branch on the shared machine
-under load (load average 28 to 35). The time of the whole target with every task is given with
-the CI run in the verification chapter.
+under load (load average 28 to 35), except the ``asm_packets`` and ``wheel_lists`` rows, which
+come from one run of the whole target at a load average of about 60. That run passed every task
+in 47.3 minutes of wall time, of which the five new tasks took 3.9 minutes of process time and
+the two ``retx_slot`` tasks 36 minutes of wall time. The time of the whole target in CI is
+given with the CI run in the verification chapter.
 
 ============ ======== ================= ========================= ============ ========
 File         Task     Size              Mode                      Result       Time
@@ -59,11 +62,11 @@ rob_blocks   reach    2 bins, 4 blocks  cover, depth 40           all five     1
 asm_window   prove    4 copies          k-induction, depth 1      proved       9 s
 asm_window   reach    4 copies          cover, depth 10           all three    7 s
                                                                   reached
-asm_packets  prove    2 open, 4 slots,  k-induction, depth 4      proved       16 s
+asm_packets  prove    2 open, 4 slots,  k-induction, depth 4      proved       24 s
                       6 events
-asm_packets  bounded  2 open, 4 slots,  bounded, depth 12         passed       150 s
+asm_packets  bounded  2 open, 4 slots,  bounded, depth 12         passed       161 s
                       6 events
-asm_packets  reach    2 open, 4 slots,  cover, depth 12           all nine     23 s
+asm_packets  reach    2 open, 4 slots,  cover, depth 12           all nine     25 s
                       6 events                                    reached
 send_ctx     window   context update    k-induction, depth 2      proved       5 s
 send_ctx     wheel    context update    k-induction, depth 2      proved       1 s
@@ -73,9 +76,9 @@ retx_slot    slots    64 slots          k-induction, depth 2      proved       1
 retx_slot    pairdown 64 slots          bounded, depth 12         passed       98 s
 retx_slot    reach    64 slots          cover, depth 12           all seven    633 s
                                                                   reached
-wheel_lists  prove    4 streams,        k-induction, depth 4      proved       12 s
+wheel_lists  prove    4 streams,        k-induction, depth 4      proved       16 s
                       8 slots
-wheel_lists  reach    4 streams,        cover, depth 30           all seven    2 s
+wheel_lists  reach    4 streams,        cover, depth 30           all seven    6 s
                       8 slots                                     reached
 ============ ======== ================= ========================= ============ ========
 

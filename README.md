@@ -168,8 +168,8 @@ test.
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
-| Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 16 s; the rows and descriptors by a bounded run of depth 12 in 150 s (process time, load average about 27) | `make formal` |
-| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (the wheel lists in 12 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
+| Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 24 s; the rows and descriptors by a bounded run of depth 12 in 161 s (process time, load average about 60, RTL of this landing) | `make formal` |
+| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (the wheel lists in 16 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5) | `make test` (top, ecc) |
