@@ -208,7 +208,8 @@ Known issues
   alone at that size, one fed the lane entries with zeros and the other with ones where a lane
   does not append, asserting every output and register equal (the lane entries only where they
   append), gave no answer to its induction step in 10 minutes with bitwuzla, which points to
-  the CRC as well. The scripts are not kept, because a row whose proof runs out of time counts
+  the CRC as well. ABC's ``dsec`` on AIGER files of both whole assemblers at that size (about
+  4,000 latches and 51,000 AND nodes each) gave no answer in 400 s. The scripts are not kept, because a row whose proof runs out of time counts
   as failed. The run of the row itself (``python3 dv/mutants/run.py --no-record m17``) gave
   survived in 166 s, passed under the waiver.
 * The control and data marking is a name and operator rule, so a few lines are marked by their
