@@ -13,6 +13,9 @@ assembler/thr_asm_store.sv
 assembler/thr_asm_close.sv
 assembler/thr_assembler.sv
 send/thr_send_pkg.sv
+send/thr_send_dir_free.sv
+send/thr_send_dir_window.sv
+send/thr_send_dir_backlog.sv
 send/thr_send_dir.sv
 send/thr_send_admit.sv
 send/thr_send_ctx_issue.sv

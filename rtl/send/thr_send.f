@@ -1,4 +1,7 @@
 thr_send_pkg.sv
+thr_send_dir_free.sv
+thr_send_dir_window.sv
+thr_send_dir_backlog.sv
 thr_send_dir.sv
 thr_send_admit.sv
 thr_send_ctx_issue.sv

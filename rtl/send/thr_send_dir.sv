@@ -27,29 +27,29 @@ module thr_send_dir
     input thr_match_req_t match_i,
 
     // release of parked packets, resends and holds
-    input  logic                admit_req_i,
-    input  logic                admit_resume_i,
-    input  logic [STREAM_W-1:0] admit_stream_i,
-    input  logic [   SEQ_W-1:0] admit_seq_i,
-    output logic                admit_hit_o,
-    output logic [  SLOT_W-1:0] admit_slot_o,
-    output logic [NFLITS_W-1:0] admit_nflits_o,
-    output logic                admit_exempt_o,
-    output logic                admit_renew_o,
-    output logic                admit_in_flight_o,
-    input  logic                admit_go_i,
-    input  logic                admit_wait_i,
-    input  logic                admit_paused_i,
-    input  logic                admit_exempt_hold_i,
-    input  logic                admit_exempt_ok_i,
-    input  logic                admit_first_i,
-    input  logic                hold_i,
-    input  logic [  SLOT_W-1:0] hold_slot_i,
-    input  logic                peer_evt_i,
-    input  logic [    EP_W-1:0] peer_evt_peer_i,
-    input  logic                peer_evt_blocked_i,
-    input  logic                peer_evt_exempt_i,
-    input  thr_tick_evt_t       tick_evt_i,
+    input  logic                         admit_req_i,
+    input  logic                         admit_resume_i,
+    input  logic          [STREAM_W-1:0] admit_stream_i,
+    input  logic          [   SEQ_W-1:0] admit_seq_i,
+    output logic                         admit_hit_o,
+    output logic          [  SLOT_W-1:0] admit_slot_o,
+    output logic          [NFLITS_W-1:0] admit_nflits_o,
+    output logic                         admit_exempt_o,
+    output logic                         admit_renew_o,
+    output logic                         admit_in_flight_o,
+    input  logic                         admit_go_i,
+    input  logic                         admit_wait_i,
+    input  logic                         admit_paused_i,
+    input  logic                         admit_exempt_hold_i,
+    input  logic                         admit_exempt_ok_i,
+    input  logic                         admit_first_i,
+    input  logic                         hold_i,
+    input  logic          [  SLOT_W-1:0] hold_slot_i,
+    input  logic                         peer_evt_i,
+    input  logic          [    EP_W-1:0] peer_evt_peer_i,
+    input  logic                         peer_evt_blocked_i,
+    input  logic                         peer_evt_exempt_i,
+    input  thr_tick_evt_t                tick_evt_i,
 
     // held packets that an acknowledgment made the packet at U, while their endpoint is paused
     input  logic [NUM_ENDPOINTS-1:0] release_ok_i,
@@ -77,13 +77,6 @@ module thr_send_dir
     output logic                        ack_free_o,
     output logic           [  EP_W-1:0] ack_free_peer_o
 );
-
-  localparam int unsigned GROUP = 32;
-  localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP;
-  localparam int unsigned GROUP_CNT_W = $clog2(GROUP + 1);
-  localparam int unsigned GROUP_SEL_W = $clog2(NUM_GROUPS);
-  localparam int unsigned GROUP_INDEX_W = $clog2(GROUP);
-  localparam int unsigned OFFER_DEPTH = 4;
 
   // The directory stays in flops (256 x 52 bits) because every entry is compared with the match
   // ports in every cycle, which no RAM macro allows.
@@ -160,144 +153,31 @@ module thr_send_dir
   end
 
   // free slot offer
-  // Free slots are found by a registered search per group of 32 and queued ahead of the offer.
-  // A queued slot stays free in the directory and is held out of the search until its take has
-  // been written.
-  logic [  NUM_SLOTS-1:0]                    held_q;
-  logic [  NUM_SLOTS-1:0]                    held_d;
-  logic [  NUM_SLOTS-1:0]                    avail;
+  logic              take_q;
+  logic [SLOT_W-1:0] take_slot_q;
+  logic              backlog_full;
 
-  logic [ NUM_GROUPS-1:0]                    pick_valid_q;
-  logic [ NUM_GROUPS-1:0][GROUP_INDEX_W-1:0] pick_index_q;
-  logic [ NUM_GROUPS-1:0]                    pick_valid_d;
-  logic [ NUM_GROUPS-1:0][GROUP_INDEX_W-1:0] pick_index_d;
-  logic                                      push;
-  logic                                      push_ready;
-  logic [GROUP_SEL_W-1:0]                    push_group;
-  logic [     SLOT_W-1:0]                    push_slot;
-  logic                                      offer_valid;
-  logic [     SLOT_W-1:0]                    offer_slot;
-  logic                                      take;
-  logic                                      take_q;
-  logic [     SLOT_W-1:0]                    take_slot_q;
-
-  assign avail = is_free & ~held_q;
-
-  // queue the lowest group that has a candidate
-  always_comb begin
-    push_group = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (pick_valid_q[g]) begin
-        push_group = GROUP_SEL_W'(g);
-      end
-    end
-  end
-
-  assign push = enable_i && push_ready && (|pick_valid_q);
-  assign push_slot = {push_group, pick_index_q[push_group]};
-
-  // The group that is queuing masks its own candidate, since the held bit is set only at the
-  // end of this cycle.
-  always_comb begin
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      logic [GROUP-1:0] open;
-      open = avail[g*GROUP+:GROUP];
-      if (push && (push_group == GROUP_SEL_W'(g))) begin
-        open[pick_index_q[g]] = 1'b0;
-      end
-      pick_valid_d[g] = |open;
-      pick_index_d[g] = '0;
-      for (int i = GROUP - 1; i >= 0; i--) begin
-        if (open[i]) begin
-          pick_index_d[g] = GROUP_INDEX_W'(i);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_valid_q <= '0;
-      pick_index_q <= '0;
-    end else begin
-      pick_valid_q <= pick_valid_d;
-      pick_index_q <= pick_index_d;
-    end
-  end
-
-  thr_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(OFFER_DEPTH)
-  ) u_offer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(push),
-      .push_ready_o(push_ready),
-      .push_data_i (push_slot),
-      .pop_valid_o (offer_valid),
-      .pop_ready_i (take),
-      .pop_data_o  (offer_slot),
-      // verilator lint_off PINCONNECTEMPTY
-      .count_o     ()
-      // verilator lint_on PINCONNECTEMPTY
+  thr_send_dir_free u_free (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable_i),
+      .is_free_i     (is_free),
+      .backlog_full_i(backlog_full),
+      .slot_valid_o  (slot_valid_o),
+      .slot_id_o     (slot_id_o),
+      .slot_take_i   (slot_take_i),
+      .take_o        (take_q),
+      .take_slot_o   (take_slot_q),
+      .free_slots_o  (free_slots_o),
+      .slots_low_o   (slots_low_o)
   );
-
-  assign take = slot_valid_o && slot_take_i;
-
-  // The take reaches the directory one cycle late, so that the entry update starts from flops
-  // and not from the assembler's handshake.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      take_q <= 1'b0;
-      take_slot_q <= '0;
-    end else begin
-      take_q <= take;
-      if (take) begin
-        take_slot_q <= offer_slot;
-      end
-    end
-  end
-
-  always_comb begin
-    held_d = held_q;
-    if (take_q) begin
-      held_d[take_slot_q] = 1'b0;
-    end
-    if (push) begin
-      held_d[push_slot] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q <= '0;
-    end else begin
-      held_q <= held_d;
-    end
-  end
-
-  // No new offer is shown while the unsent backlog is at its bound. An offer already shown is held
-  // until it is taken.
-  logic backlog_full_q;
-  logic shown_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shown_q <= 1'b0;
-    end else begin
-      shown_q <= slot_valid_o && !slot_take_i;
-    end
-  end
-
-  assign slot_valid_o = offer_valid && enable_i && (shown_q || !backlog_full_q);
-  assign slot_id_o = offer_slot;
 
   // retransmit queue head
   // The lowest pending slot is found with a prefix OR of log depth, because a plain priority
   // loop over 256 slots is built as a ripple that does not fit the period.
-  logic                          retxq_valid_q;
-  thr_txq_entry_t                retxq_q;
-  logic                          retx_load;
+  logic                           retxq_valid_q;
+  thr_txq_entry_t                 retxq_q;
+  logic                           retx_load;
   logic           [NUM_SLOTS-1:0] retx_below;
   logic           [NUM_SLOTS-1:0] retx_first;
   logic           [   SLOT_W-1:0] retx_slot;
@@ -308,8 +188,8 @@ module thr_send_dir
     for (int unsigned step = 1; step < NUM_SLOTS; step <<= 1) begin
       retx_below |= retx_below << step;
     end
-    retx_first = is_pending & ~retx_below;
-    retx_slot = '0;
+    retx_first  = is_pending & ~retx_below;
+    retx_slot   = '0;
     retx_nflits = '0;
     for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
       if (retx_first[i]) begin
@@ -320,7 +200,7 @@ module thr_send_dir
   end
 
   assign retx_load = (|is_pending) && (!retxq_valid_q || retxq_ready_i);
-  assign retx_pop = retx_load ? retx_first : '0;
+  assign retx_pop  = retx_load ? retx_first : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,8 +233,8 @@ module thr_send_dir
     for (int unsigned step = 1; step < NUM_SLOTS; step <<= 1) begin
       release_below |= release_below << step;
     end
-    release_first = release_q & ~release_below;
-    release_slot = '0;
+    release_first  = release_q & ~release_below;
+    release_slot   = '0;
     release_nflits = '0;
     for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
       if (release_first[i]) begin
@@ -365,24 +245,24 @@ module thr_send_dir
   end
 
   assign release_load = (|release_q) && (!release_valid_q || release_take_i);
-  assign release_pop = release_load ? release_first : '0;
+  assign release_pop  = release_load ? release_first : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      release_valid_q <= 1'b0;
-      release_slot_q <= '0;
+      release_valid_q  <= 1'b0;
+      release_slot_q   <= '0;
       release_nflits_q <= '0;
     end else if (release_load) begin
-      release_valid_q <= 1'b1;
-      release_slot_q <= release_slot;
+      release_valid_q  <= 1'b1;
+      release_slot_q   <= release_slot;
       release_nflits_q <= release_nflits;
     end else if (release_take_i) begin
       release_valid_q <= 1'b0;
     end
   end
 
-  assign release_valid_o = release_valid_q;
-  assign release_slot_o = release_slot_q;
+  assign release_valid_o  = release_valid_q;
+  assign release_slot_o   = release_slot_q;
   assign release_nflits_o = release_nflits_q;
 
   // A release mark lives only while its slot is held.
@@ -401,19 +281,19 @@ module thr_send_dir
   // directory. A newer tick from the event of this cycle or of the cycle before is used instead,
   // because the event that brought it has passed the slot by.
   logic              last_evt_valid_q;
-  logic [EP_W-1:0]   last_evt_peer_q;
+  logic [  EP_W-1:0] last_evt_peer_q;
   logic [TICK_W-1:0] last_evt_tick_q;
   logic [TICK_W-1:0] close_tick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_evt_valid_q <= 1'b0;
-      last_evt_peer_q <= '0;
-      last_evt_tick_q <= '0;
+      last_evt_peer_q  <= '0;
+      last_evt_tick_q  <= '0;
     end else begin
       last_evt_valid_q <= tick_evt_i.valid;
-      last_evt_peer_q <= tick_evt_i.peer;
-      last_evt_tick_q <= tick_evt_i.tick;
+      last_evt_peer_q  <= tick_evt_i.peer;
+      last_evt_tick_q  <= tick_evt_i.tick;
     end
   end
 
@@ -567,7 +447,7 @@ module thr_send_dir
   end
 
   assign lookup_o = dir_q[lookup_slot_i];
-  assign scan_o = dir_q[scan_slot_i];
+  assign scan_o   = dir_q[scan_slot_i];
 
   // A failure frees slots through the same match, and the caller masks it with its fail pulse.
   logic            ack_free_q;
@@ -586,176 +466,35 @@ module thr_send_dir
   assign ack_free_o = ack_free_q;
   assign ack_free_peer_o = ack_free_peer_q;
 
-  // free count in two steps
-  logic [NUM_GROUPS-1:0][GROUP_CNT_W-1:0] group_free_q;
-  logic [      SLOT_W:0]                  free_slots_q;
+  // window query
+  thr_send_dir_window u_window (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dir_i         (dir_q),
+      .close_valid_i (close_wr_i.valid),
+      .close_drop_i  (close_wr_i.drop),
+      .close_stream_i(close_wr_i.stream),
+      .match_valid_i (match_i.valid),
+      .match_stream_i(match_i.stream),
+      .ack_hit_i     (ack_hit),
+      .win_stream_i  (win_stream_i),
+      .win_keep_i    (win_keep_i),
+      .win_open_o    (win_open_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_free_q <= '0;
-      free_slots_q <= '0;
-    end else begin
-      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        group_free_q[g] <= GROUP_CNT_W'($countones(is_free[g*GROUP+:GROUP]));
-      end
-      free_slots_q <= sum_groups(group_free_q);
-    end
-  end
-
-  function automatic logic [SLOT_W:0] sum_groups(
-      input logic [NUM_GROUPS-1:0][GROUP_CNT_W-1:0] groups);
-    logic [SLOT_W:0] sum;
-    sum = '0;
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      sum += (SLOT_W + 1)'(groups[g]);
-    end
-    return sum;
-  endfunction
-
-  assign free_slots_o = free_slots_q;
-
-  // age hold for the assembler
-  // Packets closed by age while the backlog is at its bound, or while fewer slots are free than
-  // assemblers could open, would not leave sooner and only take slots with few events each.
-  logic slots_low_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slots_low_q <= 1'b0;
-    end else begin
-      slots_low_q <= free_slots_q < (SLOT_W + 1)'(SLOTS_LOW);
-    end
-  end
-
-  assign slots_low_o = slots_low_q;
-
-  // Window query: a stream is taken as full when it has a parked packet or 32 live ones. Packets
-  // freed by a SACK above U still count in the window, so a stream with such holes can be shown
-  // open when its next close would park.
-  // With win_keep_i the query is for the stream of the cycle before, which is kept here as well.
-  // Both streams are answered and the choice is made after the registers, because the keep flag
-  // is late.
-  logic [STREAM_W-1:0] win_kept_q;
-  logic                win_keep_q;
-  logic                win_open_new_d;
-  logic                win_open_new_q;
-  logic                win_open_kept_d;
-  logic                win_open_kept_q;
-
-  always_comb begin
-    logic [NUM_SLOTS-1:0] counted;
-    logic [NUM_SLOTS-1:0] mine_new;
-    logic [NUM_SLOTS-1:0] mine_kept;
-    logic                 parked_new;
-    logic                 parked_kept;
-    parked_new  = 1'b0;
-    parked_kept = 1'b0;
-    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
-      counted[i] = !dir_q[i].acked
-                   && (dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT, SLOT_HELD});
-      mine_new[i] = counted[i] && (dir_q[i].stream == win_stream_i);
-      mine_kept[i] = counted[i] && (dir_q[i].stream == win_kept_q);
-      parked_new |= mine_new[i] && (dir_q[i].state == SLOT_PARKED);
-      parked_kept |= mine_kept[i] && (dir_q[i].state == SLOT_PARKED);
-    end
-    win_open_new_d = !parked_new && ((SLOT_W + 1)'($countones(mine_new)) < (SLOT_W + 1)'(WINDOW));
-    win_open_kept_d = !parked_kept
-                      && ((SLOT_W + 1)'($countones(mine_kept)) < (SLOT_W + 1)'(WINDOW));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_kept_q      <= '0;
-      win_keep_q      <= 1'b0;
-      win_open_new_q  <= 1'b0;
-      win_open_kept_q <= 1'b0;
-    end else begin
-      win_kept_q      <= win_keep_i ? win_kept_q : win_stream_i;
-      win_keep_q      <= win_keep_i;
-      win_open_new_q  <= win_open_new_d;
-      win_open_kept_q <= win_open_kept_d;
-    end
-  end
-
-  assign win_open_o = win_keep_q ? win_open_kept_q : win_open_new_q;
-
-  // unsent backlog in three steps, flits of parked and queued packets not yet read once
-  localparam int unsigned PART = 8;
-  localparam int unsigned NUM_PARTS = NUM_SLOTS / PART;
-  localparam int unsigned PARTS_PER_GROUP = GROUP / PART;
-  localparam int unsigned PART_FLITS_W = $clog2(PART + 1) + NFLITS_W;
-  localparam int unsigned GROUP_FLITS_W = GROUP_CNT_W + NFLITS_W;
-  logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_backlog_q;
-  logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_backlog_q;
-  logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_ready_q;
-  logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_ready_q;
-  logic                                     below_mark_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_backlog_q <= '0;
-      group_backlog_q <= '0;
-      backlog_full_q <= 1'b0;
-      part_ready_q <= '0;
-      group_ready_q <= '0;
-      below_mark_q <= 1'b1;
-    end else begin
-      for (int unsigned k = 0; k < NUM_PARTS; k++) begin
-        logic [PART_FLITS_W-1:0] sum;
-        logic [PART_FLITS_W-1:0] ready;
-        sum = '0;
-        ready = '0;
-        for (int unsigned i = k * PART; i < (k + 1) * PART; i++) begin
-          if ((dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED}) && dir_q[i].fresh
-              && !dir_q[i].excused) begin
-            sum += PART_FLITS_W'(dir_q[i].nflits) + 1'b1;
-          end
-          // new data that can leave now
-          if ((dir_q[i].state == SLOT_QUEUED) && dir_q[i].fresh && !dir_q[i].excused) begin
-            ready += PART_FLITS_W'(dir_q[i].nflits) + 1'b1;
-          end
-        end
-        part_backlog_q[k] <= sum;
-        part_ready_q[k] <= ready;
-      end
-      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        logic [GROUP_FLITS_W-1:0] sum;
-        logic [GROUP_FLITS_W-1:0] ready;
-        sum = '0;
-        ready = '0;
-        for (int unsigned k = g * PARTS_PER_GROUP; k < (g + 1) * PARTS_PER_GROUP; k++) begin
-          sum += GROUP_FLITS_W'(part_backlog_q[k]);
-          ready += GROUP_FLITS_W'(part_ready_q[k]);
-        end
-        group_backlog_q[g] <= sum;
-        group_ready_q[g] <= ready;
-      end
-      backlog_full_q <= sum_backlog(group_backlog_q) >= BACKLOG_LIMIT;
-      below_mark_q <= sum_backlog(group_ready_q) < BACKLOG_W'(low_mark_i);
-    end
-  end
-
-  function automatic logic [BACKLOG_W-1:0] sum_backlog(
-      input logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] groups);
-    logic [BACKLOG_W-1:0] sum;
-    sum = '0;
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      sum += BACKLOG_W'(groups[g]);
-    end
-    return sum;
-  endfunction
-
-  assign below_mark_o = below_mark_q;
+  // unsent backlog
+  thr_send_dir_backlog u_backlog (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dir_i         (dir_q),
+      .low_mark_i    (low_mark_i),
+      .backlog_full_o(backlog_full),
+      .below_mark_o  (below_mark_o)
+  );
 
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_HANDSHAKE(retxq_handshake, retxq_valid_o, retxq_ready_i, retxq_o)
-  `THR_ASSERT_HANDSHAKE(slot_offer, slot_valid_o, slot_take_i, slot_id_o)
-  `THR_ASSERT(offer_is_free,
-              offer_valid |-> dir_q[offer_slot].state == SLOT_FREE && held_q[offer_slot])
-  `THR_ASSERT(push_not_held, push |-> dir_q[push_slot].state == SLOT_FREE && !held_q[push_slot])
-  `THR_ASSERT(held_is_free, (held_q & ~is_free) == '0)
-  `THR_ASSERT(take_needs_offer, slot_take_i |-> slot_valid_o)
   `THR_ASSERT(hold_while_queued, hold_i |-> dir_q[hold_slot_i].state == SLOT_QUEUED)
   `THR_ASSERT(close_to_assembling,
               close_wr_i.valid |-> dir_q[close_wr_i.slot].state == SLOT_ASSEMBLING)
