@@ -7,7 +7,9 @@ transmit scheduler, reads them back for the framer and retransmits them on a NAK
 It contains seven blocks:
 
 * the directory and free list (``thr_send_dir``), one entry of state, stream, sequence, length
-  and emit tick per retransmit slot, in flops.
+  and emit tick per retransmit slot, in flops. The free-slot offer is in ``thr_send_dir_free``,
+  the live counts of the window query in ``thr_send_dir_window`` and the backlog sums in
+  ``thr_send_dir_backlog``.
 * the send contexts (``thr_send_ctx``), one word per stream in a one-read one-write RAM behind a
   read-modify-write pipeline. Its input queues and issue are in ``thr_send_ctx_issue`` and its
   context update in ``thr_send_ctx_update``.
@@ -349,11 +351,17 @@ Field          Meaning
 ``slots_low``  fewer than 32 slots are free, as for ``age_hold_o``
 ============== ===================================================================================
 
-``win_open_o`` answers ``win_stream_i`` one cycle later. It is set when the stream has no parked
-slot and fewer than 32 slots that are parked, queued, in flight or held and not acknowledged, so
-that its next close would not park. A packet freed by a SACK above U leaves a hole that still
-counts in the window but not here, so a stream with such holes can be shown open although its
-next close parks. ``age_hold_o`` stays until the assembler takes the gate.
+``win_open_o`` answers ``win_stream_i`` one cycle later. It is set when the stream has fewer
+than 32 live slots (parked, queued, in flight or held, and not acknowledged), so that its next
+close would not park. The directory keeps this count per stream in flops. The operation in S3
+adds one for a close that takes a sequence and, one cycle later, subtracts the slots that its
+match freed or marked acknowledged, counted in groups of 32 in the cycle of the match. The
+query takes the count written by that update when it is for the same stream, so the answer is
+exact for the directory of the query's cycle. A packet freed by a SACK above U leaves a hole
+that is no longer counted, so a stream with such holes can be shown open although its next close
+parks. When the assembler keeps its candidate (``win_keep_i``) the answer is for the stream of
+the cycle before, which the directory keeps as well. Both streams are answered and the choice is
+made after the registers. ``age_hold_o`` stays until the assembler takes the gate.
 
 New-data queue
 --------------

@@ -321,6 +321,37 @@ meets the clock with 27 ps to spare, while the timing report that the
 target reads, with wire loads from fan-out and no buffering, fails by
 222 ps. The target follows the report.
 
+The send directory of 5b9ef85 keeps the live slots of every stream in a
+registered count (Send side, Age-close gate), so the window query reads one
+count instead of counting the matches of all 256 slots. ``make synth``
+(three threads) meets the clock at both sizes on 5b9ef85.
+
+========================= ========= =========
+Figure                    full      layout
+                          5b9ef85   5b9ef85
+========================= ========= =========
+Cells                     873,895   608,154
+Registers                 172,840   118,720
+Cell area (um2)           229,840   140,647
+Worst setup slack (ps)    +101.9    +136.3
+Total negative slack (ps) 0         0
+Failing endpoints         0         0
+========================= ========= =========
+
+The worst path at full size runs from ``u_tx/u_tclose_build.send_ptr_q``
+to ``u_tx/u_sched.outstanding_q[]`` and at layout size into
+``u_assembler/u_store.crc_q[]``. The window path, from
+``u_assembler/u_store.open_q[]`` to ``u_send/u_dir.u_window.win_open_new_q``,
+has +123.2 ps at full size (2,616.6 ps of arrival, 1,498 ps of it in the
+assembler) and is not among the 20 worst endpoints at layout size, whose
+last has +147.9 ps. The counts cost area at full size, where 2,048 streams
+of 9 bits take 18,432 registers with their write enables and read
+multiplexers. Against 3c101c0 the full build grows by 78,119 cells, 18,556
+registers and 12,928 um2 (6.0%), and the layout build, with 256 streams, by
+3,629 cells, 2,422 registers and 998 um2. The send unit has 287,452 cells
+and 69,928 um2 at full size and 199,610 cells and 44,514 um2 at layout
+size.
+
 Units
 -----
 
@@ -390,6 +421,9 @@ reorder   bin staging    64 x 192    64 x 192    two writes to different bins, t
                                                  reads (two lanes and delivery)
 send      slot directory 256 x 37    256 x 34    every entry compared with the match
                                                  ports
+send      live slots per 2,048 x 9   256 x 9     one read-modify-write and two window
+          stream                                 queries, each at any stream, and under
+                                                 the rule at layout size
 ingress   queue banks    4 x 16 x 81 4 x 16 x 79 four banks, each written by its own
                                                  lane and each under the 4,096-bit rule
 ========= ============== =========== =========== =======================================

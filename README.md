@@ -160,7 +160,7 @@ test.
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at both sizes by one endpoint, -222 ps / -103 ps, the assembler's age candidate into the send directory's window count (3c101c0, the same on 0cfe4f5); the merged RTL before the fixes failed by -398 ps at 528 endpoints / -141 ps at 4 (2570ff5) | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on 5b9ef85, +101.9 ps / +136.3 ps, no failing endpoint; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at one compare point (`u_dir.win_open_q`), so the target fails | `make equiv` |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 2570ff5 in 290 s, one flat job (the send side's unit proof is still open, so the chain to the RTL is not complete for it) | `make equiv-route` |
@@ -241,19 +241,16 @@ test.
   before it go first. The tick-close builder offers a read in every cycle
   of a build but three and adds 12 cycles after the last read, so the
   remedy lies in the send-context pipeline and ahead of the marker.
-- Timing: `make synth` fails at both sizes on 3c101c0, by one endpoint,
-  -222 ps at full size and -103 ps at layout size. The path runs from the
-  assembler's open flags through the search for the next age candidate
-  into the send directory's count of that stream's live slots
-  (`u_assembler/u_store.open_q[]` to `u_send/u_dir.win_open_new_q`). Two
-  attempts reduced it from -224 / -141 ps but did not close it: the late
-  keep flag now passes the registers, and a tree for the stream pick gave
-  no gain and was taken back. Closing it needs the next candidate from a
-  register, a cycle earlier, without losing the back-to-back age closes,
-  or a window answer one cycle later. Every other failing path of the
-  merged design was fixed. Paths near the period move between runs: an
-  assembler path that the fixes did not touch failed by 87 ps at layout
-  size in one run (2cab418) and passed in the others.
+- Timing: `make synth` meets the clock at both sizes on 5b9ef85, whose
+  send directory keeps a registered count of live slots per stream for
+  the window query of the age close. At full size the counts take 18,432
+  registers (2,048 streams of 9 bits) in flops, above the 4,096-bit rule
+  for arrays, because every cycle reads them at three streams; the full
+  build grows by 12,928 um2 (6.0%) against 3c101c0. A macro would need
+  two copies, and a bit per stream kept by the context pipeline (next
+  close parks) would be smaller, neither tried. Paths near the period move
+  between runs: an assembler path that no fix touched failed by 87 ps at
+  layout size in one earlier run (2cab418) and passed in the others.
 - Layout: on the RTL of 2570ff5 the committed flow fails at detailed
   route (`make pnr-route`): 406 violations are left, all at the pin edges
   of five `fakeregfile_128x64` macros, although the macro placement written
