@@ -258,6 +258,8 @@ module retx_slot_props
       assume (!(close_wr_i.drop && close_wr_i.admit));
     end
     assume ((push_i && !push_entry_i.range) == (close_wr_i.valid && close_wr_i.admit));
+    // a close and a match of one cycle come from one operation
+    if (close_wr_i.valid && match_i.valid) assume (close_wr_i.stream == match_i.stream);
     if (push_i && !push_entry_i.range) begin
       assume (push_entry_i.slot == close_wr_i.slot);
       assume (push_entry_i.stream == close_wr_i.stream);
@@ -315,6 +317,26 @@ module retx_slot_props
   logic [SLOT_W-1:0] watch_q;
 
   always_ff @(posedge clk_i) watch_q <= watch_q;
+
+  // The live count of one stream, any but fixed, is checked against the slots by task count.
+  logic [STREAM_W-1:0] watch_stream_q;
+  logic [  SLOT_W:0]   watch_live;
+  logic [  SLOT_W:0]   watch_count;
+
+  always_ff @(posedge clk_i) watch_stream_q <= watch_stream_q;
+
+  always_comb begin
+    watch_live = '0;
+    for (int unsigned i = 0; i < NUM_SLOTS; i++) begin
+      if ((u_dir.dir_q[i].stream == watch_stream_q) && !u_dir.dir_q[i].acked
+          && (u_dir.dir_q[i].state inside {SLOT_PARKED, SLOT_QUEUED, SLOT_IN_FLIGHT,
+                                           SLOT_HELD})) begin
+        watch_live = watch_live + 1'b1;
+      end
+    end
+    watch_count = (u_dir.u_window.upd_valid_q && (u_dir.u_window.upd_stream_q == watch_stream_q))
+                  ? u_dir.u_window.upd_count : u_dir.u_window.count_q[watch_stream_q];
+  end
 
   // references to each slot outside the directory's state: close entries in the new-data
   // queue, the queue's output register, the retransmit and release registers, the pending
@@ -398,51 +420,54 @@ module retx_slot_props
         assert (entry.state == SLOT_FREE);
         assert (!asm_q[watch_q] && !taken_here);
       end
-      if (u_dir.held_q[watch_q]) begin
+      if (u_dir.u_free.held_q[watch_q]) begin
         assert (entry.state == SLOT_FREE);
         assert (!asm_q[watch_q]);
       end
       if (taken_here) begin
         assert (entry.state == SLOT_FREE);
-        assert (u_dir.held_q[watch_q]);
+        assert (u_dir.u_free.held_q[watch_q]);
       end
 
       // for induction: the take register, the offer queue and the group candidates
       assert (taken_q == u_dir.take_q);
       if (taken_q) begin
         assert (taken_slot_q == u_dir.take_slot_q);
-        assert (u_dir.held_q[taken_slot_q]);
+        assert (u_dir.u_free.held_q[taken_slot_q]);
         assert (u_dir.dir_q[taken_slot_q].state == SLOT_FREE);
       end
-      assert ((u_dir.held_q & ~u_dir.is_free) == '0);
+      assert ((u_dir.u_free.held_q & ~u_dir.is_free) == '0);
       for (int unsigned k = 0; k < OfferDepth; k++) begin
         logic [SLOT_W-1:0] offered;
-        offered = u_dir.u_offer.mem_q[2'(u_dir.u_offer.read_ptr_q + 2'(k))];
-        if (3'(k) < u_dir.u_offer.count_q) begin
-          assert (u_dir.held_q[offered]);
+        offered = u_dir.u_free.u_offer.mem_q[2'(u_dir.u_free.u_offer.read_ptr_q + 2'(k))];
+        if (3'(k) < u_dir.u_free.u_offer.count_q) begin
+          assert (u_dir.u_free.held_q[offered]);
           assert (!(taken_q && (taken_slot_q == offered)));
           for (int unsigned j = k + 1; j < OfferDepth; j++) begin
-            if (3'(j) < u_dir.u_offer.count_q) begin
-              assert (offered != u_dir.u_offer.mem_q[2'(u_dir.u_offer.read_ptr_q + 2'(j))]);
+            if (3'(j) < u_dir.u_free.u_offer.count_q) begin
+              assert (offered != u_dir.u_free.u_offer.mem_q[2'(u_dir.u_free.u_offer.read_ptr_q + 2'(j))]);
             end
           end
         end
       end
-      assert (u_dir.u_offer.count_q <= 3'(OfferDepth));
-      assert (2'(u_dir.u_offer.write_ptr_q - u_dir.u_offer.read_ptr_q)
-              == 2'(u_dir.u_offer.count_q));
+      assert (u_dir.u_free.u_offer.count_q <= 3'(OfferDepth));
+      assert (2'(u_dir.u_free.u_offer.write_ptr_q - u_dir.u_free.u_offer.read_ptr_q)
+              == 2'(u_dir.u_free.u_offer.count_q));
       assert (u_admit.u_fifo.count_q <= 4'(AdmitDepth));
       assert (&entry_ok);
+`ifdef CHECK_COUNT
+      assert (watch_count == watch_live);
+`endif
 `ifndef PEER_TIMING
       assert ((u_admit.seen_down_q & ~u_admit.seen_q) == '0);
 `endif
       assert (3'(u_admit.u_fifo.write_ptr_q - u_admit.u_fifo.read_ptr_q)
               == 3'(u_admit.u_fifo.count_q));
-      assert ($countones(u_dir.held_q) == 32'(u_dir.u_offer.count_q) + 32'(taken_q));
+      assert ($countones(u_dir.u_free.held_q) == 32'(u_dir.u_free.u_offer.count_q) + 32'(taken_q));
       for (int unsigned g = 0; g < NUM_SLOTS / 32; g++) begin
-        if (u_dir.pick_valid_q[g]) begin
-          assert (u_dir.dir_q[{(SLOT_W - 5)'(g), u_dir.pick_index_q[g]}].state == SLOT_FREE);
-          assert (!u_dir.held_q[{(SLOT_W - 5)'(g), u_dir.pick_index_q[g]}]);
+        if (u_dir.u_free.pick_valid_q[g]) begin
+          assert (u_dir.dir_q[{(SLOT_W - 5)'(g), u_dir.u_free.pick_index_q[g]}].state == SLOT_FREE);
+          assert (!u_dir.u_free.held_q[{(SLOT_W - 5)'(g), u_dir.u_free.pick_index_q[g]}]);
         end
       end
     end
