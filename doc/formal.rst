@@ -15,11 +15,12 @@ cycle. SymbiYosys reads the RTL through Yosys with ``read_slang`` and ``SYNTHESI
 the RTL's own concurrent assertions are left out and the proofs rest on the wrapper's immediate
 assertions only.
 
-``make formal`` runs every task below except ``reach`` of ``retx_slot``, writes each run to
+``make formal`` runs every task below except ``reach`` and ``count`` of ``retx_slot``, writes each run to
 ``build/formal/<file>_<task>`` and its log to ``build/formal-<file>_<task>.log``, and fails on
 any result other than the one expected. The cover run of ``retx_slot`` takes 11 minutes on a
 directory of 64 slots, more than the target's share of the CI time, and is run by naming it
-(``make formal FORMAL_TASKS=retx_slot:reach``). The Time column
+(``make formal FORMAL_TASKS=retx_slot:reach``). Task ``count`` has not ended in a proof (see
+Retransmit slots) and is run the same way. The Time column
 gives process time, measured with each group of tasks on its own branch on the shared machine
 under load (load average 28 to 35). The time of the whole target with every task is given with
 the CI run in the verification chapter.
@@ -63,10 +64,12 @@ send_ctx     window   context update    k-induction, depth 2      proved       5
 send_ctx     wheel    context update    k-induction, depth 2      proved       1 s
 send_ctx     reach    context update    cover, depth 2            all eight    2 s
                                                                   reached
-retx_slot    slots    64 slots          k-induction, depth 2      proved       147 s
+retx_slot    slots    64 slots          k-induction, depth 2      proved       193 s
 retx_slot    pairdown 64 slots          bounded, depth 12         passed       98 s
 retx_slot    reach    64 slots          cover, depth 12           all seven    633 s
                                                                   reached
+retx_slot    count    64 slots,         k-induction, depth 2      no answer    2,218 s
+                      256 streams
 ============ ======== ================= ========================= ============ ========
 
 FIFO
@@ -366,6 +369,17 @@ or held back in any cycle. The bound limits new data, not the slot states, and i
 would only slow the proof. The match ports themselves are free, so the proof holds for any
 acknowledgment. That the context pipeline issues a freeing match only for an acknowledgment, a
 failure or a restart, and the data path of the retransmit buffer, are left out.
+
+Task ``count`` adds one assertion to those of ``slots``. For one stream, any but fixed, the
+directory's live count (``thr_send_dir_window``, with the update not yet written) equals the
+number of its slots that are parked, queued, in flight or held and not acknowledged. A close
+and a match of one cycle come from one operation of the context pipeline, so the wrapper
+assumes that they name one stream. The task also builds the package with 4 cores instead of 32,
+which gives 256 streams instead of 2,048 and keeps the array of counts small. Its base case
+passed, and its induction step gave no answer within 72 minutes of wall clock (2,218 s of
+solver time, at a load average of 30 to 60), when it was stopped. The count is therefore
+checked only by the assertions of ``thr_send_dir_window`` in simulation, at the queried, kept
+and updated streams of every cycle.
 
 Task ``pairdown`` drops the assumption on the block and takes the pair state and the block with
 the peer control's timing instead: the pair state is registered, and the block follows it one

@@ -631,6 +631,17 @@ groups, as the free-slot count of the same unit already is, would likely
 make both the window path and its check smaller, and is for the owners of
 the send side to weigh.
 
+The layout-size netlist of 5b9ef85, whose send directory keeps the live
+slots of every stream in registers, was synthesized by the first step of
+``make equiv`` and its send unit checked by the hook in tools/ with three
+threads (``thr_send`` alone, 2,400 s budget). It was proved equal to the
+RTL in 1,497 s (1,170 s of CPU, 2,762 MB), with all 2,655 compare points
+compared, the 416 outputs and the 2,239 pins of the 29 macros among them
+(29,825 golden registers against 29,263 in the netlist). The other units
+and the top level of this netlist were not checked again. The assembler,
+the only other unit near the change, has the same RTL as on 2570ff5, where
+it was proved.
+
 The routed netlist of the same run was checked by ``make equiv-route``
 (one thread): the final netlist of the router (``6_final.v``, written
 before the extraction that failed, see Layout) against the synthesized

@@ -162,13 +162,13 @@ test.
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on 5b9ef85, +101.9 ps / +136.3 ps, no failing endpoint; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at one compare point (`u_dir.win_open_q`), so the target fails | `make equiv` |
-| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 2570ff5 in 290 s, one flat job (the send side's unit proof is still open, so the chain to the RTL is not complete for it) | `make equiv-route` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
+| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 2570ff5 in 290 s, one flat job (that netlist's send unit was never proved, so the chain to the RTL is not complete for it; the send unit of 5b9ef85 is proved, but its netlist has not been laid out) | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | passes on the synthesized netlist of 2570ff5: every control output known from X through reset, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes (0.42 us per minute), at most 10.7 GB; the routed netlist not yet run | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
-| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots | proved | proved by induction, and the pair-down timing by a bounded run of depth 12 | `make formal` |
+| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5) | `make test` (top, ecc) |
@@ -263,15 +263,16 @@ test.
   GDS has had no design-rule check beyond the router's and its memory
   macros are empty cells. `rst_ni` has no synchronizer. The full size has
   never been laid out.
-- Equivalence: on the netlist of 2570ff5 the send check ends without an
-  answer after 3,610 s; the one open compare point is the D input of
-  `u_dir.win_open_q`, a 256-bit count compared with the window (41,497
-  gates over 3,080 inputs and registers). A check of the whole top with
-  the synthesis stages as hints also ended without an answer (4,144 s),
-  so the send side of this netlist is not proved. The gate-level
-  short cases passed on the synthesized netlist of 2570ff5 only; the
-  routed netlist and the longer basic tests have not been run at gate
-  level.
+- Equivalence: on the netlist of 5b9ef85 the send check is proved (1,497 s),
+  but the other units and the top were not checked again on it, and that
+  netlist has not been laid out. On the netlist of 2570ff5, the one laid
+  out and routed, the send check ended without an answer after 3,610 s at
+  the D input of `u_dir.win_open_q`, the wide count that 5b9ef85 removed,
+  and a check of the whole top with the synthesis stages as hints also
+  ended without an answer (4,144 s), so the send side of the routed
+  netlist is not proved. The gate-level short cases passed on the
+  synthesized netlist of 2570ff5 only; the routed netlist and the longer
+  basic tests have not been run at gate level.
 - Endpoint silence: the count moves in steps of 256 cycles, so it fires
   between `SILENCE_TIMEOUT` and 512 cycles later. A pair that is down for
   longer than `SILENCE_TIMEOUT` with held packets fails its streams, which
@@ -345,21 +346,25 @@ test.
   start of the `RESYNC` write, and still judges a tick whose first beat
   comes within 16 cycles by the tick-closes before the cut, since neither
   the restart's latency nor the release's is specified.
-- Proofs (Formal proofs chapter): `make formal` proves the FIFO, the
-  error log, the transmit credit counters, the reorder block lists, the
-  ingress queue, the assembler's input window, the retransmit slot states
-  on a directory of 64 slots, and the send window and the on-wheel bit one
-  context update at a time. The assembler's packets, the timer wheel's own
-  lists and the context pipeline's forwarding have no proof and are
-  checked by assertions in simulation only; the assembler packet wrapper
-  (`dv/formal/asm_packets`) did not get past its seventh cycle in 13
-  minutes and is not run. The reorder proofs leave out RAM errors and the
-  sweep, and prove the store at two bins and four blocks, where the free
-  list is never used, and the free list apart at eight blocks. The
-  ingress proofs leave out the tick markers and take the port registers
-  and credits of `thr_ingress` as a copy in the wrapper. The transmit
-  credit proof counts a flit when the framer loads it, one cycle before
-  the port.
+- Proofs (Formal proofs chapter): `make formal` proves the FIFO, the error
+  log, the transmit credit counters, the reorder block lists, the ingress
+  queue, the assembler's input window, the retransmit slot states on a
+  directory of 64 slots, and the send window and the on-wheel bit one
+  context update at a time. The live count per stream of the window query
+  (task `count` of the slot proof, run by naming it) passed its base case,
+  but its induction step gave no answer in 72 minutes (2,218 s of solver
+  time) and was stopped, so the count is checked by assertions in
+  simulation only, at three streams per cycle. The assembler's packets,
+  the timer wheel's own lists and the context pipeline's forwarding have
+  no proof and are checked by assertions in simulation only; the assembler
+  packet wrapper (`dv/formal/asm_packets`) did not get past its seventh
+  cycle in 13 minutes and is not run. The reorder proofs leave out RAM
+  errors and the sweep, and prove the store at two bins and four blocks,
+  where the free list is never used, and the free list apart at eight
+  blocks. The ingress proofs leave out the tick markers and take the port
+  registers and credits of `thr_ingress` as a copy in the wrapper. The
+  transmit credit proof counts a flit when the framer loads it, one cycle
+  before the port.
 - A cumulative acknowledgment more than 32 past U, which only a faulty
   peer can send, releases a range of up to N - U - 32 sequences that the
   new-data queue walks one per cycle (found by the window proof).
