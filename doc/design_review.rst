@@ -320,10 +320,13 @@ for none, and the test or run that covers it.
        sweep, so its blocks return up to about 2,560 cycles after the error,
        above the 2,048 of the specification.
      - lesser
-     - The sweep has two slots, so a second cut list joins the running
-       sweep and returns within about 1,280 cycles. A third list still
-       waits (see the README known issues).
-     - dv/tests/reorder: two_lists_in_one_sweep
+     - The blocks of a cut list are marked as orphans the cycle after the
+       cut, and every cut restarts the sweep's count of 513 steps, so any
+       number of cut lists share one sweep and each returns within about
+       1,284 cycles of its cut. The drain no longer waits for a cut or a
+       rebuild of the free list.
+     - dv/tests/reorder: two_lists_in_one_sweep, three_lists_in_one_sweep,
+       four_lists_in_one_sweep, delivery_during_rebuild
    * - T9
      - Tick-close rebuilds to a peer that never acknowledges delay the
        first tick-closes to the other peers (107 cycles).

@@ -1060,11 +1060,14 @@ Reorder block links, read while  The tick's delivery ends after the block that h
 a bin is delivered               and its staged events. Rows further down its list are not
                                  delivered and the TLAST beat carries the error flag. The
                                  blocks left on the list are returned to the free blocks by a
-                                 sweep over all 512 blocks, which ends within 2,048 cycles.
-                                 Logged as ROB_ECC with 0x8000 + block.
+                                 sweep over all 512 blocks, which ends within 2,048 cycles of
+                                 the end of the tick, also when other lists are cut meanwhile.
+                                 Later ticks do not wait for the sweep. Logged as ROB_ECC with
+                                 0x8000 + block.
 Reorder block links, read from   The rest of the free list is dropped and the free blocks are
-the free list                    found again by the same sweep. Events are not affected.
-                                 Logged as ROB_ECC with 0x8000 + block.
+the free list                    found again by the same sweep, which ends within 2,048 cycles.
+                                 Events are not affected, and delivery goes on at its full rate
+                                 while the sweep runs. Logged as ROB_ECC with 0x8000 + block.
 ================================ =============================================================
 
 Registers

@@ -50,10 +50,12 @@ write       free list refill                 link from the old tail to a new blo
 read        next block of the bin being read free list push
 =========== ================================ ====================================
 
-Each block also has an owner bit and a tag in flops. The owner bit is set when the block is
-taken and cleared when it is given back. The tag is the low seven bits of the tick of the bin
-that took it, so blocks of a bin can be told apart from those taken for the same bin 64 ticks
-later. Only the sweep after a link error reads them.
+Each block also has an owner bit, an orphan bit and a tag in flops, and the free list keeps a
+listed bit per block. The owner bit is set when the block is taken and cleared when it is given
+back. The tag is the low seven bits of the tick of the bin that took it, so blocks of a bin can
+be told apart from those taken for the same bin 64 ticks later. The listed bit is set when the
+block is pushed onto the free list and cleared when it leaves the list. Only the sweep after a
+link error reads these bits.
 
 Staging is a flop array of 64 bins x 3 events (12,288 bits). It exceeds the 4,096-bit limit
 for flop arrays because the two lanes can write two different bins in one cycle, which no RAM
@@ -66,7 +68,8 @@ data rows                       2,048 x 256   1-port RAM, ECC
 block links, free list          512 x 9       1R1W RAM, ECC
 bin staging                     64 x 192      flops
 bin heads, tails, rows, flags   64 x 22       flops
-block owners and tags           512 x 8       flops
+block owners, orphans, tags     512 x 9       flops
+blocks on the free list         512 x 1       flops
 row queue                       8 x 262       flops
 output queue                    4 x 277       flops
 error records                   16 x 37       flops
@@ -184,36 +187,31 @@ An uncorrectable link word read by the drain means that the next block of the bi
 The drain reads the rest of the block that holds the link, which is a full block, and then ends
 the bin as if that were its last row. The staged events follow, and every beat from the first
 row after the link read on carries the error flag. The blocks left on the list are still owned
-and carry the bin's tag. A sweep then visits the 512 blocks in order, one per read cycle, and
-gives back every owned block with that tag. It counts the events of each block it gives back
-(16, or four per row in the list's tail block) as leaving the buffer, so the admission count
-comes back to the events actually held.
+and carry the bin's tag, which no other owned block shares, because the bins that take blocks
+are the 64 ticks after it. In the cycle after the cut every owned block with that tag is marked
+as an orphan, and its tag is overwritten with the rows it holds (four, or the tail's row count
+for the list's tail block). A sweep then visits the 512 blocks in order, one per read cycle,
+gives back every orphan and counts its rows as leaving the buffer, so the admission count comes
+back to the events actually held.
+
+Each cut sets the sweep's count to 513 steps, wherever the sweep stands. The block of the first
+step was judged before the marks were set, so the other 512 steps see every orphan. Any number
+of cut lists therefore share one sweep, and the blocks of each are back within 513 steps of its
+cut.
 
 An uncorrectable link word read by the free list refill means that the rest of the free list
-is unknown. The list is dropped at once and its blocks are taken off the free count. The same
-sweep then gives back every block that is neither owned, on the stack nor above the fresh
-counter. It first drops the list once more, because a block may have been pushed onto it in the
-cycle of the error.
+is unknown. The list is dropped at once, its listed bits are cleared and its blocks are taken
+off the free count. The same sweep then gives back every block that is neither owned, listed,
+on the stack nor above the fresh counter. It first drops the list once more, one read cycle
+later, and then counts 512 steps. Another bad link read meanwhile starts the rebuild again.
 
-The drain goes on while the sweep looks for the blocks of a cut list. It gives back only blocks
-of other bins, whose tags differ from the cut bin's because tick pulses are at least 64 cycles
-apart, so no block is given back twice. The free list takes one block per read cycle, so the
-sweep waits in a read cycle in which the drain gives a block back. A pass over the 512 blocks
-takes 1,024 cycles and at most 1,280 with those waits.
-
-The sweep has two slots for cut lists. A slot holds the tag, the tail block and the tail's row
-count of one list, and counts 512 steps from its cut, starting wherever the sweep stands. A list
-cut while the sweep runs for another takes the free slot, and the sweep goes on until both slots
-have seen every block, so the blocks of each list are back within 1,280 cycles of its cut. A
-drain that reads a bad link while both slots are taken stops before its cut until the older
-slot ends.
-
-A rebuild of the free list counts its own 512 steps in the same way. The drain waits while the
-free list is rebuilt, because a block it gave back during a rebuild would look lost to the
-sweep. Delivery therefore stops for 1,026 cycles from a bad link read by the free list refill:
-one read cycle for the second drop and 512 steps, one every read cycle, with no drain to wait
-for. Another bad link read by the rebuild starts the 512 steps again. Rows are still written
-throughout, from the stack and from the blocks the sweep returns.
+The drain goes on throughout. The blocks it gives back go onto the stack or the list as usual,
+where the listed bits and the stack keep the rebuild from returning them a second time, and
+they are never orphans. The free list takes one block per read cycle, so the sweep waits in a
+read cycle in which the drain gives a block back. A pass of 513 steps therefore takes at most
+1,026 cycles without such waits and about 1,284 with them, within the 2,048 cycles of the
+interface specification. Rows are still written throughout, from the stack and from the blocks
+the sweep returns.
 
 ``rob_free_o`` is the number of free blocks and ``rob_low_o`` is high, one cycle later, while it
 is below ``rnr_threshold``. The receive contexts copy ``rel_tick_o`` into each RNR they build, so
@@ -234,7 +232,10 @@ The modules carry concurrent assertions for the admission and stream handshakes,
 for R - 1, no write into a bin being handed to the drain, events inside the 64-tick window, and
 a free count that matches the stack, list and counter. The owner bits check that a block is
 taken only when it is owned by no bin and given back by the drain only when owned, so a block
-is never on two lists, and that owned and free blocks add up to 512 while no sweep runs.
+is never on two lists, and that owned and free blocks add up to 512 while no sweep runs. In
+simulation a ghost owner per block checks that the orphan bits mark exactly the blocks left
+behind by cut lists from the cycle after each cut, that no orphan is left when the sweep ends,
+and that the listed bits count the free list.
 
 Verification
 ------------
@@ -282,6 +283,15 @@ two_lists_in_one_sweep two bins cut by bad links one tick apart and a third tick
                        both lists are swept together, the third tick is delivered within 400
                        cycles of the second cut, and every block is back within 2,048 cycles
                        of it
+three_lists_in_one_    three (four) bins cut by bad links 64 cycles apart, each cut while the
+sweep,                 sweep runs for the ones before: every cut tick and the tick after them
+four_lists_in_one_     end within 400 cycles of their errors, the blocks of each list are back
+sweep                  within 2,048 cycles of its error, the lost events match, and the free
+                       count and admission count come back to full and zero
+delivery_during_       a bad link read by the free list refill while a 12-tick backlog drains:
+rebuild                the backlog leaves at two events per cycle during the rebuild, no event
+                       is flagged, the rebuild ends within 2,048 cycles of the error and every
+                       block comes back
 ====================== =======================================================================
 
 Every beat is also checked for zero lanes outside TKEEP.
@@ -315,7 +325,5 @@ packet that gates a release then finds no room and the buffer stops until ``TICK
 fails the peer (``overload_without_rnr``; at the top level ``test_rob_overload_rnr`` and
 ``test_rob_overload_tick_timeout``).
 
-Delivery stops while the free list is rebuilt (1,026 cycles for each bad link read by the
-refill). Events keep arriving meanwhile. A third list cut while two are being swept waits for
-the older slot, so its blocks can come back up to about 2,560 cycles after its error. That takes
-three uncorrectable links read by the drain within about 1,280 cycles, and no test drives it.
+A bad link read by the refill while a rebuild runs starts the rebuild again, so its blocks are
+back within 2,048 cycles of the last such error, not of the first.

@@ -55,6 +55,8 @@ module rob_free_props
       .stack_o       (stack),
       .stack_count_o (stack_count),
       .fresh_o       (fresh),
+      .query_block_i ('0),
+      .query_listed_o(),
       .link_rd_req_o (link_rd_req),
       .link_rd_addr_o(link_rd_addr),
       .link_rd_data_i(link_rd_data),

@@ -29,6 +29,10 @@ module thr_reorder_free
     output logic [$clog2(STACK_DEPTH+1)-1:0]              stack_count_o,
     output logic [               FREE_W-1:0]              fresh_o,
 
+    // whether a block is on the list, for the sweep
+    input  logic [BLOCK_W-1:0] query_block_i,
+    output logic               query_listed_o,
+
     // link RAM, read in write cycles and written in read cycles
     output logic               link_rd_req_o,
     output logic [BLOCK_W-1:0] link_rd_addr_o,
@@ -56,6 +60,7 @@ module thr_reorder_free
   logic [FREE_W-1:0] fresh_d, fresh_q;
   logic [FREE_W-1:0] free_d, free_q;
   refill_e refill_d, refill_q;
+  logic [ROB_BLOCKS-1:0] listed_q;
   logic take;
   logic refill_push;
   logic [BLOCK_W-1:0] refill_block;
@@ -135,6 +140,25 @@ module thr_reorder_free
     end
   end
 
+  // One bit per block on the list. The sweep that rebuilds a dropped list reads it, so that a
+  // block given back during the rebuild is not taken for a lost one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_q <= '0;
+    end else begin
+      if (list_drop_i) begin
+        listed_q <= '0;
+      end else if (refill_q == REFILL_LIST) begin
+        listed_q[list_head_q] <= 1'b0;
+      end
+      if (link_wr_req_o) begin
+        listed_q[give_block_i] <= 1'b1;
+      end
+    end
+  end
+
+  assign query_listed_o = listed_q[query_block_i];
+
   always_ff @(posedge clk_i) begin
     if (refill_push) begin
       stack_q[StackIdxW'(refill_slot)] <= refill_block;
@@ -165,6 +189,8 @@ module thr_reorder_free
   `THR_ASSERT(refill_has_room,
               refill_q != REFILL_NONE |-> 32'(stack_count_q) < STACK_DEPTH && !write_phase_i)
   `THR_ASSERT(refill_from_list, refill_q == REFILL_LIST |-> list_count_q != '0)
+  `THR_ASSERT(listed_count, 32'($countones(listed_q)) == 32'(list_count_q))
+  `THR_ASSERT(push_not_listed, link_wr_req_o |-> !listed_q[give_block_i] || list_drop_i)
   `THR_COVER(list_push, link_wr_req_o)
   `THR_COVER(list_refill, refill_q == REFILL_LIST)
   // verilator lint_on SYNCASYNCNET

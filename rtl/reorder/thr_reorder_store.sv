@@ -51,8 +51,7 @@ module thr_reorder_store
   localparam int unsigned StackDepth = 4;
   localparam int unsigned StackW = $clog2(StackDepth + 1);
   localparam int unsigned LostW = $clog2(BLOCK_EVENTS + 1);
-  localparam int unsigned LeftW = $clog2(ROB_BLOCKS + 1);
-  localparam int unsigned CutSlots = 2;
+  localparam int unsigned LeftW = $clog2(ROB_BLOCKS + 2);
 
   typedef enum logic [1:0] {
     SWEEP_IDLE,
@@ -105,26 +104,30 @@ module thr_reorder_store
   logic [ROB_BLOCKS-1:0][TagW-1:0] tag_q;
   logic [TagW-1:0] write_tag;
 
-  // sweep that returns lost blocks, with one slot per cut list
-  sweep_state_e sweep_q;
+  // cut lists, marked per block the cycle after the cut
+  logic cut_q;
+  logic [TagW-1:0] cut_tag_q;
+  logic [BLOCK_W-1:0] cut_tail_q;
+  logic [TailRowsW-1:0] cut_rows_q;
+  logic [ROB_BLOCKS-1:0] cut_match;
+  logic [ROB_BLOCKS-1:0] orphan_q;
+
+  // sweep that returns lost blocks
+  sweep_state_e sweep_d, sweep_q;
   logic [BLOCK_W-1:0] sweep_block_q;
-  logic [CutSlots-1:0] orphan_q;
-  logic [CutSlots-1:0][TagW-1:0] bad_tag_q;
-  logic [CutSlots-1:0][BLOCK_W-1:0] lost_block_q;
-  logic [CutSlots-1:0][TailRowsW-1:0] lost_rows_q;
-  logic [CutSlots-1:0][LeftW-1:0] orphan_left_q;
+  logic [LeftW-1:0] orphan_left_q;
   logic rebuild_q;
   logic [LeftW-1:0] rebuild_left_q;
   logic sweep_step;
-  logic [CutSlots-1:0] orphan_hit_q;
+  logic orphan_hit_q;
+  logic [TailRowsW-1:0] orphan_rows_q;
   logic rebuild_hit_q;
   logic orphan_give;
   logic sweep_give;
-  logic drain_held;
-  logic cut_slot;
-  logic [CutSlots-1:0] orphan_next;
+  logic orphan_next;
   logic rebuild_next;
   logic on_stack;
+  logic listed;
   logic list_landing;
   logic list_bad;
   logic list_drop;
@@ -173,16 +176,12 @@ module thr_reorder_store
 
   // drain reads in read cycles
   // A bad link ends the bin after the block that holds it, because the next block is unknown.
-  // The drain goes on beside a sweep for orphans, but waits while a free list is rebuilt, and
-  // before a third cut while both cut slots are taken.
-  assign drain_held = sweep_q == SWEEP_DROP || rebuild_q || (link_bad_q && &orphan_q);
-
   always_comb begin
     last_row   = cur_block_q == last_block_q && 32'(cur_index_q) + 1 == 32'(last_rows_q);
     block_end  = last_row || 32'(cur_index_q) == RowsPerBlock - 1;
     cut        = link_bad_q && block_end;
     drain_end  = last_row || cut;
-    read_row   = active_q && !write_phase_q && drain_credit_i && !drain_held;
+    read_row   = active_q && !write_phase_q && drain_credit_i;
     read_link  = read_row && cur_index_q == '0 && cur_block_q != last_block_q;
     drain_give = read_row && block_end;
   end
@@ -318,6 +317,8 @@ module thr_reorder_store
       .stack_o       (stack),
       .stack_count_o (stack_count),
       .fresh_o       (fresh),
+      .query_block_i (sweep_block_q),
+      .query_listed_o(listed),
       .link_rd_req_o (free_rd_req),
       .link_rd_addr_o(free_rd_addr),
       .link_rd_data_i(link_rd_data),
@@ -389,21 +390,53 @@ module thr_reorder_store
     end
   end
 
+  // The blocks left on a cut list are the owned blocks with its tag, which no live bin shares,
+  // because the bins in the window are the 64 ticks after it. Their tags are then no longer
+  // needed and hold the rows to count when the sweep returns them.
+  always_comb begin
+    for (int unsigned k = 0; k < ROB_BLOCKS; k++) begin
+      cut_match[k] = cut_q && used_q[k] && !orphan_q[k] && tag_q[k] == cut_tag_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (write_row && need_block) begin
       tag_q[take_block] <= write_tag;
     end
+    for (int unsigned k = 0; k < ROB_BLOCKS; k++) begin
+      if (cut_match[k]) begin
+        tag_q[k] <= BLOCK_W'(k) == cut_tail_q ? TagW'(cut_rows_q) : TagW'(RowsPerBlock);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_q      <= 1'b0;
+      cut_tag_q  <= '0;
+      cut_tail_q <= '0;
+      cut_rows_q <= '0;
+      orphan_q   <= '0;
+    end else begin
+      cut_q <= read_row && cut;
+      if (read_row && cut) begin
+        cut_tag_q  <= drain_tag_q;
+        cut_tail_q <= last_block_q;
+        cut_rows_q <= last_rows_q;
+      end
+      orphan_q <= orphan_q | cut_match;
+      if (orphan_give) begin
+        orphan_q[sweep_block_q] <= 1'b0;
+      end
+    end
   end
 
   // sweep over every block, one per read cycle
-  // After a bad link in a drained list, the blocks still owned with that bin's tag are returned.
-  // The drain gives back only blocks of other bins meanwhile, whose tags differ because ticks are
-  // at least 64 cycles apart, and the sweep waits in a read cycle in which the drain gives one.
-  // After a bad link in the free list, the list is dropped and every block that is neither owned,
-  // stacked nor fresh is returned. The drain waits then, because a block it gave back would look
-  // lost to the sweep.
-  // Each cut list and the rebuild count their own 512 steps from wherever the sweep stands, so a
-  // list cut while the sweep runs is not left for a second pass.
+  // After a bad link in a drained list, the blocks marked as its orphans are returned. Each cut
+  // restarts the count of steps, and the first step after it was judged before the marks, so 513
+  // steps see every block marked. After a bad link in the free list, the list is dropped and every
+  // block that is neither owned, listed, stacked nor fresh is returned. The drain goes on
+  // throughout, and the sweep waits in a read cycle in which the drain gives a block back.
   assign list_bad   = list_landing && link_unc_o;
   assign list_drop  = list_bad || sweep_q == SWEEP_DROP && !write_phase_q;
   assign sweep_step = sweep_q == SWEEP_RUN && !write_phase_q && !drain_give;
@@ -421,80 +454,62 @@ module thr_reorder_store
   // judgement still holds.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      orphan_hit_q  <= '0;
+      orphan_hit_q  <= 1'b0;
+      orphan_rows_q <= '0;
       rebuild_hit_q <= 1'b0;
     end else if (write_phase_q) begin
-      for (int unsigned slot = 0; slot < CutSlots; slot++) begin
-        orphan_hit_q[slot] <= orphan_q[slot] && used_q[sweep_block_q] &&
-            tag_q[sweep_block_q] == bad_tag_q[slot];
-      end
+      orphan_hit_q <= orphan_q[sweep_block_q];
+      orphan_rows_q <= TailRowsW'(tag_q[sweep_block_q]);
       rebuild_hit_q <= rebuild_q && !used_q[sweep_block_q] && FREE_W'(sweep_block_q) < fresh &&
-          !on_stack;
+          !on_stack && !listed;
     end
   end
 
-  assign orphan_give = sweep_step && orphan_hit_q != '0;
+  assign orphan_give = sweep_step && orphan_hit_q;
   assign sweep_give = orphan_give || sweep_step && rebuild_hit_q;
 
-  // events of a returned orphan, all rows but in the list's tail block
+  // events of a returned orphan
+  assign lost_o = orphan_give ? LostW'(orphan_rows_q) * LostW'(ROW_EVENTS) : '0;
+
+  // the orphan count or the rebuild ends with its last step
+  assign orphan_next = orphan_left_q != '0 && !(sweep_step && orphan_left_q == LeftW'(1));
+  assign rebuild_next = rebuild_q && !(sweep_step && rebuild_left_q == LeftW'(1));
+
   always_comb begin
-    lost_o = '0;
-    for (int unsigned slot = 0; slot < CutSlots; slot++) begin
-      if (sweep_step && orphan_hit_q[slot]) begin
-        lost_o = sweep_block_q == lost_block_q[slot] ?
-            LostW'(lost_rows_q[slot]) * LostW'(ROW_EVENTS) : LostW'(BLOCK_EVENTS);
-      end
+    sweep_d = sweep_q;
+    if (sweep_q == SWEEP_DROP && !write_phase_q) begin
+      sweep_d = SWEEP_RUN;
+    end
+    if (sweep_step && !orphan_next && !rebuild_next) begin
+      sweep_d = SWEEP_IDLE;
+    end
+    if (read_row && cut && sweep_d == SWEEP_IDLE) begin
+      sweep_d = SWEEP_RUN;
+    end
+    if (list_bad) begin
+      sweep_d = SWEEP_DROP;
     end
   end
-
-  // a slot or the rebuild ends with its last step
-  always_comb begin
-    for (int unsigned slot = 0; slot < CutSlots; slot++) begin
-      orphan_next[slot] = orphan_q[slot] && !(sweep_step && orphan_left_q[slot] == LeftW'(1));
-    end
-    rebuild_next = rebuild_q && !(sweep_step && rebuild_left_q == LeftW'(1));
-  end
-
-  assign cut_slot = orphan_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q <= SWEEP_IDLE;
       sweep_block_q <= '0;
-      orphan_q <= '0;
-      bad_tag_q <= '0;
-      lost_block_q <= '0;
-      lost_rows_q <= '0;
       orphan_left_q <= '0;
       rebuild_q <= 1'b0;
       rebuild_left_q <= '0;
     end else begin
+      sweep_q <= sweep_d;
       if (sweep_step) begin
         sweep_block_q <= sweep_block_q == BLOCK_W'(ROB_BLOCKS - 1) ? '0 : sweep_block_q + 1'b1;
-        for (int unsigned slot = 0; slot < CutSlots; slot++) begin
-          if (orphan_q[slot]) orphan_left_q[slot] <= orphan_left_q[slot] - 1'b1;
-        end
+        if (orphan_left_q != '0) orphan_left_q <= orphan_left_q - 1'b1;
         if (rebuild_q) rebuild_left_q <= rebuild_left_q - 1'b1;
-        if (orphan_next == '0 && !rebuild_next) sweep_q <= SWEEP_IDLE;
       end
-      orphan_q  <= orphan_next;
       rebuild_q <= rebuild_next;
-      if (sweep_q == SWEEP_DROP && !write_phase_q) begin
-        sweep_q <= SWEEP_RUN;
-      end
-      // a cut takes the first free slot, which the drain hold keeps open
       if (read_row && cut) begin
-        if (sweep_q == SWEEP_IDLE || sweep_step && orphan_next == '0 && !rebuild_next) begin
-          sweep_q <= SWEEP_RUN;
-        end
-        orphan_q[cut_slot] <= 1'b1;
-        bad_tag_q[cut_slot] <= drain_tag_q;
-        lost_block_q[cut_slot] <= last_block_q;
-        lost_rows_q[cut_slot] <= last_rows_q;
-        orphan_left_q[cut_slot] <= LeftW'(ROB_BLOCKS);
+        orphan_left_q <= LeftW'(ROB_BLOCKS + 1);
       end
       if (list_bad) begin
-        sweep_q <= SWEEP_DROP;
         rebuild_q <= 1'b1;
         rebuild_left_q <= LeftW'(ROB_BLOCKS);
       end
@@ -515,16 +530,16 @@ module thr_reorder_store
   `THR_ASSERT(block_taken_once, write_row && need_block |-> !used_q[take_block])
   `THR_ASSERT(block_given_once, drain_give |-> used_q[cur_block_q])
   `THR_ASSERT(one_giver, !(drain_give && sweep_give))
-  `THR_ASSERT(drain_gives_other_tags,
-              drain_give && orphan_q[0] |-> tag_q[cur_block_q] != bad_tag_q[0])
-  `THR_ASSERT(drain_gives_other_tags_second,
-              drain_give && orphan_q[1] |-> tag_q[cur_block_q] != bad_tag_q[1])
-  `THR_ASSERT(cut_finds_slot, read_row && cut |-> !(&orphan_q) && !rebuild_q)
-  `THR_ASSERT(one_slot_hits, !(&orphan_hit_q))
-  `THR_ASSERT(sweep_runs_for_work, sweep_q != SWEEP_IDLE |-> orphan_q != '0 || rebuild_q)
+  `THR_ASSERT(drain_gives_no_orphan, drain_give |-> !orphan_q[cur_block_q])
+  `THR_ASSERT(cuts_apart, cut_q |-> !(read_row && cut))
+  `THR_ASSERT(cut_tail_owned, cut_q |-> cut_match[cut_tail_q])
+  `THR_ASSERT(sweep_runs_for_work, sweep_q != SWEEP_IDLE |-> orphan_left_q != '0 || rebuild_q)
+  `THR_ASSERT(orphans_returned, sweep_q == SWEEP_IDLE |-> orphan_q == '0)
+  `THR_ASSERT(orphan_rows_in_range,
+              orphan_give |-> orphan_rows_q != '0 && 32'(orphan_rows_q) <= RowsPerBlock)
   `THR_ASSERT(orphan_still_owned, orphan_give |-> used_q[sweep_block_q])
   `THR_ASSERT(rebuild_block_free,
-              sweep_give && !orphan_give |-> !used_q[sweep_block_q] && !on_stack)
+              sweep_give && !orphan_give |-> !used_q[sweep_block_q] && !on_stack && !listed)
   `THR_ASSERT(owned_plus_free, sweep_q == SWEEP_IDLE |-> 32'($countones(used_q)
                                ) + 32'(free_count_o) == ROB_BLOCKS)
   `THR_ASSERT(drain_rows_in_range,
@@ -538,8 +553,9 @@ module thr_reorder_store
   `THR_COVER(sweep_returns_block, sweep_give)
   `THR_COVER(drain_beside_sweep, read_row && sweep_q == SWEEP_RUN)
   `THR_COVER(sweep_waits_for_drain, sweep_q == SWEEP_RUN && !write_phase_q && drain_give)
-  `THR_COVER(two_lists_in_one_sweep, &orphan_q)
-  `THR_COVER(cut_beside_rebuild_end, read_row && cut && sweep_q == SWEEP_RUN)
+  `THR_COVER(cut_while_orphans_left, read_row && cut && orphan_q != '0)
+  `THR_COVER(cut_beside_rebuild, read_row && cut && rebuild_q)
+  `THR_COVER(drain_gives_in_rebuild, drain_give && rebuild_q)
 
   for (genvar b = 0; b < NUM_BINS; b++) begin : g_bin_check
     `THR_ASSERT(tail_rows_in_range,
@@ -590,6 +606,16 @@ module thr_reorder_store
   `THR_ASSERT(ghost_orphan_given, orphan_give |-> ghost_q[sweep_block_q] == GHOST_ORPHAN)
   `THR_ASSERT(ghost_rebuild_gives_free,
               sweep_give && !orphan_give |-> ghost_q[sweep_block_q] == GHOST_FREE)
+  logic [ROB_BLOCKS-1:0] ghost_orphan;
+
+  always_comb begin
+    for (int unsigned k = 0; k < ROB_BLOCKS; k++) begin
+      ghost_orphan[k] = ghost_q[k] == GHOST_ORPHAN;
+    end
+  end
+
+  // every orphan is marked from the cycle after its cut, and no other block
+  `THR_ASSERT(ghost_marks, orphan_q == (cut_q ? orphan_q & ghost_orphan : ghost_orphan))
   `THR_ASSERT(ghost_swept_owner_bit,
               used_q[sweep_block_q] == (ghost_q[sweep_block_q] != GHOST_FREE))
   `THR_ASSERT(ghost_drain_owner_bit, active_q |-> used_q[cur_block_q])

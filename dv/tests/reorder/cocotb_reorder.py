@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
 TICK_MOD = 1 << 16
@@ -1021,7 +1021,8 @@ async def two_lists_in_one_sweep(dut):
         for tick in (now + 2, now + 3):
             if tick in tb.frame_ticks and tick not in cuts:
                 cuts[tick] = tb.cycle
-        both = both or int(dut.u_dut.u_store.orphan_q.value) == 0b11
+        if now + 2 in cuts and int(dut.u_dut.u_store.link_unc_o.value):
+            both = int(dut.u_dut.u_store.sweep_q.value) != 0
         if now + 3 in cuts:
             assert tb.cycle - cuts[now + 3] < 400, "delivery waited for the sweep"
     assert both, "the two lists were never swept together"
@@ -1124,3 +1125,140 @@ async def link_ecc_by_injection(dut):
     tb.loss_ticks = set()
     await tb.drain()
     tb.check_idle()
+
+
+def owned_blocks(dut):
+    used = int(dut.u_dut.u_store.used_q.value)
+    return {block for block in range(ROB_BLOCKS) if used >> block & 1}
+
+
+async def lists_in_one_sweep(dut, seed, lists):
+    """Bins of consecutive ticks, every link bad, released 64 cycles apart, so that each later
+    list is cut while the blocks of the earlier ones are still being swept. The tick after them
+    must not wait for the sweep."""
+    tb = await start(dut, seed)
+    tb.tick_running = False
+    await tb.run(10)
+    now = tb.local_tick
+    ticks = [now + 2 + index for index in range(lists)]
+    blocks = {}
+    dut.link_inj_mask_i.value = 0b101
+    dut.link_inj_enable_i.value = 1
+    for tick in ticks:
+        before = owned_blocks(dut)
+        await fill_tick(tb, now, tick, 4)
+        blocks[tick] = owned_blocks(dut) - before
+        assert len(blocks[tick]) == 4
+    dut.link_inj_enable_i.value = 0
+    await fill_tick(tb, now, ticks[-1] + 1, 2)
+    assert int(dut.rob_free_o.value) == ROB_BLOCKS - 4 * lists - 2
+    tb.loss_ticks = set(ticks)
+    tb.tick_running = True
+    tb.tick_period = 64
+
+    # the errors come in cut order, one per list, at the first link read of each bin
+    errors = []
+    swept_at_error = []
+    returned = {}
+    store = dut.u_dut.u_store
+    after = ticks[-1] + 1
+    while len(returned) < lists or after not in tb.frame_ticks:
+        await tb.step()
+        # each cut tick ends, and the tick after them leaves, without waiting for the sweep
+        for index, error in enumerate(errors):
+            if (ticks + [after])[index + 1] not in tb.frame_ticks:
+                assert tb.cycle - error < 400, f"tick {(ticks + [after])[index + 1]} waited for the sweep"
+        if int(store.link_unc_o.value):
+            errors.append(tb.cycle)
+            swept_at_error.append(int(store.sweep_q.value) != 0)
+        owned = owned_blocks(dut)
+        for index, tick in enumerate(ticks[:len(errors)]):
+            if tick not in returned and not blocks[tick] & owned:
+                returned[tick] = tb.cycle
+                delay = tb.cycle - errors[index]
+                dut._log.info("list of tick %d back %d cycles after its error", tick, delay)
+        for index, error in enumerate(errors):
+            if ticks[index] not in returned:
+                assert tb.cycle - error <= 2_048, f"the list of tick {ticks[index]} came back late"
+    assert len(errors) == lists, f"{len(errors)} link errors for {lists} lists"
+    assert all(swept_at_error[1:]), "a list was cut after the sweep of the one before it had ended"
+    assert tb.err_frames == ticks, f"error flag on ticks {tb.err_frames}"
+    assert tb.lost == lists * (4 * MAX_EVENTS - 16 - 4 * MAX_EVENTS % 4), f"{tb.lost} events lost"
+    tb.loss_ticks = set()
+    await tb.drain()
+    await tb.run(2_200)
+    tb.check_idle()
+    return errors, returned
+
+
+@cocotb.test()
+async def three_lists_in_one_sweep(dut):
+    """Three bins cut by bad links 64 cycles apart: every list is back within 2,048 cycles of
+    its error, and no block is lost or returned twice."""
+    await lists_in_one_sweep(dut, 30, 3)
+
+
+@cocotb.test()
+async def four_lists_in_one_sweep(dut):
+    """Four bins cut by bad links 64 cycles apart, with the same checks."""
+    await lists_in_one_sweep(dut, 31, 4)
+
+
+async def damage_free_list_pushes(dut, until):
+    """Two flipped bits in every link written in a read cycle, which holds only free-list pushes,
+    until the rebuild starts."""
+    store = dut.u_dut.u_store
+    dut.link_inj_mask_i.value = 0b11
+    while not until():
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        read_cycle = not int(store.write_phase_q.value)
+        await Timer(1, unit="ns")
+        dut.link_inj_enable_i.value = int(read_cycle)
+    dut.link_inj_enable_i.value = 0
+
+
+@cocotb.test()
+async def delivery_during_rebuild(dut):
+    """A backlog of released ticks drains at two events per cycle while the free list is
+    rebuilt after a bad link read by the refill, and every block comes back."""
+    tb = await start(dut, 32)
+    tb.tick_running = False
+    await tb.run(10)
+    now = tb.local_tick
+    for tick in range(now + 1, now + 13):
+        await fill_tick(tb, now, tick, 12)
+    store = dut.u_dut.u_store
+
+    # the backlog drains onto the free list with damaged links, while new rows take blocks from it
+    injector = cocotb.start_soon(damage_free_list_pushes(dut, lambda: int(store.rebuild_q.value)))
+    tb.set_tick(now + 13)
+    tb.packet_rate = 0.3
+    tb.ahead_range = (15, 30)
+    error = None
+    start_out = cycles = 0
+    while tb.next_frame is None or tb.next_frame < now + 12:
+        await tb.step()
+        if error is None and int(store.rebuild_q.value):
+            error = tb.cycle
+            start_out = tb.ev_out
+        elif error is not None:
+            assert int(store.rebuild_q.value), "the rebuild ended before the backlog was delivered"
+            cycles += 1
+    await injector
+    assert error is not None, "the bad free-list link was not read during the backlog"
+    rate = (tb.ev_out - start_out) / cycles
+    dut._log.info("during the rebuild: %.3f events per cycle over %d cycles", rate, cycles)
+    assert cycles > 200, f"only {cycles} cycles of backlog left during the rebuild"
+    assert rate >= 1.9, f"{rate:.3f} events per cycle during the rebuild"
+    assert not tb.err_frames
+
+    while int(store.sweep_q.value):
+        await tb.step()
+        assert tb.cycle - error <= 2_048, "the rebuild took longer than 2,048 cycles"
+    tb.packet_rate = 0.0
+    await tb.drain()
+    await tb.run(2_200)
+    tb.check_idle()
+    assert tb.ecc_logged, "the bad free-list link was not logged"
+    assert not tb.err_frames, f"events flagged after a free-list error: {tb.err_frames}"

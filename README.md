@@ -153,6 +153,8 @@ test.
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
 | Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
 | Reorder drain with its oldest tick open, events per cycle out / in | 2 | 2.000 / 1.990 | `make test` (reorder) |
+| Reorder lists cut by bad links 64 cycles apart, three and four in one sweep: blocks of each list back after its error | 2,048 cycles | three lists 20, 996, 940 cycles; four lists 20, 998, 942, 886 cycles; every cut tick and the tick after them within 400 cycles of the error, no block lost or returned twice | `make test` (reorder) |
+| Reorder delivery while the free list is rebuilt after a bad link read by the refill | 2 events per cycle, rebuild within 2,048 cycles | 2.000 events per cycle over the 907 cycles of backlog during the rebuild (it stopped for 1,026 cycles before) | `make test` (reorder) |
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 27 cycles (worst of 28, team simulator, 14ccaaf) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
@@ -311,11 +313,11 @@ test.
   cycles in its register, and still leaves if its pair goes down then. The
   overload pause check cannot see when a packet closed, and does not check
   the resend order or held exempt packets.
-- Reorder buffer: delivery stops for 1,026 cycles while the free list is
-  rebuilt after a bad link read by the refill. Two cut lists share one
-  sweep, but a third list cut while two are swept waits for the older one,
-  so its blocks can return up to about 2,560 cycles after its error, above
-  the 2,048 of the specification. No test cuts three lists in one sweep.
+- Reorder buffer: the 2,048-cycle bound of a cut list counts from the end
+  of its tick, which a stalled stream sink can delay after the link error,
+  and a bad link read by the refill while the free list is rebuilt starts
+  the rebuild again, so that bound counts from the last such error. No
+  test cuts a list during a rebuild (cover point `cut_beside_rebuild`).
 - Receive side: a carried acknowledgment restarts the `ACK_COUNT` count
   only when it covers the whole state (R empty), and the restart lands
   one packet late when the report arrives while its context is in the
