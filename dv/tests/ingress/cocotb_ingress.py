@@ -555,3 +555,93 @@ async def slow_drain_holds_ports(dut):
         held,
         env.stored,
     )
+
+
+@cocotb.test()
+async def hold_for_owed_markers(dut):
+    """A slow read side lets every tick owe a marker until the ports are held, then the read side
+    resumes at two entries per cycle: how long the ports stay held, and no offer is lost."""
+    env = await setup(dut, 19)
+    env.offer = bernoulli_offers(1.0)
+    env.ready_policy = lambda: 1 if env.cycle % 29 == 0 else 0
+    pending = dut.u_dut.pending_count_q
+    tick = env.cur_tick
+    held_from = None
+    for _ in range(12):
+        for _ in range(81):
+            await env.step()
+            owed = int(pending.value)
+            ready = int(dut.ev_ready_o.value)
+            ahead = int(dut.u_dut.ready_ahead_o.value)
+            if owed >= 7:
+                assert ready == 0, f"ready with {owed} markers owed at cycle {env.cycle}"
+                held_from = env.cycle if held_from is None else held_from
+            if owed >= 6:
+                assert ahead == 0 or int(dut.u_dut.marker_issue.value), (
+                    f"ready ahead with {owed} markers owed at cycle {env.cycle}"
+                )
+        tick += 1
+        await env.pulse(tick)
+    assert held_from is not None, "the ports were never held"
+    assert int(pending.value) >= 7
+
+    # every register is full, so the first ready after the resume ends the hold
+    env.ready_policy = lambda: 3
+    resumed = env.cycle
+    while True:
+        await env.step()
+        if int(dut.ev_ready_o.value):
+            break
+        assert env.cycle - resumed < 1000, "the hold did not end"
+    release = env.cycle - resumed
+    owed_at_release = int(pending.value)
+    dut._log.info(
+        "held from cycle %d over %d cycles, ready %d cycles after the resume with %d markers owed",
+        held_from, resumed - held_from, release, owed_at_release,
+    )
+    assert owed_at_release < 7
+    # the hold ends once two markers have left behind the queue and the registers of their ticks
+    assert release <= (64 + 2 * env.n) // 2 + 16, release
+    await env.run(300)
+    tick += 1
+    await env.pulse(tick)
+    await env.drain(limit=5000)
+    assert env.order.done()
+
+
+@cocotb.test()
+async def alternating_offers_starvation(dut):
+    """Even ports raise offers only in even cycles and odd ports only in odd cycles, and the read
+    side takes two entries in every other cycle, so credits come to one parity of sets. Every
+    port must still be served, within the wait bound."""
+    env = await setup(dut, 20)
+
+    def offer(env):
+        for c in range(env.n):
+            if c % 2 == env.cycle % 2 and not (env.valid >> c) & 1:
+                env.valid |= 1 << c
+                env.data[c] = env.random_event()
+
+    env.offer = offer
+    env.ready_policy = lambda: 3 if env.cycle % 2 == 0 else 0
+    await env.run(4000)
+    waits = list(env.ready_low)
+    await env.drain()
+    counts = [env.port_out.count(c) for c in range(env.n)]
+    last = {}
+    worst = 0
+    for index, core in enumerate(env.port_out):
+        if core in last:
+            worst = max(worst, index - last[core] - 1)
+        last[core] = index
+    dut._log.info(
+        "entries per port %s, most other entries between two of one port %d, longest wait %d cycles",
+        counts, worst, env.max_ready_low,
+    )
+    assert min(counts) > 0, f"ports never served: {[c for c in range(env.n) if not counts[c]]}"
+    # A waiting register is taken before any other is taken twice in the sets of either parity,
+    # so after at most 2 (n - 1) other grants. A port of this pattern offers again up to four
+    # cycles after its take, in which at most eight more entries can be granted. At one entry
+    # per cycle on average that is also the bound in cycles.
+    assert worst <= 2 * (env.n - 1) + 8, worst
+    assert env.max_ready_low <= 2 * (env.n - 1) + 8, (env.max_ready_low, waits)

@@ -149,7 +149,9 @@ test.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.97 to 1.09 when last printed) | `make test` (ingress) |
+| Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.979, 0.969, 1.041, 1.086 with the sit-out limited to sets that reach the second stage, the same as before it) | `make test` (ingress) |
+| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 127 to 129 entries per port in 4,000 cycles, at most 67 other entries between two of one port (the test allows 62 and 8 more granted before the port offers again), waits of at most 36 cycles (before the change, 14 ports got 3 or 4 entries and waited up to 3,995 cycles) | `make test` (ingress) |
+| Event ports held for owed markers (`hold_for_owed_markers`) | not ready while six or more are owed, no offer lost | held 409 cycles with the read side stalled, ready 6 cycles after it resumed, every offer delivered once | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
 | Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
 | Reorder drain with its oldest tick open, events per cycle out / in | 2 | 2.000 / 1.990 | `make test` (reorder) |
@@ -325,9 +327,14 @@ test.
   data packet lost on the link loses the acknowledgment it carried, and
   the sender's timeout recovers it. The receive data grant can leave an
   issue slot empty when the chosen scanner group has emptied.
-- While six tick-closes are owed at the ingress, the event ports are held
-  not ready, and the ingress keeps separate round robins for even and odd
-  cycles (found by reasoning, no test).
+- Ingress: the event ports are held while six or more markers are owed,
+  as the interface specification gives, for as long as the read side
+  keeps the queue full (`hold_for_owed_markers`). The concentrator's bound
+  of 62 other grants holds for a full queue; with room for more than two
+  entries a register can sit out a set while that parity's round robin
+  passes it, and no bound has been derived for such mixed limits
+  (`alternating_offers_starvation` measured 67 other entries and 36
+  cycles).
 - Checks: outside the memory error tests STAT[17] and STAT[20] are checked
   only as a sum, STAT[26] as a lower bound and STAT[43] as zero without an
   RNR or restart. The memory error tests bound them from the times at the
