@@ -68,7 +68,9 @@ data rows                       2,048 x 256   1-port RAM, ECC
 block links, free list          512 x 9       1R1W RAM, ECC
 bin staging                     64 x 192      flops
 bin heads, tails, rows, flags   64 x 22       flops
-block owners, orphans, tags     512 x 9       flops
+block owners                    512 x 1       flops
+block orphans                   512 x 1       flops
+block tags                      512 x 7       flops
 blocks on the free list         512 x 1       flops
 row queue                       8 x 262       flops
 output queue                    4 x 277       flops
