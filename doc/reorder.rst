@@ -294,6 +294,9 @@ delivery_during_       a bad link read by the free list refill while a 12-tick b
 rebuild                the backlog leaves at two events per cycle during the rebuild, no event
                        is flagged, the rebuild ends within 2,048 cycles of the error and every
                        block comes back
+cut_during_rebuild     the same backlog with a bin whose links are bad, cut while the free list
+                       is rebuilt: only its tick is flagged, its lost events match, the sweep
+                       ends within 2,048 cycles of the last error and every block comes back
 ====================== =======================================================================
 
 Every beat is also checked for zero lanes outside TKEEP.

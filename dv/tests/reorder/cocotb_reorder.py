@@ -1218,27 +1218,38 @@ async def damage_free_list_pushes(dut, until):
     dut.link_inj_enable_i.value = 0
 
 
-@cocotb.test()
-async def delivery_during_rebuild(dut):
-    """A backlog of released ticks drains at two events per cycle while the free list is
-    rebuilt after a bad link read by the refill, and every block comes back."""
-    tb = await start(dut, 32)
+async def backlog_during_rebuild(dut, seed, cut=None):
+    """A 12-tick backlog drains onto the free list with damaged links while new rows take blocks
+    from it, so the refill reads a bad link early in the backlog. The bin of tick now + cut, if
+    given, has bad links of its own and is cut while the free list is rebuilt."""
+    tb = await start(dut, seed)
     tb.tick_running = False
     await tb.run(10)
     now = tb.local_tick
     for tick in range(now + 1, now + 13):
+        if cut is not None and tick == now + cut:
+            dut.link_inj_mask_i.value = 0b101
+            dut.link_inj_enable_i.value = 1
         await fill_tick(tb, now, tick, 12)
+        dut.link_inj_enable_i.value = 0
     store = dut.u_dut.u_store
+    if cut is not None:
+        tb.loss_ticks = {now + cut}
 
-    # the backlog drains onto the free list with damaged links, while new rows take blocks from it
     injector = cocotb.start_soon(damage_free_list_pushes(dut, lambda: int(store.rebuild_q.value)))
     tb.set_tick(now + 13)
     tb.packet_rate = 0.3
     tb.ahead_range = (15, 30)
     error = None
+    last_error = None
+    cut_in_rebuild = False
     start_out = cycles = 0
     while tb.next_frame is None or tb.next_frame < now + 12:
         await tb.step()
+        if int(store.link_unc_o.value):
+            last_error = tb.cycle
+        if int(store.cut_q.value) and int(store.rebuild_q.value):
+            cut_in_rebuild = True
         if error is None and int(store.rebuild_q.value):
             error = tb.cycle
             start_out = tb.ev_out
@@ -1251,14 +1262,35 @@ async def delivery_during_rebuild(dut):
     dut._log.info("during the rebuild: %.3f events per cycle over %d cycles", rate, cycles)
     assert cycles > 200, f"only {cycles} cycles of backlog left during the rebuild"
     assert rate >= 1.9, f"{rate:.3f} events per cycle during the rebuild"
-    assert not tb.err_frames
+    if cut is None:
+        assert not tb.err_frames
+    else:
+        assert cut_in_rebuild, "the bin was not cut while the free list was rebuilt"
+        assert tb.err_frames == [now + cut], f"error flag on ticks {tb.err_frames}"
+        assert tb.lost == 12 * MAX_EVENTS - 16, f"{tb.lost} events lost"
 
     while int(store.sweep_q.value):
         await tb.step()
-        assert tb.cycle - error <= 2_048, "the rebuild took longer than 2,048 cycles"
+        assert tb.cycle - last_error <= 2_048, "the sweep took longer than 2,048 cycles"
     tb.packet_rate = 0.0
+    tb.loss_ticks = set()
+    errors = len(tb.err_frames)
     await tb.drain()
     await tb.run(2_200)
     tb.check_idle()
-    assert tb.ecc_logged, "the bad free-list link was not logged"
-    assert not tb.err_frames, f"events flagged after a free-list error: {tb.err_frames}"
+    assert tb.ecc_logged, "the bad links were not logged"
+    assert len(tb.err_frames) == errors, f"events flagged after the errors: {tb.err_frames}"
+
+
+@cocotb.test()
+async def delivery_during_rebuild(dut):
+    """A backlog of released ticks drains at two events per cycle while the free list is
+    rebuilt after a bad link read by the refill, and every block comes back."""
+    await backlog_during_rebuild(dut, 32)
+
+
+@cocotb.test()
+async def cut_during_rebuild(dut):
+    """A bin of the backlog is cut by a bad link while the free list is rebuilt: its tick is
+    flagged, its lost events leave the count, and every block comes back once."""
+    await backlog_during_rebuild(dut, 33, cut=8)

@@ -318,8 +318,7 @@ test.
 - Reorder buffer: the 2,048-cycle bound of a cut list counts from the end
   of its tick, which a stalled stream sink can delay after the link error,
   and a bad link read by the refill while the free list is rebuilt starts
-  the rebuild again, so that bound counts from the last such error. No
-  test cuts a list during a rebuild (cover point `cut_beside_rebuild`).
+  the rebuild again, so that bound counts from the last such error.
 - Receive side: a carried acknowledgment restarts the `ACK_COUNT` count
   only when it covers the whole state (R empty), and the restart lands
   one packet late when the report arrives while its context is in the
