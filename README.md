@@ -149,14 +149,14 @@ test.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.979, 0.969, 1.041, 1.086 with the sit-out limited to sets that reach the second stage, the same as before it) | `make test` (ingress) |
-| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 127 to 129 entries per port in 4,000 cycles, at most 67 other entries between two of one port (the test allows 62 and 8 more granted before the port offers again), waits of at most 36 cycles (before the change, 14 ports got 3 or 4 entries and waited up to 3,995 cycles) | `make test` (ingress) |
-| Event ports held for owed markers (`hold_for_owed_markers`) | not ready while six or more are owed, no offer lost | held 409 cycles with the read side stalled, ready 6 cycles after it resumed, every offer delivered once | `make test` (ingress) |
+| Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.979, 0.969, 1.041, 1.086 on b799edd, the same as before its concentrator change) | `make test` (ingress) |
+| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 127 to 129 entries per port in 4,000 cycles, at most 67 other entries between two of one port (the test allows 62 and 8 more granted before the port offers again), waits of at most 36 cycles (b799edd; on 91763ae 14 ports got 3 or 4 entries and waited up to 3,995 cycles) | `make test` (ingress) |
+| Event ports held for owed markers (`hold_for_owed_markers`) | not ready while six or more are owed, no offer lost | held 409 cycles with the read side stalled, ready 6 cycles after it resumed, every offer delivered once (b799edd) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
 | Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
 | Reorder drain with its oldest tick open, events per cycle out / in | 2 | 2.000 / 1.990 | `make test` (reorder) |
-| Reorder lists cut by bad links 64 cycles apart, three and four in one sweep: blocks of each list back after its error | 2,048 cycles | three lists 20, 996, 940 cycles; four lists 20, 998, 942, 886 cycles; every cut tick and the tick after them within 400 cycles of the error, no block lost or returned twice | `make test` (reorder) |
-| Reorder delivery while the free list is rebuilt after a bad link read by the refill | 2 events per cycle, rebuild within 2,048 cycles | 2.000 events per cycle over the 907 cycles of backlog during the rebuild (it stopped for 1,026 cycles before) | `make test` (reorder) |
+| Reorder lists cut by bad links 64 cycles apart, three and four in one sweep: blocks of each list back after its error | 2,048 cycles | three lists 20, 996, 940 cycles; four lists 20, 998, 942, 886 cycles; every cut tick and the tick after them within 400 cycles of the error, no block lost or returned twice (45b1aa1; on 91763ae both cases fail, a cut tick waiting for the sweep) | `make test` (reorder) |
+| Reorder delivery while the free list is rebuilt after a bad link read by the refill | 2 events per cycle, rebuild within 2,048 cycles | 2.000 events per cycle over the 907 cycles of backlog during the rebuild, and 2.000 over 835 with a bin cut during it (45b1aa1, e7076b9; on 91763ae delivery stops during the rebuild and the case fails) | `make test` (reorder) |
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 27 cycles (worst of 28, team simulator, 14ccaaf) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
