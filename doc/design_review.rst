@@ -322,8 +322,8 @@ for none, and the test or run that covers it.
      - lesser
      - The blocks of a cut list are marked as orphans the cycle after the
        cut, and every cut restarts the sweep's count of 513 steps, so any
-       number of cut lists share one sweep and each returns within about
-       1,284 cycles of its cut. The drain no longer waits for a cut or a
+       number of cut lists share one sweep and each returns within 1,606
+       cycles of its cut. The drain no longer waits for a cut or a
        rebuild of the free list.
      - dv/tests/reorder: two_lists_in_one_sweep, three_lists_in_one_sweep,
        four_lists_in_one_sweep, delivery_during_rebuild

@@ -210,10 +210,12 @@ later, and then counts 512 steps. Another bad link read meanwhile starts the reb
 The drain goes on throughout. The blocks it gives back go onto the stack or the list as usual,
 where the listed bits and the stack keep the rebuild from returning them a second time, and
 they are never orphans. The free list takes one block per read cycle, so the sweep waits in a
-read cycle in which the drain gives a block back. A pass of 513 steps therefore takes at most
-1,026 cycles without such waits and about 1,284 with them, within the 2,048 cycles of the
-interface specification. Rows are still written throughout, from the stack and from the blocks
-the sweep returns.
+read cycle in which the drain gives a block back. The drain gives back one block for every four
+rows it reads and one more for each bin. Bins follow each other at most once per tick pulse
+(64 cycles) after a backlog of at most 64, so in n read cycles the drain gives back at most
+64 + n / 32 + n / 4 blocks. A pass of 513 steps therefore ends within 803 read cycles (1,606
+cycles), inside the 2,048 cycles of the interface specification. Rows are still written
+throughout, from the stack and from the blocks the sweep returns.
 
 ``rob_free_o`` is the number of free blocks and ``rob_low_o`` is high, one cycle later, while it
 is below ``rnr_threshold``. The receive contexts copy ``rel_tick_o`` into each RNR they build, so
