@@ -148,8 +148,8 @@ stay in the sets of one parity until taken. A read side that frees entries
 in every other cycle gives all its credits to the sets of one parity, and
 the registers offered in the other parity would then wait as long as the
 first parity has offers. The unit test ``alternating_offers_starvation``
-shows this: with the sit-out in every set, 14 of the 32 ports got 3 or 4
-entries in 4,000 cycles against 252 for the others, with waits of 3,995
+shows this: with the sit-out in every set, 16 of the 32 ports got 3 or 4
+entries in 4,000 cycles against 252 or 253 for the others, with waits of 3,995
 cycles.
 
 Queue

@@ -150,7 +150,7 @@ test.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.979, 0.969, 1.041, 1.086 on b799edd, the same as before its concentrator change) | `make test` (ingress) |
-| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 127 to 129 entries per port in 4,000 cycles, at most 67 other entries between two of one port (the test allows 62 and 8 more granted before the port offers again), waits of at most 36 cycles (b799edd; on 91763ae 14 ports got 3 or 4 entries and waited up to 3,995 cycles) | `make test` (ingress) |
+| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 127 to 129 entries per port in 4,000 cycles, at most 67 other entries between two of one port (the test allows 62 and 8 more granted before the port offers again), waits of at most 36 cycles (b799edd; on 91763ae 16 ports got 3 or 4 entries and waited up to 3,995 cycles) | `make test` (ingress) |
 | Event ports held for owed markers (`hold_for_owed_markers`) | not ready while six or more are owed, no offer lost | held 409 cycles with the read side stalled, ready 6 cycles after it resumed, every offer delivered once (b799edd) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
 | Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
