@@ -149,10 +149,14 @@ test.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.97 to 1.09 when last printed) | `make test` (ingress) |
+| Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.979, 0.969, 1.041, 1.086 on b799edd, the same as before its concentrator change) | `make test` (ingress) |
+| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 127 to 129 entries per port in 4,000 cycles, at most 67 other entries between two of one port (the test allows 62 and 8 more granted before the port offers again), waits of at most 36 cycles (b799edd; on 91763ae 16 ports got 3 or 4 entries and waited up to 3,995 cycles) | `make test` (ingress) |
+| Event ports held for owed markers (`hold_for_owed_markers`) | not ready while six or more are owed, no offer lost | held 409 cycles with the read side stalled, ready 6 cycles after it resumed, every offer delivered once (b799edd) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
 | Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
 | Reorder drain with its oldest tick open, events per cycle out / in | 2 | 2.000 / 1.990 | `make test` (reorder) |
+| Reorder lists cut by bad links 64 cycles apart, three and four in one sweep: blocks of each list back after its error | 2,048 cycles | three lists 20, 996, 940 cycles; four lists 20, 998, 942, 886 cycles; every cut tick and the tick after them within 400 cycles of the error, no block lost or returned twice (45b1aa1; on 91763ae both cases fail, a cut tick waiting for the sweep) | `make test` (reorder) |
+| Reorder delivery while the free list is rebuilt after a bad link read by the refill | 2 events per cycle, rebuild within 2,048 cycles | 2.000 events per cycle over the 907 cycles of backlog during the rebuild, and 2.000 over 835 with a bin cut during it (45b1aa1, e7076b9; on 91763ae delivery stops during the rebuild and the case fails) | `make test` (reorder) |
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 27 cycles (worst of 28, team simulator, 14ccaaf) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
@@ -171,7 +175,7 @@ test.
 | Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
-| Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5) | `make test` (top, ecc) |
+| Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5); the four reorder cases pass again on Verilator with the RTL of b799edd | `make test` (top, ecc) |
 | Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator; the 2-core subset (unit directories and the two layout-size tests) 66 passed (CI run of 2570ff5) | `make test-team` |
 
 ## Known issues
@@ -309,11 +313,10 @@ test.
   cycles in its register, and still leaves if its pair goes down then. The
   overload pause check cannot see when a packet closed, and does not check
   the resend order or held exempt packets.
-- Reorder buffer: delivery stops for 1,026 cycles while the free list is
-  rebuilt after a bad link read by the refill. Two cut lists share one
-  sweep, but a third list cut while two are swept waits for the older one,
-  so its blocks can return up to about 2,560 cycles after its error, above
-  the 2,048 of the specification. No test cuts three lists in one sweep.
+- Reorder buffer: the 2,048-cycle bound of a cut list counts from the end
+  of its tick, which a stalled stream sink can delay after the link error,
+  and a bad link read by the refill while the free list is rebuilt starts
+  the rebuild again, so that bound counts from the last such error.
 - Receive side: a carried acknowledgment restarts the `ACK_COUNT` count
   only when it covers the whole state (R empty), and the restart lands
   one packet late when the report arrives while its context is in the
@@ -321,9 +324,14 @@ test.
   data packet lost on the link loses the acknowledgment it carried, and
   the sender's timeout recovers it. The receive data grant can leave an
   issue slot empty when the chosen scanner group has emptied.
-- While six tick-closes are owed at the ingress, the event ports are held
-  not ready, and the ingress keeps separate round robins for even and odd
-  cycles (found by reasoning, no test).
+- Ingress: the event ports are held while six or more markers are owed,
+  as the interface specification gives, for as long as the read side
+  keeps the queue full (`hold_for_owed_markers`). The concentrator's bound
+  of 62 other grants holds for a full queue; with room for more than two
+  entries a register can sit out a set while that parity's round robin
+  passes it, and no bound has been derived for such mixed limits
+  (`alternating_offers_starvation` measured 67 other entries and 36
+  cycles).
 - Checks: outside the memory error tests STAT[17] and STAT[20] are checked
   only as a sum, STAT[26] as a lower bound and STAT[43] as zero without an
   RNR or restart. The memory error tests bound them from the times at the
