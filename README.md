@@ -149,10 +149,14 @@ test.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.97 to 1.09 when last printed) | `make test` (ingress) |
+| Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.979, 0.969, 1.041, 1.086 on b799edd, the same as before its concentrator change) | `make test` (ingress) |
+| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 127 to 129 entries per port in 4,000 cycles, at most 67 other entries between two of one port (the test allows 62 and 8 more granted before the port offers again), waits of at most 36 cycles (b799edd; on 91763ae 16 ports got 3 or 4 entries and waited up to 3,995 cycles) | `make test` (ingress) |
+| Event ports held for owed markers (`hold_for_owed_markers`) | not ready while six or more are owed, no offer lost | held 409 cycles with the read side stalled, ready 6 cycles after it resumed, every offer delivered once (b799edd) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
 | Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
 | Reorder drain with its oldest tick open, events per cycle out / in | 2 | 2.000 / 1.990 | `make test` (reorder) |
+| Reorder lists cut by bad links 64 cycles apart, three and four in one sweep: blocks of each list back after its error | 2,048 cycles | three lists 20, 996, 940 cycles; four lists 20, 998, 942, 886 cycles; every cut tick and the tick after them within 400 cycles of the error, no block lost or returned twice (45b1aa1; on 91763ae both cases fail, a cut tick waiting for the sweep) | `make test` (reorder) |
+| Reorder delivery while the free list is rebuilt after a bad link read by the refill | 2 events per cycle, rebuild within 2,048 cycles | 2.000 events per cycle over the 907 cycles of backlog during the rebuild, and 2.000 over 835 with a bin cut during it (45b1aa1, e7076b9; on 91763ae delivery stops during the rebuild and the case fails) | `make test` (reorder) |
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 27 cycles (worst of 28, team simulator, 14ccaaf) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
@@ -160,19 +164,19 @@ test.
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at both sizes by one endpoint, -222 ps / -103 ps, the assembler's age candidate into the send directory's window count (3c101c0, the same on 0cfe4f5); the merged RTL before the fixes failed by -398 ps at 528 endpoints / -141 ps at 4 (2570ff5) | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on 5b9ef85, +101.9 ps / +136.3 ps, no failing endpoint; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at one compare point (`u_dir.win_open_q`), so the target fails | `make equiv` |
-| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 2570ff5 in 290 s, one flat job (the send side's unit proof is still open, so the chain to the RTL is not complete for it) | `make equiv-route` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
+| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 2570ff5 in 290 s, one flat job (that netlist's send unit was never proved, so the chain to the RTL is not complete for it; the send unit of 5b9ef85 is proved, but its netlist has not been laid out) | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | passes on the synthesized netlist of 2570ff5: every control output known from X through reset, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes (0.42 us per minute), at most 10.7 GB; the routed netlist not yet run | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
 | Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 24 s; the rows and descriptors by a bounded run of depth 12 in 161 s (process time, load average about 60, RTL of this landing) | `make formal` |
-| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (the wheel lists in 16 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
+| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s, the wheel lists in 16 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
-| Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5) | `make test` (top, ecc) |
+| Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5); the four reorder cases pass again on Verilator with the RTL of b799edd | `make test` (top, ecc) |
 | Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator; the 2-core subset (unit directories and the two layout-size tests) 66 passed (CI run of 2570ff5) | `make test-team` |
 
 ## Known issues
@@ -242,19 +246,16 @@ test.
   before it go first. The tick-close builder offers a read in every cycle
   of a build but three and adds 12 cycles after the last read, so the
   remedy lies in the send-context pipeline and ahead of the marker.
-- Timing: `make synth` fails at both sizes on 3c101c0, by one endpoint,
-  -222 ps at full size and -103 ps at layout size. The path runs from the
-  assembler's open flags through the search for the next age candidate
-  into the send directory's count of that stream's live slots
-  (`u_assembler/u_store.open_q[]` to `u_send/u_dir.win_open_new_q`). Two
-  attempts reduced it from -224 / -141 ps but did not close it: the late
-  keep flag now passes the registers, and a tree for the stream pick gave
-  no gain and was taken back. Closing it needs the next candidate from a
-  register, a cycle earlier, without losing the back-to-back age closes,
-  or a window answer one cycle later. Every other failing path of the
-  merged design was fixed. Paths near the period move between runs: an
-  assembler path that the fixes did not touch failed by 87 ps at layout
-  size in one run (2cab418) and passed in the others.
+- Timing: `make synth` meets the clock at both sizes on 5b9ef85, whose
+  send directory keeps a registered count of live slots per stream for
+  the window query of the age close. At full size the counts take 18,432
+  registers (2,048 streams of 9 bits) in flops, above the 4,096-bit rule
+  for arrays, because every cycle reads them at three streams; the full
+  build grows by 12,928 um2 (6.0%) against 3c101c0. A macro would need
+  two copies, and a bit per stream kept by the context pipeline (next
+  close parks) would be smaller, neither tried. Paths near the period move
+  between runs: an assembler path that no fix touched failed by 87 ps at
+  layout size in one earlier run (2cab418) and passed in the others.
 - Layout: on the RTL of 2570ff5 the committed flow fails at detailed
   route (`make pnr-route`): 406 violations are left, all at the pin edges
   of five `fakeregfile_128x64` macros, although the macro placement written
@@ -267,15 +268,16 @@ test.
   GDS has had no design-rule check beyond the router's and its memory
   macros are empty cells. `rst_ni` has no synchronizer. The full size has
   never been laid out.
-- Equivalence: on the netlist of 2570ff5 the send check ends without an
-  answer after 3,610 s; the one open compare point is the D input of
-  `u_dir.win_open_q`, a 256-bit count compared with the window (41,497
-  gates over 3,080 inputs and registers). A check of the whole top with
-  the synthesis stages as hints also ended without an answer (4,144 s),
-  so the send side of this netlist is not proved. The gate-level
-  short cases passed on the synthesized netlist of 2570ff5 only; the
-  routed netlist and the longer basic tests have not been run at gate
-  level.
+- Equivalence: on the netlist of 5b9ef85 the send check is proved (1,497 s),
+  but the other units and the top were not checked again on it, and that
+  netlist has not been laid out. On the netlist of 2570ff5, the one laid
+  out and routed, the send check ended without an answer after 3,610 s at
+  the D input of `u_dir.win_open_q`, the wide count that 5b9ef85 removed,
+  and a check of the whole top with the synthesis stages as hints also
+  ended without an answer (4,144 s), so the send side of the routed
+  netlist is not proved. The gate-level short cases passed on the
+  synthesized netlist of 2570ff5 only; the routed netlist and the longer
+  basic tests have not been run at gate level.
 - Endpoint silence: the count moves in steps of 256 cycles, so it fires
   between `SILENCE_TIMEOUT` and 512 cycles later. A pair that is down for
   longer than `SILENCE_TIMEOUT` with held packets fails its streams, which
@@ -312,11 +314,10 @@ test.
   cycles in its register, and still leaves if its pair goes down then. The
   overload pause check cannot see when a packet closed, and does not check
   the resend order or held exempt packets.
-- Reorder buffer: delivery stops for 1,026 cycles while the free list is
-  rebuilt after a bad link read by the refill. Two cut lists share one
-  sweep, but a third list cut while two are swept waits for the older one,
-  so its blocks can return up to about 2,560 cycles after its error, above
-  the 2,048 of the specification. No test cuts three lists in one sweep.
+- Reorder buffer: the 2,048-cycle bound of a cut list counts from the end
+  of its tick, which a stalled stream sink can delay after the link error,
+  and a bad link read by the refill while the free list is rebuilt starts
+  the rebuild again, so that bound counts from the last such error.
 - Receive side: a carried acknowledgment restarts the `ACK_COUNT` count
   only when it covers the whole state (R empty), and the restart lands
   one packet late when the report arrives while its context is in the
@@ -324,9 +325,14 @@ test.
   data packet lost on the link loses the acknowledgment it carried, and
   the sender's timeout recovers it. The receive data grant can leave an
   issue slot empty when the chosen scanner group has emptied.
-- While six tick-closes are owed at the ingress, the event ports are held
-  not ready, and the ingress keeps separate round robins for even and odd
-  cycles (found by reasoning, no test).
+- Ingress: the event ports are held while six or more markers are owed,
+  as the interface specification gives, for as long as the read side
+  keeps the queue full (`hold_for_owed_markers`). The concentrator's bound
+  of 62 other grants holds for a full queue; with room for more than two
+  entries a register can sit out a set while that parity's round robin
+  passes it, and no bound has been derived for such mixed limits
+  (`alternating_offers_starvation` measured 67 other entries and 36
+  cycles).
 - Checks: outside the memory error tests STAT[17] and STAT[20] are checked
   only as a sum, STAT[26] as a lower bound and STAT[43] as zero without an
   RNR or restart. The memory error tests bound them from the times at the
@@ -349,24 +355,28 @@ test.
   start of the `RESYNC` write, and still judges a tick whose first beat
   comes within 16 cycles by the tick-closes before the cut, since neither
   the restart's latency nor the release's is specified.
-- Proofs (Formal proofs chapter): `make formal` proves the FIFO, the
-  error log, the transmit credit counters, the reorder block lists, the
-  ingress queue, the assembler's input window, the retransmit slot states
-  on a directory of 64 slots, and the send window and the on-wheel bit one
-  context update at a time. The assembler's packets are proved by
-  induction at two open assemblers, two streams, four slots and packets of
-  six events, with the input window replaced by a queue of two and the CRC
-  left free; the rows and descriptors are checked by a bounded run of depth
-  12 only, which covers the first full packet. The timer wheel's lists are
-  proved at eight slots and four streams without memory errors. The
-  context pipeline's forwarding has no proof and is checked by assertions
-  in simulation only. The reorder proofs leave out RAM errors and the
-  sweep, and prove the store at two bins and four blocks, where the free
-  list is never used, and the free list apart at eight blocks. The
-  ingress proofs leave out the tick markers and take the port registers
-  and credits of `thr_ingress` as a copy in the wrapper. The transmit
-  credit proof counts a flit when the framer loads it, one cycle before
-  the port.
+- Proofs (Formal proofs chapter): `make formal` proves the FIFO, the error
+  log, the transmit credit counters, the reorder block lists, the ingress
+  queue, the assembler's input window, the retransmit slot states on a
+  directory of 64 slots, and the send window and the on-wheel bit one
+  context update at a time. The live count per stream of the window query
+  (task `count` of the slot proof, run by naming it) passed its base case,
+  but its induction step gave no answer in 72 minutes (2,218 s of solver
+  time) and was stopped, so the count is checked by assertions in
+  simulation only, at three streams per cycle. The assembler's packets are
+  proved by induction at two open assemblers, two streams, four slots and
+  packets of six events, with the input window replaced by a queue of two
+  and the CRC left free; the rows and descriptors are checked by a bounded
+  run of depth 12 only, which covers the first full packet. The timer
+  wheel's lists are proved at eight slots and four streams without memory
+  errors. The context pipeline's forwarding has no proof and is checked by
+  assertions in simulation only. The reorder proofs leave out RAM errors
+  and the sweep, and prove the store at two bins and four blocks, where
+  the free list is never used, and the free list apart at eight blocks.
+  The ingress proofs leave out the tick markers and take the port
+  registers and credits of `thr_ingress` as a copy in the wrapper. The
+  transmit credit proof counts a flit when the framer loads it, one cycle
+  before the port.
 - Timer wheel flushes: the wheel marks the entries queued before a flush
   with a one-bit generation, so a second flush before they are dropped
   (up to nine cycles for the insertion queue, longer behind a due stream
