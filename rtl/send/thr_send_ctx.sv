@@ -180,7 +180,9 @@ module thr_send_ctx
   logic [2:0] fwd;
   thr_send_ctx_t s1_ctx;
 
-  assign fwd[0] = ctx_op_writes(s2_q.op) && (s2_q.stream == s1_q.stream);
+  // a sequence read writes only the word of a stream it fails
+  assign fwd[0] = (ctx_op_writes(s2_q.op) || ((s2_q.op == OP_SEQ_RD) && s2_unc_q))
+                  && (s2_q.stream == s1_q.stream);
   assign fwd[1] = s3_q.write && (s3_q.op.stream == s1_q.stream);
   assign fwd[2] = s4_write_q && (s4_stream_q == s1_q.stream);
 

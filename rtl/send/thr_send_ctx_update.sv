@@ -419,12 +419,13 @@ module thr_send_ctx_update
     endcase
 
     // A context read with an uncorrectable error fails its stream. Its slots are freed whatever
-    // their sequence and the wheel is rebuilt, because the on-wheel bit cannot be trusted. Markers
-    // and sequence reads only return what was read, and a restart rewrites the word anyway. An op
-    // that takes its word from the pipeline fails the stream as well, unless an op ahead of it
-    // has already seen the damage or the stream has already failed.
+    // their sequence and the wheel is rebuilt, because the on-wheel bit cannot be trusted. A
+    // sequence read writes the failed word and answers with its new N. Markers do not use the
+    // word, and a restart rewrites it anyway. An op that takes its word from the pipeline fails
+    // the stream as well, unless an op ahead of it has already seen the damage or the stream has
+    // already failed.
     result_o.unc_seen = unc_i || seen;
-    if (unc_i && !(op_i.op inside {OP_NONE, OP_MARKER, OP_SEQ_RD, OP_RESTART})
+    if (unc_i && !(op_i.op inside {OP_NONE, OP_MARKER, OP_RESTART})
         && !(piped_i && (seen || ctx.failed))) begin
       result_o.admit = 1'b0;
       result_o.paused_expiry = 1'b0;
@@ -442,6 +443,8 @@ module thr_send_ctx_update
       result_o.ctx.tick_first = safe_seq;
       result_o.ctx.prev_count = '0;
       result_o.skip_seq = safe_seq;
+      result_o.rsp_seq = safe_seq;
+      result_o.write = 1'b1;
       result_o.match.all = 1'b1;
       result_o.ecc_fail = 1'b1;
       result_o.ctx.on_wheel = 1'b1;

@@ -817,7 +817,8 @@ async def ecc_wheel_rebuild(dut):
 @cocotb.test()
 async def ecc_injected_context_errors(dut):
     """Through the injection port: a single flip in a context is corrected and changes nothing, a
-    double flip (data bits 0 and 1, so N = 3 reads as 0) fails the stream at its next read."""
+    double flip (data bits 0 and 1, so N = 3 reads as 0) fails the stream at its next read, a
+    sequence read, which answers with the sequence of the SKIP."""
     tb = SendTb(dut, seed=34, tc_resend=400)
     await tb.start()
     s = stream_of(2, 30)
@@ -839,12 +840,13 @@ async def ecc_injected_context_errors(dut):
     tb.ack(s, 2, ACK_SACK)
     assert await tb.run_until(lambda: len(tb.inject_done_log) == 2, 50)
     tb.seq_read(s)
-    await tb.drain()
-    assert not tb.fail_pulse_log, "a sequence read only returns what was read"
-    tb.ack(s, 3)
     assert await tb.run_until(lambda: tb.fail_pulse_log, 50)
+    assert [v for _, v, _ in tb.seq_rsp_log] == [0x6000]
     mark_failed(tb, s, 0x6000)
     await tb.run(20)
+    tb.ack(s, 3)
+    await tb.drain()
+    assert len(tb.fail_pulse_log) == 1
     assert (ERR_CTX_ECC, s) in [(r["cause"], r["id"]) for _, r in tb.err_log]
     assert [k for _, k in tb.skip_log] == [dict(stream=s, seq=0x6000)]
     assert int(dut.free_slots_o.value) == NUM_SLOTS
