@@ -162,6 +162,7 @@ module thr_top
   logic                seq_rd_ready;
   logic [STREAM_W-1:0] seq_rd_stream;
   logic [TICK_W-1:0]   seq_rd_tick;
+  logic                seq_rd_busy;
   logic                seq_rsp_valid;
   logic [SEQ_W-1:0]    seq_rsp_seq;
   logic [SLOT_W:0]     free_slots;
@@ -436,6 +437,7 @@ module thr_top
     .seq_rd_ready_o (seq_rd_ready),
     .seq_rd_stream_i(seq_rd_stream),
     .seq_rd_tick_i  (seq_rd_tick),
+    .seq_rd_busy_i  (seq_rd_busy),
     .seq_rsp_valid_o(seq_rsp_valid),
     .seq_rsp_seq_o  (seq_rsp_seq),
     .rnr_valid_i    (rnr_valid),
@@ -527,6 +529,7 @@ module thr_top
     .seq_rd_ready_i  (seq_rd_ready),
     .seq_rd_stream_o (seq_rd_stream),
     .seq_rd_tick_o   (seq_rd_tick),
+    .seq_rd_busy_o   (seq_rd_busy),
     .seq_rsp_valid_i (seq_rsp_valid),
     .seq_rsp_seq_i   (seq_rsp_seq),
     .link_tx_valid_o (link_tx_valid_o),

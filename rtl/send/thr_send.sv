@@ -58,6 +58,7 @@ module thr_send
     output logic                seq_rd_ready_o,
     input  logic [STREAM_W-1:0] seq_rd_stream_i,
     input  logic [  TICK_W-1:0] seq_rd_tick_i,
+    input  logic                seq_rd_busy_i,
     output logic                seq_rsp_valid_o,
     output logic [   SEQ_W-1:0] seq_rsp_seq_o,
 
@@ -348,6 +349,7 @@ module thr_send
       .seq_rd_ready_o (seq_rd_ready_o),
       .seq_rd_stream_i(seq_rd_stream_i),
       .seq_rd_tick_i  (seq_rd_tick_i),
+      .seq_rd_busy_i  (seq_rd_busy_i),
       .due_valid_i    (due_valid),
       .due_ready_o    (due_ready),
       .due_stream_i   (due_stream),

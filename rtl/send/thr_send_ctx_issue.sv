@@ -23,6 +23,7 @@ module thr_send_ctx_issue
     output logic                        seq_rd_ready_o,
     input  logic         [STREAM_W-1:0] seq_rd_stream_i,
     input  logic         [  TICK_W-1:0] seq_rd_tick_i,
+    input  logic                        seq_rd_busy_i,
     input  logic                        due_valid_i,
     output logic                        due_ready_o,
     input  logic         [STREAM_W-1:0] due_stream_i,
@@ -39,11 +40,8 @@ module thr_send_ctx_issue
 );
 
   localparam int unsigned IN_DEPTH = 2;
-  localparam int unsigned STAMP_W = 2;
 
-  // a read with the count of closes and markers queued when it arrived
   typedef struct packed {
-    logic [STAMP_W-1:0]  stamp;
     logic [TICK_W-1:0]   tick;
     logic [STREAM_W-1:0] stream;
   } seq_entry_t;
@@ -100,29 +98,8 @@ module thr_send_ctx_issue
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // Every close and marker is counted in and out of its queue, modulo 4 as the queue holds two.
-  // A read takes the count in, with a close of the same cycle, and may go once the count out has
-  // reached it, so it follows every close and marker that came before it.
-  logic [STAMP_W-1:0] close_in_q;
-  logic [STAMP_W-1:0] close_out_q;
-  logic               close_push;
-  logic               seq_ahead;
-
-  assign close_push = close_valid_i && close_ready_o;
-  assign seq_push.stamp = close_in_q + STAMP_W'(close_push);
-  assign seq_push.tick = seq_rd_tick_i;
+  assign seq_push.tick   = seq_rd_tick_i;
   assign seq_push.stream = seq_rd_stream_i;
-  assign seq_ahead = close_out_q != seq_head.stamp;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_in_q  <= '0;
-      close_out_q <= '0;
-    end else begin
-      close_in_q  <= close_in_q + STAMP_W'(close_push);
-      close_out_q <= close_out_q + STAMP_W'(close_pop);
-    end
-  end
 
   thr_fifo #(
       .WIDTH($bits(seq_entry_t)),
@@ -145,7 +122,20 @@ module thr_send_ctx_issue
   assign ack_ready_o = ack_push_ready && enable_i;
   assign seq_rd_ready_o = seq_push_ready && enable_i;
 
-  // issue, acknowledgments and timer checks first
+  // marker hold
+  // A context keeps the closes of its last two emit ticks, so a read is exact only while at most
+  // one marker has passed it. A marker therefore waits while a read for a tick before the last
+  // marker issued is queued or still to be offered by the tick-close builder. Reads of one build
+  // are offered in tick order and go at least every other cycle, so the wait is short.
+  logic [TICK_W-1:0] last_mark_q;
+  logic              old_read;
+  logic              marker_held;
+
+  assign old_read = (seq_q_valid && (seq_head.tick != last_mark_q))
+                    || (seq_rd_busy_i && (seq_rd_tick_i != last_mark_q));
+  assign marker_held = close_head.marker && old_read;
+
+  // issue
   // Every op is issued only when the queues behind the pipeline have room for the ops already in
   // flight, so the pipeline itself never stalls.
   logic running_q;
@@ -154,41 +144,51 @@ module thr_send_ctx_issue
   logic peer_go;
   logic seq_go;
   logic close_go;
-  logic skip_room;
+  logic ack_room;
   logic close_room;
-  logic turn;
-  logic seq_turn;
-  logic close_turn;
-  logic turn_taken_q;
+  logic skip_room;
+  logic due_ok;
+  logic peer_ok;
+  logic close_ok;
+  logic other_waits;
+  logic read_turn;
+  logic read_went_q;
+  logic read_waited_q;
 
-  // A sequence read at the head of its queue has the turn unless a read went in the cycle before,
-  // so the reads of a tick-close keep half of the issue slots under any other load. While a close
-  // or marker that came before the read is still queued, that close goes first and the turn is
-  // kept. A read answers for the tick it carries, so the closes behind it need not go first.
-  assign turn = running_q && seq_q_valid && !turn_taken_q;
+  assign ack_room = ins_space_i && (admit_count_i <= AckAdmitLimit);
   assign close_room = ins_space_i && (admit_count_i <= CloseAdmitLimit);
-  assign seq_turn = turn && !seq_ahead;
-  assign close_turn = turn && seq_ahead && close_q_valid && close_room;
   assign skip_room = skip_count_i <= SkipLimit;
-  assign ack_go = running_q && ack_q_valid && ins_space_i && (admit_count_i <= AckAdmitLimit)
-                  && !seq_turn && !close_turn;
-  assign due_go = running_q && due_valid_i && ins_space_i && skip_room && !ack_go && !seq_turn
-                  && !close_turn;
+  assign due_ok = due_valid_i && ins_space_i && skip_room;
   // the rebuild sweep is long and lets closes go first
-  assign peer_go = running_q && peer_op_valid_i && ins_space_i && skip_room
-                   && (admit_count_i <= CloseAdmitLimit) && !ack_go && !due_go && !seq_turn
-                   && !close_turn && !((peer_op_i.op == OP_REARM) && close_q_valid);
-  // A close never passes a read that may go, so the count out never passes a read's count in.
-  assign close_go = close_turn || (running_q && close_q_valid && close_room && !ack_go && !due_go
-                                   && !peer_go && !(seq_q_valid && !seq_ahead));
-  assign seq_go = seq_turn || (running_q && seq_q_valid && !seq_ahead && !ack_go && !due_go
-                               && !peer_go && !close_go);
+  assign peer_ok = peer_op_valid_i && ins_space_i && skip_room
+                   && (admit_count_i <= CloseAdmitLimit)
+                   && !((peer_op_i.op == OP_REARM) && close_q_valid);
+  assign close_ok = close_q_valid && close_room && !marker_held;
+  assign other_waits = due_ok || peer_ok || close_ok;
+
+  // Acknowledgments go first, then sequence reads. A read yields to a waiting timer check, peer
+  // operation or close after it went in the cycle before, and a read held in the cycle before
+  // goes ahead of an acknowledgment, so reads and acknowledgments each keep at least every other
+  // issue slot.
+  assign read_turn = running_q && seq_q_valid && read_waited_q;
+  assign ack_go = running_q && ack_q_valid && ack_room && !read_turn;
+  assign seq_go = read_turn
+                  || (running_q && seq_q_valid && !ack_go && !(read_went_q && other_waits));
+  assign due_go = running_q && due_ok && !ack_go && !seq_go;
+  assign peer_go = running_q && peer_ok && !ack_go && !seq_go && !due_go;
+  assign close_go = running_q && close_ok && !ack_go && !seq_go && !due_go && !peer_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_taken_q <= 1'b0;
+      read_went_q   <= 1'b0;
+      read_waited_q <= 1'b0;
+      last_mark_q   <= '0;
     end else begin
-      turn_taken_q <= seq_turn;
+      read_went_q   <= seq_go;
+      read_waited_q <= running_q && seq_q_valid && !seq_go;
+      if (close_go && close_head.marker) begin
+        last_mark_q <= close_head.tick;
+      end
     end
   end
 
@@ -212,13 +212,10 @@ module thr_send_ctx_issue
     issue_o = '0;
     issue_o.close = close_head;
     issue_o.ack = ack_head;
-    if (seq_turn) begin
+    if (seq_go) begin
       issue_o.op = OP_SEQ_RD;
       issue_o.stream = seq_head.stream;
       issue_o.close.tick = seq_head.tick;
-    end else if (close_turn) begin
-      issue_o.op = close_head.marker ? OP_MARKER : OP_CLOSE;
-      issue_o.stream = close_head.stream;
     end else if (ack_go) begin
       issue_o.op = OP_ACK;
       issue_o.stream = ack_head.stream;
@@ -232,10 +229,6 @@ module thr_send_ctx_issue
     end else if (close_go) begin
       issue_o.op = close_head.marker ? OP_MARKER : OP_CLOSE;
       issue_o.stream = close_head.stream;
-    end else if (seq_go) begin
-      issue_o.op = OP_SEQ_RD;
-      issue_o.stream = seq_head.stream;
-      issue_o.close.tick = seq_head.tick;
     end else begin
       issue_o.op = OP_NONE;
     end
@@ -245,11 +238,12 @@ module thr_send_ctx_issue
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_KNOWN(issue_known, issue_o.op)
   `THR_ASSERT(one_issue, $onehot0({ack_go, due_go, peer_go, close_go, seq_go}))
-  `THR_ASSERT(read_waits_one_cycle,
-              seq_q_valid && !seq_ahead && running_q && !seq_go |=> seq_go || !running_q)
-  `THR_ASSERT(read_waits_for_two_closes,
-              seq_q_valid |-> STAMP_W'(seq_head.stamp - close_out_q) <= 2)
-  `THR_ASSERT(closes_counted, STAMP_W'(close_in_q - close_out_q) <= 2)
+  `THR_ASSERT(read_waits_one_cycle, seq_q_valid && running_q && !seq_go |=> seq_go || !running_q)
+  `THR_ASSERT(ack_waits_one_cycle,
+              ack_q_valid && ack_room && running_q && !ack_go |=> ack_go || !(ack_room && running_q))
+  `THR_ASSERT(reads_in_tick_order,
+              seq_q_valid && seq_rd_busy_i |-> !tick_before(seq_rd_tick_i, seq_head.tick))
+  `THR_COVER(marker_waits_for_read, marker_held && close_q_valid && close_room)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

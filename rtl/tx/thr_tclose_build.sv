@@ -31,6 +31,7 @@ module thr_tclose_build
     input  logic                seq_rd_ready_i,
     output logic [STREAM_W-1:0] seq_rd_stream_o,
     output logic [  TICK_W-1:0] seq_rd_tick_o,
+    output logic                seq_rd_busy_o,
     input  logic                seq_rsp_valid_i,
     input  logic [   SEQ_W-1:0] seq_rsp_seq_i,
 
@@ -85,6 +86,8 @@ module thr_tclose_build
   logic          [NUM_ENDPOINTS-1:0] resend_due_d;
   logic          [NUM_ENDPOINTS-1:0] armed_q;
   logic          [NUM_ENDPOINTS-1:0] armed_d;
+  logic          [NUM_ENDPOINTS-1:0] current_q;
+  logic          [NUM_ENDPOINTS-1:0] current_d;
   logic          [       TICK_W-1:0] mark_tick_q;
 
   // buffers
@@ -120,11 +123,15 @@ module thr_tclose_build
   // New tick-closes to peers that acknowledged their last one go first, then the other new ones,
   // then rebuilds. A peer that never acknowledges lists every changed core in each build, so its
   // builds and rebuilds would otherwise hold back the tick-closes of the peers that answer.
+  // A rebuild is started only for an endpoint in sub_mask whose built tick is the newest marked
+  // one, because the contexts answer exactly only for a tick that at most one marker has passed.
   logic [NUM_ENDPOINTS-1:0] due_answered;
+  logic [NUM_ENDPOINTS-1:0] due_rebuild;
 
   assign due_answered = new_due_q & (acked_q | ~built_q);
+  assign due_rebuild = resend_due_q & current_q & sub_mask_i;
   assign due = (due_answered != '0) ? due_answered
-             : (new_due_q != '0) ? new_due_q : resend_due_q;
+             : (new_due_q != '0) ? new_due_q : due_rebuild;
   assign due_upper = due & ({NUM_ENDPOINTS{1'b1}} << next_ep_q);
   assign pick = init_done_i && !req_busy_q && (buf_state_q[wr_ptr_q] == BUF_FREE) && (|due);
 
@@ -217,6 +224,7 @@ module thr_tclose_build
   assign seq_rd_valid_o = req_busy_q && tag_push_ready;
   assign seq_rd_stream_o = req_stream;
   assign seq_rd_tick_o = req_tick_q;
+  assign seq_rd_busy_o = req_busy_q;
   assign read_take = seq_rd_valid_o && seq_rd_ready_i;
 
   assign tag_push.buffer = req_buffer_q;
@@ -225,9 +233,11 @@ module thr_tclose_build
   assign tag_push.last = (req_rest == '0) || req_cut_q;
 
   // A rebuild still reading when a new tick-close for its endpoint becomes due is superseded by
-  // that build. Its next read is made its last and the buffer is dropped unsent, so that the
-  // first builds of the other peers do not wait behind the rest of its reads.
-  assign req_cut = req_busy_q && req_rebuild_q && !req_cut_q && new_due_q[req_ep_q];
+  // that build, and one for an endpoint that has left sub_mask is not wanted. Its next read is
+  // made its last and the buffer is dropped unsent, so that the first builds of the other peers
+  // do not wait behind the rest of its reads.
+  assign req_cut = req_busy_q && req_rebuild_q && !req_cut_q
+                   && (new_due_q[req_ep_q] || !sub_mask_i[req_ep_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -512,6 +522,7 @@ module thr_tclose_build
       new_due_d[e]       = new_due_q[e];
       resend_due_d[e]    = resend_due_q[e];
       armed_d[e]         = armed_q[e];
+      current_d[e]       = current_q[e];
 
       // resend timer
       if (start_i && (start_ep == EP_W'(e)) && !acked_q[e] && (resend_i != '0)) begin
@@ -545,12 +556,16 @@ module thr_tclose_build
           built_d[e]         = 1'b1;
           acked_d[e]         = 1'b0;
           armed_d[e]         = 1'b0;
+          current_d[e]       = 1'b1;
         end
       end
 
       // new tick
       if (mark_valid_i && sub_mask_i[e]) begin
         new_due_d[e] = 1'b1;
+      end
+      if (mark_valid_i) begin
+        current_d[e] = 1'b0;
       end
 
       // changed core, set wins over clear and copy
@@ -574,6 +589,7 @@ module thr_tclose_build
       new_due_q    <= '0;
       resend_due_q <= '0;
       armed_q      <= '0;
+      current_q    <= '0;
       mark_tick_q  <= '0;
     end else begin
       changed_acked_q <= changed_acked_d;
@@ -585,6 +601,7 @@ module thr_tclose_build
       new_due_q       <= new_due_d;
       resend_due_q    <= resend_due_d;
       armed_q         <= armed_d;
+      current_q       <= current_d;
       if (mark_valid_i) begin
         mark_tick_q <= mark_tick_i;
       end

@@ -59,6 +59,7 @@ module thr_tx
     input  logic                seq_rd_ready_i,
     output logic [STREAM_W-1:0] seq_rd_stream_o,
     output logic [  TICK_W-1:0] seq_rd_tick_o,
+    output logic                seq_rd_busy_o,
     input  logic                seq_rsp_valid_i,
     input  logic [   SEQ_W-1:0] seq_rsp_seq_i,
 
@@ -255,6 +256,7 @@ module thr_tx
       .seq_rd_ready_i  (seq_rd_ready_i),
       .seq_rd_stream_o (seq_rd_stream_o),
       .seq_rd_tick_o   (seq_rd_tick_o),
+      .seq_rd_busy_o   (seq_rd_busy_o),
       .seq_rsp_valid_i (seq_rsp_valid_i),
       .seq_rsp_seq_i   (seq_rsp_seq_i),
       .valid_o         (tclose_valid),

@@ -178,6 +178,83 @@ async def read_keeps_its_share(dut):
     tb.check()
 
 
+@cocotb.test()
+async def read_exact_across_two_markers(dut):
+    """The reads of one build for tick 7 are still offered while markers 8 and 9 and a close of
+    tick 10 wait behind them: marker 9 waits for the reads, and each lists the packets up to the
+    marker of tick 7 only."""
+    tb = SendTb(dut, seed=46)
+    await tb.start()
+    a = stream_of(2, 7)
+    busy = stream_of(1, 9)
+    listed = [stream_of(c, 8) for c in range(14)] + [a]
+    for _ in range(2):
+        tb.send(tb.packet(a, 1, tick=7))
+    assert await tb.run_until(lambda: len(tb.close_log) == 2, 500)
+    tb.marker(7)
+    assert await tb.run_until(lambda: len(tb.mark_log) == 1, 100)
+
+    # acknowledgments at U take every issue slot they can, so the reads go every other cycle
+    for _ in range(60):
+        tb.ack(busy, 0)
+    await tb.run(2)
+    first = len(tb.seq_rsp_log)
+    for s in listed:
+        tb.seq_read(s, 7)
+    tb.send(tb.packet(a, 1, tick=8))
+    tb.marker(8)
+    tb.send(tb.packet(a, 1, tick=9))
+    tb.marker(9)
+    tb.send(tb.packet(a, 1, tick=10))
+    assert await tb.run_until(lambda: len(tb.seq_rsp_log) == first + len(listed), 300)
+    assert await tb.run_until(lambda: len(closes_of(tb, a)) == 5 and len(tb.mark_log) == 3, 300)
+    answers = [v for _, v, _ in tb.seq_rsp_log[first:]]
+    assert answers == [0] * (len(listed) - 1) + [2], answers
+    last_read = tb.seq_rsp_log[-1][0]
+    mark_9 = next(cycle for cycle, tick, *_ in tb.mark_log if tick == 9)
+    tb.log.info(f"last read answered at {last_read}, marker 9 at {mark_9}")
+    assert mark_9 > last_read
+
+    # reads for the later ticks answer as of their own markers
+    await tb.run(6)
+    assert await read_after_tick(tb, [a], 8) == [3]
+    assert await read_after_tick(tb, [a], 9) == [4]
+    await tb.drain()
+    for s in (a, busy):
+        await ack_sent(tb, s)
+    tb.check()
+
+
+@cocotb.test()
+async def ctx_error_on_read_fails_stream(dut):
+    """A sequence read that meets a damaged context word fails the stream with CTX_ECC and
+    answers with the sequence of its SKIP."""
+    tb = SendTb(dut, seed=47, base_timeout=600, tc_resend=500)
+    await tb.start()
+    s = stream_of(5, 2)
+    other = stream_of(6, 2)
+    for _ in range(2):
+        tb.send(tb.packet(s, 2, tick=3))
+    tb.send(tb.packet(other, 1, tick=3))
+    assert await tb.run_until(lambda: len(tb.close_log) == 3, 500)
+    tb.marker(3)
+    assert await tb.run_until(lambda: len(tb.mark_log) == 1, 100)
+
+    # N = 2 reads as 0x8003
+    tb.flip_stored_bits(dut.u_ctx.u_ctx_ram, s, [0, 15])
+    assert await read_after_tick(tb, [s, other, s], 3) == [safe_seq(2), 1, safe_seq(2)]
+    assert await tb.run_until(lambda: tb.fail_pulse_log, 100)
+    mark_failed(tb, s, safe_seq(2))
+    await tb.run(20)
+    assert {(r["cause"], r["id"]) for _, r in tb.err_log} == {(ERR_CTX_ECC, s)}
+    assert len(tb.fail_pulse_log) == 1
+    assert [k for _, k in tb.skip_log] == [dict(stream=s, seq=safe_seq(2))]
+    await tb.drain()
+    await ack_sent(tb, other)
+    tb.check()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
 async def silent_walk(tb, peer):
     """Starts a walk of silent operations over the 32 streams of one endpoint, as the peer
     control does at the silence timeout, by loading its walk registers and the flop that

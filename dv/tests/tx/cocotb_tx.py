@@ -379,6 +379,51 @@ async def tclose_silent_peer(dut):
 
 
 @cocotb.test()
+async def tclose_rebuild_cut_off_sub_mask(dut):
+    """A rebuild for a peer that leaves sub_mask while it reads is cut after one more read and
+    dropped unsent, the peer gets no tick-close after that, and the others still get theirs."""
+    bench = Bench(dut, seed=25)
+    silent, others = 50, [3, 21]
+    bench.cfg["sub_mask"] = sum(1 << e for e in others + [silent])
+    bench.cfg["tc_resend"] = 100
+    bench.silent = {silent}
+    bench.peer_delay = (20, 60)
+    await bench.start()
+    for c in range(32):
+        bench.close_packet(c, silent)
+    bench.close_packet(0, others[0])
+    bench.mark(1)
+
+    async def until(cond, limit):
+        for _ in range(limit):
+            if cond():
+                return True
+            await bench.run(1)
+        return cond()
+
+    # the first tick-close to the silent peer leaves, then its rebuild starts reading
+    assert await until(lambda: any(t[1] == silent for t in bench.tclose_log), 400)
+    sent = max(t[0] for t in bench.tclose_log if t[1] == silent)
+    assert await until(lambda: any(r[0] > sent and r[2] == silent for r in bench.seq_reads), 400)
+    bench.cfg["sub_mask"] = sum(1 << e for e in others)
+    bench.cfg_dirty = True
+    cut = bench.now
+    await bench.run(200)
+    late_reads = [r for r in bench.seq_reads if r[0] > cut and r[2] == silent]
+    assert len(late_reads) <= 2, late_reads
+    assert not [t for t in bench.tclose_log if t[0] > cut and t[1] == silent]
+
+    # later ticks go to the others only, and the silent peer gets no resend
+    for tick in (2, 3):
+        bench.close_packet(tick, others[1])
+        bench.mark(tick)
+        await bench.run(300)
+    assert not [t for t in bench.tclose_log if t[0] > cut and t[1] == silent]
+    assert all(bench.peer_newest.get(e) == 3 for e in others), bench.peer_newest
+    bench.check()
+
+
+@cocotb.test()
 async def tclose_hazard(dut):
     """A core changed between a build and its rebuild is listed in the next tick."""
     bench = Bench(dut, seed=19)
