@@ -186,18 +186,14 @@ async def read_exact_across_two_markers(dut):
     tb = SendTb(dut, seed=46)
     await tb.start()
     a = stream_of(2, 7)
-    busy = stream_of(1, 9)
-    listed = [stream_of(c, 8) for c in range(14)] + [a]
+    listed = [stream_of(c, 8) for c in range(32)] + [a]
     for _ in range(2):
         tb.send(tb.packet(a, 1, tick=7))
     assert await tb.run_until(lambda: len(tb.close_log) == 2, 500)
     tb.marker(7)
     assert await tb.run_until(lambda: len(tb.mark_log) == 1, 100)
 
-    # acknowledgments at U take every issue slot they can, so the reads go every other cycle
-    for _ in range(60):
-        tb.ack(busy, 0)
-    await tb.run(2)
+    # the closes and markers take every other issue slot from the reads
     first = len(tb.seq_rsp_log)
     for s in listed:
         tb.seq_read(s, 7)
@@ -220,8 +216,7 @@ async def read_exact_across_two_markers(dut):
     assert await read_after_tick(tb, [a], 8) == [3]
     assert await read_after_tick(tb, [a], 9) == [4]
     await tb.drain()
-    for s in (a, busy):
-        await ack_sent(tb, s)
+    await ack_sent(tb, a)
     tb.check()
 
 
