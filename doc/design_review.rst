@@ -271,10 +271,12 @@ for none, and the test or run that covers it.
        before. The tick-close builder sends the tick of
        its build with the reads, and a read answers as of the marker of
        that tick, exactly while the stream has closed packets in at most
-       two later ticks (see the README known issues). Reads take every
-       other issue slot of the context pipeline.
+       two later ticks. A marker waits while reads for a tick before the
+       last marker are pending, which keeps that condition. Reads go
+       behind acknowledgments only and keep at least every other issue
+       slot of the context pipeline.
      - dv/tests/send: read_answers_for_the_marker, read_answers_for_its_tick,
-       read_keeps_its_share,
+       read_keeps_its_share, read_exact_across_two_markers,
        assertions read_lists_no_later_tick and
        read_lists_every_earlier_tick; dv/tests/top:
        test_tick_close_as_of_marker, test_rob_full_retransmissions,

@@ -95,17 +95,20 @@ min(U + 32, N). The current timeout is not stored either. It is ``base_timeout``
 2^20 - 1 cycles. Deadlines and the wheel use a 22-bit cycle count.
 
 Close, acknowledgment, sequence read and timer check requests wait in two-entry input queues.
-One operation per cycle is issued. A sequence read at the head of its queue has the turn unless
-the turn was taken in the cycle before. It goes first, or, while a close or marker accepted
-before it is still queued (two at most), that close goes first. Otherwise the priority is
-acknowledgment, timer check, peer control operation other than a rearm, close or marker, rearm,
-sequence read, except that a close does not pass a read that may go, so a read follows exactly
-the closes and markers accepted before it. The reads of one tick-close therefore take at least every other issue slot
-whatever else is waiting. With a read accepted in every cycle that the queue has room and no
-close queued ahead of them, the k-th read of a tick-close (from 0) is answered 4 + 2k cycles
-after the first one was accepted (``read_keeps_its_share``, ``make test``). An operation is
-issued only while the new-data queue, the wheel's insertion queue and the SKIP queue have room
-for it and for every operation already in the pipeline, so the pipeline never stalls.
+One operation per cycle is issued, in this priority: acknowledgment, sequence read, timer check,
+peer control operation other than a rearm, close or marker, rearm. Two exceptions keep every
+class moving. A read that went in the cycle before yields to a waiting timer check, peer
+operation or close, and a read that was held in the cycle before goes ahead of an
+acknowledgment. Reads and acknowledgments therefore each keep at least every other issue slot
+whatever else is waiting, and a read takes every slot that no acknowledgment needs while
+nothing else waits. An acknowledgment waits at most one cycle for a read, so reads do not make
+``ack_ready_o`` drop while acknowledgments arrive at most every other cycle (by reasoning, not
+measured). With a read accepted in every cycle that the queue has room
+and acknowledgments offered in every cycle, the k-th read of a tick-close (from 0) is answered
+within 6 + 4k cycles of the first request (``read_keeps_its_share``, ``make test``). An
+operation is issued only while the new-data queue, the wheel's insertion queue and the SKIP
+queue have room for it and for every operation already in the pipeline, so the pipeline never
+stalls.
 
 A sequence read carries the tick of the tick-close build that issues it (``seq_rd_tick_i``) and
 answers as of the marker of that tick. A close that takes a sequence with an emit tick other
@@ -115,9 +118,17 @@ was not the one before). With t the read's tick and L the recorded tick, a read 
 L is not after t (modulo 2^16, as for any tick), the first sequence of L when t is L - 1, and
 that first sequence less the count otherwise. Emit ticks rise with the sequence, so the read
 lists every packet up to the marker of its tick and none after it while the stream has closed
-packets in at most two ticks after t, which covers a build whose reads are served after the
-next marker and closes of the tick after it. In any other case the answer lists packets of a
-later tick and never leaves one of an earlier tick out (see Known issues).
+packets in at most two ticks after t.
+
+The issue keeps that condition. The builder drives ``seq_rd_busy_i`` while a build still has
+reads to offer, with their tick on ``seq_rd_tick_i``, and offers the reads of its builds in tick
+order. A marker is not issued while a queued read, or a read still to be offered, is for a tick
+other than that of the last marker issued. At most one marker therefore passes a read, and the
+closes issued before it have emit ticks at most two after the read's tick
+(``read_exact_across_two_markers``, ``make test``). The wait lasts until the build's last read
+has been issued, at most two cycles per read. Reads do not wait for closes queued before them,
+because every close of the read's tick came before its marker, which has left the pipeline
+before the builder issues the read.
 
 ============ =============================================================================
 Stage        Work
@@ -220,8 +231,9 @@ context            the operation fails the stream instead of doing its work, wit
                    An operation that takes a newer word from the pipeline fails the stream in
                    the same way, unless an operation ahead of it has met the same damaged word
                    (its word carries a flag for that) or the stream has failed already.
-                   Markers and sequence reads return what was read. A restart frees the slots
-                   on the stream alone and rewrites the word.
+                   A sequence read fails the stream in the same way, writes the word back and
+                   answers with the new N. Markers do not use the word. A restart frees the
+                   slots on the stream alone and rewrites the word.
 wheel head or link the list being read ends there, and a wheel rebuild starts
 ================== ==============================================================================
 
@@ -456,8 +468,8 @@ slot_*              offer held until taken, one take per cycle
 row_wr_*            ready on alternate cycles
 desc_wr_*           ready unless a descriptor is read in that cycle
 close_*, ack_*,     two-entry input queues. ``ack_ready_o`` drops when the new-data queue or
-seq_rd_*            the wheel's insertion queue is nearly full, and while sequence reads take
-                    every other issue slot.
+seq_rd_*            the wheel's insertion queue is nearly full. ``seq_rd_busy_i`` is high while
+                    the builder has reads left in its current build.
 newq_*, retxq_*     registered outputs
 rd_req_*            one request per cycle while the information and job queues have room
 rd_info_*           first information three cycles after the request
@@ -520,19 +532,15 @@ Known issues
 * The backlog bound does not limit packets that are already open in the assembler.
 * A pause is applied at the head of the new-data queue. Packets already handed to the
   scheduler, up to the backlog bound of unsent flits, still leave during the pause.
-* A context keeps the closes of its last two emit ticks only. A read for t served after the
-  stream has closed packets in three ticks after t lists the packets of the middle ones, and
-  the assertion ``read_lists_no_later_tick`` fails. So does a read for t - 2 when the tick
-  before the last one had more than 1,023 packets on the stream. The builder reads right after
-  a marker and answers are given within 4 + 2k cycles, so this needs two markers to pass
-  during the reads of one build (found by reasoning, no test).
+* The count of packets closed in the tick before a stream's last close saturates at 1,023. A
+  read for t - 2, with t the tick of the last close, on a stream that closed more packets than
+  that in tick t - 1 lists some packets of t - 1, and the assertion ``read_lists_no_later_tick``
+  fails. This needs a build that starts more than 1,023 closes of one stream after its marker
+  (found by reasoning, no test).
 * The emit tick of a stream's last close is compared with the read's tick modulo 2^16. A
   stream still listed in a tick-close whose last close lies more than 32,767 ticks before the
   read's tick would leave the packets of that close's tick out of the list (found by reasoning, no
   test).
-* A sequence read of a damaged word returns what was read and fails nothing. The word is
-  rewritten, and the stream failed, only by the next operation that writes it, which for an
-  idle stream can be far away (found by reasoning, no test).
 * Exempt slots of a paused endpoint stay excused from the backlog bound, although their new data
   leaves during the pause.
 * Every RNR that leaves its endpoint paused starts a walk over the 32 streams of that endpoint,

@@ -169,16 +169,18 @@ A peer that never acknowledges, because its pair is down or it has been reset, i
 every ``tc_resend`` cycles with every core changed since its last acknowledgment, up to 32
 sequence reads each time, and its first builds list as many. These builds come after the first
 builds of the peers that answer, so they no longer hold them back at a marker. A rebuild that
-is still reading when a first build of its own endpoint becomes due is cut: its next read is
-issued as its last, and its buffer is dropped unsent when its turn to leave comes, because the
-newer build replaces it. The other peers then wait for one more read at most. A rebuild for an
-endpoint that has left ``sub_mask`` gets no first build, so it is not cut (see Measured
-results).
+is still reading when a first build of its own endpoint becomes due, or when its endpoint has
+left ``sub_mask``, is cut: its next read is issued as its last, and its buffer is dropped
+unsent when its turn to leave comes. The other peers then wait for one more read at most. A
+rebuild is started only for an endpoint in ``sub_mask`` that has had its first build for the
+newest marked tick, so an endpoint outside ``sub_mask`` gets no resends, and one that rejoins
+waits for the first build of the next marker.
 
-The send contexts answer each read as of the marker of the tick it carries, so the sequences
-read after the marker list no packet of a later tick while the stream has closed packets in at
-most two later ticks (see the send chapter). A later packet listed would delay a release at the
-peer and never release a tick early.
+The send contexts answer each read as of the marker of the tick it carries. ``seq_rd_busy_o``
+is high while the current build has reads left to offer, and the send contexts hold a second
+marker back until those reads are issued, so every answer lists exactly the packets up to the
+marker of its tick (see the send chapter). Builds are started in tick order, because a rebuild
+carries the newest marked tick.
 
 Parameters
 ----------

@@ -169,6 +169,12 @@ tick marker  every open assembler closes, one per cycle, then the marker enters 
 eviction     a copy for a new stream finds no free and no closing assembler and no age candidate that can close; the oldest closes
 ============ =================================================================
 
+The closes at a marker are decided one per cycle, but each leaves only after its
+rows are accepted. A packet that holds a partial row therefore leaves at the
+row rate of the retransmit buffer, so 64 such packets take about 128 cycles
+before the marker follows them (``test_tick_close_behind_closes``, verification
+chapter).
+
 The oldest open entry is found by pairwise age compares in two registered
 halves, so the eviction candidate is two cycles old. It is used only while
 it is still open.

@@ -946,8 +946,9 @@ test_timeout_recovery              pass       worst 32 cycles after the expiry (
                                               reference counts from the acknowledgment that moves
                                               U, also when packet 2 leaves after it, as it did on
                                               14ccaaf
-test_tick_close_behind_closes      fails,     286 to 569 cycles against a bound of 267 (team
-                                   expected   simulator, 2570ff5 and 516ae0c)
+test_tick_close_behind_closes      fails,     283 to 529 cycles against a bound of 267 (team
+                                   expected   simulator, RTL of this landing; 286 to 569 on
+                                              2570ff5)
 test_stale_tick_close              pass       no stale tick-close, 14 and 24 re-sends (516ae0c), 19
                                               and 24 before rebuilds were cut
 test_duplicate_after_release       pass       copy sent 2,793 cycles after its tick was delivered
@@ -1211,33 +1212,63 @@ and the retransmission.
 
 Tick-close latency at the full size from ``test_tick_close_behind_closes`` (``make test``), in
 cycles from the tick pulse to the first tick-close header out of a, against a bound of 267,
-on the team simulator at 2570ff5. Packets of the tick counts the data packets from a with the
-ended tick as emit tick, and after pulse those of them whose header left a after the pulse.
-The last three columns come from a probe of the tick-close builder and the issue stage of the
-send contexts of a: the cycle after the pulse in which the marker entered the send contexts,
-the cycles in which the builder offered a sequence read that was not taken (64 reads were
-taken in each case), and the cycle of the last read.
+on the team simulator with the RTL of this landing (2570ff5 in parentheses). Packets of the
+tick counts the data packets from a with the ended tick as emit tick, and after pulse those of
+them whose header left a after the pulse.
 
-========== ===== ===== ===== ========== =========== ====== ======= =========
-Burst/core Lead  To a  To b  Packets of After pulse Marker Refused Last read
-                             the tick
-========== ===== ===== ===== ========== =========== ====== ======= =========
-4          8     286   364   80         80          229    51      350
-4          30    369   449   206        129         305    58      435
-13         8     290   372   120        80          228    59      357
-13         30    447   543   445        149         360    97      528
-40         10    319   401   332        109         249    66      386
-40         40    351   445   809        137         293    66      430
-100        20    355   441   678        131         284    73      427
-100        60    473   569   342        185         394    90      555
-========== ===== ===== ===== ========== =========== ====== ======= =========
+========== ===== =========== =========== ========== ===========
+Burst/core Lead  To a        To b        Packets of After pulse
+                                         the tick
+========== ===== =========== =========== ========== ===========
+4          8     286 (286)   348 (364)   80         80
+4          30    368 (369)   432 (449)   230        129
+13         8     283 (290)   345 (372)   120        80
+13         30    427 (447)   491 (543)   435        152
+40         10    304 (319)   368 (401)   452        110
+40         40    386 (351)   450 (445)   663        139
+100        20    302 (355)   366 (441)   516        95
+100        60    465 (473)   529 (569)   339        186
+========== ===== =========== =========== ========== ===========
 
-The bound gives 174 cycles to the copies and closes ahead of the marker and 64 to the reads.
-The marker came 228 to 394 cycles after the pulse, and from the marker to the last read took
-117 to 163 cycles, because a read gets the issue slot only every other cycle and the closes
-queued before it go first. The builder left a read unoffered in three cycles of each case (its pick, and the step
-from the first endpoint to the second), and its header left 12 cycles after the last read, 8 of
-them the response time of the send contexts.
+A probe of a on Verilator ran the same eight bursts (its own runs, so its latencies differ by
+up to 50 cycles from the table) and recorded the cycles after the pulse at which the marker
+entered the assembler and the send contexts, and what the issue stage of the send contexts
+did from the marker's pulse to the last of the 64 sequence reads.
+
+========== ===== ========= ========= ============= ==== =============== ======
+Burst/core Lead  Marker    Marker    Closes between Last Reads, acks,   To b
+                 into the  into the  the two        read closes after
+                 assembler contexts                      the marker
+========== ===== ========= ========= ============= ==== =============== ======
+4          8     87        229       71            336  64, 23, 14      348
+4          30    220       335       57            460  64, 27, 30      472
+13         8     88        237       70            364  64, 25, 13      376
+13         30    240       375       73            491  64, 28, 3       503
+40         10    103       262       70            394  64, 28, 25      406
+40         40    197       315       55            438  64, 41, 11      450
+100        20    142       280       71            406  64, 33, 16      418
+100        60    262       406       68            529  64, 31, 16      542
+========== ===== ========= ========= ============= ==== =============== ======
+
+The bound gives 96 cycles to the copies ahead of the marker, 78 to the closes ahead of it and
+64 to the reads. The terms for the copies and the closes are below what the interface
+specification allows (Packets and sequences): the retransmit buffer takes one row every other
+cycle, and a packet closes only after its rows are written (transmit front end chapter, Close
+reasons). The bursts reach all 64 streams of a in turn, so at the marker each of the 64 open
+packets holds a partial row, and its close waits for that row. The probe sees the 55 to 73
+closes between the marker's entry into the assembler and into the send contexts take 115 to 159
+cycles, one every other cycle, while the send contexts refused a close in at most 34 of them.
+With 128 cycles for the 64 partial rows, the shortest case (96 + 128 = 224 cycles to the
+marker against the 229 measured) already exceeds the 174 that the bound allows, and the copies
+ahead took up to 262 cycles when the pulse came 30 to 60 cycles into the burst, because full
+rows of the copies then compete for the same row port. A bound built from the specification's
+row rate would be at least 96 + 128 + 64 + 13 + 16 = 317 cycles.
+
+The 64 reads take 101 to 124 cycles after the marker although they now go ahead of everything
+but acknowledgments and alternate with closes only when a close waits, because the send
+contexts issue one operation per cycle: the 23 to 41 acknowledgments, 3 to 30 closes and up to
+21 timer checks of the same window take the other slots. Reads at one per cycle need a second read of
+the context words, which the context RAM does not have.
 
 In ``test_stale_tick_close`` (``make test``) the control link from b to a was cut for 9,572
 cycles and 273 control packets were dropped. Each instance sent 60 tick-closes to the other for

@@ -113,8 +113,10 @@ per virtual channel:
   acknowledged, software clear through `STREAM_CLEAR`. Endpoint silence:
   every stream to an endpoint that makes no acknowledgment progress for
   `SILENCE_TIMEOUT` cycles fails the same way, logged once as EP_SILENT.
-- Tick-closes list each core's next sequence as of the tick's marker, and
-  their sequence reads take every other slot of the send-context pipeline.
+- Tick-closes list each core's next sequence as of the tick's marker.
+  Their sequence reads take every issue slot of the send-context pipeline
+  that no acknowledgment needs, and at least every other one, and a marker
+  waits while a build for an older tick is still reading.
 - Scheduler with the three-in-four rule and whole-packet credit checks,
   framer with the piggybacked acknowledgment, zlib CRC-32 and the pair
   epoch of each peer, control generator (SACK, NAK, RNR, TC_ACK, SKIP,
@@ -232,15 +234,22 @@ test.
   1.2 copies per cycle, the limit now written in the specification
   (`link_rate_many_streams`, expected failure against its 1.75).
 - `test_tick_close_behind_closes` is an expected failure: the first
-  tick-close leaves 286 to 569 cycles after the tick pulse against a bound
-  of 267 (team simulator, 2570ff5). The marker reaches the send contexts
-  228 to 394 cycles after the pulse, against 174 cycles for the copies and
-  closes ahead of it in the bound, and the 64 sequence reads of the two
-  endpoints take 117 to 163 cycles against 64, because a read gets every
-  other issue slot of the send-context pipeline and the closes queued
-  before it go first. The tick-close builder offers a read in every cycle
-  of a build but three and adds 12 cycles after the last read, so the
-  remedy lies in the send-context pipeline and ahead of the marker.
+  tick-close leaves 283 to 529 cycles after the tick pulse against a bound
+  of 267 (team simulator, RTL of this landing; 286 to 569 on 2570ff5).
+  The bound itself is below the specification's rates. A probe puts the
+  marker into the send contexts 229 to 406 cycles after the pulse against
+  the 174 of the bound: at the marker each of the 64 open packets closes
+  only after its partial row is written, and the retransmit buffer takes
+  one row every other cycle (interface specification, Packets and
+  sequences), so these closes alone take 128 cycles where the bound gives
+  78, and a bound from that rate is at least 317 cycles. The 64 reads
+  now take 101 to 124 cycles against 64: they go ahead of everything but
+  acknowledgments, but the send contexts issue one operation per cycle
+  and 23 to 41 acknowledgments and up to 30 closes arrive in that window.
+  One read per cycle needs a second read of the context words (a copy of
+  the context RAM or of its tick-close fields), which was not built
+  because it adds a memory to the layout. The bound is for the lead to
+  settle.
 - Timing: `make synth` fails at both sizes on 3c101c0, by one endpoint,
   -222 ps at full size and -103 ps at layout size. The path runs from the
   assembler's open flags through the search for the next age candidate
@@ -285,19 +294,22 @@ test.
   of that time (by reasoning; the tests offer to the silent endpoint from
   eight cores per instance).
 - Tick-close sequences: a read answers as of the marker of the tick it
-  carries, from the closes of the stream's last two emit ticks. A read for
-  t served after the stream has closed packets in three later ticks still
-  lists the packets of the middle ones, and the assertion
-  `read_lists_no_later_tick` fails (by reasoning, no test; it needs two
-  markers to pass during the reads of one build). The tick compare is
-  modulo 2^16, so a stream whose last close is more than 32,767 ticks
-  older than the read's tick would have it left out. A read of a damaged
-  context word returns what was read. Reads now take every other issue
-  slot, so `ack_ready_o` of the send side can drop while a tick-close is
-  read. A rebuild still reading when a first build of its
-  endpoint becomes due is cut and dropped, but a rebuild for an endpoint
-  that has left `SUB_MASK` is not, and still delays the other peers'
-  tick-closes by its remaining reads.
+  carries, from the closes of the stream's last two emit ticks, and the
+  send contexts hold a marker back while reads for a tick before the last
+  marker are pending, so that no read is served after closes of a third
+  later tick (`read_exact_across_two_markers`). While a marker waits, the
+  closes behind it and so the assembler wait too, up to two cycles per
+  read left in the build; this needs a tick to end while a build for the
+  tick two before it is still reading, and was seen only in that unit
+  case. The count of the middle
+  tick saturates at 1,023 packets, beyond which a read lists packets of a
+  later tick (by reasoning, no test). The tick compare is modulo 2^16, so
+  a stream whose last close is more than 32,767 ticks older than the
+  read's tick would have it left out. Reads go behind acknowledgments, so
+  under acknowledgments in every cycle they still take only every other
+  issue slot. A rebuild is cut, and none is started, for an endpoint that
+  has left `SUB_MASK`, so such an endpoint gets no resend of its last
+  tick-close (the interface specification does not say whether it should).
 - Age-close gate: the window answer counts live slots, so a SACK hole
   above U can make it report an open window for a close that will park;
   the window answer and the pause bits are one or two cycles old; an age
