@@ -183,8 +183,9 @@ module thr_send_ctx
   thr_send_ctx_t s1_ctx;
 
   // a sequence read writes only the word of a stream it fails
-  assign fwd[0] = (ctx_op_writes(s2_q.op) || ((s2_q.op == OP_SEQ_RD) && s2_unc_q))
-                  && (s2_q.stream == s1_q.stream);
+  assign fwd[0] = (ctx_op_writes(
+      s2_q.op
+  ) || ((s2_q.op == OP_SEQ_RD) && s2_unc_q)) && (s2_q.stream == s1_q.stream);
   assign fwd[1] = s3_q.write && (s3_q.op.stream == s1_q.stream);
   assign fwd[2] = s4_write_q && (s4_stream_q == s1_q.stream);
 
