@@ -22,6 +22,7 @@ module thr_send_ctx
     output logic                                         seq_rd_ready_o,
     input  logic         [     STREAM_W-1:0]             seq_rd_stream_i,
     input  logic         [       TICK_W-1:0]             seq_rd_tick_i,
+    input  logic                                         seq_rd_busy_i,
     input  logic                                         due_valid_i,
     output logic                                         due_ready_o,
     input  logic         [     STREAM_W-1:0]             due_stream_i,
@@ -105,6 +106,7 @@ module thr_send_ctx
       .seq_rd_ready_o (seq_rd_ready_o),
       .seq_rd_stream_i(seq_rd_stream_i),
       .seq_rd_tick_i  (seq_rd_tick_i),
+      .seq_rd_busy_i  (seq_rd_busy_i),
       .due_valid_i    (due_valid_i),
       .due_ready_o    (due_ready_o),
       .due_stream_i   (due_stream_i),
@@ -180,7 +182,10 @@ module thr_send_ctx
   logic [2:0] fwd;
   thr_send_ctx_t s1_ctx;
 
-  assign fwd[0] = ctx_op_writes(s2_q.op) && (s2_q.stream == s1_q.stream);
+  // a sequence read writes only the word of a stream it fails
+  assign fwd[0] = (ctx_op_writes(
+      s2_q.op
+  ) || ((s2_q.op == OP_SEQ_RD) && s2_unc_q)) && (s2_q.stream == s1_q.stream);
   assign fwd[1] = s3_q.write && (s3_q.op.stream == s1_q.stream);
   assign fwd[2] = s4_write_q && (s4_stream_q == s1_q.stream);
 

@@ -113,8 +113,10 @@ per virtual channel:
   acknowledged, software clear through `STREAM_CLEAR`. Endpoint silence:
   every stream to an endpoint that makes no acknowledgment progress for
   `SILENCE_TIMEOUT` cycles fails the same way, logged once as EP_SILENT.
-- Tick-closes list each core's next sequence as of the tick's marker, and
-  their sequence reads take every other slot of the send-context pipeline.
+- Tick-closes list each core's next sequence as of the tick's marker.
+  Their sequence reads take every issue slot of the send-context pipeline
+  that no acknowledgment needs, and at least every other one, and a marker
+  waits while a build for an older tick is still reading.
 - Scheduler with the three-in-four rule and whole-packet credit checks,
   framer with the piggybacked acknowledgment, zlib CRC-32 and the pair
   epoch of each peer, control generator (SACK, NAK, RNR, TC_ACK, SKIP,
@@ -163,6 +165,7 @@ test.
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
+| Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on 5b9ef85, +101.9 ps / +136.3 ps, no failing endpoint; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
@@ -237,15 +240,22 @@ test.
   1.2 copies per cycle, the limit now written in the specification
   (`link_rate_many_streams`, expected failure against its 1.75).
 - `test_tick_close_behind_closes` is an expected failure: the first
-  tick-close leaves 286 to 569 cycles after the tick pulse against a bound
-  of 267 (team simulator, 2570ff5). The marker reaches the send contexts
-  228 to 394 cycles after the pulse, against 174 cycles for the copies and
-  closes ahead of it in the bound, and the 64 sequence reads of the two
-  endpoints take 117 to 163 cycles against 64, because a read gets every
-  other issue slot of the send-context pipeline and the closes queued
-  before it go first. The tick-close builder offers a read in every cycle
-  of a build but three and adds 12 cycles after the last read, so the
-  remedy lies in the send-context pipeline and ahead of the marker.
+  tick-close leaves 283 to 529 cycles after the tick pulse against a bound
+  of 267 (team simulator, RTL of this landing; 286 to 569 on 2570ff5).
+  The bound itself is below the specification's rates. A probe puts the
+  marker into the send contexts 229 to 406 cycles after the pulse against
+  the 174 of the bound: at the marker each of the 64 open packets closes
+  only after its partial row is written, and the retransmit buffer takes
+  one row every other cycle (interface specification, Packets and
+  sequences), so these closes alone take 128 cycles where the bound gives
+  78, and a bound from that rate is at least 317 cycles. The 64 reads
+  now take 101 to 124 cycles against 64: they go ahead of everything but
+  acknowledgments, but the send contexts issue one operation per cycle
+  and 23 to 41 acknowledgments and up to 30 closes arrive in that window.
+  One read per cycle needs a second read of the context words (a copy of
+  the context RAM or of its tick-close fields), which was not built
+  because it adds a memory to the layout. The bound is for the lead to
+  settle.
 - Timing: `make synth` meets the clock at both sizes on 5b9ef85, whose
   send directory keeps a registered count of live slots per stream for
   the window query of the age close. At full size the counts take 18,432
@@ -288,19 +298,22 @@ test.
   of that time (by reasoning; the tests offer to the silent endpoint from
   eight cores per instance).
 - Tick-close sequences: a read answers as of the marker of the tick it
-  carries, from the closes of the stream's last two emit ticks. A read for
-  t served after the stream has closed packets in three later ticks still
-  lists the packets of the middle ones, and the assertion
-  `read_lists_no_later_tick` fails (by reasoning, no test; it needs two
-  markers to pass during the reads of one build). The tick compare is
-  modulo 2^16, so a stream whose last close is more than 32,767 ticks
-  older than the read's tick would have it left out. A read of a damaged
-  context word returns what was read. Reads now take every other issue
-  slot, so `ack_ready_o` of the send side can drop while a tick-close is
-  read. A rebuild still reading when a first build of its
-  endpoint becomes due is cut and dropped, but a rebuild for an endpoint
-  that has left `SUB_MASK` is not, and still delays the other peers'
-  tick-closes by its remaining reads.
+  carries, from the closes of the stream's last two emit ticks, and the
+  send contexts hold a marker back while reads for a tick before the last
+  marker are pending, so that no read is served after closes of a third
+  later tick (`read_exact_across_two_markers`). While a marker waits, the
+  closes behind it and so the assembler wait too, up to two cycles per
+  read left in the build; this needs a tick to end while a build for the
+  tick two before it is still reading, and was seen only in that unit
+  case. The count of the middle
+  tick saturates at 1,023 packets, beyond which a read lists packets of a
+  later tick (by reasoning, no test). The tick compare is modulo 2^16, so
+  a stream whose last close is more than 32,767 ticks older than the
+  read's tick would have it left out. Reads go behind acknowledgments, so
+  under acknowledgments in every cycle they still take only every other
+  issue slot. A rebuild is cut, and none is started, for an endpoint that
+  has left `SUB_MASK`, so such an endpoint gets no resend of its last
+  tick-close (the interface specification does not say whether it should).
 - Age-close gate: the window answer counts live slots, so a SACK hole
   above U can make it report an open window for a close that will park;
   the window answer and the pause bits are one or two cycles old; an age
