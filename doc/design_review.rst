@@ -271,10 +271,12 @@ for none, and the test or run that covers it.
        before. The tick-close builder sends the tick of
        its build with the reads, and a read answers as of the marker of
        that tick, exactly while the stream has closed packets in at most
-       two later ticks (see the README known issues). Reads take every
-       other issue slot of the context pipeline.
+       two later ticks. A marker waits while reads for a tick before the
+       last marker are pending, which keeps that condition. Reads go
+       behind acknowledgments only and keep at least every other issue
+       slot of the context pipeline.
      - dv/tests/send: read_answers_for_the_marker, read_answers_for_its_tick,
-       read_keeps_its_share,
+       read_keeps_its_share, read_exact_across_two_markers,
        assertions read_lists_no_later_tick and
        read_lists_every_earlier_tick; dv/tests/top:
        test_tick_close_as_of_marker, test_rob_full_retransmissions,
@@ -320,10 +322,13 @@ for none, and the test or run that covers it.
        sweep, so its blocks return up to about 2,560 cycles after the error,
        above the 2,048 of the specification.
      - lesser
-     - The sweep has two slots, so a second cut list joins the running
-       sweep and returns within about 1,280 cycles. A third list still
-       waits (see the README known issues).
-     - dv/tests/reorder: two_lists_in_one_sweep
+     - The blocks of a cut list are marked as orphans the cycle after the
+       cut, and every cut restarts the sweep's count of 513 steps, so any
+       number of cut lists share one sweep and each returns within 1,606
+       cycles of its cut. The drain no longer waits for a cut or a
+       rebuild of the free list.
+     - dv/tests/reorder: two_lists_in_one_sweep, three_lists_in_one_sweep,
+       four_lists_in_one_sweep, delivery_during_rebuild
    * - T9
      - Tick-close rebuilds to a peer that never acknowledges delay the
        first tick-closes to the other peers (107 cycles).
