@@ -1127,7 +1127,8 @@ The RTL of main at 91763ae was laid out with the via blockage of
 with four router threads (``PNR_CORES=4``). ``make pnr`` synthesized the
 layout build: 604,660 cells, 116,357 registers and 139,726 um2, with one
 endpoint failing by -40.3 ps (``u_assembler/u_store.open_q[2]`` into
-``u_send/u_dir.win_open_new_q``, the path of the timing known issue). The
+``u_send/u_dir.win_open_new_q``, the window path of the age close, which
+meets the clock in synthesis from 5b9ef85 on). The
 committed macro placement, written for the netlist of 2570ff5, named every
 macro of this netlist, the macro placer found none left to place, and the
 room check passed (least room 12.09 um).
