@@ -1260,7 +1260,10 @@ Not run
 The GDS has had no design-rule check of its own beyond the router's. On
 the RTL of 2570ff5 the layout did not close (406 violations after detailed
 route), and the via blockage that removes the cause was not tried on it.
-``make gate-route`` has not been run to the end on any routed netlist. The
+``make gate-route`` has not been run to the end on any routed netlist. On
+that of 91763ae ``test_reset_known`` passed, and ``test_events_one_tick``
+was stopped at 2 us of simulated time (of about 7) after 19 minutes, at
+8.6 GB, when the time available ran out. The
 GDS of 91763ae has its memory macros as empty cells. The full-size build has never
 been laid out, and the full-size netlist has not been checked for
 equivalence.

@@ -276,7 +276,9 @@ test.
   of 91763ae was ended once by the kernel's out-of-memory handler when the
   shared machine ran out of memory, and was carried on by `make pnr-route`.
   Detailed route peaked at 9.1 GB, above the 6 GB the team gives one job.
-  `make gate-route` has not been run on it, and its netlist has not been
+  On its routed netlist `make gate-route` passed the reset case and was
+  stopped in the event case at 2 us simulated of about 7 after 19 minutes
+  (load average above 20), so it has no result. Its netlist has not been
   checked against the RTL (`make equiv`). The GDS has had no
   design-rule check beyond the router's and its memory macros are empty
   cells. `rst_ni` has no synchronizer. The full size has never been laid
