@@ -157,7 +157,7 @@ test.
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
-| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
+| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss (RTL of 18b1213); 0.724 / 0.780 with loss, and its drain stops with 4,536 events waiting (see Known issues), the same on the RTL of 18b1213 and 91763ae | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at both sizes by one endpoint, -222 ps / -103 ps, the assembler's age candidate into the send directory's window count (3c101c0, the same on 0cfe4f5); the merged RTL before the fixes failed by -398 ps at 528 endpoints / -141 ps at 4 (2570ff5) | `make synth` |
@@ -215,6 +215,25 @@ test.
   (up to 6 packets per stream at about `BASE_TIMEOUT` plus a round trip
   each), not stopped. No NAK helps, because nothing arrives beyond the
   gap. The lossy 100,000-cycle run was not run again.
+  A probe of the lossy run on 91763ae found the cause: a tick-close for
+  t + 1 that arrives before t has closed raises the requirements at once
+  (interface specification, Ticks), so a loss among the packets of t + 1
+  also holds back the release of t. Under 1 flit in 1,000 corrupted the
+  releases fall behind until both reorder buffers reach the limit of
+  5,184 promised events (first refusal near cycle 41,000, releases up to
+  26,000 cycles after their tick ended), after which the RNR pauses and
+  resends take the link. The traffic lies inside the sizing rule once
+  this is removed: holding a newer tick-close while the applied one covers
+  the judged tick gave 1.545 / 1.570 events per cycle with no refusal or
+  RNR, at most 3,964 events promised and a complete drain, and the
+  backpressure run passed as well (0.955 / 1.518, 1,444 refusals and 66
+  RNRs at b). That hold is not in the RTL, because
+  `test_rob_overload_drops_1` (beyond the sizing rule) then stopped in its
+  drain with 8,585 events waiting, and still with 8,177 when the hold was
+  limited to the tick after the judged one; both pass without it. The
+  likely reason, by reading only, is that a held tick-close stays
+  unacknowledged and is rebuilt long after its marker, which the sequence
+  reads cover for two ticks only (see Tick-close sequences).
   The probe puts the tick-close latency at about 740 cycles on average
   and up to 2,444 with loss, against about 455 without. At the register defaults
   a packet emitted at or after the release tick is refused from about 188
