@@ -12,6 +12,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamSink
 from dv.env import stats as stat_check
 from dv.env.network import NORMAL_CREDITS, PortIn, Router
 from dv.model.codec import make_event
+from dv.model.counters import CounterRecord
 from dv.model.refmodel import InstanceModel, Sizes
 from dv.model.scoreboard import CheckError, Scoreboard
 
@@ -286,6 +287,7 @@ class PairEnv:
         self.router.on_arrived[:] = [self.scoreboard.packet_arrived]
         self.wire = stat_check.WireCount(self)
         self.wire.attach(self.router)
+        self.counters = CounterRecord(self)
 
     def _count_flits(self, src, pkt, cycle):
         self.stats["flits"][src] += len(pkt.flits)

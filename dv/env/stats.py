@@ -1,3 +1,4 @@
+import os
 from collections import Counter
 from dataclasses import dataclass, field
 
@@ -10,6 +11,7 @@ from dv.model.codec import (
     TYPE_TCLOSE,
     TYPE_NAMES,
 )
+from dv.common.runner import BUILD
 from dv.model.scoreboard import unwrap
 from dv.model.silence import SilenceModel
 
@@ -341,6 +343,10 @@ def _timed_counters(env, ep, stats, want, record, refused):
     link ports allow; a bound with equal ends is an exact figure."""
     port = env.wire.ports[ep]
     failures = []
+    if record.restarted:
+        env.log.info(f"{ep}: STAT[17], STAT[20], STAT[26] and STAT[43] not bounded, a pair "
+                     f"restarted its sequences")
+        return failures
     known = [want.get(i) for i in (RX_EPOCH, RX_WINDOW)]
     if None not in known and want.get(RX_DUPLICATE, 0) is not None \
             and want.get(RX_NO_ROOM, 0) is not None:
@@ -348,6 +354,7 @@ def _timed_counters(env, ep, stats, want, record, refused):
         classed = refused - sum(known)
         duplicates.high = min(duplicates.high, classed)
         env.log.info(f"{ep}: STAT[17] bounds {duplicates}, STAT[17] + STAT[20] {classed}")
+        _note_bounds(env, ep, 17, stats[RX_DUPLICATE], duplicates)
         if not duplicates.holds(stats[RX_DUPLICATE]):
             failures.append(f"STAT[17] (rx duplicate) reads {stats[RX_DUPLICATE]}, expected "
                             f"{duplicates}")
@@ -358,9 +365,22 @@ def _timed_counters(env, ep, stats, want, record, refused):
     if quiet and want.get(TIMEOUTS, 0) is not None:
         expiries = record.expiries(ep, record.base_timeout[ep], stats[STREAM_FAILURES])
         env.log.info(f"{ep}: STAT[26] bounds {expiries}")
+        _note_bounds(env, ep, 26, stats[TIMEOUTS], expiries)
         if not expiries.holds(stats[TIMEOUTS]):
             failures.append(f"STAT[26] (timeouts) reads {stats[TIMEOUTS]}, expected {expiries}")
         if stats[PAUSED_EXPIRIES]:
             failures.append(f"STAT[43] (expiries while paused) reads {stats[PAUSED_EXPIRIES]} "
                             f"without an RNR received or a pair restart")
     return failures
+
+
+def _note_bounds(env, ep, index, value, bounds):
+    """One line per bounded counter in build/results/counter_bounds.txt, to tell from a run
+    where a bound was exact."""
+    test = os.environ.get("COCOTB_TEST_FILTER") or os.environ.get("COCOTB_TEST_MODULES", "")
+    line = (f"{test} seed {env.seed} cycle {env.cycle} endpoint {ep}: STAT[{index}] {value}, "
+            f"bounds {bounds}{' (exact)' if bounds.exact else ''}\n")
+    path = BUILD / "results" / "counter_bounds.txt"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("a") as out:
+        out.write(line)

@@ -3,7 +3,8 @@
 from collections import defaultdict
 from dataclasses import dataclass
 
-from dv.model.codec import SEQ_MOD, TYPE_DATA, TYPE_NAK, TYPE_RNR, TYPE_SACK, seq_sub
+from dv.model.codec import (SEQ_MOD, TYPE_DATA, TYPE_NAK, TYPE_RNR, TYPE_RS_REQ, TYPE_SACK,
+                            seq_sub)
 from dv.model.refmodel import WINDOW
 
 REG_BASE_TIMEOUT = 0x030
@@ -64,6 +65,9 @@ class CounterRecord:
         self.copies = defaultdict(list)  # (src, core, dst) -> (cycle, copy) as accepted
         self.base_timeout = {ep: BASE_TIMEOUT_RESET for ep in env.sides}
         self.dropped = {}  # (src, core, dst) -> (since, until) of arrivals a lost context drops
+        # a resync request after the first data packet restarts sequences that the record
+        # cannot tell from the old ones
+        self.restarted = False
         self.attach()
 
     def attach(self):
@@ -80,19 +84,24 @@ class CounterRecord:
 
         env.scoreboard.accepted = accepted
 
-        for ep, side in env.sides.items():
-            write = side.write
+        # one snoop per side, which feeds the record of the current life
+        for side in env.sides.values():
+            if getattr(side, "counter_record", None) is None:
+                write = side.write
 
-            async def snooped(addr, value, ep=ep, write=write):
-                if addr == REG_BASE_TIMEOUT:
-                    self.base_timeout[ep] = value & 0xFFFF
-                return await write(addr, value)
+                async def snooped(addr, value, side=side, write=write):
+                    if addr == REG_BASE_TIMEOUT:
+                        side.counter_record.base_timeout[side.ep] = value & 0xFFFF
+                    return await write(addr, value)
 
-            side.write = snooped
+                side.write = snooped
+            side.counter_record = self
 
     # wire hooks
     def packet_sent(self, src, pkt, time):
         h = pkt.header
+        if pkt.ptype == TYPE_RS_REQ and self.sends:
+            self.restarted = True
         if pkt.ptype == TYPE_DATA:
             key = (src, h["core"], h["dst"])
             self.sends[key].append((time, self.numbers[key].index(h["seq"]), tuple(pkt.events)))
@@ -188,7 +197,8 @@ class CounterRecord:
         A retransmission that no NAK explains follows an expiry. A NAK explains one when it
         names the packet and arrived after the packet's previous send. An expiry sends the
         packet at U, so a retransmission that a NAK explains followed an expiry only when every
-        packet before it had been acknowledged at the link port by then. At most, each failure
+        packet before it had been acknowledged at the link port by then and the timer could have
+        run out. At most, each failure
         took one expiry that sent nothing, and an expiry sent nothing where an acknowledgment
         moved U when the timer could have run out, or where the packet at U left for the first
         time when it could have."""
@@ -213,7 +223,9 @@ class CounterRecord:
                     if not any(last_send[index] < t <= time for t in named.get(index, [])):
                         low += 1
                         high += 1
-                    elif index <= oldest(time):
+                    elif index <= oldest(time) and self._could_expire(
+                            time, oldest.moved(), self._closed_after(src, events.get(index, ())),
+                            base_timeout):
                         high += 1
                 else:
                     first_send[index] = time
@@ -232,27 +244,34 @@ class CounterRecord:
 
         def oldest(time):
             while state["next"] < len(acks) and acks[state["next"]][0] <= time:
-                _, ack, bitmap = acks[state["next"]]
+                when, ack, bitmap = acks[state["next"]]
                 upto = near(ack, numbers.last)
                 acked.update(range(state["oldest"], upto))
                 for i in range(WINDOW):
                     if bitmap >> i & 1:
                         acked.add(upto + 1 + i)
                 state["next"] += 1
-            while state["oldest"] in acked:
-                state["oldest"] += 1
+                if state["oldest"] in acked:
+                    state["moved"] = when
+                while state["oldest"] in acked:
+                    state["oldest"] += 1
             return state["oldest"]
 
+        # the cycle at which an acknowledgment last moved U, as of the last call
+        oldest.moved = lambda: state.get("moved")
         return oldest
+
+    def _closed_after(self, src, events):
+        """A packet closes after its last copy was accepted."""
+        times = [self.accepted_at.get((src, e)) for e in events]
+        return max((t for t in times if t is not None), default=None)
 
     def _silent_expiries(self, key, first_send, events, base_timeout):
         src = key[0]
         numbers = self.numbers[key]
 
         def closed_after(index):
-            # a packet closes after its last copy was accepted
-            times = [self.accepted_at.get((src, e)) for e in events.get(index, ())]
-            return max((t for t in times if t is not None), default=None)
+            return self._closed_after(src, events.get(index, ()))
 
         acked = set()
         oldest = min(first_send, default=0)

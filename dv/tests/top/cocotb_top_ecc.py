@@ -19,7 +19,6 @@ from dv.env.pair_env import (
     cycles_of,
 )
 from dv.model.codec import TYPE_DATA, TYPE_SKIP, TYPE_SKIP_ACK, event_fields, event_tick, tick_sub
-from dv.model.counters import CounterRecord
 from dv.model.scoreboard import unwrap
 
 from cocotb_top_fail import (
@@ -340,7 +339,6 @@ async def setup(dut, seed, name, env=None):
         await side.write(REG_TICK_TIMEOUT, 1 << 23)
         side.p_valid = 0.3
     watch = Watch(env)
-    env.counters = CounterRecord(env)
     side = a if name in SEND_SIDE else b
     await side.write(REG_INT_ENABLE, INT_ECC_UNCORR)
     return env, watch, side
@@ -1110,7 +1108,6 @@ async def test_stream_clear_under_traffic(dut):
     env = await bring_up(dut, seed=89, layout=LAYOUT, period=400)
     a, b = env.a, env.b
     watch = Watch(env)
-    env.counters = CounterRecord(env)
     await a.write(REG_BASE_TIMEOUT, 64)
     await b.write(REG_TICK_TIMEOUT, 1 << 23)
     await a.write(REG_INT_ENABLE, INT_STREAM_FAIL)
