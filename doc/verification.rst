@@ -136,7 +136,8 @@ Counter                               Expected value
 ===================================== ============================================================
 
 Whether a data packet that was not accepted was a duplicate or was refused is not visible on
-the wire, so 17 and 20 are checked as a sum in most tests. Packets sent again at the end of an RNR pause
+the wire once the receiver has refused one, so 17 and 20 are then checked against the bounds
+below and as a sum. Packets sent again at the end of an RNR pause
 are not retransmissions, so once an RNR has reached the instance 6 is checked only as an upper
 bound. A test may set the value of a counter it knows exactly (the duplicate case sets 17).
 A silent endpoint is sent tick-closes and SKIPs without end, so the link is taken as idle when
@@ -145,10 +146,14 @@ the counters are read to the value expected after. Whether a packet that closes 
 stream counts in ``STAT[4]`` is not specified, so ``STAT[4]`` is then only bounded below by the
 new data packets on the wire.
 
-The memory error tests also keep a record of the times at both link ports (the arrivals and
+Every top-level test also keeps a record of the times at both link ports (the arrivals and
 acknowledgments of each receive context, the RNRs of each pair, the sends and NAKs of each
-stream, and the cycle at which each copy was accepted at its event port). It bounds four more
-counters from the specification's rules, and a bound whose two ends meet is an exact figure.
+stream, and the cycle at which each copy was accepted at its event port), from the reset of its
+run (``dv/model/counters.py``). It bounds four more counters from the specification's rules,
+and a bound whose two ends meet is an exact figure. A resync request after the first data
+packet restarts sequences that the record cannot tell from the old ones, so the four bounds are
+not checked in a run with a pair restart or a reset of one side. Every bound is written with
+the value read to ``build/results/counter_bounds.txt``, with ``(exact)`` where the ends meet.
 
 =========================== ===================================================================
 Counter                     Bound
@@ -166,15 +171,26 @@ Counter                     Bound
                             packet's previous send). At most these, plus the retransmissions
                             that a NAK explains of a packet whose predecessors were all
                             acknowledged at the link port by then (an expiry sends the packet
-                            at U), plus one expiry for each failed stream, plus one for each
+                            at U) and whose timer could have run out, plus one expiry for each failed stream, plus one for each
                             acknowledgment that moved U, and each first send of the packet at
                             U, at which the timer could have run out. Checked when no RNR
                             reached the instance and no pair restarted.
 43 expiries while paused    Zero under the same conditions.
 =========================== ===================================================================
 
-In the last runs ``STAT[17]`` was exact in every case (no memory error test sends an RNR) and
-``STAT[26]`` was exact at 0 in the cases without loss. The wheel cases read 1, 1, 1 and 3, the
+With the record in every top-level test, the basic, recovery, corner, silence, peer-timeout and
+stream-failure tests and the cases by reasoning passed on Verilator (RTL of 91763ae), but for
+the expected failures. The five overload cases that send RNRs (``test_rob_overload_short_leads``,
+``test_rob_overload_tick_timeout``, ``test_rob_full_retransmissions``,
+``test_rob_overload_drops_1`` and ``test_rob_overload_drops_10``) ran the ``STAT[17]`` bound
+with RNRs and held it; that run came before the bounds were written to the results, so their
+values were not kept. In the 20 readings that were kept (recovery, silence and the cases by
+reasoning), ``STAT[17]`` was exact every time (none with an RNR) and ``STAT[26]`` 7 times; the
+others lay inside bounds such as 32 to 64 (read 32, ``test_timeout_recovery``), 16 to 24 (read
+16, silence) and 10 to 62 (read 21, ``test_markers_hold_ports``). The recovery readings came
+before a NAKed packet at U was counted only when its timer could have run out, and that change
+has not been run on them. Earlier, in the memory
+error tests, ``STAT[26]`` was exact at 0 in the cases without loss. The wheel cases read 1, 1, 1 and 3, the
 low end of bounds whose high ends lie between 73 and 91, because with ``BASE_TIMEOUT`` 300
 many acknowledgments arrive after the timer could have run out. The receive context cases read
 126 and 129 within 91 to 375 and 95 to 394, and ``test_stream_clear_under_traffic`` 235 within
@@ -276,6 +292,17 @@ test_rob_overload_tick_timeout     As test_rob_overload_rnr, with             Ou
 test_tick_close_as_of_marker       Every core of a sends to b in every cycle  Tick-close read
                                    for 3,000 cycles, ticks every 300 cycles   (review finding
                                                                               L5)
+test_markers_hold_ports            Link of a held, ingress full, one event    Event ports held
+                                   stamped per tick on cores 21 to 30         by owed tick-closes
+test_tick_close_two_markers        Every core of a to b in every cycle,       Tick-close read
+                                   pulses 64 cycles apart, a SACK for every   across two markers
+                                   packet
+test_rebuild_left_sub_mask         Endpoint without an instance leaves        Rebuild for a
+                                   ``SUB_MASK`` of a around its rebuild       departed endpoint
+test_acks_during_tick_close_builds A SACK for every packet, pulses 400 and    Acknowledgments
+                                   128 cycles apart                           during builds
+test_resync_software_held          ``RESYNC`` of a for b and for a in         Held software
+                                   back-to-back writes under traffic          request
 test_slow_ticks_far_ahead          ``make test-long``. Ticks every 3,000      Ticks every few
                                    cycles, events up to 63 ticks ahead        thousand cycles
 test_goodput_lossy                 ``make test-long``. Every core of both     Goodput target
@@ -502,6 +529,61 @@ of a resend and the resend of exempt packets not yet sent are not checked.
 the network during the overload, so that NAKed packets are sent again while b refuses. It reads
 ``STAT[20]`` of b every 200 cycles and fails unless a retransmission reaches b in an interval in
 which the count rose.
+
+Cases found by reasoning
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests form ``test_top_reasoned`` in ``make test``, one simulation each, and write their
+tables to ``build/results``. Each takes a weakness that the known issues list as found by
+reasoning and checks it from the ports.
+
+``test_markers_hold_ports`` keeps every flit of a in the router, so a gets no credit back, its
+backlog reaches the bound of 540 flits, the assembler opens no packet and the ingress queue
+fills while 21 cores of a offer 100 events each to b. Once no port has taken an event for 300
+cycles, cores 21 to 30 each offer one event in turn, one per tick, which their empty input
+registers take and stamp, and a tick pulse follows each of them about 100 cycles apart. Every
+tick that ends after the last transfer thus has an event stamped in it and owes a tick-close
+(a tick in which nothing was stamped owes none, Ticks section of the specification). Core 31
+offers nothing, so its input register stays empty. Counting the pulses after the last
+transfer, its ready must be high before the first and low from the sixth or the seventh on
+until the link resumes: the Ingress section of the specification says six markers pending,
+its Ticks section seven tick-closes owed, so both are taken. Core 31 then offers one event, the
+router takes the flits of a again, and every event must be delivered once, in its bin.
+
+``test_tick_close_two_markers`` sends from every core of a to b in every cycle for 3,000
+cycles with tick pulses 64 cycles apart, the shortest period allowed, and ``ACK_COUNT`` of b at
+1, so that b sends a SACK for every packet and the reads of a build span two or more later
+markers. For every first tick-close from a to b, each listed core must carry the sequence after
+the last packet of its stream emitted in tick t or before, no earlier and none of a later tick,
+taken from the emit ticks on the wire. The case counts as reached when a first tick-close for t
+leaves after the pulse that ends tick t + 2.
+
+``test_rebuild_left_sub_mask`` adds endpoint 14, which has no instance and never acknowledges,
+to ``SUB_MASK`` of a, with ``TC_RESEND`` 300. It first measures four tick-closes from a to b
+with endpoint 14 out of the mask (8 events from 8 cores of a before each pulse). Then, eight
+times, endpoint 14 rejoins for one tick, its tick-close leaves, and the next pulse is placed
+``TC_RESEND`` plus -60 to 60 cycles after that copy, with endpoint 14 written out of
+``SUB_MASK`` just before the pulse, so that its rebuild is due or reading. The tick-close to b
+for that pulse must leave no more than 8 cycles later than the best of the four without
+endpoint 14. The 8 cycles are an allowance of the testbench, since the specification gives no
+latency.
+
+``test_acks_during_tick_close_builds`` sets ``ACK_COUNT`` of b to 1, so b sends a SACK for every
+packet from a, and every core of a sends to b for 3,000 cycles with tick pulses 400 apart and
+then for 3,000 cycles with pulses 128 apart, so that a builds tick-closes most of the time.
+The router must never hold a control packet for a for more than 64 cycles in a row for want of
+a credit from a, that is, while the control receive buffer of a is full. Internal stalls are
+not visible at the ports, so this is the check that acknowledgments keep flowing; the 64 cycles
+are an allowance of the testbench, as the specification gives no rate for taking control
+packets. The table gives the longest run, the stalled cycles and the worst SACK delay from b's
+port to a's in each phase. With pulses 64 apart the run stops on the design's assertion that
+``test_tick_close_two_markers`` reaches.
+
+``test_resync_software_held`` writes ``RESYNC`` of a for b and then for a itself in
+back-to-back accesses under traffic, so the second request comes while the first restart is
+under way (aimed at the ``software_held`` point of the resync unit). ``STAT[41]`` must read 2
+at a and 1 at b, the pair with b must come up at epoch 4, and the traffic after it must be
+delivered once. The resync packets on the wire are written to the results.
 
 Resync tests
 ~~~~~~~~~~~~
@@ -958,6 +1040,19 @@ test_rob_overload_rnr              fails      passed at the last landing; on 14c
                                               sizing rule (README known issues)
 test_rob_overload_short_leads      pass       363 refusals, 6 RNRs, every event delivered
                                               (c78c511, both simulators)
+test_markers_hold_ports            see below
+test_tick_close_two_markers        fails,     stops on ``read_lists_no_later_tick`` (README known
+                                   expected   issues); without the SACK load it passed, 33 of 41
+                                              first tick-closes after two later pulses, every
+                                              listing right
+test_rebuild_left_sub_mask         pass       37 cycles to b in all eight trials and without the
+                                              endpoint; the rebuild still left at or after the
+                                              pulse at four of the offsets
+test_acks_during_tick_close_builds pass       no stall, worst SACK 6 cycles, at 400 and 128; at 64
+                                              it stops on the assertion above
+test_resync_software_held          fails,     STAT[41] 2 and 1 as expected, but 22 events from b
+                                   expected   sent around the restart are neither delivered nor
+                                              excused (README known issues)
 test_rob_overload_tick_timeout     pass       9 ticks of b flagged, 28 events lost in them
                                               and counted in STAT[23], then no flag (c78c511,
                                               both simulators)
@@ -1274,6 +1369,14 @@ seven tests took 605 seconds in one simulation. ``test_goodput_lossy_short``
 took 103 seconds with the occupancy probe and 205 in an earlier run without it, a spread that
 comes from the shared machine, so the cost of the probe was not measured.
 
+The five tests of ``test_top_reasoned`` took, as real time reported by the simulation, 65
+seconds (``test_markers_hold_ports``), 49 (``test_tick_close_two_markers``, which stops on the
+assertion), 265 (``test_rebuild_left_sub_mask``), 208 (``test_acks_during_tick_close_builds``)
+and 70 (``test_resync_software_held``), two at a time on the shared machine under a load average
+of 30 to 40; the two longest ran under the heaviest load. Their cost on an idle runner was not
+measured. ``test_rebuild_left_sub_mask`` and ``test_acks_during_tick_close_builds`` also passed
+on the team simulator, in 113 seconds together with compilation.
+
 ``test_top_ecc`` now runs 15 simulations with 30 cases. With the build done it took 1,330
 seconds on two workers on Verilator (2,578 seconds of simulations), and 760 seconds on the team
 simulator with two workers for the 14 tests before ``test_ecc_double_bit_rx_ctx_stream``, on
@@ -1369,14 +1472,28 @@ Known issues
   size the first tick-close leaves a 286 to 569 cycles after the pulse against a bound of 267
   (team simulator, 2570ff5). At the layout size the worst was 187 against 141 on an earlier
   revision.
-* Outside the memory error tests the counters ``STAT[17]`` and ``STAT[20]`` are checked only
-  as a sum, ``STAT[26]`` and ``STAT[43]`` together only as a lower bound and ``STAT[43]`` only as
-  zero without an RNR or a restart. In the memory error tests the record of link port times
-  bounds them (Statistics counters), but once an RNR has reached an instance its ``STAT[26]``
-  and ``STAT[43]`` keep the lower bound, because the resends of a pause cannot be told from
-  retransmissions at the link port. The timer bound takes the latency from the link port to the
-  timer, with the wheel's slots, as at most 64 cycles, which the specification does not give.
-  No memory error test sends an RNR, so the ``STAT[17]`` bound with RNRs has never run.
+* The record of link port times bounds ``STAT[17]``, ``STAT[20]``, ``STAT[26]`` and ``STAT[43]``
+  in every top-level test (Statistics counters). Once an RNR has reached an instance its
+  ``STAT[26]`` and ``STAT[43]`` keep only the lower bound of their sum, because the resends of a
+  pause cannot be told from retransmissions at the link port, and once a receiver has sent an
+  RNR its ``STAT[17]`` and ``STAT[20]`` are bounded, not exact. After a pair restart or a reset
+  of one side none of the four is bounded. The timer bound takes the latency from the link port
+  to the timer, with the wheel's slots, as at most 64 cycles. The specification gives neither
+  this latency nor the block accounting and latency of admission, so these counters cannot be
+  exact where those matter.
+* ``test_tick_close_two_markers`` stops on the design's assertion ``read_lists_no_later_tick``
+  and is marked as an expected failure in its pytest file, because the assertion ends the
+  simulation. Without the SACK load of b the same run passed.
+* ``test_resync_software_held`` is an expected failure: 22 events from b in a packet of the old
+  epoch that arrived at a between the write and a's confirmation are neither delivered nor
+  excused. The scoreboard is told that a restarts its pair with b at the write, clearing only
+  a's tick-close state, as in ``test_resync_old_epoch_resync_write``; whether this bookkeeping
+  or the design is wrong is not settled.
+* ``test_markers_hold_ports``, ``test_rebuild_left_sub_mask`` and
+  ``test_acks_during_tick_close_builds`` take allowances of the testbench where the
+  specification gives no figure (4 cycles from a pulse to a ready change, 8 cycles of tick-close
+  latency, 64 cycles of a full control buffer), and the first accepts six or seven owed
+  tick-closes, as the specification names both.
 * The sequence-wrap case depends on the word layouts of the send and receive contexts and on
   the names of the macro instances below them. It checks both on a known stream first and fails
   if they have changed, as it did once when the send context grew to 62 data bits. The known
@@ -1494,6 +1611,8 @@ Cover point                                 Unit                   Reason
                                                                    stack empty.
 ``software_held``                           resync                 No test holds a ``RESYNC`` request
                                                                    while the peer's handshake is open.
+                                                                   ``test_resync_software_held`` aims at
+                                                                   it; no coverage run was made with it.
 ``restart_while_working``                   tick tracker           A restart while the tracker works on the
                                                                    peer is not tested (receive chapter).
 ``half_flit``, ``discard_long_packet``      receive data, input    Not established. The receive unit tests
@@ -1503,6 +1622,8 @@ Cover point                                 Unit                   Reason
 ``read_tags_full``                          tick-close builder     The tx bench answers sequence reads
                                                                    before eight are outstanding, and no
                                                                    other test reached eight in this run.
+                                                                   ``test_tick_close_two_markers`` aims at
+                                                                   it; no coverage run was made with it.
 ``new_queue_full``, ``retx_queue_full``     transmit scheduler     Each queue holds ``NUM_SLOTS`` entries and
                                                                    a slot is queued at most once, so these
                                                                    are not reachable.

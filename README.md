@@ -159,6 +159,8 @@ test.
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
+| Event ports held by owed tick-closes, idle port with its input register empty | not ready from six (Ingress section) or seven (Ticks section) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
+| Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | fails at both sizes by one endpoint, -222 ps / -103 ps, the assembler's age candidate into the send directory's window count (3c101c0, the same on 0cfe4f5); the merged RTL before the fixes failed by -398 ps at 528 endpoints / -141 ps at 4 (2570ff5) | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
@@ -288,16 +290,25 @@ test.
   carries, from the closes of the stream's last two emit ticks. A read for
   t served after the stream has closed packets in three later ticks still
   lists the packets of the middle ones, and the assertion
-  `read_lists_no_later_tick` fails (by reasoning, no test; it needs two
-  markers to pass during the reads of one build). The tick compare is
-  modulo 2^16, so a stream whose last close is more than 32,767 ticks
-  older than the read's tick would have it left out. A read of a damaged
-  context word returns what was read. Reads now take every other issue
-  slot, so `ack_ready_o` of the send side can drop while a tick-close is
-  read. A rebuild still reading when a first build of its
-  endpoint becomes due is cut and dropped, but a rebuild for an endpoint
-  that has left `SUB_MASK` is not, and still delays the other peers'
-  tick-closes by its remaining reads.
+  `read_lists_no_later_tick` fails. `test_tick_close_two_markers` (pulses
+  64 cycles apart, every core of a sending, a SACK from b for every
+  packet) stops on it about 2,000 cycles into its run and is an expected
+  failure; without the SACKs the same run passed, with 33 of 41 first
+  tick-closes sent after two later pulses and every listing right. The
+  tick compare is modulo 2^16, so a stream whose last close is more than
+  32,767 ticks older than the read's tick would have it left out. A read
+  of a damaged context word returns what was read. Reads now take every
+  other issue slot, so `ack_ready_o` of the send side can drop while a
+  tick-close is read. At the ports `test_acks_during_tick_close_builds`
+  saw no control packet wait for room at a and every SACK from b reach a
+  within 6 cycles, with pulses 400 and 128 cycles apart (at 64 apart it
+  stops on the assertion above). A rebuild still reading when a first
+  build of its endpoint becomes due is cut and dropped, but a rebuild for
+  an endpoint that has left `SUB_MASK` is not, and still leaves after the
+  write. `test_rebuild_left_sub_mask` placed the pulse from 60 cycles
+  before to 60 after that rebuild fell due and saw the tick-close to b
+  leave 37 cycles after the pulse every time, as without the endpoint, so
+  the delay by the rebuild's remaining reads is by reasoning only.
 - Age-close gate: the window answer counts live slots, so a SACK hole
   above U can make it report an open window for a close that will park;
   the window answer and the pause bits are one or two cycles old; an age
@@ -324,16 +335,37 @@ test.
   the sender's timeout recovers it. The receive data grant can leave an
   issue slot empty when the chosen scanner group has emptied.
 - While six tick-closes are owed at the ingress, the event ports are held
-  not ready, and the ingress keeps separate round robins for even and odd
-  cycles (found by reasoning, no test).
-- Checks: outside the memory error tests STAT[17] and STAT[20] are checked
-  only as a sum, STAT[26] as a lower bound and STAT[43] as zero without an
-  RNR or restart. The memory error tests bound them from the times at the
-  link ports, exactly only when no RNR was sent, no NAK explains a
-  retransmission and no acknowledgment came near a timeout; the timer
-  bound takes the latency from the link port to the timer as at most 64
-  cycles, which the specification does not give. No memory error test
-  sends an RNR, so the STAT[17] bound with RNRs has never run. STAT[4]
+  not ready. `test_markers_hold_ports` shows it from the ports: with the
+  ingress queue held back and one event stamped in each tick, an idle
+  port stops being ready at the sixth pulse and no event is lost. The
+  Ingress section of the specification says six markers pending and its
+  Ticks section seven tick-closes owed; the test takes either until the
+  specification gives one number. A tick in which nothing was stamped
+  owes nothing, so ports stay ready through any number of such ticks. The
+  ingress keeps separate round robins for even and odd cycles (found by
+  reasoning, no test).
+- `test_resync_software_held` (RESYNC of a for b and for a itself in
+  back-to-back writes under traffic) is an expected failure: both pairs
+  come up and STAT[41] reads 2 at a and 1 at b as expected, but 22
+  events from b, in a packet of the old epoch that arrived at a between
+  the write and a's confirmation to b, are neither delivered nor excused
+  by the scoreboard. Whether the design or the scoreboard's bookkeeping
+  of a one-sided restart is wrong is not settled. Whether the second
+  write reaches the resync unit's held-request cover point was not
+  measured.
+- Checks: every top-level test bounds STAT[17], STAT[20], STAT[26] and
+  STAT[43] from the times at the link ports. STAT[17] and STAT[20] are
+  exact where the receiver sent no RNR, STAT[26] where no retransmission
+  could have been either an expiry or a NAK's and no acknowledgment came
+  within 64 cycles of a deadline, and STAT[43] is checked as zero without
+  an RNR or restart. With RNRs, STAT[17] and STAT[20] are only bounded
+  (the overload cases ran the bound and passed) and STAT[26] and STAT[43]
+  keep the lower bound of their sum, and after a pair restart or a reset
+  of one side none of the four is bounded. The specification does not
+  give the rules that would make them exact: how admission counts reorder
+  blocks and the latency from the link port to it, when the timer starts
+  and the latency from an acknowledgment to it (taken as at most 64
+  cycles), and the latency of an RNR to the send side. STAT[4]
   and STAT[38] are exact only in the single-stream failure cases, and
   STAT[4] is bounded from below for streams that fail under traffic from
   every core. The exact STAT[4] counts a packet closed on a failed
@@ -387,6 +419,13 @@ test.
   points were not hit (reorder row write waiting
   for a block, software-held resync, full read tags of the tick-close
   builder, full new and retransmit queues of the scheduler).
+  `test_resync_software_held` and `test_tick_close_two_markers` aim at
+  the held request and the read tags from the ports, but no coverage run
+  was made with them, so whether they hit the points is not known. The
+  scheduler's queues hold every slot number once and cannot fill, and a
+  row waits for a block only when the free stack runs dry, which the
+  admission limit prevents (by the transmit and reorder chapters), so no
+  stimulus was written for these three.
 - Mutant m17 stays waived on a reading. No test can see it, because every
   read of the mutated default is qualified, and an induction proof of the
   whole assembler with the affected signals left unmatched ran out of
