@@ -61,6 +61,7 @@ class ReadyLog:
         self.env = env
         self.side = side
         self.samples = []  # (cycle, ready, valid)
+        self.last = None
         self.task = cocotb.start_soon(self.run())
 
     async def run(self):
@@ -68,10 +69,13 @@ class ReadyLog:
         valid = self.side.sig["ev_valid"]
         while True:
             await RisingEdge(self.env.dut.clk)
-            self.samples.append((self.env.cycle, int(ready.value), int(valid.value)))
+            sample = (self.env.cycle, int(ready.value), int(valid.value))
+            self.samples.append(sample)
+            if sample[1] & sample[2]:
+                self.last = sample[0]
 
     def last_transfer(self):
-        return max((c for c, r, v in self.samples if r & v), default=None)
+        return self.last
 
     def ready_at(self, cycle, port):
         for c, r, _ in reversed(self.samples):
