@@ -183,13 +183,14 @@ stream-failure tests and the cases by reasoning passed on Verilator (RTL of 9176
 the expected failures. The five overload cases that send RNRs (``test_rob_overload_short_leads``,
 ``test_rob_overload_tick_timeout``, ``test_rob_full_retransmissions``,
 ``test_rob_overload_drops_1`` and ``test_rob_overload_drops_10``) ran the ``STAT[17]`` bound
-with RNRs and held it; that run came before the bounds were written to the results, so their
-values were not kept. In the 20 readings that were kept (recovery, silence and the cases by
-reasoning), ``STAT[17]`` was exact every time (none with an RNR) and ``STAT[26]`` 7 times; the
+with RNRs and held it; that run came before the bounds were written to the results. A later run
+of ``test_rob_overload_short_leads`` alone read 99 at b within 37 to 786, with ``STAT[17]`` and
+``STAT[20]`` at 786 together, so the bound with RNRs is loose. In the 20 readings that were kept (recovery, silence and the cases by
+reasoning), ``STAT[17]`` was exact every time (none with an RNR) and ``STAT[26]`` 10 times; the
 others lay inside bounds such as 32 to 64 (read 32, ``test_timeout_recovery``), 16 to 24 (read
-16, silence) and 10 to 62 (read 21, ``test_markers_hold_ports``). The recovery readings came
-before a NAKed packet at U was counted only when its timer could have run out, and that change
-has not been run on them. Earlier, in the memory
+16, silence) and 10 to 62 (read 21, ``test_markers_hold_ports``). Counting a NAKed packet at U
+only when its timer could have run out made the three NAK recovery readings of a exact (0
+within 0 to 8, 0 to 12 and 0 to 8 before). Earlier, in the memory
 error tests, ``STAT[26]`` was exact at 0 in the cases without loss. The wheel cases read 1, 1, 1 and 3, the
 low end of bounds whose high ends lie between 73 and 91, because with ``BASE_TIMEOUT`` 300
 many acknowledgments arrive after the timer could have run out. The receive context cases read

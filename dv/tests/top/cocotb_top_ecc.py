@@ -100,7 +100,8 @@ class Watch:
         self.damaged_sent = []  # (cycle, src, core, dst, seq) of data packets that failed the CRC
         self.lost_copies = []  # (dst, copy) carried by them
         env.take_frame = self.take_frame
-        env.router.on_sent[:] = [env.wire.packet_sent, self.packet_sent, env._count_flits]
+        env.router.on_sent[:] = [env.wire.packet_sent, self.packet_sent, env._count_flits,
+                                 env.counters.packet_sent]
         env.router.on_arrived.append(self.packet_arrived)
 
     def packet_sent(self, src, pkt, time):

@@ -354,7 +354,9 @@ async def test_stale_sack_after_reset(dut):
     stale = {id(pkt) for pkt in held}
     scoreboard = env.scoreboard
     env.router.on_arrived[:] = [lambda dst, pkt, time: None if id(pkt) in stale
-                                else scoreboard.packet_arrived(dst, pkt, time), env.wire.packet_arrived]
+                                else scoreboard.packet_arrived(dst, pkt, time), env.wire.packet_arrived,
+                                lambda dst, pkt, time: None if id(pkt) in stale
+                                else env.counters.packet_arrived(dst, pkt, time)]
     for pkt in held:
         inject(env, EP_B, EP_A, pkt)
     await env.drain()
@@ -1172,7 +1174,7 @@ async def test_ecc_double_bit_retx_data(dut):
         for _ in range(min(h["nevents"], len(stream.queue))):
             stream.queue.popleft()
 
-    env.router.on_sent[:] = [env.wire.packet_sent, sent, env._count_flits]
+    env.router.on_sent[:] = [env.wire.packet_sent, sent, env._count_flits, env.counters.packet_sent]
     await a.write(REG_ECC_INJECT, 1 | 0x10)
     env.offer_random(a, 20 * env.sizes.cores, [GROUP_TO_B], ahead=(2, 5))
     await env.wait_until(lambda: int(a.sig["irq"].value) == 1, 20000, "ECC_UNCORR or STREAM_FAIL")
