@@ -178,9 +178,12 @@ Counter                     Bound
 43 expiries while paused    Zero under the same conditions.
 =========================== ===================================================================
 
-With the record in every top-level test, the basic, recovery, corner, silence, peer-timeout and
-stream-failure tests and the cases by reasoning passed on Verilator (RTL of 91763ae), but for
-the expected failures. The five overload cases that send RNRs (``test_rob_overload_short_leads``,
+With the record in every top-level test, the basic, recovery, corner, goodput and model-case
+modules, the silence, peer-timeout, stream-failure and stale-SACK tests,
+``test_ecc_double_bit_rx_ctx`` and the cases by reasoning passed on Verilator (RTL of 91763ae),
+but for the expected failures. The rate tests, the reset, random-start and review finding R2
+tests, the layout-size runs, the other 18 tests of ``test_top_fail`` and the other 14 memory
+error tests were not run with it. The five overload cases that send RNRs (``test_rob_overload_short_leads``,
 ``test_rob_overload_tick_timeout``, ``test_rob_full_retransmissions``,
 ``test_rob_overload_drops_1`` and ``test_rob_overload_drops_10``) ran the ``STAT[17]`` bound
 with RNRs and held it; that run came before the bounds were written to the results. A later run

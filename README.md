@@ -370,7 +370,9 @@ test.
   give the rules that would make them exact: how admission counts reorder
   blocks and the latency from the link port to it, when the timer starts
   and the latency from an acknowledgment to it (taken as at most 64
-  cycles), and the latency of an RNR to the send side. STAT[4]
+  cycles), and the latency of an RNR to the send side. The rate, reset,
+  layout-size, most resync and 14 of the memory error tests have not run
+  with the record in every test yet (verification chapter). STAT[4]
   and STAT[38] are exact only in the single-stream failure cases, and
   STAT[4] is bounded from below for streams that fail under traffic from
   every core. The exact STAT[4] counts a packet closed on a failed
