@@ -1045,10 +1045,10 @@ test_rob_overload_rnr              fails      passed at the last landing; on 14c
 test_rob_overload_short_leads      pass       363 refusals, 6 RNRs, every event delivered
                                               (c78c511, both simulators)
 test_markers_hold_ports            see below
-test_tick_close_two_markers        fails,     stops on ``read_lists_no_later_tick`` (README known
-                                   expected   issues); without the SACK load it passed, 33 of 41
-                                              first tick-closes after two later pulses, every
-                                              listing right
+test_tick_close_two_markers        fails,     stops on ``read_lists_no_later_tick`` on 91763ae
+                                   expected   (README known issues); on main at 2d29150 it passed,
+                                              31 of 39 first tick-closes after two later pulses,
+                                              every listing right
 test_rebuild_left_sub_mask         pass       37 cycles to b in all eight trials and without the
                                               endpoint; the rebuild still left at or after the
                                               pulse at four of the offsets
@@ -1373,7 +1373,9 @@ seven tests took 605 seconds in one simulation. ``test_goodput_lossy_short``
 took 103 seconds with the occupancy probe and 205 in an earlier run without it, a spread that
 comes from the shared machine, so the cost of the probe was not measured.
 
-The five tests of ``test_top_reasoned`` took, as real time reported by the simulation, 65
+After the merge of main at 2d29150 the five tests ran again on Verilator with the same outcomes,
+but for ``test_tick_close_two_markers``, which passed. The five tests of ``test_top_reasoned``
+took, as real time reported by the simulation, 65
 seconds (``test_markers_hold_ports``), 49 (``test_tick_close_two_markers``, which stops on the
 assertion), 265 (``test_rebuild_left_sub_mask``), 208 (``test_acks_during_tick_close_builds``)
 and 70 (``test_resync_software_held``), two at a time on the shared machine under a load average
@@ -1485,9 +1487,10 @@ Known issues
   to the timer, with the wheel's slots, as at most 64 cycles. The specification gives neither
   this latency nor the block accounting and latency of admission, so these counters cannot be
   exact where those matter.
-* ``test_tick_close_two_markers`` stops on the design's assertion ``read_lists_no_later_tick``
-  and is marked as an expected failure in its pytest file, because the assertion ends the
-  simulation. Without the SACK load of b the same run passed.
+* ``test_tick_close_two_markers`` stopped on the design's assertion ``read_lists_no_later_tick``
+  on the RTL of 91763ae and is marked as an expected failure (not strict) in its pytest file,
+  because the assertion ends the simulation. On the RTL of main at 2d29150 it passed at the same
+  seed, and without the SACK load of b it passed on both.
 * ``test_resync_software_held`` is an expected failure: 22 events from b in a packet of the old
   epoch that arrived at a between the write and a's confirmation are neither delivered nor
   excused. The scoreboard is told that a restarts its pair with b at the write, clearing only

@@ -294,9 +294,10 @@ test.
   lists the packets of the middle ones, and the assertion
   `read_lists_no_later_tick` fails. `test_tick_close_two_markers` (pulses
   64 cycles apart, every core of a sending, a SACK from b for every
-  packet) stops on it about 2,000 cycles into its run and is an expected
-  failure; without the SACKs the same run passed, with 33 of 41 first
-  tick-closes sent after two later pulses and every listing right. The
+  packet) stopped on it on the RTL of 91763ae and is an expected failure
+  (not strict); on the RTL of main at 2d29150 the same seed passed, with
+  31 of 39 first tick-closes sent after two later pulses and every
+  listing right, so the case depends on timing and remains open. The
   tick compare is modulo 2^16, so a stream whose last close is more than
   32,767 ticks older than the read's tick would have it left out. A read
   of a damaged context word returns what was read. Reads now take every
