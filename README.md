@@ -60,7 +60,7 @@ at 2570ff5 (verification chapter, CI).
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds |
 | `make elab` | The synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs at small sizes: the FIFO, the error log, the transmit credit counters, the reorder block lists, the ingress queue, the assembler's input window, the send window, the on-wheel bit and the retransmit slot states |
+| `make formal` | SymbiYosys proofs at small sizes: the FIFO, the error log, the transmit credit counters, the reorder block lists, the ingress queue, the assembler's input window and packets, the send window, the on-wheel bit, the timer wheel's lists and the retransmit slot states |
 | `make test` | Unit, receive-path and top-level cocotb tests on Verilator, fixed seeds, assertions on, four workers, built with line, branch and cover-point coverage; the top level runs at full size with a layout-size subset |
 | `make coverage-report` | The coverage report of the last `make test`: fails below 90% of lines or of branches, on an RTL file without data, or when that run failed or did not finish |
 | `make coverage` | `make test`, then `make coverage-report` |
@@ -113,8 +113,10 @@ per virtual channel:
   acknowledged, software clear through `STREAM_CLEAR`. Endpoint silence:
   every stream to an endpoint that makes no acknowledgment progress for
   `SILENCE_TIMEOUT` cycles fails the same way, logged once as EP_SILENT.
-- Tick-closes list each core's next sequence as of the tick's marker, and
-  their sequence reads take every other slot of the send-context pipeline.
+- Tick-closes list each core's next sequence as of the tick's marker.
+  Their sequence reads take every issue slot of the send-context pipeline
+  that no acknowledgment needs, and at least every other one, and a marker
+  waits while a build for an older tick is still reading.
 - Scheduler with the three-in-four rule and whole-packet credit checks,
   framer with the piggybacked acknowledgment, zlib CRC-32 and the pair
   epoch of each peer, control generator (SACK, NAK, RNR, TC_ACK, SKIP,
@@ -165,6 +167,7 @@ test.
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
 | Event ports held by owed tick-closes, idle port with its input register empty | not ready from six (Ingress section) or seven (Ticks section) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
+| Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on 5b9ef85, +101.9 ps / +136.3 ps, no failing endpoint; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | RTL of 2570ff5: global route meets setup +194.6 ps and hold +0.07 ps with no antenna violation, but detailed route leaves 406 design-rule violations at the pin edges of five `fakeregfile_128x64` macros, and the final report's extraction refuses its 46 shorts, so no slack on extracted wires and no GDS (the netlist of 1631dd5 routed clean with +594.5 / +1,343.6 ps setup and +46.1 / +19.6 ps hold on extracted wires) | `make pnr`, `make pnr-route`, `make pnr-finish` |
@@ -174,7 +177,8 @@ test.
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
-| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
+| Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 24 s; the rows and descriptors by a bounded run of depth 12 in 161 s (process time, load average about 60, RTL of this landing) | `make formal` |
+| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s, the wheel lists in 16 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5); the four reorder cases pass again on Verilator with the RTL of b799edd | `make test` (top, ecc) |
@@ -238,15 +242,22 @@ test.
   1.2 copies per cycle, the limit now written in the specification
   (`link_rate_many_streams`, expected failure against its 1.75).
 - `test_tick_close_behind_closes` is an expected failure: the first
-  tick-close leaves 286 to 569 cycles after the tick pulse against a bound
-  of 267 (team simulator, 2570ff5). The marker reaches the send contexts
-  228 to 394 cycles after the pulse, against 174 cycles for the copies and
-  closes ahead of it in the bound, and the 64 sequence reads of the two
-  endpoints take 117 to 163 cycles against 64, because a read gets every
-  other issue slot of the send-context pipeline and the closes queued
-  before it go first. The tick-close builder offers a read in every cycle
-  of a build but three and adds 12 cycles after the last read, so the
-  remedy lies in the send-context pipeline and ahead of the marker.
+  tick-close leaves 283 to 529 cycles after the tick pulse against a bound
+  of 267 (team simulator, RTL of this landing; 286 to 569 on 2570ff5).
+  The bound itself is below the specification's rates. A probe puts the
+  marker into the send contexts 229 to 406 cycles after the pulse against
+  the 174 of the bound: at the marker each of the 64 open packets closes
+  only after its partial row is written, and the retransmit buffer takes
+  one row every other cycle (interface specification, Packets and
+  sequences), so these closes alone take 128 cycles where the bound gives
+  78, and a bound from that rate is at least 317 cycles. The 64 reads
+  now take 101 to 124 cycles against 64: they go ahead of everything but
+  acknowledgments, but the send contexts issue one operation per cycle
+  and 23 to 41 acknowledgments and up to 30 closes arrive in that window.
+  One read per cycle needs a second read of the context words (a copy of
+  the context RAM or of its tick-close fields), which was not built
+  because it adds a memory to the layout. The bound is for the lead to
+  settle.
 - Timing: `make synth` meets the clock at both sizes on 5b9ef85, whose
   send directory keeps a registered count of live slots per stream for
   the window query of the age close. At full size the counts take 18,432
@@ -289,29 +300,33 @@ test.
   of that time (by reasoning; the tests offer to the silent endpoint from
   eight cores per instance).
 - Tick-close sequences: a read answers as of the marker of the tick it
-  carries, from the closes of the stream's last two emit ticks. A read for
-  t served after the stream has closed packets in three later ticks still
-  lists the packets of the middle ones, and the assertion
-  `read_lists_no_later_tick` fails. `test_tick_close_two_markers` (pulses
-  64 cycles apart, every core of a sending, a SACK from b for every
-  packet) stopped on it on the RTL of 91763ae and is an expected failure
-  (not strict); on the RTL of main at 2d29150 the same seed passed, with
-  31 of 39 first tick-closes sent after two later pulses and every
-  listing right, so the case depends on timing and remains open. The
-  tick compare is modulo 2^16, so a stream whose last close is more than
-  32,767 ticks older than the read's tick would have it left out. A read
-  of a damaged context word returns what was read. Reads now take every
-  other issue slot, so `ack_ready_o` of the send side can drop while a
-  tick-close is read. At the ports `test_acks_during_tick_close_builds`
-  saw no control packet wait for room at a and every SACK from b reach a
-  within 6 cycles, with pulses 400 and 128 cycles apart (at 64 apart it
-  stops on the assertion above). A rebuild still reading when a first
-  build of its endpoint becomes due is cut and dropped, but a rebuild for
-  an endpoint that has left `SUB_MASK` is not, and still leaves after the
-  write. `test_rebuild_left_sub_mask` placed the pulse from 60 cycles
-  before to 60 after that rebuild fell due and saw the tick-close to b
-  leave 37 cycles after the pulse every time, as without the endpoint, so
-  the delay by the rebuild's remaining reads is by reasoning only.
+  carries, from the closes of the stream's last two emit ticks, and the
+  send contexts hold a marker back while reads for a tick before the last
+  marker are pending, so that no read is served after closes of a third
+  later tick (`read_exact_across_two_markers`). While a marker waits, the
+  closes behind it and so the assembler wait too, up to two cycles per
+  read left in the build; this needs a tick to end while a build for the
+  tick two before it is still reading, and was seen only in that unit
+  case. The count of the middle
+  tick saturates at 1,023 packets, beyond which a read lists packets of a
+  later tick (by reasoning, no test). The tick compare is modulo 2^16, so
+  a stream whose last close is more than 32,767 ticks older than the
+  read's tick would have it left out. Reads go behind acknowledgments, so
+  under acknowledgments in every cycle they still take only every other
+  issue slot. A rebuild is cut, and none is started, for an endpoint that
+  has left `SUB_MASK`, so such an endpoint gets no resend of its last
+  tick-close (the interface specification does not say whether it should).
+  `test_tick_close_two_markers` (pulses 64 cycles apart, every core of
+  a sending, a SACK from b for every packet) stopped on
+  `read_lists_no_later_tick` on the RTL of 91763ae and passed on 2d29150
+  (31 of 39 first tick-closes after two later pulses, every listing
+  right); it has not run on this fix and stays an expected failure (not
+  strict) until it has. On 91763ae and 2d29150
+  `test_acks_during_tick_close_builds` saw no control packet wait for
+  room at a and every SACK from b reach a within 6 cycles, with pulses
+  400 and 128 cycles apart, and `test_rebuild_left_sub_mask` saw the
+  tick-close to b leave 37 cycles after the pulse in eight trials around
+  a rebuild for a departed endpoint, as without it.
 - Age-close gate: the window answer counts live slots, so a SACK hole
   above U can make it report an open window for a close that will park;
   the window answer and the pause bits are one or two cycles old; an age
@@ -396,17 +411,29 @@ test.
   (task `count` of the slot proof, run by naming it) passed its base case,
   but its induction step gave no answer in 72 minutes (2,218 s of solver
   time) and was stopped, so the count is checked by assertions in
-  simulation only, at three streams per cycle. The assembler's packets,
-  the timer wheel's own lists and the context pipeline's forwarding have
-  no proof and are checked by assertions in simulation only; the assembler
-  packet wrapper (`dv/formal/asm_packets`) did not get past its seventh
-  cycle in 13 minutes and is not run. The reorder proofs leave out RAM
-  errors and the sweep, and prove the store at two bins and four blocks,
-  where the free list is never used, and the free list apart at eight
-  blocks. The ingress proofs leave out the tick markers and take the port
+  simulation only, at three streams per cycle. The assembler's packets are
+  proved by induction at two open assemblers, two streams, four slots and
+  packets of six events, with the input window replaced by a queue of two
+  and the CRC left free; the rows and descriptors are checked by a bounded
+  run of depth 12 only, which covers the first full packet. The timer
+  wheel's lists are proved at eight slots and four streams without memory
+  errors. The context pipeline's forwarding has no proof and is checked by
+  assertions in simulation only. The reorder proofs leave out RAM errors
+  and the sweep, and prove the store at two bins and four blocks, where
+  the free list is never used, and the free list apart at eight blocks.
+  The ingress proofs leave out the tick markers and take the port
   registers and credits of `thr_ingress` as a copy in the wrapper. The
   transmit credit proof counts a flit when the framer loads it, one cycle
   before the port.
+- Timer wheel flushes: the wheel marks the entries queued before a flush
+  with a one-bit generation, so a second flush before they are dropped
+  (up to nine cycles for the insertion queue, longer behind a due stream
+  held through the flush) makes them current again, and a stream can then
+  be on the wheel twice or be checked without being on it. A rebuild is
+  asked for on every uncorrectable error of the wheel or of a context
+  read, so two such errors a few cycles apart can do this (found by
+  reasoning for the wheel proof, which assumes the flushes that far apart;
+  no test).
 - A cumulative acknowledgment more than 32 past U, which only a faulty
   peer can send, releases a range of up to N - U - 32 sequences that the
   new-data queue walks one per cycle (found by the window proof).
@@ -441,7 +468,10 @@ test.
 - Mutant m17 stays waived on a reading. No test can see it, because every
   read of the mutated default is qualified, and an induction proof of the
   whole assembler with the affected signals left unmatched ran out of
-  memory under a 6 GB cap (Mutation testing, Known issues).
+  memory under a 6 GB cap. At the size of the packet proof the same
+  induction, with those signals hidden on both sides, gave no answer in
+  47 minutes, likely because two copies of the flit CRC lie
+  behind the qualifier (Mutation testing, Known issues).
 - The `duplicates` report lists pairs that are the same only in shape
   (port lists of split units, package structs, Murphi declarations that
   rumur cannot include, unit tests that set different knobs). Repeated
