@@ -1335,9 +1335,9 @@ entered the assembler and the send contexts, and what the issue stage of the sen
 did from the marker's pulse to the last of the 64 sequence reads.
 
 ========== ===== ========= ========= ============= ==== =============== ======
-Burst/core Lead  Marker    Marker    Closes between Last Reads, acks,   To b
-                 into the  into the  the two        read closes after
-                 assembler contexts                      the marker
+Burst/core Lead  Marker    Marker    Closes        Last Reads, acks,    To b
+                 into the  into the  between the   read closes after
+                 assembler contexts  two markers        the marker
 ========== ===== ========= ========= ============= ==== =============== ======
 4          8     87        229       71            336  64, 23, 14      348
 4          30    220       335       57            460  64, 27, 30      472
