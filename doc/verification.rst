@@ -1056,8 +1056,9 @@ test_rebuild_left_sub_mask         pass       37 cycles to b in all eight trials
 test_acks_during_tick_close_builds pass       no stall, worst SACK 6 cycles, at 400 and 128; at 64
                                               it stops on the assertion above
 test_resync_software_held          fails,     STAT[41] 2 and 1 as expected, but 22 events from b
-                                   expected   sent around the restart are neither delivered nor
-                                              excused (README known issues)
+                                   expected   sent around the restart are not excused by the
+                                              scoreboard, which is to be fixed (README known
+                                              issues)
 test_rob_overload_tick_timeout     pass       9 ticks of b flagged, 28 events lost in them
                                               and counted in STAT[23], then no flag (c78c511,
                                               both simulators)
@@ -1525,8 +1526,9 @@ Known issues
 * ``test_resync_software_held`` is an expected failure: 22 events from b in a packet of the old
   epoch that arrived at a between the write and a's confirmation are neither delivered nor
   excused. The scoreboard is told that a restarts its pair with b at the write, clearing only
-  a's tick-close state, as in ``test_resync_old_epoch_resync_write``; whether this bookkeeping
-  or the design is wrong is not settled.
+  a's tick-close state, as in ``test_resync_old_epoch_resync_write``. By the restart rules of
+  the specification the loss is one that b reports with RESYNC_LOSS, so the scoreboard must
+  excuse such a packet of the old epoch when that record is in b's log; the fix is not made.
 * ``test_markers_hold_ports``, ``test_rebuild_left_sub_mask`` and
   ``test_acks_during_tick_close_builds`` take allowances of the testbench where the
   specification gives no figure (4 cycles from a pulse to a ready change, 8 cycles of tick-close

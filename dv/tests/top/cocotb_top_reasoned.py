@@ -419,7 +419,7 @@ async def test_acks_during_tick_close_builds(dut):
                          f"cycles for room at a, allowance {CONTROL_STALL}")
 
 
-# events from b sent around the restart are neither delivered nor excused (README known issues)
+# the scoreboard does not yet excuse the loss that b reports with RESYNC_LOSS (README known issues)
 @cocotb.test(expect_fail=True)
 async def test_resync_software_held(dut):
     """a writes RESYNC for b and then for itself in back-to-back accesses under traffic, so that

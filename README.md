@@ -370,8 +370,12 @@ test.
   come up and STAT[41] reads 2 at a and 1 at b as expected, but 22
   events from b, in a packet of the old epoch that arrived at a between
   the write and a's confirmation to b, are neither delivered nor excused
-  by the scoreboard. Whether the design or the scoreboard's bookkeeping
-  of a one-sided restart is wrong is not settled. Whether the second
+  by the scoreboard. By the restart rules of the specification this is a
+  loss that b reports (it frees the packet unacknowledged and logs
+  RESYNC_LOSS with peer a), so the scoreboard must excuse an event whose
+  packet left in the old epoch of a pair that its sender then restarted,
+  was not acknowledged before that, and is matched by that record. That
+  fix is not made yet. Whether the second
   write reaches the resync unit's held-request cover point was not
   measured.
 - Checks: every top-level test bounds STAT[17], STAT[20], STAT[26] and
