@@ -335,10 +335,13 @@ A 32-to-4 knockout concentrator ("Broadband and flexible switching
 systems", sections 2.1.2 and 2.1.3) takes up to four waiting registers per
 cycle and a shifter writes them into four FIFOs that act as one queue of
 64 events. Offers beyond four wait in their registers and are never lost.
-The even and odd cycles each keep their own round robin. A waiting port
-is offered every other cycle and is taken after at most 31 other grants
-in those cycles (32 cycles while the read side takes two entries per
-cycle).
+The even and odd cycles each keep their own round robin, and in the
+cycles of each parity in which a waiting port is offered it is taken
+before any other port is taken twice. While the queue is full a waiting
+port is offered in every cycle, so it is taken after at most 62 other
+grants, whichever cycles the read side frees entries in. While the read
+side takes two entries per cycle a waiting port is taken within 32
+cycles.
 
 Multicast translation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1060,11 +1063,14 @@ Reorder block links, read while  The tick's delivery ends after the block that h
 a bin is delivered               and its staged events. Rows further down its list are not
                                  delivered and the TLAST beat carries the error flag. The
                                  blocks left on the list are returned to the free blocks by a
-                                 sweep over all 512 blocks, which ends within 2,048 cycles.
-                                 Logged as ROB_ECC with 0x8000 + block.
+                                 sweep over all 512 blocks, which ends within 2,048 cycles of
+                                 the end of the tick, also when other lists are cut meanwhile.
+                                 Later ticks do not wait for the sweep. Logged as ROB_ECC with
+                                 0x8000 + block.
 Reorder block links, read from   The rest of the free list is dropped and the free blocks are
-the free list                    found again by the same sweep. Events are not affected.
-                                 Logged as ROB_ECC with 0x8000 + block.
+the free list                    found again by the same sweep, which ends within 2,048 cycles.
+                                 Events are not affected, and delivery goes on at its full rate
+                                 while the sweep runs. Logged as ROB_ECC with 0x8000 + block.
 ================================ =============================================================
 
 Registers
