@@ -163,8 +163,10 @@ test.
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
-| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss; 0.724 / 0.780 with loss, and its drain stops (see Known issues); RTL of 18b1213 | `make test-long` |
+| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss (RTL of 18b1213); 0.724 / 0.780 with loss, and its drain stops with 4,536 events waiting (see Known issues), the same on the RTL of 18b1213 and 91763ae | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
+| Event ports held by owed tick-closes, idle port with its input register empty | not ready from six (Ingress section) or seven (Ticks section) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
+| Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on 5b9ef85, +101.9 ps / +136.3 ps, no failing endpoint; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
@@ -223,6 +225,25 @@ test.
   (up to 6 packets per stream at about `BASE_TIMEOUT` plus a round trip
   each), not stopped. No NAK helps, because nothing arrives beyond the
   gap. The lossy 100,000-cycle run was not run again.
+  A probe of the lossy run on 91763ae found the cause: a tick-close for
+  t + 1 that arrives before t has closed raises the requirements at once
+  (interface specification, Ticks), so a loss among the packets of t + 1
+  also holds back the release of t. Under 1 flit in 1,000 corrupted the
+  releases fall behind until both reorder buffers reach the limit of
+  5,184 promised events (first refusal near cycle 41,000, releases up to
+  26,000 cycles after their tick ended), after which the RNR pauses and
+  resends take the link. The traffic lies inside the sizing rule once
+  this is removed: holding a newer tick-close while the applied one covers
+  the judged tick gave 1.545 / 1.570 events per cycle with no refusal or
+  RNR, at most 3,964 events promised and a complete drain, and the
+  backpressure run passed as well (0.955 / 1.518, 1,444 refusals and 66
+  RNRs at b). That hold is not in the RTL, because
+  `test_rob_overload_drops_1` (beyond the sizing rule) then stopped in its
+  drain with 8,585 events waiting, and still with 8,177 when the hold was
+  limited to the tick after the judged one; both pass without it. The
+  likely reason, by reading only, is that a held tick-close stays
+  unacknowledged and is rebuilt long after its marker, which the sequence
+  reads cover for two ticks only (see Tick-close sequences).
   The probe puts the tick-close latency at about 740 cycles on average
   and up to 2,444 with loss, against about 455 without. At the register defaults
   a packet emitted at or after the release tick is refused from about 188
@@ -319,6 +340,17 @@ test.
   issue slot. A rebuild is cut, and none is started, for an endpoint that
   has left `SUB_MASK`, so such an endpoint gets no resend of its last
   tick-close (the interface specification does not say whether it should).
+  `test_tick_close_two_markers` (pulses 64 cycles apart, every core of
+  a sending, a SACK from b for every packet) stopped on
+  `read_lists_no_later_tick` on the RTL of 91763ae and passed on 2d29150
+  (31 of 39 first tick-closes after two later pulses, every listing
+  right); it has not run on this fix and stays an expected failure (not
+  strict) until it has. On 91763ae and 2d29150
+  `test_acks_during_tick_close_builds` saw no control packet wait for
+  room at a and every SACK from b reach a within 6 cycles, with pulses
+  400 and 128 cycles apart, and `test_rebuild_left_sub_mask` saw the
+  tick-close to b leave 37 cycles after the pulse in eight trials around
+  a rebuild for a departed endpoint, as without it.
 - Age-close gate: the window answer counts live slots, so a SACK hole
   above U can make it report an open window for a close that will park;
   the window answer and the pause bits are one or two cycles old; an age
@@ -351,14 +383,40 @@ test.
   passes it, and no bound has been derived for such mixed limits
   (`alternating_offers_starvation` measured 67 other entries and 36
   cycles).
-- Checks: outside the memory error tests STAT[17] and STAT[20] are checked
-  only as a sum, STAT[26] as a lower bound and STAT[43] as zero without an
-  RNR or restart. The memory error tests bound them from the times at the
-  link ports, exactly only when no RNR was sent, no NAK explains a
-  retransmission and no acknowledgment came near a timeout; the timer
-  bound takes the latency from the link port to the timer as at most 64
-  cycles, which the specification does not give. No memory error test
-  sends an RNR, so the STAT[17] bound with RNRs has never run. STAT[4]
+  `test_markers_hold_ports` shows the hold from the ports: with the queue
+  held back and one event stamped in each tick, an idle port stops being
+  ready at the sixth pulse and no event is lost. The Ticks section of the
+  interface specification still says seven tick-closes owed, so the test
+  takes six or seven. A tick in which nothing was stamped owes nothing,
+  so ports stay ready through any number of such ticks.
+- `test_resync_software_held` (RESYNC of a for b and for a itself in
+  back-to-back writes under traffic) is an expected failure: both pairs
+  come up and STAT[41] reads 2 at a and 1 at b as expected, but 22
+  events from b, in a packet of the old epoch that arrived at a between
+  the write and a's confirmation to b, are neither delivered nor excused
+  by the scoreboard. By the restart rules of the specification this is a
+  loss that b reports (it frees the packet unacknowledged and logs
+  RESYNC_LOSS with peer a), so the scoreboard must excuse an event whose
+  packet left in the old epoch of a pair that its sender then restarted,
+  was not acknowledged before that, and is matched by that record. That
+  fix is not made yet. Whether the second
+  write reaches the resync unit's held-request cover point was not
+  measured.
+- Checks: every top-level test bounds STAT[17], STAT[20], STAT[26] and
+  STAT[43] from the times at the link ports. STAT[17] and STAT[20] are
+  exact where the receiver sent no RNR, STAT[26] where no retransmission
+  could have been either an expiry or a NAK's and no acknowledgment came
+  within 64 cycles of a deadline, and STAT[43] is checked as zero without
+  an RNR or restart. With RNRs, STAT[17] and STAT[20] are only bounded
+  (the overload cases ran the bound and passed) and STAT[26] and STAT[43]
+  keep the lower bound of their sum, and after a pair restart or a reset
+  of one side none of the four is bounded. The specification does not
+  give the rules that would make them exact: how admission counts reorder
+  blocks and the latency from the link port to it, when the timer starts
+  and the latency from an acknowledgment to it (taken as at most 64
+  cycles), and the latency of an RNR to the send side. The rate, reset,
+  layout-size, most resync and 14 of the memory error tests have not run
+  with the record in every test yet (verification chapter). STAT[4]
   and STAT[38] are exact only in the single-stream failure cases, and
   STAT[4] is bounded from below for streams that fail under traffic from
   every core. The exact STAT[4] counts a packet closed on a failed
@@ -428,6 +486,13 @@ test.
   points were not hit (reorder row write waiting
   for a block, software-held resync, full read tags of the tick-close
   builder, full new and retransmit queues of the scheduler).
+  `test_resync_software_held` and `test_tick_close_two_markers` aim at
+  the held request and the read tags from the ports, but no coverage run
+  was made with them, so whether they hit the points is not known. The
+  scheduler's queues hold every slot number once and cannot fill, and a
+  row waits for a block only when the free stack runs dry, which the
+  admission limit prevents (by the transmit and reorder chapters), so no
+  stimulus was written for these three.
 - Mutant m17 stays waived on a reading. No test can see it, because every
   read of the mutated default is qualified, and an induction proof of the
   whole assembler with the affected signals left unmatched ran out of
