@@ -99,9 +99,9 @@ min(U + 32, N). The current timeout is not stored either. It is ``base_timeout``
 Close, acknowledgment, sequence read and timer check requests wait in two-entry input queues.
 One operation per cycle is issued, in this priority: acknowledgment, sequence read, timer check,
 peer control operation other than a rearm, close or marker, rearm. Two exceptions keep every
-class moving. A read that went in the cycle before yields to a waiting timer check, peer
-operation or close, and a read that was held in the cycle before goes ahead of an
-acknowledgment. Reads and acknowledgments therefore each keep at least every other issue slot
+class moving. A read that went in the cycle before yields when a timer check, peer operation or
+close waited in that cycle (a held marker included), and a read that was held in the cycle
+before goes ahead of an acknowledgment. Reads and acknowledgments therefore each keep at least every other issue slot
 whatever else is waiting, and a read takes every slot that no acknowledgment needs while
 nothing else waits. An acknowledgment waits at most one cycle for a read, so reads do not make
 ``ack_ready_o`` drop while acknowledgments arrive at most every other cycle (by reasoning, not
@@ -125,7 +125,10 @@ packets in at most two ticks after t.
 The issue keeps that condition. The builder drives ``seq_rd_busy_i`` while a build still has
 reads to offer, with their tick on ``seq_rd_tick_i``, and offers the reads of its builds in tick
 order. A marker is not issued while a queued read, or a read still to be offered, is for a tick
-other than that of the last marker issued. At most one marker therefore passes a read, and the
+before that of the last marker issued, nor in the cycle after another marker. The queued reads
+are judged from the queue head and the read pushed in the cycle before, which stand for the
+whole queue because reads are queued in tick order. At most one marker therefore passes a read,
+and the
 closes issued before it have emit ticks at most two after the read's tick
 (``read_exact_across_two_markers``, ``make test``). The wait lasts until the build's last read
 has been issued, at most two cycles per read. Reads do not wait for closes queued before them,

@@ -127,13 +127,20 @@ module thr_send_ctx_issue
   // one marker has passed it. A marker therefore waits while a read for a tick before the last
   // marker issued is queued or still to be offered by the tick-close builder. Reads of one build
   // are offered in tick order and go at least every other cycle, so the wait is short.
+  // The queued reads are judged a cycle early to keep the tick compare off the issue path. Reads
+  // are queued in tick order, so the head and the read pushed in that cycle stand for the queue,
+  // and a marker never issues in the cycle after another, so the mark they were judged against
+  // is still the last one.
   logic [TICK_W-1:0] last_mark_q;
+  logic              seq_push_fire;
+  logic              queued_old_q;
+  logic              marker_went_q;
   logic              old_read;
   logic              marker_held;
 
-  assign old_read = (seq_q_valid && (seq_head.tick != last_mark_q))
-                    || (seq_rd_busy_i && (seq_rd_tick_i != last_mark_q));
-  assign marker_held = close_head.marker && old_read;
+  assign seq_push_fire = seq_rd_valid_i && enable_i && seq_push_ready;
+  assign old_read = queued_old_q || (seq_rd_busy_i && tick_before(seq_rd_tick_i, last_mark_q));
+  assign marker_held = close_head.marker && (old_read || marker_went_q);
 
   // issue
   // Every op is issued only when the queues behind the pipeline have room for the ops already in
@@ -164,7 +171,12 @@ module thr_send_ctx_issue
                    && (admit_count_i <= CloseAdmitLimit)
                    && !((peer_op_i.op == OP_REARM) && close_q_valid);
   assign close_ok = close_q_valid && close_room && !marker_held;
-  assign other_waits = due_ok || peer_ok || close_ok;
+  // a held marker still counts as waiting, which keeps the hold off the read's turn
+  assign other_waits = due_ok || peer_ok || (close_q_valid && close_room);
+
+  // The yield looks at the ops that waited in the cycle before, which the read passed over, to
+  // keep the room and count compares off the issue path.
+  logic others_waited_q;
 
   // Acknowledgments go first, then sequence reads. A read yields to a waiting timer check, peer
   // operation or close after it went in the cycle before, and a read held in the cycle before
@@ -173,19 +185,29 @@ module thr_send_ctx_issue
   assign read_turn = running_q && seq_q_valid && read_waited_q;
   assign ack_go = running_q && ack_q_valid && ack_room && !read_turn;
   assign seq_go = read_turn
-                  || (running_q && seq_q_valid && !ack_go && !(read_went_q && other_waits));
+                  || (running_q && seq_q_valid && !ack_go && !(read_went_q && others_waited_q));
   assign due_go = running_q && due_ok && !ack_go && !seq_go;
   assign peer_go = running_q && peer_ok && !ack_go && !seq_go && !due_go;
   assign close_go = running_q && close_ok && !ack_go && !seq_go && !due_go && !peer_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_went_q   <= 1'b0;
+      read_went_q <= 1'b0;
       read_waited_q <= 1'b0;
-      last_mark_q   <= '0;
+      last_mark_q <= '0;
+      queued_old_q <= 1'b0;
+      marker_went_q <= 1'b0;
+      others_waited_q <= 1'b0;
     end else begin
-      read_went_q   <= seq_go;
+      read_went_q <= seq_go;
       read_waited_q <= running_q && seq_q_valid && !seq_go;
+      queued_old_q <= (seq_q_valid && tick_before(
+          seq_head.tick, last_mark_q
+      )) || (seq_push_fire && tick_before(
+          seq_rd_tick_i, last_mark_q
+      ));
+      marker_went_q <= close_go && close_head.marker;
+      others_waited_q <= other_waits;
       if (close_go && close_head.marker) begin
         last_mark_q <= close_head.tick;
       end

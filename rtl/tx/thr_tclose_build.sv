@@ -125,13 +125,12 @@ module thr_tclose_build
   // builds and rebuilds would otherwise hold back the tick-closes of the peers that answer.
   // A rebuild is started only for an endpoint in sub_mask whose built tick is the newest marked
   // one, because the contexts answer exactly only for a tick that at most one marker has passed.
-  logic [NUM_ENDPOINTS-1:0] due_answered;
-  logic [NUM_ENDPOINTS-1:0] due_rebuild;
+  logic          [NUM_ENDPOINTS-1:0] due_answered;
+  logic          [NUM_ENDPOINTS-1:0] due_rebuild;
 
   assign due_answered = new_due_q & (acked_q | ~built_q);
   assign due_rebuild = resend_due_q & current_q & sub_mask_i;
-  assign due = (due_answered != '0) ? due_answered
-             : (new_due_q != '0) ? new_due_q : due_rebuild;
+  assign due = (due_answered != '0) ? due_answered : (new_due_q != '0) ? new_due_q : due_rebuild;
   assign due_upper = due & ({NUM_ENDPOINTS{1'b1}} << next_ep_q);
   assign pick = init_done_i && !req_busy_q && (buf_state_q[wr_ptr_q] == BUF_FREE) && (|due);
 
@@ -156,6 +155,18 @@ module thr_tclose_build
 
   assign pick_first = (new_due_q & pick_onehot) != '0;
   assign pick_mask  = changed_acked_q[pick_ep];
+
+  // whether the pick lists a core, from the one-hot pick rather than through the mask mux
+  logic [NUM_ENDPOINTS-1:0] lists_cores;
+  logic                     pick_lists;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENDPOINTS; e++) begin
+      lists_cores[e] = changed_acked_q[e] != '0;
+    end
+  end
+
+  assign pick_lists = (pick_onehot & lists_cores) != '0;
 
   // Tick, flit count and the done flag of an empty build are written a cycle after the pick
   // from registered copies, so they are not chained behind the endpoint pick. A first build has
@@ -251,7 +262,7 @@ module thr_tclose_build
       req_cut_q     <= 1'b0;
       next_ep_q     <= '0;
     end else if (pick) begin
-      req_busy_q    <= pick_mask != '0;
+      req_busy_q    <= pick_lists;
       req_mask_q    <= pick_mask;
       req_ep_q      <= pick_ep;
       req_rebuild_q <= !pick_first;
@@ -633,6 +644,7 @@ module thr_tclose_build
   `THR_COVER(both_buffers_busy, buf_state_q[0] != BUF_FREE && buf_state_q[1] != BUF_FREE)
   `THR_COVER(read_tags_full, tag_count == ReadCountW'(READ_DEPTH))
   `THR_ASSERT(cut_only_rebuild, req_cut_q |-> req_rebuild_q)
+  `THR_ASSERT(pick_lists_exact, pick |-> pick_lists == (pick_mask != '0))
   `THR_ASSERT(dropped_never_sent, start_i |-> !buf_drop_q[send_ptr_q])
   `THR_COVER(rebuild_started, pick && !pick_first)
   `THR_COVER(rebuild_cut, req_cut)

@@ -169,7 +169,7 @@ test.
 | Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on 5b9ef85, +101.9 ps / +136.3 ps, no failing endpoint; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on the RTL of this landing, +32.2 ps / +159.2 ps, no failing endpoint (the sequence-read turn and marker hold of the send-context issue and the tick-close builder's pick were cut back after the merge had failed by -324 ps at full size); on 5b9ef85 +101.9 ps / +136.3 ps; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 91763ae with the via blockage over the macros: 0 design-rule violations, 0 unrouted nets, setup +329.7 / +1,298.8 ps and hold +29.6 / +1.2 ps at the WC / BC corners on extracted wires, 148,430 um2 and 42.3% utilization, GDS merged; the RTL of 2570ff5 without the blockage left 406 violations at the pin edges of five `fakeregfile_128x64` macros | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 91763ae in 63 s (70 macros compared at their pins) and on the run of 2570ff5 in 290 s, one flat job each (the send units of those two netlists were never proved, so the chain to the RTL is not complete for them; the send unit of 5b9ef85 is proved, but its netlist has not been laid out) | `make equiv-route` |
@@ -277,7 +277,10 @@ test.
   the context RAM or of its tick-close fields), which was not built
   because it adds a memory to the layout. The bound is for the lead to
   settle.
-- Timing: `make synth` meets the clock at both sizes on 5b9ef85, whose
+- Timing: the full size meets the clock by only 32.2 ps on the RTL of
+  this landing (`u_send/u_ctx.s1_q`, the issue of the send contexts),
+  so a small change there can fail it again. `make synth` met the clock
+  at both sizes on 5b9ef85, whose
   send directory keeps a registered count of live slots per stream for
   the window query of the age close. At full size the counts take 18,432
   registers (2,048 streams of 9 bits) in flops, above the 4,096-bit rule
