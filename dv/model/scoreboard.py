@@ -100,6 +100,10 @@ class Scoreboard:
         self.down = set()  # frozenset pairs; copies accepted for them may be lost
         self.restart_due = set()  # (src, dst): streams start at 0 after src's next resync message
         self.loss_due = set()  # (src, dst): unacknowledged packets freed, RESYNC_LOSS owed
+        self.restarted = set()  # (src, dst): src restarted its streams to dst at least once
+        self.freed = {}  # (src, dst) -> events of the unacknowledged packets freed at a restart
+        self.resync_losses = {}  # (src, dst) -> freed events that src's RESYNC_LOSS record excuses
+        self.old_epochs = {}  # frozenset pair -> pair epoch before the pair went down
         self.first_release_free = set()  # endpoints reset, their first tick may be any
         self.flagged_losses = set()  # endpoints whose ticks delivered with the error flag may miss events
         self.kept_own = set()  # endpoints whose copies to themselves no error flag excuses
@@ -252,7 +256,7 @@ class Scoreboard:
             index = unwrap(h["seq"], st.next_new)
             st.arrived.setdefault(index, time)
             if h["ack_valid"]:
-                self._ack_arrived(dst, src, h["ack_core"], h["ack_seq"], None)
+                self._ack_arrived(dst, src, h["ack_core"], h["ack_seq"], None, h["epoch"])
         elif pkt.ptype == TYPE_TCLOSE:
             rec = self.close_record(src, dst)
             rec.seen.add(pkt.body["tick"])
@@ -271,7 +275,8 @@ class Scoreboard:
             self._cut_closes(src, dst, time)
             self.close_epoch[(src, dst)] = None
         elif pkt.ptype == TYPE_SACK:
-            self._ack_arrived(dst, src, pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"])
+            self._ack_arrived(dst, src, pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"],
+                              h["epoch"])
         elif pkt.ptype == TYPE_SKIP:
             # a stream-skip counts every sequence before its next sequence as received
             st = self.stream(src, pkt.body["core"], dst)
@@ -279,11 +284,15 @@ class Scoreboard:
             for index in range(max(0, upto - 64), upto):
                 st.arrived.setdefault(index, time)
 
-    def _ack_arrived(self, sender, receiver, core, ack, bitmap):
+    def _ack_arrived(self, sender, receiver, core, ack, bitmap, epoch=None):
         """An acknowledgment from receiver for the stream (core, receiver) of sender."""
-        if frozenset((sender, receiver)) in self.down:
-            # it may belong to the run before a reset or restart
-            return
+        pair = frozenset((sender, receiver))
+        if pair in self.down:
+            # one of the old run still counts at a sender that has not restarted yet, because it
+            # decides whether that restart frees an unacknowledged packet
+            old = self.old_epochs.get(pair)
+            if (sender, receiver) not in self.restart_due or old is None or epoch != old:
+                return
         st = self.stream(sender, core, receiver)
         upto = unwrap(ack, st.next_new)
         for index in range(max(st.ack_checked, upto - 64), upto):
@@ -486,7 +495,10 @@ class Scoreboard:
                 if rec:
                     rec.history = [(when, number, {}) for when, number, _ in rec.history]
                 self.close_cut_due.add((src, dst))
-        self.pair_epochs[frozenset((x, y))] = None
+        pair = frozenset((x, y))
+        if self.pair_epochs.get(pair) is not None:
+            self.old_epochs[pair] = self.pair_epochs[pair]
+        self.pair_epochs[pair] = None
 
     def pair_up(self, x, y):
         """The handshake of x and y has ended on both sides: later copies are delivered once.
@@ -512,9 +524,39 @@ class Scoreboard:
         if (src, dst) not in self.restart_due:
             return
         self.restart_due.discard((src, dst))
-        if any(st.acks.outstanding() for (s, _, d), st in self.streams.items() if (s, d) == (src, dst)):
+        self.restarted.add((src, dst))
+        freed = self._unacknowledged(src, dst)
+        if freed:
             self.loss_due.add((src, dst))
+            self.freed.setdefault((src, dst), set()).update(freed)
         self._restart_streams(src, dst)
+
+    def _unacknowledged(self, src, dst):
+        """Events of the packets from src to dst that the wire shows sent and not acknowledged."""
+        events = set()
+        for (s, _, d), st in self.streams.items():
+            if (s, d) != (src, dst) or not st.acks.outstanding():
+                continue
+            oldest = unwrap(st.acks.oldest, st.next_new)
+            for index in range(oldest, st.next_new):
+                if index % SEQ_MOD not in st.acks.acked:
+                    events.update(st.sent.get(index, ()))
+        return events
+
+    def resync_loss_logged(self, src, dst):
+        """src logged RESYNC_LOSS for dst: the events of the packets it freed may be lost."""
+        freed = self.freed.pop((src, dst), set())
+        self.excuse(dst, lambda e: e in freed)
+        self.resync_losses.setdefault((src, dst), set()).update(freed)
+
+    def resync_lost(self):
+        """(src, dst) -> events freed at restarts and excused by RESYNC_LOSS, and how many of
+        them were never delivered."""
+        counts = {}
+        for (src, dst), freed in self.resync_losses.items():
+            delivered = sum(1 for e in freed if self.expected[dst].get(e) or self.optional[dst].get(e))
+            counts[(src, dst)] = (len(freed), len(freed) - delivered)
+        return counts
 
     def _restart_streams(self, src, dst):
         for key in [k for k in self.streams if (k[0], k[2]) == (src, dst)]:

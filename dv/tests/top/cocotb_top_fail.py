@@ -430,6 +430,9 @@ async def pairs_up(env, epochs, limit=30000):
             wrong.append(f"pair ({x}, {y}) up at epoch {epoch}, expected {epochs[(x, y)]}")
     assert not wrong, "; ".join(wrong)
     await read_logs(env, env.logs)
+    for src, dst in list(env.scoreboard.freed):
+        if (CAUSE_RESYNC_LOSS, dst) in [e[:2] for e in env.logs[src]]:
+            env.scoreboard.resync_loss_logged(src, dst)
     env.run_start = {ep: len(table) for ep, table in env.scoreboard.expected.items()}
 
 
@@ -450,6 +453,13 @@ async def check_resync(env, restarts):
         if (CAUSE_RESYNC_LOSS, dst) not in [e[:2] for e in env.logs[src]]:
             problems.append(f"{src} freed unacknowledged packets to {dst} at a restart and did not "
                             f"log RESYNC_LOSS, log {env.logs[src]}")
+    for src, dst in env.scoreboard.restarted - env.scoreboard.loss_due:
+        if (CAUSE_RESYNC_LOSS, dst) in [e[:2] for e in env.logs[src]]:
+            problems.append(f"{src} logged RESYNC_LOSS for {dst}, but every packet it had sent to "
+                            f"{dst} was acknowledged before its restart, log {env.logs[src]}")
+    for (src, dst), (freed, lost) in sorted(env.scoreboard.resync_lost().items()):
+        env.log.info(f"{src} freed {freed} events to {dst} unacknowledged at a restart, "
+                     f"{lost} of them never delivered")
     assert not problems, "; ".join(problems)
 
 

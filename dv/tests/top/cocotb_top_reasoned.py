@@ -419,7 +419,7 @@ async def test_acks_during_tick_close_builds(dut):
                          f"cycles for room at a, allowance {CONTROL_STALL}")
 
 
-# the scoreboard does not yet excuse the loss that b reports with RESYNC_LOSS (README known issues)
+# b sends data during its restart and then skips a sequence on the new run (README known issues)
 @cocotb.test(expect_fail=True)
 async def test_resync_software_held(dut):
     """a writes RESYNC for b and then for itself in back-to-back accesses under traffic, so that
@@ -451,9 +451,11 @@ async def test_resync_software_held(dut):
     await env.a.write(REG_RESYNC, EP_A)
     await pairs_up(env, {(EP_A, EP_B): 4})
     restarts = [await side.read(REG_STAT + 4 * STAT_PAIR_RESTARTS) for side in (env.a, env.b)]
+    freed = [f"{src} freed {count} events to {dst} unacknowledged at its restart"
+             for (src, dst), (count, _) in sorted(env.scoreboard.resync_lost().items())]
     write_results("resync_software_held.txt", [
         f"RESYNC writes of a from {written}, pairs up at {env.cycle}, STAT[41] of a and b "
-        f"{restarts}"] + handshake)
+        f"{restarts}"] + handshake + freed)
     offer_both(env, 30)
     await env.drain()
     await check_resync(env, {EP_A: 2, EP_B: 1})
