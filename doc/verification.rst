@@ -607,7 +607,16 @@ The scoreboard follows each pair through the handshake:
 * The send streams of the other instance to the reset one start again at sequence 0 with its
   first resync message to it, because a restart ends before that message leaves. If the
   scoreboard saw an unacknowledged data packet on those streams at that point, the instance
-  owes a RESYNC_LOSS record with the reset endpoint as id.
+  owes a RESYNC_LOSS record with the reset endpoint as id. Acknowledgments of the old pair
+  epoch that reach a sender after the pair went down but before its restart still count. The
+  same holds for a ``RESYNC`` write, where the writer restarts at once and the peer at the
+  arrival of the new request.
+* The events of the packets that such a restart freed unacknowledged are excused when the
+  pairs are up and the sender's log holds RESYNC_LOSS for the receiver, and the test reports how
+  many there were and how many of them were never delivered. The excuse taken when the pair
+  goes down is wider, because it still takes every copy between the two endpoints not yet
+  delivered, so this rule excuses nothing more in the present tests and serves the record
+  checks and the count.
 * A packet that arrives with an epoch other than the pair epoch of the last RS_ACK or RS_CONF
   counts as dropped by the epoch check. The epoch of packets sent on a pair that is down is not
   checked, because a reset instance sends control packets with pair epoch 0 until its request
@@ -644,10 +653,11 @@ The scoreboard follows each pair through the handshake:
   tick-close of the source for that tick or later had arrived together with every packet it
   required. Releases wait for every peer that has closed, so only a failed peer can lose
   copies as late. In test_resync_own_traffic no copy of a to itself may be lost at all.
-* At the end ``STAT[41]`` of each instance must hold its restarts, and every RESYNC_LOSS owed
-  must be in the error log. The cycle watchdog of the testbench (20,000 cycles without a
-  transfer, flit or delivery) and a bound of 30,000 cycles for the pairs to come up catch a
-  hang.
+* At the end ``STAT[41]`` of each instance must hold its restarts, every RESYNC_LOSS owed
+  must be in the error log, and a sender that restarted with every packet to the receiver
+  acknowledged must not have logged RESYNC_LOSS for it. The cycle watchdog of the testbench
+  (20,000 cycles without a transfer, flit or delivery) and a bound of 30,000 cycles for the
+  pairs to come up catch a hang.
 
 ==================================== ================================================= ==================
 Test                                 Stimulus                                          Pair epochs, restarts
@@ -1055,10 +1065,10 @@ test_rebuild_left_sub_mask         pass       37 cycles to b in all eight trials
                                               pulse at four of the offsets
 test_acks_during_tick_close_builds pass       no stall, worst SACK 6 cycles, at 400 and 128; at 64
                                               it stops on the assertion above
-test_resync_software_held          fails,     STAT[41] 2 and 1 as expected, but 22 events from b
-                                   expected   sent around the restart are not excused by the
-                                              scoreboard, which is to be fixed (README known
-                                              issues)
+test_resync_software_held          fails,     STAT[41] 2 and 1 as expected, RESYNC_LOSS logged
+                                   expected   for every restart that freed packets; b's stream
+                                              from core 29 skips a sequence after the restart
+                                              (README known issues)
 test_rob_overload_tick_timeout     pass       9 ticks of b flagged, 28 events lost in them
                                               and counted in STAT[23], then no flag (c78c511,
                                               both simulators)
@@ -1523,12 +1533,18 @@ Known issues
   on the RTL of 91763ae and is marked as an expected failure (not strict) in its pytest file,
   because the assertion ends the simulation. On the RTL of main at 2d29150 it passed at the same
   seed, and without the SACK load of b it passed on both.
-* ``test_resync_software_held`` is an expected failure: 22 events from b in a packet of the old
-  epoch that arrived at a between the write and a's confirmation are neither delivered nor
-  excused. The scoreboard is told that a restarts its pair with b at the write, clearing only
-  a's tick-close state, as in ``test_resync_old_epoch_resync_write``. By the restart rules of
-  the specification the loss is one that b reports with RESYNC_LOSS, so the scoreboard must
-  excuse such a packet of the old epoch when that record is in b's log; the fix is not made.
+* ``test_resync_software_held`` is an expected failure. The scoreboard is told that a restarts
+  its pair with b at the write, clearing only a's tick-close state, as in
+  ``test_resync_old_epoch_resync_write``. Events of a packet that left its sender in the old
+  epoch and was not acknowledged on the wire before the sender's restart are excused once the
+  sender's log holds RESYNC_LOSS for the receiver, and are counted in the results (b freed 170
+  events to a, a freed 72 to b and 56 to itself). The test then stops on b's send side: after
+  the pair came up, b's stream from core 29 went from sequence 3 to 5 (cycle 8,088), on both
+  simulators. A wire trace of the run shows b sending seven data packets to a during its own
+  restart with epoch 4 and the sequences of the old run (cycles 6,822 to 6,868, before its
+  RS_ACK), which a dropped because its own pair was still down, and a sending one to b at
+  cycle 6,743, before its RS_REQ. The scoreboard does not check for this (README known
+  issues).
 * ``test_markers_hold_ports``, ``test_rebuild_left_sub_mask`` and
   ``test_acks_during_tick_close_builds`` take allowances of the testbench where the
   specification gives no figure (4 cycles from a pulse to a ready change, 8 cycles of tick-close

@@ -366,18 +366,27 @@ test.
   takes six or seven. A tick in which nothing was stamped owes nothing,
   so ports stay ready through any number of such ticks.
 - `test_resync_software_held` (RESYNC of a for b and for a itself in
-  back-to-back writes under traffic) is an expected failure: both pairs
-  come up and STAT[41] reads 2 at a and 1 at b as expected, but 22
-  events from b, in a packet of the old epoch that arrived at a between
-  the write and a's confirmation to b, are neither delivered nor excused
-  by the scoreboard. By the restart rules of the specification this is a
-  loss that b reports (it frees the packet unacknowledged and logs
-  RESYNC_LOSS with peer a), so the scoreboard must excuse an event whose
-  packet left in the old epoch of a pair that its sender then restarted,
-  was not acknowledged before that, and is matched by that record. That
-  fix is not made yet. Whether the second
-  write reaches the resync unit's held-request cover point was not
-  measured.
+  back-to-back writes under traffic) is an expected failure. Both pairs
+  come up and STAT[41] reads 2 at a and 1 at b as expected, and the
+  scoreboard now excuses the events of packets that a restart freed
+  unacknowledged when the sender logged RESYNC_LOSS for the receiver (b
+  freed 170 events to a, a 72 to b and 56 to itself, every record present).
+  The test now stops on b's send side: after the pair came up, b's stream
+  from core 29 to a went from sequence 3 to 5. A wire trace of the run
+  also shows data sent with the new pair epoch while the pair is down
+  after a restart: b sent seven packets to a during its restart, with the
+  old run's sequences, and a sent one to b 18 cycles after the start of
+  its write, before its RS_REQ. The scoreboard does not check the epoch of
+  packets sent on a pair that is down. A check that flags data with a new
+  epoch before the sender's first resync message after its restart was
+  tried and not kept: it stops this test at a's packet and also fails
+  `test_resync_software_crossing` (b sends data with epoch 4 during its
+  restart), which passes without it. Whether the second write reaches the
+  resync unit's held-request cover point was not measured. The scoreboard
+  still excuses every copy between two endpoints not yet delivered when
+  their pair goes down, which is wider than the RESYNC_LOSS rule, so that
+  rule adds only the record checks and the count; narrowing the excuse to
+  it was not tried.
 - Checks: every top-level test bounds STAT[17], STAT[20], STAT[26] and
   STAT[43] from the times at the link ports. STAT[17] and STAT[20] are
   exact where the receiver sent no RNR, STAT[26] where no retransmission
