@@ -238,12 +238,29 @@ test.
   RNR, at most 3,964 events promised and a complete drain, and the
   backpressure run passed as well (0.955 / 1.518, 1,444 refusals and 66
   RNRs at b). That hold is not in the RTL, because
-  `test_rob_overload_drops_1` (beyond the sizing rule) then stopped in its
-  drain with 8,585 events waiting, and still with 8,177 when the hold was
-  limited to the tick after the judged one; both pass without it. The
-  likely reason, by reading only, is that a held tick-close stays
-  unacknowledged and is rebuilt long after its marker, which the sequence
-  reads cover for two ticks only (see Tick-close sequences).
+  `test_rob_overload_drops_1` (beyond the sizing rule) then stopped in
+  its drain with 8,585 events waiting, and with 8,177 and 8,264 in two
+  runs with the hold limited to the tick after the judged one; it passes
+  without the hold. A probe of the last of these runs finds a stop like
+  that of `test_rob_overload_rnr` and no fault of the hold. The tick
+  judged at b stays 1022 (R 1023) from cycle 16,093 until the last
+  sample at cycle 34,063, with 2,513 packets refused for room and 8,264
+  events waiting for later bins, while the tick-closes of a for ticks
+  1044 to 1228 are each applied within 20 cycles of arrival and
+  acknowledged. The hold acted 8 times, all before cycle 9,400, when the
+  release was at most one tick behind, and none of the 205 tick-closes
+  was sent twice, so no tick-close was rebuilt and the reading that
+  blamed rebuilds does not hold. The hold changes the timing of an
+  overload whose drain completes only by chance (see the item above),
+  and with it that drain stops as `test_rob_overload_rnr` does. With the
+  same limited hold `test_rob_overload_tick_timeout` failed on
+  Verilator: 12 events of tick 1028 (core 9 of a, sequence 45, emit tick
+  1024, first at b at cycle 18,516, 52 retransmissions on its stream)
+  were not delivered and not excused, beside the 28 excused in flagged
+  ticks. Its cause was not found. b counted 40 late events, which fits a
+  flagged release whose loss the scoreboard did not excuse, because its
+  check of an earlier close counts a packet's first arrival rather than
+  its acceptance; this was not checked.
   The probe puts the tick-close latency at about 740 cycles on average
   and up to 2,444 with loss, against about 455 without. At the register defaults
   a packet emitted at or after the release tick is refused from about 188
@@ -254,6 +271,10 @@ test.
   reset values) would send the RNR first; the short lossy goodput run saw
   207 free blocks at its lowest, so that default needs the goodput runs
   measured again before it is taken.
+- `test_goodput_lossy_short` fails on Verilator at e5b56ee with 1.311 /
+  1.358 events per cycle against 1.4, 8.23 / 8.78 events per data packet
+  and no refusal or RNR. A run with the limited tick-close hold gave the
+  same figures, so the hold is not its cause (not investigated further).
 - Review finding R1: with every core multicasting to both endpoints the
   assembler takes 1.127 copies per cycle against 2, with the link of a at
   0.922 flits per cycle; `test_r1_multicast_full_rate` checks only the
