@@ -702,15 +702,19 @@ Macro move against M5 tracks    nearest track 4 nm beyond the inner end of
                                 the pins (``MACRO_PIN_TRACK_INSET``, 0.004 um)
 Macro placement                 ``syn/macro_place.tcl``, written by
                                 ``make pnr-macros``
+Via blockage over macros        V4 over every macro before detailed route
+                                (``syn/macro_vias.tcl``)
 Routing layers                  M2 to M7, clock nets from M4 (platform values)
 Detailed-route iterations       at most 64 (flow default)
 Router threads                  3 (``PNR_CORES``), 4 in the runs before c197d29
+                                and in the run of 91763ae
 =============================== ===============================================
 
 Every pin of the ASAP7 macros sits on M4 along one vertical edge, at a
-pitch of 0.144 um, and the macro blocks M1 to M4 over its whole area, so
-each pin is reached on M4 from the channel beside that edge and taken up
-to M5 there. The macro placer keeps the halo in front of pin edges, so two
+pitch of 0.144 um. The macro blocks M1 to M4 over its whole area (M4 of the
+register files only from 100 nm inside the pin edge, see below), so each pin
+is reached on M4 from the channel beside that edge and taken up to M5
+there. The macro placer keeps the halo in front of pin edges, so two
 pin edges that face each other stand twice the halo apart, and it stacks
 edges without pins as close as 0.27 um. It also sets every macro so that
 its pins lie on the M4 tracks, but leaves the M5 tracks anywhere across
@@ -750,6 +754,41 @@ the die edge or to the nearest macro in that span. Each edge, its room and
 what stands in front of it are written to ``2_2_macro_room.rpt`` among the
 reports of the run. The script can also read a saved design named by
 ``MACRO_ROOM_DB``.
+
+Pin access of the register-file macros
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``fakeregfile_128x64`` macros differ from the other macros of the
+platform in their M4 obstruction. It starts 100 nm inside the pin edge,
+while that of every other macro covers M4 up to the edge and over the pins.
+The M4 supply stripes of the macro, 96 nm wide, end 48 nm inside the pin
+edge, level with every third pin. Over the open strip the router can drop a
+via from M5 onto a pin, and the M4 landing of that via (46 nm across) then
+ends 1 to 25 nm from a stripe end, against 72 nm of spacing to a wide
+stripe and 40 nm at a corner. The router places such vias and does not
+remove them all in its later rounds where the channel is crowded. Whether
+an M5 track crosses the pins only changes how often it takes them, which
+is why the move of the macros against the M5 tracks (the shift and inset4
+runs below) helped on one netlist and not on the next.
+
+``syn/macro_vias.tcl`` (``PRE_DETAIL_ROUTE_TCL``) therefore places a
+blockage on V4, the cut layer above the pins, over the whole area of every
+macro before detailed route. The router then reaches every pin on M4 from
+the channel and takes it up to M5 there. That is already the only way into
+the pins of the other macros, where a via onto a pin would land on the M4
+obstruction, so the blockage changes nothing for them. M5 and the layers
+above stay open over every macro.
+
+The cause and the remedy were shown on a small test block that is not part
+of the repository: four ``fakeregfile_128x64`` macros with a flop on every
+pin, two of them with their pin edges facing at 24 um, laid out by the same
+flow on the same platform with a 2 um halo. Without the blockage the router
+stopped after six rounds with 1,036 violations, 868 of them on M4 and 682
+between a signal net and a supply stripe of a macro, 1,031 of them less
+than 0.2 um from a pin edge and the rest within 2 um.
+With the blockage it ended with none after nine rounds. The same block with
+``fakeram_256x64`` macros, whose M4 obstruction reaches the edge, routed
+clean both without and with the blockage, in the same seven rounds.
 
 =================================== =================================================
 Target                              Action
@@ -1080,6 +1119,69 @@ reached, so the run has none of the figures that script reads. The final
 netlist (``6_final.v``) was written before the extraction and is the one
 checked below.
 
+Run of 91763ae
+~~~~~~~~~~~~~~
+
+The RTL of main at 91763ae was laid out with the via blockage of
+``syn/macro_vias.tcl`` in the flow, on branch commits that change no RTL,
+with four router threads (``PNR_CORES=4``). ``make pnr`` synthesized the
+layout build: 604,660 cells, 116,357 registers and 139,726 um2, with one
+endpoint failing by -40.3 ps (``u_assembler/u_store.open_q[2]`` into
+``u_send/u_dir.win_open_new_q``, the window path of the age close, which
+meets the clock in synthesis from 5b9ef85 on). The
+committed macro placement, written for the netlist of 2570ff5, named every
+macro of this netlist, the macro placer found none left to place, and the
+room check passed (least room 12.09 um).
+
+The machine was shared with the jobs of the other members, at a load
+average of 25 to 64 on 8 cores, with 3 GB or less of memory available for
+long stretches. Floorplan and macros took 1.8 minutes, global placement
+17.3 (5.6 GB at most) and resizing 4.6. Detailed placement was ended after
+14.8 minutes by the kernel's out-of-memory handler, which chose the layout
+process (4.0 GB) when the machine as a whole ran out of memory. ``make
+pnr-route`` then carried the flow on from detailed placement, with the
+stages before it kept. Detailed placement took 23.4 minutes the second
+time, the clock tree 25.4 (7.0 GB at most, 13,231 hold buffers) and global
+route 8.5 (7.2 GB). The repair after the clock tree closed the -40.3 ps
+path of synthesis. After global route and its repair the worst setup slack
+was +222.2 ps, one hold violation of -0.88 ps was left (``ev_data_i[129]``
+with its 50 ps minimum input delay into ``u_ingress_port.data_q[129]``),
+and there was no antenna violation.
+
+The via blockage was placed over all 70 macros, and detailed route closed
+in 5.0 minutes (9.1 GB at most). The router left 66,571 violations after
+its first round, 10,379, 2,673, 1,143, 785 and 224 after the next five, and
+none from the seventh on, with no antenna violation and 5.60 m of wire.
+``make pnr-route`` passed its check (``detailed route: 0 design-rule
+violations``).
+
+``make pnr-finish`` took 8 minutes: the final report 2.9 (6.8 GB at most)
+and the GDS merge by KLayout 3.0 (1,056 MB, the memory macros left as empty
+cells). On extracted wires every figure meets its target, and
+``syn/layout_report.py`` read them all and passed:
+
+================================= ================ ====================
+Figure                            Target           91763ae
+================================= ================ ====================
+Setup slack, WC / BC corner       0 ps or more     +329.7 / +1,298.8 ps
+Hold slack, WC / BC corner        0 ps or more     +29.6 / +1.2 ps
+Design-rule violations            0                0
+Unrouted nets                     0                0
+Cell and macro area               reported         148,430 um2
+Utilization                       reported         42.3%
+================================= ================ ====================
+
+The shortest period in the final report is 2,448 ps (408 MHz), and slew,
+capacitance and fan-out have no violation. The hold violation left by
+global route is gone on extracted wires, but the fast corner holds with
+only 1.2 ps to spare. From the netlist to the GDS the flow took 93 minutes
+of stage time (23 of them in the second detailed placement), besides the
+14.8 minutes of the detailed placement that was killed.
+
+``make equiv-route`` proved the final netlist of this run (``6_final.v``)
+equal to the synthesized netlist that the flow was given, as one flat job
+with its 70 macros compared at their pins, in 63 s.
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 
@@ -1157,10 +1259,12 @@ Not run
 
 The GDS has had no design-rule check of its own beyond the router's. On
 the RTL of 2570ff5 the layout did not close (406 violations after detailed
-route), and no change of the macro placement or of the routing settings
-was tried in the time left. ``make gate-route`` was started on the routed
-netlist of that run at the end of the time available and its result is
-not given here. The full-size build has never
+route), and the via blockage that removes the cause was not tried on it.
+``make gate-route`` has not been run to the end on any routed netlist. On
+that of 91763ae ``test_reset_known`` passed, and ``test_events_one_tick``
+was stopped at 2 us of simulated time (of about 7) after 19 minutes, at
+8.6 GB, when the time available ran out. The
+GDS of 91763ae has its memory macros as empty cells. The full-size build has never
 been laid out, and the full-size netlist has not been checked for
 equivalence.
 
