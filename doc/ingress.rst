@@ -125,32 +125,19 @@ Sections 0 and 1 decide a set in the cycle it enters. Their losers are
 registered, in line order with the offset of the set, and sections 2 and 3
 decide on them in the next cycle, as the delay elements between the
 sections of the reference do. A register is freed at the end of the cycle
-in which it wins, so it can accept again one cycle later. When the limit
-of a set is above two, a register that was offered in it and not taken in
-its first stage sits out the next set, and a register that loses in both
-stages is offered again two cycles after its first offer. When the limit
-is two or less the second stage has nothing to take, so the losers of the
-first stage are offered again in the next set.
+in which it wins, so it can accept again one cycle later. A register that
+was offered in a set and not taken in its first stage sits out the next
+set, and a register that loses in both stages is offered again two cycles
+after its first offer.
 
 The last winner of a set gives the offset of the set two cycles later, so
-the even and the odd sets each keep their own round robin. In the sets of
-each parity in which a register is offered, it is taken before any other
-register is taken twice, that is after at most 31 other grants there.
-While the queue is full every set has a limit of two or less, so a waiting
-register is offered in every set and is taken after at most 62 other
-grants, whichever parity of sets the free entries come to. While the read
-side drains two entries per cycle, each set takes two registers, so a
-register is taken at most 32 cycles after it is first eligible, and is not
-ready for at most 32 cycles.
-
-If the losers sat out the next set whatever its limit, a register would
-stay in the sets of one parity until taken. A read side that frees entries
-in every other cycle gives all its credits to the sets of one parity, and
-the registers offered in the other parity would then wait as long as the
-first parity has offers. The unit test ``alternating_offers_starvation``
-shows this: with the sit-out in every set, 16 of the 32 ports got 3 or 4
-entries in 4,000 cycles against 252 or 253 for the others, with waits of 3,995
-cycles.
+the even and the odd sets each keep their own round robin. A register that
+stays eligible is offered in every other set, and in those sets it is
+taken before any other register is taken twice in them, that is after at
+most 31 other grants there. While the read side drains two entries per
+cycle, each of its sets takes two registers, so it is taken at most 32
+cycles after it is first eligible, and the register is not ready for at
+most 32 cycles.
 
 Queue
 ~~~~~
@@ -342,20 +329,6 @@ Test                             Checks
                                  are held, markers merge, and every tick with
                                  events keeps its marker
 ``holdback_against_binomial``    the holdback figures above
-``hold_for_owed_markers``        a read side that takes one entry every 29
-                                 cycles lets each tick owe a marker until
-                                 seven are owed: the ports are not ready
-                                 while seven are owed, ``ready_ahead_o`` is
-                                 low while six are (unless a marker leaves),
-                                 the ports are ready again within 80 cycles
-                                 of the read side resuming two entries per
-                                 cycle, and every offer arrives once
-``alternating_offers_starvation`` even ports offer only in even cycles and
-                                 odd ports only in odd cycles, and the read
-                                 side takes two entries in every other
-                                 cycle: every port is served, with at most
-                                 2 (n - 1) + 8 other entries between two of
-                                 one port and as many cycles without ready
 ================================ ============================================
 
 Every test of ``cocotb_ingress`` checks the markers and the place of every event
@@ -386,17 +359,12 @@ While seven markers are pending the ports are held, so the bound of 32
 cycles without ready does not apply then. This happens only after the queue has been held
 back for about seven ticks.
 
-The hold for owed markers lasts as long as the read side keeps the queue
-full. In ``hold_for_owed_markers`` the ports were held for 409 cycles and
-were ready again 6 cycles after the read side resumed, with six markers
-still owed (seed 1).
-
-The bound of 62 other grants is argued for a full queue. With room for
-more than two entries a register can sit out a set of one parity while
-that parity's round robin passes it, and no bound on other grants has been
-derived for mixed limits; ``alternating_offers_starvation`` measured 67
-other entries between two entries of one port and waits of at most 36
-cycles.
+The even and the odd sets keep separate round robins. Under overload with
+the queue full, a set takes two registers and its first stage decides both,
+so a register taken goes on in the sets of its own parity. The two groups
+of ports then share the queue about equally whatever their sizes, and a
+port in the larger group gets the smaller share. The wait of every port
+stays within the bound above.
 
 The 64 entries checked by ``full_load_starvation`` are two per cycle over
 the 32 cycles of the wait bound. That is not a strict bound, since credits

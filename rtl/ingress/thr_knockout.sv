@@ -79,7 +79,7 @@ module thr_knockout #(
   logic [NUM_OUTPUTS-1:0] win_valid_d;
   logic [NUM_OUTPUTS-1:0][INDEX_W-1:0] win_index_d;
 
-  // A register offered in one set sits out the next while the second stage may still take it.
+  // A register offered in one set sits out the next, while the second stage may still take it.
   // Its line keeps its place in the set after next, which uses the offset of its own set.
   assign offer = request_i & ~busy_q;
   assign offer_count = CountW'($countones(offer));
@@ -116,11 +116,7 @@ module thr_knockout #(
       end
     end
     carry_limit_d = (limit_i > LIMIT_W'(FirstSections)) ? limit_i - LIMIT_W'(FirstSections) : '0;
-
-    // A set whose limit ends in the first stage leaves nothing to the second, so its losers are
-    // offered again in the next set. Otherwise, when the credits come to one parity of sets only,
-    // the registers offered in the other parity would never be taken.
-    busy_d = carry_limit_d != '0 ? offer & ~first_grant : '0;
+    busy_d = offer & ~first_grant;
     owed_d = grant_count_o - first_count;
   end
 
@@ -174,7 +170,7 @@ module thr_knockout #(
       offset_q <= offset_d;
       from_q <= from_d;
       busy_q <= busy_d;
-      carry_q <= carry_limit_d != '0 ? carry_d : '0;
+      carry_q <= carry_d;
       carry_from_q <= from_q;
       carry_next_q <= carry_next_d;
       carry_limit_q <= carry_limit_d;

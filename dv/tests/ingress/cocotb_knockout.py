@@ -7,8 +7,8 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 class TwoStageKnockout:
     """Round robin from the offset of each set, decided half in the cycle the set enters and half
-    in the next. A request offered in one set sits out the next when the set's limit reaches the
-    second half, and the last winner of a set gives the offset of the set two cycles later."""
+    in the next. A request offered in one set sits out the next, and the last winner of a set
+    gives the offset of the set two cycles later."""
 
     def __init__(self, inputs, outputs):
         self.inputs = inputs
@@ -26,7 +26,7 @@ class TwoStageKnockout:
         order = [(self.offset + i) % self.inputs for i in range(self.inputs)]
         order = [i for i in order if (offer >> i) & 1]
         early = order[: min(limit, self.first)]
-        self.busy = offer & ~sum(1 << i for i in early) if limit > self.first else 0
+        self.busy = offer & ~sum(1 << i for i in early)
         self.carry = (order, limit, (early[-1] + 1) % self.inputs if early else self.offset)
         self.offset = offset_next
         return late + early, min(len(order), limit), offer
