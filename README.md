@@ -539,7 +539,10 @@ test.
   behind the qualifier (Mutation testing, Known issues).
 - The `duplicates` report lists pairs that are the same only in shape
   (port lists of split units, package structs, Murphi declarations that
-  rumur cannot include, unit tests that set different knobs). Repeated
+  rumur cannot include, unit tests that set different knobs, the formal
+  stand-in of the assembler's window, whose port list is that of the unit
+  it replaces, and the pointer and counter blocks of the split send
+  directory beside those of other units). Repeated
   code that was not merged: the two halves of the assembler's eviction search, and the macro
   instance blocks and address split of the two RAM wrappers (reasons in
   the verification chapter).
