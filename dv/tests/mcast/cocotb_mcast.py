@@ -237,10 +237,11 @@ class Bench:
         """Flips data bits of the stored code word in both table copies."""
         for copy in range(2):
             macros = self.dut.g_table[copy].u_table.g_single_port.u_ram.g_macros
-            depth = int(macros.MacroDepth.value)
+            first = next(child for child in macros.g_row[0].g_column[0]
+                         if child._name.startswith("g_fakeram"))
+            depth = len(first.u_macro.u_model.mem_q)
             column = macros.g_row[index // depth].g_column[0]
-            macro = next(child for child in column if child._name.startswith("g_fakeram"))
-            word = macro.u_macro.u_model.mem_q[index % depth]
+            word = getattr(column, first._name).u_macro.u_model.mem_q[index % depth]
             value = int(word.value)
             for bit in bits:
                 value ^= 1 << bit
