@@ -228,7 +228,7 @@ class SendTb:
                            | (self.silence << SILENCE_LSB) | self.low_mark)
         for name in ("slot_take_i", "row_wr_valid_i", "desc_wr_valid_i", "close_valid_i", "ack_valid_i",
                      "rd_req_valid_i", "seq_rd_valid_i", "rnr_valid_i", "stream_clear_valid_i",
-                     "restart_valid_i", "win_stream_i", "seq_rd_busy_i"):
+                     "restart_valid_i", "win_stream_i", "win_keep_i", "seq_rd_busy_i"):
             getattr(dut, name).value = 0
         for name in ("row_wr_i", "desc_wr_i", "close_i", "ack_i", "rd_req_slot_i", "seq_rd_stream_i",
                      "seq_rd_tick_i", "rnr_i",
