@@ -419,8 +419,7 @@ async def test_acks_during_tick_close_builds(dut):
                          f"cycles for room at a, allowance {CONTROL_STALL}")
 
 
-# b sends data during its restart and then skips a sequence on the new run (README known issues)
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_resync_software_held(dut):
     """a writes RESYNC for b and then for itself in back-to-back accesses under traffic, so that
     the second request comes while the restart of the first is under way. Each write restarts

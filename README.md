@@ -418,13 +418,14 @@ test.
   takes six or seven. A tick in which nothing was stamped owes nothing,
   so ports stay ready through any number of such ticks.
 - `test_resync_software_held` (RESYNC of a for b and for a itself in
-  back-to-back writes under traffic) is an expected failure. Both pairs
-  come up and STAT[41] reads 2 at a and 1 at b as expected, and the
-  scoreboard now excuses the events of packets that a restart freed
-  unacknowledged when the sender logged RESYNC_LOSS for the receiver (b
-  freed 170 events to a, a 72 to b and 56 to itself, every record present).
-  The test now stops on b's send side: after the pair came up, b's stream
-  from core 29 to a went from sequence 3 to 5. A wire trace of the run
+  back-to-back writes under traffic) passes on the RTL of this landing
+  (CI run, Verilator), after it had stopped on the RTL before the last
+  send-context issue change: there, after the pair came up, b's stream
+  from core 29 to a went from sequence 3 to 5. The cause of that skip was
+  not found, so it may come back with other timing. Both pairs come up,
+  STAT[41] reads 2 at a and 1 at b, and the scoreboard excuses the events
+  of packets that a restart freed unacknowledged when the sender logged
+  RESYNC_LOSS for the receiver. A wire trace of the failing run
   also shows data sent with the new pair epoch while the pair is down
   after a restart: b sent seven packets to a during its restart, with the
   old run's sequences, and a sent one to b 18 cycles after the start of
