@@ -1065,9 +1065,10 @@ test_rebuild_left_sub_mask         pass       37 cycles to b in all eight trials
                                               pulse at four of the offsets
 test_acks_during_tick_close_builds pass       no stall, worst SACK 6 cycles, at 400 and 128; at 64
                                               it stops on the assertion above
-test_resync_software_held          fails,     STAT[41] 2 and 1 as expected, RESYNC_LOSS logged
-                                   expected   for every restart that freed packets; b's stream
-                                              from core 29 skips a sequence after the restart
+test_resync_software_held          pass       STAT[41] 2 and 1 as expected, RESYNC_LOSS logged
+                                              for every restart that freed packets (CI run of
+                                              this landing); on the RTL before it b's stream
+                                              from core 29 skipped a sequence after the restart
                                               (README known issues)
 test_rob_overload_tick_timeout     pass       9 ticks of b flagged, 28 events lost in them
                                               and counted in STAT[23], then no flag (c78c511,
@@ -1533,7 +1534,8 @@ Known issues
   on the RTL of 91763ae and is marked as an expected failure (not strict) in its pytest file,
   because the assertion ends the simulation. On the RTL of main at 2d29150 it passed at the same
   seed, and without the SACK load of b it passed on both.
-* ``test_resync_software_held`` is an expected failure. The scoreboard is told that a restarts
+* ``test_resync_software_held`` passes on the RTL of this landing and failed on the one before
+  its last send-context issue change, as follows. The scoreboard is told that a restarts
   its pair with b at the write, clearing only a's tick-close state, as in
   ``test_resync_old_epoch_resync_write``. Events of a packet that left its sender in the old
   epoch and was not acknowledged on the wire before the sender's restart are excused once the
