@@ -517,7 +517,13 @@ test.
   now gives `make test` six workers on 8 cores, which the replay of the
   two-core run's test times puts 12% to 32% below four workers; no 8-core
   run has shown it yet, and the replay leaves out the team simulator and
-  the mutants that run beside the tests.
+  the mutants that run beside the tests. On 8 cores the first CI run of
+  19a1fa4 took 2,573 s for `make test` alone (six workers, 120 tests,
+  with the team simulator and the mutants beside it from 716 s), so the
+  whole run misses the 30-minute aim: the memory error cases at more
+  seeds and hit points and the new reasoned cases are the growth. That
+  run failed on two bench faults fixed since (the multicast and send
+  benches), and the two-core time was not measured again.
 - Coverage comes from `make test`, over the unit, receive-path and
   top-level tests together, and `make coverage-report` (in CI) checks it
   (99.6% of lines, 99.1% of branches in the run of 18b1213). Five cover
