@@ -77,10 +77,10 @@ module wheel_lists_props
 
   // queue entries, the RAM words and the read registers, from the unit's own state
   logic [InsDepth-1:0] ins_live;
-  logic [InsDepth-1:0] ins_gen;
+  logic [InsDepth-1:0] ins_old;
   logic [InsDepth-1:0][SW-1:0] ins_entry_stream;
   logic [DueDepth-1:0] due_live;
-  logic [DueDepth-1:0] due_gen;
+  logic [DueDepth-1:0] due_old;
   logic [DueDepth-1:0][SW-1:0] due_entry_stream;
   logic [Slots-1:0] head_word_valid;
   logic [Slots-1:0][SW-1:0] head_word;
@@ -92,15 +92,18 @@ module wheel_lists_props
   logic [SW-1:0] next_read;
 
   always_comb begin
+    // the entries queued before the last flush are the oldest, but for a kept due stream
     for (int i = 0; i < InsDepth; i++) begin
       ins_live[i] = 32'(3'(i - 32'(dut.u_ins_fifo.read_ptr_q))) < 32'(dut.u_ins_fifo.count_q);
-      ins_gen[i] = dut.u_ins_fifo.mem_q[i][SW+WHEEL_AW];
+      ins_old[i] = 32'(3'(i - 32'(dut.u_ins_fifo.read_ptr_q))) < 32'(dut.ins_drop_q);
       ins_entry_stream[i] = dut.u_ins_fifo.mem_q[i][WHEEL_AW+:SW];
     end
     for (int i = 0; i < DueDepth; i++) begin
       due_live[i] = 32'(2'(i - 32'(dut.u_due_fifo.read_ptr_q))) < 32'(dut.u_due_fifo.count_q);
-      due_gen[i] = dut.u_due_fifo.mem_q[i][SW];
-      due_entry_stream[i] = dut.u_due_fifo.mem_q[i][SW-1:0];
+      due_old[i] = 32'(2'(i - 32'(dut.u_due_fifo.read_ptr_q))) <
+                   32'(dut.due_drop_q) + 32'(dut.due_shown_q) &&
+                   !(dut.due_shown_q && 32'(i) == 32'(dut.u_due_fifo.read_ptr_q));
+      due_entry_stream[i] = dut.u_due_fifo.mem_q[i];
     end
     for (int k = 0; k < Slots; k++) begin
       head_word_valid[k] = dut.u_head_ram.mem_q[k][SW];
@@ -114,28 +117,6 @@ module wheel_lists_props
     head_read = dut.u_head_ram.read_q[SW-1:0];
     next_read_valid = dut.u_next_ram.read_q[SW];
     next_read = dut.u_next_ram.read_q[SW-1:0];
-  end
-
-  // An entry queued before the last flush carries the old generation and is dropped. A second
-  // flush before it is dropped would make it current again, so flushes are assumed that far
-  // apart. The shown due stream is kept through a flush and is exempt.
-  logic stale_left;
-
-  always_comb begin
-    stale_left = dut.ins_queued && dut.ins_head.gen != dut.gen_q;
-    for (int i = 0; i < InsDepth; i++) begin
-      if (ins_live[i] && ins_gen[i] != dut.gen_q) stale_left = 1'b1;
-    end
-    for (int i = 0; i < DueDepth; i++) begin
-      if (due_live[i] && due_gen[i] != dut.gen_q &&
-          !(dut.due_shown_q && 32'(i) == 32'(dut.u_due_fifo.read_ptr_q))) begin
-        stale_left = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_ni && started && flush_i) assume (!stale_left);
   end
 
   // Record of the inputs: a stream is on the wheel from its accepted insertion to its due
@@ -271,17 +252,16 @@ module wheel_lists_props
                   loc_q[s] == LOC_WALK_NEXT ? next_length : cur_length;
       queue_count[s] = '0;
       due_count[s] = '0;
-      if (dut.ins_queued && dut.ins_head.gen == dut.gen_q && dut.ins_head.stream == SW'(s)) begin
+      if (dut.ins_queued && !dut.ins_head_stale_q && dut.ins_head.stream == SW'(s)) begin
         queue_count[s] += 1'b1;
       end
       for (int i = 0; i < InsDepth; i++) begin
-        if (ins_live[i] && ins_gen[i] == dut.gen_q && ins_entry_stream[i] == SW'(s)) begin
+        if (ins_live[i] && !ins_old[i] && ins_entry_stream[i] == SW'(s)) begin
           queue_count[s] += 1'b1;
         end
       end
       for (int i = 0; i < DueDepth; i++) begin
-        if (due_live[i] && due_entry_stream[i] == SW'(s) && (due_gen[i] == dut.gen_q ||
-            dut.due_shown_q && 32'(i) == 32'(dut.u_due_fifo.read_ptr_q))) begin
+        if (due_live[i] && !due_old[i] && due_entry_stream[i] == SW'(s)) begin
           due_count[s] += 1'b1;
         end
       end
@@ -364,6 +344,9 @@ module wheel_lists_props
       if (dut.ins_rd_q) assert (dut.head_valid_q[dut.head_wr_slot_q]);
       if (dut.due_shown_q) assert (dut.u_due_fifo.count_q != '0);
       if (dut.link_wr_q) assert (loc_q[dut.link_wr_stream_q] != LOC_OFF);
+      assert (dut.ins_drop_q <= dut.u_ins_fifo.count_q);
+      if (dut.ins_drop_q != '0) assert (dut.ins_queued && dut.ins_head_stale_q);
+      assert (32'(dut.due_drop_q) + 32'(dut.due_shown_q) <= 32'(dut.u_due_fifo.count_q));
     end
   end
 
@@ -374,7 +357,8 @@ module wheel_lists_props
       cover (dut.ins_read && !dut.ins_late && dut.head_valid_q[dut.ins_head.slot]);
       cover (dut.emit && dut.from_next);
       cover (dut.walk_read && cur_front_valid);
-      cover (hand_out && dut.due_shown_q && dut.due_head.gen != dut.gen_q);
+      cover (hand_out && dut.due_shown_q && dut.due_drop_q != '0);
+      cover (flush_i && dut.ins_stale && dut.due_drop_q != '0);
       cover (slot_length[dut.walk_slot_q] == 3'd3 && dut.walk_read);
       cover (flush_i && on_wheel_q[0] && on_wheel_q[1]);
     end

@@ -45,6 +45,7 @@ module thr_timer_wheel
   localparam int unsigned INS_CNT_W = $clog2(INS_DEPTH + 1);
   localparam int unsigned INS_RESERVE = 4;
   localparam int unsigned DUE_DEPTH = 4;
+  localparam int unsigned DUE_CNT_W = $clog2(DUE_DEPTH + 1);
   localparam logic [TIME_W-1:0] MaxAhead = TIME_W'((WHEEL_SLOTS - 2 * MAX_LAG) * WHEEL_STEP);
   localparam logic [TIME_W-1:0] RoundUp = TIME_W'(WHEEL_STEP - 1);
 
@@ -54,27 +55,9 @@ module thr_timer_wheel
   } link_t;
 
   typedef struct packed {
-    logic                gen;
     logic [SW-1:0]       stream;
     logic [WHEEL_AW-1:0] slot;
   } ins_entry_t;
-
-  typedef struct packed {
-    logic          gen;
-    logic [SW-1:0] stream;
-  } due_entry_t;
-
-  // Entries queued before a flush carry the old generation and are dropped when they leave their
-  // queue.
-  logic gen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_q <= 1'b0;
-    end else if (flush_i) begin
-      gen_q <= !gen_q;
-    end
-  end
 
   // time
   logic              head_init_done;
@@ -137,12 +120,13 @@ module thr_timer_wheel
     end else begin
       target_up = ins_time_i + RoundUp;
     end
-    ins_push.gen = gen_q;
     ins_push.stream = ins_stream_i;
     ins_push.slot = target_up[STEP_W+:WHEEL_AW];
   end
 
   logic                       ins_queued;
+  logic                       ins_head_stale_q;
+  logic       [INS_CNT_W-1:0] ins_drop_q;
   logic                       ins_stale;
   logic                       ins_valid;
   logic                       ins_pop;
@@ -185,7 +169,23 @@ module thr_timer_wheel
     end
   end
 
-  assign ins_stale = ins_queued && (ins_head.gen != gen_q);
+  // Entries queued before a flush are counted rather than tagged, so that flushes in a row never
+  // make one of them current again. They are the oldest in the queue and are dropped as they
+  // reach the head register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ins_drop_q <= '0;
+      ins_head_stale_q <= 1'b0;
+    end else if (flush_i) begin
+      ins_drop_q <= ins_count - INS_CNT_W'(ins_load);
+      ins_head_stale_q <= 1'b1;
+    end else if (ins_load) begin
+      ins_drop_q <= ins_drop_q - INS_CNT_W'(ins_drop_q != '0);
+      ins_head_stale_q <= ins_drop_q != '0;
+    end
+  end
+
+  assign ins_stale = ins_queued && ins_head_stale_q;
   assign ins_valid = ins_queued && !ins_stale && !flush_i;
   assign ins_ready_o = ins_push_ready && running;
   assign ins_space_o = running && (ins_count <= INS_CNT_W'(INS_DEPTH - INS_RESERVE));
@@ -417,10 +417,13 @@ module thr_timer_wheel
   assign ecc_head_unc_o = head_unc;
 
   // due streams
-  due_entry_t due_push;
-  due_entry_t due_head;
-  logic       due_queued;
-  logic       due_stale;
+  logic [       SW-1:0] due_head;
+  logic                 due_queued;
+  logic                 due_stale;
+  logic                 due_take;
+  logic                 due_pop;
+  logic [DUE_CNT_W-1:0] due_count;
+  logic [DUE_CNT_W-1:0] due_drop_q;
 
   // A due stream already shown is kept through a flush, so that the handshake holds. Its check
   // comes before any step of the rebuild sweep, because checks go first in the contexts.
@@ -434,26 +437,37 @@ module thr_timer_wheel
     end
   end
 
-  assign due_push = '{gen: gen_q, stream: cur};
-  assign due_stale = due_queued && (due_head.gen != gen_q) && !due_shown_q;
+  // Streams emitted before a flush are counted like the insertions. They are the oldest in the
+  // queue but for a shown stream that the flush keeps.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_drop_q <= '0;
+    end else if (flush_i) begin
+      due_drop_q <= due_count - DUE_CNT_W'(due_pop) - DUE_CNT_W'(due_shown_q && !due_ready_i);
+    end else if (due_stale) begin
+      due_drop_q <= due_drop_q - 1'b1;
+    end
+  end
+
+  assign due_stale = (due_drop_q != '0) && !due_shown_q;
   assign due_valid_o = due_shown_q || (due_queued && !due_stale && !flush_i);
-  assign due_stream_o = due_head.stream;
+  assign due_stream_o = due_head;
+  assign due_take = due_valid_o && due_ready_i;
+  assign due_pop = due_take || due_stale;
 
   thr_fifo #(
-      .WIDTH($bits(due_entry_t)),
+      .WIDTH(SW),
       .DEPTH(DUE_DEPTH)
   ) u_due_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(emit),
       .push_ready_o(due_push_ready),
-      .push_data_i (due_push),
+      .push_data_i (cur),
       .pop_valid_o (due_queued),
-      .pop_ready_i (due_ready_i || due_stale),
+      .pop_ready_i (due_pop),
       .pop_data_o  (due_head),
-      // verilator lint_off PINCONNECTEMPTY
-      .count_o     ()
-      // verilator lint_on PINCONNECTEMPTY
+      .count_o     (due_count)
   );
 
   // checks
@@ -464,6 +478,9 @@ module thr_timer_wheel
   `THR_ASSERT(walker_keeps_up, running |-> lag < WHEEL_AW'(MAX_LAG) || lag[WHEEL_AW-1])
   `THR_ASSERT(one_head_access, !(walk_step && ins_start))
   `THR_ASSERT(one_link_write, !(ins_rd_q && ins_direct))
+  `THR_ASSERT(ins_drop_queued, ins_drop_q <= ins_count)
+  `THR_ASSERT(due_drop_queued, 32'(due_drop_q) + 32'(due_shown_q) <= 32'(due_count))
+  `THR_COVER(flush_twice_with_stale, flush_i && (ins_drop_q != '0 || ins_stale || due_drop_q != '0))
 
 `ifndef SYNTHESIS
   // shadow of wheel membership, checks only
@@ -484,7 +501,8 @@ module thr_timer_wheel
     end
   end
 
-  // A list damaged by a memory error can give any stream, so these hold only without errors.
+  // A list damaged by a memory error can give any stream, so these hold only from the next flush
+  // on, which drops every list.
   logic damaged_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -492,6 +510,8 @@ module thr_timer_wheel
       damaged_q <= 1'b0;
     end else if (head_unc || next_unc) begin
       damaged_q <= 1'b1;
+    end else if (flush_i) begin
+      damaged_q <= 1'b0;
     end
   end
 

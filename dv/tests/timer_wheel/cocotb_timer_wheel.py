@@ -2,7 +2,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 STREAMS = 64
 STEP = 8
@@ -280,3 +280,79 @@ async def flush_drops_everything(dut):
     assert [s for _, s in due] == [12]
     assert start_at + 30 <= due[0][0] <= start_at + 30 + 20, (start_at, due)
     assert flushed_at < start_at
+
+
+async def flush_pair(dut, rng, gap):
+    """Fill both queues, flush, insert for gap cycles, flush again, then insert afresh. Only the
+    streams inserted after the second flush, and a due stream shown through it, may come off."""
+    due = []
+
+    async def cycle(ins=None, flush=0, ready=1):
+        await FallingEdge(dut.clk_i)
+        now = int(dut.now_o.value)
+        if ready and int(dut.due_valid_o.value):
+            due.append((now + 1, int(dut.due_stream_o.value)))
+        dut.due_ready_i.value = ready
+        dut.flush_i.value = flush
+        if ins is None or not int(dut.ins_ready_o.value):
+            dut.ins_valid_i.value = 0
+            return now, False
+        dut.ins_valid_i.value = 1
+        dut.ins_stream_i.value = ins[0]
+        dut.ins_time_i.value = (now + ins[1]) & TIME_MASK
+        return now, True
+
+    # due streams held back in the due queue and the walk
+    for stream in range(6):
+        await cycle(ins=(stream, 12), ready=0)
+    for _ in range(40):
+        await cycle(ready=0)
+    # insertions into one slot take two cycles each, so the insertion queue fills
+    for stream in range(6, 14):
+        await cycle(ins=(stream, 300), ready=0)
+    assert int(dut.due_valid_o.value), "no due stream shown before the flush"
+
+    await cycle(flush=1, ready=0)
+    late = 20
+    for k in range(gap):
+        await cycle(ins=(late + k, 200 + 8 * k) if rng.random() < 0.7 else None,
+                    ready=1 if rng.random() < 0.3 else 0)
+    before = len(due)
+    await cycle(flush=1, ready=0)
+    # a stream shown in the cycle of the flush is kept until it is taken
+    await ReadOnly()
+    kept = int(dut.due_valid_o.value)
+    kept_stream = int(dut.due_stream_o.value)
+    del due[:before]
+
+    expected = {}
+    for stream in range(40, 48):
+        for _ in range(20):
+            now, taken = await cycle(ins=(stream, 30 + 5 * (stream - 40)), ready=rng.random() < 0.8)
+            if taken:
+                expected[stream] = now + 1 + 30 + 5 * (stream - 40)
+                break
+        else:
+            raise AssertionError(f"insertion of {stream} not taken")
+    for _ in range(200):
+        await cycle()
+    got = [s for _, s in due]
+    want = sorted(expected) + ([kept_stream] if kept else [])
+    assert sorted(got) == sorted(want), (gap, got, want)
+    for when, stream in due:
+        if stream in expected:
+            assert expected[stream] <= when <= expected[stream] + STEP + 20, (gap, stream, when,
+                                                                              expected[stream])
+    return kept
+
+
+@cocotb.test()
+async def flushes_in_a_row(dut):
+    """Second flushes while entries of the first are still queued, back to back and a few cycles
+    apart: nothing queued before either flush comes back."""
+    rng = random.Random(15)
+    await start(dut)
+    kept = 0
+    for gap in (0, 0, 1, 2, 3, 4, 6, 9, 12):
+        kept += await flush_pair(dut, rng, gap)
+    assert kept, "no due stream was shown through a second flush"
