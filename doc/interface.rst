@@ -343,6 +343,19 @@ grants, whichever cycles the read side frees entries in. While the read
 side takes two entries per cycle a waiting port is taken within 32
 cycles.
 
+Each tick pulse after the first owes a tick marker, which enters the
+queue behind the events stamped with the tick that ended. A marker is
+pending from its pulse until it has entered the queue, and up to eight
+can be pending. While the queue is held back, a pulse adds no marker when
+nothing was stamped in the tick of the newest pending marker (which is not
+the oldest) or in the tick that ends, and the newest marker then takes the
+ending tick. The event ports are not ready while six or more markers are
+pending, and a pulse counts from the second cycle after it at the pins.
+With the queue held back and one event stamped in each tick, an idle port
+is therefore not ready from the second cycle after the sixth pulse that
+follows the first, and it is ready again once fewer than six markers are
+pending.
+
 Multicast translation
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -423,15 +436,46 @@ A NAKed packet leaves again within 32 cycles of the NAK's arrival, and a
 lost final packet within 64 cycles after its timeout expires; these are
 the specification's recovery targets.
 
+The timer is a deadline on a cycle count that is zero in the cycle after
+the first cycle with ``link_down_o`` low and counts every cycle. The
+deadline is set ``BASE_TIMEOUT`` cycles ahead when a packet closes on a
+stream with nothing unacknowledged (U = N), before the packet is queued or
+sent, and when an acknowledgment moves U, in the cycle in which the
+acknowledgment is applied. While the control
+channel and the send contexts have nothing else waiting, a SACK or NAK
+whose last flit is transferred at the router port in cycle t is applied in
+cycle t + 7, and an acknowledgment carried by a data packet in cycle t + 8.
+An expiry sets the deadline the doubled timeout ahead.
+
+Deadlines are checked on a wheel of 8-cycle slots. A stream is put on the
+wheel for its deadline, or for ``BASE_TIMEOUT`` cycles ahead when the
+deadline is further away, and that time is rounded up to a multiple of 8
+of the cycle count. The check of a slot starts when the count reaches it.
+The send contexts take the first stream of the slot 3 cycles later and
+each further one at least a cycle after the one before, later when the
+wheel port is busy with an insertion or acknowledgments and tick-close
+reads are waiting, and they compare the deadline with the count 2 cycles
+after they took the stream. A check that finds the deadline ahead puts
+the stream back on the wheel in the same way. The timer therefore expires
+at the first check of its stream that is compared at or after the
+deadline, which is the check of the slot that the deadline rounds up to,
+at least 5 cycles after the slot's count. An acknowledgment applied
+before that compare moves the deadline, and one applied later does not
+prevent the expiry.
+
 An RNR from endpoint p pauses every stream to p for the number of cycles
 it states, counted from the cycle after the RNR reaches the send side. An
-RNR whose pause would end earlier than the one in force leaves the pause
-unchanged, so the later end wins. An RNR also carries the release tick T
-of the receiver that sent it. The send side keeps the T of the newest RNR
-from p. An RNR whose T lies before the kept one (kept T - T modulo 2^16 in
-1 to 32,767) leaves it unchanged, so a late RNR never lowers it. The kept
-T is forgotten when p stops being quiet, that is, ``BASE_TIMEOUT`` cycles
-after its pause ended, and the next RNR from p sets it afresh.
+RNR whose last flit is transferred at the router port in cycle t reaches
+the send side in cycle t + 5 while the control channel has nothing else
+waiting, so a pause of P cycles holds the streams to p in cycles t + 6 to
+t + 5 + P. An RNR whose pause would end earlier than the one in force
+leaves the pause unchanged, so the later end wins. An RNR also carries the
+release tick T of the receiver that sent it. The send side keeps the T of
+the newest RNR from p. An RNR whose T lies before the kept one (kept T - T
+modulo 2^16 in 1 to 32,767) leaves it unchanged, so a late RNR never
+lowers it. The kept T is forgotten when p stops being quiet, that is,
+``BASE_TIMEOUT`` cycles after its pause ended, and the next RNR from p
+sets it afresh.
 
 While p is paused, a packet to p is exempt when it is the packet at U of
 its stream, or when its emit tick e lies before the kept T (T - e modulo
@@ -478,7 +522,10 @@ Refusals at the receiver are not losses. An expiry of a stream to p while
 p is paused, or less than ``BASE_TIMEOUT`` cycles after its pause ended,
 leaves the retry count and the timeout unchanged, restarts the timer at
 ``BASE_TIMEOUT`` and counts in STAT[43] instead of STAT[26]. It sends the
-packet at U again, which is exempt.
+packet at U again, which is exempt. The state of p is taken in the cycle
+before the check's compare, so with the pause above an expiry compared
+up to cycle t + 6 + P + ``BASE_TIMEOUT`` counts in STAT[43]. The packets
+sent again at the end of a pause, or at an RNR, count in STAT[5] only.
 
 Packets that are closed and have not yet been sent, queued or parked by
 the window, are bounded to 540 flits, header flits included, in total
@@ -543,6 +590,21 @@ receive buffer across a restart of the pair frees nothing. RS_REQ, RS_ACK
 and RS_CONF are passed to the resync handshake whatever their epoch, and
 their ``tc_ack`` fields are ignored. The other control packets act as
 follows.
+
+The control channel is read at one flit per cycle, and a packet is taken
+when its header is read. With nothing ahead of it, the header of a
+control packet whose last flit is transferred at the router port in cycle
+t is read in cycle t + 3. Its SACK, NAK or SKIP_ACK reaches the send side
+and its ``tc_ack`` fields the transmit side in cycle t + 4, and its RNR the
+send side in cycle t + 5. The read waits only while the register that
+the header needs is full: the acknowledgment register until the send side
+takes it, the stream-skip register until the receive contexts take it, the
+epoch error register until the drop count takes it, and a tick-close
+while the tick tracker loads a record of the same peer (at most six cycles
+for a record of four rows). The send side takes one acknowledgment per
+cycle while its two-entry queue has room, the acknowledgments of control
+packets and of data headers take turns when both wait, and the send
+contexts give acknowledgments at least every other issue slot.
 
 ========= =====================================================================
 Type      Action
@@ -673,6 +735,29 @@ The tick tracker reports a tick closed only after the events of every
 packet accepted before that moment have entered the reorder buffer. RNR is sent to
 the peers that send while fewer than ``RNR_THRESHOLD`` blocks are free.
 
+Room is counted in events, not blocks, and the packets of a bin share its
+blocks. The buffer promises at most 7,168 events (16 x (512 - 64)),
+because every bin can hold one partly filled block. The promised events
+are those of accepted packets that have not yet left: an event leaves when
+its beat is taken at the delivery port, when it is dropped as late, or
+when its block is returned after a memory error. A packet of n events is
+refused for room when the promised events plus n exceed 7,168 - 16 x
+``ROB_RESERVE``, or exceed 7,168 when its emit tick is at or before R - 1.
+An event is promised from the cycle after its packet's decision, and it
+has left for a decision taken two or more cycles after its beat was taken.
+
+Data packets are decided one at a time, in the order in which their last
+flits arrived. While the receive contexts have no other work, a data
+packet whose last flit is transferred at the router port in cycle t is
+decided in cycle t + 10, against the R and the promised events of that
+cycle, so the beats taken up to cycle t + 8 count as left. A decision comes
+later when other work of the receive contexts takes issue slots (SACK and
+NAK builds, requirement writes, rechecks and stream-skips take at most
+every other slot while data waits, and a restart of a pair takes every
+slot until its last context) or when the packet before it is of the same
+stream, because two packets of one stream are decided at least two cycles
+apart.
+
 To release bin R the buffer must hold, at that moment, every event emitted
 at or before R - 1 for bin R or later. The reserve keeps room for them only
 while the traffic fits: summed over all peers, the events emitted and not
@@ -713,12 +798,21 @@ TC_ACK packet when it has nothing else to send). A tick-close not
 acknowledged within ``TC_RESEND`` cycles is built again from current state
 with the same tick and sent again.
 
+Tick-closes are built one at a time, one listed core per sequence read.
+First tick-closes to endpoints that acknowledged their last one go first,
+then the other first tick-closes, then the builds again. A build again is
+started only for an endpoint in ``SUB_MASK``. One that is still reading
+when its endpoint leaves ``SUB_MASK``, or when a new tick-close for its
+endpoint becomes due, issues one more sequence read and is dropped unsent,
+so it holds back the tick-closes of the other endpoints by that one read.
+
 Each endpoint normally gets one tick-close per tick. Because a tick-close
 closes every earlier tick at the receiver, two cases send only the newest
 one. When ticks end while the ingress queue is held back and nothing was
 stamped in them, their tick-closes are left out and the next tick-close,
-for the newest ended tick, closes them as well. While seven tick-closes
-are owed at the ingress, the event ports are not ready. When a tick ends
+for the newest ended tick, closes them as well. While six or more tick
+markers are pending at the ingress (Ingress), the event ports are not
+ready. When a tick ends
 before the tick-close of the tick before it was built for an endpoint,
 only the newer one is built.
 
