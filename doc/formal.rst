@@ -22,8 +22,9 @@ directory of 64 slots, more than the target's share of the CI time, and is run b
 (``make formal FORMAL_TASKS=retx_slot:reach``). Task ``count`` has not ended in a proof (see
 Retransmit slots) and is run the same way. The Time column
 gives process time, measured with each group of tasks on its own branch on the shared machine
-under load (load average 28 to 35), except the ``asm_packets`` and ``wheel_lists`` rows, which
-come from one run of the whole target at a load average of about 60. That run passed every task
+under load (load average 28 to 35), except the ``asm_packets`` rows, which come from one run of
+the whole target at a load average of about 60, and the ``wheel_lists`` rows, which come from a
+run of those two tasks alone beside other jobs on the machine, whose load was not recorded. That run passed every task
 in 47.3 minutes of wall time, of which the five new tasks took 3.9 minutes of process time and
 the two ``retx_slot`` tasks 36 minutes of wall time. The time of the whole target in CI is
 given with the CI run in the verification chapter.
@@ -79,9 +80,9 @@ retx_slot    reach    64 slots          cover, depth 12           all seven    6
                                                                   reached
 retx_slot    count    64 slots,         k-induction, depth 2      no answer    2,218 s
                       256 streams
-wheel_lists  prove    4 streams,        k-induction, depth 4      proved       16 s
+wheel_lists  prove    4 streams,        k-induction, depth 4      proved       21 s
                       8 slots
-wheel_lists  reach    4 streams,        cover, depth 30           all seven    6 s
+wheel_lists  reach    4 streams,        cover, depth 30           all eight    7 s
                       8 slots                                     reached
 ============ ======== ================= ========================= ============ ========
 
@@ -373,9 +374,8 @@ Task ``prove`` of ``wheel_lists`` builds the timer wheel (``thr_timer_wheel``) w
 eight slots of two cycles and a lag bound (``MAX_LAG``) of two slots, the slot sizes read through a
 copy of the package. Its two RAMs are flop arrays without errors (``ecc_ram_model.sv``). The
 context side is free: it enables the wheel, inserts any stream at any time, takes due streams
-and flushes at will, within two rules. A stream is inserted only while it is off the wheel, and a
-flush comes only when no entry queued before the previous flush is still waiting in the
-insertion or due queue (see Known issues).
+and flushes at will, in any cycles and back to back included. The one rule is that a stream is
+inserted only while it is off the wheel.
 
 The wrapper keeps a record of the inputs: a stream is on the wheel from its accepted insertion
 to its due handshake, and a flush drops every stream but the due stream shown in that cycle,
@@ -386,8 +386,10 @@ asserts:
 
 * a stream is on the wheel by the record exactly when its ghost place is not off, so a stream
   with packets in flight is on the wheel,
-* the insertion and due queues hold each stream of the current generation once if its place is
-  there and never otherwise, so no stream is on the wheel twice,
+* the insertion and due queues hold each stream queued since the last flush once if its place
+  is there and never otherwise, so no stream is on the wheel twice. The entries queued before
+  the last flush are the oldest ones, as many as the wheel's drop counts say, behind a due
+  stream that the flush kept,
 * every list is a chain: its head (the slot's head word, the walk's buffered head or the next
   word read) is the stream at place zero, each stream's link leads to the next place, the last
   has no link, and places within a list are distinct, with the link and head writes still on
@@ -395,19 +397,24 @@ asserts:
 * a slot is marked in ``head_valid_q`` exactly when its list holds streams, so nothing is lost
   from a slot, and a stream is handed out only while it is on the wheel.
 
-For the induction step it asserts the pointer relations of both queues and the exclusions of
-the wheel's pipeline (a head write only after an insertion read, no link write beside it, no
-walk read beside a buffered head). Task ``reach`` reaches an insertion into a busy slot and a
+For the induction step it asserts the pointer relations of both queues, that each drop count
+fits in its queue with the kept due stream, that old insertions wait only behind an old head,
+and the exclusions of the wheel's pipeline (a head write only after an insertion read, no link
+write beside it, no walk read beside a buffered head). Task ``reach`` reaches an insertion into a busy slot and a
 late insertion redirected to the walk's slot, an emit through a link, a walk read while the
 current list is still walked, a list of three streams taken by the walk, a flush with two
-streams on the wheel and a due stream handed out after a flush. A deliberate fault on a copy,
-a link write that drops its valid bit, failed the induction step.
+streams on the wheel, a due stream handed out after a flush and a flush while old entries still
+wait in both queues. A deliberate fault on a copy, a link write that drops its valid bit, failed
+the induction step. The design before the drop counts, which tagged old entries with a one-bit
+generation, failed the induction step once the rule on flushes was taken out.
 
 The wheel's concurrent assertions check the same lists at full size in simulation with shadow
 lengths: ``insert_marks_slot`` and ``walk_marks_slot`` compare the slot's mark with the number
 of streams inserted into it, ``walk_ends_with_lists`` compares the walk's state with the streams
 it took and has not yet emitted, and ``due_once`` hands out only streams emitted and not yet
-taken, beside ``once_on_wheel`` and ``emit_from_wheel``.
+taken, beside ``once_on_wheel`` and ``emit_from_wheel``. They are excused from an
+uncorrectable error of the wheel to the next flush, which drops every list, and hold again from
+there.
 
 Retransmit slots
 ----------------
@@ -501,12 +508,11 @@ Known issues
   window replaced by a queue of two and the CRC left free. The rows and the descriptor are
   checked only to a depth of 12 cycles, which covers the first full packet. The induction reads
   registers of the close queue, the done queue, the store and the pick stage by name.
-* The timer wheel's lists are proved at eight slots and four streams without memory errors. The
-  proof assumes that no flush comes while an entry queued before the previous flush still waits
-  in the insertion or due queue. The generation bit that marks those entries has one bit, so a
-  second flush that soon makes them current again, and a stream can then be on the wheel twice
-  (by reasoning, no test). The context side asks for a rebuild on every uncorrectable error of
-  the wheel or of a context read, so two errors a few cycles apart give two such flushes.
+* The timer wheel's lists are proved at eight slots and four streams without memory errors.
+  The rebuild sweep of the send contexts, which decides by a one-bit generation in each context
+  word which streams to put back after a flush, is in neither this proof nor the context proof,
+  and two rebuilds before the sweep reaches a stream leave that stream off the wheel (README,
+  Known issues).
 * The reorder proofs leave out RAM errors, the sweep and the rebuild of the free list, and
   prove the store only at four blocks, where the free list is never used. The free list is
   proved at eight blocks against a store that keeps its contract, which the store proof asserts.

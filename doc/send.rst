@@ -243,8 +243,8 @@ wheel head or link the list being read ends there, and a wheel rebuild starts
 ================== ==============================================================================
 
 A rebuild flushes the wheel in one cycle: every head is marked empty, the walk state is cleared,
-and the insertion and due queues drop every entry queued before the flush by its generation
-tag. The peer control then issues one rearm operation per stream, 2,048 at full size, at the
+and the insertion and due queues drop every entry queued before the flush (see Timer wheel). The
+peer control then issues one rearm operation per stream, 2,048 at full size, at the
 lowest priority. A new rebuild request starts the sweep again from stream 0. Insertions whose
 context write came before the flush are dropped with the rest and put back by the sweep.
 
@@ -437,6 +437,13 @@ reached and walks its list at one stream per cycle into a four-entry due queue. 
 following slot is read while a list is walked. An insertion into a slot that the walk has
 already read goes to the next slot to be read. Insertions are clamped to 7,168 cycles ahead, and
 a stream whose deadline is further away is checked and inserted again.
+
+A flush marks every head empty and clears the walk. The entries that the insertion and due
+queues hold at a flush are counted, not tagged: each queue keeps the number of old entries at
+its front, and the insertion queue marks its head register old. Old entries are dropped one per
+cycle as they reach the head, so flushes in any cycles, back to back included, leave none of
+them current. A due stream already shown on ``due_valid_o`` is kept through a flush to end its
+handshake, and the old entries behind it are dropped after it is taken.
 
 Retransmit buffer
 -----------------

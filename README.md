@@ -165,7 +165,7 @@ test.
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss (RTL of 18b1213); 0.724 / 0.780 with loss, and its drain stops with 4,536 events waiting (see Known issues), the same on the RTL of 18b1213 and 91763ae | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
-| Event ports held by owed tick-closes, idle port with its input register empty | not ready from six (Ingress section) or seven (Ticks section) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
+| Event ports held by owed tick-closes, idle port with its input register empty | not ready from six pending markers (Ingress) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
@@ -178,7 +178,8 @@ test.
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
 | Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 24 s; the rows and descriptors by a bounded run of depth 12 in 161 s (process time, load average about 60, RTL of this landing) | `make formal` |
-| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s, the wheel lists in 16 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
+| Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s, the wheel lists with flushes in any cycles in 21 s on 78d45d1), and the pair-down timing by a bounded run of depth 12 | `make formal` |
+| Timer wheel, second flush while entries of the first still wait, back to back and 1 to 12 cycles apart (`flushes_in_a_row`) | nothing queued before a flush comes off the wheel | nine flush pairs pass on 78d45d1, each handing out exactly the streams inserted after the second flush and the due stream shown through it; the wheel before that change stops on `due_once` in the first pair | `make test` (timer_wheel) |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5); the four reorder cases pass again on Verilator with the RTL of b799edd | `make test` (top, ecc) |
@@ -413,9 +414,9 @@ test.
   lower rate per stream that fairness gives.
   `test_markers_hold_ports` shows the hold from the ports: with the queue
   held back and one event stamped in each tick, an idle port stops being
-  ready at the sixth pulse and no event is lost. The Ticks section of the
-  interface specification still says seven tick-closes owed, so the test
-  takes six or seven. A tick in which nothing was stamped owes nothing,
+  ready at the sixth pulse and no event is lost. The interface
+  specification now gives six pending markers in both sections, but the
+  test still takes six or seven. A tick in which nothing was stamped owes nothing,
   so ports stay ready through any number of such ticks.
 - `test_resync_software_held` (RESYNC of a for b and for a itself in
   back-to-back writes under traffic) passes on the RTL of this landing
@@ -448,11 +449,14 @@ test.
   an RNR or restart. With RNRs, STAT[17] and STAT[20] are only bounded
   (the overload cases ran the bound and passed) and STAT[26] and STAT[43]
   keep the lower bound of their sum, and after a pair restart or a reset
-  of one side none of the four is bounded. The specification does not
-  give the rules that would make them exact: how admission counts reorder
-  blocks and the latency from the link port to it, when the timer starts
-  and the latency from an acknowledgment to it (taken as at most 64
-  cycles), and the latency of an RNR to the send side. The rate, reset,
+  of one side none of the four is bounded. The interface specification
+  now gives the rules that make them exact where nothing waits (room in
+  events and the decision ten cycles after the last flit, the timer's
+  start, the acknowledgment and RNR latencies and the slot rounding),
+  read from the RTL and seen once by a probe at layout size that was not
+  kept as a test, and the checks do not use them yet. Under load the decision and the
+  acknowledgment can come later, and the specification gives the rules
+  of those waits, not a bound. The rate, reset,
   layout-size, most resync and 14 of the memory error tests have not run
   with the record in every test yet (verification chapter). STAT[4]
   and STAT[38] are exact only in the single-stream failure cases, and
@@ -491,14 +495,17 @@ test.
   registers and credits of `thr_ingress` as a copy in the wrapper. The
   transmit credit proof counts a flit when the framer loads it, one cycle
   before the port.
-- Timer wheel flushes: the wheel marks the entries queued before a flush
-  with a one-bit generation, so a second flush before they are dropped
-  (up to nine cycles for the insertion queue, longer behind a due stream
-  held through the flush) makes them current again, and a stream can then
-  be on the wheel twice or be checked without being on it. A rebuild is
-  asked for on every uncorrectable error of the wheel or of a context
-  read, so two such errors a few cycles apart can do this (found by
-  reasoning for the wheel proof, which assumes the flushes that far apart;
+- Wheel rebuilds in a row: the wheel itself now counts the entries
+  queued before a flush instead of tagging them, so flushes back to back
+  or a few cycles apart drop them all (`flushes_in_a_row`, and the wheel
+  list proof without its rule on flushes). The rebuild sweep of the send
+  contexts still decides which streams to put back by a one-bit
+  generation in each context word, and a new rebuild starts the sweep
+  again, so two rebuilds before the sweep reaches a stream leave it off
+  the wheel with its on-wheel bit set: its timer never fires, and a lost
+  final packet waits for endpoint silence. Back-to-back rebuilds, which
+  two uncorrectable wheel or context errors a cycle apart give, do this
+  to every stream inserted since the rebuild before them (by reasoning,
   no test).
 - A cumulative acknowledgment more than 32 past U, which only a faulty
   peer can send, releases a range of up to N - U - 32 sequences that the
