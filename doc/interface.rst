@@ -803,8 +803,9 @@ First tick-closes to endpoints that acknowledged their last one go first,
 then the other first tick-closes, then the builds again. A build again is
 started only for an endpoint in ``SUB_MASK``. One that is still reading
 when its endpoint leaves ``SUB_MASK``, or when a new tick-close for its
-endpoint becomes due, issues one more sequence read and is dropped unsent,
-so it holds back the tick-closes of the other endpoints by that one read.
+endpoint becomes due, issues at most two more sequence reads (the read of
+that cycle and one after it) and is dropped unsent, so it holds back the
+tick-closes of the other endpoints by those reads only.
 
 Each endpoint normally gets one tick-close per tick. Because a tick-close
 closes every earlier tick at the receiver, two cases send only the newest
