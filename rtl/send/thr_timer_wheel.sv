@@ -479,6 +479,7 @@ module thr_timer_wheel
   `THR_ASSERT(one_head_access, !(walk_step && ins_start))
   `THR_ASSERT(one_link_write, !(ins_rd_q && ins_direct))
   `THR_ASSERT(ins_drop_queued, ins_drop_q <= ins_count)
+  `THR_ASSERT(ins_drop_behind_head, ins_drop_q != '0 |-> ins_queued && ins_head_stale_q)
   `THR_ASSERT(due_drop_queued, 32'(due_drop_q) + 32'(due_shown_q) <= 32'(due_count))
   `THR_COVER(flush_twice_with_stale, flush_i && (ins_drop_q != '0 || ins_stale || due_drop_q != '0))
 
