@@ -498,7 +498,10 @@ test.
 - Wheel rebuilds in a row: the wheel itself now counts the entries
   queued before a flush instead of tagging them, so flushes back to back
   or a few cycles apart drop them all (`flushes_in_a_row`, and the wheel
-  list proof without its rule on flushes). The rebuild sweep of the send
+  list proof without its rule on flushes). The wheel's unit checks are
+  now excused only from an uncorrectable wheel error to the next flush,
+  and the wheel head, wheel link and send context double-bit cases pass
+  with them at full size (Verilator, RTL of 78d45d1). The rebuild sweep of the send
   contexts still decides which streams to put back by a one-bit
   generation in each context word, and a new rebuild starts the sweep
   again, so two rebuilds before the sweep reaches a stream leave it off
