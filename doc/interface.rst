@@ -453,8 +453,9 @@ deadline is further away, and that time is rounded up to a multiple of 8
 of the cycle count. The check of a slot starts when the count reaches it.
 The send contexts take the first stream of the slot 3 cycles later and
 each further one at least a cycle after the one before, later when the
-wheel port is busy with an insertion or acknowledgments and tick-close
-reads are waiting, and they compare the deadline with the count 2 cycles
+walk is still on an earlier slot, the wheel port is busy with an
+insertion, or acknowledgments and tick-close reads are waiting, and they
+compare the deadline with the count 2 cycles
 after they took the stream. A check that finds the deadline ahead puts
 the stream back on the wheel in the same way. The timer therefore expires
 at the first check of its stream that is compared at or after the
