@@ -25,6 +25,7 @@ module thr_framer
     input  logic [NFLITS_W-1:0] tag_nflits_i,
     output logic                tag_pop_o,
     output logic                discard_o,
+    output logic                drop_o,
 
     // packet boundary
     output logic                boundary_o,
@@ -71,23 +72,28 @@ module thr_framer
 
   localparam int unsigned FlitCountW = $clog2(FLIT_DEPTH + 1);
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     SRC_DATA,
-    SRC_TCLOSE
+    SRC_TCLOSE,
+    SRC_DROP
   } source_e;
 
   // header build
-  thr_stream_t          info_stream;
-  thr_pb_ack_t          info_ack;
-  thr_data_hdr_t        hdr_fields;
-  logic          [31:0] hdr_crc_state;
-  logic                 info_take;
-  logic                 info_keep;
-  logic                 info_ecc;
+  thr_stream_t              info_stream;
+  thr_pb_ack_t              info_ack;
+  thr_data_hdr_t            hdr_fields;
+  logic          [    31:0] hdr_crc_state;
+  logic                     info_take;
+  logic                     info_keep;
+  logic                     info_ecc;
 
-  logic                 hdr_valid_q;
-  thr_data_hdr_t        hdr_q;
-  logic                 hdr_retx_q;
+  logic                     hdr_valid_q;
+  thr_data_hdr_t            hdr_q;
+  logic                     hdr_retx_q;
+  logic                     hdr_live_q;
+  logic          [EP_W-1:0] hdr_peer_q;
+  logic                     hdr_sendable;
+  logic                     hdr_drop;
 
   assign info_stream = thr_stream_t'(rd_info_i.stream);
   assign info_ack = pb_ack_i[info_stream.ep];
@@ -123,15 +129,28 @@ module thr_framer
   assign tag_pop_o = info_take;
   assign discard_o = info_take && !info_keep;
 
+  // A header leaves only while its pair stays up with the epoch it was built with. Once the
+  // pair has gone down the packet belongs to the run before the restart, so it is dropped with
+  // its payload even when the pair is up again by the time the link is free.
+  assign hdr_sendable = hdr_live_q && pair_i[hdr_peer_q].up &&
+      (pair_i[hdr_peer_q].epoch == hdr_q.epoch);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_valid_q <= 1'b0;
       hdr_retx_q  <= 1'b0;
+      hdr_live_q  <= 1'b0;
+      hdr_peer_q  <= '0;
     end else if (info_take && info_keep) begin
       hdr_valid_q <= 1'b1;
       hdr_retx_q  <= tag_retx_i;
-    end else if (grant_data_i) begin
-      hdr_valid_q <= 1'b0;
+      hdr_live_q  <= pair_i[info_stream.ep].up;
+      hdr_peer_q  <= info_stream.ep;
+    end else begin
+      hdr_live_q <= hdr_sendable;
+      if (grant_data_i || hdr_drop) begin
+        hdr_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -165,7 +184,7 @@ module thr_framer
 
   // A data packet starts only with its first payload flit at hand, so that a slow read
   // stalls the header rather than opening a gap inside the packet.
-  assign data_ready_o  = hdr_valid_q && (flit_valid || rd_flit_valid_i);
+  assign data_ready_o  = hdr_valid_q && hdr_sendable && (flit_valid || rd_flit_valid_i);
   assign data_retx_o   = hdr_retx_q;
   assign data_nflits_o = hdr_q.nflits;
 
@@ -183,7 +202,9 @@ module thr_framer
   thr_pkt_type_e                ctrl_type;
 
   assign boundary_o = remaining_q == '0;
-  assign ctrl_type  = thr_pkt_type_e'(ctrl_hdr_i[3:0]);
+  assign hdr_drop = boundary_o && hdr_valid_q && !hdr_sendable && !grant_ctrl_i && !grant_tclose_i;
+  assign drop_o = hdr_drop;
+  assign ctrl_type = thr_pkt_type_e'(ctrl_hdr_i[3:0]);
 
   always_comb begin
     remaining_d   = remaining_q;
@@ -204,6 +225,9 @@ module thr_framer
           load_last   = remaining_q == NFLITS_W'(1);
           remaining_d = remaining_q - 1'b1;
         end
+      end else if (source_q == SRC_DROP) begin
+        flit_pop    = flit_valid;
+        remaining_d = remaining_q - NFLITS_W'(flit_valid);
       end else begin
         load          = 1'b1;
         load_vc       = 1'(VC_CTRL);
@@ -232,6 +256,9 @@ module thr_framer
       load_flit   = hdr_q;
       remaining_d = hdr_q.nflits;
       source_d    = SRC_DATA;
+    end else if (hdr_drop) begin
+      remaining_d = hdr_q.nflits;
+      source_d    = SRC_DROP;
     end
   end
 
@@ -328,7 +355,11 @@ module thr_framer
   `THR_ASSERT_KNOWN(link_valid_known, link_tx_valid_o)
   `THR_COVER(payload_gap, !boundary_o && source_q == SRC_DATA && !flit_valid)
   `THR_COVER(flit_queue_full, flit_count == FlitCountW'(FLIT_DEPTH))
+  `THR_ASSERT(drop_alone, hdr_drop |-> !grant_data_i && !grant_ctrl_i && !grant_tclose_i)
+  `THR_ASSERT(drop_sends_nothing, source_q == SRC_DROP && remaining_q != '0 |-> !load)
   `THR_COVER(ecc_drop, info_take && info_ecc)
+  `THR_COVER(pair_down_drop, hdr_drop)
+  `THR_COVER(pair_down_at_take, info_take && info_keep && !pair_i[info_stream.ep].up)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

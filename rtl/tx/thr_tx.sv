@@ -96,6 +96,7 @@ module thr_tx
   logic          [     NFLITS_W-1:0] tag_nflits;
   logic                              tag_pop;
   logic                              discard;
+  logic                              drop;
   logic                              boundary;
   logic                              data_ready;
   logic                              data_retx;
@@ -142,6 +143,7 @@ module thr_tx
       .tag_nflits_o   (tag_nflits),
       .tag_pop_i      (tag_pop),
       .discard_i      (discard),
+      .drop_i         (drop),
       .boundary_i     (boundary),
       .data_ready_i   (data_ready),
       .data_retx_i    (data_retx),
@@ -176,6 +178,7 @@ module thr_tx
       .tag_nflits_i       (tag_nflits),
       .tag_pop_o          (tag_pop),
       .discard_o          (discard),
+      .drop_o             (drop),
       .boundary_o         (boundary),
       .data_ready_o       (data_ready),
       .data_retx_o        (data_retx),

@@ -30,6 +30,7 @@ module thr_tx_sched
     output logic [NFLITS_W-1:0] tag_nflits_o,
     input  logic                tag_pop_i,
     input  logic                discard_i,
+    input  logic                drop_i,
 
     // packet boundary on the link
     input  logic                boundary_i,
@@ -192,6 +193,9 @@ module thr_tx_sched
     if (discard_i) begin
       outstanding_d = outstanding_d - OutstandingW'(tag_head.nflits) - 1'b1;
     end
+    if (drop_i) begin
+      outstanding_d = outstanding_d - OutstandingW'(data_nflits_i) - 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,7 +216,8 @@ module thr_tx_sched
       retx_pending_q <= '0;
     end else begin
       retx_pending_q <= retx_pending_q + PendingW'(retx_pop) -
-          PendingW'(grant_data_o && data_retx_i) - PendingW'(discard_i && tag_head.retx);
+          PendingW'((grant_data_o || drop_i) && data_retx_i) -
+          PendingW'(discard_i && tag_head.retx);
     end
   end
 
@@ -307,6 +312,9 @@ module thr_tx_sched
               grant_tclose_o |-> credits_q[VC_CTRL] >= (CREDIT_W + 1)'(tclose_nflits_i) + 1'b1)
   `THR_ASSERT(tclose_behind_retx, grant_tclose_o |-> !retx_waiting || data_stalled)
   `THR_ASSERT(discard_with_pop, discard_i |-> tag_pop_i)
+  `THR_ASSERT(drop_at_boundary, drop_i |-> boundary_i && !grant_data_o)
+  `THR_ASSERT(drop_floor,
+              !(drop_i && !commit && outstanding_q < OutstandingW'(data_nflits_i) + 1'b1))
   `THR_ASSERT(pop_with_tag, tag_pop_i |-> tag_valid_o)
   `THR_ASSERT(outstanding_floor,
               !(discard_i && !commit && outstanding_q < OutstandingW'(tag_head.nflits) + 1'b1))
