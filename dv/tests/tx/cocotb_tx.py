@@ -642,3 +642,142 @@ async def pair_epoch_change(dut):
     assert len(tcloses) == 8, tcloses
     assert len([p for p in bench.packets if p["vc"] == 0]) == 80
     bench.check()
+
+
+def data_slots(bench):
+    return [bench.slot_of(p["flits"][0]) for p in bench.packets if p["vc"] == 0]
+
+
+@cocotb.test()
+async def pair_down_queued(dut):
+    """Packets in the scheduler's queues when their pair goes down do not leave: those read
+    before the send side's restart reaches them are dropped by the framer, the rest are read
+    as dead. Another peer's packets and the new run's packets leave as usual."""
+    bench = Bench(dut, seed=31)
+    bench.credits_init = (0, 16)
+    await bench.start()
+    peer, other = 3, 9
+    old = []
+    for slot in range(40):
+        ep = peer if slot % 2 == 0 else other
+        bench.add_packet(slot, "retx" if slot % 5 == 0 else "new",
+                         stream=stream_of(bench, slot % bench.num_cores, ep), seq=slot)
+        if ep == peer:
+            old.append(slot)
+    await bench.run(30)
+    assert not bench.packets, "sent without VC0 credits"
+
+    # restart of the pair, then the credits, and the send side's walk 40 cycles later
+    epoch = (bench.pair_epoch[peer] + 1) % 16
+    bench.set_pair(peer, 0, epoch)
+    await bench.run(2)
+    bench.credit_init_left[0] = 32
+    await bench.run(40)
+    bench.free_unread(peer)
+    await drain(bench)
+    sent = data_slots(bench)
+    read_down = [s for s in old if s in bench.info_cycle
+                 and bench.pair_at(peer, bench.info_cycle[s])[0] == 0]
+    dut._log.info(f"{len(read_down)} packets of the old run read while the pair was down")
+    assert read_down, "no packet was read while the pair was down"
+    assert not set(sent) & set(old), f"old run sent: {sorted(set(sent) & set(old))}"
+    assert sorted(sent) == sorted(set(range(40)) - set(old))
+
+    # the pair is up again and the new run leaves with the new epoch
+    bench.set_pair(peer, 1)
+    await bench.run(2)
+    for slot in range(40, 48):
+        bench.add_packet(slot, "new", stream=stream_of(bench, slot - 40, peer), seq=slot)
+    await drain(bench)
+    assert data_slots(bench)[-8:] == list(range(40, 48))
+    await bench.run(60)
+    assert int(dut.vc0_credits_o.value) == 32 and int(dut.vc1_credits_o.value) == 16
+    bench.check()
+
+
+@cocotb.test()
+async def pair_down_in_framer(dut):
+    """A header waiting for credits in the framer, with its payload flits buffered, is dropped
+    when its pair goes down, also when the pair is up again before the credits come. The next
+    packet leaves whole, and the dropped retransmission holds back no tick-close."""
+    bench = Bench(dut, seed=32)
+    bench.credits_init = (3, 16)
+    peer, other = 3, 9
+    bench.cfg["sub_mask"] = 1 << other
+    await bench.start()
+    bench.add_packet(0, "retx", stream=stream_of(bench, 1, peer), seq=10, nflits=7)
+    bench.add_packet(1, "new", stream=stream_of(bench, 2, other), seq=20, nflits=5)
+    await bench.run(30)
+    assert 0 in bench.info_cycle and not bench.packets
+
+    epoch = (bench.pair_epoch[peer] + 1) % 16
+    bench.set_pair(peer, 0, epoch)
+    await bench.run(1)
+    bench.set_pair(peer, 1)
+    await bench.run(3)
+    bench.credit_init_left[0] = 29
+    bench.close_packet(4, other)
+    bench.mark(1)
+    await drain(bench)
+    assert data_slots(bench) == [1], data_slots(bench)
+    assert len(bench.tclose_log) == 1, bench.tclose_log
+
+    # the same while the link is busy with the packet before it
+    bench.add_packet(2, "new", stream=stream_of(bench, 3, other), seq=21, nflits=7)
+    bench.add_packet(3, "new", stream=stream_of(bench, 4, peer), seq=11, nflits=6)
+    bench.add_packet(4, "new", stream=stream_of(bench, 5, other), seq=22, nflits=3)
+    pushed = bench.now
+    assert await bench.run(200, until=lambda: 3 in bench.info_cycle)
+    bench.set_pair(peer, 0, (epoch + 1) % 16)
+    await drain(bench)
+    assert data_slots(bench)[1:] == [2, 4], (pushed, data_slots(bench))
+    await bench.run(60)
+    assert int(dut.vc0_credits_o.value) == 32 and int(dut.vc1_credits_o.value) == 16
+    bench.check()
+
+
+@cocotb.test()
+async def pair_down_random(dut):
+    """Pairs of three peers go down and up at random under random traffic and latencies.
+    Every data packet leaves with its pair up on one epoch from its read to its grant, and
+    every packet whose pair did not change after it was queued is sent."""
+    bench = Bench(dut, seed=33)
+    bench.info_lat = (1, 4)
+    bench.flit_lat = (1, 6)
+    bench.req_ready_prob = 0.7
+    bench.flit_gap_prob = 0.1
+    bench.credit_delay = (3, 30)
+    await bench.start()
+    rng = bench.rng
+    peers = [3, 9, 30]
+    changed = {e: -1 for e in peers}
+    queued = {}
+    slot = 0
+    for cycle in range(3000):
+        if slot < 256 and rng.random() < 0.25:
+            e = rng.choice(peers)
+            bench.add_packet(slot, rng.choice(["new", "new", "retx"]),
+                             stream=stream_of(bench, rng.randrange(bench.num_cores), e), seq=slot)
+            queued[slot] = (e, bench.now)
+            slot += 1
+        if rng.random() < 0.01:
+            e = rng.choice(peers)
+            if bench.pair_up[e]:
+                bench.set_pair(e, 0, (bench.pair_epoch[e] + 1) % 16)
+            else:
+                bench.set_pair(e, 1)
+            changed[e] = bench.now
+        await bench.cycle()
+    for e in peers:
+        if not bench.pair_up[e]:
+            bench.set_pair(e, 1)
+            changed[e] = bench.now
+    await drain(bench)
+    sent = set(data_slots(bench))
+    steady = {s for s, (e, t) in queued.items() if changed[e] < t}
+    missing = steady - sent
+    assert not missing, f"not sent although their pair did not change: {sorted(missing)}"
+    dut._log.info(f"{len(sent)} of {len(queued)} packets sent, {len(steady)} with a steady pair")
+    await bench.run(60)
+    assert int(dut.vc0_credits_o.value) == 32 and int(dut.vc1_credits_o.value) == 16
+    bench.check()

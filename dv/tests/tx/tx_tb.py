@@ -74,6 +74,7 @@ class Bench:
         self.errors = []
         self.init_done = 1
         self.pair_epoch = [self.cfg["epoch"]] * self.num_ep
+        self.pair_up = [1] * self.num_ep
         self._reset_models()
 
     # state that a reset clears
@@ -133,6 +134,8 @@ class Bench:
         self.newest_dirty = True
         self.cfg_dirty = True
         self.pair_dirty = True
+        self.pair_hist = [[(-1, self.pair_up[e], self.pair_epoch[e])] for e in range(self.num_ep)]
+        self.dropped = []
 
     def error(self, msg):
         self.errors.append(f"cycle {self.now}: {msg}")
@@ -181,12 +184,35 @@ class Bench:
     def write_pair(self):
         word = 0
         for e in reversed(range(self.num_ep)):
-            word = (word << 5) | self.pkg.pack("thr_pair_t", up=1, epoch=self.pair_epoch[e])
+            word = (word << 5) | self.pkg.pack("thr_pair_t", up=self.pair_up[e],
+                                               epoch=self.pair_epoch[e])
         self.dut.pair_i.value = word
 
     def set_pair_epoch(self, e, epoch):
-        self.pair_epoch[e] = epoch
+        self.set_pair(e, self.pair_up[e], epoch)
+
+    def set_pair(self, e, up, epoch=None):
+        self.pair_up[e] = int(up)
+        if epoch is not None:
+            self.pair_epoch[e] = epoch
+        self.pair_hist[e].append((self.now + 1, self.pair_up[e], self.pair_epoch[e]))
         self.pair_dirty = True
+
+    def pair_at(self, e, t):
+        return [(up, epoch) for when, up, epoch in self.pair_hist[e] if when <= t][-1]
+
+    def pair_steady(self, e, first, last, epoch):
+        """The pair was up with this epoch in every cycle from first to last."""
+        if self.pair_at(e, first) != (1, epoch):
+            return False
+        return all((up, ep) == (1, epoch) for when, up, ep in self.pair_hist[e]
+                   if first < when <= last)
+
+    def free_unread(self, e):
+        """The send side's restart: a slot of the peer not yet read is read as dead."""
+        for slot, pkt in self.slots.items():
+            if pkt.stream & ((1 << self.ep_w) - 1) == e and slot not in self.req_cycle:
+                pkt.live = 0
 
     def write_pb(self):
         word = 0
@@ -605,8 +631,16 @@ class Bench:
             return
         p = self.slots[slot]
         core, ep = p.stream >> self.ep_w, p.stream & ((1 << self.ep_w) - 1)
+        # a packet leaves only when its pair was up with one epoch from the cycle its
+        # information was taken to its grant, the cycle before its header is on the link
+        grant = pkt["start"] - 1
+        taken = self.info_cycle.get(slot, grant)
+        if not self.pair_steady(ep, taken, grant, h["epoch"]):
+            self.error(f"slot {slot} to {ep} with epoch {h['epoch']} sent at {pkt['start']}, "
+                       f"pair {self.pair_at(ep, taken)} at its read, {self.pair_at(ep, grant)} "
+                       f"at its grant")
         expect = dict(ptype=self.ptype["PKT_DATA"], dst=ep, src=self.cfg["local_ep"],
-                      epoch=self.pair_epoch[ep], core=core, seq=p.seq, nflits=p.nflits,
+                      epoch=self.pair_at(ep, grant)[1], core=core, seq=p.seq, nflits=p.nflits,
                       nevents=p.nevents, emit_tick=p.emit_tick, reserved=0)
         for k, v in expect.items():
             if h[k] != v:
