@@ -1453,3 +1453,49 @@ async def silence_runs_while_pair_down(dut):
     await tb.run(100)
     ops = [stream for _, op, stream in tb.peer_op_log if op == OP_SILENT]
     assert ops == [stream_of(c, 25) for c in range(NUM_CORES)], ops
+
+
+@cocotb.test()
+async def restart_with_closes_in_flight(dut):
+    """The pair goes down and its restart is taken while closes of its streams wait in the
+    input queue and the context pipeline. Every packet of the old run is freed and none enters
+    the new-data queue after the pair went down, and when the pair is up again every stream
+    starts at sequence 0 and leaves in sequence order."""
+    tb = SendTb(dut, seed=27)
+    await tb.start()
+    peer = 12
+    streams = [stream_of(core, peer) for core in (0, 7, 31)]
+    other = stream_of(3, 13)
+    for s in streams:
+        for _ in range(3):
+            tb.send(tb.packet(s, nflits=2))
+    await wait_closes(tb, 9)
+    await tb.drain()
+
+    # closes still to be taken when the pair goes down and the restart is requested
+    for s in streams + [other]:
+        for _ in range(2):
+            tb.send(tb.packet(s, nflits=1))
+    assert await tb.run_until(lambda: sum(1 for c in tb.close_log if c[1] == "close") >= 11, 200)
+    tb.set_pair(peer, False)
+    down = tb.cycle
+    await tb.run(1)
+    tb.restart(peer)
+    assert await tb.run_until(lambda: len(tb.restart_done_log) == 1, 200)
+    await tb.drain()
+    late = [h for h in tb.history if h[1] == "newq" and peer_of(h[2]) == peer and h[0] > down + 3]
+    assert not late, f"new data to a pair that is down: {late}"
+
+    # new run
+    for s in streams:
+        tb.send(tb.packet(s, nflits=1))
+    await tb.drain()
+    up = tb.cycle
+    tb.set_pair(peer, True)
+    assert await tb.run_until(
+        lambda: all(len(newq_seqs(tb, s, up)) == tb.model_seq(s) for s in streams), 300)
+    for s in streams:
+        assert newq_seqs(tb, s, up) == list(range(tb.model_seq(s))), (s, newq_seqs(tb, s, up))
+    await ack_all(tb, streams + [other])
+    tb.check()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
