@@ -822,6 +822,15 @@ tick-close state of p, and increments the pair epoch by one modulo 16.
 Each restart counts in ``STAT[41]``. A pair that has not been up since
 its last restart is not restarted again.
 
+From the restart of a pair until it is up again, no data packet or
+retransmission to p leaves. A packet of the run before the restart never
+leaves afterwards, with the old or the new pair epoch, also when it had
+already been chosen for transmission (queued for the link, being read or
+being framed) when the restart began. Such a packet is dropped, and when
+it was unacknowledged its events are part of the RESYNC_LOSS of the
+restart. Every stream to p starts the new run at sequence 0, and its new
+packets leave in sequence order with no sequence skipped.
+
 Every RS_REQ is answered with RS_ACK, except a late copy and a deferred
 request as below. The receiver keeps, per peer, the reset ids of the last
 two requests it answered.

@@ -558,7 +558,8 @@ Known issues
   which sends the packet at U of each stream again. The load this adds under chained RNRs was
   not measured at unit level.
 * A packet released at U by an acknowledgment waits at most two cycles in its register, and it
-  leaves even when the pair of its endpoint went down in those cycles.
+  is handed to the scheduler even when the pair of its endpoint went down in those cycles. The
+  framer drops it then (transmit back end chapter).
 * A range of the new-data queue waits for room in the ``newq_*`` register during a pause even
   when every slot it finds is then held, so a scheduler that does not take new data slows the
   resend walks of paused endpoints.

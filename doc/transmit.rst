@@ -67,6 +67,27 @@ The send side must deliver no payload flits for a slot that is not sent. The fra
 nothing for a dropped slot, because the retransmit buffer has already logged RETX_ECC for the
 same read and failed the stream.
 
+A data header is sent only while the pair of its destination is up with the epoch that the
+header carries, and only when the pair has stayed up since the information was taken. The
+framer keeps a live flag beside the header register. It is loaded with ``pair_i[dst].up`` when
+the information is taken and cleared in any later cycle in which the pair is down or its epoch
+differs from the header's, so it never sets again for that header. While the flag or the
+current pair state fails, the header is not offered to the scheduler. At the next packet
+boundary at which no control packet or tick-close is granted, the header is dropped instead:
+the register is emptied, ``drop_o`` tells the scheduler, and the payload flits of the packet
+are taken from the flit queue without being sent. The drop takes one cycle per payload flit,
+during which nothing else starts on the link.
+
+This is the only point at which the transmit back end sees the pair state of a data packet.
+The send side holds new data and retransmissions of a blocked endpoint before they reach
+``newq_*`` and ``retxq_*``, but it sees the pair state a few cycles late, and packets already
+in the queues, being read or framed are out of its reach. A packet of the run before a
+restart is therefore dropped here if its read ends before the send side's restart has freed
+its slot, and read as dead otherwise. Its slot returns to in flight after the read, which the
+restart frees. When the pair went down without a restart the slot is sent again by the resume
+walk when the pair comes up. The scheduler takes a dropped header off its count of outstanding
+flits and, for a retransmission, off the retransmissions that hold control packets back.
+
 Link and credits
 ----------------
 
@@ -251,7 +272,15 @@ of SKIP, SKIP_ACK and resync packets and the rotation among their queues
 (``ctrl_new_types``), the one-packet rule for these types ahead of a waiting
 retransmission (``ctrl_priority``), the report of every piggybacked acknowledgment against
 the header that carries it (``framer_fields``), and the rebuilds for a peer that never
-acknowledges beside the tick-closes of the others (``tclose_silent_peer``). In every test the
+acknowledges beside the tick-closes of the others (``tclose_silent_peer``). Every data packet
+must leave with its pair up on one epoch from the cycle its information was taken to its
+grant. ``pair_down_queued`` takes a pair down with packets in the scheduler's queues and
+models the send side's restart 40 cycles later, so that some packets are read while the pair
+is down. ``pair_down_in_framer`` takes it down while a header waits for credits with its
+payload buffered, also with the pair up again at the new epoch before the credits come, and
+while the link carries the packet before it. ``pair_down_random`` takes the pairs of three
+peers down and up at random under random traffic. All three fail on the framer without the
+pair check. In every test the
 router port is read before and after the inputs change in each cycle, and a change between
 clock edges fails the test.
 
@@ -262,6 +291,7 @@ Every module carries concurrent checks on its handshakes (queues, packet read, c
 SKIP and resync requests and sequence reads). The scheduler checks the three-in-four rule, that a packet is
 granted only with credits for all its flits, that no flit is sent with its counter at zero, and
 that tick-closes never pass a waiting retransmission. The framer checks that grants come only
-at packet boundaries and that the flits of one packet stay on one VC. The tick-close builder
+at packet boundaries, that the flits of one packet stay on one VC, and that a drop is never
+granted with a packet and loads nothing onto the link. The tick-close builder
 checks that mask B is always contained in mask A and that every sequence response was asked
 for.
