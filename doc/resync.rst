@@ -131,6 +131,12 @@ the cycle of its own handshake on. When both sides have signalled done, the rest
 clears, ``restarted_o`` pulses and a due RS_ACK or RS_REQ of the peer may be sent. The answer
 to a new request is therefore never sent before the pair has been restarted.
 
+The pair goes down and takes its new epoch in the cycle in which the restart is decided, before
+the send side has started on it. Packets of the peer that are already in the transmit queues,
+being read or framed at that time are dropped by the framer, which sends a data header only
+while its pair has stayed up on the header's epoch since the packet was read (transmit back end
+chapter). The send side frees their slots in its restart.
+
 Bring-up
 --------
 

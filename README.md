@@ -169,7 +169,7 @@ test.
 | Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on the RTL of this landing, +32.2 ps / +159.2 ps, no failing endpoint (the sequence-read turn and marker hold of the send-context issue and the tick-close builder's pick were cut back after the merge had failed by -324 ps at full size); on 5b9ef85 +101.9 ps / +136.3 ps; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on the RTL of this landing, +32.2 ps / +159.2 ps, no failing endpoint (the sequence-read turn and marker hold of the send-context issue and the tick-close builder's pick were cut back after the merge had failed by -324 ps at full size); on 5b9ef85 +101.9 ps / +136.3 ps; on 207f02f (the framer's pair check) full size only, +86.1 ps at `u_tx/u_tclose_build.req_tick_q`, with the framer not among the 20 worst endpoints; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 91763ae with the via blockage over the macros: 0 design-rule violations, 0 unrouted nets, setup +329.7 / +1,298.8 ps and hold +29.6 / +1.2 ps at the WC / BC corners on extracted wires, 148,430 um2 and 42.3% utilization, GDS merged; the RTL of 2570ff5 without the blockage left 406 violations at the pin edges of five `fakeregfile_128x64` macros | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 91763ae in 63 s (70 macros compared at their pins) and on the run of 2570ff5 in 290 s, one flat job each (the send units of those two netlists were never proved, so the chain to the RTL is not complete for them; the send unit of 5b9ef85 is proved, but its netlist has not been laid out) | `make equiv-route` |
@@ -381,7 +381,8 @@ test.
   Exempt slots of a paused endpoint stay excused from the backlog bound,
   and a resend range waits for room in the new-data register even when
   every slot it finds is held. A released packet at U waits up to two
-  cycles in its register, and still leaves if its pair goes down then. The
+  cycles in its register, and still reaches the scheduler if its pair
+  goes down then, where the framer drops it. The
   overload pause check cannot see when a packet closed, and does not check
   the resend order or held exempt packets.
 - Reorder buffer: the 2,048-cycle bound of a cut list counts from the end
@@ -418,24 +419,33 @@ test.
   takes six or seven. A tick in which nothing was stamped owes nothing,
   so ports stay ready through any number of such ticks.
 - `test_resync_software_held` (RESYNC of a for b and for a itself in
-  back-to-back writes under traffic) passes on the RTL of this landing
-  (CI run, Verilator), after it had stopped on the RTL before the last
-  send-context issue change: there, after the pair came up, b's stream
-  from core 29 to a went from sequence 3 to 5. The cause of that skip was
-  not found, so it may come back with other timing. Both pairs come up,
-  STAT[41] reads 2 at a and 1 at b, and the scoreboard excuses the events
-  of packets that a restart freed unacknowledged when the sender logged
-  RESYNC_LOSS for the receiver. A wire trace of the failing run
-  also shows data sent with the new pair epoch while the pair is down
-  after a restart: b sent seven packets to a during its restart, with the
-  old run's sequences, and a sent one to b 18 cycles after the start of
-  its write, before its RS_REQ. The scoreboard does not check the epoch of
-  packets sent on a pair that is down. A check that flags data with a new
-  epoch before the sender's first resync message after its restart was
-  tried and not kept: it stops this test at a's packet and also fails
-  `test_resync_software_crossing` (b sends data with epoch 4 during its
-  restart), which passes without it. Whether the second write reaches the
-  resync unit's held-request cover point was not measured. The scoreboard
+  back-to-back writes under traffic) passes (CI run, Verilator). Before
+  207f02f, data packets already chosen for sending when a pair restarted
+  (in the scheduler's queues, being read or waiting in the framer) still
+  left while the pair was down, most with the new pair epoch and the old
+  run's sequences. A probe of the link ports (seed 1, Verilator) found 13
+  such packets in this test and 7 in `test_resync_software_crossing`, 12
+  and 6 of them with the new epoch before the sender's first resync
+  message after its restart. Since 207f02f the framer drops a data header
+  whose pair is down or has gone down since its read. The same probe on
+  207f02f finds no data packet granted on a pair that is down and none
+  with the new epoch before that message (1,434 and 1,427 data packets),
+  and every stream of the new runs starts at sequence 0 with no sequence
+  skipped. The probe is not part of the suite, and the scoreboard does
+  not check the pair state of a sender. On an earlier RTL, after the
+  pair came up, b's stream from core 29 to a went from sequence 3 to 5.
+  This fits the same fault, by reasoning only (no trace was read): an
+  old packet taken into the new run with the new epoch is acknowledged
+  by the receiver, and that acknowledgment frees the new packet of the
+  same sequence before it is sent. Both pairs come up, STAT[41] reads 2
+  at a and 1 at b, and the scoreboard excuses the events of packets that
+  a restart freed unacknowledged when the sender logged RESYNC_LOSS for
+  the receiver. Whether the second write reaches the resync unit's
+  held-request cover point was not measured. A tick-close to a peer whose
+  sequence reads were answered before a restart of the pair and whose
+  header is finished after it would carry the new pair epoch with the
+  old run's sequences, and the receiver would wait for those sequences
+  until its tick timeout (by reasoning, no test). The scoreboard
   still excuses every copy between two endpoints not yet delivered when
   their pair goes down, which is wider than the RESYNC_LOSS rule, so that
   rule adds only the record checks and the count; narrowing the excuse to
