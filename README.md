@@ -180,7 +180,7 @@ test.
 | Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 24 s; the rows and descriptors by a bounded run of depth 12 in 161 s (process time, load average about 60, RTL of this landing) | `make formal` |
 | Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s, the wheel lists in 16 s), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
-| Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes | `make test` (top, fail) |
+| Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes; the 16 top-level resync tests (`-k resync`) pass on 207f02f on both simulators, in 21.1 minutes on Verilator and 13.8 on the team simulator with two workers | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5); the four reorder cases pass again on Verilator with the RTL of b799edd | `make test` (top, ecc) |
 | Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator; the 2-core subset (unit directories and the two layout-size tests) 66 passed (CI run of 2570ff5) | `make test-team` |
 
@@ -441,15 +441,17 @@ test.
   at a and 1 at b, and the scoreboard excuses the events of packets that
   a restart freed unacknowledged when the sender logged RESYNC_LOSS for
   the receiver. Whether the second write reaches the resync unit's
-  held-request cover point was not measured. A tick-close to a peer whose
-  sequence reads were answered before a restart of the pair and whose
-  header is finished after it would carry the new pair epoch with the
-  old run's sequences, and the receiver would wait for those sequences
-  until its tick timeout (by reasoning, no test). The scoreboard
+  held-request cover point was not measured. The scoreboard
   still excuses every copy between two endpoints not yet delivered when
   their pair goes down, which is wider than the RESYNC_LOSS rule, so that
   rule adds only the record checks and the count; narrowing the excuse to
   it was not tried.
+- Tick-close across a restart: a tick-close to a peer whose sequence
+  reads were answered before a restart of the pair and whose header is
+  finished after it carries the new pair epoch with the old run's
+  sequences, and a receiver that applies it waits for those sequences
+  until its tick timeout (by reasoning, no test). The framer's drop covers data
+  packets only.
 - Checks: every top-level test bounds STAT[17], STAT[20], STAT[26] and
   STAT[43] from the times at the link ports. STAT[17] and STAT[20] are
   exact where the receiver sent no RNR, STAT[26] where no retransmission
