@@ -73,8 +73,8 @@ framer keeps a live flag beside the header register. It is loaded with ``pair_i[
 the information is taken and cleared in any later cycle in which the pair is down or its epoch
 differs from the header's, so it never sets again for that header. While the flag or the
 current pair state fails, the header is not offered to the scheduler. At the next packet
-boundary at which no control packet or tick-close is granted, the header is dropped instead:
-the register is emptied, ``drop_o`` tells the scheduler, and the payload flits of the packet
+boundary at which no control packet or tick-close is granted, the header is dropped instead.
+The register is emptied, ``drop_o`` tells the scheduler, and the payload flits of the packet
 are taken from the flit queue without being sent. The drop takes one cycle per payload flit,
 during which nothing else starts on the link.
 
@@ -82,9 +82,9 @@ This is the only point at which the transmit back end sees the pair state of a d
 The send side holds new data and retransmissions of a blocked endpoint before they reach
 ``newq_*`` and ``retxq_*``, but it sees the pair state a few cycles late, and packets already
 in the queues, being read or framed are out of its reach. A packet of the run before a
-restart is therefore dropped here if its read ends before the send side's restart has freed
-its slot, and read as dead otherwise. Its slot returns to in flight after the read, which the
-restart frees. When the pair went down without a restart the slot is sent again by the resume
+restart is therefore dropped here if it is read before the send side's restart has reached its
+stream, and read as dead otherwise. After a drop the slot returns to in flight when its read
+ends, and the restart frees it. When the pair went down without a restart the slot is sent again by the resume
 walk when the pair comes up. The scheduler takes a dropped header off its count of outstanding
 flits and, for a retransmission, off the retransmissions that hold control packets back.
 
@@ -291,7 +291,7 @@ Every module carries concurrent checks on its handshakes (queues, packet read, c
 SKIP and resync requests and sequence reads). The scheduler checks the three-in-four rule, that a packet is
 granted only with credits for all its flits, that no flit is sent with its counter at zero, and
 that tick-closes never pass a waiting retransmission. The framer checks that grants come only
-at packet boundaries, that the flits of one packet stay on one VC, and that a drop is never
-granted with a packet and loads nothing onto the link. The tick-close builder
+at packet boundaries, that the flits of one packet stay on one VC, and that a drop never
+meets a grant and that it loads nothing onto the link. The tick-close builder
 checks that mask B is always contained in mask A and that every sequence response was asked
 for.
