@@ -296,40 +296,60 @@ p      Cycles      Binomial  Measured  Ratio
 Tests
 -----
 
-================================ ============================================
-Test                             Checks
-================================ ============================================
-``knockout_against_round_robin`` grants, grant count and winner order of
-                                 ``thr_knockout`` against a model of the two
-                                 stages and the two round robins, for held
-                                 and random requests and queue limits
-``traffic_with_ticks``           every entry against a model of the ports,
-                                 per-port order, no loss or duplicate, marker
-                                 place and tick, drop pulses and causes,
-                                 ``accepted_o``, under random backpressure
-``full_load_starvation``         all ports busy, at most 64 other entries
-                                 between two entries of one port, at most 32
-                                 cycles without ready
-``close_ticks``                  bursts of tick pulses one to four cycles
-                                 apart with full registers
-``policer_random``               drops against the two-bucket model for
-                                 random settings and arrivals, with settings
-                                 changed during traffic
-``policer_burst``                exactly ``burst`` back-to-back events pass
-                                 from a full sustained bucket
-``reset_in_traffic``             reset under traffic, and an event waiting
-                                 for the first cycle the port accepts
-``stall_merges_markers``         queue full across 24 pulses, then drained:
-                                 the markers out are the first ended tick,
-                                 the last tick that ended in the stall and
-                                 the two ticks after it, and the 22 ticks
-                                 between are merged
-``slow_drain_holds_ports``       one entry read every 29 cycles across 30
-                                 pulses with every port offering: the ports
-                                 are held, markers merge, and every tick with
-                                 events keeps its marker
-``holdback_against_binomial``    the holdback figures above
-================================ ============================================
+=================================== ============================================
+Test                                Checks
+=================================== ============================================
+``knockout_against_round_robin``    grants, grant count and winner order of
+                                    ``thr_knockout`` against a model of the two
+                                    stages and the two round robins, for held
+                                    and random requests and queue limits
+``traffic_with_ticks``              every entry against a model of the ports,
+                                    per-port order, no loss or duplicate, marker
+                                    place and tick, drop pulses and causes,
+                                    ``accepted_o``, under random backpressure
+``full_load_starvation``            all ports busy, at most 64 other entries
+                                    between two entries of one port, at most 32
+                                    cycles without ready
+``close_ticks``                     bursts of tick pulses one to four cycles
+                                    apart with full registers
+``policer_random``                  drops against the two-bucket model for
+                                    random settings and arrivals, with settings
+                                    changed during traffic
+``policer_burst``                   exactly ``burst`` back-to-back events pass
+                                    from a full sustained bucket
+``reset_in_traffic``                reset under traffic, and an event waiting
+                                    for the first cycle the port accepts
+``stall_merges_markers``            queue full across 24 pulses, then drained:
+                                    the markers out are the first ended tick,
+                                    the last tick that ended in the stall and
+                                    the two ticks after it, and the 22 ticks
+                                    between are merged
+``slow_drain_holds_ports``          one entry read every 29 cycles across 30
+                                    pulses with every port offering: the ports
+                                    are held, markers merge, and every tick with
+                                    events keeps its marker
+``hold_for_owed_markers``           ports held while six or more markers are
+                                    owed, released once the read side resumes,
+                                    no offer lost
+``alternating_offers_starvation``   even ports offer in even cycles and odd
+                                    ports in odd cycles, two entries read in
+                                    every other cycle: every port served, at
+                                    most 70 other entries between two of one
+                                    port and 70 cycles without ready (expected
+                                    failure)
+``third_cycle_offers_starvation``   port c offers in cycles c modulo 3, two
+                                    entries read in every third cycle: every
+                                    port served, at most 70 other entries
+                                    between two of one port and 105 cycles
+                                    without ready
+``full_queue_wait_bound``           ``thr_knockout`` alone against the model
+                                    with the queue full, up to two entries
+                                    freed per cycle in six repeating patterns
+                                    and at random, refills two to five cycles
+                                    after a take: every request taken after at
+                                    most 62 other grants (expected failure)
+``holdback_against_binomial``       the holdback figures above
+=================================== ============================================
 
 Every test of ``cocotb_ingress`` checks the markers and the place of every event
 against them with a model of the merge rule (``MarkerOrder``). Whether a
@@ -363,8 +383,19 @@ The even and the odd sets keep separate round robins. Under overload with
 the queue full, a set takes two registers and its first stage decides both,
 so a register taken goes on in the sets of its own parity. The two groups
 of ports then share the queue about equally whatever their sizes, and a
-port in the larger group gets the smaller share. The wait of every port
-stays within the bound above.
+port in the larger group gets the smaller share. In
+``third_cycle_offers_starvation`` the ports took 97 to 186 entries in
+6,000 cycles.
+
+A register that loses in its first stage sits out the next set whatever
+the limit, so the bound of the interface specification (62 other grants
+while the queue is full) is not met. When the credits come to the sets of
+one parity only, the registers offered in the other parity wait for as
+long as the pattern lasts (``alternating_offers_starvation``). With the
+concentrator alone and entries freed at random, zero to two per cycle, a
+request waited through 79 other grants, while six repeating patterns of
+freed entries stayed within 49 (``full_queue_wait_bound``). Both are
+expected failures.
 
 The 64 entries checked by ``full_load_starvation`` are two per cycle over
 the 32 cycles of the wait bound. That is not a strict bound, since credits

@@ -609,7 +609,18 @@ async def hold_for_owed_markers(dut):
     assert env.order.done()
 
 
-# the concentrator's change that passes this case cost the goodput target, and was taken back
+def between_entries(env):
+    """The most entries of other ports between two entries of one port."""
+    last = {}
+    worst = 0
+    for index, core in enumerate(env.port_out):
+        if core in last:
+            worst = max(worst, index - last[core] - 1)
+        last[core] = index
+    return worst
+
+
+# both concentrator changes that pass this case missed the goodput target, and were taken back
 @cocotb.test(expect_fail=True)
 async def alternating_offers_starvation(dut):
     """Even ports raise offers only in even cycles and odd ports only in odd cycles, and the read
@@ -629,20 +640,46 @@ async def alternating_offers_starvation(dut):
     waits = list(env.ready_low)
     await env.drain()
     counts = [env.port_out.count(c) for c in range(env.n)]
-    last = {}
-    worst = 0
-    for index, core in enumerate(env.port_out):
-        if core in last:
-            worst = max(worst, index - last[core] - 1)
-        last[core] = index
+    worst = between_entries(env)
     dut._log.info(
         "entries per port %s, most other entries between two of one port %d, longest wait %d cycles",
         counts, worst, env.max_ready_low,
     )
     assert min(counts) > 0, f"ports never served: {[c for c in range(env.n) if not counts[c]]}"
-    # A waiting register is taken before any other is taken twice in the sets of either parity,
-    # so after at most 2 (n - 1) other grants. A port of this pattern offers again up to four
-    # cycles after its take, in which at most eight more entries can be granted. At one entry
-    # per cycle on average that is also the bound in cycles.
+    # A waiting register is taken after at most 2 (n - 1) other grants. A port of this pattern
+    # offers again up to four cycles after its take, in which at most eight more entries can be
+    # granted. At one entry per cycle on average that is also the bound in cycles.
     assert worst <= 2 * (env.n - 1) + 8, worst
     assert env.max_ready_low <= 2 * (env.n - 1) + 8, (env.max_ready_low, waits)
+
+
+@cocotb.test()
+async def third_cycle_offers_starvation(dut):
+    """Port c raises offers only in cycles c modulo 3, and the read side takes two entries in
+    every third cycle, so credits come to one set in three. Every port must be served within the
+    wait bound."""
+    env = await setup(dut, 23)
+
+    def offer(env):
+        for c in range(env.n):
+            if c % 3 == env.cycle % 3 and not (env.valid >> c) & 1:
+                env.valid |= 1 << c
+                env.data[c] = env.random_event()
+
+    env.offer = offer
+    env.ready_policy = lambda: 3 if env.cycle % 3 == 0 else 0
+    await env.run(6000)
+    waits = list(env.ready_low)
+    await env.drain()
+    counts = [env.port_out.count(c) for c in range(env.n)]
+    worst = between_entries(env)
+    dut._log.info(
+        "entries per port %s, most other entries between two of one port %d, longest wait %d cycles",
+        counts, worst, env.max_ready_low,
+    )
+    assert min(counts) > 0, f"ports never served: {[c for c in range(env.n) if not counts[c]]}"
+    # As above, with a port offering again up to six cycles after its take, in which at most
+    # eight more entries can be granted at two in three cycles. Entries leave at two per three
+    # cycles, which gives the bound in cycles.
+    assert worst <= 2 * (env.n - 1) + 8, worst
+    assert env.max_ready_low <= (2 * (env.n - 1) + 8) * 3 // 2, (env.max_ready_low, waits)
