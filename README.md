@@ -153,6 +153,8 @@ test.
 | --- | --- | --- | --- |
 | Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.979, 0.969, 1.041, 1.086 on b799edd, the same as before its concentrator change) | `make test` (ingress) |
 | Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 127 to 129 entries per port in 4,000 cycles, at most 67 other entries between two of one port (the test allows 62 and 8 more granted before the port offers again), waits of at most 36 cycles (b799edd; on 91763ae 16 ports got 3 or 4 entries and waited up to 3,995 cycles) | `make test` (ingress) |
+| Concentrator with offers by port in every third cycle and two entries read in every third cycle (`third_cycle_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 97 to 186 entries per port in 6,000 cycles, at most 54 other entries between two of one port (the test allows 62 and 8 more), waits of at most 65 cycles (f0c7dae) | `make test` (ingress) |
+| Concentrator alone, queue full, zero to two entries freed per cycle in six repeating patterns and at random (`full_queue_wait_bound`) | at most 62 other grants before a take | 46 to 49 with the patterns, 79 with random freeing (expected failure, f0c7dae) | `make test` (ingress) |
 | Event ports held for owed markers (`hold_for_owed_markers`) | not ready while six or more are owed, no offer lost | held 409 cycles with the read side stalled, ready 6 cycles after it resumed, every offer delivered once (b799edd) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
 | Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
@@ -398,19 +400,35 @@ test.
 - Ingress: the event ports are held while six or more markers are owed,
   as the interface specification gives, for as long as the read side
   keeps the queue full (`hold_for_owed_markers`).
-- Concentrator fairness: `alternating_offers_starvation` is an expected
-  failure. With offers alternating by cycle and a read side that frees
-  entries in every other cycle, the credits come to one parity of sets
-  and the registers offered in the other parity wait for thousands of
-  cycles (16 of 32 ports took 3 or 4 entries in 4,000 cycles, waits up to
-  3,995 cycles), against the bound of the interface specification
-  (Ingress). A change that let losers sit out the next set only when the
-  second stage could take them met the bound (at most 67 other entries
-  and 36 cycles) but cut the events per data packet of the short lossy
-  goodput run from 12.4 to 8.2, and its goodput from 1.405 / 1.459 to
-  1.318 / 1.427 events per cycle against 1.4 (`make test`, goodput), so
-  it was taken back. A fair concentrator needs packets that fill at the
-  lower rate per stream that fairness gives.
+- Concentrator fairness: `alternating_offers_starvation` and
+  `full_queue_wait_bound` are expected failures (f0c7dae). With offers
+  alternating by cycle and a read side that frees entries in every other
+  cycle, the credits come to one parity of sets and the registers offered
+  in the other parity wait for thousands of cycles (16 of 32 ports took 3
+  or 4 entries in 4,000 cycles, waits up to 3,995 cycles), against the
+  bound of the interface specification (Ingress). The concentrator alone,
+  with the queue full and zero to two entries freed per cycle at random,
+  lets a request wait through 79 other grants against 62.
+  Two changes met the bound and were taken back. Losers that sat out the
+  next set only when the second stage could take them cut the events per
+  data packet of the short lossy goodput run from 12.4 to 8.2, and its
+  goodput from 1.405 / 1.459 to 1.318 / 1.427 events per cycle against
+  1.4. A starving flag per register (set after 31 other grants while it
+  waits, so that after a set with a limit of two or less it does not sit
+  out and is searched first) left the plain round robin in place
+  otherwise. It passed every ingress unit case (alternating case at most
+  49 other entries between two of one port and 38 cycles without ready,
+  at most 41 other grants in the concentrator's full-queue case, the same
+  holdback ratios) and kept the events per data packet of the short lossy
+  goodput run (11.97 / 12.39 against 12.38 / 11.98 on this RTL), but that
+  run fell to 1.323 / 1.192 events per cycle, with 35 and 217 refusals
+  for room at the reorder buffers and RNRs in both directions. A variant
+  that chose the starving lines by the limit of the set itself gave
+  1.324 / 1.435 with 9 refusals into b (`make test`, goodput, the test's
+  own seed; Verilator). This RTL passes the same run with 1.405 / 1.459
+  and also with the seed 54 (1.471 / 1.457). Why the fair order leads to
+  refusals was not found, and it was not checked whether other seeds of
+  the flag variant pass.
   `test_markers_hold_ports` shows the hold from the ports: with the queue
   held back and one event stamped in each tick, an idle port stops being
   ready at the sixth pulse and no event is lost. The Ticks section of the
