@@ -426,9 +426,9 @@ test.
   that chose the starving lines by the limit of the set itself gave
   1.324 / 1.435 with 9 refusals into b (`make test`, goodput, the test's
   own seed; Verilator). This RTL passes the same run with 1.405 / 1.459
-  and also with the seed 54 (1.471 / 1.457). Why the fair order leads to
-  refusals was not found, and it was not checked whether other seeds of
-  the flag variant pass.
+  and also with the seed 54 (1.471 / 1.457), where the flag variant fell
+  to 0.910 / 1.235 with 487 and 148 refusals, so the loss is not one of
+  chance. Why the fair order fills the reorder buffers was not found.
   `test_markers_hold_ports` shows the hold from the ports: with the queue
   held back and one event stamped in each tick, an idle port stops being
   ready at the sixth pulse and no event is lost. The Ticks section of the
