@@ -630,7 +630,7 @@ Restart of a pair
 When the resync handshake restarts the pair with peer p, every receive
 context (p, c) is set to E = 0 with an empty bitmap, no requirement, no
 refused head and no pending SACK or NAK, and the tick-close state of p
-(newest applied tick, requirements, pending record) is cleared. The next
+(applied tick, requirements, tick-close not yet applied) is cleared. The next
 tick therefore neither waits for a sequence of the old epoch nor is
 released early. The contexts are reset one per cycle.
 
@@ -722,20 +722,31 @@ are owed at the ingress, the event ports are not ready. When a tick ends
 before the tick-close of the tick before it was built for an endpoint,
 only the newer one is built.
 
-A receiver keeps, per peer, the newest tick-close tick applied. A
-tick-close that is not newer is acknowledged and otherwise ignored, so a
-late copy can never lower a requirement. A newer one sets the listed
-cores' requirements, so a context always holds the requirement of the
-newest tick-close applied. Peer p has closed tick t when its newest
-applied tick-close is for t or later and, for every core of p, either
-every packet before that core's requirement has been accepted, or the
-packet at the core's expected sequence has arrived and been refused with
-an emit tick after t. The requirement of a newer tick-close can only be
-higher than that of the tick-close for t, so the rule never closes a tick
-before the packets that the tick-close for t lists have been accepted. Sequence order guarantees that in the second case nothing
-of tick t or earlier is missing, and it prevents a deadlock when the
-requirement of a newer tick-close includes a packet whose events lie
-beyond the reorder window.
+A receiver judges tick t = R - 1, whose closure releases bin R, against
+the tick-close for t. It keeps per peer an applied tick-close and at most
+one waiting tick-close. A tick-close newer than both is kept. It is
+applied at once when the applied one is for a tick before t or there is
+none. Otherwise it waits, replacing any tick-close that waits, and is
+applied once bin R has been released. A later tick-close therefore holds
+back tick t only when the tick-close for t never arrives or a later one
+arrives before bin t has been released. A tick-close that is not newer is
+acknowledged and otherwise ignored, so a late copy can never lower a
+requirement. Applying a tick-close sets the listed cores' requirements,
+so a context always holds the requirement of the tick-close applied. The
+acknowledgment names the applied tick, so a waiting tick-close is
+acknowledged only once it is applied, and applying it makes an
+acknowledgment due.
+
+Peer p has closed tick t when its applied tick-close is for t or later
+and, for every core of p, either every packet before that core's
+requirement has been accepted, or the packet at the core's expected
+sequence has arrived and been refused with an emit tick after t. The
+requirement of a later tick-close can only be higher than that of the
+tick-close for t, so the rule never closes a tick before the packets that
+the tick-close for t lists have been accepted. Sequence order guarantees
+that in the second case nothing of tick t or earlier is missing, and it
+prevents a deadlock when the requirement of a later tick-close includes a
+packet whose events lie beyond the reorder window.
 
 Bin t+1 is released when the local tick has reached t+1 and every peer in
 ``PEER_MASK`` that is not marked failed has closed tick t. With an empty peer mask a bin releases
@@ -1028,7 +1039,7 @@ is dropped only because a peer is failed.
 A failed peer rejoins, and releases wait for it again, when one of these
 happens:
 
-* Its newest applied tick-close is for a tick after the one it failed on,
+* Its applied tick-close is for a tick after the one it failed on,
   and for tick t-1 or later, where bin t+1 is the next bin to be released.
   Bin t+1 then waits for it, and it fails again if it does not close tick
   t in time.
@@ -1036,7 +1047,7 @@ happens:
 * Software clears its bit in ``PEER_MASK``.
 
 A restart of the pair clears the peer's tick-close state on the receive
-side: the newest applied tick, a pending tick-close, the requirements in
+side: the applied and the waiting tick-close, the requirements in
 its receive contexts and the failed flag. The next release then waits for
 a tick-close from the restarted pair, and no requirement from before the
 restart can hold it back.

@@ -304,8 +304,8 @@ Tick tracker
 Each peer has a pending record: tick and mask in flops and up to four rows of sequences in a
 256 x 128 ``thr_ecc_ram``. A tick-close header is kept if its tick is after both the newest
 applied tick and the pending tick of its peer. It then replaces the pending record, which
-becomes valid again with the last row. Every tick-close header sets ``tc_ack_due_o`` of its
-peer until ``tc_ack_clear_i`` clears it.
+becomes valid again with the last row. Every tick-close header, and every record applied, sets
+``tc_ack_due_o`` of its peer until ``tc_ack_clear_i`` clears it.
 
 The decision takes two cycles after the header register. In the first, the tick is compared with
 the applied and pending ticks of every peer and the results are registered. In the second, the
@@ -316,7 +316,12 @@ cycle before, the last row of a record, a tick applied or a restart. A record ch
 compare cycle still counts as pending there, so a header that is not newer than the record
 being worked off is dropped.
 
-The tracker takes one pending record at a time, chosen by a scanner. The chosen peer is
+The tracker takes one pending record at a time, chosen by a scanner. A record is offered to the
+scanner only while its peer's applied tick is before the judged tick (``blocked_tick_i``) or the
+peer has none, so the record waits while the applied one still covers the judged tick. This bit
+is registered per peer, and the peer applied in the cycle before is masked, because its bit was
+computed from its older tick. A record that waits is replaced by a newer header like any other
+pending record. The chosen peer is
 registered, and its record is read in the next cycle. A record that a tick-close replaced in the
 cycle of the choice or in the next one is left pending for a later choice, because the rows of
 the new record can reach the RAM in the first read cycle. The tracker checks the tick again
@@ -349,7 +354,10 @@ reorder buffer and reaches every context bit. The cycle after ``rel_tick_i`` cha
 guarded context is marked blocked and queued for a recheck, so a stale bit can only delay a
 release. The summary carries the tick it was judged for, so the extra cycle delays a release by
 one cycle and never closes the wrong tick. Each context keeps one
-requirement, the newest one applied, which is at least the requirement of any older tick.
+requirement, that of the record applied last. Because a record is applied only once the judged
+tick has passed the applied one, requirement writes never raise the requirement of a tick that
+the applied record already covers, and while they are in flight the applied tick still lies
+before the judged one, so no closure is judged from a record half written.
 
 Peer failure
 ~~~~~~~~~~~~
@@ -424,6 +432,12 @@ rx_tick_close_every_core         Requirements of every listed core land in the r
 rx_tick_close                    Closure per peer, an old tick-close after a newer one, a lost
                                  tick-close, the refused-head rule before and at its tick, the
                                  empty peer mask, ``tc_ack_due_o``
+rx_tick_close_back_to_back       Headers of one peer in consecutive cycles and right behind the
+                                 last row of a record: only a newer one replaces the record
+rx_tick_close_waits              A tick-close for the tick after the judged one waits, so its
+                                 missing packet does not hold back the judged tick, is applied
+                                 and made due for acknowledgment when the release passes, and a
+                                 second waiting tick-close replaces it
 rx_sequence_wrap                 65,530 packets at link rate, then duplicates, a gap and an
                                  outside-window packet across the wrap at 65,535
 rx_random_with_reset             Random traffic from six streams with resends, stale copies,
@@ -471,22 +485,25 @@ the previous one to that peer, and every refusal must be followed by one. The SA
 passed through.
 
 The receive-path testbench (``dv/tests/rxpath``) runs the unit with the reorder buffer against
-the same model. These cases check the tick tracker's failure paths:
+the same model. These cases check the tick tracker's waiting records and failure paths:
 
-========================== ======================================================================
-Test                       Checks
-========================== ======================================================================
-peer_timeout_and_rejoin    One of two peers stops closing ticks: it fails between
-                           ``tick_timeout`` and ``tick_timeout`` + 20 cycles after the next tick
-                           began, one PEER_TIMEOUT record with the peer and the tick, releases go
-                           on, the flag is set from the first skipped tick to the rejoin, two
-                           packets from the failed peer are counted, one of them with late events
-restart_clears_tick_state  A restart of a failed peer clears its newest tick and its failure, and
-                           the next release waits for its tick-close
-tick_close_record_ecc      One flipped bit in a record is corrected with no record. Two flipped
-                           bits drop the record with one CTX_ECC record for the peer, the release
-                           waits, and the peer's resend is applied
-========================== ======================================================================
+============================== ==================================================================
+Test                           Checks
+============================== ==================================================================
+tick_close_waits_for_release   The tick-close for t + 1 arrives before bin t + 1 is released, with a
+                               packet of t and one of t + 1 missing: bin t + 1 is released once the
+                               packet of t arrives, and bin t + 2 once the other one does
+peer_timeout_and_rejoin        One of two peers stops closing ticks: it fails between
+                               ``tick_timeout`` and ``tick_timeout`` + 20 cycles after the next tick
+                               began, one PEER_TIMEOUT record with the peer and the tick, releases go
+                               on, the flag is set from the first skipped tick to the rejoin, two
+                               packets from the failed peer are counted, one of them with late events
+restart_clears_tick_state      A restart of a failed peer clears its newest tick and its failure, and
+                               the next release waits for its tick-close
+tick_close_record_ecc          One flipped bit in a record is corrected with no record. Two flipped
+                               bits drop the record with one CTX_ECC record for the peer, the release
+                               waits, and the peer's resend is applied
+============================== ==================================================================
 
 Limitations
 -----------

@@ -122,6 +122,8 @@ class Receiver:
         self.last_pb_given = {}
         self.offered = {}
         self.newest = {}
+        self.waiting = {}
+        self.judged = None
         self.requirement = {}
         self.tc_given = {}
         self.tc_due = {}
@@ -181,9 +183,25 @@ class Receiver:
             tick = fields["tick"]
             self.tc_due[peer] = cycle
             self.tc_given[peer] = self._later(self.tc_given.get(peer), tick)
-            if peer not in self.newest or tick_newer(self.newest[peer], tick):
+            waiting = self.waiting.get(peer)
+            if ((peer not in self.newest or tick_newer(self.newest[peer], tick))
+                    and (waiting is None or tick_newer(waiting[0], tick))):
+                self.waiting[peer] = (tick, dict(fields["seqs"]))
+            self.apply_closes()
+
+    def judge(self, tick):
+        """The tick now judged for closure, one before the next bin to be released."""
+        self.judged = tick
+        self.apply_closes()
+
+    def apply_closes(self):
+        """A tick-close waits while the one applied is for the judged tick or later."""
+        for peer, (tick, seqs) in list(self.waiting.items()):
+            applied = self.newest.get(peer)
+            if applied is None or self.judged is None or tick_newer(applied, self.judged):
+                del self.waiting[peer]
                 self.newest[peer] = tick
-                for core, seq in fields["seqs"].items():
+                for core, seq in seqs.items():
                     self.requirement[(peer, core)] = seq
 
     @staticmethod
@@ -436,6 +454,7 @@ class Receiver:
         self.last_pb_given.clear()
         self.offered.clear()
         self.newest.clear()
+        self.waiting.clear()
         self.requirement.clear()
         self.tc_given.clear()
         self.tc_due.clear()

@@ -219,6 +219,26 @@ module thr_tick_tracker
 
   assign hdr_keep = !restart_mask[hdr_peer] && keep_applied && keep_pending;
 
+  // records that may be applied
+  // A record waits while the applied one still covers the judged tick, because its higher
+  // requirements would make that tick wait for packets of later ticks. The peer applied in the
+  // cycle before is masked, because its ready bit was computed from its older tick.
+  logic [NUM_ENDPOINTS-1:0] pend_ready_q;
+  logic [NUM_ENDPOINTS-1:0] applied_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_ready_q   <= '0;
+      applied_mask_q <= '0;
+    end else begin
+      for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+        pend_ready_q[peer] <= !applied_valid_q[peer] ||
+            tick_before(applied_tick_q[peer], blocked_tick_i);
+      end
+      applied_mask_q <= finish_applies ? NUM_ENDPOINTS'(1) << work_peer_q : '0;
+    end
+  end
+
   // pick among pending peers
   // The picked peer is registered, and its record is read in the select cycle. A record that
   // was replaced in the pick cycle is left for the next pick.
@@ -234,7 +254,7 @@ module thr_tick_tracker
   ) u_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .pending_i    (pend_valid_q),
+      .pending_i    (pend_valid_q & pend_ready_q & ~applied_mask_q),
       .cand_valid_o (pick_valid),
       .cand_o       (pick_peer),
       // verilator lint_off PINCONNECTEMPTY
@@ -324,6 +344,10 @@ module thr_tick_tracker
       end
       if (row_sets_pending) begin
         pend_valid_q[copy_peer_q] <= 1'b1;
+      end
+      // a record that waited is acknowledged once applied, not only at the next header
+      if (finish_applies && !restart_work) begin
+        ack_due_q[work_peer_q] <= 1'b1;
       end
       // a header in this cycle already left out a restarted peer, and its rows are the next
       if (restart_valid_i) begin
@@ -524,6 +548,9 @@ module thr_tick_tracker
   `THR_COVER(replaced_while_picked, state_q == TRACK_SELECT && select_stale_q)
   `THR_COVER(restart_while_working, restart_work && state_q != TRACK_IDLE)
   `THR_COVER(record_dropped_on_error, state_q == TRACK_LOAD && read_back_q && ram_unc)
+  `THR_COVER(record_held_for_judged_tick, (pend_valid_q & ~pend_ready_q) != '0)
+  `THR_COVER(held_record_replaced,
+             check_valid_q && hdr_keep && pend_valid_q[hdr_peer] && !pend_ready_q[hdr_peer])
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -527,11 +527,11 @@ async def rx_tick_close_back_to_back(dut):
     assert await wait_closed(bench, 1, 60)
 
     # an older header right behind the last row of a newer record
+    bench.rel_tick = 4
     await cases.burst(bench, [tclose_packet(LOCAL, 5, 3, {0: 2}),
                               tclose_packet(LOCAL, 5, 2, {0: 9}), tclose_packet(LOCAL, 6, 3, {})])
     assert cases.counts["after_last_row"] >= 1, cases.counts
     assert newest(dut, 5) == (1, 3)
-    bench.rel_tick = 4
     bench.send(data(5, 0, 0, emit=2))
     await never_closed(bench, 3, 60)
     bench.send(data(5, 0, 1, emit=2))
@@ -540,13 +540,85 @@ async def rx_tick_close_back_to_back(dut):
     # newer headers right behind a header and behind a last row replace the record
     back_to_back = cases.counts["back_to_back"]
     after_last_row = cases.counts["after_last_row"]
+    bench.rel_tick = 7
     await cases.burst(bench, [tclose_packet(LOCAL, 5, 4, {}), tclose_packet(LOCAL, 5, 5, {0: 2}),
                               tclose_packet(LOCAL, 5, 6, {}), tclose_packet(LOCAL, 6, 6, {})])
     assert cases.counts["back_to_back"] > back_to_back, cases.counts
     assert cases.counts["after_last_row"] > after_last_row, cases.counts
     assert newest(dut, 5) == (1, 6)
-    bench.rel_tick = 7
     assert await wait_closed(bench, 6, 60)
+
+    await settle(bench, 20)
+
+
+def ack_due(dut, peer):
+    return int(dut.tc_ack_due_o.value) >> peer & 1
+
+
+async def clear_ack_due(dut, peer):
+    dut.tc_ack_clear_i.value = 1 << peer
+    await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.tc_ack_clear_i.value = 0
+    assert not ack_due(dut, peer)
+
+
+@cocotb.test()
+async def rx_tick_close_waits(dut):
+    """A tick-close waits while the one applied covers the judged tick, so a packet of a later
+    tick that is missing holds back only its own tick."""
+    bench = Bench(dut, random.Random(31), CFG)
+    await bench.start()
+    bench.rel_tick = 1
+    bench.send(tclose_packet(LOCAL, 5, 0, {0: 1}))
+    bench.send(tclose_packet(LOCAL, 6, 0, {}))
+    await never_closed(bench, 0, 40)
+    assert newest(dut, 5) == (1, 0)
+
+    # the tick-close for 1 arrives before bin 1 is released and lists a missing packet of tick 1
+    bench.send(tclose_packet(LOCAL, 5, 1, {0: 2}))
+    await never_closed(bench, 0, 40)
+    assert newest(dut, 5) == (1, 0)
+    assert ack_due(dut, 5)
+    await clear_ack_due(dut, 5)
+    bench.send(data(5, 0, 0, emit=0))
+    assert await wait_closed(bench, 0, 60)
+    assert newest(dut, 5) == (1, 0)
+
+    # the release applies it, and its acknowledgment is due without another header
+    bench.rel_tick = 2
+    await settle(bench, 30)
+    assert newest(dut, 5) == (1, 1)
+    assert ack_due(dut, 5)
+    bench.send(tclose_packet(LOCAL, 6, 1, {}))
+    await never_closed(bench, 1, 40)
+    bench.send(data(5, 0, 1, emit=1))
+    assert await wait_closed(bench, 1, 60)
+
+    # with the applied one behind the judged tick a newer tick-close is applied at once
+    bench.rel_tick = 3
+    bench.send(tclose_packet(LOCAL, 5, 2, {0: 3}))
+    bench.send(tclose_packet(LOCAL, 6, 2, {}))
+    await never_closed(bench, 2, 40)
+    assert newest(dut, 5) == (1, 2) and newest(dut, 6) == (1, 2)
+
+    # a second waiting tick-close replaces the first, which the judged tick never needs
+    bench.send(tclose_packet(LOCAL, 5, 3, {0: 4}))
+    bench.send(tclose_packet(LOCAL, 5, 4, {0: 5}))
+    bench.send(tclose_packet(LOCAL, 6, 4, {}))
+    await never_closed(bench, 2, 40)
+    assert newest(dut, 5) == (1, 2) and newest(dut, 6) == (1, 2)
+    bench.send(data(5, 0, 2, emit=2))
+    assert await wait_closed(bench, 2, 60)
+    bench.rel_tick = 4
+    await never_closed(bench, 3, 40)
+    assert newest(dut, 5) == (1, 4) and newest(dut, 6) == (1, 4)
+    bench.send(data(5, 0, 3, emit=3))
+    await never_closed(bench, 3, 40)
+    bench.send(data(5, 0, 4, emit=4))
+    assert await wait_closed(bench, 3, 60)
+    bench.rel_tick = 5
+    assert await wait_closed(bench, 4, 60)
     await settle(bench, 20)
 
 

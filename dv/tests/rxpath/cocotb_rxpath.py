@@ -113,6 +113,46 @@ async def old_tick_close(dut):
     env.result()
 
 
+@cocotb.test()
+async def tick_close_waits_for_release(dut):
+    """The tick-close for t + 1 arrives before bin t + 1 is released, and a packet of t + 1 is
+    missing: bin t + 1 waits only for the missing packet of t."""
+    peers = {1: [0, 1], 9: [3]}
+    env = await bring_up(dut, 61, peers=peers)
+    missing_first = env.produce(1, 0, spread=1)
+    missing_first.hold = True
+    env.send(env.produce(1, 1, spread=1), network=False)
+    env.send(env.produce(9, 3, spread=1), network=False)
+    await env.wait(200)
+    first = env.next_tick()
+    env.send(env.produce(1, 0, spread=1), network=False)
+    missing_next = env.produce(1, 1, spread=1)
+    missing_next.hold = True
+    env.send(env.produce(9, 3, spread=1), network=False)
+    await env.wait(200)
+    env.next_tick()
+    await env.wait(300)
+    if env.rel_tick != (first + 1) % 65536:
+        env.fail(f"release tick {env.rel_tick} with a packet of tick {first} missing")
+    if newest_of(env, 1) != first % 65536:
+        env.fail(f"newest tick-close of peer 1 is {newest_of(env, 1)} before bin {first + 1} was "
+                 f"released, expected {first}")
+
+    missing_first.hold = False
+    env.send(missing_first, network=False)
+    await env.wait_until(lambda: env.rel_tick == (first + 2) % 65536, 1000,
+                         f"release of bin {first + 1} with a packet of tick {first + 1} missing")
+    await env.wait(300)
+    if env.rel_tick != (first + 2) % 65536:
+        env.fail(f"release tick {env.rel_tick} with a packet of tick {first + 1} missing")
+    missing_next.hold = False
+    env.send(missing_next, network=False)
+    await env.wait_until(lambda: env.rel_tick == (first + 3) % 65536, 1000,
+                         f"release of bin {first + 2} once the last packet arrives")
+    await env.finish()
+    env.result()
+
+
 def rxpath_item(packet):
     return Item(packet, "tclose")
 

@@ -244,6 +244,7 @@ class RxPathEnv:
         self._drive("cur_tick_i", tick % TICK_MOD)
         self._drive("tick_seen_i", 1)
         self.model.start(tick % TICK_MOD)
+        self.model.judge(tick % TICK_MOD)
         self.rel_tick = (tick + 1) % TICK_MOD
 
     def next_tick(self, close=True):
@@ -410,6 +411,7 @@ class RxPathEnv:
         self.walking = False
         self.model.next_delivery = int(self.dut.rel_tick_o.value)
         self.rel_tick = self.model.next_delivery
+        self.model.judge((self.rel_tick - 1) % TICK_MOD)
         self.due_pending.clear()
         if taken != count:
             self.fail(f"walk delivered {taken} events for {count} accepted")
@@ -596,6 +598,7 @@ class RxPathEnv:
             if rel != (self.rel_tick + 1) % TICK_MOD:
                 self.fail(f"release tick jumped from {self.rel_tick} to {rel}")
             self.rel_tick = rel
+            self.model.judge((rel - 1) % TICK_MOD)
         if int(dut.m_axis_tvalid_o.value):
             tick = int(dut.m_axis_tuser_o.value) & 0xFFFF
             if tick != self.presented_tick:
