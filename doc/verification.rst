@@ -1126,17 +1126,17 @@ test_silent_endpoint_peer          pass       14ccaaf, both simulators
 test_silent_endpoint_never_up      pass       14ccaaf, both simulators, with the silence count
                                               running while the pair is down
 test_slow_ticks_far_ahead          pass       ``make test-long``
-test_goodput_lossy                 fails,     ``make test-long``, 0.724 and 0.780 events per cycle,
-                                   expected   the drain stops with 4,536 events waiting at b
-                                              (18b1213); 0.609 and 0.742 on 45e00ae
+test_goodput_lossy                 pass       ``make test-long``, 1.536 and 1.512 events per cycle,
+                                              61 refusals and 2 RNRs at a, drain complete
+                                              (31220c1); 0.724 and 0.780 with a drain that
+                                              stopped before a later tick-close waited (18b1213)
 test_goodput_lossless              pass       ``make test-long``, 1.539 and 1.542 events per cycle
                                               (18b1213)
-test_goodput_backpressure          fails,     ``make test-long`` on 45e00ae, with and without the
-                                   expected   occupancy probe: R10 checks pass (6,415 refusals at
-                                              b, 137 RNRs into a, no retry inside a pause), the
-                                              drain stops with 6,783 events waiting at a and 544
-                                              at b; it passed on its own with the exemption of
-                                              the packet at U (sender commit 383a213)
+test_goodput_backpressure          pass       ``make test-long``, 0.931 and 1.531 events per cycle,
+                                              R10 checks pass (1,399 refusals at b, 79 RNRs into
+                                              a, no retry inside a pause), drain complete
+                                              (31220c1); on 45e00ae the drain stopped with 6,783
+                                              events waiting at a and 544 at b
 ================================== ========== =========================================================
 
 Measured rates at the full size, from ``test_r1_multicast_full_rate`` and ``test_throughput``
@@ -1477,15 +1477,18 @@ Known issues
   ``test_goodput_lossy``. Without refusals the link is saturated, and headers of packets with
   7.7 to 8 events and about 0.7 SACK for each data packet take close to 30% of it. The three
   runs are marked as expected failures.
-* Under 1 flit in 1,000 corrupted, the reorder buffers refuse packets after the first 20,000
-  cycles although both delivery ports are always ready, and the RNR pauses leave the link idle
-  a fifth of the time in ``test_goodput_lossy``. The cause of the refusals was not found.
-* ``test_goodput_backpressure`` fails on 45e00ae and is marked as an expected failure: its window
-  checks pass, and its drain stops with 6,783 events waiting at a and 544 at b, with and without
-  the occupancy probe. It passed earlier only with the packet at U exempt from the pause. With
-  TREADY of b high in 60% of the cycles, goodput into b is 0.32 events per cycle and
-  retransmissions take 47% of the link from a (1,709 expiries of a while paused). Before that
-  exemption its drain left 4,843 events undelivered. A failure report of an earlier run read
+* Under 1 flit in 1,000 corrupted, the reorder buffers refused packets after the first 20,000
+  cycles although both delivery ports were always ready, and the RNR pauses left the link idle
+  a fifth of the time in ``test_goodput_lossy``. The cause was a tick-close for a later tick
+  applied while the judged tick was still open, whose requirements made each release wait for
+  the losses of the later ticks as well. Since a later tick-close waits (interface
+  specification, Ticks), that run meets the target with 61 refusals and a complete drain
+  (31220c1).
+* ``test_goodput_backpressure`` passes on 31220c1 (0.931 events per cycle into b, which has no
+  target, 1,399 refusals at b). On 45e00ae its drain stopped with 6,783 events waiting at a and
+  544 at b, with and without the occupancy probe, and with TREADY of b high in 60% of the
+  cycles, goodput into b was 0.32 events per cycle and retransmissions took 47% of the link
+  from a (1,709 expiries of a while paused). A failure report of an earlier run read
   ``STAT[22]`` of b as 27,181 against 27,171 events seen by the scoreboard. The report reads at
   any cycle, and the scoreboard counts a tick only once its TLAST beat is taken, so a tick in
   delivery explains the difference. In a later run with a monitor on the delivery port, the

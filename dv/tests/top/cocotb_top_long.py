@@ -23,8 +23,7 @@ async def test_slow_ticks_far_ahead(dut):
     await env.check_counters()
 
 
-# goodput below the target and the drain stops, see the README known issues
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_goodput_lossy(dut):
     _, rows, _ = await goodput_run(dut, "lossy", 52, LONG_WINDOW, lossy=True,
                                    title="goodput, 540-cycle round trip, one flit in 1,000 corrupted")
@@ -91,8 +90,7 @@ class PauseWatch:
             f"retries inside a pause or its tail {sum(n for _, _, n in late)}"])
 
 
-# the drain after the window stops with loss, see the README known issues
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_goodput_backpressure(dut):
     env, rows, watch = await goodput_run(
         dut, "backpressure", 55, LONG_WINDOW, lossy=True, busy_b=BUSY_B, watch=PauseWatch,
