@@ -129,7 +129,8 @@ per virtual channel:
   with duplicate filter, SACK coalescing, the acknowledgment of a pending
   context carried by outgoing data, NAK once per gap, RNR on every refusal
   with the release tick, SKIP applied only when it moves forward.
-- Tick tracker with the newest-tick rule, peer failure after
+- Tick tracker that judges each tick against its own tick-close, a later
+  one waiting until the release reaches it, peer failure after
   `TICK_TIMEOUT` with the error flag on the released tick, and rejoin.
 - Event-time reorder buffer, 64 bins of 16-event blocks, reserve admission
   by emit tick, registered AXI4-Stream delivery with empty-tick beats and
@@ -162,9 +163,10 @@ test.
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 27 cycles (worst of 28, team simulator, 14ccaaf) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
-| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.405 / 1.459, 12.4 / 12.0 events per data packet, no refusal or RNR (team simulator, 14ccaaf) | `make test` (top, goodput) |
-| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss (RTL of 18b1213); 0.724 / 0.780 with loss, and its drain stops with 4,536 events waiting (see Known issues), the same on the RTL of 18b1213 and 91763ae | `make test-long` |
-| Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete | `make test` (top, corner) |
+| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.474 / 1.464, 12.3 / 11.8 events per data packet, no refusal or RNR (Verilator, RTL of 31220c1); 1.405 / 1.459 on the team simulator at 14ccaaf | `make test` (top, goodput) |
+| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss (RTL of 18b1213); 1.536 / 1.512 with loss, 61 refusals and 2 RNRs at a, drain complete (RTL of 31220c1); before a later tick-close waited, 0.724 / 0.780 with a drain that stopped (RTL of 18b1213 and 91763ae) | `make test-long` |
+| Goodput run with TREADY of b high in 60% of the cycles (`test_goodput_backpressure`): review finding R10 and the drain | no retry inside a pause, every event delivered | 0.931 / 1.531 events per cycle into b / a, 1,399 refusals at b, 79 RNRs into a, no retry inside a pause, drain complete (RTL of 31220c1); its drain stopped on 45e00ae | `make test-long` |
+| Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete; on 31220c1 (Verilator) `test_rob_overload_drops_1` stops and `test_rob_overload_tick_timeout` fails on the scoreboard's excuse rule (see Known issues) | `make test` (top, corner) |
 | Event ports held by owed tick-closes, idle port with its input register empty | not ready from six (Ingress section) or seven (Ticks section) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
@@ -203,65 +205,34 @@ test.
   rule: flagged ticks, late events counted, then clean traffic.
   The same drain with 1%, 3% and 10% of the data packets lost completes,
   but its traffic lies beyond the rule as well, so another seed can stop
-  it in the same way (by the reading above, not run).
-- The 100,000-cycle lossy goodput run (`make test-long`, RTL of
-  18b1213) delivers 0.724 / 0.780 events per cycle against 1.4, and its
-  drain stops with 4,536 events waiting for later ticks;
-  `test_goodput_backpressure` stops the same way with 4,613 waiting (both
-  expected failures). The lossless run meets the target (1.539 / 1.542).
-  A probe of the backpressure run (team simulator, RTL of c78c511) gives
-  0.317 / 0.524 events per cycle, 6,853 / 5,592 refusals and 151 / 125
-  RNRs. The release of b falls behind the local tick (R 1,049 at cycle
-  86,433, about 30 ticks late), so that run lies beyond the sizing rule of
-  the reorder buffer, because a offers 1.75 events per cycle and b
-  delivers at most 1.2. Its stop differs from the overload stop: the
-  buffer holds 3,621 events, no context has a refused head, a is not
-  paused, and the contexts that hold tick 1077 back wait for packets that
-  a holds in flight (90 slots, up to 7 per stream, the first of each
-  already accepted at b). Their recovery then rests on the expiry of the
-  packet at U, one packet per stream and timeout, which the drain does
-  not outlast: a second probe run found every waiting stream with retry
-  count 0 and its deadline about 540 cycles ahead, so the drain is slow
-  (up to 6 packets per stream at about `BASE_TIMEOUT` plus a round trip
-  each), not stopped. No NAK helps, because nothing arrives beyond the
-  gap. The lossy 100,000-cycle run was not run again.
-  A probe of the lossy run on 91763ae found the cause: a tick-close for
-  t + 1 that arrives before t has closed raises the requirements at once
-  (interface specification, Ticks), so a loss among the packets of t + 1
-  also holds back the release of t. Under 1 flit in 1,000 corrupted the
-  releases fall behind until both reorder buffers reach the limit of
-  5,184 promised events (first refusal near cycle 41,000, releases up to
-  26,000 cycles after their tick ended), after which the RNR pauses and
-  resends take the link. The traffic lies inside the sizing rule once
-  this is removed: holding a newer tick-close while the applied one covers
-  the judged tick gave 1.545 / 1.570 events per cycle with no refusal or
-  RNR, at most 3,964 events promised and a complete drain, and the
-  backpressure run passed as well (0.955 / 1.518, 1,444 refusals and 66
-  RNRs at b). That hold is not in the RTL, because
-  `test_rob_overload_drops_1` (beyond the sizing rule) then stopped in
-  its drain with 8,585 events waiting, and with 8,177 and 8,264 in two
-  runs with the hold limited to the tick after the judged one; it passes
-  without the hold. A probe of the last of these runs finds a stop like
-  that of `test_rob_overload_rnr` and no fault of the hold. The tick
-  judged at b stays 1022 (R 1023) from cycle 16,093 until the last
-  sample at cycle 34,063, with 2,513 packets refused for room and 8,264
-  events waiting for later bins, while the tick-closes of a for ticks
-  1044 to 1228 are each applied within 20 cycles of arrival and
-  acknowledged. The hold acted 8 times, all before cycle 9,400, when the
-  release was at most one tick behind, and none of the 205 tick-closes
-  was sent twice, so no tick-close was rebuilt and the reading that
-  blamed rebuilds does not hold. The hold changes the timing of an
-  overload whose drain completes only by chance (see the item above),
-  and with it that drain stops as `test_rob_overload_rnr` does. With the
-  same limited hold `test_rob_overload_tick_timeout` failed on
-  Verilator: 12 events of tick 1028 (core 9 of a, sequence 45, emit tick
-  1024, first at b at cycle 18,516, 52 retransmissions on its stream)
-  were not delivered and not excused, beside the 28 excused in flagged
-  ticks. Its cause was not found. b counted 40 late events, which fits a
-  flagged release whose loss the scoreboard did not excuse, because its
-  check of an earlier close counts a packet's first arrival rather than
-  its acceptance; this was not checked.
-  The probe puts the tick-close latency at about 740 cycles on average
+  it in the same way, and with the tick-close hold the 1% case stops (see
+  the next item).
+- Tick-close hold (31220c1): a later tick-close waits while the applied
+  one still covers the judged tick (interface specification, Ticks). With
+  it the 100,000-cycle lossy goodput run (`make test-long`) gives 1.536 /
+  1.512 events per cycle with a complete drain, and
+  `test_goodput_backpressure` passes; both expected-failure marks are off.
+  Before it a tick-close for t + 1 raised the requirements at once, so a
+  loss among the packets of t + 1 also held back the release of t, and
+  the releases fell behind until both reorder buffers refused packets
+  (0.724 / 0.780 on 18b1213, drain stopped). Two corner cases that pass
+  on main fail with the hold (Verilator, THR_SEED=1, not marked):
+  `test_rob_overload_drops_1` stops in its drain with 8,532 events waiting
+  at b. A probe of b finds R 1022 from cycle 16,000 to the end of the
+  drain at about 34,000, 47 free blocks, peer a blocked, a's tick-close of
+  1023 applied and its newer ones waiting, so the stop is the room stop of
+  `test_rob_overload_rnr` beyond the sizing rule, whose drain completes on
+  main only by chance. The release lagged by more than one tick there, so
+  1021 was judged against the tick-close of 1023 (on main, against the
+  newest). No fault of the hold was found beyond the changed timing.
+  `test_rob_overload_tick_timeout` fails on the scoreboard's excuse rule:
+  28 events of a in bin 1028 are reported as never delivered, but a probe
+  shows bins 1022 to 1031 released with the error flag (1028 after 1,006
+  cycles with a blocked at b), and the scoreboard counts a packet as
+  present from its first arrival although sequence 37 of core 18 was
+  refused for room, so it takes a as closed. b counted the 28 events as
+  late. The testbench owner has the case.
+  A probe of the lossy run on 91763ae puts the tick-close latency at about 740 cycles on average
   and up to 2,444 with loss, against about 455 without. At the register defaults
   a packet emitted at or after the release tick is refused from about 188
   free reorder blocks (64 never promised plus `ROB_RESERVE` 124), above
@@ -269,8 +240,9 @@ test.
   refusal (the goodput probe's samples and reading; no default changed).
   An `RNR_THRESHOLD` of at least 64 + `ROB_RESERVE` + 32 (220 at the
   reset values) would send the RNR first; the short lossy goodput run saw
-  207 free blocks at its lowest, so that default needs the goodput runs
-  measured again before it is taken.
+  207 free blocks at its lowest and the 100,000-cycle one 187 on
+  31220c1, so that default needs the goodput runs measured again before
+  it is taken (not done).
 - Review finding R1: with every core multicasting to both endpoints the
   assembler takes 1.127 copies per cycle against 2, with the link of a at
   0.922 flits per cycle; `test_r1_multicast_full_rate` checks only the
