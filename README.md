@@ -224,7 +224,14 @@ test.
   `test_rob_overload_rnr` beyond the sizing rule, whose drain completes on
   main only by chance. The release lagged by more than one tick there, so
   1021 was judged against the tick-close of 1023 (on main, against the
-  newest). No fault of the hold was found beyond the changed timing.
+  newest). No fault of the hold was found beyond the changed timing, but
+  the hold makes this stop more frequent: the same case with traffic seeds
+  86, 88, 89 and 90 (a probe module, not in the suite) stops with 3 of
+  the 4 seeds on 31220c1 (86, 89, 90) and with 1 of 4 on main (90, 7,793
+  events waiting), so the stop is reached on main as well. The cause of
+  the difference was not found. One reading, not checked, is that the
+  faster releases let more packets use the reserve by their emit tick, so
+  the reserve fills with packets behind a lost one.
   `test_rob_overload_tick_timeout` fails on the scoreboard's excuse rule:
   28 events of a in bin 1028 are reported as never delivered, but a probe
   shows bins 1022 to 1031 released with the error flag (1028 after 1,006
