@@ -1,4 +1,5 @@
 from collections import deque
+from itertools import islice
 from dataclasses import dataclass, field
 
 from .codec import (
@@ -59,6 +60,7 @@ class StreamRecord:
     ack_checked: int = 0
     release_checked: int = 0
     retransmissions: int = 0
+    droppable: int = 0  # leading queue entries that a restart may have freed unsent
 
 
 @dataclass
@@ -101,6 +103,8 @@ class Scoreboard:
         self.restart_due = set()  # (src, dst): streams start at 0 after src's next resync message
         self.loss_due = set()  # (src, dst): unacknowledged packets freed, RESYNC_LOSS owed
         self.restarted = set()  # (src, dst): src restarted its streams to dst at least once
+        self.awaiting_up = set()  # (src, dst): src restarted or reset, not yet up with dst
+        self.loss_allowed = set()  # (src, dst): copies not yet sent at src's restart, may be freed
         self.freed = {}  # (src, dst) -> events of the unacknowledged packets freed at a restart
         self.resync_losses = {}  # (src, dst) -> freed events that src's RESYNC_LOSS record excuses
         self.old_epochs = {}  # frozenset pair -> pair epoch before the pair went down
@@ -156,9 +160,6 @@ class Scoreboard:
                 continue
             if event in self.expected[dst] or event in self.optional[dst]:
                 self.fail(f"stimulus reused event {event:#018x}")
-            if frozenset((ep, dst)) in self.down:
-                self.optional[dst][event] = 0
-                continue
             self.expected[dst][event] = 0
             self.pending[dst] += 1
             self.stream(ep, result.port, dst).queue.append((event, result.emit_tick))
@@ -185,6 +186,8 @@ class Scoreboard:
                 self.fail(f"{src}: {pkt} with epoch {h['epoch']}, pair epoch {epoch}")
         if pkt.ptype == TYPE_DATA:
             self.packets["data"] += 1
+            if model is not None:
+                self._data_while_down(src, pkt)
             self._data_sent(src, pkt)
         else:
             self.packets["control"] += 1
@@ -192,6 +195,25 @@ class Scoreboard:
                 self.close_record(src, h["dst"]).sent_ticks.add(pkt.body["tick"])
             if h.get("tc_ack_valid"):
                 self._tc_ack_sent(src, h["dst"], h["tc_ack_tick"])
+
+    def _data_while_down(self, src, pkt):
+        """No data leaves on a pair from its restart until it is up again, and the new run uses
+        the epoch of its handshake."""
+        h = pkt.header
+        dst = h["dst"]
+        pair = frozenset((src, dst))
+        if pair not in self.down:
+            return
+        if (src, dst) in self.restart_due:
+            old = self.old_epochs.get(pair)
+            if old is not None and h["epoch"] != old:
+                self.fail(f"{src}: {pkt} with epoch {h['epoch']} at cycle {self.now}, before its "
+                          f"first resync message to {dst}, old pair epoch {old}")
+        elif (src, dst) in self.awaiting_up:
+            self.fail(f"{src}: {pkt} at cycle {self.now}, while its pair with {dst} is down after "
+                      f"a restart")
+        elif self.pair_epochs.get(pair) is not None and h["epoch"] != self.pair_epochs[pair]:
+            self.fail(f"{src}: {pkt} with epoch {h['epoch']}, handshake epoch {self.pair_epochs[pair]}")
 
     def _data_sent(self, src, pkt):
         h = pkt.header
@@ -223,7 +245,15 @@ class Scoreboard:
             self.wire[(h["dst"], event)] = (src, h["core"], index)
         optional = self.optional.get(h["dst"], {})
         for event in events:
-            if event in optional:
+            # copies freed unsent at a restart are a prefix of the carried queue
+            head = [want for want, _ in islice(st.queue, st.droppable + 1)] if st.droppable else []
+            if event in head:
+                for _ in range(head.index(event)):
+                    st.queue.popleft()
+                st.droppable = 0
+            if st.queue and st.queue[0][0] == event:
+                st.droppable = 0
+            elif event in optional:
                 continue
             if not st.queue:
                 self.fail(f"{src}: {pkt} carries event {event:#018x} that was never accepted")
@@ -246,6 +276,10 @@ class Scoreboard:
             return
         h = pkt.header
         src = h["src"]
+        # the answerer is up at the confirmation, the requester not before its answer
+        if pkt.ptype == TYPE_RS_CONF or (pkt.ptype == TYPE_RS_ACK
+                                         and pkt.body["reset_id"] == self.reset_ids.get(dst, 0)):
+            self.awaiting_up.discard((dst, src))
         pair_epoch = self.pair_epochs.get(frozenset((src, dst)))
         if (pkt.ptype not in (TYPE_RS_REQ, TYPE_RS_ACK, TYPE_RS_CONF) and pair_epoch is not None
                 and h["epoch"] != pair_epoch):
@@ -289,9 +323,13 @@ class Scoreboard:
         pair = frozenset((sender, receiver))
         if pair in self.down:
             # one of the old run still counts at a sender that has not restarted yet, because it
-            # decides whether that restart frees an unacknowledged packet
+            # decides whether that restart frees an unacknowledged packet, and one of the new run
+            # counts once the sender is up
             old = self.old_epochs.get(pair)
-            if (sender, receiver) not in self.restart_due or old is None or epoch != old:
+            old_run = (sender, receiver) in self.restart_due and old is not None and epoch == old
+            new_run = ((sender, receiver) not in (self.restart_due | self.awaiting_up)
+                       and epoch is not None and epoch == self.pair_epochs.get(pair))
+            if not old_run and not new_run:
                 return
         st = self.stream(sender, core, receiver)
         upto = unwrap(ack, st.next_new)
@@ -454,10 +492,11 @@ class Scoreboard:
         self.delivered_ticks[ep] = []
         self.first_release_free.add(ep)
         for other in list(self.models):
-            self.pair_down(ep, other, cleared={ep}, time=time)
+            self.pair_down(ep, other, cleared={ep}, time=time, reset=ep)
             self.close_epoch[(other, ep)] = 0
         for other in list(self.models):
             self.restart_due.discard((ep, other))
+            self.awaiting_up.add((ep, other))
             self._restart_streams(ep, other)
 
     def request_opened(self, ep, epoch):
@@ -473,18 +512,21 @@ class Scoreboard:
             for key in {(x, y), (y, x)}:
                 self.close_epoch[key] = (epoch + 1) % 16
 
-    def pair_down(self, x, y, cleared=(), time=None):
-        """Copies between x and y accepted before the pair is up again may be lost, never repeated.
+    def pair_down(self, x, y, cleared=(), time=None, reset=None):
+        """The pair of x and y goes down. After a reset of endpoint reset, the copies it held,
+        to it or from it, may be lost but never repeated; after a restart only the copies that
+        a sender frees at its restart and logs by RESYNC_LOSS may be lost (resync_loss_logged).
 
         The tick-close state of the endpoints in cleared is cleared now, that of the others when
         the peer's new request arrives and restarts the pair there.
         """
         self.down.add(frozenset((x, y)))
         for src, dst in {(x, y), (y, x)}:
-            self.excuse(dst, lambda e, src=src: event_source(e) == src)
-            for (s, _, d), st in self.streams.items():
-                if (s, d) == (src, dst):
-                    st.queue.clear()
+            if reset is not None:
+                self.excuse(dst, lambda e, src=src: event_source(e) == src)
+                for (s, _, d), st in self.streams.items():
+                    if (s, d) == (src, dst):
+                        st.queue.clear()
             self.restart_due.add((src, dst))
             if dst in cleared:
                 self._cut_closes(src, dst, time)
@@ -506,6 +548,7 @@ class Scoreboard:
         pair = frozenset((x, y))
         self.down.discard(pair)
         for src, dst in {(x, y), (y, x)}:
+            self.awaiting_up.discard((src, dst))
             if (src, dst) in self.restart_due:
                 self.fail(f"{src}: pair with {dst} up without a resync message from {src}")
                 self.restart_due.discard((src, dst))
@@ -525,11 +568,24 @@ class Scoreboard:
             return
         self.restart_due.discard((src, dst))
         self.restarted.add((src, dst))
+        self.awaiting_up.add((src, dst))
         freed = self._unacknowledged(src, dst)
         if freed:
             self.loss_due.add((src, dst))
-            self.freed.setdefault((src, dst), set()).update(freed)
+        # copies accepted and not yet sent may sit in closed packets, which the restart frees,
+        # or in open ones, which the new run sends
+        carried = {core: st.queue for (s, core, d), st in self.streams.items()
+                   if (s, d) == (src, dst) and st.queue}
+        unsent = {event for queue in carried.values() for event, _ in queue}
+        if unsent:
+            self.loss_allowed.add((src, dst))
+        if freed or unsent:
+            self.freed.setdefault((src, dst), set()).update(freed | unsent)
         self._restart_streams(src, dst)
+        for core, queue in carried.items():
+            st = self.stream(src, core, dst)
+            st.queue = queue
+            st.droppable = len(queue)
 
     def _unacknowledged(self, src, dst):
         """Events of the packets from src to dst that the wire shows sent and not acknowledged."""
@@ -548,6 +604,13 @@ class Scoreboard:
         freed = self.freed.pop((src, dst), set())
         self.excuse(dst, lambda e: e in freed)
         self.resync_losses.setdefault((src, dst), set()).update(freed)
+
+    def silence_logged(self, src, dst):
+        """src logged EP_SILENT for dst while the pair was down: its streams to dst failed and
+        freed their slots before the restart, so the copies its restart found unacknowledged or
+        unsent may be lost without a RESYNC_LOSS record."""
+        freed = self.freed.pop((src, dst), set())
+        self.excuse(dst, lambda e: e in freed)
 
     def resync_lost(self):
         """(src, dst) -> events freed at restarts and excused by RESYNC_LOSS, and how many of

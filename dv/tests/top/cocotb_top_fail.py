@@ -73,6 +73,7 @@ CAUSE_RETRY_LIMIT = 17
 CAUSE_RETX_ECC = 18
 CAUSE_PEER_TIMEOUT = 20
 CAUSE_RESYNC_LOSS = 22
+CAUSE_EP_SILENT = 26
 CAUSE_STREAM_SKIP = 23
 
 STAT_ECC_CORRECTED = 24
@@ -431,8 +432,12 @@ async def pairs_up(env, epochs, limit=30000):
     assert not wrong, "; ".join(wrong)
     await read_logs(env, env.logs)
     for src, dst in list(env.scoreboard.freed):
-        if (CAUSE_RESYNC_LOSS, dst) in [e[:2] for e in env.logs[src]]:
+        causes = [e[:2] for e in env.logs[src]]
+        if (CAUSE_RESYNC_LOSS, dst) in causes:
             env.scoreboard.resync_loss_logged(src, dst)
+        elif (CAUSE_EP_SILENT, dst) in causes:
+            env.scoreboard.silence_logged(src, dst)
+    env.log.info(f"error logs (cause, id, tick) at the pairs up: {env.logs}")
     env.run_start = {ep: len(table) for ep, table in env.scoreboard.expected.items()}
 
 
@@ -453,7 +458,8 @@ async def check_resync(env, restarts):
         if (CAUSE_RESYNC_LOSS, dst) not in [e[:2] for e in env.logs[src]]:
             problems.append(f"{src} freed unacknowledged packets to {dst} at a restart and did not "
                             f"log RESYNC_LOSS, log {env.logs[src]}")
-    for src, dst in env.scoreboard.restarted - env.scoreboard.loss_due:
+    # a restart may also free closed packets that were not sent yet
+    for src, dst in env.scoreboard.restarted - env.scoreboard.loss_due - env.scoreboard.loss_allowed:
         if (CAUSE_RESYNC_LOSS, dst) in [e[:2] for e in env.logs[src]]:
             problems.append(f"{src} logged RESYNC_LOSS for {dst}, but every packet it had sent to "
                             f"{dst} was acknowledged before its restart, log {env.logs[src]}")
@@ -461,6 +467,16 @@ async def check_resync(env, restarts):
         env.log.info(f"{src} freed {freed} events to {dst} unacknowledged at a restart, "
                      f"{lost} of them never delivered")
     assert not problems, "; ".join(problems)
+
+
+def log_handshake(env):
+    """Log every resync message at the link port that sends it."""
+    def resync_sent(src, pkt, cycle):
+        if pkt.ptype in (TYPE_RS_REQ, TYPE_RS_ACK, TYPE_RS_CONF) and not pkt.errors:
+            env.log.info(f"{cycle} {pkt.name} {src}->{pkt.header['dst']} reset id "
+                         f"{pkt.body['reset_id']:#x} epoch {pkt.body['new_epoch']}")
+
+    env.router.on_sent.append(resync_sent)
 
 
 def offer_both(env, per_core):
@@ -910,6 +926,8 @@ async def test_resync_software_crossing(dut):
     env.scoreboard.pair_restarted(EP_A, EP_B, time=env.cycle)
     env.scoreboard.flagged_losses.update(env.sides)
     env.scoreboard.timeout_flags.update(env.sides)
+    log_handshake(env)
+    env.log.info(f"RESYNC writes start at cycle {env.cycle}")
     writes = [cocotb.start_soon(side.write(REG_RESYNC, other_side(env, side.ep).ep))
               for side in (env.a, env.b)]
     for write in writes:
