@@ -1,12 +1,12 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from dv.env.network import SilentEndpoint
+from dv.env.network import ChannelFaults, SilentEndpoint
 from dv.env.pair_env import (EP_A, EP_B, GROUP_TO_B, REG_STAT, REG_SUB_MASK_LO, PairEnv,
                              bring_up)
 from dv.env.stats import tick_before
-from dv.model.codec import (SEQ_MOD, TYPE_RS_ACK, TYPE_RS_CONF, TYPE_RS_REQ, TYPE_SACK,
-                            TYPE_TCLOSE, VC_CTRL)
+from dv.model.codec import (SEQ_MOD, TYPE_DATA, TYPE_RS_ACK, TYPE_RS_CONF, TYPE_RS_REQ,
+                            TYPE_SACK, TYPE_TCLOSE, VC_CTRL)
 from dv.model.scoreboard import CheckError, unwrap
 
 from cocotb_top_corner import write_results
@@ -458,3 +458,98 @@ async def test_resync_software_held(dut):
     offer_both(env, 30)
     await env.drain()
     await check_resync(env, {EP_A: 2, EP_B: 1})
+
+
+# data packets take this many cycles through the network and control packets the default few,
+# so that the tick-close of t + 1 reaches b before the packets of tick t
+DATA_DELAY = 600
+# the specification gives no latency from the arrival of the last packet or tick-close that a
+# tick needs to the first beat of its bin; the testbench allows this many cycles
+RELEASE_BOUND = 200
+# every copy of a packet of tick t + 1 is dropped for this many cycles after the pulse of t + 2
+HOLD_CYCLES = 1200
+
+
+def needed_arrivals(scoreboard, peer, ep, tick):
+    """Arrival of the first tick-close for tick from peer at ep, and of every packet before the
+    next sequences it lists; None while one of them has not arrived."""
+    rec = scoreboard.closes.get((peer, ep))
+    entry = next((e for e in (rec.history if rec else []) if e[1] == tick), None)
+    if entry is None:
+        return None
+    latest = entry[0]
+    for core, need in entry[2].items():
+        st = scoreboard.streams.get((peer, core, ep))
+        if st is None:
+            return None
+        for index in range(unwrap(need, st.next_new)):
+            if index not in st.arrived:
+                return None
+            latest = max(latest, st.arrived[index])
+    return latest
+
+
+@cocotb.test()
+async def test_tick_not_held_by_later_close(dut):
+    """a sends to b over ticks t to t + 2 while every copy of a data packet of emit tick t + 1
+    is dropped for HOLD_CYCLES after the pulse of t + 2, and data takes DATA_DELAY cycles
+    through the network. The tick-close of t + 1 therefore reaches b before the packets of t.
+    Bin t + 1 must be released within RELEASE_BOUND cycles of the pulse of t + 1 and of the
+    arrival of the tick-close of t and every packet it lists, from each peer, and bin t + 2
+    not before the dropped packets have arrived."""
+    env = await bring_up(dut, seed=96, layout=False, period=400,
+                         faults=[ChannelFaults(delay=DATA_DELAY), ChannelFaults()])
+    a, b = env.a, env.b
+    scoreboard = env.scoreboard
+    tick = (env.tick_number + 1) % 65536
+    later = (tick + 1) % 65536
+    dropped = []
+
+    def pulse_of(number):
+        return next((when for when, n in scoreboard.tick_times[EP_B] if n == number), None)
+
+    def drop_later(src, dst, pkt):
+        if src != EP_A or dst != EP_B or pkt.ptype != TYPE_DATA or pkt.header["emit_tick"] != later:
+            return False
+        start = pulse_of((later + 1) % 65536)
+        if start is not None and env.cycle >= start + HOLD_CYCLES:
+            return False
+        dropped.append((env.cycle, pkt.header["core"], pkt.header["seq"]))
+        return True
+
+    env.router.drop_rules.append(drop_later)
+    a.p_valid = 0.5
+    await env.wait_until(lambda: env.tick_number == tick, 1000, f"pulse of tick {tick}")
+    while env.tick_number != (tick + 3) % 65536:
+        env.offer_random(a, 16, [GROUP_TO_B], ahead=(1, 2))
+        await env.cycles(50)
+    await env.wait_until(lambda: (tick + 2) % 65536 in scoreboard.delivered_at[EP_B], 20000,
+                         f"release of bin {(tick + 2) % 65536} at b")
+
+    released = {n: scoreboard.delivered_at[EP_B].get((tick + n) % 65536) for n in (1, 2)}
+    ready = [pulse_of(later)]
+    for peer in (EP_A, EP_B):
+        ready.append(needed_arrivals(scoreboard, peer, EP_B, tick))
+    later_close = next((when for when, n, _ in scoreboard.closes[(EP_A, EP_B)].history if n == later),
+                       None)
+    held = needed_arrivals(scoreboard, EP_A, EP_B, later)
+    env.log.info(f"tick {tick}: pulse of {later} and arrivals of what tick {tick} needs {ready}, "
+                 f"tick-close of {later} from a at {later_close}, {len(dropped)} copies of tick "
+                 f"{later} dropped (cycle, core, sequence) {dropped}, the last packet it needs "
+                 f"at {held}, bins {later} and {(later + 1) % 65536} released at {released[1]} "
+                 f"and {released[2]}")
+    if None in ready or held is None or later_close is None or not dropped:
+        raise CheckError("the case did not form: a tick-close or packet never arrived, or no "
+                         "packet was dropped")
+    if not later_close < max(ready) < held - RELEASE_BOUND:
+        raise CheckError(f"the case did not form: the tick-close of {later} at {later_close} "
+                         f"must come before the packets of {tick} at {max(ready)}, and they "
+                         f"{RELEASE_BOUND} cycles before the dropped ones at {held}")
+    if released[1] is None or released[1] - max(ready) > RELEASE_BOUND:
+        raise CheckError(f"bin {later} released at {released[1]}, more than {RELEASE_BOUND} cycles "
+                         f"after what tick {tick} needs had arrived at {max(ready)}")
+    if released[2] is None or released[2] < held:
+        raise CheckError(f"bin {(later + 1) % 65536} released at {released[2]}, before the "
+                         f"packets of tick {later} it needs arrived at {held}")
+    await env.drain()
+    await env.check_counters()

@@ -14,9 +14,12 @@ SOFTWARE_HELD = pytest.param(
     "test_resync_software_held",
     marks=pytest.mark.xfail(reason="data leaves on a pair that is down after its restart",
                             strict=False))
+LATER_CLOSE = pytest.param(
+    "test_tick_not_held_by_later_close",
+    marks=pytest.mark.xfail(reason="a later tick-close holds back an earlier tick", strict=False))
 
 REASONED_TESTS = ["test_markers_hold_ports", TWO_MARKERS, "test_rebuild_left_sub_mask",
-                  "test_acks_during_tick_close_builds", SOFTWARE_HELD]
+                  "test_acks_during_tick_close_builds", SOFTWARE_HELD, LATER_CLOSE]
 
 
 @pytest.mark.parametrize("name", REASONED_TESTS)
