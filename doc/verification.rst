@@ -211,6 +211,18 @@ first send came close to a timeout. Which arrival of a packet a receiver refused
 which of its retransmissions followed an expiry when a NAK also named it, is not visible at the
 link ports, so these counters are bounded rather than exact in the runs with RNRs or NAKs.
 
+The specification now gives the admission, timer and control intake latencies (Reorder buffer
+and release, Retransmission, Receive path), but each only while nothing else waits, with no
+upper bound under load, so the record keeps its bounds. An exact ``STAT[17]`` and ``STAT[20]``
+with RNRs needs an upper bound on the decision latency of a data packet (t + 10 holds only
+while the receive contexts have no other work). An exact ``STAT[26]`` needs upper bounds on
+the latency from an acknowledgment to the timer (t + 7 or t + 8 while nothing waits) and on the
+wheel's compare (at least 5 cycles after its slot), and the close time of a packet, which sets
+the deadline when U = N but is not seen at the ports. An exact ``STAT[43]`` needs the same
+compare bound and an upper bound on the latency of an RNR (t + 5 while the control channel is
+idle). The earliest latencies would narrow the 64-cycle allowance from one side only. The record
+was not changed, because no run of every top-level test could be made with such a change.
+
 Tests
 -----
 
@@ -307,6 +319,9 @@ test_acks_during_tick_close_builds A SACK for every packet, pulses 400 and    Ac
                                    128 cycles apart                           during builds
 test_resync_software_held          ``RESYNC`` of a for b and for a in         Held software
                                    back-to-back writes under traffic          request
+test_tick_not_held_by_later_close  Data delayed 600 cycles, every copy of a   A tick judged by
+                                   packet of tick t + 1 from a dropped for    its own
+                                   1,200 cycles after the pulse of t + 2      tick-close
 test_slow_ticks_far_ahead          ``make test-long``. Ticks every 3,000      Ticks every few
                                    cycles, events up to 63 ticks ahead        thousand cycles
 test_goodput_lossy                 ``make test-long``. Every core of both     Goodput target
@@ -587,7 +602,22 @@ port to a's in each phase. With pulses 64 apart the run stops on the design's as
 back-to-back accesses under traffic, so the second request comes while the first restart is
 under way (aimed at the ``software_held`` point of the resync unit). ``STAT[41]`` must read 2
 at a and 1 at b, the pair with b must come up at epoch 4, and the traffic after it must be
-delivered once. The resync packets on the wire are written to the results.
+delivered once. The resync packets on the wire are written to the results. It is an expected
+failure (Known issues).
+
+``test_tick_not_held_by_later_close`` runs the network with 600 cycles of delay on the data
+channel and the default 4 on the control channel, so that the tick-close of tick t + 1 reaches
+b before the packets of tick t. Cores of a send to b through ticks t to t + 2, and every copy
+of a data packet of a with emit tick t + 1 is dropped until 1,200 cycles after the pulse of
+t + 2, first sends and retransmissions alike. Bin t + 1 of b must be released within 200
+cycles of the latest of the pulse of t + 1 and, for each peer of b, the arrival of its first
+tick-close for t and of every packet before the sequences that it lists. Bin t + 2 must not be
+released before the dropped packets that the tick-close of t + 1 lists have arrived. The 200
+cycles are an allowance of the testbench, as the specification gives no latency from these
+arrivals to a release. The test first checks that the case formed: the tick-close of t + 1
+arrived before the packets of t, and these more than 200 cycles before the last dropped
+packet. It is an expected failure until the Ticks rule judges tick t by the tick-close of t
+alone (Known issues).
 
 Resync tests
 ~~~~~~~~~~~~
@@ -600,27 +630,40 @@ again with a new ``RESET_ID`` and ``EPOCH``.
 
 The scoreboard follows each pair through the handshake:
 
-* At the reset of an instance every pair it belongs to is down. Copies between the two
-  endpoints of a pair that is down, accepted before the reset or while it is down, may be lost
-  but are never delivered twice. The send streams of the reset instance start again at
-  sequence 0.
+* At the reset of an instance every pair it belongs to is down. The copies that the reset
+  instance held, accepted for it or from it before its reset, may be lost but are never
+  delivered twice. Copies accepted later, and every copy between the endpoints of a pair that
+  a ``RESYNC`` write restarts, must be delivered once unless a rule below excuses them. The
+  send streams of the reset instance start again at sequence 0.
 * The send streams of the other instance to the reset one start again at sequence 0 with its
   first resync message to it, because a restart ends before that message leaves. If the
   scoreboard saw an unacknowledged data packet on those streams at that point, the instance
   owes a RESYNC_LOSS record with the reset endpoint as id. Acknowledgments of the old pair
   epoch that reach a sender after the pair went down but before its restart still count. The
   same holds for a ``RESYNC`` write, where the writer restarts at once and the peer at the
-  arrival of the new request.
-* The events of the packets that such a restart freed unacknowledged are excused when the
-  pairs are up and the sender's log holds RESYNC_LOSS for the receiver, and the test reports how
-  many there were and how many of them were never delivered. The excuse taken when the pair
-  goes down is wider, because it still takes every copy between the two endpoints not yet
-  delivered, so this rule excuses nothing more in the present tests and serves the record
-  checks and the count.
+  arrival of the new request. The copies accepted and not yet sent at that message are carried
+  into the new streams, where a leading part of them may be missing, because the restart also
+  frees closed packets that had not left.
+* The events of the packets that a restart freed unacknowledged, and the copies not yet sent
+  at it, are excused when the pairs are up and the sender's log holds RESYNC_LOSS for the
+  receiver, and the test reports how many there were and how many of them were never
+  delivered. Without that record they must be delivered. The only other excuse is an
+  EP_SILENT record of the sender for the receiver, because the silence failure frees the
+  same slots before the restart (``test_resync_own_traffic``, where ``SILENCE_TIMEOUT`` of a is
+  500 cycles).
+* From a restart until the sender is up, no data may leave on the pair. A data packet fails
+  when it carries a pair epoch other than the old one before the sender's first resync
+  message after its restart, or when it leaves after that message and before an RS_ACK with
+  the sender's own reset id or an RS_CONF has reached the sender. Those arrivals are the
+  earliest points at which the requester and the answerer can be up. Later data of the pair
+  must carry the epoch of its last RS_ACK or RS_CONF, and every stream of the new run starts
+  at sequence 0 with no sequence skipped. Data with the old epoch before the first resync
+  message is taken as sent before the restart, because the specification gives no latency
+  for the restart.
 * A packet that arrives with an epoch other than the pair epoch of the last RS_ACK or RS_CONF
-  counts as dropped by the epoch check. The epoch of packets sent on a pair that is down is not
-  checked, because a reset instance sends control packets with pair epoch 0 until its request
-  opens.
+  counts as dropped by the epoch check. The epoch of control packets sent on a pair that is
+  down is not checked, because a reset instance sends control packets with pair epoch 0 until
+  its request opens.
 * A tick-close counts for a release only while the receiver holds it. The tick-closes held by
   a reset instance are cut at its reset, and those held by the other instance at the arrival
   of the new request, which restarts the pair there. A receiver that has never been up with
@@ -736,8 +779,16 @@ first packet of the new run on that core as a duplicate, so its ten events were 
 effects lie outside the guarantee of the specification, so the test reports them and does
 not fail on them.
 
-On the current design at the full size, Verilator only, 14 of the 15 resync tests pass and
-test_resync_own_traffic fails as expected (``make test``). Every pair came up at the epoch
+With the wire check of a restarted pair and the excuse narrowed to RESYNC_LOSS and EP_SILENT,
+the 16 resync tests of ``dv/tests/top`` (``-k resync``, Verilator, full size, RTL of 0e3af3a)
+gave 14 passes and two expected failures, test_resync_software_crossing and
+test_resync_software_held (Known issues). test_resync_own_traffic failed under the RESYNC_LOSS
+rule alone: 82 copies from a to b were never delivered, and a's log held EP_SILENT for b and no
+RESYNC_LOSS, because the silence failure (``SILENCE_TIMEOUT`` 500) had freed the slots before
+the restart. With the EP_SILENT excuse it passes.
+
+Before these checks, on the design at the full size, Verilator only, 14 of the 15 resync tests
+passed and test_resync_own_traffic failed as expected (``make test``). Every pair came up at the epoch
 that the answer rule gives, with the restart counts of the table. A RESYNC_LOSS record was owed
 and found in the one-side, lost RS_ACK, lost RS_CONF, second reset, late request and epoch wrap
 cases, and on both sides in the software crossing. After the last resync 560 to 2,080 copies
@@ -1065,11 +1116,13 @@ test_rebuild_left_sub_mask         pass       37 cycles to b in all eight trials
                                               pulse at four of the offsets
 test_acks_during_tick_close_builds pass       no stall, worst SACK 6 cycles, at 400 and 128; at 64
                                               it stops on the assertion above
-test_resync_software_held          pass       STAT[41] 2 and 1 as expected, RESYNC_LOSS logged
-                                              for every restart that freed packets (CI run of
-                                              this landing); on the RTL before it b's stream
-                                              from core 29 skipped a sequence after the restart
-                                              (README known issues)
+test_resync_software_held          fails,     a sends data with the new pair epoch before its
+                                   expected   RS_REQ (Known issues); before that check it
+                                              passed with STAT[41] 2 and 1 and RESYNC_LOSS
+                                              logged for every restart that freed packets
+test_tick_not_held_by_later_close  fails,     bin t + 1 released 8,944 cycles after what tick t
+                                   expected   needs had arrived, 20 cycles after the last
+                                              dropped packet of t + 1 (Known issues)
 test_rob_overload_tick_timeout     pass       9 ticks of b flagged, 28 events lost in them
                                               and counted in STAT[23], then no flag (c78c511,
                                               both simulators)
@@ -1113,8 +1166,8 @@ test_ecc_double_bit_rx_ctx_stream  pass       9 arrivals dropped as epoch errors
                                               ``STAT[17]`` of b exact at 7
 test_stream_clear_under_traffic    pass       SKIP acknowledged 36 cycles after the clear, first new
                                               packet 307 cycles after the clear
-test_resync_software_crossing      pass       with the scoreboard fix (see Resync tests), on both
-                                              simulators
+test_resync_software_crossing      fails,     data with the new pair epoch before the first RS_REQ
+                                   expected   (Known issues)
 test_resync_old_epoch_both_reset   pass       held copy accepted, ``STAT[21]`` of a rose by 1
 test_resync_old_epoch_two_resets   pass       4 held packets accepted at pair epoch 3
 test_resync_old_epoch_resync_write pass
@@ -1534,19 +1587,18 @@ Known issues
   on the RTL of 91763ae and is marked as an expected failure (not strict) in its pytest file,
   because the assertion ends the simulation. On the RTL of main at 2d29150 it passed at the same
   seed, and without the SACK load of b it passed on both.
-* ``test_resync_software_held`` passes on the RTL of this landing and failed on the one before
-  its last send-context issue change, as follows. The scoreboard is told that a restarts
-  its pair with b at the write, clearing only a's tick-close state, as in
-  ``test_resync_old_epoch_resync_write``. Events of a packet that left its sender in the old
-  epoch and was not acknowledged on the wire before the sender's restart are excused once the
-  sender's log holds RESYNC_LOSS for the receiver, and are counted in the results (b freed 170
-  events to a, a freed 72 to b and 56 to itself). The test then stops on b's send side: after
-  the pair came up, b's stream from core 29 went from sequence 3 to 5 (cycle 8,088), on both
-  simulators. A wire trace of the run shows b sending seven data packets to a during its own
-  restart with epoch 4 and the sequences of the old run (cycles 6,822 to 6,868, before its
-  RS_ACK), which a dropped because its own pair was still down, and a sending one to b at
-  cycle 6,743, before its RS_REQ. The scoreboard does not check for this (README known
-  issues).
+* ``test_resync_software_held`` and ``test_resync_software_crossing`` are expected failures
+  (not strict). The scoreboard fails a data packet that leaves on a pair after its restart and
+  before the sender is up (Resync tests). In both tests a sends b a data packet with the new
+  pair epoch 4 and an old-run sequence before its first RS_REQ, at cycle 6,740 (sequence 4 of
+  core 17) and at cycle 6,742 (13 cycles after the writes began, sequence 6 of core 24), on
+  Verilator. An earlier wire trace of the first test also showed b sending seven
+  data packets to a with epoch 4 and old-run sequences during its own restart, before its
+  RS_ACK. The other 14 resync tests pass with the check.
+* ``test_tick_not_held_by_later_close`` is an expected failure (not strict) until the Ticks rule
+  judges a tick by its own tick-close. On Verilator the pulse of t + 1 came at cycle 6,319, the
+  packets of t that b needed by cycle 6,973, the tick-close of t + 1 at 6,819, and bin t + 1 was
+  released at 15,917, 20 cycles after the last dropped packet of t + 1 arrived (15,897).
 * ``test_markers_hold_ports``, ``test_rebuild_left_sub_mask`` and
   ``test_acks_during_tick_close_builds`` take allowances of the testbench where the
   specification gives no figure (4 cycles from a pulse to a ready change, 8 cycles of tick-close

@@ -417,29 +417,29 @@ test.
   interface specification still says seven tick-closes owed, so the test
   takes six or seven. A tick in which nothing was stamped owes nothing,
   so ports stay ready through any number of such ticks.
-- `test_resync_software_held` (RESYNC of a for b and for a itself in
-  back-to-back writes under traffic) passes on the RTL of this landing
-  (CI run, Verilator), after it had stopped on the RTL before the last
-  send-context issue change: there, after the pair came up, b's stream
-  from core 29 to a went from sequence 3 to 5. The cause of that skip was
-  not found, so it may come back with other timing. Both pairs come up,
-  STAT[41] reads 2 at a and 1 at b, and the scoreboard excuses the events
-  of packets that a restart freed unacknowledged when the sender logged
-  RESYNC_LOSS for the receiver. A wire trace of the failing run
-  also shows data sent with the new pair epoch while the pair is down
-  after a restart: b sent seven packets to a during its restart, with the
-  old run's sequences, and a sent one to b 18 cycles after the start of
-  its write, before its RS_REQ. The scoreboard does not check the epoch of
-  packets sent on a pair that is down. A check that flags data with a new
-  epoch before the sender's first resync message after its restart was
-  tried and not kept: it stops this test at a's packet and also fails
-  `test_resync_software_crossing` (b sends data with epoch 4 during its
-  restart), which passes without it. Whether the second write reaches the
-  resync unit's held-request cover point was not measured. The scoreboard
-  still excuses every copy between two endpoints not yet delivered when
-  their pair goes down, which is wider than the RESYNC_LOSS rule, so that
-  rule adds only the record checks and the count; narrowing the excuse to
-  it was not tried.
+- `test_resync_software_held` and `test_resync_software_crossing` are expected
+  failures (not strict). The scoreboard now checks at each link port that no
+  data leaves on a pair from its restart until the sender is up: data with a
+  new pair epoch before the sender's first resync message after the restart,
+  data after that message and before an RS_ACK with the sender's reset id or
+  an RS_CONF has reached it, and a new run's stream that does not start at 0
+  or skips. In both tests a sends b a data packet with epoch 4 and an old-run
+  sequence before its RS_REQ (cycles 6,740 and 6,742, Verilator), and an
+  earlier trace showed b doing the same during its own restart. The other 14
+  resync tests pass with the check. Copies lost when a pair goes down are
+  now excused only for a reset instance's own copies, for packets that a
+  restart freed unacknowledged or unsent when the sender logged RESYNC_LOSS,
+  and for a sender that logged EP_SILENT for the receiver, whose silence
+  failure frees the same slots first (`test_resync_own_traffic`). Data of a
+  restarted sender with the old epoch before its first resync message is
+  taken as sent before the restart, because the restart's latency is not
+  specified.
+- `test_tick_not_held_by_later_close` is an expected failure (not strict)
+  until the Ticks rule judges tick t by the tick-close of t alone. With data
+  delayed 600 cycles in the network and every copy of a's packets of tick
+  t + 1 dropped for 1,200 cycles, b released bin t + 1 8,944 cycles after
+  the packets and tick-close that tick t needs had arrived, against the
+  test's bound of 200, and only 20 cycles after the dropped packets came.
 - Checks: every top-level test bounds STAT[17], STAT[20], STAT[26] and
   STAT[43] from the times at the link ports. STAT[17] and STAT[20] are
   exact where the receiver sent no RNR, STAT[26] where no retransmission
@@ -448,11 +448,16 @@ test.
   an RNR or restart. With RNRs, STAT[17] and STAT[20] are only bounded
   (the overload cases ran the bound and passed) and STAT[26] and STAT[43]
   keep the lower bound of their sum, and after a pair restart or a reset
-  of one side none of the four is bounded. The specification does not
+  of one side none of the four is bounded. The specification did not
   give the rules that would make them exact: how admission counts reorder
   blocks and the latency from the link port to it, when the timer starts
   and the latency from an acknowledgment to it (taken as at most 64
-  cycles), and the latency of an RNR to the send side. The rate, reset,
+  cycles), and the latency of an RNR to the send side. The specification now
+  gives these latencies, but only while nothing else waits, with no upper
+  bound under load, and not the close time of a packet, which starts the
+  timer when U = N, so the four stay bounded: exact figures still need upper
+  bounds on the admission decision, the acknowledgment to the timer, the
+  wheel's compare and the RNR to the send side. The rate, reset,
   layout-size, most resync and 14 of the memory error tests have not run
   with the record in every test yet (verification chapter). STAT[4]
   and STAT[38] are exact only in the single-stream failure cases, and
