@@ -1,6 +1,6 @@
 from collections import deque
-from itertools import islice
 from dataclasses import dataclass, field
+from itertools import islice
 
 from .codec import (
     SEQ_MOD,
@@ -105,7 +105,7 @@ class Scoreboard:
         self.restarted = set()  # (src, dst): src restarted its streams to dst at least once
         self.awaiting_up = set()  # (src, dst): src restarted or reset, not yet up with dst
         self.loss_allowed = set()  # (src, dst): copies not yet sent at src's restart, may be freed
-        self.freed = {}  # (src, dst) -> events of the unacknowledged packets freed at a restart
+        self.freed = {}  # (src, dst) -> events unacknowledged or unsent at a restart
         self.resync_losses = {}  # (src, dst) -> freed events that src's RESYNC_LOSS record excuses
         self.old_epochs = {}  # frozenset pair -> pair epoch before the pair went down
         self.first_release_free = set()  # endpoints reset, their first tick may be any
@@ -213,7 +213,8 @@ class Scoreboard:
             self.fail(f"{src}: {pkt} at cycle {self.now}, while its pair with {dst} is down after "
                       f"a restart")
         elif self.pair_epochs.get(pair) is not None and h["epoch"] != self.pair_epochs[pair]:
-            self.fail(f"{src}: {pkt} with epoch {h['epoch']}, handshake epoch {self.pair_epochs[pair]}")
+            self.fail(f"{src}: {pkt} with epoch {h['epoch']}, handshake epoch "
+                      f"{self.pair_epochs[pair]}")
 
     def _data_sent(self, src, pkt):
         h = pkt.header
@@ -613,8 +614,8 @@ class Scoreboard:
         self.excuse(dst, lambda e: e in freed)
 
     def resync_lost(self):
-        """(src, dst) -> events freed at restarts and excused by RESYNC_LOSS, and how many of
-        them were never delivered."""
+        """(src, dst) -> events unacknowledged or unsent at restarts and excused by RESYNC_LOSS,
+        and how many of them were never delivered."""
         counts = {}
         for (src, dst), freed in self.resync_losses.items():
             delivered = sum(1 for e in freed if self.expected[dst].get(e) or self.optional[dst].get(e))

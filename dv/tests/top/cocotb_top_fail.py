@@ -454,17 +454,20 @@ async def check_resync(env, restarts):
                  f"RESYNC_LOSS owed by {sorted(env.scoreboard.loss_due)}")
     if not sum(new.values()):
         problems.append("no copy was accepted after the last resync")
+    # a silence failure before the restart frees the slots itself
     for src, dst in env.scoreboard.loss_due:
-        if (CAUSE_RESYNC_LOSS, dst) not in [e[:2] for e in env.logs[src]]:
+        causes = [e[:2] for e in env.logs[src]]
+        if (CAUSE_RESYNC_LOSS, dst) not in causes and (CAUSE_EP_SILENT, dst) not in causes:
             problems.append(f"{src} freed unacknowledged packets to {dst} at a restart and did not "
                             f"log RESYNC_LOSS, log {env.logs[src]}")
     # a restart may also free closed packets that were not sent yet
-    for src, dst in env.scoreboard.restarted - env.scoreboard.loss_due - env.scoreboard.loss_allowed:
+    scoreboard = env.scoreboard
+    for src, dst in scoreboard.restarted - scoreboard.loss_due - scoreboard.loss_allowed:
         if (CAUSE_RESYNC_LOSS, dst) in [e[:2] for e in env.logs[src]]:
             problems.append(f"{src} logged RESYNC_LOSS for {dst}, but every packet it had sent to "
                             f"{dst} was acknowledged before its restart, log {env.logs[src]}")
     for (src, dst), (freed, lost) in sorted(env.scoreboard.resync_lost().items()):
-        env.log.info(f"{src} freed {freed} events to {dst} unacknowledged at a restart, "
+        env.log.info(f"{src} held {freed} events to {dst} unacknowledged or unsent at a restart, "
                      f"{lost} of them never delivered")
     assert not problems, "; ".join(problems)
 
