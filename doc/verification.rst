@@ -88,6 +88,9 @@ Stream order                     The events of new packets on a stream are exact
 Window                           A new sequence lies less than 32 after the oldest sequence
                                  not yet acknowledged on the wire.
 Retransmission                   A repeated sequence carries the same events and emit tick.
+Restarted pair                   No data packet leaves on a pair from its restart or reset
+                                 until the sender is up, and the new run's streams start at
+                                 sequence 0 with the epoch of the handshake (Resync tests).
 Acknowledgments                  A cumulative acknowledgment or SACK bit never covers a
                                  packet that did not arrive, a NAK never names one that did,
                                  and a tick-close acknowledgment names a tick-close that
@@ -782,7 +785,9 @@ not fail on them.
 With the wire check of a restarted pair and the excuse narrowed to RESYNC_LOSS and EP_SILENT,
 the 16 resync tests of ``dv/tests/top`` (``-k resync``, Verilator, full size, RTL of 0e3af3a)
 gave 14 passes and two expected failures, test_resync_software_crossing and
-test_resync_software_held (Known issues). test_resync_own_traffic failed under the RESYNC_LOSS
+test_resync_software_held (Known issues). The team simulator gave the same, with the same
+failing packets at the same cycles, on the RTL of 4c60cef (the timer wheel change of the send
+branch merged). test_resync_own_traffic failed under the RESYNC_LOSS
 rule alone: 82 copies from a to b were never delivered, and a's log held EP_SILENT for b and no
 RESYNC_LOSS, because the silence failure (``SILENCE_TIMEOUT`` 500) had freed the slots before
 the restart. With the EP_SILENT excuse it passes.
@@ -1592,7 +1597,7 @@ Known issues
   before the sender is up (Resync tests). In both tests a sends b a data packet with the new
   pair epoch 4 and an old-run sequence before its first RS_REQ, at cycle 6,740 (sequence 4 of
   core 17) and at cycle 6,742 (13 cycles after the writes began, sequence 6 of core 24), on
-  Verilator. An earlier wire trace of the first test also showed b sending seven
+  both simulators. An earlier wire trace of the first test also showed b sending seven
   data packets to a with epoch 4 and old-run sequences during its own restart, before its
   RS_ACK. The other 14 resync tests pass with the check.
 * ``test_tick_not_held_by_later_close`` is an expected failure (not strict) until the Ticks rule
