@@ -450,7 +450,7 @@ async def test_resync_software_held(dut):
     await env.a.write(REG_RESYNC, EP_A)
     await pairs_up(env, {(EP_A, EP_B): 4})
     restarts = [await side.read(REG_STAT + 4 * STAT_PAIR_RESTARTS) for side in (env.a, env.b)]
-    freed = [f"{src} freed {count} events to {dst} unacknowledged at its restart"
+    freed = [f"{src} held {count} events to {dst} unacknowledged or unsent at its restart"
              for (src, dst), (count, _) in sorted(env.scoreboard.resync_lost().items())]
     write_results("resync_software_held.txt", [
         f"RESYNC writes of a from {written}, pairs up at {env.cycle}, STAT[41] of a and b "
@@ -530,8 +530,8 @@ async def test_tick_not_held_by_later_close(dut):
     ready = [pulse_of(later)]
     for peer in (EP_A, EP_B):
         ready.append(needed_arrivals(scoreboard, peer, EP_B, tick))
-    later_close = next((when for when, n, _ in scoreboard.closes[(EP_A, EP_B)].history if n == later),
-                       None)
+    history = scoreboard.closes[(EP_A, EP_B)].history
+    later_close = next((when for when, n, _ in history if n == later), None)
     held = needed_arrivals(scoreboard, EP_A, EP_B, later)
     env.log.info(f"tick {tick}: pulse of {later} and arrivals of what tick {tick} needs {ready}, "
                  f"tick-close of {later} from a at {later_close}, {len(dropped)} copies of tick "
