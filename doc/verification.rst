@@ -1603,7 +1603,10 @@ Known issues
 * ``test_tick_not_held_by_later_close`` is an expected failure (not strict) until the Ticks rule
   judges a tick by its own tick-close. On Verilator the pulse of t + 1 came at cycle 6,319, the
   packets of t that b needed by cycle 6,973, the tick-close of t + 1 at 6,819, and bin t + 1 was
-  released at 15,917, 20 cycles after the last dropped packet of t + 1 arrived (15,897).
+  released at 15,917, 20 cycles after the last dropped packet of t + 1 arrived (15,897), on
+  the RTL of 0e3af3a and of 4c60cef alike. With the release bound left out in a local copy of
+  the test, its other checks (the case formed, bin t + 2 after the dropped packets, the drain
+  and the counters) passed on the RTL of 4c60cef.
 * ``test_markers_hold_ports``, ``test_rebuild_left_sub_mask`` and
   ``test_acks_during_tick_close_builds`` take allowances of the testbench where the
   specification gives no figure (4 cycles from a pulse to a ready change, 8 cycles of tick-close
