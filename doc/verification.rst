@@ -790,7 +790,10 @@ failing packets at the same cycles, on the RTL of 4c60cef (the timer wheel chang
 branch merged). test_resync_own_traffic failed under the RESYNC_LOSS
 rule alone: 82 copies from a to b were never delivered, and a's log held EP_SILENT for b and no
 RESYNC_LOSS, because the silence failure (``SILENCE_TIMEOUT`` 500) had freed the slots before
-the restart. With the EP_SILENT excuse it passes.
+the restart. With the EP_SILENT excuse it passes. Of the other top-level tests only
+test_stale_sack_after_reset, test_stream_failure, test_silent_endpoint_subscribed and
+test_stream_clear_under_traffic ran with the changed scoreboard (Verilator, RTL of 4c60cef),
+and they passed.
 
 Before these checks, on the design at the full size, Verilator only, 14 of the 15 resync tests
 passed and test_resync_own_traffic failed as expected (``make test``). Every pair came up at the epoch
