@@ -171,6 +171,7 @@ test.
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete; on 31220c1 (Verilator) `test_rob_overload_drops_1` stops and `test_rob_overload_tick_timeout` fails on the scoreboard's excuse rule (see Known issues) | `make test` (top, corner) |
 | Event ports held by owed tick-closes, idle port with its input register empty | not ready from six pending markers (Ingress) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
+| Release of bin t + 1 once the packets and tick-close that tick t needs have arrived, every packet of tick t + 1 from a lost for 1,200 cycles (`test_tick_not_held_by_later_close`) | within 200 cycles (the test's bound, see Known issues) | 8,944 cycles, 20 cycles after the lost packets arrived (Verilator, RTL of 0e3af3a and 4c60cef) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on the RTL of this landing, +32.2 ps / +159.2 ps, no failing endpoint (the sequence-read turn and marker hold of the send-context issue and the tick-close builder's pick were cut back after the merge had failed by -324 ps at full size); on 5b9ef85 +101.9 ps / +136.3 ps; on 207f02f (the framer's pair check) full size only, +86.1 ps at `u_tx/u_tclose_build.req_tick_q`, with the framer not among the 20 worst endpoints; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
@@ -185,7 +186,7 @@ test.
 | Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s, the wheel lists with flushes in any cycles in 21 s on 78d45d1), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Timer wheel, second flush while entries of the first still wait, back to back and 1 to 12 cycles apart (`flushes_in_a_row`) | nothing queued before a flush comes off the wheel | nine flush pairs pass on 78d45d1, each handing out exactly the streams inserted after the second flush and the due stream shown through it; the wheel before that change stops on `due_once` in the first pair | `make test` (timer_wheel) |
 | Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
-| Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | every resync and silence test passes; the 16 top-level resync tests (`-k resync`) pass on 207f02f on both simulators, in 21.1 minutes on Verilator and 13.8 on the team simulator with two workers | `make test` (top, fail) |
+| Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | the 16 top-level resync tests (`-k resync`) pass on 207f02f on both simulators (21.1 minutes on Verilator, 13.8 on the team simulator, two workers), without the scoreboard's check of the pair state; with that check (no data on a pair from its restart until it is up) 14 of them pass on 0e3af3a and the two software `RESYNC` cases fail there on data left over from before the restart, the fault that 207f02f removes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5); the four reorder cases pass again on Verilator with the RTL of b799edd | `make test` (top, ecc) |
 | Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator; the 2-core subset (unit directories and the two layout-size tests) 66 passed (CI run of 2570ff5) | `make test-team` |
 
@@ -439,17 +440,37 @@ test.
   at a and 1 at b, and the scoreboard excuses the events of packets that
   a restart freed unacknowledged when the sender logged RESYNC_LOSS for
   the receiver. Whether the second write reaches the resync unit's
-  held-request cover point was not measured. The scoreboard
-  still excuses every copy between two endpoints not yet delivered when
-  their pair goes down, which is wider than the RESYNC_LOSS rule, so that
-  rule adds only the record checks and the count; narrowing the excuse to
-  it was not tried.
+  held-request cover point was not measured. The scoreboard's
+  wire check of the pair state (next item) fails both tests on the RTL
+  before 207f02f.
 - Tick-close across a restart: a tick-close to a peer whose sequence
   reads were answered before a restart of the pair and whose header is
   finished after it carries the new pair epoch with the old run's
   sequences, and a receiver that applies it waits for those sequences
   until its tick timeout (by reasoning, no test). The framer's drop covers data
   packets only.
+- The scoreboard checks at each link port that no
+  data leaves on a pair from its restart until the sender is up: data with a
+  new pair epoch before the sender's first resync message after the restart,
+  data after that message and before an RS_ACK with the sender's reset id or
+  an RS_CONF has reached it, and a new run's stream that does not start at 0
+  or skips. In both tests a sends b a data packet with epoch 4 and an
+  old-run sequence before its RS_REQ (cycles 6,740 and 6,742, on both
+  simulators), and an earlier trace showed b doing the same during its own
+  restart. The other 14 resync tests pass with the check. Copies lost when a pair goes down are
+  now excused only for a reset instance's own copies, for packets that a
+  restart freed unacknowledged or unsent when the sender logged RESYNC_LOSS,
+  and for a sender that logged EP_SILENT for the receiver, whose silence
+  failure frees the same slots first (`test_resync_own_traffic`). Data of a
+  restarted sender with the old epoch before its first resync message is
+  taken as sent before the restart, because the restart's latency is not
+  specified.
+- `test_tick_not_held_by_later_close` is an expected failure (not strict)
+  until the Ticks rule judges tick t by the tick-close of t alone. With data
+  delayed 600 cycles in the network and every copy of a's packets of tick
+  t + 1 dropped for 1,200 cycles, b released bin t + 1 8,944 cycles after
+  the packets and tick-close that tick t needs had arrived, against the
+  test's bound of 200, and only 20 cycles after the dropped packets came.
 - Checks: every top-level test bounds STAT[17], STAT[20], STAT[26] and
   STAT[43] from the times at the link ports. STAT[17] and STAT[20] are
   exact where the receiver sent no RNR, STAT[26] where no retransmission
@@ -458,14 +479,16 @@ test.
   an RNR or restart. With RNRs, STAT[17] and STAT[20] are only bounded
   (the overload cases ran the bound and passed) and STAT[26] and STAT[43]
   keep the lower bound of their sum, and after a pair restart or a reset
-  of one side none of the four is bounded. The interface specification
-  now gives the rules that make them exact where nothing waits (room in
-  events and the decision ten cycles after the last flit, the timer's
-  start, the acknowledgment and RNR latencies and the slot rounding),
-  read from the RTL and seen once by a probe at layout size that was not
-  kept as a test, and the checks do not use them yet. Under load the decision and the
-  acknowledgment can come later, and the specification gives the rules
-  of those waits, not a bound. The rate, reset,
+  of one side none of the four is bounded. The specification did not
+  give the rules that would make them exact: how admission counts reorder
+  blocks and the latency from the link port to it, when the timer starts
+  and the latency from an acknowledgment to it (taken as at most 64
+  cycles), and the latency of an RNR to the send side. The specification now
+  gives these latencies, but only while nothing else waits, with no upper
+  bound under load, and not the close time of a packet, which starts the
+  timer when U = N, so the four stay bounded: exact figures still need upper
+  bounds on the admission decision, the acknowledgment to the timer, the
+  wheel's compare and the RNR to the send side. The rate, reset,
   layout-size, most resync and 14 of the memory error tests have not run
   with the record in every test yet (verification chapter). STAT[4]
   and STAT[38] are exact only in the single-stream failure cases, and
