@@ -936,7 +936,10 @@ already been chosen for transmission (queued for the link, being read or
 being framed) when the restart began. Such a packet is dropped, and when
 it was unacknowledged its events are part of the RESYNC_LOSS of the
 restart. Every stream to p starts the new run at sequence 0, and its new
-packets leave in sequence order with no sequence skipped.
+packets leave in sequence order with no sequence skipped. A tick-close to p
+whose sequence reads began before the restart is dropped unsent as well,
+and it is built again from the new run's sequences ``TC_RESEND`` cycles
+later.
 
 Every RS_REQ is answered with RS_ACK, except a late copy and a deferred
 request as below. The receiver keeps, per peer, the reset ids of the last

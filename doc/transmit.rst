@@ -161,7 +161,10 @@ Tick-close builder
 ------------------
 
 The header of a tick-close carries ``pair_i[e].epoch`` of the cycle in which its header is
-finished. Two masks of NUM_CORES bits are kept per endpoint e. Mask A holds the cores whose next
+finished. The epoch at the start of a build is kept with its buffer, and a build whose pair
+epoch changes before its header is finished is dropped unsent, because its reads may hold the
+sequences of the run before a restart. Its resend timer is started then, so that the
+tick-close is built again from the new run ``tc_resend`` cycles later. Two masks of NUM_CORES bits are kept per endpoint e. Mask A holds the cores whose next
 sequence to e changed since the newest tick-close that e acknowledged. Mask B holds the cores
 that changed since the newest tick was built. A ``chg_valid_i`` pulse sets the core in both
 masks, and a set in the same cycle wins over any clear or copy.

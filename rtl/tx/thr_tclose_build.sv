@@ -101,6 +101,9 @@ module thr_tclose_build
   logic          [       FLIT_W-1:0] buf_hdr_q      [   NumBuffers];
   thr_tick_opt_t                     buf_carried_q  [   NumBuffers];
   logic                              buf_drop_q     [   NumBuffers];
+  logic          [      EPOCH_W-1:0] buf_epoch_q    [   NumBuffers];
+  logic          [   NumBuffers-1:0] buf_restarted;
+  logic          [NUM_ENDPOINTS-1:0] restart_dropped;
   logic                              drop_free;
   logic          [       FLIT_W-1:0] buf_flit_q     [   NumBuffers] [MAX_TC_FLITS];
   logic                              wr_ptr_q;
@@ -443,8 +446,14 @@ module thr_tclose_build
         buf_nflits_q[b] <= '0;
         buf_crc_q[b]    <= '1;
         buf_drop_q[b]   <= 1'b0;
+        buf_epoch_q[b]  <= '0;
       end
     end else begin
+      for (int b = 0; b < NumBuffers; b++) begin
+        if (buf_restarted[b]) begin
+          buf_drop_q[b] <= 1'b1;
+        end
+      end
       if (pick) begin
         buf_state_q[wr_ptr_q]  <= BUF_FILL;
         buf_done_q[wr_ptr_q]   <= 1'b0;
@@ -453,6 +462,7 @@ module thr_tclose_build
         buf_nflits_q[wr_ptr_q] <= '0;
         buf_crc_q[wr_ptr_q]    <= '1;
         buf_drop_q[wr_ptr_q]   <= 1'b0;
+        buf_epoch_q[wr_ptr_q]  <= pair_i[pick_ep].epoch;
         wr_ptr_q               <= !wr_ptr_q;
       end
       if (req_cut) begin
@@ -486,6 +496,18 @@ module thr_tclose_build
       buf_hdr_q[fin_ptr_q]                  <= fin_hdr;
       buf_carried_q[fin_ptr_q]              <= fin_newest;
       buf_hdr_q[fin_ptr_q][FLIT_W-1-:CRC_W] <= ~fin_crc;
+    end
+  end
+
+  // A pair restarted while its build reads would give old-run sequences the new epoch, so the
+  // build is dropped unsent and its resend timer is started, so that the tick-close is built
+  // again from the new run's sequences once the restart has rewritten them.
+  always_comb begin
+    restart_dropped = '0;
+    for (int b = 0; b < NumBuffers; b++) begin
+      buf_restarted[b] = (buf_state_q[b] == BUF_FILL) && !buf_drop_q[b]
+                         && (pair_i[buf_ep_q[b]].epoch != buf_epoch_q[b]);
+      restart_dropped[buf_ep_q[b]] |= buf_restarted[b];
     end
   end
 
@@ -536,7 +558,8 @@ module thr_tclose_build
       current_d[e]       = current_q[e];
 
       // resend timer
-      if (start_i && (start_ep == EP_W'(e)) && !acked_q[e] && (resend_i != '0)) begin
+      if (((start_i && (start_ep == EP_W'(e))) || restart_dropped[e]) && !acked_q[e]
+          && (resend_i != '0)) begin
         armed_d[e] = 1'b1;
         timer_d[e] = resend_i;
       end else if (armed_q[e]) begin
@@ -649,6 +672,7 @@ module thr_tclose_build
   `THR_COVER(rebuild_started, pick && !pick_first)
   `THR_COVER(rebuild_cut, req_cut)
   `THR_COVER(dropped_build_freed, drop_free)
+  `THR_COVER(build_cut_by_restart, buf_restarted != '0)
   `THR_COVER(
       old_ack_ignored,
       tc_acked_valid_i && built_q[tc_acked_ep_i] && tc_acked_tick_i != built_tick_q[tc_acked_ep_i])

@@ -781,3 +781,37 @@ async def pair_down_random(dut):
     await bench.run(60)
     assert int(dut.vc0_credits_o.value) == 32 and int(dut.vc1_credits_o.value) == 16
     bench.check()
+
+
+@cocotb.test()
+async def tclose_restart_mid_build(dut):
+    """A pair restarted while the tick-close to it reads its sequences drops that build, because
+    its sequences are the old run's. The tick-close that reaches the peer in the new run is built
+    from reads made after the restart."""
+    bench = Bench(dut, seed=26)
+    peer, other = 12, 5
+    bench.cfg["sub_mask"] = (1 << peer) | (1 << other)
+    bench.cfg["tc_resend"] = 150
+    bench.seq_ready_prob = 0.2
+    bench.seq_lat = (4, 8)
+    await bench.start()
+    for c in range(bench.num_cores):
+        bench.close_packet(c, peer)
+    bench.close_packet(0, other)
+    bench.mark(1)
+    for _ in range(400):
+        if any(r[2] == peer for r in bench.seq_reads):
+            break
+        await bench.run(1)
+    assert any(r[2] == peer for r in bench.seq_reads)
+    bench.set_pair_epoch(peer, (bench.pair_epoch[peer] + 1) % 16)
+    changed = bench.now
+    await bench.run(1500)
+
+    sent = [t for t in bench.tclose_log if t[1] == peer and t[0] > changed]
+    assert sent, "no tick-close to the restarted peer"
+    first = min(t[0] for t in sent)
+    reads = [r for r in bench.seq_reads if r[2] == peer and changed < r[0] < first]
+    assert len({r[1] for r in reads}) == bench.num_cores, (len(reads), first - changed)
+    assert any(t[1] == other for t in bench.tclose_log)
+    bench.check()
