@@ -245,7 +245,10 @@ wheel head or link the list being read ends there, and a wheel rebuild starts
 A rebuild flushes the wheel in one cycle: every head is marked empty, the walk state is cleared,
 and the insertion and due queues drop every entry queued before the flush (see Timer wheel). The
 peer control then issues one rearm operation per stream, 2,048 at full size, at the
-lowest priority. A new rebuild request starts the sweep again from stream 0. Insertions whose
+lowest priority. A rebuild request that comes while a sweep runs is held until the sweep
+has ended, and then flushes and sweeps again. The context generation is one bit, so two
+flushes before the sweep reaches a stream would make the stream's entry from before them look
+current, and the stream would stay off the wheel with its on-wheel bit set. Insertions whose
 context write came before the flush are dropped with the rest and put back by the sweep.
 
 SKIP requests wait in an eight-entry queue for ``skip_ready_i``. RETRY_LIMIT and RESYNC_LOSS

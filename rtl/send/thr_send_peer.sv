@@ -310,9 +310,13 @@ module thr_send_peer
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  // Wheel rebuild: the wheel is flushed and every context is visited once. A new request starts
-  // the sweep again from stream 0.
+  // Wheel rebuild: the wheel is flushed and every context is visited once. A request that comes
+  // while a sweep runs is held until the sweep ends, because the context generation is one bit
+  // and two flushes before the sweep reaches a stream would make its stale entry look current.
   logic                rebuild_q;
+  logic                rebuild_held_q;
+  logic                rebuild_start;
+  logic                rebuild_busy;
   logic                sweep_q;
   logic                sweep_d;
   logic                sweep_offer_q;
@@ -321,17 +325,21 @@ module thr_send_peer
   logic                sweep_last;
 
   assign sweep_last = sweep_stream_q == STREAM_W'(NUM_STREAMS - 1);
+  assign rebuild_busy = rebuild_q || sweep_q;
+  assign rebuild_start = enable_i && !rebuild_busy && (rebuild_req_i || rebuild_held_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rebuild_q <= 1'b0;
+      rebuild_held_q <= 1'b0;
       sweep_q <= 1'b0;
       sweep_offer_q <= 1'b0;
       sweep_stream_q <= '0;
     end else begin
-      rebuild_q <= rebuild_req_i && enable_i;
+      rebuild_q <= rebuild_start;
+      rebuild_held_q <= enable_i && !rebuild_start && (rebuild_held_q || (rebuild_req_i && rebuild_busy));
       sweep_q <= sweep_d;
-      sweep_offer_q <= sweep_d && !(rebuild_req_i && enable_i);
+      sweep_offer_q <= sweep_d && !rebuild_start;
       if (rebuild_q) begin
         sweep_stream_q <= '0;
       end else if (sweep_go) begin
@@ -498,7 +506,7 @@ module thr_send_peer
     end
   end
 
-  // the sweep op is not offered in the cycle of a new request, which starts it again
+  // the sweep op is not offered in the cycle of a flush
   assign op_valid_o = walk_live || fail_valid || clear_valid || sweep_offer_q;
   assign resume_pend_o = resume_q;
   assign walk_resume_o = walk_q && (walk_op_q == OP_RESUME);
@@ -520,6 +528,8 @@ module thr_send_peer
   `THR_ASSERT(walk_ended_copy,
               walk_q && (walk_op_q == OP_RESUME) |-> walk_ended_q == ended_q[walk_peer_q])
   `THR_ASSERT(sweep_offer_copy, sweep_offer_q == (sweep_q && !rebuild_q))
+  `THR_ASSERT(flush_after_sweep, rebuild_q |=> !rebuild_q)
+  `THR_ASSERT(no_flush_in_sweep, sweep_q && !rebuild_q |-> !rebuild_start)
   for (genvar p = 0; p < NUM_ENDPOINTS; p++) begin : gen_pause_checks
     `THR_ASSERT(pausing_copy, pausing_q[p] == (pause_q[p] != '0))
     `THR_ASSERT(long_copy, long_q[p] == (pause_q[p] > PAUSE_W'(1)))

@@ -815,6 +815,42 @@ async def ecc_wheel_rebuild(dut):
 
 
 @cocotb.test()
+async def ecc_rebuilds_in_a_row(dut):
+    """A context error a few cycles after a wheel error asks for a second rebuild before the sweep
+    of the first has reached the streams in flight. Every one of them must still time out."""
+    tb = SendTb(dut, seed=34, base_timeout=400, tc_resend=500)
+    await tb.start()
+    streams = [stream_of(20 + c, 10 + c) for c in range(4)]
+    victim = stream_of(2, 5)
+    for s in streams:
+        tb.send(tb.packet(s, 1))
+    for _ in range(2):
+        tb.send(tb.packet(victim, 2))
+    await wait_closes(tb, 6)
+    await tb.drain()
+
+    for index in range(1024):
+        tb.flip_stored_bits(dut.u_wheel.u_head_ram, index, [1, 5])
+    # the damaged heads are read when the slot of the first deadline comes up
+    assert await tb.run_until(lambda: tb.unc_log, 400 + 200)
+    tb.flip_stored_bits(dut.u_ctx.u_ctx_ram, victim, [0, 1])
+    tb.ack(victim, 1)
+    assert await tb.run_until(lambda: tb.fail_pulse_log, 100)
+    mark_failed(tb, victim, 0x6000)
+
+    def resent():
+        return {tb.packets[slot].stream for _, slot in tb.retxq_log}
+
+    assert await tb.run_until(lambda: set(streams) <= resent(), 400 + 3 * 2048 + 400), resent()
+    await tb.run(40)
+    assert await tb.run_until(lambda: tb.skip_log, 2000)
+    tb.ack(victim, 0x6000, ACK_SKIP)
+    await ack_all(tb, streams)
+    tb.check()
+    assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
 async def ecc_injected_context_errors(dut):
     """Through the injection port: a single flip in a context is corrected and changes nothing, a
     double flip (data bits 0 and 1, so N = 3 reads as 0) fails the stream at its next read, a
