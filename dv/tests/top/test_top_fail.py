@@ -9,8 +9,7 @@ FAIL_TESTS = ["test_policer", "test_peer_timeout", "test_stream_failure", "test_
               "test_resync_both_reset", "test_resync_second_reset",
               "test_resync_two_resets_half_up", "test_log_overflow_and_masks", "test_ecc_single_bit",
               "test_ecc_double_bit_retx_data", "test_resync_stale_data",
-              pytest.param("test_resync_software_crossing", marks=pytest.mark.xfail(
-                  reason="data leaves on a pair that is down after its restart", strict=False)),
+              "test_resync_software_crossing",
               "test_resync_late_request",
               "test_resync_stale_data_new_epoch", "test_resync_epoch_wrap",
               "test_resync_old_epoch_two_resets", "test_resync_old_epoch_resync_write",
