@@ -55,6 +55,8 @@ class StreamRecord:
     sent: dict = field(default_factory=dict)  # absolute index -> events
     emit: dict = field(default_factory=dict)  # absolute index -> emit tick
     arrived: dict = field(default_factory=dict)  # absolute index -> first arrival time
+    arrivals: dict = field(default_factory=dict)  # absolute index -> every arrival time
+    acked_at: dict = field(default_factory=dict)  # absolute index -> first covering ack at sender
     next_new: int = 0
     acks: SendStream = field(default_factory=SendStream)
     ack_checked: int = 0
@@ -290,8 +292,9 @@ class Scoreboard:
             st = self.stream(src, h["core"], dst)
             index = unwrap(h["seq"], st.next_new)
             st.arrived.setdefault(index, time)
+            st.arrivals.setdefault(index, []).append(time)
             if h["ack_valid"]:
-                self._ack_arrived(dst, src, h["ack_core"], h["ack_seq"], None, h["epoch"])
+                self._ack_arrived(dst, src, h["ack_core"], h["ack_seq"], None, h["epoch"], time)
         elif pkt.ptype == TYPE_TCLOSE:
             rec = self.close_record(src, dst)
             rec.seen.add(pkt.body["tick"])
@@ -311,15 +314,16 @@ class Scoreboard:
             self.close_epoch[(src, dst)] = None
         elif pkt.ptype == TYPE_SACK:
             self._ack_arrived(dst, src, pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"],
-                              h["epoch"])
+                              h["epoch"], time)
         elif pkt.ptype == TYPE_SKIP:
             # a stream-skip counts every sequence before its next sequence as received
             st = self.stream(src, pkt.body["core"], dst)
             upto = unwrap(pkt.body["seq"], st.next_new)
             for index in range(max(0, upto - 64), upto):
                 st.arrived.setdefault(index, time)
+                st.arrivals.setdefault(index, []).append(time)
 
-    def _ack_arrived(self, sender, receiver, core, ack, bitmap, epoch=None):
+    def _ack_arrived(self, sender, receiver, core, ack, bitmap, epoch=None, time=None):
         """An acknowledgment from receiver for the stream (core, receiver) of sender."""
         pair = frozenset((sender, receiver))
         if pair in self.down:
@@ -340,6 +344,12 @@ class Scoreboard:
                           f"({sender}, core {core}) that never arrived")
                 break
         st.ack_checked = max(st.ack_checked, upto)
+        if time is not None:
+            for index in range(max(0, upto - 64), upto):
+                st.acked_at.setdefault(index, time)
+            for i in range(32 if bitmap is not None else 0):
+                if bitmap >> i & 1:
+                    st.acked_at.setdefault(upto + 1 + i, time)
         st.acks.cumulative(ack)
         if bitmap is not None:
             for i in range(32):
@@ -714,9 +724,23 @@ class Scoreboard:
             if st is None:
                 return False
             upto = unwrap(need, st.next_new)
-            if any(st.arrived.get(index, by) >= by for index in range(max(0, upto - 64), upto)):
-                return False
+            for index in range(max(0, upto - 64), upto):
+                accepted = self._accepted_at(st, index)
+                if accepted is None or accepted >= by:
+                    return False
         return True
+
+    @staticmethod
+    def _accepted_at(st, index):
+        """Latest time by which a packet can have been accepted: its last arrival before the first
+        acknowledgment that covered it, because an arrival refused for room is not an acceptance
+        and the ports do not show which copy the receiver took."""
+        times = st.arrivals.get(index)
+        if not times:
+            return None
+        acked = st.acked_at.get(index)
+        before = [t for t in times if acked is None or t < acked]
+        return before[-1] if before else times[0]
 
     def trace(self, ep, event):
         """Where an event was last seen, for failure messages."""
