@@ -443,12 +443,13 @@ test.
   held-request cover point was not measured. The scoreboard's
   wire check of the pair state (next item) fails both tests on the RTL
   before 207f02f.
-- Tick-close across a restart: a tick-close to a peer whose sequence
-  reads were answered before a restart of the pair and whose header is
-  finished after it carries the new pair epoch with the old run's
-  sequences, and a receiver that applies it waits for those sequences
-  until its tick timeout (by reasoning, no test). The framer's drop covers data
-  packets only.
+- Tick-close across a restart: a build whose pair restarts before its
+  header is finished is dropped unsent and built again from the new run
+  after `TC_RESEND` cycles (60d5037). `tclose_restart_mid_build` (transmit
+  unit) fails on the RTL before it, where the tick-close left 168 cycles
+  after the restart with 31 of its 32 sequences read in the old run, and
+  passes on it. The top-level tests have no case that restarts a pair
+  during a build, so the receiver's side of this was not run.
 - The scoreboard checks at each link port that no
   data leaves on a pair from its restart until the sender is up: data with a
   new pair epoch before the sender's first resync message after the restart,
@@ -534,14 +535,15 @@ test.
   now excused only from an uncorrectable wheel error to the next flush,
   and the wheel head, wheel link and send context double-bit cases pass
   with them at full size (Verilator, RTL of 78d45d1). The rebuild sweep of the send
-  contexts still decides which streams to put back by a one-bit
-  generation in each context word, and a new rebuild starts the sweep
-  again, so two rebuilds before the sweep reaches a stream leave it off
-  the wheel with its on-wheel bit set: its timer never fires, and a lost
-  final packet waits for endpoint silence. Back-to-back rebuilds, which
-  two uncorrectable wheel or context errors a cycle apart give, do this
-  to every stream inserted since the rebuild before them (by reasoning,
-  no test).
+  contexts decides which streams to put back by a one-bit generation in
+  each context word, so since 71da3a2 a rebuild asked for while a sweep
+  runs waits until the sweep has ended. Before that, two rebuilds before
+  the sweep reached a stream left it off the wheel with its on-wheel bit
+  set. `ecc_rebuilds_in_a_row` (send unit, a context error a few cycles
+  after a wheel error) fails on the RTL before 71da3a2, with no stream
+  resent, and passes on it. A held rebuild leaves a damaged wheel in use
+  for up to one sweep (2,048 cycles at full size), during which a damaged
+  list can still hand out streams (by reasoning, not run).
 - A cumulative acknowledgment more than 32 past U, which only a faulty
   peer can send, releases a range of up to N - U - 32 sequences that the
   new-data queue walks one per cycle (found by the window proof).
