@@ -39,6 +39,11 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# hold repair after the clock tree and after global route aims 10 ps past
+# zero, because the fast corner on extracted wires has differed from the
+# global-route estimate by 2 ps, and once held with only 1.2 ps to spare
+export HOLD_SLACK_MARGIN = 10
+
 # floorplan
 # the margin keeps the macros off the die edge, where the ports are placed
 export CORE_UTILIZATION = 40
