@@ -38,11 +38,17 @@ Input delay         833 ps      50 ps       every input but ``clk_i``
 Output delay        833 ps      50 ps       every output
 =================== =========== =========== =====================================
 
-The maximum port delays are 30% of the period. ``rst_ni`` carries the same
-port delays as the other inputs and is timed for recovery at every register
-with an asynchronous reset. The constraints hold no timing exception.
-Synthesis times setup and recovery only. Hold and removal, and the minimum
-port delays with them, are timed by the layout flow.
+The maximum port delays are 30% of the period. The minimum delays assume
+that every port is wired to a register of the neighbouring block on the
+same clock. Such a register changes an input no sooner than its
+clock-to-output at the fast corner (34 ps for the smallest ASAP7 register
+at light load), and the path from an output into such a register is taken
+to be longer than its hold time by as much. Both are rounded up to 50 ps.
+``rst_ni`` carries the same port delays as the other inputs and is timed
+for recovery at every register with an asynchronous reset. The constraints
+hold no timing exception. Synthesis times setup and recovery only. Hold and
+removal, and the minimum port delays with them, are timed by the layout
+flow.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -691,6 +697,9 @@ Setting                         Value
 =============================== ===============================================
 Platform                        ASAP7, RVT cells, the platform's memory macros
 Corners                         slow (WC) for setup, fast (BC) for hold
+Hold repair margin              10 ps after the clock tree and after global
+                                route (``HOLD_SLACK_MARGIN``), 0 ps in the
+                                runs before 2125dbc
 Core utilization                40%
 Core margin                     12 um on each side (1 um, the flow default, in
                                 the first two runs below)
@@ -1186,12 +1195,21 @@ Gate-level test
 ~~~~~~~~~~~~~~~
 
 ``make gate`` runs layout-size pair tests on the synthesized layout netlist
-(``build/syn/layout``) in place of the RTL of both instances of the pair
-testbench, on the team simulator. The netlist starts from X and runs on
-the platform's cell models without their timing, and the memory macros
-run on the behavioural models of the RTL runs. ``make gate-route`` has the
-router write the netlist of the routed design of the last run and runs the
-same tests on it. A missing netlist or cell model fails either target.
+(``build/syn/layout``) in place of the RTL of instance a of the pair
+testbench, on the team simulator, with the RTL in instance b. The netlist
+starts from X and runs on the platform's cell models without their timing,
+and the memory macros run on the behavioural models of the RTL runs.
+``make gate-route`` has the router write the netlist of the routed design
+of the last run and runs the same tests on it. A missing netlist or cell
+model fails either target.
+
+The test copies the netlist into ``build/gate`` with its modules renamed
+(``gate_thr_top`` and the units below it), so that the RTL of the same
+names can run beside it, and copies the pair testbench there with instance
+a changed to the renamed top. Every event of the cases then crosses the
+link between the netlist and the RTL in one direction or the other, and
+half the cells are simulated. ``THR_GATE_PAIR=both`` in the environment
+puts the netlist in both instances, as in the runs before 2125dbc.
 
 By default both targets run the two short cases of
 ``dv/gate/cocotb_gate_short.py``, in this order:
