@@ -1206,10 +1206,11 @@ model fails either target.
 The test copies the netlist into ``build/gate`` with its modules renamed
 (``gate_thr_top`` and the units below it), so that the RTL of the same
 names can run beside it, and copies the pair testbench there with instance
-a changed to the renamed top. Every event of the cases then crosses the
-link between the netlist and the RTL in one direction or the other, and
-half the cells are simulated. ``THR_GATE_PAIR=both`` in the environment
-puts the netlist in both instances, as in the runs before 2125dbc.
+a changed to the renamed top. The event case sends every event to both
+endpoints, so the copies for the other instance cross the link between the
+netlist and the RTL, and half the cells are simulated.
+``THR_GATE_PAIR=both`` in the environment puts the netlist in both
+instances, as in the runs before 182183a.
 
 By default both targets run the two short cases of
 ``dv/gate/cocotb_gate_short.py``, in this order:
