@@ -1191,6 +1191,54 @@ of stage time (23 of them in the second detailed placement), besides the
 equal to the synthesized netlist that the flow was given, as one flat job
 with its 70 macros compared at their pins, in 63 s.
 
+Run of 0e3af3a
+~~~~~~~~~~~~~~
+
+The RTL of main at 0e3af3a was laid out on branch commit 2125dbc, the
+first with the 10 ps hold repair margin, with three router threads. The
+flow's record of the run reads ``2125dbc-dirty``, because the gate-level
+test and this chapter were being edited in the work tree, and no RTL,
+constraint or flow setting differed from 2125dbc. ``make synth`` met the
+clock at both sizes (+32.2 ps full, +159.2 ps layout, in 131 s and 217 s),
+and ``make pnr`` synthesized the layout build again to the same netlist:
+620,386 cells, 119,762 registers and 142,148 um2. The committed macro
+placement named every macro and the room check passed.
+
+The machine was shared with the jobs of the other members at a load average
+of 10 to 43 on 8 cores. Floorplan and macros took 3.5 minutes, global
+placement 17.4 in its three steps (5.6 GB at most), resizing 1.5, detailed placement 1.7, the
+clock tree 19.9 (6.2 GB, 13,925 hold buffers) and global route 11.6 (6.9 GB,
+5,807 hold buffers). After global route and its repair the worst setup
+slack was +527.7 ps and the worst hold slack +10.5 ps at the BC corner
+(``u_ingress_port.data_q[434]``), with no antenna violation. The clock
+reaches the registers about 390 ps after the clock port at the BC corner,
+and the input delays refer to the ideal clock, so each input path carries
+up to 340 ps of hold buffers.
+
+Detailed route closed in 16.5 minutes (9.5 GB at most). The router left
+65,683 violations after its first round, 9,760, 2,482, 1,062 and 749 after
+the next four, and none from the sixth on, with no antenna violation and
+5.80 m of wire. ``make pnr-route`` passed its check. ``make pnr-finish``
+wrote the final report in 6.4 minutes (6.9 GB at most):
+
+================================= ================ ====================
+Figure                            Target           0e3af3a
+================================= ================ ====================
+Setup slack, WC / BC corner       0 ps or more     +542.3 / +1,264.6 ps
+Hold slack, WC / BC corner        0 ps or more     +42.5 / +21.2 ps
+Design-rule violations            0                0
+Unrouted nets                     0                0
+Cell and macro area               reported         152,062 um2
+Utilization                       reported         42.6%
+================================= ================ ====================
+
+``syn/layout_report.py`` read every figure and passed, and KLayout merged
+the GDS in 3.7 minutes (4.5 GB at most, the memory macros left as empty
+cells). The shortest period in the final report is 2,236 ps (447 MHz), and
+slew, capacitance and fan-out have no violation. Against the run of 91763ae
+the BC hold slack rose from +1.2 ps to +21.2 ps, with 13,925 hold buffers
+after the clock tree against 13,231.
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 

@@ -170,7 +170,7 @@ test.
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on the RTL of this landing, +32.2 ps / +159.2 ps, no failing endpoint (the sequence-read turn and marker hold of the send-context issue and the tick-close builder's pick were cut back after the merge had failed by -324 ps at full size); on 5b9ef85 +101.9 ps / +136.3 ps; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
-| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 91763ae with the via blockage over the macros: 0 design-rule violations, 0 unrouted nets, setup +329.7 / +1,298.8 ps and hold +29.6 / +1.2 ps at the WC / BC corners on extracted wires, 148,430 um2 and 42.3% utilization, GDS merged; the RTL of 2570ff5 without the blockage left 406 violations at the pin edges of five `fakeregfile_128x64` macros | `make pnr`, `make pnr-route`, `make pnr-finish` |
+| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 0e3af3a (laid out at 2125dbc, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +542.3 / +1,264.6 ps and hold +42.5 / +21.2 ps at the WC / BC corners on extracted wires, 152,062 um2 and 42.6% utilization, GDS merged; on 91763ae, without the margin, hold +29.6 / +1.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 91763ae in 63 s (70 macros compared at their pins) and on the run of 2570ff5 in 290 s, one flat job each (the send units of those two netlists were never proved, so the chain to the RTL is not complete for them; the send unit of 5b9ef85 is proved, but its netlist has not been laid out) | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | passes on the synthesized netlist of 2570ff5: every control output known from X through reset, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes (0.42 us per minute), at most 10.7 GB; the routed netlist not yet run | `make gate` |
@@ -307,23 +307,18 @@ test.
   close parks) would be smaller, neither tried. Paths near the period move
   between runs: an assembler path that no fix touched failed by 87 ps at
   layout size in one earlier run (2cab418) and passed in the others.
-- Layout: the run of 91763ae meets the layout target, but its fast
-  corner holds with only 1.2 ps to spare, and global route had left one
-  hold violation of -0.88 ps on a port path (`ev_data_i[129]`), so a later
-  netlist can miss hold. The violations of 2570ff5 came from vias dropped
-  from M5 onto the pins of the `fakeregfile_128x64` macros, whose M4
-  obstruction leaves a 100 nm strip open behind the pin edge. The via
-  blockage of `syn/macro_vias.tcl` removes them. The detailed placement
-  of 91763ae was ended once by the kernel's out-of-memory handler when the
-  shared machine ran out of memory, and was carried on by `make pnr-route`.
-  Detailed route peaked at 9.1 GB, above the 6 GB the team gives one job.
-  On its routed netlist `make gate-route` passed the reset case and was
-  stopped in the event case at 2 us simulated of about 7 after 19 minutes
-  (load average above 20), so it has no result. Its netlist has not been
-  checked against the RTL (`make equiv`). The GDS has had no
-  design-rule check beyond the router's and its memory macros are empty
-  cells. `rst_ni` has no synchronizer. The full size has never been laid
-  out.
+- Layout: the run of 0e3af3a (2125dbc) meets the layout target with the
+  hold repair aiming 10 ps past zero (`HOLD_SLACK_MARGIN`): the BC corner
+  holds by +21.2 ps, where 91763ae held by 1.2 ps. The input delays refer
+  to the ideal clock while the clock reaches the registers about 390 ps
+  later at the BC corner, so each input path carries up to 340 ps of hold
+  buffers (13,925 after the clock tree, 5,807 after global route). Detailed
+  route peaked at 9.5 GB, above the 6 GB the team gives one job. The
+  flow's record of the run reads `2125dbc-dirty`, because only the
+  gate-level test and a document were edited during the run. The GDS has
+  had no design-rule check beyond the router's and its memory macros are
+  empty cells. `rst_ni` has no synchronizer. The full size has never been
+  laid out.
 - Equivalence: on the netlist of 5b9ef85 the send check is proved (1,497 s),
   but the other units and the top were not checked again on it, and that
   netlist has not been laid out. On the netlist of 2570ff5, laid out
