@@ -172,7 +172,7 @@ test.
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on the RTL of this landing, +32.2 ps / +159.2 ps, no failing endpoint (the sequence-read turn and marker hold of the send-context issue and the tick-close builder's pick were cut back after the merge had failed by -324 ps at full size); on 5b9ef85 +101.9 ps / +136.3 ps; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 0e3af3a (laid out at 2125dbc, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +542.3 / +1,264.6 ps and hold +42.5 / +21.2 ps at the WC / BC corners on extracted wires, 152,062 um2 and 42.6% utilization, GDS merged; on 91763ae, without the margin, hold +29.6 / +1.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
-| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 91763ae in 63 s (70 macros compared at their pins) and on the run of 2570ff5 in 290 s, one flat job each (the send units of those two netlists were never proved, so the chain to the RTL is not complete for them; the send unit of 5b9ef85 is proved, but its netlist has not been laid out) | `make equiv-route` |
+| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 0e3af3a (2125dbc) in 95 s, on the run of 91763ae in 63 s and on that of 2570ff5 in 290 s, one flat job each with the 70 macros compared at their pins (the units of the netlist of 0e3af3a have not been checked against the RTL by `make equiv`, so the chain to the RTL is not complete for it) | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | passes on the synthesized netlist of 2570ff5: every control output known from X through reset, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes (0.42 us per minute), at most 10.7 GB; the routed netlist not yet run | `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
@@ -319,16 +319,14 @@ test.
   had no design-rule check beyond the router's and its memory macros are
   empty cells. `rst_ni` has no synchronizer. The full size has never been
   laid out.
-- Equivalence: on the netlist of 5b9ef85 the send check is proved (1,497 s),
-  but the other units and the top were not checked again on it, and that
-  netlist has not been laid out. On the netlist of 2570ff5, laid out
-  and routed, the send check ended without an answer after 3,610 s at
-  the D input of `u_dir.win_open_q`, the wide count that 5b9ef85 removed,
-  and a check of the whole top with the synthesis stages as hints also
-  ended without an answer (4,144 s), so the send side of the routed
-  netlist is not proved. The gate-level short cases passed on the
-  synthesized netlist of 2570ff5 only; the routed netlist and the longer
-  basic tests have not been run at gate level.
+- Equivalence: `make equiv` was not run on the layout netlist of 0e3af3a
+  in the time of the layout run (about 1.5 hours on its own after the
+  flow), so the routed netlist of that run is proved equal only to the
+  netlist it was given. On the netlist of 5b9ef85 the send check is proved
+  (1,497 s), but the other units and the top were not checked again on it.
+  On the netlist of 2570ff5 the send check ended without an answer after
+  3,610 s at the D input of `u_dir.win_open_q`, the wide count that 5b9ef85
+  removed.
 - Endpoint silence: the count moves in steps of 256 cycles, so it fires
   between `SILENCE_TIMEOUT` and 512 cycles later. A pair that is down for
   longer than `SILENCE_TIMEOUT` with held packets fails its streams, which
