@@ -1321,6 +1321,13 @@ event case, 0.42 us of simulated time per wall minute over the whole run
 equivalence check still ran beside it). The processes of the run held at most 10.7 GB, and the machine
 kept at least 7.1 GB available throughout.
 
+On the routed netlist of 0e3af3a (run above) in instance a and the RTL in
+instance b, ``make gate-route`` passed ``test_reset_known`` in under 3
+minutes. ``test_events_one_tick`` reached 3 us of simulated time after 17
+minutes at a load average of 15 to 28, with the simulator at 6.7 GB, and
+was stopped there, so it has no result. ``make gate`` was not run on the
+synthesized netlist of 0e3af3a.
+
 Not run
 ~~~~~~~
 

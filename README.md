@@ -72,7 +72,7 @@ at 2570ff5 (verification chapter, CI).
 | `make equiv` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
 | `make pnr`, `make pnr-route`, `make pnr-reroute`, `make pnr-finish` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, then the final timing report and the GDS, outside CI |
 | `make equiv-route` | Equivalence of the routed netlist of the last layout run with the netlist it was given, one flat check, outside CI |
-| `make gate`, `make gate-route` | Short layout-size pair cases (reset from X, events through both instances in one tick) on the synthesized or the routed netlist on the team simulator, outside CI |
+| `make gate`, `make gate-route` | Short layout-size pair cases (reset from X, events through both instances in one tick) with the synthesized or the routed netlist in one instance and the RTL in the other (`THR_GATE_PAIR=both` for the netlist in both), on the team simulator, outside CI |
 
 Requirements: Verilator 5.052 with `verilator_coverage`, slang, SymbiYosys,
 Yosys 0.69 with its slang plugin for the mutant proofs, Python 3.11 with
@@ -173,7 +173,7 @@ test.
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 0e3af3a (laid out at 2125dbc, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +542.3 / +1,264.6 ps and hold +42.5 / +21.2 ps at the WC / BC corners on extracted wires, 152,062 um2 and 42.6% utilization, GDS merged; on 91763ae, without the margin, hold +29.6 / +1.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 0e3af3a (2125dbc) in 95 s, on the run of 91763ae in 63 s and on that of 2570ff5 in 290 s, one flat job each with the 70 macros compared at their pins (the units of the netlist of 0e3af3a have not been checked against the RTL by `make equiv`, so the chain to the RTL is not complete for it) | `make equiv-route` |
-| Gate-level test, layout size (short pair case and reset from X) | passes | passes on the synthesized netlist of 2570ff5: every control output known from X through reset, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes (0.42 us per minute), at most 10.7 GB; the routed netlist not yet run | `make gate` |
+| Gate-level test, layout size (short pair case and reset from X) | passes | routed netlist of 0e3af3a (2125dbc) in instance a, RTL in b: the reset case passes (every control output known from X through reset), the event case was stopped at 3 us simulated of about 7 after 17 minutes (load average 15 to 28) for the end of the session, so it has no result; synthesized netlist of 2570ff5 in both instances: passes, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes, at most 10.7 GB; `make gate` not run on the netlist of 0e3af3a | `make gate-route`, `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
@@ -327,6 +327,17 @@ test.
   On the netlist of 2570ff5 the send check ended without an answer after
   3,610 s at the D input of `u_dir.win_open_q`, the wide count that 5b9ef85
   removed.
+- Gate level: the event case cannot be made much shorter in simulated
+  time, because 5.87 of its 6.98 us are the clearing of the memories after
+  reset, which the design does one word a cycle. At RTL a 50-cycle tick
+  period instead of 100 ended it at 6.95 us, so the traffic was left as it
+  was. `make gate-route` now puts the netlist in instance a alone and the
+  RTL in b, which halves the cells simulated (6.7 GB in the run against
+  10.7 GB for both); its speed against the netlist in both instances was
+  not measured. On the routed netlist of 0e3af3a the event case reached
+  3 us in 17 minutes at a load average of 15 to 28, so it needs about 40
+  minutes, and it was stopped before its end. `make gate` was not run on
+  that netlist, and `make equiv` not at all on it.
 - Endpoint silence: the count moves in steps of 256 cycles, so it fires
   between `SILENCE_TIMEOUT` and 512 cycles later. A pair that is down for
   longer than `SILENCE_TIMEOUT` with held packets fails its streams, which
