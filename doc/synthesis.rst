@@ -38,11 +38,17 @@ Input delay         833 ps      50 ps       every input but ``clk_i``
 Output delay        833 ps      50 ps       every output
 =================== =========== =========== =====================================
 
-The maximum port delays are 30% of the period. ``rst_ni`` carries the same
-port delays as the other inputs and is timed for recovery at every register
-with an asynchronous reset. The constraints hold no timing exception.
-Synthesis times setup and recovery only. Hold and removal, and the minimum
-port delays with them, are timed by the layout flow.
+The maximum port delays are 30% of the period. The minimum delays assume
+that every port is wired to a register of the neighbouring block on the
+same clock. Such a register changes an input no sooner than its
+clock-to-output at the fast corner (34 ps for the smallest ASAP7 register
+at light load), and the path from an output into such a register is taken
+to be longer than its hold time by as much. Both are rounded up to 50 ps.
+``rst_ni`` carries the same port delays as the other inputs and is timed
+for recovery at every register with an asynchronous reset. The constraints
+hold no timing exception. Synthesis times setup and recovery only. Hold and
+removal, and the minimum port delays with them, are timed by the layout
+flow.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -691,6 +697,9 @@ Setting                         Value
 =============================== ===============================================
 Platform                        ASAP7, RVT cells, the platform's memory macros
 Corners                         slow (WC) for setup, fast (BC) for hold
+Hold repair margin              10 ps after the clock tree and after global
+                                route (``HOLD_SLACK_MARGIN``), 0 ps in the
+                                runs before 2125dbc
 Core utilization                40%
 Core margin                     12 um on each side (1 um, the flow default, in
                                 the first two runs below)
@@ -1182,16 +1191,74 @@ of stage time (23 of them in the second detailed placement), besides the
 equal to the synthesized netlist that the flow was given, as one flat job
 with its 70 macros compared at their pins, in 63 s.
 
+Run of 0e3af3a
+~~~~~~~~~~~~~~
+
+The RTL of main at 0e3af3a was laid out on branch commit 2125dbc, the
+first with the 10 ps hold repair margin, with three router threads. The
+flow's record of the run reads ``2125dbc-dirty``, because the gate-level
+test and this chapter were being edited in the work tree, and no RTL,
+constraint or flow setting differed from 2125dbc. ``make synth`` met the
+clock at both sizes (+32.2 ps full, +159.2 ps layout, in 131 s and 217 s),
+and ``make pnr`` synthesized the layout build again to the same netlist:
+620,386 cells, 119,762 registers and 142,148 um2. The committed macro
+placement named every macro and the room check passed.
+
+The machine was shared with the jobs of the other members at a load average
+of 10 to 43 on 8 cores. Floorplan and macros took 3.5 minutes, global
+placement 17.4 in its three steps (5.6 GB at most), resizing 1.5, detailed placement 1.7, the
+clock tree 19.9 (6.2 GB, 13,925 hold buffers) and global route 11.6 (6.9 GB,
+5,807 hold buffers). After global route and its repair the worst setup
+slack was +527.7 ps and the worst hold slack +10.5 ps at the BC corner
+(``u_ingress_port.data_q[434]``), with no antenna violation. The clock
+reaches the registers about 390 ps after the clock port at the BC corner,
+and the input delays refer to the ideal clock, so each input path carries
+up to 340 ps of hold buffers.
+
+Detailed route closed in 16.5 minutes (9.5 GB at most). The router left
+65,683 violations after its first round, 9,760, 2,482, 1,062 and 749 after
+the next four, and none from the sixth on, with no antenna violation and
+5.80 m of wire. ``make pnr-route`` passed its check. ``make pnr-finish``
+wrote the final report in 6.4 minutes (6.9 GB at most):
+
+================================= ================ ====================
+Figure                            Target           0e3af3a
+================================= ================ ====================
+Setup slack, WC / BC corner       0 ps or more     +542.3 / +1,264.6 ps
+Hold slack, WC / BC corner        0 ps or more     +42.5 / +21.2 ps
+Design-rule violations            0                0
+Unrouted nets                     0                0
+Cell and macro area               reported         152,062 um2
+Utilization                       reported         42.6%
+================================= ================ ====================
+
+``syn/layout_report.py`` read every figure and passed, and KLayout merged
+the GDS in 3.7 minutes (4.5 GB at most, the memory macros left as empty
+cells). The shortest period in the final report is 2,236 ps (447 MHz), and
+slew, capacitance and fan-out have no violation. Against the run of 91763ae
+the BC hold slack rose from +1.2 ps to +21.2 ps, with 13,925 hold buffers
+after the clock tree against 13,231.
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 
 ``make gate`` runs layout-size pair tests on the synthesized layout netlist
-(``build/syn/layout``) in place of the RTL of both instances of the pair
-testbench, on the team simulator. The netlist starts from X and runs on
-the platform's cell models without their timing, and the memory macros
-run on the behavioural models of the RTL runs. ``make gate-route`` has the
-router write the netlist of the routed design of the last run and runs the
-same tests on it. A missing netlist or cell model fails either target.
+(``build/syn/layout``) in place of the RTL of instance a of the pair
+testbench, on the team simulator, with the RTL in instance b. The netlist
+starts from X and runs on the platform's cell models without their timing,
+and the memory macros run on the behavioural models of the RTL runs.
+``make gate-route`` has the router write the netlist of the routed design
+of the last run and runs the same tests on it. A missing netlist or cell
+model fails either target.
+
+The test copies the netlist into ``build/gate`` with its modules renamed
+(``gate_thr_top`` and the units below it), so that the RTL of the same
+names can run beside it, and copies the pair testbench there with instance
+a changed to the renamed top. The event case sends every event to both
+endpoints, so the copies for the other instance cross the link between the
+netlist and the RTL, and half the cells are simulated.
+``THR_GATE_PAIR=both`` in the environment puts the netlist in both
+instances, as in the runs before 182183a.
 
 By default both targets run the two short cases of
 ``dv/gate/cocotb_gate_short.py``, in this order:
@@ -1253,6 +1320,13 @@ event case, 0.42 us of simulated time per wall minute over the whole run
 (about 2 minutes a microsecond, 3 at the start while the whole-top
 equivalence check still ran beside it). The processes of the run held at most 10.7 GB, and the machine
 kept at least 7.1 GB available throughout.
+
+On the routed netlist of 0e3af3a (run above) in instance a and the RTL in
+instance b, ``make gate-route`` passed ``test_reset_known`` in under 3
+minutes. ``test_events_one_tick`` reached 3 us of simulated time after 17
+minutes at a load average of 15 to 28, with the simulator at 6.7 GB, and
+was stopped there, so it has no result. ``make gate`` was not run on the
+synthesized netlist of 0e3af3a.
 
 Not run
 ~~~~~~~

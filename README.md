@@ -72,7 +72,7 @@ at 2570ff5 (verification chapter, CI).
 | `make equiv` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
 | `make pnr`, `make pnr-route`, `make pnr-reroute`, `make pnr-finish` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, then the final timing report and the GDS, outside CI |
 | `make equiv-route` | Equivalence of the routed netlist of the last layout run with the netlist it was given, one flat check, outside CI |
-| `make gate`, `make gate-route` | Short layout-size pair cases (reset from X, events through both instances in one tick) on the synthesized or the routed netlist on the team simulator, outside CI |
+| `make gate`, `make gate-route` | Short layout-size pair cases (reset from X, events through both instances in one tick) with the synthesized or the routed netlist in one instance and the RTL in the other (`THR_GATE_PAIR=both` for the netlist in both), on the team simulator, outside CI |
 
 Requirements: Verilator 5.052 with `verilator_coverage`, slang, SymbiYosys,
 Yosys 0.69 with its slang plugin for the mutant proofs, Python 3.11 with
@@ -175,10 +175,10 @@ test.
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on the RTL of this landing, +32.2 ps / +159.2 ps, no failing endpoint (the sequence-read turn and marker hold of the send-context issue and the tick-close builder's pick were cut back after the merge had failed by -324 ps at full size); on 5b9ef85 +101.9 ps / +136.3 ps; on 207f02f (the framer's pair check) full size only, +86.1 ps at `u_tx/u_tclose_build.req_tick_q`, with the framer not among the 20 worst endpoints; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
-| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 91763ae with the via blockage over the macros: 0 design-rule violations, 0 unrouted nets, setup +329.7 / +1,298.8 ps and hold +29.6 / +1.2 ps at the WC / BC corners on extracted wires, 148,430 um2 and 42.3% utilization, GDS merged; the RTL of 2570ff5 without the blockage left 406 violations at the pin edges of five `fakeregfile_128x64` macros | `make pnr`, `make pnr-route`, `make pnr-finish` |
+| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 0e3af3a (laid out at 2125dbc, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +542.3 / +1,264.6 ps and hold +42.5 / +21.2 ps at the WC / BC corners on extracted wires, 152,062 um2 and 42.6% utilization, GDS merged; on 91763ae, without the margin, hold +29.6 / +1.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
-| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 91763ae in 63 s (70 macros compared at their pins) and on the run of 2570ff5 in 290 s, one flat job each (the send units of those two netlists were never proved, so the chain to the RTL is not complete for them; the send unit of 5b9ef85 is proved, but its netlist has not been laid out) | `make equiv-route` |
-| Gate-level test, layout size (short pair case and reset from X) | passes | passes on the synthesized netlist of 2570ff5: every control output known from X through reset, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes (0.42 us per minute), at most 10.7 GB; the routed netlist not yet run | `make gate` |
+| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 0e3af3a (2125dbc) in 95 s, on the run of 91763ae in 63 s and on that of 2570ff5 in 290 s, one flat job each with the 70 macros compared at their pins (the units of the netlist of 0e3af3a have not been checked against the RTL by `make equiv`, so the chain to the RTL is not complete for it) | `make equiv-route` |
+| Gate-level test, layout size (short pair case and reset from X) | passes | routed netlist of 0e3af3a (2125dbc) in instance a, RTL in b: the reset case passes (every control output known from X through reset), the event case was stopped at 3 us simulated of about 7 after 17 minutes (load average 15 to 28) for the end of the session, so it has no result; synthesized netlist of 2570ff5 in both instances: passes, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes, at most 10.7 GB; `make gate` not run on the netlist of 0e3af3a | `make gate-route`, `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
@@ -290,33 +290,37 @@ test.
   close parks) would be smaller, neither tried. Paths near the period move
   between runs: an assembler path that no fix touched failed by 87 ps at
   layout size in one earlier run (2cab418) and passed in the others.
-- Layout: the run of 91763ae meets the layout target, but its fast
-  corner holds with only 1.2 ps to spare, and global route had left one
-  hold violation of -0.88 ps on a port path (`ev_data_i[129]`), so a later
-  netlist can miss hold. The violations of 2570ff5 came from vias dropped
-  from M5 onto the pins of the `fakeregfile_128x64` macros, whose M4
-  obstruction leaves a 100 nm strip open behind the pin edge. The via
-  blockage of `syn/macro_vias.tcl` removes them. The detailed placement
-  of 91763ae was ended once by the kernel's out-of-memory handler when the
-  shared machine ran out of memory, and was carried on by `make pnr-route`.
-  Detailed route peaked at 9.1 GB, above the 6 GB the team gives one job.
-  On its routed netlist `make gate-route` passed the reset case and was
-  stopped in the event case at 2 us simulated of about 7 after 19 minutes
-  (load average above 20), so it has no result. Its netlist has not been
-  checked against the RTL (`make equiv`). The GDS has had no
-  design-rule check beyond the router's and its memory macros are empty
-  cells. `rst_ni` has no synchronizer. The full size has never been laid
-  out.
-- Equivalence: on the netlist of 5b9ef85 the send check is proved (1,497 s),
-  but the other units and the top were not checked again on it, and that
-  netlist has not been laid out. On the netlist of 2570ff5, laid out
-  and routed, the send check ended without an answer after 3,610 s at
-  the D input of `u_dir.win_open_q`, the wide count that 5b9ef85 removed,
-  and a check of the whole top with the synthesis stages as hints also
-  ended without an answer (4,144 s), so the send side of the routed
-  netlist is not proved. The gate-level short cases passed on the
-  synthesized netlist of 2570ff5 only; the routed netlist and the longer
-  basic tests have not been run at gate level.
+- Layout: the run of 0e3af3a (2125dbc) meets the layout target with the
+  hold repair aiming 10 ps past zero (`HOLD_SLACK_MARGIN`): the BC corner
+  holds by +21.2 ps, where 91763ae held by 1.2 ps. The input delays refer
+  to the ideal clock while the clock reaches the registers about 390 ps
+  later at the BC corner, so each input path carries up to 340 ps of hold
+  buffers (13,925 after the clock tree, 5,807 after global route). Detailed
+  route peaked at 9.5 GB, above the 6 GB the team gives one job. The
+  flow's record of the run reads `2125dbc-dirty`, because only the
+  gate-level test and a document were edited during the run. The GDS has
+  had no design-rule check beyond the router's and its memory macros are
+  empty cells. `rst_ni` has no synchronizer. The full size has never been
+  laid out.
+- Equivalence: `make equiv` was not run on the layout netlist of 0e3af3a
+  in the time of the layout run (about 1.5 hours on its own after the
+  flow), so the routed netlist of that run is proved equal only to the
+  netlist it was given. On the netlist of 5b9ef85 the send check is proved
+  (1,497 s), but the other units and the top were not checked again on it.
+  On the netlist of 2570ff5 the send check ended without an answer after
+  3,610 s at the D input of `u_dir.win_open_q`, the wide count that 5b9ef85
+  removed.
+- Gate level: the event case cannot be made much shorter in simulated
+  time, because 5.87 of its 6.98 us are the clearing of the memories after
+  reset, which the design does one word a cycle. At RTL a 50-cycle tick
+  period instead of 100 ended it at 6.95 us, so the traffic was left as it
+  was. `make gate-route` now puts the netlist in instance a alone and the
+  RTL in b, which halves the cells simulated (6.7 GB in the run against
+  10.7 GB for both); its speed against the netlist in both instances was
+  not measured. On the routed netlist of 0e3af3a the event case reached
+  3 us in 17 minutes at a load average of 15 to 28, so it needs about 40
+  minutes, and it was stopped before its end. `make gate` was not run on
+  that netlist, and `make equiv` not at all on it.
 - Endpoint silence: the count moves in steps of 256 cycles, so it fires
   between `SILENCE_TIMEOUT` and 512 cycles later. A pair that is down for
   longer than `SILENCE_TIMEOUT` with held packets fails its streams, which
