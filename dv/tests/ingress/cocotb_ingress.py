@@ -620,8 +620,7 @@ def between_entries(env):
     return worst
 
 
-# both concentrator changes that pass this case missed the goodput target, and were taken back
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def alternating_offers_starvation(dut):
     """Even ports raise offers only in even cycles and odd ports only in odd cycles, and the read
     side takes two entries in every other cycle, so credits come to one parity of sets. Every
