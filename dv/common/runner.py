@@ -1,12 +1,15 @@
+import ast
 import fcntl
 import importlib.util
 import xml.etree.ElementTree as ElementTree
 import os
 import random
+import re
 import time
 from pathlib import Path
 
 import cocotb_tools.runner
+import pytest
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -64,6 +67,28 @@ def read_filelist(path, seen=None):
     return sources, includes, defines
 
 
+def declared_tests(module_file):
+    """Names of the cocotb tests that a module declares, in the order of the file."""
+    def is_test(decorator):
+        target = decorator.func if isinstance(decorator, ast.Call) else decorator
+        return (isinstance(target, ast.Attribute) and target.attr == "test"
+                and isinstance(target.value, ast.Name) and target.value.id == "cocotb")
+
+    tree = ast.parse(Path(module_file).read_text())
+    return [node.name for node in tree.body
+            if isinstance(node, (ast.AsyncFunctionDef, ast.FunctionDef))
+            and any(is_test(decorator) for decorator in node.decorator_list)]
+
+
+def split_tests(module_file):
+    """One pytest parameter a cocotb test of the module, so that the workers share the long
+    modules out. The team simulator compiles again for every run, so there the module stays
+    one item (None runs all of its tests)."""
+    if SIM == "team":
+        return [pytest.param(None, id="all")]
+    return declared_tests(module_file)
+
+
 def capped(build_args):
     """Build options with every -j lowered to THR_BUILD_JOBS when it is set."""
     args = list(build_args)
@@ -116,6 +141,9 @@ def run(
                             BUILD / "team_sim" / name, env, seed, testcase, plusargs)
 
     build_dir = BUILD / "sim" / name
+    # runs of one build on several workers at once each keep their own folder
+    if test_dir is None and isinstance(testcase, str):
+        test_dir = build_dir / "runs" / f"{test_module}-{testcase}"
     runner = get_runner(SIM)
     args = list(VERILATOR_ARGS) if SIM == "verilator" else []
     plusargs = list(plusargs)
@@ -141,19 +169,38 @@ def run(
             always=False,
             timescale=("1ns", "1ps"),
         )
-    results = runner.test(
-        hdl_toplevel=top,
-        test_module=test_module,
-        build_dir=build_dir,
-        test_dir=test_dir or build_dir,
-        seed=seed,
-        testcase=testcase,
-        extra_env=env,
-        plusargs=plusargs,
-    )
 
-    # a module that fails to import runs no test and must not pass
+    # the mutant judge narrows a module with COCOTB_TEST_FILTER, which would override the
+    # filter of a single named test, so such a test outside it is skipped and one inside it
+    # runs without it
+    narrowed = os.environ.get("COCOTB_TEST_FILTER")
+    if narrowed and isinstance(testcase, str):
+        if not re.search(narrowed, f"{test_module}.{testcase}"):
+            pytest.skip(f"outside COCOTB_TEST_FILTER {narrowed}")
+        os.environ.pop("COCOTB_TEST_FILTER")
+    try:
+        results = runner.test(
+            hdl_toplevel=top,
+            test_module=test_module,
+            build_dir=build_dir,
+            test_dir=test_dir or build_dir,
+            seed=seed,
+            testcase=testcase,
+            extra_env=env,
+            plusargs=plusargs,
+        )
+    finally:
+        if narrowed:
+            os.environ["COCOTB_TEST_FILTER"] = narrowed
+
+    # a module that fails to import runs no test and must not pass, and a run of named tests
+    # must run each of them
     cases = list(ElementTree.parse(results).getroot().iter("testcase"))
     if not cases:
         raise RuntimeError(f"{test_module}: no test ran, see {results}")
+    if testcase is not None:
+        asked = [testcase] if isinstance(testcase, str) else list(testcase)
+        missing = set(asked) - {case.get("name") for case in cases}
+        if missing:
+            raise RuntimeError(f"{test_module}: {', '.join(sorted(missing))} did not run, see {results}")
     return results

@@ -1,6 +1,8 @@
 from pathlib import Path
 
-from dv.common.runner import ROOT, run
+import pytest
+
+from dv.common.runner import ROOT, run, split_tests
 
 HERE = Path(__file__).parent
 RTL = ROOT / "rtl"
@@ -14,13 +16,15 @@ def reorder_sources():
     return [RTL / "thr_pkg.sv"] + [RTL / line for line in lines]
 
 
-def test_reorder():
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_reorder.py"))
+def test_reorder(name):
     run(
         "reorder",
         "tb_reorder",
         "cocotb_reorder",
         sources=reorder_sources() + [HERE / "tb_reorder.sv"],
         filelists=[COMMON_F],
+        testcase=name,
         module_dir=HERE,
         build_args=BUILD_ARGS,
     )

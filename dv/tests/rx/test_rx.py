@@ -2,7 +2,7 @@ from pathlib import Path
 
 import pytest
 
-from dv.common.runner import ROOT, run
+from dv.common.runner import ROOT, run, split_tests
 
 HERE = Path(__file__).parent
 RTL = ROOT / "rtl"
@@ -33,8 +33,9 @@ def test_rx_parser():
 
 
 
-def test_rx_contexts():
-    run_rx("cocotb_rx")
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_rx.py"))
+def test_rx_contexts(name):
+    run_rx("cocotb_rx", testcase=name)
 
 
 def test_rx_full_size():

@@ -1,6 +1,8 @@
 from pathlib import Path
 
-from dv.common.runner import ROOT, run
+import pytest
+
+from dv.common.runner import ROOT, run, split_tests
 
 HERE = Path(__file__).parent
 RTL = ROOT / "rtl"
@@ -12,7 +14,8 @@ def unit_sources(listing):
     return [RTL / line.strip() for line in (RTL / listing).read_text().splitlines() if line.strip()]
 
 
-def test_rxpath():
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_rxpath.py"))
+def test_rxpath(name):
     run(
         "rxpath_layout",
         "tb_rxpath",
@@ -21,6 +24,7 @@ def test_rxpath():
                  *unit_sources("reorder/thr_reorder.f"), HERE / "tb_rxpath.sv"],
         filelists=[RTL / "thr_common.f"],
         defines={"THR_LAYOUT_SIZE": 1},
+        testcase=name,
         module_dir=HERE,
         build_args=BUILD_ARGS,
     )

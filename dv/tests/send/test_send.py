@@ -1,11 +1,14 @@
 from pathlib import Path
 
-from dv.common.runner import RTL, read_filelist, run
+import pytest
+
+from dv.common.runner import RTL, read_filelist, run, split_tests
 
 HERE = Path(__file__).parent
 
 
-def test_send():
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_send.py"))
+def test_send(name):
     send_sources, _, _ = read_filelist(RTL / "send" / "thr_send.f")
     run(
         "send",
@@ -13,12 +16,14 @@ def test_send():
         "cocotb_send",
         filelists=[RTL / "thr_common.f"],
         sources=[RTL / "thr_pkg.sv", *send_sources],
+        testcase=name,
         module_dir=HERE,
         build_args=["-j", "2"],
     )
 
 
-def test_send_ctx_cases():
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_send_ctx_cases.py"))
+def test_send_ctx_cases(name):
     send_sources, _, _ = read_filelist(RTL / "send" / "thr_send.f")
     run(
         "send",
@@ -26,6 +31,7 @@ def test_send_ctx_cases():
         "cocotb_send_ctx_cases",
         filelists=[RTL / "thr_common.f"],
         sources=[RTL / "thr_pkg.sv", *send_sources],
+        testcase=name,
         module_dir=HERE,
         build_args=["-j", "2"],
     )

@@ -3,7 +3,7 @@ from pathlib import Path
 
 import pytest
 
-from dv.common.runner import BUILD, ROOT, run
+from dv.common.runner import BUILD, ROOT, run, split_tests
 
 HERE = Path(__file__).parent
 RTL = ROOT / "rtl"
@@ -31,8 +31,10 @@ def run_pair(module, layout=False, testcase=None, plusargs=(), extra_env=None, f
 
 
 # layout size
-def test_top_basic_layout():
-    run_pair("cocotb_top_basic", layout=True)
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_top_basic.py"))
+def test_top_basic_layout(name):
+    run_pair("cocotb_top_basic", layout=True, testcase=name,
+             folder=f"basic_layout_{name}" if name else None)
 
 
 def test_top_reset_layout():
