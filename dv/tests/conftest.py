@@ -53,8 +53,23 @@ def rank(nodeid):
 def pytest_collection_modifyitems(items):
     items.sort(key=lambda item: rank(item.nodeid))
 
+    # the items of a split unit module share its build, so the first of each goes ahead of
+    # the rest, and the workers build the units side by side instead of waiting on one
+    units = [item for item in items if rank(item.nodeid)[0] == 1]
+    seen, first, rest = set(), [], []
+    for item in units:
+        module = item.nodeid.split("[")[0]
+        (rest if module in seen else first).append(item)
+        seen.add(module)
+    start = items.index(units[0]) if units else 0
+    items[start:start + len(units)] = first + rest
+
     # xdist hands each worker two tests at the start, so the second build goes third, on
-    # another worker, and the shortest unit test waits behind the first build
-    units = [i for i, item in enumerate(items) if rank(item.nodeid)[0] == 1]
-    if len(items) > 3 and rank(items[1].nodeid)[0] == 0 and units:
-        items.insert(1, items.pop(units[-1]))
+    # another worker, and two short unit tests wait behind the two builds
+    builds = [item for item in items if rank(item.nodeid)[0] == 0]
+    if len(builds) == 2 and items[:2] == builds and len(first) > 2:
+        short = first[-2:]
+        for item in short:
+            items.remove(item)
+        items.insert(1, short[0])
+        items.insert(3, short[1])
