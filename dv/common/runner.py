@@ -23,8 +23,10 @@ if BUILD_JOBS:
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
 # optimization of the model's per-cycle code, given to its make through MAKEFLAGS in place of
-# Verilator's -Os: the full-size top ran 12% faster for about 3% more build time
-OPT_FAST = os.environ.get("THR_OPT_FAST", "-O2")
+# Verilator's -Os. A unit takes longer to build than to test, and -O1 built the resync unit in
+# a quarter of the CPU time of -O2, so -O1 is the default; a build whose tests run far longer
+# than it builds asks for -O2. THR_OPT_FAST sets one level for every build.
+OPT_FAST = os.environ.get("THR_OPT_FAST")
 
 VERILATOR_ARGS = [
     "--assert",
@@ -118,6 +120,7 @@ def run(
     test_dir=None,
     module_dir=None,
     plusargs=(),
+    opt_fast="-O1",
 ):
     """Build a unit and run one cocotb test module against it; returns the results file."""
     all_sources, includes, all_defines = [], [str(RTL)], {}
@@ -163,7 +166,7 @@ def run(
     with (build_dir.parent / f"{name}.lock").open("w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         makeflags = os.environ.get("MAKEFLAGS")
-        os.environ["MAKEFLAGS"] = f"OPT_FAST={OPT_FAST}"
+        os.environ["MAKEFLAGS"] = f"OPT_FAST={OPT_FAST or opt_fast}"
         try:
             runner.build(
                 sources=unique,

@@ -19,6 +19,8 @@ def test_holdback():
         module_dir=HERE,
         build_args=BUILD_ARGS + ["-O3"],
         extra_env={"THR_HOLDBACK_SCALE": os.environ.get("THR_HOLDBACK_SCALE", "1")},
+        # one long run, so its code is worth the longer build
+        opt_fast="-O2",
     )
 
 

@@ -27,6 +27,8 @@ def run_pair(module, layout=False, testcase=None, plusargs=(), extra_env=None, f
         module_dir=HERE,
         build_args=BUILD_ARGS,
         test_dir=BUILD / "sim" / name / "runs" / (folder or module),
+        # the tests of the top level run far longer than its build, and ran fastest at -O2
+        opt_fast="-O2",
     )
 
 
