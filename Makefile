@@ -7,6 +7,7 @@ TEAM_JOBS ?= 3
 COVERAGE_DATA := build/coverage/data
 TEAM_TESTS ?= dv/tests
 MUTANT_JOBS ?= 4
+FORMAL_JOBS ?= 1
 
 # the team simulator's part on a machine with fewer than 8 cores
 TEAM_SUBSET := $(filter-out dv/tests/top/,$(wildcard dv/tests/*/)) \
@@ -141,13 +142,13 @@ FORMAL_TASKS := fifo:depth4 fifo:depth3 err_log:count4 err_log:count3 err_log:co
 
 .PHONY: formal coverage coverage-report
 
+# FORMAL_JOBS tasks at a time; xargs fails when any task fails, after the others have run
 formal: | build
-	@for run in $(FORMAL_TASKS); do \
-	  file=$${run%%:*}; task=$${run##*:}; \
-	  (cd dv/formal && sby -f -d ../../build/formal/$${file}_$$task $$file.sby $$task) > build/formal-$${file}_$$task.log 2>&1; \
-	  tail -n 1 build/formal-$${file}_$$task.log; \
-	  grep -q 'DONE (PASS, rc=0)\|DONE (FAIL, rc=0)' build/formal-$${file}_$$task.log || exit 1; \
-	done
+	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -n 1 sh -c ' \
+	  file=$${0%%:*}; task=$${0##*:}; log=build/formal-$${file}_$$task.log; \
+	  (cd dv/formal && sby -f -d ../../build/formal/$${file}_$$task $$file.sby $$task) > $$log 2>&1; \
+	  tail -n 1 $$log; \
+	  grep -q "DONE (PASS, rc=0)\|DONE (FAIL, rc=0)" $$log'
 
 # coverage report of the last make test, in build/coverage/report
 coverage-report: | build
