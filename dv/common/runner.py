@@ -193,6 +193,8 @@ def run(
         if not re.search(narrowed, f"{test_module}.{testcase}"):
             pytest.skip(f"outside COCOTB_TEST_FILTER {narrowed}")
         os.environ.pop("COCOTB_TEST_FILTER")
+    # the runner's own filter for a name also takes every test whose name ends in it
+    exact = rf"^{re.escape(test_module)}\.{re.escape(testcase)}$" if isinstance(testcase, str) else None
     try:
         results = runner.test(
             hdl_toplevel=top,
@@ -200,7 +202,8 @@ def run(
             build_dir=build_dir,
             test_dir=test_dir or build_dir,
             seed=seed,
-            testcase=testcase,
+            testcase=None if exact else testcase,
+            test_filter=exact,
             extra_env=env,
             plusargs=plusargs,
         )
