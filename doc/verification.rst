@@ -1795,19 +1795,68 @@ prints its start time in seconds from the end of the installs.
 
 On a machine with 8 cores or more, ``make test`` starts first with six workers, because the
 full-size top-level build and the top-level tests that wait for it are the longest chain. Lint,
-elaboration and the proofs run beside it, then ``make test-team`` (two workers) and ``make
-mutants`` (two at a time) start beside the rest of the test run, and ``make coverage-report``
-follows the test run. On a smaller machine
+elaboration and the proofs (three tasks at a time, ``FORMAL_JOBS``) run beside it, then ``make
+test-team`` (two workers) and ``make mutants`` (two at a time) start beside the rest of the test
+run, and ``make coverage-report`` follows the test run. On a smaller machine
 the steps run one after another, with as many workers as cores, and the team simulator runs
 ``TEAM_SUBSET`` (the unit directories and the two layout-size top-level tests) instead of the
 whole suite.
 
+On Verilator the long test modules (the basic, corner and model-case modules of the top level
+at both sizes, and the send, resync, receive-path, reorder and receive-context units) run as
+one pytest item per cocotb test, given by ``split_tests`` in ``dv/common/runner.py``. Every
+cocotb test seeds its random generators from the run seed and its own name, and each one
+begins with the start-up of its bench, so a test run alone gets the same stimulus as in the
+whole module.
+The items of one build wait for its first item to build it. The team simulator compiles for
+every item, so there each module stays one item. The recovery and throughput modules stay
+whole on both simulators, because each writes one results table for all of its tests.
+
 Pytest gets the tests in the order of ``dv/tests/conftest.py`` and hands them to the workers
 one at a time (``--maxschedchunk 1``). A short full-size top-level test comes first and a
-layout-size one third, so that xdist's first batch of two tests per worker starts the two
-top-level builds on different workers at once; the unit tests, longest first, run while they
-build, and the top-level tests follow, longest first. ``make test`` and ``make test-team``
-write per-test times to ``build/test-report.xml`` and ``build/test-team-report.xml``.
+layout-size one third, with a short unit test behind each, so that xdist's first batch of two
+tests per worker starts the two top-level builds on different workers at once. The unit tests
+run while they build, the first item of each unit build ahead of the rest so that the units
+build side by side, and the top-level tests follow, longest first by the times in the
+conftest. ``make test`` and ``make test-team`` write per-test times to
+``build/test-report.xml`` and ``build/test-team-report.xml``.
+
+The models' per-cycle code is compiled at ``-O1`` for the units, because most of the time of
+the resync unit went to its build, and at ``-O2`` for the top level and the holdback unit,
+whose tests run far longer than their builds. Line and cover-point coverage stay on for every Verilator test, as do
+``--x-assign unique`` and ``--x-initial unique``. The measurements behind these choices were
+taken one pair at a time on the shared 8-core machine, with both runs of a pair started
+together:
+
+===================================================== =========================================
+Measurement                                           Result
+===================================================== =========================================
+Full-size top, ``-Os`` and ``-O2``, build and         1,273 and 1,297 CPU seconds; the test
+``test_top_full_size`` (load average 20 to 30)        took 59.8 and 52.9 s (14,051 cycles, 235
+                                                      and 266 cycles a second)
+Full-size top at ``-O1``, the same run                467 CPU seconds, the test 51.4 s (load
+                                                      average 12 to 15)
+``test_all_cores``, ``-O1`` against ``-O2`` build     62.3 and 43.3 CPU seconds (load average 15)
+``test_all_cores`` at ``-O1``, without and with       57.0 and 67.0 CPU seconds (load average 35
+coverage                                              to 40); the build took about 17% more
+Resync unit, the whole make at ``-O1`` and ``-O2``    103 and 392 CPU seconds
+Resync unit, one item at ``-Os`` against twelve at    595 and 622 s (load average 22 to 30);
+``-O2``, one worker                                   the first item with the build 568 s
+Python share of ``test_unicast_multicast``, full      7.5 of 47 CPU seconds (cProfile through
+size (10,076 cycles)                                  ``COCOTB_ENABLE_PROFILING``)
+Bring-up of the full-size pair alone (``bring_up``)   5,519 cycles, 19.8 s (load average 33)
+``test_knockout`` at ``-O1`` and ``-O2``, build and   42.9 and 42.7 CPU seconds, the test 3.7
+test                                                  and 2.8 s (load average 38)
+===================================================== =========================================
+
+The model, not the Python testbench, takes most of the time of a top-level test: about 84%
+of ``test_unicast_multicast``, of which the cycle loop of the pair bench (``_run``, the router
+model and the link inputs) is the largest Python part. Every top-level test begins with the
+bring-up of the pair (reset, configuration, the wait until both pairs are up and the first
+tick), which is more than half of the cycles of a short test such as
+``test_unicast_multicast``; a test split off its module keeps the bring-up it had. The build of
+a unit is mostly the compile of its model's per-cycle code, which is why units build at
+``-O1``.
 
 Two-core run
 ~~~~~~~~~~~~

@@ -50,7 +50,12 @@ team simulator (two workers) and the mutants (two at a time) follow beside
 the rest of it. With fewer cores the steps run one after another and the
 team simulator runs only the unit directories and the two layout-size
 top-level tests (`TEAM_SUBSET` in the Makefile), not the full-size top
-level. The order of the tests is set in `dv/tests/conftest.py`, and
+level. On Verilator the long test modules run as one pytest item a
+cocotb test (`split_tests` in `dv/common/runner.py`), so that the workers
+share them out; the team simulator compiles for every item, so there a
+module stays one item. The per-cycle code of the Verilator models is
+compiled at `-O2` instead of Verilator's `-Os` (`THR_OPT_FAST` sets
+another level). The order of the tests is set in `dv/tests/conftest.py`, and
 `python3 dv/common/schedule.py build/test-report.xml -n 4 6` replays the
 times of the last run on a number of workers in that order (a model of the
 scheduler, not a measurement). A whole run on 2 cores took 81.8 minutes
@@ -60,7 +65,7 @@ at 2570ff5 (verification chapter, CI).
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size and layout-size builds |
 | `make elab` | The synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs at small sizes: the FIFO, the error log, the transmit credit counters, the reorder block lists, the ingress queue, the assembler's input window and packets, the send window, the on-wheel bit, the timer wheel's lists and the retransmit slot states |
+| `make formal` | SymbiYosys proofs at small sizes: the FIFO, the error log, the transmit credit counters, the reorder block lists, the ingress queue, the assembler's input window and packets, the send window, the on-wheel bit, the timer wheel's lists and the retransmit slot states, `FORMAL_JOBS` tasks at a time (one by default, three in CI on 8 cores) |
 | `make test` | Unit, receive-path and top-level cocotb tests on Verilator, fixed seeds, assertions on, four workers, built with line, branch and cover-point coverage; the top level runs at full size with a layout-size subset |
 | `make coverage-report` | The coverage report of the last `make test`: fails below 90% of lines or of branches, on an RTL file without data, or when that run failed or did not finish |
 | `make coverage` | `make test`, then `make coverage-report` |
@@ -510,20 +515,34 @@ test.
   its timers are free, so it cannot show a stop that needs pauses to
   follow each other at set times.
 - CI time: the full `.ci/run` of 2570ff5 on 2 cores passed in 81.8
-  minutes against the 120-minute limit (`make test` 55.8 minutes, the
-  mutants 19.1, the team simulator's subset 5.5), on two cores kept free
-  while the rest of the machine ran at a load average of 30 to 38. The
-  8-core machine's run of 18b1213 took 1,601 s with four test workers. CI
-  now gives `make test` six workers on 8 cores, which the replay of the
-  two-core run's test times puts 12% to 32% below four workers; no 8-core
-  run has shown it yet, and the replay leaves out the team simulator and
-  the mutants that run beside the tests. On 8 cores the first CI run of
-  19a1fa4 took 2,573 s for `make test` alone (six workers, 120 tests,
-  with the team simulator and the mutants beside it from 716 s), so the
-  whole run misses the 30-minute aim: the memory error cases at more
-  seeds and hit points and the new reasoned cases are the growth. That
-  run failed on two bench faults fixed since (the multicast and send
-  benches), and the two-core time was not measured again.
+  minutes against the 120-minute limit, and the 8-core CI run of 19a1fa4
+  took 3,254 s against the 30-minute aim, with 13,981 s of test time in
+  122 items (test_top_corner alone 1,767 s). Since then the long modules
+  run as one item a cocotb test (253 items), the first item of each
+  unit build goes ahead of the rest, the units build at `-O1` and the
+  top level at `-O2`, and the proofs run three at a time on 8 cores. The
+  measurements behind these steps are in the verification chapter (CI).
+  A fresh-clone `.ci/run` of 8a6ac32 on the shared 8-core machine, at a
+  load average of 30 to 44 from other work, did not finish in the time
+  it was given. Lint, elaboration and the proofs took 849 s (1,063 s with
+  the proofs one at a time in a run started 24 minutes earlier), and
+  `make mutants` 22.0 minutes at two jobs with 30 of 30 passing. After
+  36 minutes `make test` had finished 17 unit runs with no failure, and
+  each compile of the two top-level builds had had 100 CPU seconds of
+  the 250 or more that it needs. The replay of a whole new test report
+  with `dv/common/schedule.py` on 6 and 2 workers and a two-core run were
+  not made, so whether the 8-core run now stays under 30 minutes is not
+  shown.
+- CI time, known costs left: every top-level test starts with the
+  bring-up of the pair, 5,519 cycles at full size, more than half of a
+  short test; at the start of `make test` on 8 cores each of the six
+  workers builds with four compile jobs, so the machine is oversubscribed
+  until the builds end; the recovery and throughput modules stay whole
+  because each writes one results table for all of its tests; the replay
+  of `dv/common/schedule.py` models the two top-level builds but not the
+  unit builds that split items share. The mutant table still names whole
+  test modules; the judge stops at the first failing item (`-x`), which
+  is the first killing test in the file's order, not the shortest one.
 - Coverage comes from `make test`, over the unit, receive-path and
   top-level tests together, and `make coverage-report` (in CI) checks it
   (99.6% of lines, 99.1% of branches in the run of 18b1213). Five cover
