@@ -528,8 +528,9 @@ test.
   the proofs one at a time in a run started 24 minutes earlier), and
   `make mutants` 22.0 minutes at two jobs with 30 of 30 passing. After
   36 minutes `make test` had finished 17 unit runs with no failure, and
-  each compile of the two top-level builds had had 100 CPU seconds of
-  the 250 or more that it needs. The replay of a whole new test report
+  each compile of the two top-level builds had had about 100 CPU
+  seconds, where one such compile took 356 CPU seconds at `-Os` in the
+  separate measurement. The replay of a whole new test report
   with `dv/common/schedule.py` on 6 and 2 workers and a two-core run were
   not made, so whether the 8-core run now stays under 30 minutes is not
   shown.
