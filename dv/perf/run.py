@@ -6,7 +6,7 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
-from dv.common.runner import BUILD, ROOT, run
+from dv.common.runner import ROOT, run
 
 HERE = Path(__file__).parent
 NAME = "perf_pair_layout"
@@ -14,12 +14,12 @@ NAME = "perf_pair_layout"
 
 def main():
     sys.path[:0] = [str(ROOT), str(HERE)]
-    run(NAME, "tb_pair", "cocotb_perf_probe",
+    report = run(NAME, "tb_pair", "cocotb_perf_probe",
         sources=[ROOT / "dv/tests/top/tb_pair.sv", HERE / "thr_perf_mon.sv", HERE / "thr_perf_bind.sv"],
         filelists=[ROOT / "rtl/thr_layout.f"], defines={"THR_LAYOUT_SIZE": 1},
         testcase=sys.argv[1] if len(sys.argv) > 1 else None,
         extra_env={"THR_LAYOUT": "1"}, module_dir=HERE, build_args=["-j", "4"])
-    results = ElementTree.parse(BUILD / "sim" / NAME / "results.xml").getroot()
+    results = ElementTree.parse(report).getroot()
     failed = [c.get("name") for c in results.iter("testcase")
               if c.find("failure") is not None or c.find("error") is not None]
     if failed:
