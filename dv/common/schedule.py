@@ -10,6 +10,9 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT))
+
+from dv.common.runner import declared_tests  # noqa: E402
 
 
 def read_times(report):
@@ -21,10 +24,14 @@ def read_times(report):
 
 
 def build_of(nodeid):
-    """The build folder an item shares with others, or None for a build of its own."""
-    if "/top/" not in nodeid:
-        return None
-    return "top_pair_layout" if "_layout" in nodeid else "top_pair_full"
+    """The build folder an item shares with others, or None for a build of its own. The items
+    of a split unit module (one a cocotb test of its folder) share the module's build."""
+    if "/top/" in nodeid:
+        return "top_pair_layout" if "_layout" in nodeid else "top_pair_full"
+    item, _, param = nodeid.partition("[")
+    folder = ROOT / "dv" / "tests" / Path(item.split("::")[0]).relative_to("dv/tests").parent
+    names = {name for module in folder.glob("cocotb_*.py") for name in declared_tests(module)}
+    return item if param.rstrip("]") in names else None
 
 
 def collect(tests):
