@@ -535,15 +535,14 @@ test.
   not made, so whether the 8-core run now stays under 30 minutes is not
   shown.
 - CI time, known costs left: every top-level test starts with the
-  bring-up of the pair, 5,519 cycles at full size, more than half of a
-  short test; at the start of `make test` on 8 cores each of the six
-  workers builds with four compile jobs, so the machine is oversubscribed
-  until the builds end; the recovery and throughput modules stay whole
-  because each writes one results table for all of its tests; the replay
-  of `dv/common/schedule.py` models the two top-level builds but not the
-  unit builds that split items share. The mutant table still names whole
-  test modules; the judge stops at the first failing item (`-x`), which
-  is the first killing test in the file's order, not the shortest one.
+  bring-up of the pair, 5,519 cycles at full size, which is more than
+  half of a short test. At the start of `make test` on 8 cores each of
+  the six workers builds with four compile jobs, so the machine is
+  oversubscribed until the builds end. The recovery and throughput
+  modules stay whole, because each writes one results table for all of
+  its tests. The mutant table still names whole test modules, and the
+  judge stops at the first failing item (`-x`), which is the first
+  killing test in the order of the file and not always the shortest.
 - Coverage comes from `make test`, over the unit, receive-path and
   top-level tests together, and `make coverage-report` (in CI) checks it
   (99.6% of lines, 99.1% of branches in the run of 18b1213). Five cover
