@@ -1845,6 +1845,8 @@ Resync unit, one item at ``-Os`` against twelve at    595 and 622 s (load averag
 Python share of ``test_unicast_multicast``, full      7.5 of 47 CPU seconds (cProfile through
 size (10,076 cycles)                                  ``COCOTB_ENABLE_PROFILING``)
 Bring-up of the full-size pair alone (``bring_up``)   5,519 cycles, 19.8 s (load average 33)
+``test_top_reset_layout`` in a CI run, layout size    10,502 cycles in 190 s, 55 cycles a second
+                                                      (load average 25 to 40)
 ``test_knockout`` at ``-O1`` and ``-O2``, build and   42.9 and 42.7 CPU seconds, the test 3.7
 test                                                  and 2.8 s (load average 38)
 ===================================================== =========================================

@@ -527,10 +527,12 @@ test.
   it was given. Lint, elaboration and the proofs took 849 s (1,063 s with
   the proofs one at a time in a run started 24 minutes earlier), and
   `make mutants` 22.0 minutes at two jobs with 30 of 30 passing. After
-  36 minutes `make test` had finished 17 unit runs with no failure, and
-  each compile of the two top-level builds had had about 100 CPU
-  seconds, where one such compile took 356 CPU seconds at `-Os` in the
-  separate measurement. The replay of a whole new test report
+  53 minutes `make test` had finished 88 runs with no failure, the
+  layout-size build among them, while the full-size build was still
+  compiling, and the team simulator had finished 79 of its 122 items
+  with no failure. After 36 minutes each compile of the two top-level
+  builds had had about 100 CPU seconds, where one such compile took 356
+  CPU seconds at `-Os` in the separate measurement. The replay of a whole new test report
   with `dv/common/schedule.py` on 6 and 2 workers and a two-core run were
   not made, so whether the 8-core run now stays under 30 minutes is not
   shown.
