@@ -527,10 +527,9 @@ test.
   it was given. Lint, elaboration and the proofs took 849 s (1,063 s with
   the proofs one at a time in a run started 24 minutes earlier), and
   `make mutants` 22.0 minutes at two jobs with 30 of 30 passing. After
-  53 minutes `make test` had finished 88 runs with no failure, the
-  layout-size build among them, while the full-size build was still
-  compiling, and the team simulator had finished 79 of its 122 items
-  with no failure. After 36 minutes each compile of the two top-level
+  60 minutes `make test` had finished 150 cocotb runs with no failure,
+  and its full-size build had just ended, and the team simulator had
+  passed 100 of its 122 items. The run was then stopped. After 36 minutes each compile of the two top-level
   builds had had about 100 CPU seconds, where one such compile took 356
   CPU seconds at `-Os` in the separate measurement. The replay of a whole new test report
   with `dv/common/schedule.py` on 6 and 2 workers and a two-core run were
