@@ -3,7 +3,7 @@ from pathlib import Path
 
 import pytest
 
-from dv.common.runner import BUILD, ROOT, run
+from dv.common.runner import BUILD, ROOT, run, split_tests
 
 HERE = Path(__file__).parent
 RTL = ROOT / "rtl"
@@ -27,12 +27,16 @@ def run_pair(module, layout=False, testcase=None, plusargs=(), extra_env=None, f
         module_dir=HERE,
         build_args=BUILD_ARGS,
         test_dir=BUILD / "sim" / name / "runs" / (folder or module),
+        # the tests of the top level run far longer than its build, and ran fastest at -O2
+        opt_fast="-O2",
     )
 
 
 # layout size
-def test_top_basic_layout():
-    run_pair("cocotb_top_basic", layout=True)
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_top_basic.py"))
+def test_top_basic_layout(name):
+    run_pair("cocotb_top_basic", layout=True, testcase=name,
+             folder=f"basic_layout_{name}" if name else None)
 
 
 def test_top_reset_layout():
