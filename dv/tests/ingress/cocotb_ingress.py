@@ -620,22 +620,21 @@ def between_entries(env):
     return worst
 
 
-@cocotb.test()
-async def alternating_offers_starvation(dut):
-    """Even ports raise offers only in even cycles and odd ports only in odd cycles, and the read
-    side takes two entries in every other cycle, so credits come to one parity of sets. Every
-    port must still be served, within the wait bound."""
-    env = await setup(dut, 20)
+async def phased_offers(dut, seed, period, cycles):
+    """Port c raises offers only in cycles c modulo period and the read side takes two entries in
+    every period-th cycle, so the credits come to one set in period. Returns the environment, the
+    most entries of other ports between two of one port, and the waits of the ports."""
+    env = await setup(dut, seed)
 
     def offer(env):
         for c in range(env.n):
-            if c % 2 == env.cycle % 2 and not (env.valid >> c) & 1:
+            if c % period == env.cycle % period and not (env.valid >> c) & 1:
                 env.valid |= 1 << c
                 env.data[c] = env.random_event()
 
     env.offer = offer
-    env.ready_policy = lambda: 3 if env.cycle % 2 == 0 else 0
-    await env.run(4000)
+    env.ready_policy = lambda: 3 if env.cycle % period == 0 else 0
+    await env.run(cycles)
     waits = list(env.ready_low)
     await env.drain()
     counts = [env.port_out.count(c) for c in range(env.n)]
@@ -645,6 +644,14 @@ async def alternating_offers_starvation(dut):
         counts, worst, env.max_ready_low,
     )
     assert min(counts) > 0, f"ports never served: {[c for c in range(env.n) if not counts[c]]}"
+    return env, worst, waits
+
+
+@cocotb.test()
+async def alternating_offers_starvation(dut):
+    """Even ports offer in even cycles and odd ports in odd cycles, and the read side takes two
+    entries in every other cycle. Every port must still be served, within the wait bound."""
+    env, worst, waits = await phased_offers(dut, 20, 2, 4000)
     # A waiting register is taken after at most 2 (n - 1) other grants. A port of this pattern
     # offers again up to four cycles after its take, in which at most eight more entries can be
     # granted. At one entry per cycle on average that is also the bound in cycles.
@@ -654,29 +661,9 @@ async def alternating_offers_starvation(dut):
 
 @cocotb.test()
 async def third_cycle_offers_starvation(dut):
-    """Port c raises offers only in cycles c modulo 3, and the read side takes two entries in
-    every third cycle, so credits come to one set in three. Every port must be served within the
-    wait bound."""
-    env = await setup(dut, 23)
-
-    def offer(env):
-        for c in range(env.n):
-            if c % 3 == env.cycle % 3 and not (env.valid >> c) & 1:
-                env.valid |= 1 << c
-                env.data[c] = env.random_event()
-
-    env.offer = offer
-    env.ready_policy = lambda: 3 if env.cycle % 3 == 0 else 0
-    await env.run(6000)
-    waits = list(env.ready_low)
-    await env.drain()
-    counts = [env.port_out.count(c) for c in range(env.n)]
-    worst = between_entries(env)
-    dut._log.info(
-        "entries per port %s, most other entries between two of one port %d, longest wait %d cycles",
-        counts, worst, env.max_ready_low,
-    )
-    assert min(counts) > 0, f"ports never served: {[c for c in range(env.n) if not counts[c]]}"
+    """Port c offers in cycles c modulo 3, and the read side takes two entries in every third
+    cycle. Every port must be served within the wait bound."""
+    env, worst, waits = await phased_offers(dut, 23, 3, 6000)
     # As above, with a port offering again up to six cycles after its take, in which at most
     # eight more entries can be granted at two in three cycles. Entries leave at two per three
     # cycles, which gives the bound in cycles.

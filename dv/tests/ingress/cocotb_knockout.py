@@ -60,13 +60,7 @@ async def knockout_against_round_robin(dut):
     outputs = len(dut.win_valid_o)
     index_w = (inputs - 1).bit_length()
     rng = random.Random(21)
-    Clock(dut.clk_i, 2, unit="ns").start(start_high=False)
-    dut.rst_ni.value = 0
-    dut.request_i.value = 0
-    dut.limit_i.value = 0
-    await FallingEdge(dut.clk_i)
-    await FallingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
+    await reset(dut)
 
     model = TwoStageKnockout(inputs, outputs)
     last = None

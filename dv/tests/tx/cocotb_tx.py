@@ -25,16 +25,21 @@ async def drain(bench, limit=3000, quiet=60):
     bench.error("traffic did not drain")
 
 
-@cocotb.test()
-async def framer_fields(dut):
-    """Every header field and CRC, pair epochs, dead and uncorrectable slots, random latencies."""
-    bench = Bench(dut, seed=11)
-    bench.pair_epoch = [bench.rng.randrange(16) for _ in range(bench.num_ep)]
+def random_latencies(bench):
+    """Random latencies of the slot reads and a busy link, as the send side and router give."""
     bench.info_lat = (1, 4)
     bench.flit_lat = (1, 6)
     bench.req_ready_prob = 0.7
     bench.flit_gap_prob = 0.1
     bench.credit_delay = (3, 30)
+
+
+@cocotb.test()
+async def framer_fields(dut):
+    """Every header field and CRC, pair epochs, dead and uncorrectable slots, random latencies."""
+    bench = Bench(dut, seed=11)
+    bench.pair_epoch = [bench.rng.randrange(16) for _ in range(bench.num_ep)]
+    random_latencies(bench)
     await bench.start()
     rng = bench.rng
     dead, ecc = [], []
@@ -742,11 +747,7 @@ async def pair_down_random(dut):
     Every data packet leaves with its pair up on one epoch from its read to its grant, and
     every packet whose pair did not change after it was queued is sent."""
     bench = Bench(dut, seed=33)
-    bench.info_lat = (1, 4)
-    bench.flit_lat = (1, 6)
-    bench.req_ready_prob = 0.7
-    bench.flit_gap_prob = 0.1
-    bench.credit_delay = (3, 30)
+    random_latencies(bench)
     await bench.start()
     rng = bench.rng
     peers = [3, 9, 30]
