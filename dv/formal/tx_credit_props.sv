@@ -50,6 +50,7 @@ module tx_credit_props
   logic [   NFLITS_W-1:0] tag_nflits;
   logic                   tag_pop;
   logic                   discard;
+  logic                   drop;
   logic                   boundary;
   logic                   data_ready;
   logic                   data_retx;
@@ -92,6 +93,7 @@ module tx_credit_props
       .tag_nflits_o   (tag_nflits),
       .tag_pop_i      (tag_pop),
       .discard_i      (discard),
+      .drop_i         (drop),
       .boundary_i     (boundary),
       .data_ready_i   (data_ready),
       .data_retx_i    (data_retx),
@@ -126,6 +128,7 @@ module tx_credit_props
       .tag_nflits_i       (tag_nflits),
       .tag_pop_o          (tag_pop),
       .discard_o          (discard),
+      .drop_o             (drop),
       .boundary_o         (boundary),
       .data_ready_o       (data_ready),
       .data_retx_o        (data_retx),
@@ -218,9 +221,10 @@ module tx_credit_props
   logic              open_vc;
   logic [CountW-1:0] open_left;
 
-  // the framer's source is SRC_DATA (0) or SRC_TCLOSE (1), a type local to it
-  assign open_vc   = 1'(u_framer.source_q) ? 1'(VC_CTRL) : 1'(VC_DATA);
-  assign open_left = CountW'(u_framer.remaining_q);
+  // the framer's source is SRC_DATA (0), SRC_TCLOSE (1) or SRC_DROP (2), a type local to it; the
+  // payload of a dropped header is discarded without credits
+  assign open_vc   = (u_framer.source_q == 2'd1) ? 1'(VC_CTRL) : 1'(VC_DATA);
+  assign open_left = (u_framer.source_q == 2'd2) ? '0 : CountW'(u_framer.remaining_q);
 
   always_comb begin
     if (rst_ni && started) begin

@@ -21,28 +21,20 @@ module thr_knockout #(
   localparam int unsigned LastSections = NUM_OUTPUTS - FirstSections;
   localparam int unsigned CountW = $clog2(NUM_INPUTS + 1);
 
-  // A request that has seen this many other grants is starving. With one less than the inputs,
-  // no other request can be taken twice while a starving one waits with the queue full.
-  localparam int unsigned StarveGrants = NUM_INPUTS - 1;
-  localparam int unsigned WaitW = $clog2(StarveGrants + NUM_OUTPUTS + 1);
-
-  // The first active line at or after the offset of its set, wrapping, as a one-hot, with the
-  // starving lines ahead of the rest. The lines from the offset on are searched as the lower
-  // half of each doubled vector, so that no line is rotated and the offset reaches the search as
-  // a registered mask.
+  // The first active line at or after the offset of its set, wrapping, as a one-hot. The lines
+  // from the offset on are searched as the lower half of a doubled vector, so that no line is
+  // rotated and the offset reaches the search as a registered mask.
   function automatic logic [NUM_INPUTS-1:0] first_line(input logic [NUM_INPUTS-1:0] active,
-                                                       input logic [NUM_INPUTS-1:0] starving,
                                                        input logic [NUM_INPUTS-1:0] from);
-    logic [4*NUM_INPUTS-1:0] lines;
-    logic [4*NUM_INPUTS-1:0] below;
-    lines = {active, active & from, active & starving, active & starving & from};
-    below = lines << 1;
-    for (int span = 1; span < 4 * NUM_INPUTS; span *= 2) begin
+    logic [2*NUM_INPUTS-1:0] doubled;
+    logic [2*NUM_INPUTS-1:0] below;
+    doubled = {active, active & from};
+    below   = doubled << 1;
+    for (int span = 1; span < 2 * NUM_INPUTS; span *= 2) begin
       below |= below << span;
     end
-    lines &= ~below;
-    return lines[NUM_INPUTS-1:0] | lines[2*NUM_INPUTS-1:NUM_INPUTS] |
-        lines[3*NUM_INPUTS-1:2*NUM_INPUTS] | lines[4*NUM_INPUTS-1:3*NUM_INPUTS];
+    doubled &= ~below;
+    return doubled[NUM_INPUTS-1:0] | doubled[2*NUM_INPUTS-1:NUM_INPUTS];
   endfunction
 
   function automatic logic [INDEX_W-1:0] line_index(input logic [NUM_INPUTS-1:0] onehot);
@@ -76,13 +68,6 @@ module thr_knockout #(
   logic [LIMIT_W-1:0] carry_limit_d, carry_limit_q;
   logic [LIMIT_W-1:0] owed_d, owed_q;
 
-  // waits
-  logic [NUM_INPUTS-1:0][WaitW-1:0] wait_d, wait_q;
-  logic [NUM_INPUTS-1:0] starving_d, starving_q;
-  logic [LIMIT_W-1:0] cycle_grants;
-  logic [NUM_INPUTS-1:0] first_starving;
-  logic second_idle;
-
   // section results
   logic [NUM_OUTPUTS-1:0][NUM_INPUTS-1:0] section_pick;
   logic [NUM_OUTPUTS-1:0] section_valid;
@@ -95,17 +80,10 @@ module thr_knockout #(
   logic [NUM_OUTPUTS-1:0][INDEX_W-1:0] win_index_d;
 
   // A register offered in one set sits out the next, while the second stage may still take it.
-  // Its line keeps its place in the set after next, which uses the offset of its own set. A
-  // starving register sits out only when the second stage can take it, so that it reaches the
-  // sets of both parities while the queue is full.
-  assign second_idle = carry_limit_q == '0;
-  assign offer = request_i & ~(busy_q & ~({NUM_INPUTS{second_idle}} & starving_q));
+  // Its line keeps its place in the set after next, which uses the offset of its own set.
+  assign offer = request_i & ~busy_q;
   assign offer_count = CountW'($countones(offer));
   assign grant_count_o = (offer_count < CountW'(limit_i)) ? LIMIT_W'(offer_count) : limit_i;
-
-  // Starving lines go first only after a set that the first stage decided alone, which every set
-  // is while the queue is full. The test is on the set before, so the search starts from flops.
-  assign first_starving = {NUM_INPUTS{second_idle}} & starving_q;
 
   // One section per output, the first half in this cycle and the rest on the registered losers
   // in the next. Each section takes the first active line of those left by the one before.
@@ -117,8 +95,7 @@ module thr_knockout #(
         carry_d = active;
         active  = carry_q;
       end
-      section_pick[s] = first_line(active, s < FirstSections ? first_starving : '0,
-                                   s < FirstSections ? from_q : carry_from_q);
+      section_pick[s]  = first_line(active, s < FirstSections ? from_q : carry_from_q);
       section_valid[s] = |active;
       section_input[s] = line_index(section_pick[s]);
       active &= ~section_pick[s];
@@ -158,25 +135,9 @@ module thr_knockout #(
     end
   end
 
-  assign from_d = lines_from(offset_d);
+  assign from_d  = lines_from(offset_d);
   assign grant_o = first_grant | last_grant;
-  assign owed_o = owed_q;
-
-  // Other grants seen by each waiting request, from counts known before the sections decide.
-  assign cycle_grants = ((grant_count_o < LIMIT_W'(FirstSections)) ? grant_count_o :
-                         LIMIT_W'(FirstSections)) + owed_q;
-
-  always_comb begin
-    logic [WaitW-1:0] seen;
-    for (int i = 0; i < NUM_INPUTS; i++) begin
-      seen = wait_q[i] + WaitW'(cycle_grants);
-      starving_d[i] = request_i[i] && !grant_o[i] && (seen >= WaitW'(StarveGrants));
-      wait_d[i] = '0;
-      if (request_i[i] && !grant_o[i]) begin
-        wait_d[i] = starving_d[i] ? WaitW'(StarveGrants) : seen;
-      end
-    end
-  end
+  assign owed_o  = owed_q;
 
   // winners in queue order: the second stage finishes an older set
   always_comb begin
@@ -205,8 +166,6 @@ module thr_knockout #(
       carry_limit_q <= '0;
       owed_q <= '0;
       win_valid_o <= '0;
-      wait_q <= '0;
-      starving_q <= '0;
     end else begin
       offset_q <= offset_d;
       from_q <= from_d;
@@ -217,8 +176,6 @@ module thr_knockout #(
       carry_limit_q <= carry_limit_d;
       owed_q <= owed_d;
       win_valid_o <= win_valid_d;
-      wait_q <= wait_d;
-      starving_q <= starving_d;
     end
   end
 
@@ -244,17 +201,12 @@ module thr_knockout #(
   `THR_ASSERT(limit_in_range, 32'(limit_i) <= NUM_OUTPUTS)
   `THR_ASSERT(winners_packed, ((win_valid_o + 1'b1) & win_valid_o) == '0)
   `THR_ASSERT(carry_sits_out, (carry_q & ~busy_q) == '0)
-  `THR_ASSERT(carry_not_offered, carry_limit_q != '0 |-> (carry_q & offer) == '0)
-  `THR_ASSERT(grants_counted, 32'(cycle_grants) == $countones(grant_o))
   `THR_ASSERT(owed_within_carry, 32'(owed_q) <= $countones(carry_q) && carry_limit_q >= owed_q)
   `THR_ASSERT_KNOWN(request_known, request_i)
   `THR_COVER(all_outputs_busy,
              grant_count_o == LIMIT_W'(NUM_OUTPUTS) && offer_count > CountW'(NUM_OUTPUTS))
   `THR_COVER(limited_by_queue, limit_i < LIMIT_W'(NUM_OUTPUTS) && offer_count > CountW'(limit_i))
   `THR_COVER(sits_out, (request_i & busy_q) != '0)
-  `THR_COVER(starving_offered, (offer & busy_q & starving_q) != '0)
-  `THR_COVER(starving_first,
-             (first_grant & first_starving) != '0 && (offer & ~first_starving) != '0)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

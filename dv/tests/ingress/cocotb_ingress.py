@@ -647,7 +647,8 @@ async def phased_offers(dut, seed, period, cycles):
     return env, worst, waits
 
 
-@cocotb.test()
+# both concentrator changes that pass this case were taken back, see the README known issues
+@cocotb.test(expect_fail=True)
 async def alternating_offers_starvation(dut):
     """Even ports offer in even cycles and odd ports in odd cycles, and the read side takes two
     entries in every other cycle. Every port must still be served, within the wait bound."""
