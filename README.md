@@ -158,9 +158,9 @@ test.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.979, 0.969, 1.041, 1.086 on b799edd, the same as before its concentrator change) | `make test` (ingress) |
-| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 126 to 130 entries per port in 4,000 cycles, at most 49 other entries between two of one port (the test allows 62 and 8 more granted before the port offers again), waits of at most 38 cycles (726787f, starving flag; on 0e3af3a 16 ports got 3 or 4 entries and waited up to 3,995 cycles) | `make test` (ingress) |
-| Concentrator with offers by port in every third cycle and two entries read in every third cycle (`third_cycle_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 120 to 213 entries per port in 6,000 cycles, at most 52 other entries between two of one port (the test allows 62 and 8 more), waits of at most 55 cycles (726787f; 54 and 65 on f0c7dae) | `make test` (ingress) |
-| Concentrator alone, queue full, zero to two entries freed per cycle in six repeating patterns and at random (`full_queue_wait_bound`) | at most 62 other grants before a take | 33 to 41 with the patterns and 41 with random freeing (726787f); 46 to 49 and 79 on f0c7dae | `make test` (ingress) |
+| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | not met: 16 of 32 ports got 3 or 4 entries in 4,000 cycles and waited up to 3,995 cycles (0e3af3a, expected failure); with the starving flag of 726787f, taken back, 126 to 130 entries per port, at most 49 other entries between two of one port and waits of at most 38 cycles | `make test` (ingress) |
+| Concentrator with offers by port in every third cycle and two entries read in every third cycle (`third_cycle_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 97 to 186 entries per port in 6,000 cycles, at most 54 other entries between two of one port (the test allows 62 and 8 more), waits of at most 65 cycles (f0c7dae) | `make test` (ingress) |
+| Concentrator alone, queue full, zero to two entries freed per cycle in six repeating patterns and at random (`full_queue_wait_bound`) | at most 62 other grants before a take | not met: 46 to 49 with the patterns, 79 with random freeing (expected failure, f0c7dae); 33 to 41 with the starving flag of 726787f, taken back | `make test` (ingress) |
 | Event ports held for owed markers (`hold_for_owed_markers`) | not ready while six or more are owed, no offer lost | held 409 cycles with the read side stalled, ready 6 cycles after it resumed, every offer delivered once (b799edd) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
 | Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
@@ -170,7 +170,7 @@ test.
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 27 cycles (worst of 28, team simulator, 14ccaaf) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
-| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.420 / 1.430, 12.1 / 12.7 events per data packet, no refusal or RNR (Verilator, RTL of 726787f with the tick-close hold and the starving flag); 1.474 / 1.464 on 31220c1 before the starving flag; 1.405 / 1.459 on the team simulator at 14ccaaf | `make test` (top, goodput) |
+| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.474 / 1.464, 12.3 / 11.8 events per data packet, no refusal or RNR (Verilator, RTL of 31220c1, the tick-close hold); 1.420 / 1.430 with the starving flag of 726787f, taken back; 1.405 / 1.459 on the team simulator at 14ccaaf | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss (RTL of 18b1213); 1.536 / 1.512 with loss, 61 refusals and 2 RNRs at a, drain complete (RTL of 31220c1); before a later tick-close waited, 0.724 / 0.780 with a drain that stopped (RTL of 18b1213 and 91763ae) | `make test-long` |
 | Goodput run with TREADY of b high in 60% of the cycles (`test_goodput_backpressure`): review finding R10 and the drain | no retry inside a pause, every event delivered | 0.931 / 1.531 events per cycle into b / a, 1,399 refusals at b, 79 RNRs into a, no retry inside a pause, drain complete (RTL of 31220c1); its drain stopped on 45e00ae | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete; on 31220c1 (Verilator) `test_rob_overload_drops_1` stops and `test_rob_overload_tick_timeout` fails on the scoreboard's excuse rule (see Known issues) | `make test` (top, corner) |
@@ -179,7 +179,7 @@ test.
 | Release of bin t + 1 once the packets and tick-close that tick t needs have arrived, every packet of tick t + 1 from a lost for 1,200 cycles (`test_tick_not_held_by_later_close`) | within 200 cycles (the test's bound, see Known issues) | 8,944 cycles, 20 cycles after the lost packets arrived (Verilator, RTL of 0e3af3a and 4c60cef) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on the RTL of this landing, +32.2 ps / +159.2 ps, no failing endpoint (the sequence-read turn and marker hold of the send-context issue and the tick-close builder's pick were cut back after the merge had failed by -324 ps at full size); on 5b9ef85 +101.9 ps / +136.3 ps; on 207f02f (the framer's pair check) full size only, +86.1 ps at `u_tx/u_tclose_build.req_tick_q`, with the framer not among the 20 worst endpoints; the window path of the age close (`u_assembler/u_store.open_q[]` to `u_send/u_dir.u_window.win_open_new_q`) +123.2 ps at full size, above +147.9 ps at layout size; 3c101c0 failed by -222 ps / -103 ps at that path | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing: -46 ps in 16 endpoints of `u_rx` (the release tick `u_reorder/u_deliver.rel_tick_q` to the write data of the receive-context RAM) and -14 ps in 7 of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`), layout size met with +132.3 ps; with the starving flag of 726787f, taken back, the concentrator failed by -143 ps in 144 endpoints; on 0e3af3a both sizes met, +32.2 ps / +159.2 ps; on 207f02f (the framer's pair check) full size +86.1 ps; on 5b9ef85 +101.9 ps / +136.3 ps | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 0e3af3a (laid out at 2125dbc, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +542.3 / +1,264.6 ps and hold +42.5 / +21.2 ps at the WC / BC corners on extracted wires, 152,062 um2 and 42.6% utilization, GDS merged; on 91763ae, without the margin, hold +29.6 / +1.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 0e3af3a (2125dbc) in 95 s, on the run of 91763ae in 63 s and on that of 2570ff5 in 290 s, one flat job each with the 70 macros compared at their pins (the units of the netlist of 0e3af3a have not been checked against the RTL by `make equiv`, so the chain to the RTL is not complete for it) | `make equiv-route` |
@@ -282,9 +282,17 @@ test.
   the context RAM or of its tick-close fields), which was not built
   because it adds a memory to the layout. The bound is for the lead to
   settle.
-- Timing: the full size meets the clock by only 32.2 ps on the RTL of
-  this landing (`u_send/u_ctx.s1_q`, the issue of the send contexts),
-  so a small change there can fail it again. `make synth` met the clock
+- Timing: the full size misses the clock on the RTL of this landing
+  (`make synth`): -46 ps in 16 endpoints from the release tick of the
+  reorder buffer to the write data of the receive-context RAM, whose last
+  net drives 16 macro rows, and -14 ps in 7 endpoints of the send-context
+  issue, behind a two-input gate driving 33 loads. Both were met on
+  0e3af3a (+32.2 ps), and the merge of the tick-close hold, the framer's
+  pair check, the wheel's flush count and the rebuild hold of this landing
+  moved them; which change did was not found. The layout size meets with
+  +132.3 ps. These are the first attempt at these two paths.
+  On 0e3af3a the full size met the clock by only 32.2 ps
+  (`u_send/u_ctx.s1_q`, the issue of the send contexts). `make synth` met the clock
   at both sizes on 5b9ef85, whose
   send directory keeps a registered count of live slots per stream for
   the window query of the age close. At full size the counts take 18,432
@@ -391,24 +399,30 @@ test.
 - Ingress: the event ports are held while six or more markers are owed,
   as the interface specification gives, for as long as the read side
   keeps the queue full (`hold_for_owed_markers`).
-- Concentrator fairness: each port register counts the grants to others
-  while it waits, and one that has seen 31 is starving until it is taken.
-  After a set with a limit of two or less it does not sit out and is
-  searched first (726787f). `alternating_offers_starvation`,
-  `third_cycle_offers_starvation` and `full_queue_wait_bound` pass, with
-  at most 49, 52 and 41 other grants against 62. Without the hold of later
-  tick-closes the same change cut the short lossy goodput run to 1.323 /
-  1.192 events per cycle with refusals for room at both reorder buffers,
-  and an earlier change that kept losers out of the next set only when the
-  second stage could take them cut it to 1.318 / 1.427, so both were taken
-  back at first. With the hold the run gives 1.420 / 1.430 against 1.474 /
-  1.464 without the flag, with no refusal, so the flag costs about 3% of
-  that run's margin (Verilator, `make test`, goodput, the test's own seed;
-  other seeds were not run). Why the flag filled the reorder buffers
-  without the hold was not found. The synthesis of the ingress alone at
-  full size, by a script outside the repository, put the concentrator's
-  worst slack at +407 ps with the flag against +854 ps without it; `make
-  synth` was run on this RTL as stated in the setup-slack row.
+- Concentrator fairness: `alternating_offers_starvation` and
+  `full_queue_wait_bound` are expected failures. With offers alternating
+  by cycle and a read side that frees entries in every other cycle, the
+  credits come to one parity of sets and the registers offered in the
+  other parity wait for thousands of cycles (16 of 32 ports took 3 or 4
+  entries in 4,000 cycles, waits up to 3,995 cycles), against the bound of
+  the interface specification (Ingress). The concentrator alone, with the
+  queue full and zero to two entries freed per cycle at random, lets a
+  request wait through 79 other grants against 62. Three changes met the
+  bound and were taken back. Losers that sat out the next set only when
+  the second stage could take them cut the short lossy goodput run to
+  1.318 / 1.427 events per cycle. A starving flag per register (set after
+  31 other grants while it waits, so that after a set with a limit of two
+  or less it does not sit out and is searched first) cut it to 1.323 /
+  1.192 with refusals for room before the tick-close hold. With the hold
+  the same flag (726787f) passed every ingress case (at most 49, 52 and 41
+  other grants in the three starvation cases) and gave 1.420 / 1.430
+  against 1.474 / 1.464 without it, with no refusal, but `make synth`
+  failed at full size by -143 ps in 144 endpoints of the concentrator
+  (the grant count of the set added to the wait counts, `carry_limit_q`
+  to `wait_q`), so it was taken back too. A wait count that adds the
+  registered grant count of the cycle before would take the adder off
+  that path, at one cycle more of wait; it was not built. Why the flag
+  filled the reorder buffers without the hold was not found.
 - `test_resync_software_held` (RESYNC of a for b and for a itself in
   back-to-back writes under traffic) and `test_resync_software_crossing`
   pass with the scoreboard's wire check of the pair state on the merged
