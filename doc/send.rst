@@ -539,7 +539,10 @@ Known issues
 
 * The unit tests plant uncorrectable errors in the contexts through the injection port, and in
   the descriptors and wheel heads by damaging the stored code words in the memory models.
-  Uncorrectable payload rows and wheel links are not tested.
+  Uncorrectable payload rows and wheel links are not tested. ``ecc_rebuilds_in_a_row`` damages
+  a context a few cycles after the wheel heads, so that the second rebuild is asked for while
+  the first sweep runs, and requires every stream in flight to be resent.
+* A rebuild held behind a running sweep leaves a damaged wheel in use for up to one sweep.
 * The wheel takes at most one insertion every cycle into empty slots and one every two cycles
   into occupied ones. A burst of re-insertions faster than that waits in the insertion queue,
   and a deadline that passes meanwhile fires at the next slot read after the insertion.

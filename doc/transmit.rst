@@ -283,7 +283,9 @@ is down. ``pair_down_in_framer`` takes it down while a header waits for credits 
 payload buffered, also with the pair up again at the new epoch before the credits come, and
 while the link carries the packet before it. ``pair_down_random`` takes the pairs of three
 peers down and up at random under random traffic. All three fail on the framer without the
-pair check. In every test the
+pair check. ``tclose_restart_mid_build`` changes the pair epoch of a peer while the tick-close
+to it reads its sequences, and requires the tick-close that reaches the peer afterwards to come
+from reads made after the change. In every test the
 router port is read before and after the inputs change in each cycle, and a change between
 clock edges fails the test.
 

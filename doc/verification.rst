@@ -697,8 +697,10 @@ The scoreboard follows each pair through the handshake:
 * A tick delivered with the error flag may lack a copy only when its source had not closed the
   tick before it at the receiver 64 cycles before the first beat, that is, when by then no
   tick-close of the source for that tick or later had arrived together with every packet it
-  required. Releases wait for every peer that has closed, so only a failed peer can lose
-  copies as late. In test_resync_own_traffic no copy of a to itself may be lost at all.
+  required. A required packet counts from its last arrival before the first acknowledgment
+  that covered it, because an arrival refused for room is no acceptance and the ports do not
+  show which copy was taken. Releases wait for every peer that has closed, so only a failed
+  peer can lose copies as late. In test_resync_own_traffic no copy of a to itself may be lost at all.
 * At the end ``STAT[41]`` of each instance must hold its restarts, every RESYNC_LOSS owed
   must be in the error log, and a sender that restarted with every packet to the receiver
   acknowledged must not have logged RESYNC_LOSS for it. The cycle watchdog of the testbench
