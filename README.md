@@ -171,7 +171,7 @@ test.
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
 | Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.474 / 1.464, 12.3 / 11.8 events per data packet, no refusal or RNR (Verilator, RTL of 31220c1, the tick-close hold); 1.420 / 1.430 with the starving flag of 726787f, taken back; 1.405 / 1.459 on the team simulator at 14ccaaf | `make test` (top, goodput) |
-| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss (RTL of 18b1213); 1.536 / 1.512 with loss, 61 refusals and 2 RNRs at a, drain complete (RTL of 31220c1); before a later tick-close waited, 0.724 / 0.780 with a drain that stopped (RTL of 18b1213 and 91763ae) | `make test-long` |
+| Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss (RTL of 18b1213); 1.536 / 1.512 with loss, drain complete (RTL of 31220c1, and again on the RTL of this landing, 2c97abe, 12.3 / 12.2 events per data packet, 2 RNRs); before a later tick-close waited, 0.724 / 0.780 with a drain that stopped (RTL of 18b1213 and 91763ae) | `make test-long` |
 | Goodput run with TREADY of b high in 60% of the cycles (`test_goodput_backpressure`): review finding R10 and the drain | no retry inside a pause, every event delivered | 0.931 / 1.531 events per cycle into b / a, 1,399 refusals at b, 79 RNRs into a, no retry inside a pause, drain complete (RTL of 31220c1); its drain stopped on 45e00ae | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete; on 31220c1 (Verilator) `test_rob_overload_drops_1` stops and `test_rob_overload_tick_timeout` fails on the scoreboard's excuse rule (see Known issues) | `make test` (top, corner) |
 | Event ports held by owed tick-closes, idle port with its input register empty | not ready from six pending markers (Ingress) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
@@ -190,7 +190,7 @@ test.
 | Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 24 s; the rows and descriptors by a bounded run of depth 12 in 161 s (process time, load average about 60, RTL of this landing) | `make formal` |
 | Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s, the wheel lists with flushes in any cycles in 21 s on 78d45d1), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Timer wheel, second flush while entries of the first still wait, back to back and 1 to 12 cycles apart (`flushes_in_a_row`) | nothing queued before a flush comes off the wheel | nine flush pairs pass on 78d45d1, each handing out exactly the streams inserted after the second flush and the due stream shown through it; the wheel before that change stops on `due_once` in the first pair | `make test` (timer_wheel) |
-| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 121 of 126 cover points hit (CI runs of 18b1213 and, on 2 cores, 2570ff5) | `make test`, `make coverage-report` |
+| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.0%, 130 of 136 cover points hit (CI run of 2c97abe, 8 cores); 99.6% / 99.1% and 121 of 126 in the CI run of 18b1213 | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | the 16 top-level resync tests (`-k resync`) pass on 207f02f on both simulators (21.1 minutes on Verilator, 13.8 on the team simulator, two workers), without the scoreboard's check of the pair state; with that check (no data on a pair from its restart until it is up) 14 of them pass on 0e3af3a and the two software `RESYNC` cases fail there on data left over from before the restart, the fault that 207f02f removes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5); the four reorder cases pass again on Verilator with the RTL of b799edd | `make test` (top, ecc) |
 | Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator; the 2-core subset (unit directories and the two layout-size tests) 66 passed (CI run of 2570ff5) | `make test-team` |
@@ -562,27 +562,21 @@ test.
   of about 28. The drain model checks loss with one lost data packet, and
   its timers are free, so it cannot show a stop that needs pauses to
   follow each other at set times.
-- CI time: the full `.ci/run` of 2570ff5 on 2 cores passed in 81.8
-  minutes against the 120-minute limit, and the 8-core CI run of 19a1fa4
-  took 3,254 s against the 30-minute aim, with 13,981 s of test time in
-  122 items (test_top_corner alone 1,767 s). Since then the long modules
-  run as one item a cocotb test (253 items), the first item of each
-  unit build goes ahead of the rest, the units build at `-O1` and the
-  top level at `-O2`, and the proofs run three at a time on 8 cores. The
-  measurements behind these steps are in the verification chapter (CI).
-  A fresh-clone `.ci/run` of 8a6ac32 on the shared 8-core machine, at a
-  load average of 30 to 44 from other work, did not finish in the time
-  it was given. Lint, elaboration and the proofs took 849 s (1,063 s with
-  the proofs one at a time in a run started 24 minutes earlier), and
-  `make mutants` 22.0 minutes at two jobs with 30 of 30 passing. After
-  60 minutes `make test` had finished 150 cocotb runs with no failure,
-  and its full-size build had just ended, and the team simulator had
-  passed 100 of its 122 items. The run was then stopped. After 36 minutes each compile of the two top-level
-  builds had had about 100 CPU seconds, where one such compile took 356
-  CPU seconds at `-Os` in the separate measurement. The replay of a whole new test report
-  with `dv/common/schedule.py` on 6 and 2 workers and a two-core run were
-  not made, so whether the 8-core run now stays under 30 minutes is not
-  shown.
+- CI time: the full `.ci/run` of this landing's RTL (2c97abe, a fresh
+  clone, 8 cores, no other work on the machine except one long goodput
+  run at the lowest priority for its first 13 minutes) passed in 2,743 s
+  against the 30-minute aim. Lint, elaboration and the 29 proofs took
+  373 s, `make test` 2,632 s for 258 items (257 passed, the long run
+  skipped), `make mutants` 12.1 minutes beside it, and the team
+  simulator's 123 items 2,369 s beside it. `make test` is the longest
+  chain. Before this landing the 8-core run of 19a1fa4 took 3,254 s with
+  122 items. Since then the long modules run as one item a cocotb test,
+  the first item of each unit build goes ahead of the rest, the units
+  build at `-O1` and the top level at `-O2`, and the proofs run three at
+  a time on 8 cores (measurements in the verification chapter, CI). The
+  two-core run was not measured again: the last one, of 2570ff5, passed
+  in 81.8 minutes against the 120-minute limit, and the test time has
+  grown since, so the two-core margin is not shown.
 - CI time, known costs left: every top-level test starts with the
   bring-up of the pair, 5,519 cycles at full size, which is more than
   half of a short test. At the start of `make test` on 8 cores each of
@@ -594,13 +588,14 @@ test.
   killing test in the order of the file and not always the shortest.
 - Coverage comes from `make test`, over the unit, receive-path and
   top-level tests together, and `make coverage-report` (in CI) checks it
-  (99.6% of lines, 99.1% of branches in the run of 18b1213). Five cover
-  points were not hit (reorder row write waiting
-  for a block, software-held resync, full read tags of the tick-close
-  builder, full new and retransmit queues of the scheduler).
-  `test_resync_software_held` and `test_tick_close_two_markers` aim at
-  the held request and the read tags from the ports, but no coverage run
-  was made with them, so whether they hit the points is not known. The
+  (99.6% of lines, 99.0% of branches in the CI run of 2c97abe). Six cover
+  points were not hit: the reorder row write waiting for a block, the
+  software-held resync, the control generator's drop of a stale
+  acknowledgment (`ack_dropped`), full read tags of the tick-close
+  builder, and full new and retransmit queues of the scheduler.
+  `test_resync_software_held` aims at the held request and
+  `test_tick_close_two_markers` at the read tags from the ports, and
+  neither hits its point. No stimulus was written for `ack_dropped`. The
   scheduler's queues hold every slot number once and cannot fill, and a
   row waits for a block only when the free stack runs dry, which the
   admission limit prevents (by the transmit and reorder chapters), so no
