@@ -34,8 +34,8 @@ also read by the layout flow.
 Item                Maximum     Minimum     Applies to
 =================== =========== =========== =====================================
 Clock period        2,778 ps                ``clk_i``
-Input delay         833 ps      50 ps       every input but ``clk_i``
-Output delay        833 ps      50 ps       every output
+Input delay         833 ps      30 ps       every input but ``clk_i``
+Output delay        833 ps      30 ps       every output
 =================== =========== =========== =====================================
 
 The maximum port delays are 30% of the period. The minimum delays assume
@@ -43,7 +43,8 @@ that every port is wired to a register of the neighbouring block on the
 same clock. Such a register changes an input no sooner than its
 clock-to-output at the fast corner (34 ps for the smallest ASAP7 register
 at light load), and the path from an output into such a register is taken
-to be longer than its hold time by as much. Both are rounded up to 50 ps.
+to be longer than its hold time by as much. Both are rounded down to 30 ps,
+so the hold repair cannot stop short of the basis.
 ``rst_ni`` carries the same port delays as the other inputs and is timed
 for recovery at every register with an asynchronous reset. The constraints
 hold no timing exception. Synthesis times setup and recovery only. Hold and

@@ -4,8 +4,8 @@ set io_max       [expr {0.3 * $clock_period}]
 # an input is launched by a register of the neighbouring block, 34 ps or
 # more after the clock at the fast corner (the smallest ASAP7 register at
 # light load), and an output path into such a register is taken to exceed
-# its hold time by as much, both rounded up to 50 ps
-set io_min       50
+# its hold time by as much, both rounded down to 30 ps
+set io_min       30
 
 create_clock -name clk -period $clock_period [get_ports $clock_port]
 

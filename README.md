@@ -303,6 +303,12 @@ test.
   close parks) would be smaller, neither tried. Paths near the period move
   between runs: an assembler path that no fix touched failed by 87 ps at
   layout size in one earlier run (2cab418) and passed in the others.
+- Minimum port delays: the constraints now give 30 ps, below the 34 ps
+  clock-to-output basis of the synthesis chapter, where the layout run
+  below used 50 ps. That run's hold slacks were timed with 50 ps, so its BC
+  hold slack on input paths can be up to 20 ps better than with the present
+  constraints. No layout run has been made with 30 ps, so hold at the
+  present constraints is not shown.
 - Layout: the run of 0e3af3a (2125dbc) meets the layout target with the
   hold repair aiming 10 ps past zero (`HOLD_SLACK_MARGIN`): the BC corner
   holds by +21.2 ps, where 91763ae held by 1.2 ps. The input delays refer
