@@ -1221,9 +1221,9 @@ Offset     Name             Type Fields (reset value)
 0x040      TICK_TIMEOUT     RW   23:0 cycles (65,536)
 0x044      RNR_CTRL         RW   9:0 RNR_THRESHOLD blocks (160), 31:16 RNR_PAUSE cycles (512)
 0x048      ROB_RESERVE      RW   9:0 blocks (124)
-0x04c      RELEASE_TICK     RO   15:0 next tick to be delivered
+0x04c      RELEASE_TICK     RO   15:0 next tick to be delivered (1)
 0x050      CREDITS          RO   6:0 VC0 transmit credits, 14:8 VC1 transmit credits
-0x054      FREE             RO   8:0 free retransmit slots, 25:16 free reorder blocks
+0x054      FREE             RO   8:0 free retransmit slots (256), 25:16 free reorder blocks (512)
 0x058      PAIR_UP_LO       RO   31:0 pair with endpoint p is up, endpoints 31 to 0
 0x05c      PAIR_UP_HI       RO   31:0 pair with endpoint p is up, endpoints 63 to 32
 0x060      INT_STATUS       W1C  see below (0)
