@@ -640,8 +640,14 @@ changes the packet is classed, in this order:
 
 A context sends a SACK (cumulative E and bitmap R) after ``ACK_COUNT``
 packets accepted since its last SACK or since a data packet last carried
-its whole state (see below), or ``ACK_AGE`` cycles after the oldest accepted packet
-that no acknowledgment has covered since, whichever is first.
+its whole state (see below), or by age, whichever is first. The age is
+kept in phases of ``ACK_AGE`` / 2 cycles, rounded down and at least one.
+A SACK is due by age at the end of the phase that follows the one in
+which the oldest packet not covered by an acknowledgment since was
+accepted, that is, ``ACK_AGE`` / 2 to ``ACK_AGE`` cycles after it. A new
+``ACK_AGE`` applies from the end of the phase in progress. An
+``ACK_COUNT`` or ``ACK_AGE`` of 0 makes a SACK due for every packet
+accepted.
 
 The acknowledgment of a context is pending from the first packet it
 accepts after a data packet last carried it, or after reset or a restart
@@ -992,11 +998,14 @@ therefore up from about the time its RS_CONF leaves, and the other side
 from its arrival. Data that overtakes RS_CONF is dropped and sent again
 after its timeout.
 
-An open request sends RS_REQ, and an awaited confirmation RS_ACK, at once
-and then again at the boundaries of a free-running period of ``TC_RESEND``
-cycles, from the second boundary after the first copy on. The first repeat
-thus follows the first copy by ``TC_RESEND`` to twice ``TC_RESEND``
-cycles, and later ones follow every ``TC_RESEND`` cycles. RS_CONF is not
+An open request sends RS_REQ at once and then again at the boundaries of
+a free-running period of ``TC_RESEND`` cycles, from the second boundary
+after the first copy on. The first repeat thus follows the first copy by
+``TC_RESEND`` to twice ``TC_RESEND`` cycles, and later ones follow every
+``TC_RESEND`` cycles. An awaited confirmation sends its first RS_ACK as
+soon as no restart of the pair runs and repeats it at the same boundaries
+from the second boundary after the request arrived, so its first repeat
+can follow the first copy by less than ``TC_RESEND`` cycles. RS_CONF is not
 sent on a timer, because each repeated RS_ACK is answered by another
 RS_CONF. A ``TC_RESEND`` of zero turns the repeats off.
 
@@ -1086,13 +1095,15 @@ Endpoint silence
 
 The send side keeps a silence count per endpoint p. Time is taken in
 steps of 256 cycles, and each endpoint's count is updated once per step.
+Each retransmit slot is looked at once per step, so a packet counts from
+the first step in which its slot is looked at after it was held or sent.
 The count advances by one at the end of a step in which p had at least
 one packet that was held, or sent and not yet acknowledged, was never
 paused by an RNR, and had no slot freed by an acknowledgment of its own.
 At the end of any other step it restarts from zero. When the
 count reaches ``SILENCE_TIMEOUT`` / 256, rounded up, plus one, p is
 silent. Its failure thus comes between ``SILENCE_TIMEOUT`` and
-``SILENCE_TIMEOUT`` + 512 cycles after the last acknowledgment from p
+``SILENCE_TIMEOUT`` + 768 cycles after the last acknowledgment from p
 that freed a slot, after its first packet was sent or held, or after its
 last pause ended, as long as nothing restarts the count. A ``SILENCE_TIMEOUT`` of 0 turns the count off.
 
