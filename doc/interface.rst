@@ -385,6 +385,9 @@ Packets and sequences
 Copies for one stream are packed into a data packet. A packet closes when
 it holds 14 events, 64 cycles after it opened, at the end of a tick, or
 when a copy for a new stream finds 64 packets open (the oldest closes).
+When more than 64 streams are active at once, packets therefore close
+early by eviction. At full load with 128 streams a packet carries 1.3 to
+1.5 events (measured outside the test suite).
 All events of a packet have the same emit tick. Events keep their order
 within a stream.
 
@@ -430,7 +433,8 @@ Each stream with unacknowledged packets has a timer. It starts at
 the packet at U is sent again and the timeout doubles. A NAK sends again
 every listed packet that is still unacknowledged. A retransmission goes
 before new data, but while new data waits at most three of any four data
-packets started are retransmissions.
+packets started are retransmissions. New data waits while a closed packet
+that is neither parked nor held waits for its first transmission.
 
 A NAKed packet leaves again within 32 cycles of the NAK's arrival, and a
 lost final packet within 64 cycles after its timeout expires; these are
@@ -555,17 +559,21 @@ Checks
 
 A packet is held until its last flit and checked. A packet that fails is
 dropped whole, its cause is counted and it is logged; nothing else
-changes. The checks are:
+changes. A packet that fails several checks is counted and logged under
+the first of them in the order of the table. The checks are:
 
 ============ ==================================================================
 Cause        Condition
 ============ ==================================================================
 CRC          CRC field differs from the CRC of the packet
 Length       Flit count differs from 1 + nflits, nflits or nevents out of range,
-             or a one-flit control type with payload
+             a one-flit control type with payload, or a TCLOSE whose nflits
+             differs from ceil(listed cores / 8)
 Type         Unknown type, data on VC1, control on VC0
-Field        Reserved bits set, core not below the number of cores, or an
-             event's delivery tick not 1 to 63 after the emit tick
+Field        Reserved bits set, core not below the number of cores, an
+             event's delivery tick not 1 to 63 after the emit tick, a nonzero
+             upper half of a last flit with one event, or a nonzero unused
+             sequence slot of a TCLOSE
 Destination  dst differs from ``LOCAL_EP``
 Source       src not an endpoint of the system; data, TCLOSE or SKIP from an
              endpoint not in ``PEER_MASK``; SACK, NAK, RNR, TC_ACK or SKIP_ACK
@@ -656,7 +664,7 @@ contexts of that peer whose acknowledgment is pending, in the order in
 which they became pending. A context that becomes pending while two are
 kept is not kept and is acknowledged by its SACK. Every data packet to the
 peer carries, as its piggybacked acknowledgment, the current E of the
-first context kept, or, when none is pending, the acknowledgment carried
+first context kept, or, when none is kept, the acknowledgment carried
 last. When a data packet leaves carrying the E that the first context
 still holds, that context is no longer kept and the next one becomes
 first. If its R is empty as well, the packets it has accepted are
@@ -664,7 +672,8 @@ covered, so the context is no longer pending, sends no SACK for them by
 ``ACK_AGE``, and counts the packets of the ``ACK_COUNT`` rule again from
 zero. A SACK that was already due is still sent, and so is
 the SACK after a duplicate. A restart of the pair forgets the contexts
-kept.
+kept and the acknowledgment carried last, so data of the new run carries
+none until a context of the new run is pending.
 
 When a packet arrives beyond a gap, a NAK for the gap (first missing
 sequence E and the missing bitmap) is sent once, and the same E is not
@@ -684,7 +693,7 @@ core). Let d = S - E modulo 2^16. When d is 1 to 32,767 the SKIP is
 applied:
 
 * the context is logged as STREAM_SKIP (id = context),
-* the error flag is set on every tick not yet released,
+* the error flag is set on ticks R to R + 63 (R the release tick),
 * E becomes S, and the bitmap, the refused head and any pending NAK are
   cleared.
 
@@ -710,7 +719,7 @@ A context word read with a single-bit error is corrected and counted. A
 word read with a double-bit error is counted, logged as CTX_ECC with the
 context as id, and replaced by a lost context: E = 0, an empty bitmap, no
 requirement, no refused head, no pending SACK or NAK. The error flag is
-set on every tick not yet released. A lost context
+set on ticks R to R + 63. A lost context
 
 * drops every data packet of its stream unacknowledged, counted as an
   epoch error,
@@ -820,7 +829,7 @@ one. When ticks end while the ingress queue is held back and nothing was
 stamped in them, their tick-closes are left out and the next tick-close,
 for the newest ended tick, closes them as well. While six or more tick
 markers are pending at the ingress (Ingress), the event ports are not
-ready. When a tick ends
+ready. When a tick ends (its marker reaches the send contexts)
 before the tick-close of the tick before it was built for an endpoint,
 only the newer one is built.
 
@@ -896,7 +905,7 @@ is built.
 
 Each peer pair has a 4-bit pair epoch that both directions use. Every
 header sent to the peer carries it, except RS_REQ, RS_ACK and RS_CONF,
-whose epoch field belongs to the handshake. A pair is up only after a
+whose epoch field carries the handshake's epoch, as their body does. A pair is up only after a
 resync handshake since reset. While it is down, no data is sent to the
 peer and data from the peer is dropped. Other control packets are still
 sent and are checked against the pair epoch. ``PAIR_UP_LO`` and
@@ -1024,18 +1033,23 @@ between two ``RESYNC`` writes for the same pair, and on software not
 reusing a reset id with the same peer within 256 handshakes.
 
 A stream fails at its eighth expiry without progress, that is, at an
-expiry that finds the retry count at 7. Expiries that do not count (see
+expiry that finds the retry count at 7. That expiry sends nothing again
+and does not count in ``STAT[26]``. Expiries that do not count (see
 Retransmission) are not expiries here. A stream also fails on an
 uncorrectable error in its retransmit data or context. At the failure
 every slot of the stream is freed (a packet queued for transmission is
 discarded and sends nothing), its oldest unacknowledged sequence becomes
 its next sequence N, the failure is logged as RETRY_LIMIT, RETX_ECC or
 CTX_ECC with the stream as id, STREAM_FAIL is raised and STAT[37] counts
-it. SKIP (core, N) is sent and sent again every ``TC_RESEND`` cycles
-until a SKIP_ACK with the same core and sequence arrives. Each SKIP
-counts in STAT[39]. Every event of a packet of a failed stream that
-closes later is dropped and counted in STAT[38]; such a packet takes no
-sequence. A receiver applies a SKIP
+it. SKIP (core, N) is sent at once and again until a SKIP_ACK with the
+same core and sequence arrives. Each repeat follows the copy before it by
+``TC_RESEND`` to ``TC_RESEND`` + 16 cycles. A stream that fails other than
+at an expiry keeps its place on the timer wheel, so when ``BASE_TIMEOUT``
+is the larger its first repeat can come up to ``BASE_TIMEOUT`` + 16
+cycles after the first copy. Each SKIP counts in STAT[39]. Every event
+of a packet of a failed stream that closes later is dropped and counted
+in STAT[38]. Such a packet takes no sequence but counts in ``STAT[4]``. A
+receiver applies a SKIP
 only when it moves the context's expected sequence forward, as given in
 Stream-skip at the receiver. The context then counts as having received
 every packet before its new expected sequence, so a requirement at or
@@ -1083,9 +1097,10 @@ failure, retry or SKIP state, and logs one RESYNC_LOSS with the peer as
 id when any unacknowledged packet was freed. Until the pair is up again
 no data or retransmission is sent to the peer, exempt packets included,
 and acknowledgments from the peer, SKIP_ACK included, are discarded. Expiries
-while the pair is down do not count. When the pair comes up the held
-packets are sent as at the end of a pause, and no quiet time of
-``BASE_TIMEOUT`` cycles follows.
+while the pair is down are not retries, and they count in ``STAT[43]``.
+When the pair comes up the held packets are sent as at the end of a
+pause, and no quiet time of ``BASE_TIMEOUT`` cycles follows. An RNR pause
+in force when the pair restarts still holds the new run until it ends.
 
 An RNR from a peer pauses new data and retransmissions to it (see
 Retransmission).
@@ -1360,7 +1375,8 @@ the parser checks. Those that failed count under their cause in
 ``STAT[11]`` to ``STAT[16]``.
 ``STAT[24]`` and ``STAT[25]`` add one for each unit (multicast, send
 side, receive side, reorder buffer) and cycle in which the unit read a
-word with a corrected or an uncorrectable error.
+word with a corrected or an uncorrectable error. How many times a damaged
+word is read is free.
 
 A counter read includes every increment taken by the register block up to
 two cycles before the end of the read's setup phase. The register block
@@ -1399,30 +1415,34 @@ empty. ``ERROR_LOGGED`` is set in every cycle in which a report is
 written and ``LOG_OVERFLOW`` in every cycle in which one is lost. A
 register read returns the state at the end of its setup phase.
 
-=== ================ ====================== ================================
-No. Cause            Logged by              id
-=== ================ ====================== ================================
-4   EMPTY_MAP        multicast              {core, neuron group}
-5   TABLE_ECC        multicast              table index
-6   CRC              parser                 src field
-7   LENGTH           parser                 src field
-8   TYPE             parser                 src field
-9   FIELD            parser                 src field
-10  DEST             parser                 src field
-11  SOURCE           parser                 src field
-16  LATE_EVENT       reorder buffer         {event chip, event core}
-17  RETRY_LIMIT      send contexts          stream
-18  RETX_ECC         send contexts          stream
-19  CTX_ECC          receive contexts       context
-19  CTX_ECC          tick tracker           peer
-19  CTX_ECC          send contexts          stream
-20  PEER_TIMEOUT     tick tracker           peer
-21  ROB_ECC          reorder buffer         data row, or 0x8000 + block for a link
-22  RESYNC_LOSS      send contexts          peer
-23  STREAM_SKIP      receive contexts       context
-25  WHEEL_ECC        send contexts          wheel slot, or 0x8000 + stream for a link
-26  EP_SILENT        send contexts          endpoint
-=== ================ ====================== ================================
+=== ================ ================ ========================================= ================================
+No. Cause            Logged by        id                                        tick
+=== ================ ================ ========================================= ================================
+4   EMPTY_MAP        multicast        {core, neuron group}                      emit tick of the event
+5   TABLE_ECC        multicast        table index                               emit tick of the event
+6   CRC              parser           src field                                 current tick at the report
+7   LENGTH           parser           src field                                 current tick at the report
+8   TYPE             parser           src field                                 current tick at the report
+9   FIELD            parser           src field                                 current tick at the report
+10  DEST             parser           src field                                 current tick at the report
+11  SOURCE           parser           src field                                 current tick at the report
+16  LATE_EVENT       reorder buffer   {event chip, event core}                  delivery tick of the event
+17  RETRY_LIMIT      send contexts    stream                                    0
+18  RETX_ECC         send contexts    stream                                    emit tick of the packet, as read
+19  CTX_ECC          receive contexts context                                   current tick at the report
+19  CTX_ECC          tick tracker     peer                                      current tick at the report
+19  CTX_ECC          send contexts    stream                                    0
+20  PEER_TIMEOUT     tick tracker     peer                                      the tick not closed
+21  ROB_ECC          reorder buffer   data row, or 0x8000 + block for a link    tick last handed to the drain
+22  RESYNC_LOSS      send contexts    peer                                      0
+23  STREAM_SKIP      receive contexts context                                   current tick at the report
+25  WHEEL_ECC        send contexts    wheel slot, or 0x8000 + stream for a link 0
+26  EP_SILENT        send contexts    endpoint                                  0
+=== ================ ================ ========================================= ================================
+
+The current tick is the one that ``STATUS.CUR_TICK`` shows. The id of a
+receive context is {source endpoint, source core}, the core in the low
+bits.
 
 Causes 1 to 3 (ingress) and 12 to 15 (duplicate, epoch, window, no room)
 are counted but not logged.
