@@ -170,7 +170,7 @@ test.
 | NAK recovery, full size: NAK in to retransmission out, worst | 32 cycles | 27 cycles (worst of 28, team simulator, 14ccaaf) | `make test` (top, recovery) |
 | NAK recovery across the sequence wrap | 32 cycles | 18 cycles | `make test` (top, corner) |
 | Timeout recovery, full size: expiry to retransmission out, worst | 64 cycles | 32 cycles (worst of 32, team simulator, 18b1213) | `make test` (top, recovery) |
-| Goodput, full size, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.474 / 1.464, 12.3 / 11.8 events per data packet, no refusal or RNR (Verilator, RTL of 31220c1, the tick-close hold); 1.420 / 1.430 with the starving flag of 726787f, taken back; 1.405 / 1.459 on the team simulator at 14ccaaf | `make test` (top, goodput) |
+| Goodput, full size, an event waiting at every port of both instances in every cycle, each for the other instance (32 streams each way), delivery ticks 1 or 2 ahead, 1,000-cycle ticks, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.474 / 1.464, 12.3 / 11.8 events per data packet, no refusal or RNR (Verilator, RTL of 31220c1, the tick-close hold); 1.420 / 1.430 with the starving flag of 726787f, taken back; 1.405 / 1.459 on the team simulator at 14ccaaf | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss (RTL of 18b1213); 1.536 / 1.512 with loss, drain complete (RTL of 31220c1, and again on the RTL of this landing, 2c97abe, 12.3 / 12.2 events per data packet, 2 RNRs); before a later tick-close waited, 0.724 / 0.780 with a drain that stopped (RTL of 18b1213 and 91763ae) | `make test-long` |
 | Goodput run with TREADY of b high in 60% of the cycles (`test_goodput_backpressure`): review finding R10 and the drain | no retry inside a pause, every event delivered | 0.931 / 1.531 events per cycle into b / a, 1,399 refusals at b, 79 RNRs into a, no retry inside a pause, drain complete (RTL of 31220c1); its drain stopped on 45e00ae | `make test-long` |
 | Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete; since the tick-close hold (31220c1) `test_rob_overload_drops_1` stops and is an expected failure, and `test_rob_overload_tick_timeout` passes with the scoreboard's excuse rule of 9f5d498 (Verilator; see Known issues) | `make test` (top, corner) |
@@ -334,8 +334,14 @@ test.
   3 us in 17 minutes at a load average of 15 to 28, so it needs about 40
   minutes, and it was stopped before its end. `make gate` was not run on
   that netlist, and `make equiv` not at all on it.
-- Endpoint silence: the count moves in steps of 256 cycles, so it fires
-  between `SILENCE_TIMEOUT` and 512 cycles later. A pair that is down for
+- Endpoint silence: the count moves in steps of 256 cycles and looks at
+  each retransmit slot once per step, so it fires between
+  `SILENCE_TIMEOUT` and `SILENCE_TIMEOUT` + 768 cycles after the last
+  acknowledgment that freed a slot, the first packet held or sent, or the
+  end of the last pause (interface specification, Endpoint silence).
+  Timed by a probe outside the suite from the first data flit to the
+  SKIP, a `SILENCE_TIMEOUT` of 2,237 gave 2,525 cycles and one of 2,194
+  gave 2,778 (584 past the value). A pair that is down for
   longer than `SILENCE_TIMEOUT` with held packets fails its streams, which
   then stay failed until a `STREAM_CLEAR` write or a resync (a staggered
   boot can do this). With traffic on all 32 streams to a silent endpoint
