@@ -303,6 +303,12 @@ test.
   close parks) would be smaller, neither tried. Paths near the period move
   between runs: an assembler path that no fix touched failed by 87 ps at
   layout size in one earlier run (2cab418) and passed in the others.
+- The top-level silence model (`dv/model/silence.py`) allows 600 cycles
+  past `SILENCE_TIMEOUT`, below the 768 of the interface specification
+  (Endpoint silence), so a silence check near the end of a spell can be
+  too tight (by reading the model, not run). The figure of 1.3 to 1.5
+  events per packet with 128 streams at full load (Packets and sequences)
+  has no test in the suite.
 - Minimum port delays: the constraints now give 30 ps, below the 34 ps
   clock-to-output basis of the synthesis chapter, where the layout run
   below used 50 ps. That run's hold slacks were timed with 50 ps, so its BC
