@@ -164,16 +164,20 @@ The header of a tick-close carries ``pair_i[e].epoch`` of the cycle in which its
 finished. The epoch at the start of a build is kept with its buffer, and a build whose pair
 epoch changes before its header is finished is dropped unsent, because its reads may hold the
 sequences of the run before a restart. Its resend timer is started then, so that the
-tick-close is built again from the new run ``tc_resend`` cycles later. Two masks of NUM_CORES bits are kept per endpoint e. Mask A holds the cores whose next
+tick-close is built again from the new run ``tc_resend`` cycles later.
+
+Three masks of NUM_CORES bits are kept per endpoint e. Mask A holds the cores whose next
 sequence to e changed since the newest tick-close that e acknowledged. Mask B holds the cores
-that changed since the newest tick was built. A ``chg_valid_i`` pulse sets the core in both
-masks, and a set in the same cycle wins over any clear or copy.
+that changed since the marker of the newest tick built for e, and mask M those that changed
+since the newest marker. A ``chg_valid_i`` pulse sets the core in all three masks, a
+``mark_valid_i`` pulse clears M for every endpoint, and a set in the same cycle wins over any
+clear or copy.
 
 A ``mark_valid_i`` pulse makes a first build of the marked tick due for every endpoint in
 ``sub_mask``. The next build is picked in three classes: first builds for endpoints whose newest
 tick-close was acknowledged (or that have none), then the other first builds, then rebuilds.
 Within a class the endpoints are taken in round-robin order. A first build records the tick as T[e],
-clears B[e] and marks it unacknowledged. Every build lists the cores of A[e] at the time it
+copies M[e] into B[e] and marks it unacknowledged. Every build lists the cores of A[e] at the time it
 starts, reads their sequences in ascending core order through ``seq_rd_*`` (at most one per
 cycle and ``READ_DEPTH`` outstanding, each read with the tick of its build on
 ``seq_rd_tick_o``) and places them in the payload. The CRC runs over each
@@ -184,7 +188,10 @@ registered copy of its mask in the cycle after the build starts. A build with li
 cannot finish before that, and a build with an empty mask has no flits.
 
 An acknowledgment (``tc_acked_*``) from e whose tick equals T[e] copies B[e] into A[e] and stops
-the resend timer. An acknowledgment of any other tick changes nothing. While T[e] is
+the resend timer. An acknowledgment of any other tick changes nothing. The reads of a build are
+answered as of the marker of T[e], so a core whose packet of a later tick closed before the
+build started is listed with its older sequence, and it stays in A[e] after the
+acknowledgment until a tick-close for a later tick has been acknowledged. While T[e] is
 unacknowledged, the tick-close is rebuilt from the current A[e] with the same tick when
 ``tc_resend`` cycles have passed since the previous copy started on the link. A rebuild never
 clears B[e]. A ``tc_resend`` of zero turns resending off.
@@ -285,7 +292,13 @@ while the link carries the packet before it. ``pair_down_random`` takes the pair
 peers down and up at random under random traffic. All three fail on the framer without the
 pair check. ``tclose_restart_mid_build`` changes the pair epoch of a peer while the tick-close
 to it reads its sequences, and requires the tick-close that reaches the peer afterwards to come
-from reads made after the change. In every test the
+from reads made after the change. The bench answers every sequence read as of the marker of
+the tick it carries. ``tclose_close_after_marker`` closes a packet of the next tick after a
+marker and before the build for the marked tick starts, and requires the tick-close of the
+following tick to list that core with its new sequence after the first build has been
+acknowledged. ``tclose_closes_between_ticks`` does the same at random with short ticks, lost
+tick-closes and lost acknowledgments, and requires every peer to hold exactly the sequences
+as of the last marker. In every test the
 router port is read before and after the inputs change in each cycle, and a change between
 clock edges fails the test.
 
@@ -298,5 +311,5 @@ granted only with credits for all its flits, that no flit is sent with its count
 that tick-closes never pass a waiting retransmission. The framer checks that grants come only
 at packet boundaries, that the flits of one packet stay on one VC, and that a drop never
 meets a grant and that it loads nothing onto the link. The tick-close builder
-checks that mask B is always contained in mask A and that every sequence response was asked
-for.
+checks that mask M is always contained in mask B, and mask B in mask A, and that every
+sequence response was asked for.

@@ -72,6 +72,8 @@ module thr_tclose_build
   logic          [    NUM_CORES-1:0] changed_acked_d[NUM_ENDPOINTS];
   logic          [    NUM_CORES-1:0] changed_built_q[NUM_ENDPOINTS];
   logic          [    NUM_CORES-1:0] changed_built_d[NUM_ENDPOINTS];
+  logic          [    NUM_CORES-1:0] changed_mark_q [NUM_ENDPOINTS];
+  logic          [    NUM_CORES-1:0] changed_mark_d [NUM_ENDPOINTS];
   logic          [       TICK_W-1:0] built_tick_q   [NUM_ENDPOINTS];
   logic          [       TICK_W-1:0] built_tick_d   [NUM_ENDPOINTS];
   logic          [     RESEND_W-1:0] timer_q        [NUM_ENDPOINTS];
@@ -540,14 +542,16 @@ module thr_tclose_build
   assign chg_ep = chg.ep;
   assign start_ep = buf_ep_q[send_ptr_q];
 
-  // The masks hold the cores changed since the newest acknowledged tick-close (acked) and
-  // since the newest build (built). Only a first build clears the built mask, and only an
-  // acknowledgment of the newest build copies it, or a changed core drops out of the next
-  // tick-close and the peer releases a tick early.
+  // The masks hold the cores changed since the newest acknowledged tick-close (acked), since
+  // the marker of the newest built tick (built) and since the newest marker (mark). A first
+  // build reads as of its marker, so it takes the mark mask as its built mask, and a close
+  // made after that marker stays pending until a newer build is acknowledged. Only an
+  // acknowledgment of the newest build copies the built mask into the acked mask.
   always_comb begin
     for (int e = 0; e < NUM_ENDPOINTS; e++) begin
       changed_acked_d[e] = changed_acked_q[e];
       changed_built_d[e] = changed_built_q[e];
+      changed_mark_d[e]  = changed_mark_q[e];
       built_tick_d[e]    = built_tick_q[e];
       timer_d[e]         = timer_q[e];
       built_d[e]         = built_q[e];
@@ -585,7 +589,7 @@ module thr_tclose_build
         resend_due_d[e] = 1'b0;
         if (pick_first) begin
           new_due_d[e]       = 1'b0;
-          changed_built_d[e] = '0;
+          changed_built_d[e] = changed_mark_q[e];
           built_tick_d[e]    = mark_tick_q;
           built_d[e]         = 1'b1;
           acked_d[e]         = 1'b0;
@@ -599,13 +603,15 @@ module thr_tclose_build
         new_due_d[e] = 1'b1;
       end
       if (mark_valid_i) begin
-        current_d[e] = 1'b0;
+        current_d[e]      = 1'b0;
+        changed_mark_d[e] = '0;
       end
 
       // changed core, set wins over clear and copy
       if (chg_valid_i && (chg_ep == EP_W'(e))) begin
         changed_acked_d[e][chg_core] = 1'b1;
         changed_built_d[e][chg_core] = 1'b1;
+        changed_mark_d[e][chg_core]  = 1'b1;
       end
     end
   end
@@ -615,6 +621,7 @@ module thr_tclose_build
       for (int e = 0; e < NUM_ENDPOINTS; e++) begin
         changed_acked_q[e] <= '0;
         changed_built_q[e] <= '0;
+        changed_mark_q[e]  <= '0;
         built_tick_q[e]    <= '0;
         timer_q[e]         <= '0;
       end
@@ -628,6 +635,7 @@ module thr_tclose_build
     end else begin
       changed_acked_q <= changed_acked_d;
       changed_built_q <= changed_built_d;
+      changed_mark_q  <= changed_mark_d;
       built_tick_q    <= built_tick_d;
       timer_q         <= timer_d;
       built_q         <= built_d;
@@ -644,12 +652,17 @@ module thr_tclose_build
 
   // checks
   logic masks_nested;
+  logic marked_nested;
 
   always_comb begin
-    masks_nested = 1'b1;
+    masks_nested  = 1'b1;
+    marked_nested = 1'b1;
     for (int e = 0; e < NUM_ENDPOINTS; e++) begin
       if ((changed_built_q[e] & ~changed_acked_q[e]) != '0) begin
         masks_nested = 1'b0;
+      end
+      if ((changed_mark_q[e] & ~changed_built_q[e]) != '0) begin
+        marked_nested = 1'b0;
       end
     end
   end
@@ -661,6 +674,7 @@ module thr_tclose_build
   `THR_ASSERT(done_when_ready, done_i |-> valid_o)
   `THR_ASSERT(chg_core_range, chg_valid_i |-> 32'(chg_core) < NUM_CORES)
   `THR_ASSERT(built_within_acked, masks_nested)
+  `THR_ASSERT(marked_within_built, marked_nested)
   `THR_ASSERT(started_before_finish, start_valid_q |-> !(finish && start_buffer_q == fin_ptr_q))
   `THR_ASSERT(start_before_last_flit,
               start_valid_q && closed_valid_q |-> closed_buffer_q != start_buffer_q)

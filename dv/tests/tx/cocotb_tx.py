@@ -816,3 +816,75 @@ async def tclose_restart_mid_build(dut):
     assert len({r[1] for r in reads}) == bench.num_cores, (len(reads), first - changed)
     assert any(t[1] == other for t in bench.tclose_log)
     bench.check()
+
+
+@cocotb.test()
+async def tclose_close_after_marker(dut):
+    """A packet of tick 11 closes after the marker of tick 10 but before the build for 10 is
+    picked. That build reads the sequence as of its marker and is acknowledged, and the
+    tick-close for 11 must still list the core with the sequence after the packet."""
+    bench = Bench(dut, seed=27)
+    busy, peer, core = 9, 20, 3
+    bench.cfg["sub_mask"] = (1 << busy) | (1 << peer)
+    bench.cfg["tc_resend"] = 0
+    bench.seq_ready_prob = 0.1
+    await bench.start()
+
+    # the build for the busy peer goes first and holds the pick back
+    for c in range(bench.num_cores):
+        bench.close_packet(c, busy)
+    bench.close_packet(core, peer)
+    bench.mark(10)
+    bench.close_packet(core, peer)
+    await bench.run(1500)
+    closed = bench.seq[(core, peer)]
+    assert closed == 2
+    reads = [r for r in bench.seq_reads if r[1:3] == (core, peer)]
+    first = [t for t in bench.tclose_log if t[1] == peer and t[2] == 10]
+    assert len(first) == 1 and first[0][4] == {core: 1}, first
+    busy_reads = [r[0] for r in bench.seq_reads if r[2] == busy]
+    assert len(busy_reads) == bench.num_cores and reads and reads[0][0] > max(busy_reads), reads
+    assert bench.peer_newest.get(peer) == 10 and not bench.ack_channel
+
+    # no close in tick 11
+    bench.mark(11)
+    await bench.run(600)
+    nxt = [t for t in bench.tclose_log if t[1] == peer and t[2] == 11]
+    assert nxt and nxt[0][4] == {core: closed}, nxt
+    assert bench.peer_req[peer][core] == closed
+    bench.check()
+
+
+@cocotb.test()
+async def tclose_closes_between_ticks(dut):
+    """Random closes with short ticks, so that packets of the next tick close before the build
+    for the tick before is picked, with tick-closes and acknowledgments lost and late. After a
+    last tick every peer must hold exactly the sequences as of its marker."""
+    bench = Bench(dut, seed=28)
+    peers = [2, 20, 41]
+    bench.cfg["sub_mask"] = sum(1 << e for e in peers)
+    bench.cfg["tc_resend"] = 120
+    bench.seq_ready_prob = 0.3
+    bench.seq_lat = (1, 6)
+    bench.peer_delay = (3, 150)
+    bench.ack_drop = 0.1
+    bench.tclose_drop = 0.1
+    await bench.start()
+    rng = bench.rng
+    for tick in range(1, 41):
+        bench.mark(tick)
+        for _ in range(rng.randint(0, 12)):
+            bench.close_packet(rng.randrange(bench.num_cores), rng.choice(peers))
+        await bench.run(rng.randint(10, 90))
+
+    # a last tick with nothing lost
+    bench.ack_drop = 0.0
+    bench.tclose_drop = 0.0
+    bench.mark(41)
+    await bench.run(3000)
+    assert all(bench.peer_newest.get(e) == 41 for e in peers), bench.peer_newest
+    wrong = [(e, c, bench.peer_req[e].get(c, 0), bench.mark_seq[41].get((c, e), 0))
+             for e in peers for c in range(bench.num_cores)
+             if bench.peer_req[e].get(c, 0) != bench.mark_seq[41].get((c, e), 0)]
+    assert not wrong, f"(peer, core, held, as of the marker): {wrong}"
+    bench.check()

@@ -495,7 +495,13 @@ class Bench:
         if int(d.seq_rd_valid_o.value) and int(d.seq_rd_ready_i.value):
             stream = int(d.seq_rd_stream_o.value)
             core, ep = stream >> self.ep_w, stream & ((1 << self.ep_w) - 1)
-            value = self.seq.get((core, ep), 0)
+            # the send contexts answer as of the marker of the read's tick
+            tick = int(d.seq_rd_tick_o.value)
+            marked = self.mark_seq.get(tick)
+            if marked is None:
+                self.error(f"sequence read for tick {tick}, which was never marked")
+                marked = self.seq
+            value = marked.get((core, ep), 0)
             prev = self.seq_rsp_q[-1][0] if self.seq_rsp_q else 0
             self.seq_rsp_q.append((max(prev + 1, now + rng.randint(*self.seq_lat)), value))
             self.seq_reads.append((now, core, ep, value))
