@@ -1152,8 +1152,11 @@ A peer in ``PEER_MASK`` that has not closed tick t within
 ``TICK_TIMEOUT`` cycles is marked failed. The cycles are counted from the
 start of local tick t+1, or from the release of bin t when that came
 later, and only while bin t+1 waits. Every peer that has not closed tick t
-when the count reaches ``TICK_TIMEOUT`` fails in that cycle. A
-``TICK_TIMEOUT`` of 0 turns peer failure off. Each failure
+fails in the first cycle in which the count has reached or passed
+``TICK_TIMEOUT``. A ``TICK_TIMEOUT`` written below the count therefore
+fails such peers in the cycle after the write. A ``TICK_TIMEOUT`` of 0
+turns peer failure off, but the count still runs, and it stops at
+2^24 - 1. Each failure
 is logged as PEER_TIMEOUT (id the peer, tick t) and sets PEER_FAIL in
 ``INT_STATUS``. Bin t+1 is then released without waiting for the failed
 peers.

@@ -364,10 +364,13 @@ Peer failure
 
 A 24-bit counter runs while the tick t being judged has been reached by the local tick and a
 waited peer has not closed it. It restarts whenever the judged tick changes, so a tick that
-waited behind an earlier one gets the whole timeout from that one's release. When it reaches
-``tick_timeout``, every waited peer that has not closed t is marked failed in the same cycle,
-and ``peer_fail_o`` pulses one cycle later. A zero ``tick_timeout`` turns failure off. The peers waited for are those in ``peer_mask``
-without their failed bit.
+waited behind an earlier one gets the whole timeout from that one's release. It saturates
+instead of wrapping. When it has reached or passed ``tick_timeout``, every waited peer that has
+not closed t is marked failed in the same cycle, and ``peer_fail_o`` pulses one cycle later. The
+compare is a magnitude compare, so a ``tick_timeout`` written below a count that has already
+passed it fails the peers in the next cycle. A zero ``tick_timeout`` turns failure off, but the
+counter keeps running, so a value written later is judged against the whole wait. The peers
+waited for are those in ``peer_mask`` without their failed bit.
 
 ``closed_error_o`` is registered with ``closed_o`` and is high while a failed peer in
 ``peer_mask`` has not closed t. A failed peer's bit is cleared when its newest applied tick is
@@ -498,6 +501,11 @@ peer_timeout_and_rejoin        One of two peers stops closing ticks: it fails be
                                began, one PEER_TIMEOUT record with the peer and the tick, releases go
                                on, the flag is set from the first skipped tick to the rejoin, two
                                packets from the failed peer are counted, one of them with late events
+timeout_lowered_while_waiting  One of two peers stops closing ticks. ``tick_timeout`` is lowered
+                               from 65,536 to 600 after 1,500 cycles of wait, and later from 0
+                               to 400 after 1,000 cycles: each time the peer fails within four
+                               cycles of the write, the bin is released with the error flag and
+                               one PEER_TIMEOUT record is left
 restart_clears_tick_state      A restart of a failed peer clears its newest tick and its failure, and
                                the next release waits for its tick-close
 tick_close_record_ecc          One flipped bit in a record is corrected with no record. Two flipped

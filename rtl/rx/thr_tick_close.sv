@@ -107,8 +107,9 @@ module thr_tick_close
   logic                fail_pulse_q;
 
   assign waiting  = reached && !all_closed && wait_tick_q == blocked_tick_i;
-  // a zero timeout turns failure off
-  assign expired  = waiting && cfg_i.tick_timeout != '0 && wait_count_q == cfg_i.tick_timeout;
+  // A zero timeout turns failure off, but the count still runs and saturates. A timeout written
+  // below a count that has already passed it then fails the peers at once.
+  assign expired  = waiting && cfg_i.tick_timeout != '0 && wait_count_q >= cfg_i.tick_timeout;
   assign fail_now = expired ? waited & ~peer_closed : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -121,7 +122,7 @@ module thr_tick_close
       wait_tick_q <= blocked_tick_i;
       if (!waiting) begin
         wait_count_q <= '0;
-      end else if (!expired) begin
+      end else if (!expired && wait_count_q != '1) begin
         wait_count_q <= wait_count_q + 1'b1;
       end
       // a cleared mask bit or a restart clears the flag as well

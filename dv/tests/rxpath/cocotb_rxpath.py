@@ -480,6 +480,57 @@ async def peer_timeout_and_rejoin(dut):
 
 
 @cocotb.test()
+async def timeout_lowered_while_waiting(dut):
+    peers = {1: [0, 1], 9: [0, 3]}
+    env = await bring_up(dut, 141, peers=peers, tick_timeout=65536)
+    env.allow_failure = True
+    await run_ticks(env, 2, 6, 300)
+    silent_ticks = []
+
+    # reset value first, then 0, each lowered below the wait of the bin
+    for setting, waited, lowered in ((65536, 1500, 600), (0, 1000, 400)):
+        dut.tick_timeout_i.value = setting
+        env.ignore_peers = {9}
+        env.send(env.produce(1, 0, spread=2), network=False)
+        await env.wait(300)
+        silent = close_only(env, [1])
+        silent_ticks.append(silent)
+        fails = len(env.peer_fails)
+        await env.wait(waited)
+        if len(env.peer_fails) != fails:
+            env.fail(f"peer failed after {waited} cycles with a timeout of {setting}")
+        dut.tick_timeout_i.value = lowered
+        written = env.cycle()
+        await env.wait(20)
+        if len(env.peer_fails) != fails + 1:
+            env.fail(f"{len(env.peer_fails) - fails} failure pulses after the timeout went from "
+                     f"{setting} to {lowered} at {waited} cycles of wait, expected 1")
+            raise AssertionError(env.model.errors[-1])
+        if env.peer_fails[-1] - written > 4:
+            env.fail(f"failure pulse {env.peer_fails[-1] - written} cycles after the write")
+        await env.wait_until(lambda: env.rel_tick == (env.tick + 1) % 65536, 200,
+                             "release without the failed peer")
+
+        # peer 9 rejoins before the next round
+        await env.wait(200)
+        close_only(env, [1, 9])
+        env.ignore_peers = set()
+        await run_ticks(env, 2, 6, 300)
+
+    await env.finish()
+    env._drain_sink()
+    timeouts = [(ident, tick) for _, cause, ident, tick in env.rx_records
+                if cause == ERR_PEER_TIMEOUT]
+    if timeouts != [(9, tick % 65536) for tick in silent_ticks]:
+        env.fail(f"timeout records {timeouts}, expected peer 9 at ticks {silent_ticks}")
+    flagged = {env._unwrap(tick) for tick in env.flagged_ticks}
+    missing = [tick + 1 for tick in silent_ticks if tick + 1 not in flagged]
+    if missing:
+        env.fail(f"ticks {missing} released without the error flag, flagged {sorted(flagged)}")
+    env.result()
+
+
+@cocotb.test()
 async def restart_clears_tick_state(dut):
     peers = {1: [0], 9: [0]}
     env = await bring_up(dut, 121, peers=peers, tick_timeout=1200)
