@@ -987,7 +987,8 @@ two requests it answered.
 An RS_ACK with the instance's ``RESET_ID`` closes its open request. The
 instance takes the answer's epoch as the pair epoch and sends RS_CONF. An
 RS_ACK with ``RESET_ID`` and the pair epoch that arrives after the request
-has closed is answered with another RS_CONF. An RS_CONF with the reset id
+has closed is answered with another RS_CONF and changes nothing else, so
+a pair that is up stays up. An RS_CONF with the reset id
 and epoch of the awaited confirmation ends the wait. Every other resync
 message is ignored.
 
@@ -1002,7 +1003,8 @@ the higher id.
 
 The pair is up when no request of its own is open, no RS_CONF is awaited,
 no restart is running, the wait for the peer's request (above) is over and
-the RS_CONF it owes has been handed to the transmit side. The requester is
+the RS_CONF of the RS_ACK that closed its request has been handed to the
+transmit side. The requester is
 therefore up from about the time its RS_CONF leaves, and the other side
 from its arrival. Data that overtakes RS_CONF is dropped and sent again
 after its timeout.

@@ -52,16 +52,17 @@ answered         1       A request from the peer has been answered since the own
 restart          1       A restart is waiting or running
 up               1       ``pair_o[p].up``
 req, ack, conf   3       A copy of RS_REQ, RS_ACK or RS_CONF is due
+reconf           1       An RS_CONF is due for an RS_ACK that came after the request closed
 recent           1       A first copy went out since the last period boundary
 epoch            4       Pair epoch, ``pair_o[p].epoch``
 their id         8 + 1   Reset id of the last request answered, and a valid bit
 previous id      8 + 1   Reset id of the request answered before that one, and a valid bit
 ================ ======= =================================================================
 
-At the full size this is 35 flops per peer, 2,240 in all. The up flop is loaded from the next
+At the full size this is 36 flops per peer, 2,304 in all. The up flop is loaded from the next
 values of the others, so it changes in the same cycle as they do. It is set when the peer is
 active, no request is open, no RS_CONF is awaited, need is clear, no restart is waiting or
-running and no RS_CONF is due. Kept and dirty are set whenever up is. The epoch of a peer is
+running and conf is clear. Kept and dirty are set whenever up is. The epoch of a peer is
 loaded from ``EPOCH`` when its request opens after reset.
 
 Received packets
@@ -84,7 +85,7 @@ RS_REQ    any other reset id, otherwise                   previous id := their i
                                                           epoch is the pair epoch, the pair epoch plus one
 RS_ACK    reset id = ``RESET_ID``, request open           request closed, epoch := packet epoch, conf due,
                                                           need := not kept bit of the packet and not answered
-RS_ACK    reset id = ``RESET_ID``, request closed, epoch  conf due
+RS_ACK    reset id = ``RESET_ID``, request closed, epoch  reconf due
           = pair epoch
 RS_CONF   await, reset id = their id, epoch = pair epoch  await cleared, ack due cleared
 ========= =============================================== ================================================
@@ -99,7 +100,7 @@ that leaves both masks drops its open request, its wait and its due copies, and 
 Sending
 -------
 
-A peer has a copy due when one of req, ack or conf is set, it is active and no restart is
+A peer has a copy due when one of req, ack, conf or reconf is set, it is active and no restart is
 waiting or running for it. The due peers are picked in round-robin order into a register, and
 the pick is checked again when the output register loads. A peer's RS_CONF goes before its
 RS_ACK and its RS_ACK before its RS_REQ. The copy is built from the state in the load cycle:
@@ -112,11 +113,11 @@ RS_ACK  their id         pair epoch                                  not request
 RS_CONF ``RESET_ID``     pair epoch                                  kept
 ======= ================ =========================================== ================
 
-The due bit is cleared when the copy loads. A free-running counter marks a boundary every
-``TC_RESEND`` cycles. At a boundary, req is set again for every open request and ack for
-every awaited RS_CONF, unless recent is set, and recent is cleared. Recent is set whenever a
-request opens or a new request is answered, so the first repeat comes one to two periods
-after the first copy.
+The due bit is cleared when the copy loads, and an RS_CONF clears both conf and reconf. A
+free-running counter marks a boundary every ``TC_RESEND`` cycles. At a boundary, req is set
+again for every open request and ack for every awaited RS_CONF, unless recent is set, and
+recent is cleared. Recent is set whenever a request opens or a new request is answered, so the
+first repeat comes one to two periods after the first copy.
 
 The control generator queues two resync packets and builds their headers like those of the
 other one-flit control packets, with the epoch of the message and no tick-close
@@ -178,6 +179,9 @@ unit follows:
   two answers must agree, so it keeps the epoch of the rule.
 * The requester counts as up once its RS_CONF has been handed to the control generator, so
   that the RS_CONF is queued ahead of the first data packet.
+* The RS_CONF that answers a late RS_ACK has a due bit of its own (reconf), which the up flag
+  does not look at. The answer therefore leaves the pair up, and data from the peer is still
+  taken while it waits.
 * A ``TC_RESEND`` of zero turns the repeats off, as it does for tick-closes.
 
 Tests
@@ -211,6 +215,9 @@ Test                             Case
 ``reset_while_awaiting``         The higher side is up while the lower still awaits its RS_CONF,
                                  and the higher side is reset with the same ``EPOCH``: the new
                                  pair epoch is the old one plus one, no restart
+``late_answer_confirmed``        Two late copies of the RS_ACK that closed each side's request:
+                                 each is answered by one RS_CONF, the pair stays up on both
+                                 sides in every cycle, nothing else is sent, no restart
 ================================ ================================================================
 
 The message model of the handshake (``make model``, the protocol model chapter) found the two

@@ -48,6 +48,7 @@ module thr_resync
     logic                  close;
     logic                  need;
     logic                  confirm;
+    logic                  reconfirm;
     logic                  confirmed;
     logic                  set_epoch;
     logic                  moved;
@@ -68,6 +69,7 @@ module thr_resync
   peer_set_t                  req_due_q;
   peer_set_t                  ack_due_q;
   peer_set_t                  conf_due_q;
+  peer_set_t                  reconf_due_q;
   peer_set_t                  recent_q;
   peer_set_t                  id_valid_q;
   peer_set_t                  prev_valid_q;
@@ -162,7 +164,7 @@ module thr_resync
             action.set_epoch = 1'b1;
             action.epoch     = msg_q.epoch;
           end else if (msg_q.epoch == msg_peer_epoch) begin
-            action.confirm = 1'b1;
+            action.reconfirm = 1'b1;
           end
         end
       end
@@ -228,7 +230,7 @@ module thr_resync
   logic                   out_load;
   out_kind_e              out_kind;
 
-  assign due = (req_due_q | ack_due_q | conf_due_q) & active_q & ~restart_q;
+  assign due = (req_due_q | ack_due_q | conf_due_q | reconf_due_q) & active_q & ~restart_q;
   assign due_upper = due & ({NUM_ENDPOINTS{1'b1}} << next_peer_q);
 
   always_comb begin
@@ -250,7 +252,7 @@ module thr_resync
   assign out_load = out_free && pick_valid_q && due[pick_q];
 
   always_comb begin
-    if (conf_due_q[pick_q]) begin
+    if (conf_due_q[pick_q] || reconf_due_q[pick_q]) begin
       out_kind = OUT_CONF;
     end else if (ack_due_q[pick_q]) begin
       out_kind = OUT_ACK;
@@ -377,6 +379,7 @@ module thr_resync
   peer_set_t req_due_d;
   peer_set_t ack_due_d;
   peer_set_t conf_due_d;
+  peer_set_t reconf_due_d;
   peer_set_t recent_d;
   peer_set_t id_valid_d;
   peer_set_t prev_valid_d;
@@ -410,6 +413,7 @@ module thr_resync
       req_due_d[peer]    = req_due_q[peer];
       ack_due_d[peer]    = ack_due_q[peer];
       conf_due_d[peer]   = conf_due_q[peer];
+      reconf_due_d[peer] = reconf_due_q[peer];
       recent_d[peer]     = recent_q[peer];
       id_valid_d[peer]   = id_valid_q[peer];
       prev_valid_d[peer] = prev_valid_q[peer];
@@ -420,7 +424,10 @@ module thr_resync
       // message handed to the control generator
       if (loaded) begin
         unique case (out_kind)
-          OUT_CONF: conf_due_d[peer] = 1'b0;
+          OUT_CONF: begin
+            conf_due_d[peer]   = 1'b0;
+            reconf_due_d[peer] = 1'b0;
+          end
           OUT_ACK:  ack_due_d[peer] = 1'b0;
           default:  req_due_d[peer] = 1'b0;
         endcase
@@ -446,6 +453,7 @@ module thr_resync
         req_due_d[peer]  = 1'b0;
         ack_due_d[peer]  = 1'b0;
         conf_due_d[peer] = 1'b0;
+        reconf_due_d[peer] = 1'b0;
       end
 
       if (by_msg) begin
@@ -476,6 +484,10 @@ module thr_resync
         end
         if (action.confirm) begin
           conf_due_d[peer] = 1'b1;
+        end
+        // the answer to a late RS_ACK leaves the pair up
+        if (action.reconfirm) begin
+          reconf_due_d[peer] = 1'b1;
         end
         if (action.confirmed) begin
           await_d[peer]   = 1'b0;
@@ -547,6 +559,7 @@ module thr_resync
       req_due_q    <= '0;
       ack_due_q    <= '0;
       conf_due_q   <= '0;
+      reconf_due_q <= '0;
       recent_q     <= '0;
       id_valid_q   <= '0;
       prev_valid_q <= '0;
@@ -563,6 +576,7 @@ module thr_resync
       req_due_q    <= req_due_d;
       ack_due_q    <= ack_due_d;
       conf_due_q   <= conf_due_d;
+      reconf_due_q <= reconf_due_d;
       recent_q     <= recent_d;
       id_valid_q   <= id_valid_d;
       prev_valid_q <= prev_valid_d;

@@ -447,3 +447,38 @@ async def reset_while_awaiting(dut):
     assert all(bench.up) and bench.pair_epoch == [new, new], (bench.pair_epoch, new)
     assert bench.restarts == [[], []], bench.restarts
     bench.check()
+
+
+@cocotb.test()
+async def late_answer_confirmed(dut):
+    """A late RS_ACK of the closed request on each side is answered by one RS_CONF, and the
+    pair stays up throughout."""
+    bench = Bench(dut, 20)
+    await bench.start()
+    await both_up(bench)
+    await bench.run(500)
+    epoch = bench.pair_epoch[0]
+    ack = bench.ptype["PKT_RS_ACK"]
+    conf = bench.ptype["PKT_RS_CONF"]
+    restarts = [len(r) for r in bench.restarts]
+    start = bench.now
+    for inst in (0, 1):
+        msg = dict(ptype=ack, peer=EP[1 - inst], reset_id=bench.reset_id[inst], epoch=epoch,
+                   kept=1)
+        for delay in (5, 300):
+            bench.channel.append((bench.now + delay, inst, msg))
+    down = []
+    for _ in range(800):
+        await bench.cycle()
+        if not all(bench.up):
+            down.append((bench.now, list(bench.up)))
+    assert not down, f"pair down after a late RS_ACK: {down[:5]}"
+    confs = [(t, inst) for t, inst, m in bench.sent if t >= start and m["ptype"] == conf]
+    assert [inst for _, inst in confs].count(0) == 2 and \
+        [inst for _, inst in confs].count(1) == 2, confs
+    others = [(t, inst, m) for t, inst, m in bench.sent
+              if t >= start and m["ptype"] != conf and m["peer"] in EP]
+    assert not others, others
+    assert [len(r) for r in bench.restarts] == restarts, bench.restarts
+    assert bench.pair_epoch == [epoch, epoch], bench.pair_epoch
+    bench.check()
