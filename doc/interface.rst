@@ -835,7 +835,11 @@ only the newer one is built.
 
 A receiver judges tick t = R - 1, whose closure releases bin R, against
 the tick-close for t. It keeps per peer an applied tick-close and at most
-one waiting tick-close. A tick-close newer than both is kept. It is
+one waiting tick-close. A tick-close that arrives while the pair with its
+sender is down is acknowledged and otherwise ignored, because it can
+belong to the sender's run before the next handshake, and that handshake
+may restart the sender's side alone. Otherwise a tick-close newer than
+both is kept. It is
 applied at once when the applied one is for a tick before t or there is
 none. Otherwise it waits, replacing any tick-close that waits, and is
 applied once bin R has been released. A later tick-close therefore holds
@@ -908,7 +912,8 @@ header sent to the peer carries it, except RS_REQ, RS_ACK and RS_CONF,
 whose epoch field carries the handshake's epoch, as their body does. A pair is up only after a
 resync handshake since reset. While it is down, no data is sent to the
 peer and data from the peer is dropped. Other control packets are still
-sent and are checked against the pair epoch. ``PAIR_UP_LO`` and
+sent and are checked against the pair epoch, and tick-closes from the
+peer are not applied (Ticks). ``PAIR_UP_LO`` and
 ``PAIR_UP_HI`` show which pairs are up.
 
 A handshake is a request (RS_REQ), an answer (RS_ACK) and a confirmation

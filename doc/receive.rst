@@ -303,13 +303,18 @@ Tick tracker
 
 Each peer has a pending record: tick and mask in flops and up to four rows of sequences in a
 256 x 128 ``thr_ecc_ram``. A tick-close header is kept if its tick is after both the newest
-applied tick and the pending tick of its peer. It then replaces the pending record, which
-becomes valid again with the last row. Every tick-close header, and every record applied, sets
-``tc_ack_due_o`` of its peer until ``tc_ack_clear_i`` clears it.
+applied tick and the pending tick of its peer and the pair with its peer is up. It then
+replaces the pending record, which becomes valid again with the last row. Every tick-close
+header, and every record applied, sets ``tc_ack_due_o`` of its peer until ``tc_ack_clear_i``
+clears it. A header from a peer whose pair is down is therefore only made due for
+acknowledgment. Reset and restarts clear the applied tick and nothing is applied while the
+pair is down, so that acknowledgment names no tick and the peer sends the tick-close again
+after ``tc_resend`` cycles.
 
 The decision takes two cycles after the header register. In the first, the tick is compared with
-the applied and pending ticks of every peer and the results are registered. In the second, the
-results of the header's peer are selected and the record is written. Rows pass through the same
+the applied and pending ticks of every peer, and the results are registered with the up flag of
+the header's peer from ``pair_i``. In the second, the results of the header's peer are selected
+and the record is written. Rows pass through the same
 two registers, so they still follow the decision on their header. A change of the same peer's
 state at the end of the compare cycle is forwarded into the decision: a header kept in the
 cycle before, the last row of a record, a tick applied or a restart. A record chosen in the
@@ -437,6 +442,10 @@ rx_tick_close                    Closure per peer, an old tick-close after a new
                                  empty peer mask, ``tc_ack_due_o``
 rx_tick_close_back_to_back       Headers of one peer in consecutive cycles and right behind the
                                  last row of a record: only a newer one replaces the record
+rx_tick_close_while_down         A tick-close with the pair epoch and old sequences while the pair
+                                 is down is made due for acknowledgment but not applied. Once the
+                                 pair is up without a restart, the next tick-close is applied at
+                                 once and its own requirement alone closes the tick
 rx_tick_close_waits              A tick-close for the tick after the judged one waits, so its
                                  missing packet does not hold back the judged tick, is applied
                                  and made due for acknowledgment when the release passes, and a

@@ -350,6 +350,13 @@ module thr_rx
   logic                             tracker_err_ready;
   thr_err_rec_t                     tracker_err_rec;
   logic         [NUM_ENDPOINTS-1:0] peer_failed;
+  logic         [NUM_ENDPOINTS-1:0] pair_up;
+
+  always_comb begin
+    for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
+      pair_up[peer] = pair_i[peer].up;
+    end
+  end
 
   thr_tick_tracker u_tracker (
       .clk_i          (clk_i),
@@ -363,6 +370,7 @@ module thr_rx
       .tc_row_i       (tc_row),
       .tc_lock_valid_o(tc_lock_valid),
       .tc_lock_peer_o (tc_lock_peer),
+      .pair_up_i      (pair_up),
       .req_valid_o    (req_valid),
       .req_ready_i    (req_ready),
       .req_ctx_o      (req_ctx),

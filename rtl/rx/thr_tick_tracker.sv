@@ -17,6 +17,7 @@ module thr_tick_tracker
     input  thr_rx_tc_row_t            tc_row_i,
     output logic                      tc_lock_valid_o,
     output logic           [EP_W-1:0] tc_lock_peer_o,
+    input  logic [NUM_ENDPOINTS-1:0]  pair_up_i,
 
     // requirement writes into the receive contexts
     output logic                req_valid_o,
@@ -160,6 +161,7 @@ module thr_tick_tracker
   logic fwd_check_open_q;
   logic fwd_finish_q;
   logic fwd_finish_newer_q;
+  logic hdr_up_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,6 +178,7 @@ module thr_tick_tracker
       fwd_check_open_q <= 1'b0;
       fwd_finish_q <= 1'b0;
       fwd_finish_newer_q <= 1'b0;
+      hdr_up_q <= 1'b0;
     end else begin
       check_valid_q <= hdr_valid_q;
       check_row_valid_q <= row_valid_q;
@@ -191,6 +194,7 @@ module thr_tick_tracker
         fwd_check_open_q <= !check_q.last || tick_before(check_q.tick, hdr_q.tick);
         fwd_finish_q <= finish_applies && work_peer_q == hdr_q.peer;
         fwd_finish_newer_q <= tick_before(work_tick_q, hdr_q.tick);
+        hdr_up_q <= pair_up_i[hdr_q.peer];
       end
     end
   end
@@ -217,7 +221,10 @@ module thr_tick_tracker
     end
   end
 
-  assign hdr_keep = !restart_mask[hdr_peer] && keep_applied && keep_pending;
+  // A tick-close taken while the pair is down can belong to the peer's run before the next
+  // handshake, which may restart only the peer's side. It is acknowledged but never kept, so
+  // the acknowledgment names no tick of it and the peer sends it again once the pair is up.
+  assign hdr_keep = !restart_mask[hdr_peer] && hdr_up_q && keep_applied && keep_pending;
 
   // records that may be applied
   // A record waits while the applied one still covers the judged tick, because its higher
@@ -541,6 +548,7 @@ module thr_tick_tracker
               req_valid_o && !req_ready_i |=> $stable({req_ctx_o, req_seq_o}) || restart_work)
   `THR_COVER(replaced_pending, check_valid_q && hdr_keep && pend_valid_q[hdr_peer])
   `THR_COVER(stale_record_ignored, check_valid_q && !hdr_keep)
+  `THR_COVER(record_ignored_while_down, check_valid_q && !hdr_up_q)
   `THR_COVER(same_peer_back_to_back, check_valid_q && fwd_check_q)
   `THR_COVER(same_peer_after_last_row, check_valid_q && fwd_row_q)
   `THR_COVER(header_during_apply, check_valid_q && fwd_finish_q)

@@ -623,6 +623,32 @@ async def rx_tick_close_waits(dut):
 
 
 @cocotb.test()
+async def rx_tick_close_while_down(dut):
+    """A tick-close that matches the pair epoch while the pair is down is acknowledged but not
+    applied, so the old run's sequences it lists hold nothing once the pair comes up without
+    a restart on this side."""
+    bench = Bench(dut, random.Random(35), CFG)
+    await bench.start()
+    bench.pair[5] = (0, EPOCH)
+    bench.rel_tick = 1
+    bench.send(tclose_packet(LOCAL, 5, 0, {0: 40, 1: 17}))
+    bench.send(tclose_packet(LOCAL, 6, 0, {}))
+    await never_closed(bench, 0, 60)
+    assert newest(dut, 5)[0] == 0, newest(dut, 5)
+    assert ack_due(dut, 5)
+    await clear_ack_due(dut, 5)
+
+    # the handshake brings the pair up, and the peer's new run starts at sequence 0
+    bench.pair[5] = (1, EPOCH)
+    bench.send(tclose_packet(LOCAL, 5, 1, {0: 1}))
+    await never_closed(bench, 0, 40)
+    assert newest(dut, 5) == (1, 1), newest(dut, 5)
+    bench.send(data(5, 0, 0, emit=0))
+    assert await wait_closed(bench, 0, 60)
+    await settle(bench, 20)
+
+
+@cocotb.test()
 async def rx_context_ecc(dut):
     """A single-bit error in a context is corrected. A double one is logged with the context,
     which is lost until the next SKIP of its stream."""
