@@ -175,6 +175,7 @@ class Router:
         self.bad_seen = 0
         self.dropped_by_rule = 0
         self.sinks = {}  # endpoint -> SilentEndpoint
+        self.held = set()  # (endpoint, vc) whose flits the router keeps, returning no credit
 
     def add_silent(self, endpoint):
         self.sinks[endpoint.ep] = endpoint
@@ -301,6 +302,8 @@ class Router:
 
     def _drain(self, port):
         for vc in (VC_DATA, VC_CTRL):
+            if (port.ep, vc) in self.held:
+                continue
             if port.inbound[vc] and (self.drain >= 1.0 or self.rng.random() < self.drain):
                 self._accept_flit(port, vc, *port.inbound[vc].popleft())
                 port.credit_return[vc] += 1
