@@ -5,7 +5,7 @@ from collections import deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
@@ -316,12 +316,16 @@ class PairEnv:
         for side in self.sides.values():
             self.collectors.append(cocotb.start_soon(self._collect(side)))
 
-    async def reset(self, cycles=10, on_release=None):
+    async def reset(self, cycles=10, on_release=None, offset=False):
+        """With offset the reset falls and rises half a cycle after a rising edge."""
         self.in_reset = True
+        edge = FallingEdge if offset else RisingEdge
+        if offset:
+            await FallingEdge(self.dut.clk)
         for side in self.sides.values():
             side.sig["rst_n"].value = 0
         for _ in range(cycles):
-            await RisingEdge(self.dut.clk)
+            await edge(self.dut.clk)
         for side in self.sides.values():
             side.sig["rst_n"].value = 1
         if on_release:
@@ -508,7 +512,7 @@ class PairEnv:
 
         side.sink.set_pause_generator(pauses())
 
-    async def restart(self, reset_cycles=20, on_release=None):
+    async def restart(self, reset_cycles=20, on_release=None, offset=False):
         """Reset both instances in mid-traffic; what was in flight is lost with them."""
         self.next_tick = None
         for side in self.sides.values():
@@ -523,7 +527,37 @@ class PairEnv:
             side.queues = [deque() for _ in range(self.sizes.cores)]
             side.valid = 0
         self.new_life()
-        await self.reset(reset_cycles, on_release)
+        await self.reset(reset_cycles, on_release, offset)
+
+    async def read_across_reset(self, addr, reset_cycles, limit=200):
+        """An APB read on every instance whose first access cycle starts a restart of both. The
+        master is not reset and holds the access until PREADY, as APB4 requires. Returns per
+        endpoint the cycles from the release of the reset to PREADY with PRDATA and PSLVERR, or
+        None when PREADY stayed low for limit cycles, after which the access is dropped."""
+        clk = self.dut.clk
+        buses = {ep: {name: getattr(self.dut, f"{side.prefix}_apb_{name}") for name in (
+            "psel", "penable", "pwrite", "paddr", "pready", "prdata", "pslverr")}
+            for ep, side in self.sides.items()}
+        await RisingEdge(clk)
+        for bus in buses.values():
+            bus["psel"].value, bus["penable"].value = 1, 0
+            bus["pwrite"].value, bus["paddr"].value = 0, addr
+        await RisingEdge(clk)
+        for bus in buses.values():
+            bus["penable"].value = 1
+        await self.restart(reset_cycles)
+        results = {ep: None for ep in buses}
+        for count in range(1, limit + 1):
+            await RisingEdge(clk)
+            for ep, bus in buses.items():
+                if results[ep] is None and bus["psel"].value and int(bus["pready"].value):
+                    results[ep] = (count, int(bus["prdata"].value), int(bus["pslverr"].value))
+                    bus["psel"].value, bus["penable"].value = 0, 0
+            if all(result is not None for result in results.values()):
+                break
+        for bus in buses.values():
+            bus["psel"].value, bus["penable"].value = 0, 0
+        return results
 
     async def read_stats(self, side, indices):
         return {i: await side.read(REG_STAT + 4 * i) for i in indices}
