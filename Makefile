@@ -39,9 +39,10 @@ test: | build
 	  $(PYTEST) -q -p no:cacheprovider -n $(JOBS) $(SCHEDULE) --junitxml=build/test-report.xml dv/tests; \
 	  status=$$?; echo $$status > $(COVERAGE_DATA)/exit; exit $$status
 
-# long top-level runs (goodput under loss, slow ticks), outside CI
+# long top-level runs (goodput under loss, slow ticks, holdback at the event ports), outside CI
 test-long: | build
-	THR_LONG=1 THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider dv/tests/top/test_top.py::test_top_long
+	THR_LONG=1 THR_SEED=$(SEED) $(PYTEST) -q -p no:cacheprovider dv/tests/top/test_top.py::test_top_long \
+	  dv/tests/top/test_top.py::test_top_rules_long
 
 # the same tests on the team simulator, see tools/README.rst
 test-team: | build

@@ -32,6 +32,9 @@ SECONDS = {
     "top/test_top_fail.py::test_top_fail[test_policer]": 196,
     "top/test_top_fail.py::test_top_fail[test_resync_lost_ack]": 191,
     "top/test_top_ecc.py::test_top_ecc[test_ecc_double_bit_retx_data_rows]": 181,
+    # measured alone with two workers, before the mends of their rules
+    "top/test_top.py::test_top_rules[test_short_resets_mid_traffic]": 115,
+    "top/test_top.py::test_top_rules[": 60,
 }
 
 

@@ -61,3 +61,24 @@ def test_top_full_size():
 def test_top_long():
     run_pair("cocotb_top_long", extra_env={"THR_LONG": "1"})
 
+
+
+# rules of the specification checked at the ports
+# an assertion that fails stops the simulator, which no mark of the cocotb test can take, so the
+# short resets are marked here (README, Known issues)
+RULES_TESTS = ["test_tick_timeout_lowered", "test_apb_read_across_reset", "test_stale_sack_bitmap",
+               "test_empty_map_rate", "test_backlog_bound_held_credits",
+               pytest.param("test_short_resets_mid_traffic", marks=pytest.mark.xfail(
+                   raises=RuntimeError, strict=True, reason="ready_ahead_kept after a short reset")),
+               "test_holdback_at_ports"]
+
+
+@pytest.mark.parametrize("name", RULES_TESTS)
+def test_top_rules(name):
+    run_pair("cocotb_top_rules", testcase=name, folder=f"rules_{name}")
+
+
+@pytest.mark.skipif(not LONG, reason="long run, set THR_LONG=1")
+def test_top_rules_long():
+    run_pair("cocotb_top_rules", testcase="test_holdback_at_ports", folder="rules_long",
+             extra_env={"THR_LONG": "1"})
