@@ -622,6 +622,65 @@ arrived before the packets of t, and these more than 200 cycles before the last 
 packet. It is an expected failure until the Ticks rule judges tick t by the tick-close of t
 alone (Known issues).
 
+Rules checked at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests form ``test_top_rules`` in ``make test``, one simulation each, and write their
+figures to ``build/results/rules_<test>.txt``. Each checks one rule of the specification from
+the ports and registers at the full size.
+
+=================================== ============================================= ==========================
+Test                                Stimulus                                      Rule checked
+=================================== ============================================= ==========================
+test_tick_timeout_lowered           Tick-closes from b to a dropped; once the     Peer failure, Concurrent
+                                    waiting bin of a has waited 2,645 cycles,     requests
+                                    ``TICK_TIMEOUT`` is written with 1,069, first
+                                    from its reset value, then from 0
+test_apb_read_across_reset          A read of ``STATUS`` on both instances whose  APB4 slave, Reset
+                                    first access cycle starts a reset of 6 to 1
+                                    cycles; the master holds the access
+test_stale_sack_bitmap              Four streams of a to an endpoint without an   Protocol rules settled by
+                                    instance, 20 packets unacknowledged, U = 0 or the model check
+                                    20; a SACK with A = U - 1 or U - 3 and a
+                                    random bitmap over U to N-1
+test_empty_map_rate                 Every port of a offers 150 events in a row    Multicast translation
+                                    to a group whose table entry is empty
+test_backlog_bound_held_credits     No tick pulses, the router keeps the VC0      Retransmission (backlog
+                                    flits of a; 1, 2 and 3 ports offer to b       bound)
+                                    until the ports stop
+test_short_resets_mid_traffic       Every port of both offering; resets of 3, 5,  Assertions hold for legal
+                                    2, 4, 1 and 1 cycles half a cycle after an    input; exactly once after
+                                    edge, each in mid-traffic, then a drain
+test_holdback_at_ports              Bernoulli offers from all 32 ports of a to b  Ingress chapter, Holdback
+                                    at p = 0.025, 0.035 and 0.045, b sending a    (review finding R11)
+                                    SACK for every packet
+=================================== ============================================= ==========================
+
+The tick timeout test allows 64 cycles from the end of the write to the first beat of the
+flagged bin, and expects one PEER_TIMEOUT record for b with the tick before that bin. The
+APB test allows PREADY up to 5 cycles after the release of the reset, the 4 cycles of an
+access that starts in the first cycle after reset and one more. The SACK test expects
+``FREE`` to rise by the number of marked sequences, and to read 256 after a cumulative SACK of
+N on every stream. The backlog test takes the waiting flits as 8 x (256 - ``FREE`` - packets
+taken by the router), checks on the link that every one of those packets has 8 flits, and
+allows 539 + 8n flits for n streams (540 reached, plus one open packet per stream). The
+empty-map test expects 1.9 events per cycle or more over cycles 300 to 2,100 of the offers,
+and ``STAT[3]`` and ``STAT[0]`` equal to the events offered.
+
+The holdback test counts, for every transfer at the event ports of a, the cycles until the
+port is ready again. The commonest count is that of an event taken at once, and an event whose
+ready comes back later is held. The share of held events is compared with the 32-to-4 figure
+E[max(K-4, 0)] / E[K]. The run in ``make test`` lasts 5,000, 4,000 and 3,000 cycles at the
+three loads, which holds too few events for a 10% check at the lowest load (about 6), so it
+also allows three standard deviations of the count. ``make test-long`` runs it for 320,000,
+72,000 and 25,000 cycles, about 400 held events each, against 10% alone. The load of
+p = 0.055 is not run at the top level: 32 ports at 0.055 offer 1.76 events per cycle, more than
+the 1.75 that one endpoint's link carries in packets of 14 events. A hold for any other cause
+(a tick marker, a full queue) also counts in this measure.
+
+The short-reset test stops the simulator when an assertion fails, which no mark of a cocotb
+test can take, so its expected failure is marked in ``test_top.py``.
+
 Resync tests
 ~~~~~~~~~~~~
 

@@ -71,7 +71,7 @@ at 2570ff5 (verification chapter, CI).
 | `make coverage` | `make test`, then `make coverage-report` |
 | `make test-team` | The same cocotb tests on the team simulator (tools/README.rst), three workers; `TEAM_TESTS` names a subset |
 | `make mutants` | 30 one-line RTL faults, each on a copy, against the test that must catch it or the proof that shows it equivalent (`MUTANT_JOBS`, four at a time) |
-| `make test-long` | Long top-level runs (goodput under loss and backpressure, slow ticks), outside CI |
+| `make test-long` | Long top-level runs (goodput under loss and backpressure, slow ticks, holdback at the event ports), outside CI |
 | `make model` | The Murphi models of the link protocol and the resync handshake, outside CI |
 | `make synth` | Full-size and layout-size synthesis at the slow corner, outside CI |
 | `make equiv` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
@@ -196,6 +196,35 @@ test.
 | Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator; the 2-core subset (unit directories and the two layout-size tests) 66 passed (CI run of 2570ff5) | `make test-team` |
 
 ## Known issues
+
+- Seven cases of `test_top_rules` (verification chapter, Rules checked
+  at the ports) are expected failures on the RTL of 5eea391 (Verilator,
+  seed 1), each until the rule it checks is met:
+  - `test_tick_timeout_lowered`: with `TICK_TIMEOUT` written with 1,069
+    after the bin had waited 2,645 cycles, `RELEASE_TICK` stayed at 1003
+    for 1,500 cycles with no PEER_FAIL and no PEER_TIMEOUT record, and the
+    same from a `TICK_TIMEOUT` of 0 (Peer failure).
+  - `test_apb_read_across_reset`: an APB read whose first access cycle
+    starts a reset of 1 to 6 cycles got no PREADY within 200 cycles of
+    the release, on both instances (APB4 slave, Reset).
+  - `test_stale_sack_bitmap`: a SACK with A = U - 1 or U - 3 marking 5 to
+    11 sequences of U to N-1 freed no slot (`FREE` stayed 176), at U = 0
+    and U = 20 (Protocol rules settled by the model check).
+  - `test_empty_map_rate`: the ports took 0.997 events per cycle with an
+    empty table entry, against 2 (Multicast translation).
+  - `test_backlog_bound_held_credits`: with the router keeping the VC0
+    credits, 568, 584 and 600 flits waited at 1, 2 and 3 streams, against
+    547, 555 and 563 (Retransmission).
+  - `test_short_resets_mid_traffic`: the ingress assertion
+    `ready_ahead_kept` fails two cycles after a one-cycle reset in
+    mid-traffic and stops the simulator. The resets of 2 to 5 cycles
+    before it pass.
+  - `test_holdback_at_ports`: the held share at the event ports is
+    0.0720, 0.1287 and 0.1923 at p = 0.025, 0.035 and 0.045, against the
+    32-to-4 figures 0.00157, 0.00507 and 0.01162 (review finding R11). The
+    measure counts every late ready, so a hold for another cause would
+    count too, and p = 0.055 is not run at the top level (verification
+    chapter). The long run (`make test-long`) was not run.
 
 - `test_rob_overload_rnr` (drain after an overload without loss) stays an
   expected failure: its traffic lies beyond the sizing rule of the reorder
