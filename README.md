@@ -224,7 +224,13 @@ test.
     32-to-4 figures 0.00157, 0.00507 and 0.01162 (review finding R11). The
     measure counts every late ready, so a hold for another cause would
     count too, and p = 0.055 is not run at the top level (verification
-    chapter). The long run (`make test-long`) was not run.
+    chapter). At p = 0.045 about 100 of 4,234 events waited 7 to 29
+    cycles, 0.024 of the events alone, which the concentrator's sets do
+    not explain. A likely cause, not traced, is the assembler: 1.44
+    events per cycle to 32 streams lie above the 1.2 copies per cycle that
+    the specification gives it with 24 or more streams in turn, so that
+    load can miss the figure after a mend of the concentrator too. The
+    long run (`make test-long`) was not run.
 
 - `test_rob_overload_rnr` (drain after an overload without loss) stays an
   expected failure: its traffic lies beyond the sizing rule of the reorder
