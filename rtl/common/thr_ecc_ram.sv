@@ -165,11 +165,11 @@ module thr_ecc_ram #(
   if (!TWO_PORT) begin : g_single_port_check
     `THR_ASSERT(one_access_per_cycle, !(rd_req_i && wr_req_i))
   end
-  `THR_ASSERT(init_done_stays, init_done_o |=> init_done_o)
+  `THR_ASSERT_PAST(init_done_stays, 1, $past(init_done_o) |-> init_done_o)
   `THR_ASSERT_KNOWN(rd_req_known, rd_req_i)
   `THR_ASSERT_KNOWN(wr_req_known, wr_req_i)
   `THR_ASSERT_KNOWN(inj_arm_known, inj_arm_i)
-  `THR_ASSERT(one_flip_per_arm, inject |=> inj_done_o && !inject)
+  `THR_ASSERT_PAST(one_flip_per_arm, 1, $past(inject) |-> inj_done_o && !inject)
   `THR_ASSERT_KNOWN(read_data_known, read_valid_q ? rd_data_o : '0)
   `THR_COVER(corrected_seen, err_cor_o)
   `THR_COVER(uncorrectable_seen, err_unc_o)

@@ -88,10 +88,10 @@ module thr_fifo #(
   `THR_ASSERT_HANDSHAKE(pop_handshake, pop_valid_o, pop_ready_i, pop_data_o)
   `THR_ASSERT(pointers_match_count,
               (write_ptr_q == read_ptr_q) == (count_q == '0 || count_q == Full))
-  `THR_ASSERT(no_overflow, push_valid_i && !push_ready_o |=> count_q <= $past(count_q))
+  `THR_ASSERT_PAST(no_overflow, 1, $past(push_valid_i && !push_ready_o) |-> count_q <= $past(count_q))
   `THR_ASSERT(no_underflow, !pop_valid_o |-> !pop)
-  `THR_ASSERT(count_up, $past(push && !pop) |-> count_q == $past(count_q) + 1'b1)
-  `THR_ASSERT(count_down, $past(pop && !push) |-> count_q == $past(count_q) - 1'b1)
+  `THR_ASSERT_PAST(count_up, 1, $past(push && !pop) |-> count_q == $past(count_q) + 1'b1)
+  `THR_ASSERT_PAST(count_down, 1, $past(pop && !push) |-> count_q == $past(count_q) - 1'b1)
   `THR_ASSERT_KNOWN(push_valid_known, push_valid_i)
   `THR_ASSERT_KNOWN(pop_ready_known, pop_ready_i)
   `THR_COVER(full_seen, count_q == Full)

@@ -127,12 +127,10 @@ module thr_ingress_fifo
   `THR_ASSERT(ready_order, pop_ready_i[1] |-> pop_ready_i[0])
   `THR_ASSERT(lane_order, pop_valid_o[1] |-> pop_valid_o[0])
   `THR_ASSERT(count_matches, (count_q == '0) == (&bank_empty))
-  `THR_ASSERT(lane0_hold,
-              pop_valid_o[0] && !pop_ready_i[0] |=> pop_valid_o[0] && pop_entry_o[0] == $past
-              (pop_entry_o[0]))
-  `THR_ASSERT(lane1_hold,
-              pop_valid_o[1] && !pop_ready_i[0] |=> pop_valid_o[1] && pop_entry_o[1] == $past
-              (pop_entry_o[1]))
+  `THR_ASSERT_PAST(lane0_hold, 1, $past(pop_valid_o[0] && !pop_ready_i[0])
+                   |-> pop_valid_o[0] && pop_entry_o[0] == $past(pop_entry_o[0]))
+  `THR_ASSERT_PAST(lane1_hold, 1, $past(pop_valid_o[1] && !pop_ready_i[0])
+                   |-> pop_valid_o[1] && pop_entry_o[1] == $past(pop_entry_o[1]))
   `THR_ASSERT_KNOWN(entry0_known, pop_valid_o[0] ? pop_entry_o[0] : '0)
   `THR_ASSERT_KNOWN(entry1_known, pop_valid_o[1] ? pop_entry_o[1] : '0)
 `ifndef SYNTHESIS

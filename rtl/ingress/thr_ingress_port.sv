@@ -59,7 +59,7 @@ module thr_ingress_port
   assign tick_num_o = tick_num_q;
 
   `THR_ASSERT(taken_by_ingress, (valid_q & ~ev_ready_i) == '0)
-  `THR_ASSERT(ready_after_transfer, (ready_q & $past(taken)) == '0)
+  `THR_ASSERT_PAST(ready_after_transfer, 1, (ready_q & $past(taken)) == '0)
   `THR_ASSERT_KNOWN(valid_known, ev_valid_i)
   `THR_ASSERT_KNOWN(tick_pin_known, tick_i)
 

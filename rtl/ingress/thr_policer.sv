@@ -116,9 +116,8 @@ module thr_policer
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(take_conforming, take_i |-> conform_o)
-  `THR_ASSERT(peak_capped, $past(rst_ni) |-> peak_level <= {$past(cfg_i.peak_depth), NoFraction})
-  `THR_ASSERT(sustained_capped, $past(rst_ni) |-> sustained_level <= {$past(cfg_i.burst)
-                                , NoFraction})
+  `THR_ASSERT_PAST(peak_capped, 1, peak_level <= {$past(cfg_i.peak_depth), NoFraction})
+  `THR_ASSERT_PAST(sustained_capped, 1, sustained_level <= {$past(cfg_i.burst), NoFraction})
   `THR_ASSERT_KNOWN(take_known, take_i)
   `THR_COVER(peak_empty, cfg_i.enable && !peak_conform)
   `THR_COVER(sustained_empty, cfg_i.enable && !sustained_conform)

@@ -102,11 +102,11 @@ module thr_err_log
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(log_never_overflows, count_o <= LOG_COUNT_W'(LOG_DEPTH))
   `THR_ASSERT(log_full_refuses, push_valid && count_o == LOG_COUNT_W'(LOG_DEPTH) |-> !push_ready)
-  `THR_ASSERT(overflow_saturates,
-              overflow_q == OvfMax && !clear_overflow_i |=> overflow_q == OvfMax)
-  `THR_ASSERT(overflow_counts_losses,
-              !clear_overflow_i && overflow_q != OvfMax |=> overflow_q == $past(overflow_q)
-              + LOG_OVF_W'($past(lost)) || overflow_q == OvfMax)
+  `THR_ASSERT_PAST(overflow_saturates, 1,
+                   $past(overflow_q == OvfMax && !clear_overflow_i) |-> overflow_q == OvfMax)
+  `THR_ASSERT_PAST(overflow_counts_losses, 1,
+                   $past(!clear_overflow_i && overflow_q != OvfMax) |-> overflow_q == $past(overflow_q)
+                   + LOG_OVF_W'($past(lost)) || overflow_q == OvfMax)
   `THR_ASSERT(empty_head_zero, !pop_valid |-> head_o == '0)
   `THR_ASSERT_KNOWN(err_valid_known, err_valid_i)
   `THR_COVER(log_full_report, push_valid && !push_ready)

@@ -533,19 +533,19 @@ module thr_regs
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(apb_enable_with_select, penable_i |-> psel_i)
-  `THR_ASSERT(apb_setup_then_access, setup |=> access)
-  `THR_ASSERT(apb_access_after_setup, access |-> $past(psel_i))
-  `THR_ASSERT(apb_wait_holds, access && !pready_o |=> access)
-  `THR_ASSERT(apb_access_ends, access && pready_o |=> !penable_i)
-  `THR_ASSERT(apb_access_stable, access |-> $stable(paddr_i) && $stable(pwrite_i)
-                                 && (!pwrite_i || ($stable(pwdata_i) && $stable(pstrb_i))))
+  `THR_ASSERT_PAST(apb_setup_then_access, 1, $past(setup) |-> access)
+  `THR_ASSERT_PAST(apb_access_after_setup, 1, access |-> $past(psel_i))
+  `THR_ASSERT_PAST(apb_wait_holds, 1, $past(access && !pready_o) |-> access)
+  `THR_ASSERT_PAST(apb_access_ends, 1, $past(access && pready_o) |-> !penable_i)
+  `THR_ASSERT_PAST(apb_access_stable, 1, access |-> $stable(paddr_i) && $stable(pwrite_i)
+                   && (!pwrite_i || ($stable(pwdata_i) && $stable(pstrb_i))))
   `THR_ASSERT_KNOWN(apb_select_known, psel_i)
   `THR_ASSERT_HANDSHAKE(tbl_req, tbl_req_valid_o, tbl_req_ready_i, {
                         tbl_req_write_o, tbl_req_addr_o, tbl_req_data_o})
   `THR_ASSERT(tbl_after_init, tbl_req_valid_o |-> init_done_i)
   `THR_ASSERT(tbl_rsp_expected, tbl_rsp_valid_i |-> tbl_state_q == TBL_RSP)
-  `THR_ASSERT(tbl_rsp_two_after, tbl_rsp_valid_i |-> $past
-                                 (tbl_req_valid_o && tbl_req_ready_i && !tbl_req_write_o, 2))
+  `THR_ASSERT_PAST(tbl_rsp_two_after, 2, tbl_rsp_valid_i |-> $past
+                   (tbl_req_valid_o && tbl_req_ready_i && !tbl_req_write_o, 2))
   `THR_ASSERT(error_never_waits, access && access_error |-> pready_o)
   // a memory written in the access cycle of a cancel still takes the flip and reports it
   `THR_ASSERT(inject_done_when_armed, inject_done_i |-> inject_q.armed || inject_cancel_q)

@@ -159,7 +159,8 @@ module thr_regs_decode
 
   // checks
   // verilator lint_off SYNCASYNCNET
-  `THR_ASSERT(unknown_address_refused, setup_i && setup_decode.name == REG_NONE |=> access_error_q)
+  `THR_ASSERT_PAST(unknown_address_refused, 1,
+                   $past(setup_i && setup_decode.name == REG_NONE) |-> access_error_q)
   `THR_ASSERT(table_op_only_on_command, access_tbl_op_q != 2'b00 |-> access_reg_q == REG_TBL_CMD)
   // verilator lint_on SYNCASYNCNET
 

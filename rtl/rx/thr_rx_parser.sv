@@ -433,7 +433,8 @@ module thr_rx_parser
   `THR_ASSERT(one_verdict_per_cycle, !((data_good_o || vc0_bad) && (vc1_good || vc1_bad)))
   `THR_ASSERT_HANDSHAKE(ack_handshake, ack_valid_o, ack_ready_i, ack_o)
   `THR_ASSERT_HANDSHAKE(skip_handshake, skip_valid_o, skip_ready_i, skip_o)
-  `THR_ASSERT(epoch_drop_held, epoch_drop_valid_o && !epoch_drop_ready_i |=> epoch_drop_valid_o)
+  `THR_ASSERT_PAST(epoch_drop_held, 1,
+                   $past(epoch_drop_valid_o && !epoch_drop_ready_i) |-> epoch_drop_valid_o)
   `THR_ASSERT(row_only_in_tclose, tc_row_valid_o |-> rows_left_q <= 3'(MAX_TC_FLITS))
   `THR_COVER(ack_backpressure, ack_valid_o && !ack_ready_i && vc1_avail)
   `THR_COVER(tclose_locked, vc1_avail && locked)

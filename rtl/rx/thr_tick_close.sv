@@ -206,10 +206,10 @@ module thr_tick_close
 
   // checks
   // verilator lint_off SYNCASYNCNET
-  `THR_ASSERT(closed_only_when_all_closed, closed_o.valid |-> $past(all_closed))
-  `THR_ASSERT(error_only_with_failure, closed_error_o |-> $past(failed_q != '0))
+  `THR_ASSERT_PAST(closed_only_when_all_closed, 1, closed_o.valid |-> $past(all_closed))
+  `THR_ASSERT_PAST(error_only_with_failure, 1, closed_error_o |-> $past(failed_q != '0))
   `THR_ASSERT(fail_only_waited, (fail_now & ~waited) == '0)
-  `THR_ASSERT(closed_only_when_streamed, closed_o.valid |-> $past(!unstreamed_i))
+  `THR_ASSERT_PAST(closed_only_when_streamed, 1, closed_o.valid |-> $past(!unstreamed_i))
   `THR_COVER(peer_failed, fail_now != '0)
   `THR_COVER(peer_rejoined, rejoin != '0)
   // verilator lint_on SYNCASYNCNET

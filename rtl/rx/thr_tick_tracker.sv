@@ -536,9 +536,10 @@ module thr_tick_tracker
       state_q == TRACK_FINISH && inflight_q == '0 && applied_valid_q[work_peer_q] |-> tick_before(
       applied_tick_q[work_peer_q], work_tick_q))
   // a restart of the walked peer withdraws the request, which then never transfers
-  `THR_ASSERT(req_handshake_hold, req_valid_o && !req_ready_i |=> req_valid_o || restart_work)
-  `THR_ASSERT(req_handshake_stable,
-              req_valid_o && !req_ready_i |=> $stable({req_ctx_o, req_seq_o}) || restart_work)
+  `THR_ASSERT_PAST(req_handshake_hold, 1,
+                   $past(req_valid_o && !req_ready_i) |-> req_valid_o || restart_work)
+  `THR_ASSERT_PAST(req_handshake_stable, 1,
+                   $past(req_valid_o && !req_ready_i) |-> $stable({req_ctx_o, req_seq_o}) || restart_work)
   `THR_COVER(replaced_pending, check_valid_q && hdr_keep && pend_valid_q[hdr_peer])
   `THR_COVER(stale_record_ignored, check_valid_q && !hdr_keep)
   `THR_COVER(same_peer_back_to_back, check_valid_q && fwd_check_q)

@@ -717,15 +717,18 @@ module thr_send
   `THR_ASSERT_HANDSHAKE(retxq_handshake, retxq_valid_o, retxq_ready_i, retxq_o)
   `THR_ASSERT_HANDSHAKE(info_handshake, rd_info_valid_o, rd_info_ready_i, rd_info_o)
   `THR_ASSERT_HANDSHAKE(flit_handshake, rd_flit_valid_o, rd_flit_ready_i, rd_flit_o)
-  `THR_ASSUME(close_stable, close_valid_i && !close_ready_o |=> close_valid_i && $stable(close_i))
-  `THR_ASSUME(ack_stable, ack_valid_i && !ack_ready_o |=> ack_valid_i && $stable(ack_i))
-  `THR_ASSUME(row_stable, row_wr_valid_i && !row_wr_ready_o |=> row_wr_valid_i && $stable(row_wr_i))
-  `THR_ASSUME(desc_stable, desc_wr_valid_i && !desc_wr_ready_o |=> desc_wr_valid_i && $stable
-                           (desc_wr_i))
-  `THR_ASSUME(req_stable, rd_req_valid_i && !rd_req_ready_o |=> rd_req_valid_i && $stable
-                          (rd_req_slot_i))
-  `THR_ASSUME(seq_rd_stable, seq_rd_valid_i && !seq_rd_ready_o |=> seq_rd_valid_i && $stable
-                             ({seq_rd_stream_i, seq_rd_tick_i}))
+  `THR_ASSUME_PAST(close_stable, 1,
+                   $past(close_valid_i && !close_ready_o) |-> close_valid_i && $stable(close_i))
+  `THR_ASSUME_PAST(ack_stable, 1,
+                   $past(ack_valid_i && !ack_ready_o) |-> ack_valid_i && $stable(ack_i))
+  `THR_ASSUME_PAST(row_stable, 1,
+                   $past(row_wr_valid_i && !row_wr_ready_o) |-> row_wr_valid_i && $stable(row_wr_i))
+  `THR_ASSUME_PAST(desc_stable, 1,
+                   $past(desc_wr_valid_i && !desc_wr_ready_o) |-> desc_wr_valid_i && $stable(desc_wr_i))
+  `THR_ASSUME_PAST(req_stable, 1,
+                   $past(rd_req_valid_i && !rd_req_ready_o) |-> rd_req_valid_i && $stable(rd_req_slot_i))
+  `THR_ASSUME_PAST(seq_rd_stable, 1, $past(seq_rd_valid_i && !seq_rd_ready_o)
+                   |-> seq_rd_valid_i && $stable({seq_rd_stream_i, seq_rd_tick_i}))
   `THR_ASSERT(silent_take_free, silent_take |-> !silent_log_q)
   `THR_ASSERT(
       nothing_before_init,

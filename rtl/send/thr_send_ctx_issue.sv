@@ -260,10 +260,10 @@ module thr_send_ctx_issue
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT_KNOWN(issue_known, issue_o.op)
   `THR_ASSERT(one_issue, $onehot0({ack_go, due_go, peer_go, close_go, seq_go}))
-  `THR_ASSERT(read_waits_one_cycle, seq_q_valid && running_q && !seq_go |=> seq_go || !running_q)
-  `THR_ASSERT(
-      ack_waits_one_cycle,
-      ack_q_valid && ack_room && running_q && !ack_go |=> ack_go || !(ack_room && running_q))
+  `THR_ASSERT_PAST(read_waits_one_cycle, 1,
+                   $past(seq_q_valid && running_q && !seq_go) |-> seq_go || !running_q)
+  `THR_ASSERT_PAST(ack_waits_one_cycle, 1, $past(ack_q_valid && ack_room && running_q && !ack_go)
+                   |-> ack_go || !(ack_room && running_q))
   `THR_ASSERT(reads_in_tick_order, seq_q_valid && seq_rd_busy_i |-> !tick_before(seq_rd_tick_i,
                                                                                  seq_head.tick))
   `THR_COVER(marker_waits_for_read, marker_held && close_q_valid && close_room)

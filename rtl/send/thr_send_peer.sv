@@ -520,15 +520,15 @@ module thr_send_peer
   // verilator lint_off SYNCASYNCNET
   `THR_ASSUME(clear_has_room, stream_clear_valid_i && enable_i |-> clear_push_ready)
   `THR_ASSERT(fail_has_room, fail_valid_i && enable_i |-> fail_push_ready)
-  `THR_ASSUME(restart_stable,
-              restart_valid_i && !restart_ready_o |=> restart_valid_i && $stable(restart_peer_i))
+  `THR_ASSUME_PAST(restart_stable, 1,
+                   $past(restart_valid_i && !restart_ready_o) |-> restart_valid_i && $stable(restart_peer_i))
   `THR_ASSERT(one_walk, restart_take |-> !walk_q)
   `THR_ASSERT(one_start, $onehot0({restart_take, silent_take, resume_take}))
   `THR_ASSERT(walk_live_copy, walk_live_q == (walk_q && !walk_ended_q))
   `THR_ASSERT(walk_ended_copy,
               walk_q && (walk_op_q == OP_RESUME) |-> walk_ended_q == ended_q[walk_peer_q])
   `THR_ASSERT(sweep_offer_copy, sweep_offer_q == (sweep_q && !rebuild_q))
-  `THR_ASSERT(flush_after_sweep, rebuild_q |=> !rebuild_q)
+  `THR_ASSERT_PAST(flush_after_sweep, 1, $past(rebuild_q) |-> !rebuild_q)
   `THR_ASSERT(no_flush_in_sweep, sweep_q && !rebuild_q |-> !rebuild_start)
   for (genvar p = 0; p < NUM_ENDPOINTS; p++) begin : gen_pause_checks
     `THR_ASSERT(pausing_copy, pausing_q[p] == (pause_q[p] != '0))

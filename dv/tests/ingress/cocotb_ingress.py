@@ -477,6 +477,36 @@ async def reset_in_traffic(dut):
 
 
 @cocotb.test()
+async def short_resets_in_traffic(dut):
+    """Resets of one to five cycles, falling half a cycle after an edge, with every port offering."""
+    env = await setup(dut, 29)
+    env.ready_policy = lambda: legal_ready(env)
+    env.offer = bernoulli_offers(1.0, lambda: env.rng.randint(1, 8))
+    tick = 0x100
+    for width in (1, 2, 3, 4, 5, 1):
+        await env.run(env.rng.randint(40, 120))
+        tick += 1
+        await env.pulse(tick)
+        await env.run(env.rng.randint(2, 30))
+
+        # the ports keep offering through the reset and after it
+        env.reset_model()
+        env.rst_n = 0
+        env.init_done = 0
+        await env.run(width)
+        env.rst_n = 1
+        await env.run(env.rng.randint(1, 4))
+        env.init_done = 1
+        await env.run(env.rng.randint(0, 3))
+        tick += 1
+        await env.pulse(tick)
+        await env.run(20)
+        assert env.stored > 0, f"nothing stored after the reset of {width} cycles"
+    await env.run(100)
+    await env.drain()
+
+
+@cocotb.test()
 async def stall_merges_markers(dut):
     """The queue stays full across 24 tick pulses, then drains, and the empty ticks merge."""
     env = await setup(dut, 17)
