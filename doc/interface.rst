@@ -1457,6 +1457,14 @@ During the sweep register accesses work, table commands wait, the event
 ports are not ready, the delivery port is not valid, ``link_down_o`` is
 high and no credit is returned. Registers return to their reset values.
 
+An APB access that is under way when ``rst_ni`` falls, and that the master
+holds as APB4 requires, is carried out again after the reset. Its first
+cycle after ``rst_ni`` rises is taken as its setup phase, and it completes
+with two wait states as an access that began in that cycle. It ends like
+any other access: a read returns the register after the reset, a write
+takes effect on the reset values, and PSLVERR is given only by the rules of
+the APB4 slave section.
+
 A reset in mid-traffic loses the block's state. The router discards the
 block's partly sent packet and both sides set their credits afresh when
 ``link_down_o`` falls. The peers of a reset block need not be reset with

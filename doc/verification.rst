@@ -258,6 +258,10 @@ test_top_random_init               test_unicast_multicast with flops          Re
 test_reset_mid_traffic             Both instances reset under traffic, an     Reset in
                                    APB access on both and an event offer in   mid-traffic, first
                                    the first cycle after reset, new epoch     cycle after reset
+test_apb_access_held_across_reset  Resets of 1 to 6 cycles falling in the     APB access held
+                                   first access cycle of a read of STATUS on  across a reset
+                                   a and a write of LOCAL_EP on b, under
+                                   traffic, with the access held by the master
 test_r2_tick_with_64_open_packets  All 32 cores of both instances offer one   Review finding R2
                                    event to both endpoints for the next
                                    tick, 6 to 40 cycles before the pulse

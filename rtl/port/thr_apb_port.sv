@@ -57,8 +57,10 @@ module thr_apb_port
   always_comb begin
     state_d = state_q;
     unique case (state_q)
+      // An access that the master held across a reset is seen with PENABLE already high, and
+      // is started again as if its setup phase were the first cycle after the reset.
       APB_IDLE: begin
-        if (psel_i && !penable_i) begin
+        if (psel_i) begin
           state_d = APB_SETUP;
         end
       end
