@@ -365,7 +365,9 @@ flexible switching systems", section 3.3. The bitmap is masked with
 ``SUB_MASK``. The event is copied once for each remaining endpoint, lowest
 endpoint first. An event whose masked bitmap is empty is dropped, counted
 in ``STAT[3]`` and logged as EMPTY_MAP. Two events are translated and two
-copies produced per cycle.
+copies produced per cycle. Dropped events count toward that rate, so up to two are
+dropped per cycle. When two are dropped in one cycle the older is logged and the other is
+passed to the error log as a lost report.
 
 The table is kept as SECDED code words, in two copies (one per lookup
 lane) that are checked on their own. A single-bit error in an entry is

@@ -38,8 +38,13 @@ Once an entry has been partly copied, the endpoints it has left are held in a
 register of the duplicator, and the next two are found from that register. When the oldest entry has a single copy left, lane 1 carries the
 first copy of the next entry. A marker is one copy with ``marker`` set,
 ``stream`` zero and the ended tick in ``emit_tick``. An entry that is
-dropped (empty map or uncorrectable word) takes one duplicator cycle with no
-copies, and its error record leaves on ``err_valid_o`` in the next cycle.
+dropped (empty map or uncorrectable word) gives no copies. The two oldest
+entries are dropped together when both are to be dropped, and the second is
+dropped beside the last copy of the first, so dropped entries leave at two
+per cycle. An entry dropped behind an entry that still has copies to make
+waits for the next cycle. The record of the older drop of a cycle leaves on
+``err_valid_o`` in the next cycle, and a second drop in the same cycle is
+counted on ``err_lost_o``.
 
 Table access
 ~~~~~~~~~~~~
@@ -62,10 +67,11 @@ Results
 Output         Meaning
 ============== ==============================================================
 copies_o       Event copies accepted on the output in the previous cycle (0 to 2), markers not counted
-empty_map_o    1 for each event dropped for an empty masked bitmap or an uncorrectable word
+empty_map_o    Events dropped in the previous cycle for an empty masked bitmap or an uncorrectable word (0 to 2)
 ecc_cor_o      Pulse for a corrected lookup or table read
 ecc_unc_o      Pulse for a lookup or table read with an uncorrectable error
 err_valid_o    One record per cycle: ``ERR_EMPTY_MAP`` or ``ERR_TABLE_ECC``, id = table index, tick = ``emit_tick``
+err_lost_o     Drops of the previous cycle beyond the one on ``err_valid_o`` (0 or 1)
 ============== ==============================================================
 
 A table read with an ECC error pulses ``ecc_cor_o`` or ``ecc_unc_o`` but

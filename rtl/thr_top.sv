@@ -118,6 +118,7 @@ module thr_top
   logic         mcast_ecc_unc;
   logic         mcast_err_valid;
   thr_err_rec_t mcast_err_rec;
+  logic [ERR_LOST_W-1:0] mcast_err_lost;
 
   // assembler to send side
   logic              slot_valid;
@@ -361,6 +362,7 @@ module thr_top
     .ecc_unc_o      (mcast_ecc_unc),
     .err_valid_o    (mcast_err_valid),
     .err_rec_o      (mcast_err_rec),
+    .err_lost_o     (mcast_err_lost),
     .inject_i       (inject),
     .inject_done_o  (mcast_inject_done)
   );
@@ -732,6 +734,7 @@ module thr_top
   always_comb begin
     err_lost = '0;
     err_lost[ESRC_SEND] = send_err_lost;
+    err_lost[ESRC_MCAST] = mcast_err_lost;
   end
 
   always_comb begin

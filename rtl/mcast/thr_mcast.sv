@@ -33,8 +33,9 @@ module thr_mcast
     output logic         [1:0] empty_map_o,
     output logic               ecc_cor_o,
     output logic               ecc_unc_o,
-    output logic               err_valid_o,
-    output thr_err_rec_t       err_rec_o,
+    output logic                  err_valid_o,
+    output thr_err_rec_t          err_rec_o,
+    output logic [ERR_LOST_W-1:0] err_lost_o,
     input  thr_inject_t        inject_i,
     output logic               inject_done_o
 );
@@ -315,6 +316,8 @@ module thr_mcast
   logic                                                head_single;
   logic                                                head_pair_ends;
   logic                                                head_drop;
+  logic                                                next_drop;
+  logic                                                next_dropped;
   logic         [              1:0]                    dup_valid;
   thr_copy_t    [              1:0]                    dup_copy;
   logic         [              1:0]                    out_push_ready;
@@ -339,6 +342,7 @@ module thr_mcast
   assign head_single = resume_q ? left_lowest[1] == '0 : head.single;
   assign head_pair_ends = resume_q ? left_rest == '0 : head.pair;
   assign head_drop = lookup_pop_valid[0] && (head.kind inside {ITEM_EMPTY, ITEM_ECC});
+  assign next_drop = lookup_pop_valid[1] && (next.kind inside {ITEM_EMPTY, ITEM_ECC});
 
   always_comb begin
     dup_valid = '0;
@@ -361,7 +365,7 @@ module thr_mcast
     resume_d = resume_q;
     left_d = left_q;
     if (head_drop) begin
-      lookup_pop_ready[0] = 1'b1;
+      lookup_pop_ready = {next_drop, 1'b1};
       resume_d = 1'b0;
       left_d = '0;
     end else if (dup_move[0] && head_single) begin
@@ -372,6 +376,8 @@ module thr_mcast
         lookup_pop_ready[1] = next.single;
         resume_d = !next.single;
         left_d = next.single ? '0 : next_others;
+      end else begin
+        lookup_pop_ready[1] = next_drop;
       end
     end else if (dup_move[0]) begin
       if (dup_move[1] && head_pair_ends) begin
@@ -416,38 +422,52 @@ module thr_mcast
 
   // counts and the error log
   logic         [1:0] copies_q;
-  logic               empty_map_q;
+  logic         [1:0] empty_map_q;
   logic               err_valid_q;
   thr_err_rec_t       err_rec_q;
+  logic               err_lost_q;
   logic         [1:0] copy_sent;
 
   assign copy_sent[0] = out_valid_o[0] && out_ready_i[0] && !out_copy_o[0].marker;
   assign copy_sent[1] = out_valid_o[1] && out_ready_i[1] && out_ready_i[0] && !out_copy_o[1].marker;
 
+  // Up to two entries are dropped per cycle. The older one is logged and the other is passed
+  // to the log as lost, because a unit reports at most one error per cycle.
+  assign next_dropped = lookup_pop_ready[1] && next_drop;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copies_q <= '0;
-      empty_map_q <= 1'b0;
+      empty_map_q <= '0;
       err_valid_q <= 1'b0;
       err_rec_q <= '0;
+      err_lost_q <= 1'b0;
     end else begin
       copies_q <= 2'(copy_sent[0]) + 2'(copy_sent[1]);
-      empty_map_q <= head_drop;
-      err_valid_q <= head_drop;
+      empty_map_q <= 2'(head_drop) + 2'(next_dropped);
+      err_valid_q <= head_drop || next_dropped;
+      err_lost_q <= head_drop && next_dropped;
       if (head_drop) begin
         err_rec_q.cause <= (head.kind == ITEM_ECC) ? ERR_TABLE_ECC : ERR_EMPTY_MAP;
         err_rec_q.id <= LOG_ID_W'(table_index(
             head.entry.core, head.entry.ev.neuron[GROUP_LSB+:GROUP_W]
         ));
         err_rec_q.tick <= head.entry.emit_tick;
+      end else if (next_dropped) begin
+        err_rec_q.cause <= (next.kind == ITEM_ECC) ? ERR_TABLE_ECC : ERR_EMPTY_MAP;
+        err_rec_q.id <= LOG_ID_W'(table_index(
+            next.entry.core, next.entry.ev.neuron[GROUP_LSB+:GROUP_W]
+        ));
+        err_rec_q.tick <= next.entry.emit_tick;
       end
     end
   end
 
   assign copies_o = copies_q;
-  assign empty_map_o = {1'b0, empty_map_q};
+  assign empty_map_o = empty_map_q;
   assign err_valid_o = err_valid_q;
   assign err_rec_o = err_rec_q;
+  assign err_lost_o = ERR_LOST_W'(err_lost_q);
 
   // checks
   // verilator lint_off SYNCASYNCNET
@@ -476,6 +496,8 @@ module thr_mcast
   `THR_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `THR_COVER(two_copies_one_event, dup_move[1] && !head_single)
   `THR_COVER(two_events_one_cycle, lookup_pop_ready[1])
+  `THR_COVER(two_drops_one_cycle, head_drop && next_dropped)
+  `THR_COVER(drop_after_single_copy, !head_drop && next_dropped)
   `THR_COVER_PAST(write_between_lookups, 1, table_write && $past(take[0]))
   `THR_COVER(event_on_bad_entry, head_drop && head.kind == ITEM_ECC)
   `THR_COVER(software_read_of_bad_entry, table_read_q && ram_err_unc[0])

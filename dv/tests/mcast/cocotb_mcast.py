@@ -68,6 +68,8 @@ class Bench:
         self.empties = 0
         self.empties_counted = 0
         self.output_cycles = []
+        self.input_cycles = []
+        self.errors_lost = 0
         self.corrupt = {}  # table index -> bits flipped in the stored word
         self.cor_pulses = 0
         self.unc_pulses = 0
@@ -161,6 +163,7 @@ class Bench:
         for _ in moved:
             self.lookup(*self.entries.popleft())
             self.lookup_cycles.add(self.cycle)
+        self.input_cycles.append(len(moved))
         if command and int(dut.tbl_req_ready_o.value):
             assert not moved, "lookup in the cycle of a table command"
             self.commands.popleft()
@@ -203,6 +206,14 @@ class Bench:
             assert self.expected_errors, f"unexpected error record {got}"
             want = self.expected_errors.popleft()
             assert got == want, f"error record {got}, expected {want}"
+        # a second drop in the cycle of a logged one is passed on as lost
+        lost = int(dut.err_lost_o.value)
+        if lost:
+            assert int(dut.err_valid_o.value), "report lost without one logged"
+            assert len(self.expected_errors) >= lost, f"{lost} reports lost, none expected"
+            for _ in range(lost):
+                self.expected_errors.popleft()
+            self.errors_lost += lost
         if int(dut.inject_done_o.value):
             assert self.inject_bits and self.inject_taken, "injection done without a request"
             self.inject_done += 1
@@ -325,6 +336,30 @@ async def two_copies_per_cycle(dut):
 
 
 @cocotb.test()
+async def empty_bitmaps_two_per_cycle(dut):
+    """Events with empty bitmaps, alone and after one-copy events, are taken at two per cycle."""
+    bench = await start(dut, 17)
+    rng = bench.rng
+    for core in range(4):
+        bench.write(core << GROUP_W, 1 << (core * 3))
+    await bench.drain()
+    cases = (("empty table", lambda i: 1), ("one copy then empty", lambda i: i % 2))
+    for label, group in cases:
+        for index in range(1000):
+            bench.send_event(rng.randrange(4), group(index) << 7)
+        await bench.run(20)
+        begin = len(bench.input_cycles)
+        while len(bench.entries) > 10:
+            await bench.step()
+        window = bench.input_cycles[begin:]
+        rate = sum(window) / len(window)
+        dut._log.info("%s: %.3f events per cycle over %d cycles", label, rate, len(window))
+        assert rate >= 1.95, f"{label}: {rate:.3f} events per cycle"
+        await bench.drain()
+    assert bench.errors_lost > 400, f"only {bench.errors_lost} reports passed on as lost"
+
+
+@cocotb.test()
 async def markers_in_order(dut):
     """Markers keep their place among events, also back to back and in lane 1."""
     bench = await start(dut, 13)
@@ -351,7 +386,7 @@ async def table_writes_during_lookups(dut):
     rng = bench.rng
     await bench.drain()
     for _ in range(30):
-        for _ in range(rng.randint(1, 12)):
+        for _ in range(rng.randint(4, 20)):
             bench.send_event(5, rng.getrandbits(7))
         bench.write(5 << GROUP_W, random_bitmap(rng, rng.choice([0, 1, 2, 4])))
     # offer the writes now and then, so that they land between lookups
