@@ -365,7 +365,9 @@ flexible switching systems", section 3.3. The bitmap is masked with
 ``SUB_MASK``. The event is copied once for each remaining endpoint, lowest
 endpoint first. An event whose masked bitmap is empty is dropped, counted
 in ``STAT[3]`` and logged as EMPTY_MAP. Two events are translated and two
-copies produced per cycle.
+copies produced per cycle. Dropped events count toward that rate, so up to two are
+dropped per cycle. When two are dropped in one cycle the older is logged and the other is
+passed to the error log as a lost report.
 
 The table is kept as SECDED code words, in two copies (one per lookup
 lane) that are checked on their own. A single-bit error in an entry is
@@ -1466,6 +1468,14 @@ an init sweep clears every memory (about 2,048 cycles at full size).
 During the sweep register accesses work, table commands wait, the event
 ports are not ready, the delivery port is not valid, ``link_down_o`` is
 high and no credit is returned. Registers return to their reset values.
+
+An APB access that is under way when ``rst_ni`` falls, and that the master
+holds as APB4 requires, is carried out again after the reset. Its first
+cycle after ``rst_ni`` rises is taken as its setup phase, and it completes
+with two wait states as an access that began in that cycle. It ends like
+any other access: a read returns the register after the reset, a write
+takes effect on the reset values, and PSLVERR is given only by the rules of
+the APB4 slave section.
 
 A reset in mid-traffic loses the block's state. The router discards the
 block's partly sent packet and both sides set their credits afresh when
