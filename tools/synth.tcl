@@ -50,3 +50,6 @@ report_estimate -path_count 4 > [file join $out estimate.rpt]
 report_checks -as_given -slack_max 0 -path_count 1000000 -format end > [file join $out violators.rpt]
 report_checks -as_given -slack_max 0 -path_count 1000000 -format full > [file join $out violator_paths.rpt]
 report_checks -as_given -path_count 20 -format full > [file join $out paths.rpt]
+
+# endpoints within 500 ps of failing, one line each, for the margin of each unit
+report_checks -as_given -slack_max 500 -path_count 1000000 -format end > [file join $out near.rpt]
