@@ -324,9 +324,9 @@ async def full_load_starvation(dut):
     env.offer = bernoulli_offers(1.0)
     await env.run(3000)
     await env.drain()
-    # A waiting register is offered in every other set, and in those sets it is taken before any
-    # other register is taken twice. At two grants per set that is at most n cycles without
-    # ready, over which the read side takes at most 2n other entries while the queue stays full.
+    # A waiting register is taken before any other register is taken twice. At two grants per
+    # cycle that is at most n / 2 cycles without ready. The bounds checked are the looser ones of
+    # the specification, n cycles and 2n other entries.
     last = {}
     worst = 0
     for index, core in enumerate(env.port_out):
@@ -338,6 +338,33 @@ async def full_load_starvation(dut):
     assert env.max_ready_low <= env.n, env.max_ready_low
     # the read side is the limit, so nearly two entries leave per cycle
     assert env.entries_out >= 2 * 3000 - 200, env.entries_out
+
+
+@cocotb.test()
+async def eight_offers_at_once(dut):
+    """After a long idle time, eight ports transfer in one cycle into an empty queue. Four are
+    taken in the cycle after the transfer, so their ready returns two cycles after it, and the
+    other four one cycle later."""
+    env = await setup(dut, 24)
+    env.ready_policy = lambda: 3
+    await env.run(300)
+    ports = list(range(0, env.n, max(1, env.n // 8)))[:8]
+    for c in ports:
+        env.valid |= 1 << c
+        env.data[c] = env.random_event()
+    accepted, _ = await env.step()
+    assert accepted == sum(1 << c for c in ports), f"{accepted:x}"
+    returned = {}
+    for delay in range(1, 10):
+        await env.step()
+        ready = int(dut.ev_ready_o.value)
+        for c in ports:
+            if c not in returned and (ready >> c) & 1:
+                returned[c] = delay
+    delays = sorted(returned.values())
+    dut._log.info("ready returned after %s cycles", delays)
+    assert delays == [2] * 4 + [3] * 4, returned
+    await env.drain()
 
 
 @cocotb.test()
@@ -647,15 +674,15 @@ async def phased_offers(dut, seed, period, cycles):
     return env, worst, waits
 
 
-# both concentrator changes that pass this case were taken back, see the README known issues
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def alternating_offers_starvation(dut):
     """Even ports offer in even cycles and odd ports in odd cycles, and the read side takes two
     entries in every other cycle. Every port must still be served, within the wait bound."""
     env, worst, waits = await phased_offers(dut, 20, 2, 4000)
-    # A waiting register is taken after at most 2 (n - 1) other grants. A port of this pattern
-    # offers again up to four cycles after its take, in which at most eight more entries can be
-    # granted. At one entry per cycle on average that is also the bound in cycles.
+    # A waiting register is taken after at most 2 (n - 1) other grants, the bound of the
+    # specification. A port of this pattern offers again up to four cycles after its take, in
+    # which at most eight more entries can be granted. At one entry per cycle on average that is
+    # also the bound in cycles.
     assert worst <= 2 * (env.n - 1) + 8, worst
     assert env.max_ready_low <= 2 * (env.n - 1) + 8, (env.max_ready_low, waits)
 

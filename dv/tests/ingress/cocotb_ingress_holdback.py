@@ -15,7 +15,7 @@ FLOOR = 0.001
 
 @cocotb.test()
 async def holdback_against_binomial(dut):
-    """Holdback per offer at the event ports against the knockout binomial figure."""
+    """Share of events held back at the event ports against the knockout binomial figure."""
     scale = float(os.environ.get("THR_HOLDBACK_SCALE", "1"))
     warmup = 2000
     inputs = len(dut.u_dut.ev_ready_o)
@@ -35,14 +35,17 @@ async def holdback_against_binomial(dut):
         await RisingEdge(dut.done_o)
 
         offers = int(dut.offers_o.value)
-        offered = int(dut.offered_o.value)
-        taken = int(dut.taken_o.value)
+        events = int(dut.events_o.value)
+        held = int(dut.held_o.value)
         popped = int(dut.popped_o.value)
-        measured = (offered - taken) / offered
+        # no ready may return sooner than that of an event taken at once
+        assert int(dut.early_o.value) == 0, (p, int(dut.early_o.value))
+        assert events > 0 and held < events, (p, events, held)
+        measured = held / events
         expected = knockout_holdback(p, inputs)
-        rows.append((p, expected, measured, offers / (inputs * cycles), popped, taken, cycles))
+        rows.append((p, expected, measured, offers / (inputs * cycles), popped, offers, cycles))
 
-    dut._log.info("holdback per offer at %d ports", inputs)
+    dut._log.info("events held back at %d ports", inputs)
     dut._log.info("%8s %10s %12s %12s %8s %10s", "p", "cycles", "binomial", "measured", "ratio", "offer rate")
     for p, expected, measured, rate, _, _, cycles in rows:
         dut._log.info(
@@ -50,9 +53,9 @@ async def holdback_against_binomial(dut):
         )
 
     failures = []
-    for p, expected, measured, _, popped, taken, _ in rows:
-        # every register taken must come out of the queue, a few cycles later at most
-        assert abs(popped - taken) <= 2 * inputs, (p, popped, taken)
+    for p, expected, measured, _, popped, offers, _ in rows:
+        # every event accepted must come out of the queue, a few cycles later at most
+        assert abs(popped - offers) <= 2 * inputs, (p, popped, offers)
         if expected >= FLOOR and abs(measured / expected - 1.0) > TOLERANCE:
             failures.append(f"p={p}: binomial {expected:.5f} measured {measured:.5f}")
     assert not failures, "; ".join(failures)

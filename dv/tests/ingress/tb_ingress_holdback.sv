@@ -1,5 +1,5 @@
-// Bernoulli offers at every port and a two-per-cycle drain, counted at the ports so that long
-// runs need no per-cycle work in the testbench
+// Bernoulli offers at every port and a two-per-cycle drain, counted in SystemVerilog so that long
+// runs need no per-cycle work in Python
 module tb_ingress_holdback
   import thr_pkg::*;
 (
@@ -11,8 +11,9 @@ module tb_ingress_holdback
     input  logic [31:0] cycles_i,
     output logic        done_o,
     output logic [63:0] offers_o,
-    output logic [63:0] offered_o,
-    output logic [63:0] taken_o,
+    output logic [63:0] events_o,
+    output logic [63:0] held_o,
+    output logic [63:0] early_o,
     output logic [63:0] popped_o,
     output logic [63:0] cycle_count_o
 );
@@ -37,6 +38,13 @@ module tb_ingress_holdback
   logic [31:0] cycle_q;
   logic started_q, ticked_q;
   logic measuring;
+
+  // An event taken at once is granted in the cycle after its transfer, and the ready of its port
+  // returns one cycle later. An event whose ready returns later than that is held back.
+  localparam int unsigned AtOnce = 2;
+  logic [NUM_CORES-1:0] waiting_q;
+  logic [NUM_CORES-1:0][7:0] since_q;
+  logic [NUM_CORES-1:0] returned, late, early;
 
   always_comb begin
     cfg = '0;
@@ -64,6 +72,14 @@ module tb_ingress_holdback
   assign tick = started_q && !ticked_q;
   assign measuring = started_q && cycle_q >= warmup_i && cycle_q < warmup_i + cycles_i;
 
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      returned[c] = waiting_q[c] && ev_ready[c];
+      late[c] = returned[c] && since_q[c] > 8'(AtOnce);
+      early[c] = returned[c] && since_q[c] < 8'(AtOnce);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q <= 1'b0;
@@ -72,8 +88,11 @@ module tb_ingress_holdback
       done_o <= 1'b0;
       held_q <= '0;
       offers_o <= '0;
-      offered_o <= '0;
-      taken_o <= '0;
+      events_o <= '0;
+      held_o <= '0;
+      early_o <= '0;
+      waiting_q <= '0;
+      since_q <= '0;
       popped_o <= '0;
       cycle_count_o <= '0;
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -87,6 +106,14 @@ module tb_ingress_holdback
       end
       done_o <= cycle_q >= warmup_i + cycles_i;
       held_q <= ev_valid & ~ev_ready;
+      waiting_q <= (ev_valid & ev_ready) | (waiting_q & ~ev_ready);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (ev_valid[c] && ev_ready[c]) begin
+          since_q[c] <= 8'd1;
+        end else if (since_q[c] != '1) begin
+          since_q[c] <= since_q[c] + 1'b1;
+        end
+      end
 
       for (int c = 0; c < NUM_CORES; c++) begin
         logic [31:0] x;
@@ -97,13 +124,13 @@ module tb_ingress_holdback
         random_q[c] <= x;
       end
 
-      // Registers are counted where they enter the concentrator, since a register that sits out
-      // a set while the second stage decides it is occupied but not offered.
+      // events counted at the ports, when their ready returns
       if (measuring) begin
         cycle_count_o <= cycle_count_o + 1;
         offers_o <= offers_o + 64'($countones(ev_valid & ev_ready));
-        offered_o <= offered_o + 64'($countones(u_dut.u_knockout.offer));
-        taken_o <= taken_o + 64'(u_dut.u_knockout.grant_count_o);
+        events_o <= events_o + 64'($countones(returned));
+        held_o <= held_o + 64'($countones(late));
+        early_o <= early_o + 64'($countones(early));
         popped_o <= popped_o + 64'(out_valid[0]) + 64'(out_valid[1]);
       end
     end
