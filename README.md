@@ -157,10 +157,10 @@ test.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Concentrator holdback vs binomial, p = 0.025, 0.035, 0.045, 0.055 | within 10% | within 10% at all four loads (ratios 0.979, 0.969, 1.041, 1.086 on b799edd, the same as before its concentrator change) | `make test` (ingress) |
-| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | not met: 16 of 32 ports got 3 or 4 entries in 4,000 cycles and waited up to 3,995 cycles (0e3af3a, expected failure); with the starving flag of 726787f, taken back, 126 to 130 entries per port, at most 49 other entries between two of one port and waits of at most 38 cycles | `make test` (ingress) |
-| Concentrator with offers by port in every third cycle and two entries read in every third cycle (`third_cycle_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 97 to 186 entries per port in 6,000 cycles, at most 54 other entries between two of one port (the test allows 62 and 8 more), waits of at most 65 cycles (f0c7dae) | `make test` (ingress) |
-| Concentrator alone, queue full, zero to two entries freed per cycle in six repeating patterns and at random (`full_queue_wait_bound`) | at most 62 other grants before a take | not met: 46 to 49 with the patterns, 79 with random freeing (expected failure, f0c7dae); 33 to 41 with the starving flag of 726787f, taken back | `make test` (ingress) |
+| Events held back at the event ports vs the 32-to-4 binomial figure, p = 0.025, 0.035, 0.045, 0.055 | within 10% | met: 0.00154, 0.00488, 0.01209, 0.02384 against 0.00157, 0.00507, 0.01162, 0.02181 (ratios 0.980, 0.964, 1.041, 1.093, a349966); before it, 0.0677, 0.1174, 0.1725, 0.2317 (5eea391) | `make test` (ingress) |
+| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | met: 127 or 128 entries per port in 4,000 cycles, at most 31 other entries between two of one port, waits of at most 31 cycles (a349966) | `make test` (ingress) |
+| Concentrator with offers by port in every third cycle and two entries read in every third cycle (`third_cycle_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 127 to 129 entries per port in 6,000 cycles, at most 31 other entries between two of one port, waits of at most 47 cycles (a349966) | `make test` (ingress) |
+| Concentrator alone, queue full, zero to two entries freed per cycle in six repeating patterns and at random (`full_queue_wait_bound`) | at most 62 other grants before a take | met: at most 31 in every pattern and at random (a349966) | `make test` (ingress) |
 | Event ports held for owed markers (`hold_for_owed_markers`) | not ready while six or more are owed, no offer lost | held 409 cycles with the read side stalled, ready 6 cycles after it resumed, every offer delivered once (b799edd) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
 | Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
@@ -179,7 +179,7 @@ test.
 | Release of bin t + 1 once the packets and tick-close that tick t needs have arrived, every packet of tick t + 1 from a lost for 1,200 cycles (`test_tick_not_held_by_later_close`) | within 200 cycles (the test's bound, see Known issues) | 8,944 cycles, 20 cycles after the lost packets arrived (Verilator, RTL of 0e3af3a and 4c60cef) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing: -46 ps in 16 endpoints of `u_rx` (the release tick `u_reorder/u_deliver.rel_tick_q` to the write data of the receive-context RAM) and -14 ps in 7 of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`), layout size met with +132.3 ps; with the starving flag of 726787f, taken back, the concentrator failed by -143 ps in 144 endpoints; on 0e3af3a both sizes met, +32.2 ps / +159.2 ps; on 207f02f (the framer's pair check) full size +86.1 ps; on 5b9ef85 +101.9 ps / +136.3 ps | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing: -46 ps in 16 endpoints of `u_rx` (the release tick `u_reorder/u_deliver.rel_tick_q` to the write data of the receive-context RAM) and -14 ps in 7 of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`), layout size met with +132.3 ps; with the starving flag of 726787f, taken back, the concentrator failed by -143 ps in 144 endpoints; on 0e3af3a both sizes met, +32.2 ps / +159.2 ps; on 207f02f (the framer's pair check) full size +86.1 ps; on 5b9ef85 +101.9 ps / +136.3 ps; on a349966 full size -117 ps in the same 7 endpoints of `u_send` as on 5eea391, layout size met | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 0e3af3a (laid out at 2125dbc, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +542.3 / +1,264.6 ps and hold +42.5 / +21.2 ps at the WC / BC corners on extracted wires, 152,062 um2 and 42.6% utilization, GDS merged; on 91763ae, without the margin, hold +29.6 / +1.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 0e3af3a (2125dbc) in 95 s, on the run of 91763ae in 63 s and on that of 2570ff5 in 290 s, one flat job each with the 70 macros compared at their pins (the units of the netlist of 0e3af3a have not been checked against the RTL by `make equiv`, so the chain to the RTL is not complete for it) | `make equiv-route` |
@@ -417,30 +417,15 @@ test.
 - Ingress: the event ports are held while six or more markers are owed,
   as the interface specification gives, for as long as the read side
   keeps the queue full (`hold_for_owed_markers`).
-- Concentrator fairness: `alternating_offers_starvation` and
-  `full_queue_wait_bound` are expected failures. With offers alternating
-  by cycle and a read side that frees entries in every other cycle, the
-  credits come to one parity of sets and the registers offered in the
-  other parity wait for thousands of cycles (16 of 32 ports took 3 or 4
-  entries in 4,000 cycles, waits up to 3,995 cycles), against the bound of
-  the interface specification (Ingress). The concentrator alone, with the
-  queue full and zero to two entries freed per cycle at random, lets a
-  request wait through 79 other grants against 62. Three changes met the
-  bound and were taken back. Losers that sat out the next set only when
-  the second stage could take them cut the short lossy goodput run to
-  1.318 / 1.427 events per cycle. A starving flag per register (set after
-  31 other grants while it waits, so that after a set with a limit of two
-  or less it does not sit out and is searched first) cut it to 1.323 /
-  1.192 with refusals for room before the tick-close hold. With the hold
-  the same flag (726787f) passed every ingress case (at most 49, 52 and 41
-  other grants in the three starvation cases) and gave 1.420 / 1.430
-  against 1.474 / 1.464 without it, with no refusal, but `make synth`
-  failed at full size by -143 ps in 144 endpoints of the concentrator
-  (the grant count of the set added to the wait counts, `carry_limit_q`
-  to `wait_q`), so it was taken back too. A wait count that adds the
-  registered grant count of the cycle before would take the adder off
-  that path, at one cycle more of wait; it was not built. Why the flag
-  filled the reorder buffers without the hold was not found.
+- Concentrator holdback: at p = 0.055 the share of events held back at
+  the ports lies 9.3% above the binomial figure (a349966), because held
+  offers contend again, so a run with another seed can miss the 10%
+  target there. The synthesis margin of the ingress unit at full size fell
+  from +437.3 ps (policer) to +303.7 ps (the concentrator's priority mask,
+  `occupied_q` to `u_knockout.from_q`), and at layout size it is +438.3 ps
+  against +410.3 ps before (`SYNTH_SLACK=report make synth`, `near.rpt`).
+  The goodput runs, the top-level holdback case at the pins and a new
+  layout run were not repeated on this RTL.
 - `test_resync_software_held` (RESYNC of a for b and for a itself in
   back-to-back writes under traffic) and `test_resync_software_crossing`
   pass with the scoreboard's wire check of the pair state on the merged
