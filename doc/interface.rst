@@ -710,7 +710,10 @@ context (p, c) is set to E = 0 with an empty bitmap, no requirement, no
 refused head and no pending SACK or NAK, and the tick-close state of p
 (applied tick, requirements, tick-close not yet applied) is cleared. The next
 tick therefore neither waits for a sequence of the old epoch nor is
-released early. The contexts are reset one per cycle.
+released early. The contexts are reset one per cycle. A SACK, NAK, SKIP_ACK,
+RNR or TC_ACK to p that was built before the restart or while it runs is
+dropped unsent, and a refusal from p seen before the restart ends is not
+answered by an RNR.
 
 Memory errors in the receive contexts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -954,7 +957,12 @@ restart. Every stream to p starts the new run at sequence 0, and its new
 packets leave in sequence order with no sequence skipped. A tick-close to p
 whose sequence reads began before the restart is dropped unsent as well,
 and it is built again from the new run's sequences ``TC_RESEND`` cycles
-later.
+later. No tick-close build for p starts while the restart runs, that is,
+from the change of the pair epoch until every send and receive context of p
+has been rewritten. Control packets follow the same rule: a SACK, NAK, RNR,
+SKIP_ACK, SKIP or TC_ACK to p that was built before the restart or while it
+runs never leaves afterwards, and neither does a tick-close acknowledgment of
+the old run carried by any control packet.
 
 Every RS_REQ is answered with RS_ACK, except a late copy and a deferred
 request as below. The receiver keeps, per peer, the reset ids of the last

@@ -175,6 +175,11 @@ or not, pushes a SKIP_ACK item (peer, core, its sequence) into the control queue
 writes a zero word to the context and clears its status bits and, for the peer, the
 piggybacked acknowledgment offered to the transmit side.
 
+Every control item takes the pair epoch of its peer as it is queued, and the control generator
+drops it unsent if that epoch has changed by the time it is loaded. An item built for a peer
+whose ``restarting_i`` bit is set is not queued, and no RNR cause of that peer is kept while the
+bit is set, because both belong to the run before the restart.
+
 An accepted packet at d = 0 advances E past every received sequence that follows it and shifts
 R to match. An accepted packet at d >= 1 sets its bit of R and makes a NAK due unless a NAK for
 the same E was made due or built less than ``nak_holdoff`` cycles ago. A refused packet at d = 0 records

@@ -129,6 +129,15 @@ last, so that no source waits behind more than two headers of the others. The he
 with its CRC into the output register, so it carries the ``tc_newest_i`` value of the cycle in
 which it was built.
 
+Items and SKIP requests carry the pair epoch of the cycle in which they were built. One whose
+epoch is no longer ``pair_i[dst].epoch``, or whose peer has ``restarting_i`` set, is loaded as
+stale and dropped unsent, because it holds state of the run before a restart. A header in the
+output register to a peer whose ``restarting_i`` bit rises is held back from that cycle and
+dropped in the next. ``restarting_i[p]`` is high from the change of the pair epoch until both
+walks of the restart have rewritten the old run's state, so no item, SKIP, TC_ACK or
+tick-close acknowledgment of the old run leaves with the new epoch. Resync packets are never
+dropped. No PKT_TC_ACK is picked for a restarting peer.
+
 ========= =========================== ===================================== =====================
 Type      Destination                 Body                                  Epoch
 ========= =========================== ===================================== =====================
@@ -161,10 +170,13 @@ Tick-close builder
 ------------------
 
 The header of a tick-close carries ``pair_i[e].epoch`` of the cycle in which its header is
-finished. The epoch at the start of a build is kept with its buffer, and a build whose pair
-epoch changes before its header is finished is dropped unsent, because its reads may hold the
-sequences of the run before a restart. Its resend timer is started then, so that the
-tick-close is built again from the new run ``tc_resend`` cycles later.
+finished. No build starts for an endpoint whose ``restarting_i`` bit is set, because the restart
+walk rewrites its send contexts one at a time. The epoch at the start of a build is kept with its
+buffer. A build or finished tick-close whose endpoint starts a restart or whose pair epoch
+changes before it has started to leave is dropped unsent, because its reads may hold the
+sequences of the run before the restart, and ``valid_o`` is low from the cycle the restart
+begins. Its resend timer is started then, so that the tick-close is built again from the new
+run ``tc_resend`` cycles later. A tick-close that has started to leave goes out whole.
 
 Three masks of NUM_CORES bits are kept per endpoint e. Mask A holds the cores whose next
 sequence to e changed since the newest tick-close that e acknowledged. Mask B holds the cores
@@ -292,7 +304,13 @@ while the link carries the packet before it. ``pair_down_random`` takes the pair
 peers down and up at random under random traffic. All three fail on the framer without the
 pair check. ``tclose_restart_mid_build`` changes the pair epoch of a peer while the tick-close
 to it reads its sequences, and requires the tick-close that reaches the peer afterwards to come
-from reads made after the change. The bench answers every sequence read as of the marker of
+from reads made after the change. ``tclose_held_while_restarting`` holds a finished tick-close
+back for want of VC1 credits while its pair restarts and marks a tick during the restart. It
+requires no read for that endpoint and no tick-close to it until the restart has ended, and the
+tick-close of the new tick to come from reads made after it. ``ctrl_old_run_dropped`` queues
+SACK, NAK, SKIP_ACK, RNR, SKIP and TC_ACK for two peers behind missing VC1 credits, restarts one
+pair and queues more items for it during the restart. None to that peer may leave, and every one
+to the other must. Both fail on the design without ``restarting_i``. The bench answers every sequence read as of the marker of
 the tick it carries. ``tclose_close_after_marker`` closes a packet of the next tick after a
 marker and before the build for the marked tick starts, and requires the tick-close of the
 following tick to list that core with its new sequence after the first build has been

@@ -273,7 +273,7 @@ package thr_pkg;
     logic [SEQ_W-1:0]       seq;
   } thr_pb_ack_t;
 
-  // control packet request from the receive side
+  // control packet request from the receive side, with the pair epoch it was built in
   typedef struct packed {
     thr_pkt_type_e       ptype;
     logic [EP_W-1:0]     peer;
@@ -282,6 +282,7 @@ package thr_pkg;
     logic [WINDOW-1:0]   bitmap;
     logic [PAUSE_W-1:0]  pause;
     logic [TICK_W-1:0]   release_tick;
+    logic [EPOCH_W-1:0]  epoch;
   } thr_ctrl_item_t;
 
   typedef struct packed {
@@ -296,10 +297,12 @@ package thr_pkg;
     logic [TICK_W-1:0]  release_tick;
   } thr_rnr_in_t;
 
-  // stream-skip request of a failed or cleared stream, for the control generator
+  // stream-skip request of a failed or cleared stream, for the control generator, with the
+  // pair epoch it was built in
   typedef struct packed {
     logic [STREAM_W-1:0] stream;
     logic [SEQ_W-1:0]    seq;
+    logic [EPOCH_W-1:0]  epoch;
   } thr_skip_req_t;
 
   // resync message, received from a peer or to be sent to it

@@ -264,6 +264,7 @@ module thr_top
 
   // receive side to send side, resync and reorder buffer
   thr_pair_t [NUM_ENDPOINTS-1:0] pair;
+  logic      [NUM_ENDPOINTS-1:0] restarting;
   logic                          rnr_valid;
   thr_rnr_in_t                   rnr;
   logic                          rs_rx_valid;
@@ -443,6 +444,7 @@ module thr_top
     .rnr_valid_i    (rnr_valid),
     .rnr_i          (rnr),
     .pair_i         (pair),
+    .restarting_i   (restarting),
     .stream_clear_valid_i(stream_clear_valid),
     .stream_clear_stream_i(stream_clear_stream),
     .restart_valid_i(send_restart_valid),
@@ -490,6 +492,7 @@ module thr_top
     .init_done_i     (init_done_q),
     .cfg_i           (cfg),
     .pair_i          (pair),
+    .restarting_i    (restarting),
     .newq_valid_i    (newq_valid),
     .newq_ready_o    (newq_ready),
     .newq_i          (newq),
@@ -576,6 +579,7 @@ module thr_top
     .rx_restart_peer_o   (rx_restart_peer),
     .rx_restart_done_i   (rx_restart_done),
     .pair_o              (pair),
+    .restarting_o        (restarting),
     .restarted_o         (pair_restarted)
   );
 
@@ -588,6 +592,7 @@ module thr_top
     .cfg_i             (cfg),
     .cur_tick_i        (cur_tick),
     .pair_i            (pair),
+    .restarting_i      (restarting),
     .tick_seen_i       (tick_seen),
     .link_rx_valid_i   (link_rx_valid_i),
     .link_rx_vc_i      (link_rx_vc_i),

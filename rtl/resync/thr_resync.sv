@@ -35,6 +35,7 @@ module thr_resync
 
     // pair state
     output thr_pair_t [NUM_ENDPOINTS-1:0] pair_o,
+    output logic      [NUM_ENDPOINTS-1:0] restarting_o,
     output logic                          restarted_o
 );
 
@@ -299,6 +300,9 @@ module thr_resync
       end
     end
   end
+
+  // from the epoch change until both walks have rewritten the old run's state
+  assign restarting_o = restart_q;
 
   assign rs_tx_valid_o = out_valid_q;
   assign rs_tx_o       = out_q;

@@ -11,6 +11,7 @@ module thr_rx
     input  thr_cfg_t              cfg_i,
     input  logic     [TICK_W-1:0] cur_tick_i,
     input  thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
+    input  logic      [NUM_ENDPOINTS-1:0] restarting_i,
     // verilator lint_off UNUSEDSIGNAL
     // the tick is read through rel_tick_i
     input  logic                  tick_seen_i,
@@ -292,6 +293,7 @@ module thr_rx
       .cur_tick_i     (cur_tick_i),
       .rel_tick_i     (rel_tick_i),
       .pair_i         (pair_i),
+      .restarting_i   (restarting_i),
       .skip_valid_i   (skip_valid),
       .skip_ready_o   (skip_ready),
       .skip_i         (skip),

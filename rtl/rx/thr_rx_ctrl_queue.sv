@@ -14,6 +14,8 @@ module thr_rx_ctrl_queue
     input  thr_cfg_t              cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic     [  TICK_W-1:0] rel_tick_i,
+    input  thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
+    input  logic      [NUM_ENDPOINTS-1:0] restarting_i,
 
     // built items
     input  logic                  build_busy_i,
@@ -33,12 +35,18 @@ module thr_rx_ctrl_queue
 );
 
   // built control items, and receiver-not-ready items between builds
+  // An item built while its pair restarts is from the old run and is not queued. Every item
+  // carries the pair epoch it was built in, and the control generator drops it unsent when
+  // that is no longer the pair's.
   logic           rnr_valid;
   logic [EP_W-1:0] rnr_peer;
   logic           rnr_push;
+  logic           item_push;
   thr_ctrl_item_t ctrl_push;
 
-  assign rnr_push = rnr_valid && !build_busy_i && count_o < CountW'(DEPTH);
+  assign rnr_push = rnr_valid && !build_busy_i && count_o < CountW'(DEPTH) &&
+      !restarting_i[rnr_peer];
+  assign item_push = item_push_i && !restarting_i[item_i.peer];
 
   always_comb begin
     ctrl_push = item_i;
@@ -49,6 +57,7 @@ module thr_rx_ctrl_queue
       ctrl_push.pause = cfg_i.rnr_pause;
       ctrl_push.release_tick = rel_tick_i;
     end
+    ctrl_push.epoch = pair_i[ctrl_push.peer].epoch;
   end
 
   thr_fifo #(
@@ -57,7 +66,7 @@ module thr_rx_ctrl_queue
   ) u_ctrl (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(item_push_i || rnr_push),
+      .push_valid_i(item_push || rnr_push),
       // a build is issued only with room for its item, and an rnr item only with no build out
       // verilator lint_off PINCONNECTEMPTY
       .push_ready_o(),
@@ -83,6 +92,13 @@ module thr_rx_ctrl_queue
   logic                     rnr_sent;
 
   assign rnr_sent = ctrl_valid_o && ctrl_ready_i && ctrl_o.ptype == PKT_RNR;
+
+  // A cause seen in the old run is not answered in the new one, so a restart clears it.
+  logic [NUM_ENDPOINTS-1:0] rnr_set;
+  logic [NUM_ENDPOINTS-1:0] rnr_taken;
+
+  assign rnr_set   = rnr_set_i ? NUM_ENDPOINTS'(1) << rnr_peer_i : '0;
+  assign rnr_taken = rnr_push ? NUM_ENDPOINTS'(1) << rnr_peer : '0;
   assign hold_end = hold_valid && rnr_now_q - hold_stamp >= cfg_i.rnr_pause;
   assign rnr_valid_o = rnr_valid;
 
@@ -132,11 +148,8 @@ module thr_rx_ctrl_queue
       if (hold_end) begin
         rnr_hold_q[hold_peer] <= 1'b0;
       end
-      if (rnr_set_i) begin
-        rnr_due_q[rnr_peer_i] <= 1'b1;
-      end
+      rnr_due_q <= (rnr_due_q | rnr_set) & ~rnr_taken & ~restarting_i;
       if (rnr_push) begin
-        rnr_due_q[rnr_peer]  <= 1'b0;
         rnr_hold_q[rnr_peer] <= 1'b1;
       end
     end

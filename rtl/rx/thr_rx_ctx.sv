@@ -18,6 +18,7 @@ module thr_rx_ctx
     input  logic     [TICK_W-1:0] cur_tick_i,
     input  logic     [TICK_W-1:0] rel_tick_i,
     input  thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
+    input  logic      [NUM_ENDPOINTS-1:0] restarting_i,
 
     // data packet headers
     input  logic                              data_valid_i,
@@ -511,6 +512,8 @@ module thr_rx_ctx
       .rst_ni      (rst_ni),
       .cfg_i       (cfg_i),
       .rel_tick_i  (rel_tick_i),
+      .pair_i      (pair_i),
+      .restarting_i(restarting_i),
       .build_busy_i(build_busy),
       .build_out_i (s4_build || s4_skip),
       .item_push_i (s4_item_push),

@@ -32,6 +32,8 @@ module thr_send_ctx
     input  logic         [NUM_ENDPOINTS-1:0]             blocked_i,
     input  logic         [NUM_ENDPOINTS-1:0]             quiet_i,
     input  logic         [NUM_ENDPOINTS-1:0]             pair_up_i,
+    input  thr_pair_t    [NUM_ENDPOINTS-1:0]             pair_i,
+    input  logic         [NUM_ENDPOINTS-1:0]             restarting_i,
     input  logic         [NUM_ENDPOINTS-1:0][TICK_W-1:0] release_tick_i,
     input  logic         [NUM_ENDPOINTS-1:0]             exempt_ok_i,
     input  logic                                         rebuild_i,
@@ -300,11 +302,19 @@ module thr_send_ctx
   assign drop_slot_o = s3_q.op.close.slot;
 
   // stream skips for the control generator
-  thr_skip_req_t skip_push;
-  logic          skip_push_ready;
+  // A SKIP of a stream whose pair is restarting belongs to the run being replaced, so it is
+  // not queued. Each request carries its pair epoch, and the control generator drops one whose
+  // epoch is no longer the pair's.
+  thr_skip_req_t   skip_push;
+  logic            skip_push_ready;
+  logic [EP_W-1:0] skip_ep;
+  logic            skip_push_valid;
 
+  assign skip_ep = s3_q.op.stream[EP_W-1:0];
   assign skip_push.stream = s3_q.op.stream;
   assign skip_push.seq = s3_q.skip_seq;
+  assign skip_push.epoch = pair_i[skip_ep].epoch;
+  assign skip_push_valid = s3_q.skip && !restarting_i[skip_ep];
 
   thr_fifo #(
       .WIDTH($bits(thr_skip_req_t)),
@@ -312,7 +322,7 @@ module thr_send_ctx
   ) u_skip_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(s3_q.skip),
+      .push_valid_i(skip_push_valid),
       .push_ready_o(skip_push_ready),
       .push_data_i (skip_push),
       .pop_valid_o (skip_valid_o),

@@ -11,6 +11,7 @@ module thr_ctrl_gen
     input logic                          rst_ni,
     input logic      [    WIRE_EP_W-1:0] local_ep_i,
     input thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
+    input logic      [NUM_ENDPOINTS-1:0] restarting_i,
 
     // requests from the receive side
     input  logic                               ctrl_valid_i,
@@ -138,7 +139,7 @@ module thr_ctrl_gen
   logic          [         EP_W-1:0] ack_found_peer;
   logic                              ack_ready;
 
-  assign ack_eligible = tc_ack_due_i & ~tclose_pending_i & ~cleared_q;
+  assign ack_eligible = tc_ack_due_i & ~tclose_pending_i & ~cleared_q & ~restarting_i;
 
   // round robin from next_peer_q
   always_comb begin
@@ -165,8 +166,13 @@ module thr_ctrl_gen
   assign out_peer_mask = out_valid_q ? (NUM_ENDPOINTS'(1) << out_peer_q) : '0;
   assign ack_candidates = ack_eligible & ~out_peer_mask;
   assign ack_ready = ack_pick_valid_q && ack_eligible[ack_pick_q] && !out_peer_mask[ack_pick_q];
+  // A header to a pair that has begun a restart is of the old run. It is held back from the
+  // cycle the restart begins and dropped in the next one.
+  logic out_restarting;
+
+  assign out_restarting = out_carries_q && restarting_i[out_peer_q];
   assign out_free = !out_valid_q || pop_i || out_stale_q;
-  assign hdr_valid_o = out_valid_q && !out_stale_q;
+  assign hdr_valid_o = out_valid_q && !out_stale_q && !out_restarting;
   assign hdr_o = out_hdr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,6 +266,21 @@ module thr_ctrl_gen
   assign newest = tc_newest_i[peer];
   assign carries = source != SRC_RS;
 
+  // An item or SKIP built in an earlier pair epoch, or for a pair that is restarting, is of the
+  // run before the restart. It is loaded as stale and dropped unsent.
+  logic old_run;
+
+  always_comb begin
+    unique case (source)
+      SRC_ITEM: old_run = item.epoch != pair_i[peer].epoch;
+      SRC_SKIP: old_run = skip.epoch != pair_i[peer].epoch;
+      default:  old_run = 1'b0;
+    endcase
+    if (carries && restarting_i[peer]) begin
+      old_run = 1'b1;
+    end
+  end
+
   always_comb begin
     ack_body         = '0;
     ack_body.core    = WIRE_CORE_W'(item.core);
@@ -340,7 +361,7 @@ module thr_ctrl_gen
   logic out_stale_d;
 
   always_comb begin
-    out_stale_d = out_stale_q;
+    out_stale_d = out_stale_q || out_restarting;
     if (out_ack_q && (!tc_ack_due_i[out_peer_q] ||
                       (tclose_clears && (tclose_dst_i == out_peer_q)))) begin
       out_stale_d = 1'b1;
@@ -357,7 +378,7 @@ module thr_ctrl_gen
       out_carried_q <= '0;
     end else if (out_free) begin
       out_valid_q <= load;
-      out_stale_q <= 1'b0;
+      out_stale_q <= load && old_run;
       if (load) begin
         out_peer_q    <= peer;
         out_ack_q     <= !any_request;
@@ -394,6 +415,8 @@ module thr_ctrl_gen
   `THR_COVER(ack_loaded, load_ack)
   `THR_COVER(ack_dropped, out_valid_q && out_stale_q)
   `THR_COVER(ack_suppressed_by_tclose, |(tc_ack_due_i & tclose_pending_i))
+  `THR_COVER(old_run_loaded, load && old_run)
+  `THR_COVER(old_run_held, out_valid_q && !out_stale_q && out_restarting)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

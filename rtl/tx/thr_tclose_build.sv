@@ -11,6 +11,7 @@ module thr_tclose_build
     input logic                          init_done_i,
     input logic      [    WIRE_EP_W-1:0] local_ep_i,
     input thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
+    input logic      [NUM_ENDPOINTS-1:0] restarting_i,
     input logic      [NUM_ENDPOINTS-1:0] sub_mask_i,
     input logic      [     RESEND_W-1:0] resend_i,
 
@@ -126,16 +127,19 @@ module thr_tclose_build
   logic                              req_busy_q;
 
   // New tick-closes to peers that acknowledged their last one go first, then the other new ones,
-  // then rebuilds. A peer that never acknowledges lists every changed core in each build, so its
+  // then rebuilds. No build starts for a pair that is restarting, because its send contexts may
+  // not all have been rewritten yet. A peer that never acknowledges lists every changed core in each build, so its
   // builds and rebuilds would otherwise hold back the tick-closes of the peers that answer.
   // A rebuild is started only for an endpoint in sub_mask whose built tick is the newest marked
   // one, because the contexts answer exactly only for a tick that at most one marker has passed.
+  logic          [NUM_ENDPOINTS-1:0] due_new;
   logic          [NUM_ENDPOINTS-1:0] due_answered;
   logic          [NUM_ENDPOINTS-1:0] due_rebuild;
 
-  assign due_answered = new_due_q & (acked_q | ~built_q);
-  assign due_rebuild = resend_due_q & current_q & sub_mask_i;
-  assign due = (due_answered != '0) ? due_answered : (new_due_q != '0) ? new_due_q : due_rebuild;
+  assign due_new = new_due_q & ~restarting_i;
+  assign due_answered = due_new & (acked_q | ~built_q);
+  assign due_rebuild = resend_due_q & current_q & sub_mask_i & ~restarting_i;
+  assign due = (due_answered != '0) ? due_answered : (due_new != '0) ? due_new : due_rebuild;
   assign due_upper = due & ({NUM_ENDPOINTS{1'b1}} << next_ep_q);
   assign pick = init_done_i && !req_busy_q && (buf_state_q[wr_ptr_q] == BUF_FREE) && (|due);
 
@@ -158,7 +162,7 @@ module thr_tclose_build
     end
   end
 
-  assign pick_first = (new_due_q & pick_onehot) != '0;
+  assign pick_first = (due_new & pick_onehot) != '0;
   assign pick_mask  = changed_acked_q[pick_ep];
 
   // whether the pick lists a core, from the one-hot pick rather than through the mask mux
@@ -501,21 +505,39 @@ module thr_tclose_build
     end
   end
 
-  // A pair restarted while its build reads would give old-run sequences the new epoch, so the
-  // build is dropped unsent and its resend timer is started, so that the tick-close is built
-  // again from the new run's sequences once the restart has rewritten them.
+  // the buffer at the send pointer from its start to its last flit
+  logic sending_q;
+  logic sending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sending_q <= 1'b0;
+    end else begin
+      sending_q <= sending && !done_i;
+    end
+  end
+
+  assign sending = sending_q || start_i;
+
+  // A build or finished tick-close of a pair that restarts holds old-run sequences, so it is
+  // dropped unsent and its resend timer is started. The tick-close is built again from the new
+  // run's sequences once the restart has rewritten them. One that has started to leave goes out
+  // whole.
   always_comb begin
     restart_dropped = '0;
     for (int b = 0; b < NumBuffers; b++) begin
-      buf_restarted[b] = (buf_state_q[b] == BUF_FILL) && !buf_drop_q[b]
-                         && (pair_i[buf_ep_q[b]].epoch != buf_epoch_q[b]);
+      buf_restarted[b] = (buf_state_q[b] != BUF_FREE) && !buf_drop_q[b]
+                         && !(sending && (send_ptr_q == 1'(b)))
+                         && (restarting_i[buf_ep_q[b]]
+                             || (pair_i[buf_ep_q[b]].epoch != buf_epoch_q[b]));
       restart_dropped[buf_ep_q[b]] |= buf_restarted[b];
     end
   end
 
-  // to the link, a dropped build is freed in its turn
+  // to the link, a dropped build is freed in its turn, and none leaves once its pair restarts
   assign drop_free = (buf_state_q[send_ptr_q] == BUF_READY) && buf_drop_q[send_ptr_q];
-  assign valid_o = (buf_state_q[send_ptr_q] == BUF_READY) && !buf_drop_q[send_ptr_q];
+  assign valid_o = (buf_state_q[send_ptr_q] == BUF_READY) && !buf_drop_q[send_ptr_q]
+                   && !restarting_i[buf_ep_q[send_ptr_q]];
   assign hdr_o = buf_hdr_q[send_ptr_q];
   assign nflits_o = buf_nflits_q[send_ptr_q];
   assign dst_o = buf_ep_q[send_ptr_q];
@@ -687,6 +709,9 @@ module thr_tclose_build
   `THR_COVER(rebuild_cut, req_cut)
   `THR_COVER(dropped_build_freed, drop_free)
   `THR_COVER(build_cut_by_restart, buf_restarted != '0)
+  `THR_COVER(ready_dropped_by_restart, (buf_state_q[0] == BUF_READY && buf_restarted[0])
+                                       || (buf_state_q[1] == BUF_READY && buf_restarted[1]))
+  `THR_COVER(pick_held_by_restart, (new_due_q & restarting_i) != '0)
   `THR_COVER(
       old_ack_ignored,
       tc_acked_valid_i && built_q[tc_acked_ep_i] && tc_acked_tick_i != built_tick_q[tc_acked_ep_i])

@@ -8,6 +8,7 @@ module thr_tx
     input logic                          init_done_i,
     input thr_cfg_t                      cfg_i,
     input thr_pair_t [NUM_ENDPOINTS-1:0] pair_i,
+    input logic      [NUM_ENDPOINTS-1:0] restarting_i,
 
     // transmit queues from the send side
     input  logic           newq_valid_i,
@@ -218,6 +219,7 @@ module thr_tx
       .rst_ni          (rst_ni),
       .local_ep_i      (cfg_i.local_ep),
       .pair_i          (pair_i),
+      .restarting_i    (restarting_i),
       .ctrl_valid_i    (ctrl_valid_i),
       .ctrl_ready_o    (ctrl_ready_o),
       .ctrl_i          (ctrl_i),
@@ -245,6 +247,7 @@ module thr_tx
       .init_done_i     (init_done_i),
       .local_ep_i      (cfg_i.local_ep),
       .pair_i          (pair_i),
+      .restarting_i    (restarting_i),
       .sub_mask_i      (cfg_i.sub_mask),
       .resend_i        (cfg_i.tc_resend),
       .chg_valid_i     (chg_valid_i),

@@ -76,6 +76,9 @@ module tb_resync
         .rx_restart_peer_o   (rx_restart_peer_o[inst]),
         .rx_restart_done_i   (rx_restart_done_i[inst]),
         .pair_o              (pair),
+        // verilator lint_off PINCONNECTEMPTY
+        .restarting_o        (),
+        // verilator lint_on PINCONNECTEMPTY
         .restarted_o         (restarted_o[inst])
     );
 

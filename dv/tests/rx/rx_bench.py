@@ -313,6 +313,7 @@ class Bench:
         self.rnr_cause = set()
         self.rnr_last = {}
         self.pair = {}
+        self.restarting = 0
         self.expect_ctrl_epoch = 0
         self.expect_rnr = deque()
         self.expect_rs = deque()
@@ -347,6 +348,8 @@ class Bench:
             up, epoch = self.pair_of(peer)
             word |= ((up << 4) | epoch) << (5 * peer)
         self.dut.pair_i.value = word
+        if hasattr(self.dut, "restarting_i"):
+            self.dut.restarting_i.value = self.restarting
 
     def drive_cfg(self):
         assert len(self.dut.cfg_i) == CFG_W, "settings layout changed"
@@ -633,7 +636,10 @@ class Bench:
         ctrl_ready = rng.random() < self.ctrl_ready_rate
         dut.ctrl_ready_i.value = int(ctrl_ready)
         if int(dut.ctrl_valid_o.value) and ctrl_ready:
-            item = unpack(int(dut.ctrl_o.value), CTRL_FIELDS)
+            fields = CTRL_FIELDS
+            if len(dut.ctrl_o) == sum(w for _, w in CTRL_FIELDS) + 4:
+                fields = [("epoch", 4)] + CTRL_FIELDS
+            item = unpack(int(dut.ctrl_o.value), fields)
             self.check_ctrl_item(item)
             self.ctrl_items.append((self.cycle, item))
             self.counts["ctrl"] += 1

@@ -195,6 +195,7 @@ module tb_rxpath
     .cfg_i             (cfg),
     .cur_tick_i        (cur_tick_i),
     .pair_i            (pair),
+    .restarting_i      ('0),
     .tick_seen_i       (tick_seen_i),
     .link_rx_valid_i   (link_rx_valid_i),
     .link_rx_vc_i      (link_rx_vc_i),

@@ -235,6 +235,8 @@ class SendTb:
                      "stream_clear_stream_i", "restart_peer_i"):
             getattr(dut, name).value = 0
         dut.pair_i.value = PAIR_UP
+        if hasattr(dut, "restarting_i"):
+            dut.restarting_i.value = 0
         dut.skip_ready_i.value = 1
         dut.inject_i.value = 0
         dut.newq_ready_i.value = 0
@@ -367,7 +369,13 @@ class SendTb:
         if int(dut.fail_drop_o.value):
             self.drop_log.append((self.cycle, int(dut.fail_drop_o.value)))
         if int(dut.skip_valid_o.value) and int(dut.skip_ready_i.value):
-            self.skip_log.append((self.cycle, unpack(SKIP_T, int(dut.skip_o.value))))
+            fields = SKIP_T
+            if len(dut.skip_o) == STREAM_W + SEQ_W + 4:
+                fields = SKIP_T + [("epoch", 4)]
+            skip = unpack(fields, int(dut.skip_o.value))
+            # every pair stays at epoch 0 in this bench
+            assert skip.pop("epoch", 0) == 0, skip
+            self.skip_log.append((self.cycle, skip))
         if int(dut.err_valid_o.value):
             rec = unpack(ERR_T, int(dut.err_rec_o.value))
             self.err_log.append((self.cycle, rec))

@@ -888,3 +888,93 @@ async def tclose_closes_between_ticks(dut):
              if bench.peer_req[e].get(c, 0) != bench.mark_seq[41].get((c, e), 0)]
     assert not wrong, f"(peer, core, held, as of the marker): {wrong}"
     bench.check()
+
+
+def restart_pair(bench, peer, on):
+    """The resync unit's restart of a pair: the epoch moves as it begins, and the tick-close
+    state of the peer is cleared before it ends."""
+    bench.set_restarting(peer, on)
+    if on:
+        bench.set_pair(peer, 0, (bench.pair_epoch[peer] + 1) % 16)
+    else:
+        bench.newest[peer] = (0, 0)
+        bench.newest_hist[peer].append((bench.now + 1, bench.newest[peer]))
+        bench.newest_dirty = True
+        bench.due[peer] = 0
+
+
+@cocotb.test()
+async def ctrl_old_run_dropped(dut):
+    """SACK, NAK, SKIP_ACK, RNR, SKIP and TC_ACK to a peer, built before its pair restarts and
+    held back by VC1 credits, never leave after the restart, with the old or the new epoch.
+    Those to another peer leave as usual."""
+    bench = Bench(dut, seed=41)
+    bench.credits_init = (32, 0)
+    peer, other = 7, 9
+    await bench.start()
+    bench.set_newest(peer, 300)
+    for ptype in ("PKT_SACK", "PKT_NAK", "PKT_SKIP_ACK", "PKT_RNR"):
+        bench.ctrl_item(ptype, peer, core=3, seq=13)
+        bench.ctrl_item(ptype, other, core=3, seq=5)
+    bench.skip_req(3, peer, 1)
+    bench.skip_req(4, other, 2)
+    await bench.run(40)
+    assert not bench.ctrl_sent_log
+
+    restart_pair(bench, peer, True)
+    changed = bench.now
+    bench.credit_init_left[1] = 16
+    # items built while the restart runs are of the old run too
+    bench.ctrl_item("PKT_SACK", peer, core=5, seq=20)
+    bench.skip_req(6, peer, 4)
+    await bench.run(150)
+    restart_pair(bench, peer, False)
+    bench.set_pair(peer, 1)
+    await bench.run(200)
+
+    late = [(t, name) for t, name, d, _ in bench.ctrl_sent_log if d == peer and t > changed]
+    assert not late, late
+    others = sorted(name for _, name, d, _ in bench.ctrl_sent_log if d == other)
+    assert others == sorted(["PKT_SACK", "PKT_NAK", "PKT_SKIP_ACK", "PKT_RNR", "PKT_SKIP"]), others
+    bench.check()
+
+
+@cocotb.test()
+async def tclose_held_while_restarting(dut):
+    """No tick-close build starts for a pair while it restarts, since its send contexts are
+    rewritten one at a time. A tick-close finished before the restart and held back by VC1
+    credits is dropped unsent. After the restart it is built again from reads made then."""
+    bench = Bench(dut, seed=42)
+    bench.credits_init = (32, 0)
+    peer = 40
+    bench.cfg["sub_mask"] = 1 << peer
+    bench.cfg["tc_resend"] = 100
+    await bench.start()
+    for c in range(bench.num_cores):
+        bench.close_packet(c, peer)
+    bench.mark(18277)
+    await bench.run(120)
+    assert {r[1] for r in bench.seq_reads if r[2] == peer} == set(range(bench.num_cores))
+    assert not bench.tclose_log
+
+    # the finished one is dropped, and a new tick during the restart waits
+    restart_pair(bench, peer, True)
+    changed = bench.now
+    bench.credit_init_left[1] = 16
+    await bench.run(20)
+    bench.mark(18278)
+    await bench.run(300)
+    during = [r for r in bench.seq_reads if r[2] == peer and r[0] >= changed]
+    assert not during, during[:4]
+    assert not [t for t in bench.tclose_log if t[1] == peer], bench.tclose_log
+
+    restart_pair(bench, peer, False)
+    ended = bench.now
+    bench.set_pair(peer, 1)
+    await bench.run(400)
+    sent = [t for t in bench.tclose_log if t[1] == peer]
+    assert sent and min(t[0] for t in sent) > ended, sent
+    reads = [r for r in bench.seq_reads if r[2] == peer and r[0] > ended]
+    assert {r[1] for r in reads} == set(range(bench.num_cores)), len(reads)
+    assert sent[0][2] == 18278, sent
+    bench.check()

@@ -75,6 +75,7 @@ class Bench:
         self.init_done = 1
         self.pair_epoch = [self.cfg["epoch"]] * self.num_ep
         self.pair_up = [1] * self.num_ep
+        self.restarting = 0
         self._reset_models()
 
     # state that a reset clears
@@ -187,9 +188,19 @@ class Bench:
             word = (word << 5) | self.pkg.pack("thr_pair_t", up=self.pair_up[e],
                                                epoch=self.pair_epoch[e])
         self.dut.pair_i.value = word
+        if hasattr(self.dut, "restarting_i"):
+            self.dut.restarting_i.value = self.restarting
 
     def set_pair_epoch(self, e, epoch):
         self.set_pair(e, self.pair_up[e], epoch)
+
+    def set_restarting(self, e, on):
+        """The resync unit's restart of pair e, from its epoch change to the end of its walks."""
+        if on:
+            self.restarting |= 1 << e
+        else:
+            self.restarting &= ~(1 << e)
+        self.pair_dirty = True
 
     def set_pair(self, e, up, epoch=None):
         self.pair_up[e] = int(up)
@@ -266,9 +277,14 @@ class Bench:
         if due:
             self.due[e] = 1
 
-    def ctrl_item(self, ptype, peer, core=0, seq=0, bitmap=0, pause=0, release_tick=0):
+    def ctrl_item(self, ptype, peer, core=0, seq=0, bitmap=0, pause=0, release_tick=0,
+                  epoch=None):
+        """An item built now, in the pair epoch of its peer unless another is given."""
+        epoch = self.pair_epoch[peer] if epoch is None else epoch
         item = dict(ptype=self.ptype[ptype], peer=peer, core=core, seq=seq, bitmap=bitmap,
                     pause=pause)
+        if self.has_field("thr_ctrl_item_t", "epoch"):
+            item["epoch"] = epoch
         if self.has_field("thr_ctrl_item_t", "release_tick"):
             item["release_tick"] = release_tick
         self.ctrl_pending.append(item)
@@ -276,8 +292,12 @@ class Bench:
     def has_field(self, struct, name):
         return any(field == name for field, _ in self.pkg.structs[struct])
 
-    def skip_req(self, core, ep, seq):
-        self.skip_pending.append(dict(stream=core << self.ep_w | ep, seq=seq))
+    def skip_req(self, core, ep, seq, epoch=None):
+        epoch = self.pair_epoch[ep] if epoch is None else epoch
+        req = dict(stream=core << self.ep_w | ep, seq=seq)
+        if self.has_field("thr_skip_req_t", "epoch"):
+            req["epoch"] = epoch
+        self.skip_pending.append(req)
 
     def rs_msg(self, ptype, peer, reset_id, epoch, kept):
         self.rs_pending.append(dict(ptype=self.ptype[ptype], peer=peer, reset_id=reset_id,

@@ -476,6 +476,17 @@ test.
   after the restart with 31 of its 32 sequences read in the old run, and
   passes on it. The top-level tests have no case that restarts a pair
   during a build, so the receiver's side of this was not run.
+- Control packets and tick-closes across a restart: the resync unit marks
+  a pair as restarting from its epoch change until both walks have
+  rewritten its contexts. Control items and SKIP requests carry the pair
+  epoch they were built in, and the control generator drops one of an
+  earlier epoch or to a restarting pair unsent. No tick-close build starts
+  for a restarting pair, and a finished one waiting for the link is dropped.
+  `ctrl_old_run_dropped` and `tclose_held_while_restarting` (transmit unit)
+  fail on the RTL before this and pass on it. The top-level restart cases
+  that show the fault at the ports (old-run SACKs, SKIPs, TC_ACKs and
+  tick-closes with the new epoch) were not in this tree and were not run
+  on it.
 - The scoreboard checks at each link port that no
   data leaves on a pair from its restart until the sender is up: data with a
   new pair epoch before the sender's first resync message after the restart,
