@@ -70,11 +70,11 @@ Every cycle the directory answers two matches over all entries:
 
 * the context match compares (stream, sequence - base) with a 33-bit mask, optionally together
   with every sequence before the base. A cumulative acknowledgment A uses base A with all
-  sequences before it, a SACK adds its bitmap at base A + 1, a NAK uses base F with the mask
-  {bitmap, 1}, and a timer expiry uses base U with a mask of 1. Acknowledgments free or mark the
-  covered slots. NAKs and expiries move covered in-flight slots to queued with
-  ``retx_pending``, only the exempt ones when the request says so. A slot already queued is not
-  queued again, so each listed packet goes out once.
+  sequences before it, a SACK adds its bitmap at base A + 1 (the sequences before A only when A
+  is taken), a NAK uses base F with the mask {bitmap, 1}, and a timer expiry uses base U with a
+  mask of 1. Acknowledgments free or mark the covered slots. NAKs and expiries move covered
+  in-flight slots to queued with ``retx_pending``, only the exempt ones when the request says
+  so. A slot already queued is not queued again, so each listed packet goes out once.
 * the release match looks up one (stream, sequence) for the new-data queue, a parked slot for a
   window release, or a held or in-flight slot for a resend at the end of a pause.
 
@@ -171,7 +171,9 @@ read         read's tick (see above).
 ACK_CUM      taken when 0 < A - U <= N - U, otherwise ignored. U becomes A, the timer restarts
              at ``base_timeout`` and the retry count is cleared. Parked sequences from
              U + 32 up to min(A + 32, N) are released.
-ACK_SACK     as ACK_CUM. The bitmap also frees its slots when A equals U.
+ACK_SACK     as ACK_CUM. The bitmap frees its slots whether A is taken or not, and only a
+             taken A (or A equal to U) frees the sequences before it. No slot is freed
+             while a SKIP is awaited.
 ACK_NAK      no change. The listed in-flight packets are queued for retransmission. While
              the endpoint is paused only the exempt ones are (the packet at U when the NAK
              begins at U, the others only while the release tick is settled), and none

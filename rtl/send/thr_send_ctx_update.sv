@@ -257,8 +257,11 @@ module thr_send_ctx_update
           ACK_SKIP: begin
             result_o.match.valid = 1'b0;
           end
+          // A stale cumulative value still brings its bitmap, which can only mark sequences
+          // from U to N-1. Only a taken value covers the sequences below it.
           ACK_SACK: begin
-            result_o.match.valid  = cum_ok || (ack_at_unacked && !ctx.skip_wait);
+            result_o.match.valid  = !ctx.skip_wait;
+            result_o.match.below  = cum_ok || ack_at_unacked;
             result_o.match.action = MATCH_FREE;
             result_o.match.mask   = {op_i.ack.bitmap, 1'b0};
           end

@@ -1535,3 +1535,62 @@ async def restart_with_closes_in_flight(dut):
     await ack_all(tb, streams + [other])
     tb.check()
     assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
+async def stale_sack_bitmap(dut):
+    """A SACK whose cumulative value lies before U still frees the slots its bitmap marks from U to
+    N-1. A SACK at U or ahead of it takes its cumulative value as well, one beyond N is ignored."""
+    tb = SendTb(dut, seed=31, base_timeout=60000)
+    await tb.start()
+    rng = tb.rng
+    open_count = 20
+
+    for index, start in enumerate((0, 80, 100, 180)):
+        stream = stream_of(index + 2, 9)
+        while tb.model_seq(stream) < start:
+            for _ in range(20):
+                tb.send(tb.packet(stream, 1))
+            await settle(tb)
+            tb.ack(stream, tb.model_seq(stream))
+            await settle(tb)
+        for _ in range(open_count):
+            tb.send(tb.packet(stream, 1))
+        await settle(tb)
+        u = start
+        n = (start + open_count) & SEQ_MASK
+        live = {(u + i) & SEQ_MASK for i in range(open_count)}
+        assert int(dut.free_slots_o.value) == NUM_SLOTS - len(live)
+
+        def sack(a, bitmap):
+            nonlocal u
+            a &= SEQ_MASK
+            tb.ack(stream, a, ACK_SACK, bitmap)
+            a_off = (a - u) & SEQ_MASK
+            marked = {(a + 1 + i) & SEQ_MASK for i in range(WINDOW) if bitmap >> i & 1}
+            if 0 < a_off <= (n - u) & SEQ_MASK:
+                marked |= {(u + i) & SEQ_MASK for i in range(a_off)}
+                u = a
+            elif a_off != 0 and a_off < 0x8000:
+                marked = set()
+            live.difference_update(marked)
+
+        for back in (1, 3):
+            sack(u - back, rng.getrandbits(WINDOW))
+            await settle(tb)
+            assert int(dut.free_slots_o.value) == NUM_SLOTS - len(live), (start, back)
+        assert len(live) < open_count, start
+        sack(u, rng.getrandbits(WINDOW))
+        await settle(tb)
+        assert int(dut.free_slots_o.value) == NUM_SLOTS - len(live), (start, 0)
+        sack(u + 2, rng.getrandbits(WINDOW))
+        await settle(tb)
+        assert int(dut.free_slots_o.value) == NUM_SLOTS - len(live), (start, 2)
+        sack(n + 1, (1 << WINDOW) - 1)
+        await settle(tb)
+        assert int(dut.free_slots_o.value) == NUM_SLOTS - len(live), (start, "beyond")
+
+        tb.ack(stream, n)
+        await settle(tb)
+        assert int(dut.free_slots_o.value) == NUM_SLOTS
+    tb.check()

@@ -612,7 +612,8 @@ class SendTb:
         if take:
             covered |= {(u + i) & SEQ_MASK for i in range(a_off)}
             self.unacked[stream] = a
-        if ack["kind"] == ACK_SACK and (take or a_off == 0):
+        # the bitmap also counts when the cumulative value lies before U
+        if ack["kind"] == ACK_SACK and (take or a_off == 0 or a_off >= 0x8000):
             covered |= {(a + 1 + i) & SEQ_MASK for i in range(WINDOW) if ack["bitmap"] >> i & 1}
         for pkt in self.packets.values():
             if pkt.stream == stream and pkt.seq in covered and not pkt.acked:
