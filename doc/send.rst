@@ -57,8 +57,9 @@ The free list is the set of free entries. The slots are searched in eight groups
 group registers its lowest free slot that is not already held, and every cycle the lowest group
 with a candidate pushes it into a four-entry offer queue and marks it held. The group that pushes
 leaves its own candidate out of the next search, so a group can push in consecutive cycles. The
-head of the queue is offered on ``slot_valid_o`` and ``slot_id_o`` and holds until
-``slot_take_i``. One slot can be taken every cycle.
+head of the queue is offered on ``slot_valid_o`` and ``slot_id_o`` until ``slot_take_i``,
+except while the backlog bound holds offers back (see below). The slot at the head does not
+change until it is taken. One slot can be taken every cycle.
 
 A take is registered before it reaches the directory. The entry becomes assembling and loses its
 held mark one cycle after the take, which is long before the close of that slot can reach the
@@ -341,9 +342,16 @@ Backlog bound
 -------------
 
 The directory sums the flits, header included, of every parked or queued slot with ``fresh``
-set and ``excused`` clear, in three register stages (8 slots, 32 slots, all). While the sum is
-540 or more no new slot offer is started on ``slot_valid_o``, and an offer already shown is kept
-until it is taken. The bound
+set and ``excused`` clear, in three register stages (8 slots, 32 slots, all), so the registered
+sum shows a close three cycles after it is written. A second count holds the flits of the closes
+taken at ``close_valid_i`` that the registered sum does not show yet (those in the context
+pipeline and the last three written). The flag of the bound is registered from the sum, that
+count and the close taken in the same cycle, so no slot is offered in the cycle after a close
+that brings the backlog to 540 flits or more. While the flag is set ``slot_valid_o`` is low, an
+offer already shown included, because the assembler takes a slot only when it opens a packet.
+A change that raises the sum other than by a close (an endpoint that is no longer blocked, a
+resend at the end of a pause, a held packet released at U) also holds the offers for four
+cycles, until the registered sum shows it. The bound
 is a total because the slot offer is shared: the assembler takes a slot before it knows the
 stream of the packet, so a bound per endpoint could only be enforced by holding back every
 endpoint as well. Parked packets count because they are the backlog that grows when the link
@@ -555,7 +563,9 @@ Known issues
 * NAK pacing is not built.
 * While an endpoint is paused its held packets keep their slots, so a long pause can use up the
   free slots and then holds back every endpoint until it ends.
-* The backlog bound does not limit packets that are already open in the assembler.
+* The backlog bound does not limit packets that are already open in the assembler. A close
+  counts from the cycle it is taken at ``close_valid_i``, so a packet that the assembler opens
+  while the close of another is still in its close stages is not held back by that close.
 * A pause is applied at the head of the new-data queue. Packets already handed to the
   scheduler, up to the backlog bound of unsent flits, still leave during the pause.
 * The count of packets closed in the tick before a stream's last close saturates at 1,023. A

@@ -111,6 +111,8 @@ module retx_slot_props
       .slots_low_o        (),
       .win_stream_i       (win_stream_i),
       .win_open_o         (),
+      .close_in_i         (1'b0),
+      .close_in_nflits_i  ('0),
       .close_wr_i         (close_wr_i),
       .match_i            (match_i),
       .admit_req_i        (admit_req),

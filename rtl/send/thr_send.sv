@@ -177,6 +177,8 @@ module thr_send
       .win_stream_i  (win_stream_i),
       .win_keep_i    (win_keep_i),
       .win_open_o    (win_open_o),
+      .close_in_i    (close_valid_i && close_ready_o && !close_i.marker),
+      .close_in_nflits_i(close_i.nflits),
       .close_wr_i    (close_wr),
       .match_i       (match),
       .admit_req_i   (admit_req),

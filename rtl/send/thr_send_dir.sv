@@ -22,8 +22,10 @@ module thr_send_dir
     input  logic                win_keep_i,
     output logic                win_open_o,
 
-    // context pipeline
-    input thr_close_wr_t  close_wr_i,
+    // context pipeline, and the closes taken at the port for the backlog bound
+    input logic                close_in_i,
+    input logic [NFLITS_W-1:0] close_in_nflits_i,
+    input thr_close_wr_t       close_wr_i,
     input thr_match_req_t match_i,
 
     // release of parked packets, resends and holds
@@ -483,13 +485,24 @@ module thr_send_dir
   );
 
   // unsent backlog
+  // a freed endpoint or a held packet queued again raises the sum outside the close count
+  logic backlog_rise;
+
+  assign backlog_rise = (peer_evt_i && !peer_evt_blocked_i) || (admit_go_i && admit_resume_i)
+                        || release_load;
+
   thr_send_dir_backlog u_backlog (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .dir_i         (dir_q),
-      .low_mark_i    (low_mark_i),
-      .backlog_full_o(backlog_full),
-      .below_mark_o  (below_mark_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .dir_i            (dir_q),
+      .low_mark_i       (low_mark_i),
+      .close_in_i       (close_in_i),
+      .close_in_nflits_i(close_in_nflits_i),
+      .close_wr_i       (close_wr_i.valid),
+      .close_wr_nflits_i(close_wr_i.nflits),
+      .rise_i           (backlog_rise),
+      .backlog_full_o   (backlog_full),
+      .below_mark_o     (below_mark_o)
   );
 
   // checks

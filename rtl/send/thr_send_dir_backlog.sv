@@ -10,6 +10,15 @@ module thr_send_dir_backlog
     input thr_dir_entry_t [NUM_SLOTS-1:0] dir_i,
     input logic           [          9:0] low_mark_i,
 
+    // closes taken at the send side's port and written to the directory
+    input logic                close_in_i,
+    input logic [NFLITS_W-1:0] close_in_nflits_i,
+    input logic                close_wr_i,
+    input logic [NFLITS_W-1:0] close_wr_nflits_i,
+
+    // a change that can raise the sum other than by a close
+    input logic rise_i,
+
     output logic backlog_full_o,
     output logic below_mark_o
 );
@@ -24,18 +33,20 @@ module thr_send_dir_backlog
   localparam int unsigned PARTS_PER_GROUP = GROUP / PART;
   localparam int unsigned PART_FLITS_W = $clog2(PART + 1) + NFLITS_W;
   localparam int unsigned GROUP_FLITS_W = GROUP_CNT_W + NFLITS_W;
+  localparam int unsigned SUM_LAG = 3;
+  localparam int unsigned SETTLE_W = $clog2(SUM_LAG + 2);
   logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_backlog_q;
   logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_backlog_q;
   logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_ready_q;
   logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_ready_q;
-  logic                                     backlog_full_q;
+  logic [ BACKLOG_W-1:0]                    backlog_q;
   logic                                     below_mark_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_backlog_q <= '0;
       group_backlog_q <= '0;
-      backlog_full_q <= 1'b0;
+      backlog_q <= '0;
       part_ready_q <= '0;
       group_ready_q <= '0;
       below_mark_q <= 1'b1;
@@ -70,8 +81,8 @@ module thr_send_dir_backlog
         group_backlog_q[g] <= sum;
         group_ready_q[g]   <= ready;
       end
-      backlog_full_q <= sum_backlog(group_backlog_q) >= BACKLOG_LIMIT;
-      below_mark_q   <= sum_backlog(group_ready_q) < BACKLOG_W'(low_mark_i);
+      backlog_q    <= sum_backlog(group_backlog_q);
+      below_mark_q <= sum_backlog(group_ready_q) < BACKLOG_W'(low_mark_i);
     end
   end
 
@@ -85,7 +96,65 @@ module thr_send_dir_backlog
     return sum;
   endfunction
 
-  assign backlog_full_o = backlog_full_q;
+  // Flits of the closes taken at the port that the registered sum does not show yet. A close
+  // written to the directory reaches the sum three cycles later, and leaves this count then.
+  logic [ BACKLOG_W-1:0]                  transit_q;
+  logic [   SUM_LAG-1:0]                  written_q;
+  logic [   SUM_LAG-1:0][NFLITS_W-1:0]    written_nflits_q;
+  logic [ BACKLOG_W-1:0]                  close_in_flits;
+  logic [ BACKLOG_W-1:0]                  written_flits;
+
+  assign close_in_flits = close_in_i ? BACKLOG_W'(close_in_nflits_i) + 1'b1 : '0;
+  assign written_flits = written_q[SUM_LAG-1] ? BACKLOG_W'(written_nflits_q[SUM_LAG-1]) + 1'b1 : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      transit_q <= '0;
+      written_q <= '0;
+      written_nflits_q <= '0;
+    end else begin
+      transit_q <= transit_q + close_in_flits - written_flits;
+      written_q <= {written_q[SUM_LAG-2:0], close_wr_i};
+      written_nflits_q <= {written_nflits_q[SUM_LAG-2:0], close_wr_nflits_i};
+    end
+  end
+
+  // The flag of the next cycle counts a close taken in this cycle, so that no slot is offered in
+  // the cycle after a close that reaches the bound.
+  logic [BACKLOG_W:0] estimate;
+  logic               backlog_full_q;
+
+  assign estimate = (BACKLOG_W + 1)'(backlog_q) + (BACKLOG_W + 1)'(transit_q)
+                    + (BACKLOG_W + 1)'(close_in_flits);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backlog_full_q <= 1'b0;
+    end else begin
+      backlog_full_q <= estimate >= (BACKLOG_W + 1)'(BACKLOG_LIMIT);
+    end
+  end
+
+  // Any other rise (a blocked endpoint freed, held packets queued again) is not counted, so no
+  // slot is offered until the registered sum shows it.
+  logic [SETTLE_W-1:0] settle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (rise_i) begin
+      settle_q <= SETTLE_W'(SUM_LAG + 1);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  assign backlog_full_o = backlog_full_q || (settle_q != '0);
   assign below_mark_o   = below_mark_q;
+
+  // checks
+  // verilator lint_off SYNCASYNCNET
+  `THR_ASSERT(transit_covers_writes, transit_q + close_in_flits >= written_flits)
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -149,19 +149,9 @@ module thr_send_dir_free
     end
   end
 
-  // No new offer is shown while the unsent backlog is at its bound. An offer already shown is held
-  // until it is taken.
-  logic shown_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shown_q <= 1'b0;
-    end else begin
-      shown_q <= slot_valid_o && !slot_take_i;
-    end
-  end
-
-  assign slot_valid_o = offer_valid && enable_i && (shown_q || !backlog_full_i);
+  // An offer is withdrawn while the unsent backlog is at its bound, even one already shown, because
+  // the assembler takes a slot only when it opens a packet.
+  assign slot_valid_o = offer_valid && enable_i && !backlog_full_i;
   assign slot_id_o = offer_slot;
 
   // free count in two steps
@@ -209,7 +199,7 @@ module thr_send_dir_free
 
   // checks
   // verilator lint_off SYNCASYNCNET
-  `THR_ASSERT_HANDSHAKE(slot_offer, slot_valid_o, slot_take_i, slot_id_o)
+  `THR_ASSERT(offer_kept, offer_valid && !take |=> offer_valid && $stable(offer_slot))
   `THR_ASSERT(offer_is_free, offer_valid |-> is_free_i[offer_slot] && held_q[offer_slot])
   `THR_ASSERT(push_not_held, push |-> is_free_i[push_slot] && !held_q[push_slot])
   `THR_ASSERT(held_is_free, (held_q & ~is_free_i) == '0)

@@ -403,6 +403,14 @@ test.
   goes down then, where the framer drops it. The
   overload pause check cannot see when a packet closed, and does not check
   the resend order or held exempt packets.
+- Backlog bound: the send side counts a close from the cycle it is taken
+  at its close port, so the assembler can open a packet while the close
+  that reaches the bound is still in the assembler's close stages. With
+  one stream at full rate that allows one packet more than the packets
+  open when the bound is reached (by reasoning). The unit test
+  `backlog_bound_open_packets` checks the bound at the send side's ports,
+  and the top-level case of one endpoint with 1 to 3 streams was not run
+  again.
 - Reorder buffer: the 2,048-cycle bound of a cut list counts from the end
   of its tick, which a stalled stream sink can delay after the link error,
   and a bad link read by the refill while the free list is rebuilt starts
