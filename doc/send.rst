@@ -57,8 +57,9 @@ The free list is the set of free entries. The slots are searched in eight groups
 group registers its lowest free slot that is not already held, and every cycle the lowest group
 with a candidate pushes it into a four-entry offer queue and marks it held. The group that pushes
 leaves its own candidate out of the next search, so a group can push in consecutive cycles. The
-head of the queue is offered on ``slot_valid_o`` and ``slot_id_o`` and holds until
-``slot_take_i``. One slot can be taken every cycle.
+head of the queue is offered on ``slot_valid_o`` and ``slot_id_o`` until ``slot_take_i``,
+except while the backlog bound holds offers back (see below). The slot at the head does not
+change until it is taken. One slot can be taken every cycle.
 
 A take is registered before it reaches the directory. The entry becomes assembling and loses its
 held mark one cycle after the take, which is long before the close of that slot can reach the
@@ -70,11 +71,11 @@ Every cycle the directory answers two matches over all entries:
 
 * the context match compares (stream, sequence - base) with a 33-bit mask, optionally together
   with every sequence before the base. A cumulative acknowledgment A uses base A with all
-  sequences before it, a SACK adds its bitmap at base A + 1, a NAK uses base F with the mask
-  {bitmap, 1}, and a timer expiry uses base U with a mask of 1. Acknowledgments free or mark the
-  covered slots. NAKs and expiries move covered in-flight slots to queued with
-  ``retx_pending``, only the exempt ones when the request says so. A slot already queued is not
-  queued again, so each listed packet goes out once.
+  sequences before it, a SACK adds its bitmap at base A + 1 (the sequences before A only when A
+  is taken), a NAK uses base F with the mask {bitmap, 1}, and a timer expiry uses base U with a
+  mask of 1. Acknowledgments free or mark the covered slots. NAKs and expiries move covered
+  in-flight slots to queued with ``retx_pending``, only the exempt ones when the request says
+  so. A slot already queued is not queued again, so each listed packet goes out once.
 * the release match looks up one (stream, sequence) for the new-data queue, a parked slot for a
   window release, or a held or in-flight slot for a resend at the end of a pause.
 
@@ -171,7 +172,9 @@ read         read's tick (see above).
 ACK_CUM      taken when 0 < A - U <= N - U, otherwise ignored. U becomes A, the timer restarts
              at ``base_timeout`` and the retry count is cleared. Parked sequences from
              U + 32 up to min(A + 32, N) are released.
-ACK_SACK     as ACK_CUM. The bitmap also frees its slots when A equals U.
+ACK_SACK     as ACK_CUM. The bitmap frees its slots whether A is taken or not, and only a
+             taken A (or A equal to U) frees the sequences before it. No slot is freed
+             while a SKIP is awaited.
 ACK_NAK      no change. The listed in-flight packets are queued for retransmission. While
              the endpoint is paused only the exempt ones are (the packet at U when the NAK
              begins at U, the others only while the release tick is settled), and none
@@ -339,9 +342,16 @@ Backlog bound
 -------------
 
 The directory sums the flits, header included, of every parked or queued slot with ``fresh``
-set and ``excused`` clear, in three register stages (8 slots, 32 slots, all). While the sum is
-540 or more no new slot offer is started on ``slot_valid_o``, and an offer already shown is kept
-until it is taken. The bound
+set and ``excused`` clear, in three register stages (8 slots, 32 slots, all), so the registered
+sum shows a close three cycles after it is written. A second count holds the flits of the closes
+taken at ``close_valid_i`` that the registered sum does not show yet (those in the context
+pipeline and the last three written). The flag of the bound is registered from the sum, that
+count and the close taken in the same cycle, so no slot is offered in the cycle after a close
+that brings the backlog to 540 flits or more. While the flag is set ``slot_valid_o`` is low, an
+offer already shown included, because the assembler takes a slot only when it opens a packet.
+A change that raises the sum other than by a close (an endpoint that is no longer blocked, a
+resend at the end of a pause, a held packet released at U) also holds the offers for four
+cycles, until the registered sum shows it. The bound
 is a total because the slot offer is shared: the assembler takes a slot before it knows the
 stream of the packet, so a bound per endpoint could only be enforced by holding back every
 endpoint as well. Parked packets count because they are the backlog that grows when the link
@@ -553,7 +563,9 @@ Known issues
 * NAK pacing is not built.
 * While an endpoint is paused its held packets keep their slots, so a long pause can use up the
   free slots and then holds back every endpoint until it ends.
-* The backlog bound does not limit packets that are already open in the assembler.
+* The backlog bound does not limit packets that are already open in the assembler. A close
+  counts from the cycle it is taken at ``close_valid_i``, so a packet that the assembler opens
+  while the close of another is still in its close stages is not held back by that close.
 * A pause is applied at the head of the new-data queue. Packets already handed to the
   scheduler, up to the backlog bound of unsent flits, still leave during the pause.
 * The count of packets closed in the tick before a stream's last close saturates at 1,023. A

@@ -1535,3 +1535,104 @@ async def restart_with_closes_in_flight(dut):
     await ack_all(tb, streams + [other])
     tb.check()
     assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
+async def stale_sack_bitmap(dut):
+    """A SACK whose cumulative value lies before U still frees the slots its bitmap marks from U to
+    N-1. A SACK at U or ahead of it takes its cumulative value as well, one beyond N is ignored."""
+    tb = SendTb(dut, seed=31, base_timeout=60000)
+    await tb.start()
+    rng = tb.rng
+    open_count = 20
+
+    for index, start in enumerate((0, 80, 100, 180)):
+        stream = stream_of(index + 2, 9)
+        while tb.model_seq(stream) < start:
+            for _ in range(20):
+                tb.send(tb.packet(stream, 1))
+            await settle(tb)
+            tb.ack(stream, tb.model_seq(stream))
+            await settle(tb)
+        for _ in range(open_count):
+            tb.send(tb.packet(stream, 1))
+        await settle(tb)
+        u = start
+        n = (start + open_count) & SEQ_MASK
+        live = {(u + i) & SEQ_MASK for i in range(open_count)}
+        assert int(dut.free_slots_o.value) == NUM_SLOTS - len(live)
+
+        def sack(a, bitmap):
+            nonlocal u
+            a &= SEQ_MASK
+            tb.ack(stream, a, ACK_SACK, bitmap)
+            a_off = (a - u) & SEQ_MASK
+            marked = {(a + 1 + i) & SEQ_MASK for i in range(WINDOW) if bitmap >> i & 1}
+            if 0 < a_off <= (n - u) & SEQ_MASK:
+                marked |= {(u + i) & SEQ_MASK for i in range(a_off)}
+                u = a
+            elif a_off != 0 and a_off < 0x8000:
+                marked = set()
+            live.difference_update(marked)
+
+        for back in (1, 3):
+            sack(u - back, rng.getrandbits(WINDOW))
+            await settle(tb)
+            assert int(dut.free_slots_o.value) == NUM_SLOTS - len(live), (start, back)
+        assert len(live) < open_count, start
+        sack(u, rng.getrandbits(WINDOW))
+        await settle(tb)
+        assert int(dut.free_slots_o.value) == NUM_SLOTS - len(live), (start, 0)
+        sack(u + 2, rng.getrandbits(WINDOW))
+        await settle(tb)
+        assert int(dut.free_slots_o.value) == NUM_SLOTS - len(live), (start, 2)
+        sack(n + 1, (1 << WINDOW) - 1)
+        await settle(tb)
+        assert int(dut.free_slots_o.value) == NUM_SLOTS - len(live), (start, "beyond")
+
+        tb.ack(stream, n)
+        await settle(tb)
+        assert int(dut.free_slots_o.value) == NUM_SLOTS
+    tb.check()
+
+
+@cocotb.test()
+async def backlog_bound_open_packets(dut):
+    """Nothing is acknowledged, so all but the first 32 packets of each stream park, and one to
+    three streams of one endpoint keep a packet open each. No slot is taken once the closes taken
+    so far reach the bound, so the backlog ends within the bound and the packets that were open
+    when it was reached."""
+    tb = SendTb(dut, seed=32, base_timeout=60000)
+    await tb.start()
+    for count in (1, 2, 3):
+        if count > 1:
+            await tb.reset()
+        streams = [stream_of(core, 5) for core in range(count)]
+        tb.max_open = count
+        tb.track_backlog = True
+        for i in range((WINDOW + 80) * count):
+            tb.send(tb.packet(streams[i % count], 7))
+        await tb.run(3000)
+        tb.track_backlog = False
+        worst = max(b for _, b in tb.backlog_at_take)
+        dut._log.info(f"streams {count}: backlog {worst} at the last take, {tb.unsent_backlog()} at the end")
+        assert worst < 540, (count, worst, tb.backlog_at_take[-4:])
+        assert tb.want_slots > 0, count
+        assert 540 <= tb.unsent_backlog() < 540 + 8 * count, (count, tb.unsent_backlog())
+        tb.max_open = None
+        for _ in range(40):
+            for s in streams:
+                u = tb.unacked.get(s, 0)
+                a = u
+                while a != tb.model_seq(s) and any(p.stream == s and p.seq == a and p.sent
+                                                   for p in tb.packets.values()):
+                    a = (a + 1) & SEQ_MASK
+                if a != u:
+                    tb.ack(s, a)
+            await tb.run(300)
+            if not tb.want_slots:
+                break
+        await ack_all(tb, streams)
+        tb.check()
+        assert tb.want_slots == 0
+        assert int(dut.free_slots_o.value) == NUM_SLOTS
