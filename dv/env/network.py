@@ -97,6 +97,7 @@ class Port:
     sending: list = field(default_factory=lambda: [None, None])
     sent_flits: list = field(default_factory=lambda: [0, 0])
     taken_flits: list = field(default_factory=lambda: [0, 0])
+    lagging: list = field(default_factory=list)  # (cycle, vc) of credits returned late
 
 
 class SilentEndpoint:
@@ -175,6 +176,7 @@ class Router:
         self.bad_seen = 0
         self.dropped_by_rule = 0
         self.sinks = {}  # endpoint -> SilentEndpoint
+        self.credit_lag = {}  # vc -> (fewest, most) cycles by which its credits come back late
 
     def add_silent(self, endpoint):
         self.sinks[endpoint.ep] = endpoint
@@ -201,6 +203,8 @@ class Router:
         for port in self.ports.values():
             if not port.down:
                 self._drain(port)
+                while port.lagging and port.lagging[0][0] <= self.cycle:
+                    port.credit_return[heapq.heappop(port.lagging)[1]] += 1
         for ep, port in self.ports.items():
             outputs[ep] = self._give(port)
         return outputs
@@ -298,12 +302,16 @@ class Router:
         port.down = True
         port.credits = [0, 0]
         port.credit_return = [0, 0]
+        port.lagging = []
 
     def _drain(self, port):
         for vc in (VC_DATA, VC_CTRL):
             if port.inbound[vc] and (self.drain >= 1.0 or self.rng.random() < self.drain):
                 self._accept_flit(port, vc, *port.inbound[vc].popleft())
-                port.credit_return[vc] += 1
+                if vc in self.credit_lag:
+                    heapq.heappush(port.lagging, (self.cycle + self.rng.randint(*self.credit_lag[vc]), vc))
+                else:
+                    port.credit_return[vc] += 1
 
     def _accept_flit(self, port, vc, flit, last):
         port.assembling[vc].append(flit)
