@@ -5,6 +5,7 @@ from itertools import islice
 from .codec import (
     SEQ_MOD,
     TYPE_DATA,
+    TYPE_NAK,
     TYPE_RS_ACK,
     TYPE_RS_CONF,
     TYPE_RS_REQ,
@@ -27,6 +28,10 @@ CLOSE_APPLY_CYCLES = 64
 # beat 5 cycles after it is decided. Tick-closes cut by a restart therefore still count for a
 # first beat up to this many cycles after the cut.
 RESTART_SLACK = 16
+# A tick-close may be built a while before it leaves, so a core it leaves out may match any
+# acknowledged state of this many cycles before its departure.
+ACKED_LAG = 256
+RESYNC_TYPES = (TYPE_RS_REQ, TYPE_RS_ACK, TYPE_RS_CONF)
 
 
 class CheckError(AssertionError):
@@ -72,6 +77,32 @@ class CloseRecord:
     history: list = field(default_factory=list)  # (time, tick, next_seqs)
     sent_ticks: set = field(default_factory=set)
     seen: set = field(default_factory=set)  # ticks of every tick-close that arrived, applied or not
+
+
+@dataclass
+class CloseClaim:
+    """One tick-close as it left, judged core by core once the stream shows its next sequence
+    as of the end of the tick."""
+
+    src: int
+    dst: int
+    run: int
+    tick: int
+    time: int
+    epoch: int
+    listed: dict
+    omit_ok: dict  # core -> next sequences that the acknowledged tick-closes left the receiver
+
+
+@dataclass
+class FreshRun:
+    """What the run after a restart of a pair has shown one sender, from the restart on."""
+
+    old_epoch: int
+    time: int
+    arrived: dict = field(default_factory=dict)  # (core, epoch) -> sequences received from the peer
+    sent: dict = field(default_factory=dict)  # (core, epoch) -> new packets sent to the peer
+    closes: dict = field(default_factory=dict)  # epoch -> ticks of tick-closes received from the peer
 
 
 class Scoreboard:
@@ -129,6 +160,20 @@ class Scoreboard:
         # (peer, receiver) -> (cycle, record) of tick-closes cut by a restart, which still count
         # for a release whose first beat came before that cycle
         self.cut_history = {}
+        # rule checks that a test turns on: the cores and sequences of every tick-close (Ticks),
+        # and no state of the run before a restart in a packet of the new pair epoch
+        self.close_rules = False
+        self.restart_rules = False
+        self.close_runs = {}  # (src, dst) -> run of the streams, counted up at each restart
+        self.close_claims = {}  # (src, dst, core) -> claims not yet judged for that core
+        self.sent_closes = {}  # (src, dst) -> claims of every tick-close sent
+        self.acked_states = {}  # (src, dst, run) -> [(time, core -> values)]
+        self.newest_acked = {}  # (src, dst, run) -> tick
+        self.fresh = {}  # (src, dst) -> FreshRun since the last restart
+        self.rule_failures = []  # (cycle, message) of the two rule checks
+        self.rules_deferred = False  # a test that counts the rule failures reads them at its end
+        self.close_cores_judged = 0
+        self.stale_packets = set()  # ids of the packets that the restart check failed
 
     def fail(self, message):
         self.errors.append(message)
@@ -184,8 +229,18 @@ class Scoreboard:
             self.pair_epochs[pair] = h["epoch"]
         elif pkt.ptype != TYPE_RS_REQ and model is not None and pair not in self.down:
             epoch = self.pair_epochs.get(pair, model.epoch)
-            if epoch is not None and h["epoch"] != epoch:
+            fresh = self.fresh.get((src, h["dst"])) if self.restart_rules else None
+            if epoch is not None and h["epoch"] != epoch and fresh and h["epoch"] == fresh.old_epoch:
+                self.stale_packets.add(id(pkt))
+                self._rule_fail(f"{src}: {pkt} with the old epoch at cycle {self.now}, "
+                                f"{self.now - fresh.time} cycles after the restart, pair epoch {epoch}")
+            elif epoch is not None and h["epoch"] != epoch:
                 self.fail(f"{src}: {pkt} with epoch {h['epoch']}, pair epoch {epoch}")
+        if model is not None and h["dst"] in self.models:
+            if self.restart_rules:
+                self._fresh_sent(src, pkt)
+            if self.close_rules and pkt.ptype == TYPE_TCLOSE:
+                self._claim_close(src, pkt, time)
         if pkt.ptype == TYPE_DATA:
             self.packets["data"] += 1
             if model is not None:
@@ -243,6 +298,8 @@ class Scoreboard:
         st.next_new += 1
         st.sent[index] = events
         st.emit[index] = h["emit_tick"]
+        if self.close_rules:
+            self._judge_closes(src, h["core"], h["dst"], index, h["emit_tick"])
         self.packets["events on wire"] += len(events)
         for event in events:
             self.wire[(h["dst"], event)] = (src, h["core"], index)
@@ -279,6 +336,11 @@ class Scoreboard:
             return
         h = pkt.header
         src = h["src"]
+        if dst in self.models and src in self.models:
+            if self.restart_rules:
+                self._fresh_arrived(dst, src, pkt)
+            if self.close_rules and h.get("tc_ack_valid") and pkt.ptype not in RESYNC_TYPES:
+                self._close_acked(dst, src, h["tc_ack_tick"], h["epoch"], time)
         # the answerer is up at the confirmation, the requester not before its answer
         if pkt.ptype == TYPE_RS_CONF or (pkt.ptype == TYPE_RS_ACK
                                          and pkt.body["reset_id"] == self.reset_ids.get(dst, 0)):
@@ -551,6 +613,9 @@ class Scoreboard:
         pair = frozenset((x, y))
         if self.pair_epochs.get(pair) is not None:
             self.old_epochs[pair] = self.pair_epochs[pair]
+            for src, dst in {(x, y), (y, x)}:
+                if src != reset:
+                    self.fresh[(src, dst)] = FreshRun(self.pair_epochs[pair], self.now if time is None else time)
         self.pair_epochs[pair] = None
 
     def pair_up(self, x, y):
@@ -635,6 +700,172 @@ class Scoreboard:
     def _restart_streams(self, src, dst):
         for key in [k for k in self.streams if (k[0], k[2]) == (src, dst)]:
             del self.streams[key]
+        # tick-closes of the old run that wait for packets the restart freed are not judged
+        run = self.close_runs.get((src, dst), 0) + 1
+        self.close_runs[(src, dst)] = run
+        for key in [k for k in self.close_claims if k[:2] == (src, dst)]:
+            self.close_claims[key] = [c for c in self.close_claims[key] if c.run >= run]
+
+    # tick-close contents (Ticks)
+    def _rule_fail(self, message):
+        self.rule_failures.append((self.now, message))
+        if self.rules_deferred:
+            if self.log:
+                self.log.error(message)
+        else:
+            self.fail(message)
+
+    def _claim_close(self, src, pkt, time):
+        """Record a tick-close as it leaves. One with an epoch other than the old one, sent while
+        its sender's restart is due, belongs to the run after that restart."""
+        h = pkt.header
+        dst, tick, epoch = h["dst"], pkt.body["tick"], h["epoch"]
+        current = self.close_runs.get((src, dst), 0)
+        fresh = self.fresh.get((src, dst))
+        due = (src, dst) in self.restart_due
+        if fresh is not None and epoch == fresh.old_epoch and not due:
+            # of the run before the restart, which the restart check judges
+            return
+        later = due and fresh is not None and epoch != fresh.old_epoch
+        run = current + 1 if later else current
+        states = self.acked_states.get((src, dst, run), [])
+        omit_ok = {}
+        for core in range(32):
+            values = {0} if not states or states[0][0] > time - ACKED_LAG else set()
+            for when, state in states:
+                if when <= time - ACKED_LAG:
+                    values = set(state[core])
+                elif when <= time:
+                    values |= state[core]
+            omit_ok[core] = values
+        claim = CloseClaim(src, dst, run, tick, time, epoch, dict(pkt.next_seqs), omit_ok)
+        self.sent_closes.setdefault((src, dst), []).append(claim)
+        for core in range(self.models[src].sizes.cores):
+            st = self.streams.get((src, core, dst)) if run == current else None
+            if st is not None and st.next_new and tick_after(st.emit.get(st.next_new - 1, tick), tick):
+                index = st.next_new - 1
+                while index - 1 in st.emit and tick_after(st.emit[index - 1], tick):
+                    index -= 1
+                self._decide_close(claim, core, index)
+            else:
+                self.close_claims.setdefault((src, dst, core), []).append(claim)
+
+    def _judge_closes(self, src, core, dst, index, emit):
+        claims = self.close_claims.get((src, dst, core))
+        if not claims:
+            return
+        run = self.close_runs.get((src, dst), 0)
+        waiting = []
+        for claim in claims:
+            if claim.run == run and tick_after(emit, claim.tick):
+                self._decide_close(claim, core, index)
+            else:
+                waiting.append(claim)
+        self.close_claims[(src, dst, core)] = waiting
+
+    def _decide_close(self, claim, core, index):
+        """index is the stream's next sequence as of the end of the claim's tick."""
+        seq = index % SEQ_MOD
+        self.close_cores_judged += 1
+        where = (f"{claim.src}: tick-close for {claim.tick} to {claim.dst} with epoch {claim.epoch} "
+                 f"at cycle {claim.time}")
+        if core in claim.listed:
+            if claim.listed[core] != seq:
+                self._rule_fail(f"{where} lists core {core} with {claim.listed[core]}, its next "
+                                f"sequence as of the end of the tick is {seq}")
+        elif seq not in claim.omit_ok[core]:
+            self._rule_fail(f"{where} leaves out core {core}, whose next sequence as of the end of "
+                            f"the tick is {seq}, while the acknowledged tick-closes gave "
+                            f"{sorted(claim.omit_ok[core])}")
+
+    def _close_acked(self, src, dst, tick, epoch, time):
+        """A tc_ack from dst reached src: the acknowledged state moves to that tick-close."""
+        copies = [c for c in self.sent_closes.get((src, dst), [])
+                  if c.tick == tick and c.epoch == epoch and c.time <= time]
+        if not copies:
+            return
+        run = max(c.run for c in copies)
+        copies = [c for c in copies if c.run == run]
+        key = (src, dst, run)
+        newest = self.newest_acked.get(key)
+        if newest is not None and not tick_after(tick, newest):
+            return
+        self.newest_acked[key] = tick
+        states = self.acked_states.setdefault(key, [])
+        before = states[-1][1] if states else {core: {0} for core in range(32)}
+        state = {}
+        for core in range(32):
+            values = {c.listed[core] for c in copies if core in c.listed}
+            if not values:
+                state[core] = before[core]
+            elif all(core in c.listed for c in copies):
+                state[core] = values
+            else:
+                state[core] = before[core] | values
+        states.append((time, state))
+
+    def _judge_final(self):
+        """Every stream has sent what it accepted, so its next sequence is final."""
+        for (src, dst, core), claims in self.close_claims.items():
+            st = self.streams.get((src, core, dst))
+            if st is not None and st.queue:
+                continue
+            run = self.close_runs.get((src, dst), 0)
+            for claim in claims:
+                if claim.run == run:
+                    self._decide_close(claim, core, st.next_new if st else 0)
+        self.close_claims = {}
+
+    # state of the run before a restart (Resync and stream failure)
+    def _fresh_sent(self, src, pkt):
+        h = pkt.header
+        dst, epoch = h["dst"], h["epoch"]
+        fresh = self.fresh.get((src, dst))
+        if fresh is None or epoch == fresh.old_epoch or pkt.ptype in RESYNC_TYPES:
+            return
+        after = f"at cycle {self.now}, {self.now - fresh.time} cycles after the restart"
+        if pkt.ptype == TYPE_DATA:
+            key = (h["core"], epoch)
+            fresh.sent[key] = max(fresh.sent.get(key, 0), h["seq"] + 1)
+            if h["ack_valid"]:
+                self._fresh_ack(src, dst, pkt, h["ack_core"], h["ack_seq"], fresh, after)
+        elif pkt.ptype in (TYPE_SACK, TYPE_NAK):
+            self._fresh_ack(src, dst, pkt, pkt.body["core"], pkt.body["seq"], fresh, after)
+        elif pkt.ptype == TYPE_SKIP:
+            core, seq = pkt.body["core"], pkt.body["seq"]
+            sent = fresh.sent.get((core, epoch), 0)
+            if seq > sent:
+                self.stale_packets.add(id(pkt))
+                self._rule_fail(f"{src}: {pkt} with the new epoch {after}, old epoch "
+                                f"{fresh.old_epoch}: the new run of core {core} has sent {sent} "
+                                f"packets to {dst}")
+        if pkt.ptype != TYPE_DATA and h.get("tc_ack_valid"):
+            seen = fresh.closes.get(epoch, set())
+            if h["tc_ack_tick"] not in seen:
+                self.stale_packets.add(id(pkt))
+                self._rule_fail(f"{src}: {pkt} with the new epoch {after} acknowledges tick-close "
+                                f"{h['tc_ack_tick']}, old epoch {fresh.old_epoch}, tick-closes of "
+                                f"{dst} received in the new run {sorted(seen)}")
+
+    def _fresh_ack(self, src, dst, pkt, core, seq, fresh, after):
+        got = fresh.arrived.get((core, pkt.header["epoch"]), set())
+        if seq and (seq > len(got) or any(k not in got for k in range(seq))):
+            self.stale_packets.add(id(pkt))
+            self._rule_fail(f"{src}: {pkt} with the new epoch {after} acknowledges sequences "
+                            f"below {seq} of ({dst}, core {core}), old epoch {fresh.old_epoch}, "
+                            f"new run received {sorted(got)[:8]}")
+
+    def _fresh_arrived(self, dst, src, pkt):
+        fresh = self.fresh.get((dst, src))
+        if fresh is None:
+            return
+        epoch = pkt.header["epoch"]
+        if epoch == fresh.old_epoch:
+            return
+        if pkt.ptype == TYPE_DATA:
+            fresh.arrived.setdefault((pkt.header["core"], epoch), set()).add(pkt.header["seq"])
+        elif pkt.ptype == TYPE_TCLOSE:
+            fresh.closes.setdefault(epoch, set()).add(pkt.body["tick"])
 
     def _cut_closes(self, src, dst, time=None):
         """Tick-closes of an earlier run no longer count for releases, but may still be acknowledged.
@@ -670,6 +901,8 @@ class Scoreboard:
 
     def finish(self, drained=True):
         """Final checks once traffic has stopped and the last ticks have been delivered."""
+        if self.close_rules and drained:
+            self._judge_final()
         for ep, table in self.expected.items():
             done = self.delivered_ticks[ep]
             last = done[-1] if done else None
