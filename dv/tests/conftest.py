@@ -10,7 +10,8 @@ UNIT_ORDER = ["resync/", "send/", "ingress/", "common/", "rxpath/", "reorder/", 
 
 TOP_ORDER = ["test_top_basic.py", "test_top_recovery.py", "test_top_corner.py",
              "test_top_model_cases.py", "test_top.py::test_top_basic_layout", "test_top_goodput.py",
-             "test_top_perf.py", "test_top_fail.py", "test_top_ecc.py", "test_top.py"]
+             "test_top_perf.py", "test_top_fail.py", "test_top_ecc.py", "test_top.py::test_top_restart",
+             "test_top.py"]
 
 # seconds of the longest items in the last measured make test (8 cores, six workers), where a
 # module split into one item a cocotb test has its old time shared out evenly; an item not

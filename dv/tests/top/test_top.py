@@ -57,6 +57,11 @@ def test_top_full_size():
     run_pair("cocotb_top_full")
 
 
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_top_restart.py"))
+def test_top_restart(name):
+    run_pair("cocotb_top_restart", testcase=name, folder=f"restart_{name}" if name else None)
+
+
 @pytest.mark.skipif(not LONG, reason="long run, set THR_LONG=1")
 def test_top_long():
     run_pair("cocotb_top_long", extra_env={"THR_LONG": "1"})
