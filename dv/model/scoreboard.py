@@ -173,7 +173,7 @@ class Scoreboard:
         self.rule_failures = []  # (cycle, message) of the two rule checks
         self.rules_deferred = False  # a test that counts the rule failures reads them at its end
         self.close_cores_judged = 0
-        self.stale_packets = set()  # ids of the packets of the new epoch that the restart check failed
+        self.stale_packets = set()  # ids of the packets that the restart check failed
 
     def fail(self, message):
         self.errors.append(message)
@@ -231,6 +231,7 @@ class Scoreboard:
             epoch = self.pair_epochs.get(pair, model.epoch)
             fresh = self.fresh.get((src, h["dst"])) if self.restart_rules else None
             if epoch is not None and h["epoch"] != epoch and fresh and h["epoch"] == fresh.old_epoch:
+                self.stale_packets.add(id(pkt))
                 self._rule_fail(f"{src}: {pkt} with the old epoch at cycle {self.now}, "
                                 f"{self.now - fresh.time} cycles after the restart, pair epoch {epoch}")
             elif epoch is not None and h["epoch"] != epoch:
