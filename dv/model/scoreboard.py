@@ -173,7 +173,8 @@ class Scoreboard:
         self.rule_failures = []  # (cycle, message) of the two rule checks
         self.rules_deferred = False  # a test that counts the rule failures reads them at its end
         self.close_cores_judged = 0
-        self.stale_packets = set()  # ids of the packets that the restart check failed
+        # the packets that the restart check failed, by id, kept so that no id is used again
+        self.stale_packets = {}
 
     def fail(self, message):
         self.errors.append(message)
@@ -231,7 +232,7 @@ class Scoreboard:
             epoch = self.pair_epochs.get(pair, model.epoch)
             fresh = self.fresh.get((src, h["dst"])) if self.restart_rules else None
             if epoch is not None and h["epoch"] != epoch and fresh and h["epoch"] == fresh.old_epoch:
-                self.stale_packets.add(id(pkt))
+                self.stale_packets[id(pkt)] = pkt
                 self._rule_fail(f"{src}: {pkt} with the old epoch at cycle {self.now}, "
                                 f"{self.now - fresh.time} cycles after the restart, pair epoch {epoch}")
             elif epoch is not None and h["epoch"] != epoch:
@@ -835,14 +836,14 @@ class Scoreboard:
             core, seq = pkt.body["core"], pkt.body["seq"]
             sent = fresh.sent.get((core, epoch), 0)
             if seq > sent:
-                self.stale_packets.add(id(pkt))
+                self.stale_packets[id(pkt)] = pkt
                 self._rule_fail(f"{src}: {pkt} with the new epoch {after}, old epoch "
                                 f"{fresh.old_epoch}: the new run of core {core} has sent {sent} "
                                 f"packets to {dst}")
         if pkt.ptype != TYPE_DATA and h.get("tc_ack_valid"):
             seen = fresh.closes.get(epoch, set())
             if h["tc_ack_tick"] not in seen:
-                self.stale_packets.add(id(pkt))
+                self.stale_packets[id(pkt)] = pkt
                 self._rule_fail(f"{src}: {pkt} with the new epoch {after} acknowledges tick-close "
                                 f"{h['tc_ack_tick']}, old epoch {fresh.old_epoch}, tick-closes of "
                                 f"{dst} received in the new run {sorted(seen)}")
@@ -850,7 +851,7 @@ class Scoreboard:
     def _fresh_ack(self, src, dst, pkt, core, seq, fresh, after):
         got = fresh.arrived.get((core, pkt.header["epoch"]), set())
         if seq and (seq > len(got) or any(k not in got for k in range(seq))):
-            self.stale_packets.add(id(pkt))
+            self.stale_packets[id(pkt)] = pkt
             self._rule_fail(f"{src}: {pkt} with the new epoch {after} acknowledges sequences "
                             f"below {seq} of ({dst}, core {core}), old epoch {fresh.old_epoch}, "
                             f"new run received {sorted(got)[:8]}")
