@@ -332,7 +332,7 @@ async def test_restart_close_reads(dut):
     a, b = env.a, env.b
     for side in env.sides.values():
         side.p_valid = 0.3
-    offsets = [1, 37, 73, 109, 145, 181, 217, 250]
+    offsets = [1 + 249 * k // 15 for k in range(16)]
     for number, offset in enumerate(offsets):
         env.offer_random(a, 8 * env.sizes.cores, [GROUP_TO_BOTH], ahead=(1, 3))
         env.offer_random(b, 4 * env.sizes.cores, [GROUP_TO_BOTH], ahead=(1, 3))
