@@ -634,3 +634,40 @@ test.
   code that was not merged: the two halves of the assembler's eviction search, and the macro
   instance blocks and address split of the two RAM wrappers (reasons in
   the verification chapter).
+- Restart cases (`cocotb_top_restart`, full size, Verilator) run with two
+  scoreboard checks that only these tests turn on. One judges every
+  tick-close by the rule of Ticks (interface specification), and the other
+  fails a SACK, NAK, piggybacked acknowledgment, SKIP or TC_ACK with the new
+  pair epoch that names sequences or tick-closes the new run has not seen,
+  and a packet with the old epoch that leaves after the pair came up with
+  the new one. The rest of the suite has not been run with them. Five
+  cases are expected failures on the RTL of this landing, and each mark
+  comes off with the mend of its fault.
+  `test_restart_stale_ack` sees a SACK of the old run with the new pair
+  epoch 9 to 17 cycles after a `RESYNC` write in 10 of the first 11
+  restarts, one of them carrying a TC_ACK of an old-run tick-close.
+  `test_restart_stale_skip` sees the SKIP of a stream failed before the
+  restart leave with the new epoch in 2 of 8 restarts.
+  `test_restart_close_reads` sees old-run SACKs with the new epoch and
+  tick-closes with the old epoch after the restart. A tick-close with the
+  new epoch that listed old-run sequences of all 32 cores was seen in one
+  earlier run of it, whose network dropped packets by a faulty rule (ids
+  of freed packets used again), and not again since.
+  `test_reset_block_old_closes` resets one instance alone while its peer
+  goes on sending tick-closes of its old run. Those taken while the pair
+  was down hold the release, and the first bin after the pair came up is
+  released 29,141 cycles later with the error flag (`TICK_TIMEOUT`
+  30,000). `test_late_rs_ack` sends a late RS_ACK with the pair epoch,
+  which is answered by one RS_CONF and then 20 data packets sent again.
+  `test_restart_stale_sack_loss` passes. Its stale SACK, held 596 cycles
+  and sent in after the new run's first packet was lost twice, did not
+  free that packet, and the reason was not read.
+  `test_close_after_marker` (64-cycle ticks, a tenth of the first
+  transmissions lost) passes on the RTL before the tick-close fix of
+  50b0c5f as well, so it does not show that fault.
+  `test_close_light_lossless` fails there (a tick-close of b to itself
+  leaves out a core whose next sequence changed) and passes on this RTL.
+  In `test_restart_stale_ack` and in one run of `test_restart_close_reads`
+  the scoreboard stopped on a release of b without a tick-close of a's
+  current run for the tick before it. This was not traced, and may come
+  from the stale packets or from the scoreboard's model of the restart.
