@@ -181,7 +181,7 @@ async def test_close_light_lossless(dut):
 CORE = 5
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_restart_stale_ack(dut):
     """b sends on one core, a acknowledges every packet; a writes RESET_ID and RESYNC 0 to 15
     cycles after one of b's packets arrives, 16 times. No SACK, NAK or TC_ACK with the new pair
@@ -277,7 +277,7 @@ async def test_restart_stale_sack_loss(dut):
     await settle(env, {EP_A: len(marks), EP_B: len(marks)})
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_restart_stale_skip(dut):
     """a's streams to b fail by silence and their SKIP_ACKs are lost; a writes RESYNC at eight
     points around the next repeat of its SKIP. No SKIP of the old run leaves with the new pair
@@ -319,7 +319,7 @@ async def test_restart_stale_skip(dut):
     await settle(env, {EP_A: restarts, EP_B: restarts})
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_restart_close_reads(dut):
     """Every core to both endpoints, 5 VC1 credits returned 30 to 120 cycles late, RESYNC 1 to
     250 cycles after a tick pulse: no tick-close of the new pair epoch lists a sequence of the
@@ -353,7 +353,7 @@ RELEASE_AFTER_UP = 4000
 OLD_RUN_TICK_TIMEOUT = 30000
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_reset_block_old_closes(dut):
     """Both EPOCH registers 0, traffic from b to a, then a alone is reset while b goes on sending
     tick-closes of its old run. Once the pair is up again, a releases its bins without waiting
@@ -407,7 +407,7 @@ async def test_reset_block_old_closes(dut):
 
 # late RS_ACK
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_late_rs_ack(dut):
     """Pair up with traffic both ways over a 150-cycle link; b sends an RS_ACK with a's RESET_ID
     and the pair epoch. a answers with one RS_CONF, sends nothing again and stays up."""

@@ -112,7 +112,7 @@ async def lowered_timeout(env, start_value, cut, lines, problems):
     env.scoreboard.no_close_check.discard((EP_B, EP_A))
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_tick_timeout_lowered(dut):
     """b's tick-closes to a are cut. Once bin t+1 of a has waited 2,645 cycles, TICK_TIMEOUT is
     written with 1,069, first from its reset value and then from 0: b must fail in the cycle
@@ -145,7 +145,7 @@ RESET_WIDTHS = (6, 5, 4, 3, 2, 1)
 HELD_READ_LIMIT = 200
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_apb_read_across_reset(dut):
     """An APB read of STATUS on each instance, whose first access cycle lowers rst_ni of both for
     1 to 6 cycles. The master holds the access until PREADY, which must come within the
@@ -220,7 +220,7 @@ async def free_slots(env):
     return await env.a.read(REG_FREE) & FREE_SLOTS
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_stale_sack_bitmap(dut):
     """Four streams of a to an endpoint without an instance hold 20 unacknowledged packets each,
     with U = 0 or 20. A SACK with A = U - 1 or U - 3 and a random bitmap over U to N-1 must
@@ -303,7 +303,7 @@ EMPTY_WINDOW = (300, 2100)
 EMPTY_RATE = 1.9
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_empty_map_rate(dut):
     """Every event port of a offers in every cycle, each event to a group whose table entry is
     empty. Two events are translated per cycle, so the ports take two per cycle."""
@@ -347,7 +347,7 @@ BACKLOG_STUCK = 400
 BACKLOG_LIMIT = 5000
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_backlog_bound_held_credits(dut):
     """No tick pulses, the router keeps every VC0 flit of a (four packets leave on its 32
     credits), and 1, 2 or 3 ports of a offer to b until the ports stop. The packets closed and
@@ -497,7 +497,7 @@ class ReadyReturn:
         return delays
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_holdback_at_ports(dut):
     """Bernoulli offers from all 32 ports of a to b, acknowledged at once. The share of events
     whose ready comes back later than that of an event taken at once must lie within 10% of the

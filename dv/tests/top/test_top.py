@@ -69,13 +69,9 @@ def test_top_long():
 
 
 # rules of the specification checked at the ports
-# an assertion that fails stops the simulator, which no mark of the cocotb test can take, so the
-# short resets are marked here (README, Known issues)
 RULES_TESTS = ["test_tick_timeout_lowered", "test_apb_read_across_reset", "test_stale_sack_bitmap",
                "test_empty_map_rate", "test_backlog_bound_held_credits",
-               pytest.param("test_short_resets_mid_traffic", marks=pytest.mark.xfail(
-                   raises=RuntimeError, strict=True, reason="ready_ahead_kept after a short reset")),
-               "test_holdback_at_ports"]
+               "test_short_resets_mid_traffic", "test_holdback_at_ports"]
 
 
 @pytest.mark.parametrize("name", RULES_TESTS)
