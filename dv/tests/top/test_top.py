@@ -71,7 +71,8 @@ def test_top_long():
 # rules of the specification checked at the ports
 RULES_TESTS = ["test_tick_timeout_lowered", "test_apb_read_across_reset", "test_stale_sack_bitmap",
                "test_empty_map_rate", "test_backlog_bound_held_credits",
-               "test_short_resets_mid_traffic", "test_holdback_at_ports"]
+               "test_short_resets_mid_traffic", "test_holdback_at_ports",
+               "test_holdback_at_ports_high"]
 
 
 @pytest.mark.parametrize("name", RULES_TESTS)
