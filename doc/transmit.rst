@@ -208,6 +208,17 @@ unacknowledged, the tick-close is rebuilt from the current A[e] with the same ti
 ``tc_resend`` cycles have passed since the previous copy started on the link. A rebuild never
 clears B[e]. A ``tc_resend`` of zero turns resending off.
 
+The timer of e is loaded in the cycle after its copy starts or its build is dropped, with
+``tc_resend`` minus one, so the period is the same as for a load in the grant cycle and the
+grant drives no timer. The load is void when T[e] has been acknowledged by then or a first
+build for e started in the grant cycle, and an expiry of the timer in the grant cycle is taken
+back, as a load in that cycle would have replaced it. Each buffer keeps its endpoint one-hot
+beside the index, so the restart bit of the buffer at the send pointer, the pending bits and
+the timer loads are AND-OR terms, and ``valid_o`` waits on ``restarting_i`` through no select
+by endpoint. The control generator keeps the peer of its output register one-hot for the same
+reason. The three classes of the pick each have their own round robin, and the class is chosen
+from the three results, so that its test does not come before the round robin.
+
 A peer that never acknowledges, because its pair is down or it has been reset, is rebuilt
 every ``tc_resend`` cycles with every core changed since its last acknowledgment, up to 32
 sequence reads each time, and its first builds list as many. These builds come after the first

@@ -119,6 +119,7 @@ module thr_ctrl_gen
   logic                              out_valid_q;
   logic          [       FLIT_W-1:0] out_hdr_q;
   logic          [         EP_W-1:0] out_peer_q;
+  logic          [NUM_ENDPOINTS-1:0] out_onehot_q;
   logic                              out_ack_q;
   logic                              out_carries_q;
   logic                              out_stale_q;
@@ -163,14 +164,15 @@ module thr_ctrl_gen
   // peer may have carried the acknowledgment in between. A loaded PKT_TC_ACK is dropped
   // for the same reason, one cycle after its due bit falls, so that the grant does not
   // wait for a select by peer.
-  assign out_peer_mask = out_valid_q ? (NUM_ENDPOINTS'(1) << out_peer_q) : '0;
+  assign out_peer_mask = out_valid_q ? out_onehot_q : '0;
   assign ack_candidates = ack_eligible & ~out_peer_mask;
   assign ack_ready = ack_pick_valid_q && ack_eligible[ack_pick_q] && !out_peer_mask[ack_pick_q];
   // A header to a pair that has begun a restart is of the old run. It is held back from the
-  // cycle the restart begins and dropped in the next one.
+  // cycle the restart begins and dropped in the next one. The peer is kept one-hot beside the
+  // header, so that the restart bit reaches the grant through an AND-OR rather than a select.
   logic out_restarting;
 
-  assign out_restarting = out_carries_q && restarting_i[out_peer_q];
+  assign out_restarting = out_carries_q && ((restarting_i & out_onehot_q) != '0);
   assign out_free = !out_valid_q || pop_i || out_stale_q;
   assign hdr_valid_o = out_valid_q && !out_stale_q && !out_restarting;
   assign hdr_o = out_hdr_q;
@@ -372,6 +374,7 @@ module thr_ctrl_gen
     if (!rst_ni) begin
       out_valid_q   <= 1'b0;
       out_peer_q    <= '0;
+      out_onehot_q  <= '0;
       out_ack_q     <= 1'b0;
       out_carries_q <= 1'b0;
       out_stale_q   <= 1'b0;
@@ -381,6 +384,7 @@ module thr_ctrl_gen
       out_stale_q <= load && old_run;
       if (load) begin
         out_peer_q    <= peer;
+        out_onehot_q  <= NUM_ENDPOINTS'(1) << peer;
         out_ack_q     <= !any_request;
         out_carries_q <= carries;
         out_carried_q <= newest;
@@ -403,6 +407,7 @@ module thr_ctrl_gen
   `THR_ASSERT_HANDSHAKE(skip_handshake, skip_valid_i, skip_ready_o, skip_i)
   `THR_ASSERT_HANDSHAKE(rs_handshake, rs_tx_valid_i, rs_tx_ready_o, rs_tx_i)
   `THR_ASSERT(pop_when_valid, pop_i |-> hdr_valid_o)
+  `THR_ASSERT(onehot_of_peer, out_valid_q |-> out_onehot_q == NUM_ENDPOINTS'(1) << out_peer_q)
   `THR_ASSERT(one_leaves, !(pop_i && tclose_start_i))
   `THR_ASSERT(ack_only_when_due, load_ack |-> tc_ack_due_i[ack_pick_q])
   `THR_ASSERT(rs_type, rs_valid |-> rs.ptype inside {PKT_RS_REQ, PKT_RS_ACK, PKT_RS_CONF})

@@ -91,6 +91,10 @@ module thr_tclose_build
   logic          [NUM_ENDPOINTS-1:0] armed_d;
   logic          [NUM_ENDPOINTS-1:0] current_q;
   logic          [NUM_ENDPOINTS-1:0] current_d;
+  logic          [NUM_ENDPOINTS-1:0] load_q;
+  logic          [NUM_ENDPOINTS-1:0] load_d;
+  logic          [NUM_ENDPOINTS-1:0] expired_q;
+  logic          [NUM_ENDPOINTS-1:0] expired_d;
   logic          [       TICK_W-1:0] mark_tick_q;
 
   // buffers
@@ -105,6 +109,9 @@ module thr_tclose_build
   thr_tick_opt_t                     buf_carried_q  [   NumBuffers];
   logic                              buf_drop_q     [   NumBuffers];
   logic          [      EPOCH_W-1:0] buf_epoch_q    [   NumBuffers];
+  logic          [NUM_ENDPOINTS-1:0] buf_onehot_q   [   NumBuffers];
+  logic          [   NumBuffers-1:0] buf_held;
+  logic          [   NumBuffers-1:0] buf_offer;
   logic          [   NumBuffers-1:0] buf_restarted;
   logic          [NUM_ENDPOINTS-1:0] restart_dropped;
   logic                              drop_free;
@@ -114,14 +121,19 @@ module thr_tclose_build
   logic                              send_ptr_q;
 
   // endpoint pick
-  logic          [NUM_ENDPOINTS-1:0] due;
-  logic          [NUM_ENDPOINTS-1:0] due_upper;
   logic          [         EP_W-1:0] next_ep_q;
+  logic          [NUM_ENDPOINTS-1:0] answered_onehot;
+  logic          [NUM_ENDPOINTS-1:0] new_onehot;
+  logic          [NUM_ENDPOINTS-1:0] rebuild_onehot;
+  logic                              any_answered;
+  logic                              any_new;
+  logic                              any_rebuild;
   logic                              pick;
   logic          [         EP_W-1:0] pick_ep;
   logic          [NUM_ENDPOINTS-1:0] pick_onehot;
   logic                              pick_first;
   logic          [    NUM_CORES-1:0] pick_mask;
+  logic          [       TICK_W-1:0] pick_built_tick;
   logic          [       CountW-1:0] pick_count;
   logic          [     NFLITS_W-1:0] pick_nflits;
   logic                              req_busy_q;
@@ -138,32 +150,47 @@ module thr_tclose_build
 
   assign due_new = new_due_q & ~restarting_i;
   assign due_answered = due_new & (acked_q | ~built_q);
-  assign due_rebuild = resend_due_q & current_q & sub_mask_i & ~restarting_i;
-  assign due = (due_answered != '0) ? due_answered : (due_new != '0) ? due_new : due_rebuild;
-  assign due_upper = due & ({NUM_ENDPOINTS{1'b1}} << next_ep_q);
-  assign pick = init_done_i && !req_busy_q && (buf_state_q[wr_ptr_q] == BUF_FREE) && (|due);
+  assign due_rebuild = resend_due_q & ~(load_q & expired_q) & current_q & sub_mask_i
+                       & ~restarting_i;
 
-  // The pick is one-hot from a prefix of ORs over the upper part followed by the whole mask, so
-  // the per-endpoint updates and the first-build flag need no decode or mux of the index.
-  always_comb begin
+  // The three classes are picked side by side and the class is chosen last, so that the
+  // class test is not in front of the round robin. Every answered build is also a new one.
+  function automatic logic [NUM_ENDPOINTS-1:0] rr_first(input logic [NUM_ENDPOINTS-1:0] req,
+                                                        input logic [EP_W-1:0] from);
     logic [2*NUM_ENDPOINTS-1:0] order;
     logic [2*NUM_ENDPOINTS-1:0] below;
     logic [2*NUM_ENDPOINTS-1:0] lowest;
-    order = {due, due_upper};
+    order = {req, req & ({NUM_ENDPOINTS{1'b1}} << from)};
     below = order << 1;
     for (int unsigned span = 1; span < 2 * NUM_ENDPOINTS; span *= 2) begin
       below |= below << span;
     end
     lowest = order & ~below;
-    pick_onehot = lowest[NUM_ENDPOINTS-1:0] | lowest[2*NUM_ENDPOINTS-1:NUM_ENDPOINTS];
+    return lowest[NUM_ENDPOINTS-1:0] | lowest[2*NUM_ENDPOINTS-1:NUM_ENDPOINTS];
+  endfunction
+
+  assign answered_onehot = rr_first(due_answered, next_ep_q);
+  assign new_onehot = rr_first(due_new, next_ep_q);
+  assign rebuild_onehot = rr_first(due_rebuild, next_ep_q);
+  assign any_answered = due_answered != '0;
+  assign any_new = due_new != '0;
+  assign any_rebuild = due_rebuild != '0;
+  assign pick_onehot = any_answered ? answered_onehot : any_new ? new_onehot : rebuild_onehot;
+  assign pick_first = any_new;
+  assign pick = init_done_i && !req_busy_q && (buf_state_q[wr_ptr_q] == BUF_FREE)
+                && (any_new || any_rebuild);
+
+  // the mask and built tick of the pick are selected by the one-hot pick, not by its index
+  always_comb begin
     pick_ep = '0;
+    pick_mask = '0;
+    pick_built_tick = '0;
     for (int e = 0; e < NUM_ENDPOINTS; e++) begin
       pick_ep |= pick_onehot[e] ? EP_W'(e) : '0;
+      pick_mask |= pick_onehot[e] ? changed_acked_q[e] : '0;
+      pick_built_tick |= pick_onehot[e] ? built_tick_q[e] : '0;
     end
   end
-
-  assign pick_first = (due_new & pick_onehot) != '0;
-  assign pick_mask  = changed_acked_q[pick_ep];
 
   // whether the pick lists a core, from the one-hot pick rather than through the mask mux
   logic [NUM_ENDPOINTS-1:0] lists_cores;
@@ -277,7 +304,7 @@ module thr_tclose_build
       req_rebuild_q <= !pick_first;
       req_cut_q     <= 1'b0;
       // the tick the build is for, so that the contexts can answer for that tick
-      req_tick_q    <= pick_first ? mark_tick_q : built_tick_q[pick_ep];
+      req_tick_q    <= pick_first ? mark_tick_q : pick_built_tick;
       req_buffer_q  <= wr_ptr_q;
       req_index_q   <= '0;
       next_ep_q     <= pick_ep + 1'b1;
@@ -453,6 +480,7 @@ module thr_tclose_build
         buf_crc_q[b]    <= '1;
         buf_drop_q[b]   <= 1'b0;
         buf_epoch_q[b]  <= '0;
+        buf_onehot_q[b] <= '0;
       end
     end else begin
       for (int b = 0; b < NumBuffers; b++) begin
@@ -464,6 +492,7 @@ module thr_tclose_build
         buf_state_q[wr_ptr_q]  <= BUF_FILL;
         buf_done_q[wr_ptr_q]   <= 1'b0;
         buf_ep_q[wr_ptr_q]     <= pick_ep;
+        buf_onehot_q[wr_ptr_q] <= pick_onehot;
         buf_mask_q[wr_ptr_q]   <= pick_mask;
         buf_nflits_q[wr_ptr_q] <= '0;
         buf_crc_q[wr_ptr_q]    <= '1;
@@ -522,22 +551,23 @@ module thr_tclose_build
   // A build or finished tick-close of a pair that restarts holds old-run sequences, so it is
   // dropped unsent and its resend timer is started. The tick-close is built again from the new
   // run's sequences once the restart has rewritten them. One that has started to leave goes out
-  // whole.
+  // whole. The restart is looked up for both buffers through their one-hot endpoints, and the
+  // send pointer picks between the two only at the end, because valid_o feeds the grant.
   always_comb begin
     restart_dropped = '0;
     for (int b = 0; b < NumBuffers; b++) begin
+      buf_held[b] = (restarting_i & buf_onehot_q[b]) != '0;
+      buf_offer[b] = (buf_state_q[b] == BUF_READY) && !buf_drop_q[b] && !buf_held[b];
       buf_restarted[b] = (buf_state_q[b] != BUF_FREE) && !buf_drop_q[b]
                          && !(sending && (send_ptr_q == 1'(b)))
-                         && (restarting_i[buf_ep_q[b]]
-                             || (pair_i[buf_ep_q[b]].epoch != buf_epoch_q[b]));
-      restart_dropped[buf_ep_q[b]] |= buf_restarted[b];
+                         && (buf_held[b] || (pair_i[buf_ep_q[b]].epoch != buf_epoch_q[b]));
+      restart_dropped |= buf_restarted[b] ? buf_onehot_q[b] : '0;
     end
   end
 
   // to the link, a dropped build is freed in its turn, and none leaves once its pair restarts
   assign drop_free = (buf_state_q[send_ptr_q] == BUF_READY) && buf_drop_q[send_ptr_q];
-  assign valid_o = (buf_state_q[send_ptr_q] == BUF_READY) && !buf_drop_q[send_ptr_q]
-                   && !restarting_i[buf_ep_q[send_ptr_q]];
+  assign valid_o = buf_offer[send_ptr_q];
   assign hdr_o = buf_hdr_q[send_ptr_q];
   assign nflits_o = buf_nflits_q[send_ptr_q];
   assign dst_o = buf_ep_q[send_ptr_q];
@@ -548,7 +578,7 @@ module thr_tclose_build
     pending_o = '0;
     for (int b = 0; b < NumBuffers; b++) begin
       if ((buf_state_q[b] != BUF_FREE) && !buf_drop_q[b]) begin
-        pending_o[buf_ep_q[b]] = 1'b1;
+        pending_o |= buf_onehot_q[b];
       end
     end
   end
@@ -557,12 +587,26 @@ module thr_tclose_build
   thr_stream_t              chg;
   logic        [CORE_W-1:0] chg_core;
   logic        [  EP_W-1:0] chg_ep;
-  logic        [  EP_W-1:0] start_ep;
 
   assign chg = thr_stream_t'(chg_stream_i);
   assign chg_core = chg.core;
   assign chg_ep = chg.ep;
-  assign start_ep = buf_ep_q[send_ptr_q];
+
+  // The resend timer is loaded one cycle after its copy starts or its build is dropped, so that
+  // the grant does not fan out into every timer. It is loaded one short to keep the period.
+  // A load is void when the endpoint's acknowledgment or first build came in the cycle of the
+  // copy, and an expiry in that cycle is taken back, as the copy would have restarted the timer.
+  logic [     RESEND_W-1:0] resend_less_q;
+  logic [NUM_ENDPOINTS-1:0] first_picked;
+
+  assign load_d = (resend_i != '0)
+                  ? ((start_i ? buf_onehot_q[send_ptr_q] : '0) | restart_dropped) : '0;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENDPOINTS; e++) begin
+      first_picked[e] = start_valid_q && !req_rebuild_q && (start_ep_q == EP_W'(e));
+    end
+  end
 
   // The masks hold the cores changed since the newest acknowledged tick-close (acked), since
   // the marker of the newest built tick (built) and since the newest marker (mark). A first
@@ -582,19 +626,23 @@ module thr_tclose_build
       resend_due_d[e]    = resend_due_q[e];
       armed_d[e]         = armed_q[e];
       current_d[e]       = current_q[e];
+      expired_d[e]       = 1'b0;
 
       // resend timer
-      if (((start_i && (start_ep == EP_W'(e))) || restart_dropped[e]) && !acked_q[e]
-          && (resend_i != '0)) begin
+      if (load_q[e] && !acked_q[e] && !first_picked[e]) begin
         armed_d[e] = 1'b1;
-        timer_d[e] = resend_i;
+        timer_d[e] = resend_less_q;
       end else if (armed_q[e]) begin
         if (timer_q[e] == '0) begin
           armed_d[e]      = 1'b0;
           resend_due_d[e] = 1'b1;
+          expired_d[e]    = !resend_due_q[e];
         end else begin
           timer_d[e] = timer_q[e] - 1'b1;
         end
+      end
+      if (load_q[e] && expired_q[e]) begin
+        resend_due_d[e] = 1'b0;
       end
 
       // acknowledgment of the newest build
@@ -653,6 +701,9 @@ module thr_tclose_build
       resend_due_q <= '0;
       armed_q      <= '0;
       current_q    <= '0;
+      load_q       <= '0;
+      expired_q    <= '0;
+      resend_less_q <= '0;
       mark_tick_q  <= '0;
     end else begin
       changed_acked_q <= changed_acked_d;
@@ -666,6 +717,9 @@ module thr_tclose_build
       resend_due_q    <= resend_due_d;
       armed_q         <= armed_d;
       current_q       <= current_d;
+      load_q          <= load_d;
+      expired_q       <= expired_d;
+      resend_less_q   <= resend_i - 1'b1;
       if (mark_valid_i) begin
         mark_tick_q <= mark_tick_i;
       end
@@ -705,6 +759,11 @@ module thr_tclose_build
   `THR_ASSERT(cut_only_rebuild, req_cut_q |-> req_rebuild_q)
   `THR_ASSERT(pick_lists_exact, pick |-> pick_lists == (pick_mask != '0))
   `THR_ASSERT(dropped_never_sent, start_i |-> !buf_drop_q[send_ptr_q])
+  `THR_ASSERT(armed_unacked, (armed_q & acked_q) == '0)
+  `THR_ASSERT(onehot_of_buffer0,
+              buf_state_q[0] != BUF_FREE |-> buf_onehot_q[0] == NUM_ENDPOINTS'(1) << buf_ep_q[0])
+  `THR_ASSERT(onehot_of_buffer1,
+              buf_state_q[1] != BUF_FREE |-> buf_onehot_q[1] == NUM_ENDPOINTS'(1) << buf_ep_q[1])
   `THR_COVER(rebuild_started, pick && !pick_first)
   `THR_COVER(rebuild_cut, req_cut)
   `THR_COVER(dropped_build_freed, drop_free)
