@@ -338,6 +338,16 @@ test.
   close parks) would be smaller, neither tried. Paths near the period move
   between runs: an assembler path that no fix touched failed by 87 ps at
   layout size in one earlier run (2cab418) and passed in the others.
+  The restart hold of d0e2dbe left the transmit unit +23.8 ps at full
+  size (the restart bit through the tick-close pick to `req_mask_q`, and
+  `send_ptr_q` through the restart select and the grant to the resend
+  timers at +24.0 ps) and +180.2 ps at layout size. With the restart
+  lookups made one-hot and the timer loads moved a cycle after the grant
+  (b1d9a3b) the unit keeps +175.5 ps at full size and +379.8 ps at layout
+  size, and no timer path is within 500 ps (`SYNTH_SLACK=report make
+  synth`, `near.rpt`). The full size still misses in `u_send` (-73 ps in
+  the same 7 endpoints, -264 ps in the run before), which this change does
+  not touch.
 - The top-level silence model (`dv/model/silence.py`) allows 600 cycles
   past `SILENCE_TIMEOUT`, below the 768 of the interface specification
   (Endpoint silence), so a silence check near the end of a spell can be
