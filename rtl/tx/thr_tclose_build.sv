@@ -557,7 +557,8 @@ module thr_tclose_build
     restart_dropped = '0;
     for (int b = 0; b < NumBuffers; b++) begin
       buf_held[b] = (restarting_i & buf_onehot_q[b]) != '0;
-      buf_offer[b] = (buf_state_q[b] == BUF_READY) && !buf_drop_q[b] && !buf_held[b];
+      buf_offer[b] = (buf_state_q[b] == BUF_READY) && !buf_drop_q[b]
+                     && (!buf_held[b] || (sending_q && (send_ptr_q == 1'(b))));
       buf_restarted[b] = (buf_state_q[b] != BUF_FREE) && !buf_drop_q[b]
                          && !(sending && (send_ptr_q == 1'(b)))
                          && (buf_held[b] || (pair_i[buf_ep_q[b]].epoch != buf_epoch_q[b]));
@@ -565,7 +566,7 @@ module thr_tclose_build
     end
   end
 
-  // to the link, a dropped build is freed in its turn, and none leaves once its pair restarts
+  // to the link, a dropped build is freed in its turn, and none starts once its pair restarts
   assign drop_free = (buf_state_q[send_ptr_q] == BUF_READY) && buf_drop_q[send_ptr_q];
   assign valid_o = buf_offer[send_ptr_q];
   assign hdr_o = buf_hdr_q[send_ptr_q];
