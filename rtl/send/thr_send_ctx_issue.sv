@@ -158,7 +158,6 @@ module thr_send_ctx_issue
   logic peer_ok;
   logic close_ok;
   logic other_waits;
-  logic read_turn;
   logic read_went_q;
   logic read_waited_q;
 
@@ -182,13 +181,30 @@ module thr_send_ctx_issue
   // operation or close after it went in the cycle before, and a read held in the cycle before
   // goes ahead of an acknowledgment, so reads and acknowledgments each keep at least every other
   // issue slot.
-  assign read_turn = running_q && seq_q_valid && read_waited_q;
-  assign ack_go = running_q && ack_q_valid && ack_room && !read_turn;
-  assign seq_go = read_turn
-                  || (running_q && seq_q_valid && !ack_go && !(read_went_q && others_waited_q));
-  assign due_go = running_q && due_ok && !ack_go && !seq_go;
-  assign peer_go = running_q && peer_ok && !ack_go && !seq_go && !due_go;
-  assign close_go = running_q && close_ok && !ack_go && !seq_go && !due_go && !peer_go;
+  // The select drives the read address of every macro of the context RAM, so the order is
+  // written out flat and the run flag is applied after it.
+  logic ack_pick;
+  logic seq_pick;
+  logic high_pick;
+  logic due_pick;
+  logic peer_pick;
+  logic close_pick;
+
+  assign ack_pick = ack_q_valid && ack_room && !(seq_q_valid && read_waited_q);
+  assign seq_pick = seq_q_valid && (read_waited_q
+                                    || (!(ack_q_valid && ack_room)
+                                        && !(read_went_q && others_waited_q)));
+  assign high_pick = (ack_q_valid && ack_room)
+                     || (seq_q_valid && (read_waited_q || !(read_went_q && others_waited_q)));
+  assign due_pick = due_ok && !high_pick;
+  assign peer_pick = peer_ok && !high_pick && !due_ok;
+  assign close_pick = close_ok && !high_pick && !due_ok && !peer_ok;
+
+  assign ack_go = running_q && ack_pick;
+  assign seq_go = running_q && seq_pick;
+  assign due_go = running_q && due_pick;
+  assign peer_go = running_q && peer_pick;
+  assign close_go = running_q && close_pick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,30 +246,28 @@ module thr_send_ctx_issue
   assign seq_pop = seq_go;
   assign close_pop = close_go;
 
+  logic [         3:0] pick_op;
+  logic [STREAM_W-1:0] pick_stream;
+
   always_comb begin
+    pick_op = ({4{seq_pick}} & OP_SEQ_RD)
+              | ({4{ack_pick}} & OP_ACK)
+              | ({4{due_pick}} & OP_CHECK)
+              | ({4{peer_pick}} & peer_op_i.op)
+              | ({4{close_pick}} & (close_head.marker ? OP_MARKER : OP_CLOSE));
+    pick_stream = ({STREAM_W{seq_pick}} & seq_head.stream)
+                  | ({STREAM_W{ack_pick}} & ack_head.stream)
+                  | ({STREAM_W{due_pick}} & due_stream_i)
+                  | ({STREAM_W{peer_pick}} & peer_op_i.stream)
+                  | ({STREAM_W{close_pick}} & close_head.stream);
+
     issue_o = '0;
     issue_o.close = close_head;
     issue_o.ack = ack_head;
-    if (seq_go) begin
-      issue_o.op = OP_SEQ_RD;
-      issue_o.stream = seq_head.stream;
-      issue_o.close.tick = seq_head.tick;
-    end else if (ack_go) begin
-      issue_o.op = OP_ACK;
-      issue_o.stream = ack_head.stream;
-    end else if (due_go) begin
-      issue_o.op = OP_CHECK;
-      issue_o.stream = due_stream_i;
-    end else if (peer_go) begin
-      issue_o.op = peer_op_i.op;
-      issue_o.stream = peer_op_i.stream;
-      issue_o.last = peer_op_i.last;
-    end else if (close_go) begin
-      issue_o.op = close_head.marker ? OP_MARKER : OP_CLOSE;
-      issue_o.stream = close_head.stream;
-    end else begin
-      issue_o.op = OP_NONE;
-    end
+    issue_o.close.tick = seq_go ? seq_head.tick : close_head.tick;
+    issue_o.op = running_q ? thr_ctx_op_e'(pick_op) : OP_NONE;
+    issue_o.stream = {STREAM_W{running_q}} & pick_stream;
+    issue_o.last = peer_go && peer_op_i.last;
   end
 
   // checks
