@@ -179,7 +179,7 @@ test.
 | Release of bin t + 1 once the packets and tick-close that tick t needs have arrived, every packet of tick t + 1 from a lost for 1,200 cycles (`test_tick_not_held_by_later_close`) | within 200 cycles (the test's bound, see Known issues) | 8,944 cycles, 20 cycles after the lost packets arrived (Verilator, RTL of 0e3af3a and 4c60cef) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing: -46 ps in 16 endpoints of `u_rx` (the release tick `u_reorder/u_deliver.rel_tick_q` to the write data of the receive-context RAM) and -14 ps in 7 of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`), layout size met with +132.3 ps; with the starving flag of 726787f, taken back, the concentrator failed by -143 ps in 144 endpoints; on 0e3af3a both sizes met, +32.2 ps / +159.2 ps; on 207f02f (the framer's pair check) full size +86.1 ps; on 5b9ef85 +101.9 ps / +136.3 ps; on a349966 full size -117 ps in the same 7 endpoints of `u_send` as on 5eea391, layout size met | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing: -46 ps in 16 endpoints of `u_rx` (the release tick `u_reorder/u_deliver.rel_tick_q` to the write data of the receive-context RAM) and -14 ps in 7 of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`), layout size met with +132.3 ps; with the starving flag of 726787f, taken back, the concentrator failed by -143 ps in 144 endpoints; on 0e3af3a both sizes met, +32.2 ps / +159.2 ps; on 207f02f (the framer's pair check) full size +86.1 ps; on 5b9ef85 +101.9 ps / +136.3 ps; on a349966 full size -117 ps in the same 7 endpoints of `u_send` as on 5eea391, layout size met; on 548facf (the issue order of the send contexts in one level) `u_send` met with +135.3 ps / +156.4 ps, while 1 endpoint of `u_rx` failed at full size (-22 ps) and 147 of `u_tx` at layout size (-129 ps, `u_tclose_build.timer_q`) | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 0e3af3a (laid out at 2125dbc, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +542.3 / +1,264.6 ps and hold +42.5 / +21.2 ps at the WC / BC corners on extracted wires, 152,062 um2 and 42.6% utilization, GDS merged; on 91763ae, without the margin, hold +29.6 / +1.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 0e3af3a (2125dbc) in 95 s, on the run of 91763ae in 63 s and on that of 2570ff5 in 290 s, one flat job each with the 70 macros compared at their pins (the units of the netlist of 0e3af3a have not been checked against the RTL by `make equiv`, so the chain to the RTL is not complete for it) | `make equiv-route` |
@@ -326,6 +326,15 @@ test.
   pair check, the wheel's flush count and the rebuild hold of this landing
   moved them; which change did was not found. The layout size meets with
   +132.3 ps. These are the first attempt at these two paths.
+  The send-context path was met on 548facf, which computes the issue
+  order in one level of picks and applies the run flag after the select:
+  `u_send` has +135.3 ps at full size (-264 ps on its
+  parent) and +156.4 ps at layout size (+96.7 ps on its parent), and the read
+  address of the context RAM's macros is no longer within 500 ps of the
+  clock (`SYNTH_SLACK=report make synth`). In that run one endpoint of
+  `u_rx` (`init_done_q` to `u_data.hdr_ptr_q`) failed at full size by
+  -22 ps and 147 of `u_tx` (`u_tclose_build` to its `timer_q`) at layout
+  size by -129 ps, neither in the send unit.
   On 0e3af3a the full size met the clock by only 32.2 ps
   (`u_send/u_ctx.s1_q`, the issue of the send contexts). `make synth` met the clock
   at both sizes on 5b9ef85, whose
