@@ -334,7 +334,8 @@ test.
   clock (`SYNTH_SLACK=report make synth`). In that run one endpoint of
   `u_rx` (`init_done_q` to `u_data.hdr_ptr_q`) failed at full size by
   -22 ps and 147 of `u_tx` (`u_tclose_build` to its `timer_q`) at layout
-  size by -129 ps, neither in the send unit.
+  size by -129 ps, neither in the send unit. A second full-size run of
+  548facf gave the same cells and slacks.
   On 0e3af3a the full size met the clock by only 32.2 ps
   (`u_send/u_ctx.s1_q`, the issue of the send contexts). `make synth` met the clock
   at both sizes on 5b9ef85, whose
