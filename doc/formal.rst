@@ -454,7 +454,7 @@ else points at it, and the ``newq_*`` register keeps its entry until it is taken
 induction step the wrapper asserts the free list's own invariants (offer queue entries held and
 distinct, group candidates free and not held) and the pointers of both queues.
 
-The backlog bound's flag (``backlog_full_q``) is cut and left free, so an offer may be shown
+The backlog bound's flags (``full_q``) are cut and left free, so an offer may be shown
 or held back in any cycle. The bound limits new data, not the slot states, and its adders
 would only slow the proof. The match ports themselves are free, so the proof holds for any
 acknowledgment. That the context pipeline issues a freeing match only for an acknowledgment, a

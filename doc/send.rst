@@ -345,10 +345,17 @@ The directory sums the flits, header included, of every parked or queued slot wi
 set and ``excused`` clear, in three register stages (8 slots, 32 slots, all), so the registered
 sum shows a close three cycles after it is written. A second count holds the flits of the closes
 taken at ``close_valid_i`` that the registered sum does not show yet (those in the context
-pipeline and the last three written). The flag of the bound is registered from the sum, that
-count and the close taken in the same cycle, so no slot is offered in the cycle after a close
-that brings the backlog to 540 flits or more. While the flag is set ``slot_valid_o`` is low, an
-offer already shown included, because the assembler takes a slot only when it opens a packet.
+pipeline and the last three written). A third count holds the closes that the assembler has
+queued and not yet handed to ``close_valid_i``. The assembler reports them on ``close_new_i``
+(one bit per close lane, markers left out) from a flop, in the cycle after it decides them, and
+each counts as a packet of 8 flits, because its size is known only at the port. The flag of the
+bound is registered from the sum, the two counts and the close taken in the same cycle, in three
+versions for zero, one or two new closes, and ``close_new_i`` selects among them after the
+register. No slot is offered in the cycle after the assembler decides a close that brings the
+backlog to 540 flits or more, so only the packets open in that cycle can still close. While the
+flag is set ``slot_valid_o`` is low, an offer already shown included, because the assembler takes
+a slot only when it opens a packet. A close of fewer than 8 flits can hold the offers back for a
+few cycles while it is in the assembler's close stages, until the port gives its size.
 A change that raises the sum other than by a close (an endpoint that is no longer blocked, a
 resend at the end of a pause, a held packet released at U) also holds the offers for four
 cycles, until the registered sum shows it. The bound
@@ -563,9 +570,8 @@ Known issues
 * NAK pacing is not built.
 * While an endpoint is paused its held packets keep their slots, so a long pause can use up the
   free slots and then holds back every endpoint until it ends.
-* The backlog bound does not limit packets that are already open in the assembler. A close
-  counts from the cycle it is taken at ``close_valid_i``, so a packet that the assembler opens
-  while the close of another is still in its close stages is not held back by that close.
+* The backlog bound does not limit packets that are already open in the assembler when it is
+  reached, as the interface specification allows.
 * A pause is applied at the head of the new-data queue. Packets already handed to the
   scheduler, up to the backlog bound of unsent flits, still leave during the pause.
 * The count of packets closed in the tick before a stream's last close saturates at 1,023. A

@@ -231,7 +231,9 @@ out of its entry holds the next copies of its stream and that no append
 reaches a packet opened before the last marker. A marker leaves behind every close that it
 caused. ``pkt_closed_o`` pulses when a packet close is accepted on
 ``close_o``. For a packet close ``close_o.tick`` holds the packet's emit
-tick.
+tick. ``close_new_o`` has one bit per close lane, set from a flop in the
+cycle after a packet close enters the close queue, so that the send side's
+backlog bound counts the close before it reaches ``close_o``.
 
 Stalls
 ~~~~~~

@@ -136,6 +136,7 @@ module thr_top
   thr_desc_wr_t      desc_wr;
   logic              close_valid;
   logic              close_ready;
+  logic [       1:0] close_new;
   thr_close_t        close;
   logic              pkt_closed;
 
@@ -392,6 +393,7 @@ module thr_top
     .close_valid_o  (close_valid),
     .close_ready_i  (close_ready),
     .close_o        (close),
+    .close_new_o    (close_new),
     .pkt_closed_o   (pkt_closed)
   );
 
@@ -414,6 +416,7 @@ module thr_top
     .close_valid_i  (close_valid),
     .close_ready_o  (close_ready),
     .close_i        (close),
+    .close_new_i    (close_new),
     .ack_valid_i    (ack_valid),
     .ack_ready_o    (ack_ready),
     .ack_i          (ack),

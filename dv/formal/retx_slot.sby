@@ -28,7 +28,7 @@ count: read_slang -DSYNTHESIS -DCHECK_COUNT -I rtl --top retx_slot_props thr_pkg
 pairdown: read_slang -DSYNTHESIS -DPEER_TIMING -I rtl --top retx_slot_props thr_pkg_small.sv rtl/send/thr_send_pkg.sv rtl/common/thr_fifo.sv rtl/send/thr_send_dir_free.sv rtl/send/thr_send_dir_window.sv rtl/send/thr_send_dir_backlog.sv rtl/send/thr_send_dir.sv rtl/send/thr_send_admit.sv retx_slot_props.sv
 reach: read_slang -DSYNTHESIS -DCHECK_REACH -I rtl --top retx_slot_props thr_pkg_small.sv rtl/send/thr_send_pkg.sv rtl/common/thr_fifo.sv rtl/send/thr_send_dir_free.sv rtl/send/thr_send_dir_window.sv rtl/send/thr_send_dir_backlog.sv rtl/send/thr_send_dir.sv rtl/send/thr_send_admit.sv retx_slot_props.sv
 prep -top retx_slot_props
-cutpoint w:u_dir.u_backlog.backlog_full_q
+cutpoint w:u_dir.u_backlog.full_q
 opt_clean
 
 [files]

@@ -113,6 +113,7 @@ module retx_slot_props
       .win_open_o         (),
       .close_in_i         (1'b0),
       .close_in_nflits_i  ('0),
+      .close_new_i        ('0),
       .close_wr_i         (close_wr_i),
       .match_i            (match_i),
       .admit_req_i        (admit_req),

@@ -38,6 +38,7 @@ module thr_assembler
     output logic       close_valid_o,
     input  logic       close_ready_i,
     output thr_close_t close_o,
+    output logic [1:0] close_new_o,
 
     output logic pkt_closed_o
 );
@@ -285,6 +286,9 @@ module thr_assembler
       .close_o         (close_o),
       .pkt_closed_o    (pkt_closed_o)
   );
+
+  // closes queued in the cycle before, for the backlog bound of the send side
+  assign close_new_o = {push_pending[1], push_pending[0] && !push_pending_item[0].marker};
 
   // checks
   // verilator lint_off SYNCASYNCNET

@@ -24,6 +24,7 @@ module thr_send
     input  logic       close_valid_i,
     output logic       close_ready_o,
     input  thr_close_t close_i,
+    input  logic [1:0] close_new_i,
 
     // acknowledgments from the receive side
     input  logic        ack_valid_i,
@@ -180,6 +181,7 @@ module thr_send
       .win_open_o    (win_open_o),
       .close_in_i    (close_valid_i && close_ready_o && !close_i.marker),
       .close_in_nflits_i(close_i.nflits),
+      .close_new_i   (close_new_i),
       .close_wr_i    (close_wr),
       .match_i       (match),
       .admit_req_i   (admit_req),

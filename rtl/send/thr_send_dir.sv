@@ -25,6 +25,7 @@ module thr_send_dir
     // context pipeline, and the closes taken at the port for the backlog bound
     input logic                close_in_i,
     input logic [NFLITS_W-1:0] close_in_nflits_i,
+    input logic [         1:0] close_new_i,
     input thr_close_wr_t       close_wr_i,
     input thr_match_req_t match_i,
 
@@ -500,6 +501,7 @@ module thr_send_dir
       .close_in_nflits_i(close_in_nflits_i),
       .close_wr_i       (close_wr_i.valid),
       .close_wr_nflits_i(close_wr_i.nflits),
+      .close_new_i      (close_new_i),
       .rise_i           (backlog_rise),
       .backlog_full_o   (backlog_full),
       .below_mark_o     (below_mark_o)

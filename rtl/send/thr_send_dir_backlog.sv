@@ -16,6 +16,9 @@ module thr_send_dir_backlog
     input logic                close_wr_i,
     input logic [NFLITS_W-1:0] close_wr_nflits_i,
 
+    // closes queued in the assembler in the cycle before, markers left out
+    input logic [1:0] close_new_i,
+
     // a change that can raise the sum other than by a close
     input logic rise_i,
 
@@ -119,21 +122,37 @@ module thr_send_dir_backlog
     end
   end
 
-  // The flag of the next cycle counts a close taken in this cycle, so that no slot is offered in
-  // the cycle after a close that reaches the bound.
-  logic [BACKLOG_W:0] estimate;
-  logic               backlog_full_q;
+  // Closes that the assembler has queued and not yet handed to the port count as full packets,
+  // so that a close decided in one cycle holds back every open from the next. A close queued in
+  // this cycle is added after the register, through the three flags.
+  localparam int unsigned PACKET_MAX = 1 << NFLITS_W;
+  localparam int unsigned ESTIMATE_W = BACKLOG_W + 2;
+  logic [      SLOT_W:0] queued_q;
+  logic [      SLOT_W:0] queued_d;
+  logic [           1:0] new_count;
+  logic [ESTIMATE_W-1:0] estimate;
+  logic [           2:0] full_q;
 
-  assign estimate = (BACKLOG_W + 1)'(backlog_q) + (BACKLOG_W + 1)'(transit_q)
-                    + (BACKLOG_W + 1)'(close_in_flits);
+  assign new_count = 2'(close_new_i[0]) + 2'(close_new_i[1]);
+  assign queued_d = queued_q + (SLOT_W + 1)'(new_count) - (SLOT_W + 1)'(close_in_i);
+  assign estimate = ESTIMATE_W'(backlog_q) + ESTIMATE_W'(transit_q) + ESTIMATE_W'(close_in_flits)
+                    + ESTIMATE_W'(queued_d) * ESTIMATE_W'(PACKET_MAX);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      backlog_full_q <= 1'b0;
+      queued_q <= '0;
+      full_q   <= '0;
     end else begin
-      backlog_full_q <= estimate >= (BACKLOG_W + 1)'(BACKLOG_LIMIT);
+      queued_q <= queued_d;
+      for (int unsigned k = 0; k < 3; k++) begin
+        full_q[k] <= estimate + ESTIMATE_W'(k * PACKET_MAX) >= ESTIMATE_W'(BACKLOG_LIMIT);
+      end
     end
   end
+
+  logic backlog_full;
+
+  assign backlog_full = full_q[0] || (close_new_i != '0 && full_q[1]) || (&close_new_i && full_q[2]);
 
   // Any other rise (a blocked endpoint freed, held packets queued again) is not counted, so no
   // slot is offered until the registered sum shows it.
@@ -149,12 +168,13 @@ module thr_send_dir_backlog
     end
   end
 
-  assign backlog_full_o = backlog_full_q || (settle_q != '0);
+  assign backlog_full_o = backlog_full || (settle_q != '0);
   assign below_mark_o   = below_mark_q;
 
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(transit_covers_writes, transit_q + close_in_flits >= written_flits)
+  `THR_ASSERT(queued_covers_closes, !close_in_i || queued_q != '0 || new_count != '0)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -198,6 +198,14 @@ class SendTb:
         self.restart_done_log = []
         self.track_backlog = False
         self.max_open = None
+        # With fill set, a packet stays open for that many cycles after its take, is then queued
+        # in the assembler, and reaches the close port close_lag cycles later.
+        self.fill = None
+        self.close_lag = 0
+        self.opened = []
+        self.queued = []
+        self.has_close_new = hasattr(dut, "close_new_i")
+        self.close_new_last = 0
         self.damaged_descs = set()
         self.ecc_info_log = []
         self.unc_log = []
@@ -230,6 +238,8 @@ class SendTb:
                      "rd_req_valid_i", "seq_rd_valid_i", "rnr_valid_i", "stream_clear_valid_i",
                      "restart_valid_i", "win_stream_i", "win_keep_i", "seq_rd_busy_i"):
             getattr(dut, name).value = 0
+        if self.has_close_new:
+            dut.close_new_i.value = 0
         for name in ("row_wr_i", "desc_wr_i", "close_i", "ack_i", "rd_req_slot_i", "seq_rd_stream_i",
                      "seq_rd_tick_i", "rnr_i",
                      "stream_clear_stream_i", "restart_peer_i"):
@@ -400,8 +410,33 @@ class SendTb:
         self.free_seen = int(dut.free_slots_o.value)
 
         # free list
+        # A close is queued in the modelled assembler before it reaches the port, and the send side
+        # sees it on close_new_i. slot_valid_o follows close_new_i within the cycle, so no slot is
+        # taken in a step that raises close_new_i, because the offer read here is that of the step
+        # before.
         take = 0
-        open_ok = self.max_open is None or self.slot_state.count("assembling") < self.max_open
+        close_new = 0
+        if self.fill is None and self.closes and self.closes[0][0] == "close":
+            head = self.closes[0][1]
+            if not getattr(head, "announced", False) and not (
+                    any(r["slot"] == head.slot for r in self.rows)
+                    or any(d["slot"] == head.slot for d in self.descs)):
+                head.announced = True
+                close_new = 1
+        if self.fill is not None:
+            for pkt in [p for p in self.opened if p.queue_at <= self.cycle][:2]:
+                self.opened.remove(pkt)
+                pkt.port_at = self.cycle + self.close_lag
+                pkt.announced = True
+                self.queued.append(pkt)
+                close_new += 1
+            open_count = len(self.opened)
+        else:
+            open_count = self.slot_state.count("assembling")
+        open_ok = self.max_open is None or open_count < self.max_open
+        if self.has_close_new and close_new > self.close_new_last:
+            open_ok = False
+        self.close_new_last = close_new
         if self.want_slots and open_ok and int(dut.slot_valid_o.value):
             slot = int(dut.slot_id_o.value)
             take = 1
@@ -417,7 +452,10 @@ class SendTb:
             pkt.slot = slot
             self.take_log.append((self.cycle, slot))
             if self.track_backlog:
-                self.backlog_at_take.append((self.cycle, self.unsent_backlog()))
+                self.backlog_at_take.append((self.cycle, self.unsent_backlog() + self.queued_flits()))
+            if self.fill is not None:
+                pkt.queue_at = self.cycle + self.fill
+                self.opened.append(pkt)
             for r in range((len(pkt.flits) + 1) // 2):
                 lo = pkt.flits[2 * r]
                 hi = pkt.flits[2 * r + 1] if 2 * r + 1 < len(pkt.flits) else 0
@@ -481,17 +519,24 @@ class SendTb:
             else:
                 pending = any(r["slot"] == item.slot for r in self.rows) or any(
                     d["slot"] == item.slot for d in self.descs)
+                if getattr(item, "port_at", None) is not None:
+                    pending = pending or self.cycle < item.port_at
+                pending = pending or not getattr(item, "announced", False)
                 if not pending:
                     close_valid = 1
                     dut.close_i.value = pack(CLOSE_T, dict(marker=0, tick=item.tick, stream=item.stream,
                                                            slot=item.slot, nflits=len(item.flits)))
             if close_valid and int(dut.close_ready_o.value):
                 self.closes.popleft()
+                if item in self.queued:
+                    self.queued.remove(item)
                 if kind == "close":
                     self.on_close(item)
                 else:
                     self.close_log.append((self.cycle, "marker", item))
         dut.close_valid_i.value = close_valid
+        if self.has_close_new:
+            dut.close_new_i.value = 1 if close_new == 1 else (3 if close_new == 2 else 0)
 
         # acknowledgments
         if self.acks:
@@ -748,6 +793,10 @@ class SendTb:
         return sum(len(pkt.flits) + 1 for slot, pkt in self.packets.items()
                    if self.slot_state[slot] == "closed" and not pkt.acked and pkt.seq is not None
                    and not self.pause.quiet(self.cycle, peer_of(pkt.stream)))
+
+    def queued_flits(self):
+        """Flits of packets queued in the modelled assembler and not yet taken at the close port."""
+        return sum(len(pkt.flits) + 1 for pkt in self.queued)
 
     def reading(self, slot):
         return (slot in self.read_queue or slot in self.info_expect
