@@ -213,8 +213,13 @@ test.
   - `test_empty_map_rate`: the ports took 0.997 events per cycle with an
     empty table entry, against 2 (Multicast translation).
   - `test_backlog_bound_held_credits`: with the router keeping the VC0
-    credits, 568, 584 and 600 flits waited at 1, 2 and 3 streams, against
-    547, 555 and 563 (Retransmission).
+    credits, 552, 560 and 568 flits waited at 1, 2 and 3 streams, against
+    547, 555 and 563 (Retransmission), one packet over at every count.
+    The send side stopped at 544 flits of parked and queued packets with
+    no packet open, so the extra packet is the one that the transmit side
+    has read ahead and holds in its framer for want of credits. The bound
+    stops counting a packet at the end of its read, while this case
+    counts it until the router takes it.
   - `test_short_resets_mid_traffic`: the ingress assertion
     `ready_ahead_kept` fails two cycles after a one-cycle reset in
     mid-traffic and stops the simulator. The resets of 2 to 5 cycles
@@ -438,14 +443,14 @@ test.
   goes down then, where the framer drops it. The
   overload pause check cannot see when a packet closed, and does not check
   the resend order or held exempt packets.
-- Backlog bound: the send side counts a close from the cycle it is taken
-  at its close port, so the assembler can open a packet while the close
-  that reaches the bound is still in the assembler's close stages. With
-  one stream at full rate that allows one packet more than the packets
-  open when the bound is reached (by reasoning). The unit test
-  `backlog_bound_open_packets` checks the bound at the send side's ports,
-  and the top-level case of one endpoint with 1 to 3 streams was not run
-  again.
+- Backlog bound: a packet leaves the count at the end of its read, so the
+  packet that the transmit side reads ahead while VC0 lacks credits is
+  not counted although it has not been sent, and the backlog can exceed
+  the bound by that packet (8 flits) as well as by the packets open when
+  it was reached (`test_backlog_bound_held_credits`). A close waiting in
+  the assembler's close stages counts as 8 flits until the close port
+  gives its size, so a shorter packet can hold the slot offers back for
+  a few cycles near the bound.
 - Reorder buffer: the 2,048-cycle bound of a cut list counts from the end
   of its tick, which a stalled stream sink can delay after the link error,
   and a bad link read by the refill while the free list is rebuilt starts
