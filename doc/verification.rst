@@ -738,11 +738,16 @@ The scoreboard follows each pair through the handshake:
   ticks of the tick-closes that counted before it. The 16 cycles cover the time from the cut
   to the restart (6 to 7 cycles after the start of the ``RESYNC`` write or the arrival of the
   request) and from a release to its first beat (5 cycles), neither of which the
-  specification gives. A tick-close is recorded only when its epoch is the
-  receiver's pair epoch. That is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``,
-  the answer's epoch once the answer is sent or reaches the requester, and the old epoch plus
-  one after a ``RESYNC`` write. Tick-closes that arrive between a restart and its answer are
-  recorded when the answer gives their epoch. The tick-closes that a reset instance sent
+  specification gives. A bin is judged while the bin before it still drains, so when its
+  first beat follows the last beat of that bin within 16 cycles, it is judged by the
+  tick-closes that counted at the first beat of that bin. A tick-close is recorded only when
+  its epoch is the receiver's pair epoch and the receiver's pair with its sender is up. That
+  epoch is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``, the answer's epoch once the answer
+  is sent or reaches the requester, and the old epoch plus one after a ``RESYNC`` write. The
+  pair is taken as down at the receiver from its reset, its ``RESYNC`` write or the arrival of
+  the new request, until an RS_CONF or an RS_ACK with its own reset id arrives there, because
+  the receiver acknowledges a tick-close taken while the pair is down and does not keep it
+  (Ticks). The tick-closes that a reset instance sent
   before its reset keep their ticks but lose their sequences, because the packets of the old
   run are excused.
 * A release without the error flag needs a tick-close of every peer in ``PEER_MASK`` by these

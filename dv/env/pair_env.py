@@ -438,7 +438,8 @@ class PairEnv:
         self.stats["beats"][side.ep] += len(beats)
         self.progress = max(self.progress, cycles_of(frame.sim_time_end))
         self.scoreboard.tick_delivered(side.ep, user & 0xFFFF, beats,
-                                       cycles_of(frame.sim_time_start), bool(user >> 16 & 1))
+                                       cycles_of(frame.sim_time_start), bool(user >> 16 & 1),
+                                       end=cycles_of(frame.sim_time_end))
 
     # helpers for tests
     def check(self):

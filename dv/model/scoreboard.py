@@ -26,7 +26,9 @@ CLOSE_APPLY_CYCLES = 64
 # A restart clears the tick-close state 6 to 7 cycles after the start of its RESYNC write or the
 # arrival of the request at the port, where the scoreboard cuts, and a release shows its first
 # beat 5 cycles after it is decided. Tick-closes cut by a restart therefore still count for a
-# first beat up to this many cycles after the cut.
+# first beat up to this many cycles after the cut. A bin is judged while the bin before it still
+# drains, so a first beat that follows the previous bin's last one within this many cycles may
+# have been decided as early as the previous bin's first beat.
 RESTART_SLACK = 16
 # A tick-close may be built a while before it leaves, so a core it leaves out may match any
 # acknowledged state of this many cycles before its departure.
@@ -152,7 +154,10 @@ class Scoreboard:
         # (peer, receiver) -> pair epoch of the tick-closes the receiver applies, None from the
         # receiver's restart until its answer gives the epoch
         self.close_epoch = {}
-        self.close_pending = {}  # (peer, receiver) -> (epoch, entry) that arrived while it was None
+        # (peer, receiver) while the receiver's pair with the peer is down: its tick-closes are
+        # acknowledged and not kept
+        self.close_down = set()
+        self.frames = {ep: None for ep in models}  # endpoint -> (first, last beat) of the last tick
         self.close_cut_due = set()  # (peer, receiver): tick-closes cut at the receiver's restart
         self.sink_copies = {}  # (source, endpoint without an instance, core) -> copies accepted
         self.sink_accepted = {}  # (source, endpoint without an instance) -> [(cycle, core)]
@@ -346,6 +351,7 @@ class Scoreboard:
         if pkt.ptype == TYPE_RS_CONF or (pkt.ptype == TYPE_RS_ACK
                                          and pkt.body["reset_id"] == self.reset_ids.get(dst, 0)):
             self.awaiting_up.discard((dst, src))
+            self.close_down.discard((src, dst))
         pair_epoch = self.pair_epochs.get(frozenset((src, dst)))
         if (pkt.ptype not in (TYPE_RS_REQ, TYPE_RS_ACK, TYPE_RS_CONF) and pair_epoch is not None
                 and h["epoch"] != pair_epoch):
@@ -363,9 +369,7 @@ class Scoreboard:
             rec.seen.add(pkt.body["tick"])
             entry = (time, pkt.body["tick"], dict(pkt.next_seqs))
             epoch = self.close_epoch.get((src, dst), h["epoch"])
-            if epoch is None:
-                self.close_pending.setdefault((src, dst), []).append((h["epoch"], entry))
-            elif h["epoch"] == epoch:
+            if (src, dst) not in self.close_down and h["epoch"] == epoch:
                 rec.history.append(entry)
         elif pkt.ptype == TYPE_RS_ACK and pkt.body["reset_id"] == self.reset_ids.get(dst, 0):
             # the requester takes the answer's epoch
@@ -375,6 +379,7 @@ class Scoreboard:
             self.close_cut_due.discard((src, dst))
             self._cut_closes(src, dst, time)
             self.close_epoch[(src, dst)] = None
+            self.close_down.add((src, dst))
         elif pkt.ptype == TYPE_SACK:
             self._ack_arrived(dst, src, pkt.body["core"], pkt.body["seq"], pkt.body["bitmap"],
                               h["epoch"], time)
@@ -422,9 +427,13 @@ class Scoreboard:
             st.acks.selective(ack, bitmap)
 
     # delivery side
-    def tick_delivered(self, ep, tick, beats, time, error_flag=False):
-        """One tick from the delivery port: beats are (tdata, tkeep, tuser, tlast)."""
+    def tick_delivered(self, ep, tick, beats, time, error_flag=False, end=None):
+        """One tick from the delivery port: beats are (tdata, tkeep, tuser, tlast), the first at
+        cycle time and the last at cycle end."""
         model = self.models[ep]
+        previous = self.frames[ep]
+        self.frames[ep] = (time, time if end is None else end)
+        judged = previous[0] if previous and time - previous[1] <= RESTART_SLACK else time
         done = self.delivered_ticks[ep]
         if done:
             want = (done[-1] + 1) % 65536
@@ -465,7 +474,7 @@ class Scoreboard:
         if not local or tick_after(tick, local[-1]):
             self.fail(f"{ep}: tick {tick} delivered before the local tick reached it")
         if not (error_flag and ep in self.timeout_flags):
-            self._check_release(ep, tick, time)
+            self._check_release(ep, tick, time, judged)
 
     def _event_delivered(self, ep, tick, event):
         if event not in self.expected[ep] and event in self.optional[ep]:
@@ -486,14 +495,15 @@ class Scoreboard:
             self.delivered[ep] += 1
             self.pending[ep] -= 1
 
-    def _check_release(self, ep, tick, time):
-        """Tick must not be released before every peer has closed the tick before it."""
+    def _check_release(self, ep, tick, time, judged):
+        """Tick must not be released before every peer has closed the tick before it. The
+        tick-closes that count are those kept at cycle judged, the earliest decision."""
         model = self.models[ep]
         before = (tick - 1) % 65536
         for peer in range(64):
             if not model.peer_mask >> peer & 1 or (peer, ep) in self.no_close_check:
                 continue
-            rec = self._closes_at(peer, ep, time)
+            rec = self._closes_at(peer, ep, judged)
             newest, required, own, later = None, {}, None, None
             for when, number, seqs in rec.history if rec else []:
                 if when >= time:
@@ -568,6 +578,8 @@ class Scoreboard:
         for other in list(self.models):
             self.pair_down(ep, other, cleared={ep}, time=time, reset=ep)
             self.close_epoch[(other, ep)] = 0
+            self.close_down.add((other, ep))
+        self.frames[ep] = None
         for other in list(self.models):
             self.restart_due.discard((ep, other))
             self.awaiting_up.add((ep, other))
@@ -605,6 +617,7 @@ class Scoreboard:
             if dst in cleared:
                 self._cut_closes(src, dst, time)
                 self.close_cut_due.discard((src, dst))
+                self.close_down.add((src, dst))
             else:
                 # the old run's packets are excused, so only the ticks of its tick-closes still count
                 rec = self.closes.get((src, dst))
@@ -633,13 +646,8 @@ class Scoreboard:
 
     def _resync_sent(self, src, dst, pkt):
         if pkt.ptype == TYPE_RS_ACK:
-            # the answerer takes the answer's epoch, and applied the tick-closes of that epoch
-            # that arrived since its restart
-            epoch = pkt.body["new_epoch"]
-            if self.close_epoch.get((dst, src), 0) is None:
-                rec = self.close_record(dst, src)
-                rec.history += [entry for e, entry in self.close_pending.pop((dst, src), []) if e == epoch]
-            self.close_epoch[(dst, src)] = epoch
+            # the answerer takes the answer's epoch, and keeps tick-closes from the confirmation on
+            self.close_epoch[(dst, src)] = pkt.body["new_epoch"]
         # a restart ends before the first resync message of the restarted side leaves
         if (src, dst) not in self.restart_due:
             return
@@ -875,7 +883,6 @@ class Scoreboard:
         restart is still judged by the tick-closes cut here. The streams of the old run are
         excused, so only their ticks are kept."""
         record = self.closes.pop((src, dst), None)
-        self.close_pending.pop((src, dst), None)
         if record:
             self.earlier_closes.setdefault((src, dst), set()).update(record.seen)
             if time is not None:

@@ -182,7 +182,8 @@ class Watch:
         env.stats["beats"][ep] += len(beats)
         env.progress = max(env.progress, cycles_of(frame.sim_time_end))
         env.scoreboard.tick_delivered(ep, tick, [tuple(b) for b in beats],
-                                      cycles_of(frame.sim_time_start), bool(flags[-1]))
+                                      cycles_of(frame.sim_time_start), bool(flags[-1]),
+                                      end=cycles_of(frame.sim_time_end))
         if flags[-1] and self.lossy_ticks:
             before = env.scoreboard.pending[ep]
             env.scoreboard.excuse(ep, lambda e: event_tick(e) == tick)
