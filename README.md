@@ -571,7 +571,28 @@ test.
   a receiver that restarts at the arrival of the new request, or at the
   start of the `RESYNC` write, and still judges a tick whose first beat
   comes within 16 cycles by the tick-closes before the cut, since neither
-  the restart's latency nor the release's is specified.
+  the restart's latency nor the release's is specified. A bin is judged
+  while the bin before it drains, so a first beat that follows the last
+  beat of that bin within 16 cycles is judged by the tick-closes that
+  counted at that bin's first beat. This widens the check: a release
+  decided just after a restart on state the restart should have cleared
+  would pass when the bin before it was still draining across the cut.
+  The scoreboard keeps no tick-close that arrives while the receiver's
+  pair with its sender is down, from the receiver's reset, `RESYNC` write
+  or the arrival of the new request until an RS_CONF or an RS_ACK with its
+  own reset id arrives there. The receiver's own transition to up comes a
+  few cycles after that arrival, so a tick-close right behind it is kept
+  by the scoreboard and may not be by the design.
+- Peer failure during set-up: the tick timeout runs whether or not
+  `CTRL.ENABLE` is set, and the interface specification does not say
+  otherwise. With `TICK_TIMEOUT` written before a configuration that
+  outlasts it (2,000 cycles in the resync cases, where the table writes
+  wait for the init sweep), every peer fails before the block is enabled
+  (cycle 9,522 in `test_reset_block_old_closes`, on tick 1004). Because a
+  tick-close taken while the pair is down is not kept, such a peer
+  rejoins only with its first tick-close after the pair is up, and the
+  bins released until then carry the error flag. No event is lost by
+  this, because data from the peer is dropped while the pair is down.
 - Proofs (Formal proofs chapter): `make formal` proves the FIFO, the error
   log, the transmit credit counters, the reorder block lists, the ingress
   queue, the assembler's input window, the retransmit slot states on a
@@ -693,10 +714,13 @@ test.
   earlier run of it, whose network dropped packets by a faulty rule (ids
   of freed packets used again), and not again since.
   `test_reset_block_old_closes` resets one instance alone while its peer
-  goes on sending tick-closes of its old run. Those taken while the pair
-  was down hold the release, and the first bin after the pair came up is
-  released 29,141 cycles later with the error flag (`TICK_TIMEOUT`
-  30,000). `test_late_rs_ack` sends a late RS_ACK with the pair epoch,
+  goes on sending tick-closes of its old run. Before the tick tracker
+  stopped keeping tick-closes taken while the pair is down, those held
+  the release, and the first bin after the pair came up was released
+  29,141 cycles later with the error flag (`TICK_TIMEOUT` 30,000). It now
+  passes (Verilator), after the scoreboard stopped counting those
+  tick-closes for the flags of the bins released while the pair was down.
+  `test_late_rs_ack` sends a late RS_ACK with the pair epoch,
   which is answered by one RS_CONF and then 20 data packets sent again.
   `test_restart_stale_sack_loss` passes. Its stale SACK, held 596 cycles
   and sent in after the new run's first packet was lost twice, did not
@@ -706,7 +730,11 @@ test.
   50b0c5f as well, so it does not show that fault.
   `test_close_light_lossless` fails there (a tick-close of b to itself
   leaves out a core whose next sequence changed) and passes on this RTL.
-  In `test_restart_stale_ack` and in one run of `test_restart_close_reads`
-  the scoreboard stopped on a release of b without a tick-close of a's
-  current run for the tick before it. This was not traced, and may come
-  from the stale packets or from the scoreboard's model of the restart.
+  `test_restart_close_reads` stopped on a release of b without a
+  tick-close of a for the tick before it. A probe of b's tick tracker
+  traced it to the scoreboard: b judged bin 1020 on a's applied
+  tick-close for 1019 while bin 1019 was still being read, a's request
+  restarted the pair at b 41 cycles before bin 1020 was handed to the
+  drain, and the scoreboard judged the bin by the empty record of the new
+  run. With the drain rule above the case passes (Verilator). The same
+  stop in `test_restart_stale_ack` was not traced again.
