@@ -745,7 +745,8 @@ The scoreboard follows each pair through the handshake:
   epoch is 0 after reset, ``EPOCH`` from ``CTRL.ENABLE``, the answer's epoch once the answer
   is sent or reaches the requester, and the old epoch plus one after a ``RESYNC`` write. The
   pair is taken as down at the receiver from its reset, its ``RESYNC`` write or the arrival of
-  the new request, until an RS_CONF or an RS_ACK with its own reset id arrives there, because
+  the new request, until an RS_CONF, or an RS_ACK with its own reset id and the kept bit set,
+  arrives there, because
   the receiver acknowledges a tick-close taken while the pair is down and does not keep it
   (Ticks). The tick-closes that a reset instance sent
   before its reset keep their ticks but lose their sequences, because the packets of the old

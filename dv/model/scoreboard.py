@@ -351,7 +351,10 @@ class Scoreboard:
         if pkt.ptype == TYPE_RS_CONF or (pkt.ptype == TYPE_RS_ACK
                                          and pkt.body["reset_id"] == self.reset_ids.get(dst, 0)):
             self.awaiting_up.discard((dst, src))
-            self.close_down.discard((src, dst))
+            # an answer with the kept bit clear leaves the requester waiting to answer the peer's
+            # own request, and so for the RS_CONF of that answer
+            if pkt.ptype == TYPE_RS_CONF or pkt.body["kept"]:
+                self.close_down.discard((src, dst))
         pair_epoch = self.pair_epochs.get(frozenset((src, dst)))
         if (pkt.ptype not in (TYPE_RS_REQ, TYPE_RS_ACK, TYPE_RS_CONF) and pair_epoch is not None
                 and h["epoch"] != pair_epoch):

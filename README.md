@@ -579,8 +579,8 @@ test.
   would pass when the bin before it was still draining across the cut.
   The scoreboard keeps no tick-close that arrives while the receiver's
   pair with its sender is down, from the receiver's reset, `RESYNC` write
-  or the arrival of the new request until an RS_CONF or an RS_ACK with its
-  own reset id arrives there. The receiver's own transition to up comes a
+  or the arrival of the new request until an RS_CONF, or an RS_ACK with
+  its own reset id and the kept bit set, arrives there. The receiver's own transition to up comes a
   few cycles after that arrival, so a tick-close right behind it is kept
   by the scoreboard and may not be by the design.
 - Peer failure during set-up: the tick timeout runs whether or not
