@@ -737,4 +737,9 @@ test.
   restarted the pair at b 41 cycles before bin 1020 was handed to the
   drain, and the scoreboard judged the bin by the empty record of the new
   run. With the drain rule above the case passes (Verilator). The same
-  stop in `test_restart_stale_ack` was not traced again.
+  stop in `test_restart_stale_ack` was not traced again. On the merged RTL
+  with these scoreboard rules, `test_restart_stale_ack` fails at its end on
+  the check that a copy was accepted after the last resync (none was, on
+  either side), and `test_close_after_marker` stops on the send-context
+  assertion `read_lists_no_later_tick` at 28,550 ns. Neither was run on
+  the scoreboard before these rules, and neither was traced.
