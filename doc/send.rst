@@ -126,12 +126,14 @@ packets in at most two ticks after t.
 The issue keeps that condition. The builder drives ``seq_rd_busy_i`` while a build still has
 reads to offer, with their tick on ``seq_rd_tick_i``, and offers the reads of its builds in tick
 order. A marker is not issued while a queued read, or a read still to be offered, is for a tick
-before that of the last marker issued, nor in the cycle after another marker. The queued reads
-are judged from the queue head and the read pushed in the cycle before, which stand for the
-whole queue because reads are queued in tick order. At most one marker therefore passes a read,
-and the
-closes issued before it have emit ticks at most two after the read's tick
-(``read_exact_across_two_markers``, ``make test``). The wait lasts until the build's last read
+before that of the last marker issued, nor within three cycles after another marker. The queued
+reads are judged from the queue head and the read pushed in the cycle before, which stand for the
+whole queue because reads are queued in tick order. The builder registers a marker from S3, so a
+build it starts up to three cycles after the marker's issue carries the tick before. The gap
+between markers lets that build show as busy before the next marker can pass its reads. At most
+one marker therefore passes a read, and the closes issued before it have emit ticks at most two
+after the read's tick (``read_exact_across_two_markers`` and
+``read_exact_after_markers_in_a_row``, ``make test``). The wait lasts until the build's last read
 has been issued, at most two cycles per read. Reads do not wait for closes queued before them,
 because every close of the read's tick came before its marker, which has left the pipeline
 before the builder issues the read.

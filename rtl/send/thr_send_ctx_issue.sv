@@ -131,16 +131,23 @@ module thr_send_ctx_issue
   // are queued in tick order, so the head and the read pushed in that cycle stand for the queue,
   // and a marker never issues in the cycle after another, so the mark they were judged against
   // is still the last one.
-  logic [TICK_W-1:0] last_mark_q;
-  logic              seq_push_fire;
-  logic              queued_old_q;
-  logic              marker_went_q;
-  logic              old_read;
-  logic              marker_held;
+  // The builder registers a marker from the third stage, so a build it starts up to three
+  // cycles after the marker's issue still carries the tick before. Markers are issued at least
+  // MarkGap cycles apart, so that such a build reads for the tick of the marker before and
+  // shows as busy before the next marker can pass it.
+  localparam int unsigned MarkGap = 4;
+  localparam int unsigned MarkGapW = $clog2(MarkGap);
+
+  logic [  TICK_W-1:0] last_mark_q;
+  logic                seq_push_fire;
+  logic                queued_old_q;
+  logic [MarkGapW-1:0] mark_gap_q;
+  logic                old_read;
+  logic                marker_held;
 
   assign seq_push_fire = seq_rd_valid_i && enable_i && seq_push_ready;
   assign old_read = queued_old_q || (seq_rd_busy_i && tick_before(seq_rd_tick_i, last_mark_q));
-  assign marker_held = close_head.marker && (old_read || marker_went_q);
+  assign marker_held = close_head.marker && (old_read || (mark_gap_q != '0));
 
   // issue
   // Every op is issued only when the queues behind the pipeline have room for the ops already in
@@ -196,7 +203,7 @@ module thr_send_ctx_issue
       read_waited_q <= 1'b0;
       last_mark_q <= '0;
       queued_old_q <= 1'b0;
-      marker_went_q <= 1'b0;
+      mark_gap_q <= '0;
       others_waited_q <= 1'b0;
     end else begin
       read_went_q <= seq_go;
@@ -206,7 +213,11 @@ module thr_send_ctx_issue
       )) || (seq_push_fire && tick_before(
           seq_rd_tick_i, last_mark_q
       ));
-      marker_went_q <= close_go && close_head.marker;
+      if (close_go && close_head.marker) begin
+        mark_gap_q <= MarkGapW'(MarkGap - 1);
+      end else if (mark_gap_q != '0) begin
+        mark_gap_q <= mark_gap_q - 1'b1;
+      end
       others_waited_q <= other_waits;
       if (close_go && close_head.marker) begin
         last_mark_q <= close_head.tick;

@@ -220,6 +220,59 @@ async def read_exact_across_two_markers(dut):
     tb.check()
 
 
+async def close_in_order(tb, pkt):
+    """Queue a close behind the closes and markers queued before it."""
+    tb.send(pkt)
+    assert await tb.run_until(lambda: pkt.slot is not None, 200)
+
+
+@cocotb.test()
+async def read_exact_after_markers_in_a_row(dut):
+    """Markers 9 and 10 wait behind the reads of tick 7 and then leave in a row. A build that
+    starts as marker 9 leaves the pipeline still carries tick 8, as the builder registers the
+    marker a cycle later, and marker 10 and a close of tick 11 must not pass its reads."""
+    tb = SendTb(dut, seed=47)
+    await tb.start()
+    a = stream_of(2, 7)
+    listed = [stream_of(c, 8) for c in range(32)] + [a]
+    for _ in range(2):
+        tb.send(tb.packet(a, 1, tick=7))
+    assert await tb.run_until(lambda: len(tb.close_log) == 2, 500)
+    tb.marker(7)
+    assert await tb.run_until(lambda: len(tb.mark_log) == 1, 100)
+
+    for s in listed:
+        tb.seq_read(s, 7)
+    for tick in (8, 9, 10):
+        await close_in_order(tb, tb.packet(a, 1, tick=tick))
+        tb.marker(tick)
+    await close_in_order(tb, tb.packet(a, 1, tick=11))
+
+    # the build starts in the cycle that marker 9 leaves the pipeline, with the tick before
+    assert await tb.run_until(lambda: any(t == 9 for _, t, _ in tb.mark_log), 300)
+    built = [t for _, t, _ in tb.mark_log][-2]
+    first = len(tb.seq_rsp_log)
+    second = [stream_of(c, 9) for c in range(32)] + [a]
+    for s in second:
+        tb.seq_read(s, built)
+    assert await tb.run_until(lambda: len(tb.seq_rsp_log) == first + len(second), 400)
+    assert await tb.run_until(lambda: len(closes_of(tb, a)) == 6 and len(tb.mark_log) == 4, 300)
+    answers = [v for _, v, _ in tb.seq_rsp_log[first:]]
+    tb.log.info(f"build for tick {built}, answer for a {answers[-1]}, markers {tb.mark_log}")
+    assert built == 8
+    assert answers == [0] * 32 + [3], answers
+    last_read = tb.seq_rsp_log[-1][0]
+    mark_10 = next(cycle for cycle, tick, *_ in tb.mark_log if tick == 10)
+    assert mark_10 > last_read
+
+    await tb.run(6)
+    assert await read_after_tick(tb, [a], 9) == [4]
+    assert await read_after_tick(tb, [a], 10) == [5]
+    await tb.drain()
+    await ack_sent(tb, a)
+    tb.check()
+
+
 @cocotb.test()
 async def ctx_error_on_read_fails_stream(dut):
     """A sequence read that meets a damaged context word fails the stream with CTX_ECC and
