@@ -184,8 +184,9 @@ CORE = 5
 @cocotb.test()
 async def test_restart_stale_ack(dut):
     """b sends on one core, a acknowledges every packet; a writes RESET_ID and RESYNC 0 to 15
-    cycles after one of b's packets arrives, 16 times. No SACK, NAK or TC_ACK with the new pair
-    epoch carries the old run's state."""
+    cycles after one of b's packets arrives, 16 times, and b sends on until four of its packets
+    of the last run have arrived. No SACK, NAK or TC_ACK with the new pair epoch carries the old
+    run's state."""
     env = await bring_up(dut, seed=101, layout=False, period=400)
     await start_checked(env)
     excuse_restarts(env)
@@ -201,6 +202,9 @@ async def test_restart_stale_ack(dut):
         epoch = await resync_write(env, a, EP_B, 0x40 + delay)
         await resync_up(env, a, EP_B, epoch)
         env.log.info(f"restart {delay + 1}: stale-state failures so far {len(env.scoreboard.rule_failures)}")
+    # the new run's own traffic, without which no copy can be accepted after the last resync
+    count = len(seen)
+    await env.wait_until(lambda: len(seen) >= count + 4, 4000, "data packets of b at a after the last resync")
     b.queues[CORE].clear()
     await settle(env, {EP_A: 16, EP_B: 16})
 
