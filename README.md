@@ -703,7 +703,14 @@ test.
   free that packet, and the reason was not read.
   `test_close_after_marker` (64-cycle ticks, a tenth of the first
   transmissions lost) passes on the RTL before the tick-close fix of
-  50b0c5f as well, so it does not show that fault.
+  50b0c5f as well, so it does not show that fault. It does show a build
+  started within three cycles of a marker's issue, which read for the
+  tick before after two more markers had passed and listed a packet of
+  the next tick (assertion `read_lists_no_later_tick`). Markers are now
+  issued at least four cycles apart, and the case passes.
+  `test_restart_stale_ack` sends on after its last restart until four
+  data packets of the new run have arrived, because its check of the new
+  run needs copies accepted after the last resync.
   `test_close_light_lossless` fails there (a tick-close of b to itself
   leaves out a core whose next sequence changed) and passes on this RTL.
   In `test_restart_stale_ack` and in one run of `test_restart_close_reads`
