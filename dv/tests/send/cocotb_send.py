@@ -1596,62 +1596,20 @@ async def stale_sack_bitmap(dut):
     tb.check()
 
 
-@cocotb.test()
-async def backlog_bound_open_packets(dut):
-    """Nothing is acknowledged, so all but the first 32 packets of each stream park, and one to
-    three streams of one endpoint keep a packet open each. No slot is taken once the closes taken
-    so far reach the bound, so the backlog ends within the bound and the packets that were open
-    when it was reached."""
-    tb = SendTb(dut, seed=32, base_timeout=60000)
+async def backlog_bound_case(dut, seed, fill=None, close_lag=None):
+    """One to three streams of one endpoint keep a packet open each, and nothing is acknowledged,
+    so all but the first 32 packets of each stream park. No slot is taken once the closed packets
+    reach the bound, so the backlog ends within the bound and the packets that were open when it
+    was reached."""
+    tb = SendTb(dut, seed=seed, base_timeout=60000)
     await tb.start()
     for count in (1, 2, 3):
         if count > 1:
             await tb.reset()
         streams = [stream_of(core, 5) for core in range(count)]
-        tb.max_open = count
-        tb.track_backlog = True
-        for i in range((WINDOW + 80) * count):
-            tb.send(tb.packet(streams[i % count], 7))
-        await tb.run(3000)
-        tb.track_backlog = False
-        worst = max(b for _, b in tb.backlog_at_take)
-        dut._log.info(f"streams {count}: backlog {worst} at the last take, {tb.unsent_backlog()} at the end")
-        assert worst < 540, (count, worst, tb.backlog_at_take[-4:])
-        assert tb.want_slots > 0, count
-        assert 540 <= tb.unsent_backlog() < 540 + 8 * count, (count, tb.unsent_backlog())
-        tb.max_open = None
-        for _ in range(40):
-            for s in streams:
-                u = tb.unacked.get(s, 0)
-                a = u
-                while a != tb.model_seq(s) and any(p.stream == s and p.seq == a and p.sent
-                                                   for p in tb.packets.values()):
-                    a = (a + 1) & SEQ_MASK
-                if a != u:
-                    tb.ack(s, a)
-            await tb.run(300)
-            if not tb.want_slots:
-                break
-        await ack_all(tb, streams)
-        tb.check()
-        assert tb.want_slots == 0
-        assert int(dut.free_slots_o.value) == NUM_SLOTS
-
-
-@cocotb.test()
-async def backlog_bound_close_stages(dut):
-    """As above, but each packet stays open for 13 cycles after its take and then spends 6 cycles
-    in the assembler's close stages before it reaches the close port, as at the top level. A close
-    counts from the cycle after it is queued there, so no slot is taken once the closed packets,
-    at the port or still in those stages, reach the bound."""
-    tb = SendTb(dut, seed=33, base_timeout=60000)
-    await tb.start()
-    for count in (1, 2, 3):
-        if count > 1:
-            await tb.reset()
-        streams = [stream_of(core, 5) for core in range(count)]
-        tb.fill = 13
-        tb.close_lag = 6
+        if fill is not None:
+            tb.fill = fill
+            tb.close_lag = close_lag
         tb.max_open = count
         tb.track_backlog = True
         for i in range((WINDOW + 80) * count):
@@ -1680,3 +1638,17 @@ async def backlog_bound_close_stages(dut):
         tb.check()
         assert tb.want_slots == 0
         assert int(dut.free_slots_o.value) == NUM_SLOTS
+
+
+@cocotb.test()
+async def backlog_bound_open_packets(dut):
+    """Closes reach the close port in the cycle they are decided."""
+    await backlog_bound_case(dut, seed=32)
+
+
+@cocotb.test()
+async def backlog_bound_close_stages(dut):
+    """Each packet stays open for 13 cycles after its take and then spends 6 cycles in the
+    assembler's close stages before it reaches the close port, as at the top level. A close
+    counts from the cycle after it is queued there."""
+    await backlog_bound_case(dut, seed=33, fill=13, close_lag=6)

@@ -178,12 +178,10 @@ async def read_keeps_its_share(dut):
     tb.check()
 
 
-@cocotb.test()
-async def read_exact_across_two_markers(dut):
-    """The reads of one build for tick 7 are still offered while markers 8 and 9 and a close of
-    tick 10 wait behind them: marker 9 waits for the reads, and each lists the packets up to the
-    marker of tick 7 only."""
-    tb = SendTb(dut, seed=46)
+async def marked_tick_seven(dut, seed):
+    """Two closes of tick 7 on one stream and the marker of tick 7 through the pipeline; the
+    stream and the 33 streams a build for tick 7 lists."""
+    tb = SendTb(dut, seed=seed)
     await tb.start()
     a = stream_of(2, 7)
     listed = [stream_of(c, 8) for c in range(32)] + [a]
@@ -192,6 +190,15 @@ async def read_exact_across_two_markers(dut):
     assert await tb.run_until(lambda: len(tb.close_log) == 2, 500)
     tb.marker(7)
     assert await tb.run_until(lambda: len(tb.mark_log) == 1, 100)
+    return tb, a, listed
+
+
+@cocotb.test()
+async def read_exact_across_two_markers(dut):
+    """The reads of one build for tick 7 are still offered while markers 8 and 9 and a close of
+    tick 10 wait behind them: marker 9 waits for the reads, and each lists the packets up to the
+    marker of tick 7 only."""
+    tb, a, listed = await marked_tick_seven(dut, seed=46)
 
     # the closes and markers take every other issue slot from the reads
     first = len(tb.seq_rsp_log)
@@ -231,15 +238,7 @@ async def read_exact_after_markers_in_a_row(dut):
     """Markers 9 and 10 wait behind the reads of tick 7 and then leave in a row. A build that
     starts as marker 9 leaves the pipeline still carries tick 8, as the builder registers the
     marker a cycle later, and marker 10 and a close of tick 11 must not pass its reads."""
-    tb = SendTb(dut, seed=47)
-    await tb.start()
-    a = stream_of(2, 7)
-    listed = [stream_of(c, 8) for c in range(32)] + [a]
-    for _ in range(2):
-        tb.send(tb.packet(a, 1, tick=7))
-    assert await tb.run_until(lambda: len(tb.close_log) == 2, 500)
-    tb.marker(7)
-    assert await tb.run_until(lambda: len(tb.mark_log) == 1, 100)
+    tb, a, listed = await marked_tick_seven(dut, seed=47)
 
     for s in listed:
         tb.seq_read(s, 7)
