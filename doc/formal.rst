@@ -50,9 +50,9 @@ tx_credit    reach    router of 8 and   cover, depth 24           all six      1
                       5 credits                                   reached
 ing_banks    banks    4 banks of 2      k-induction, depth 1      proved       67 s
 ing_banks    reach    4 banks of 2      cover, depth 10           both reached 12 s
-ing_knockout ports8   8 ports, queue    k-induction, depth 2      proved       5 s
+ing_knockout ports8   8 ports, queue    k-induction, depth 2      proved       13 s
                       of 8
-ing_knockout reach    8 ports, queue    cover, depth 12           all four     3 s
+ing_knockout reach    8 ports, queue    cover, depth 12           all four     6 s
                       of 8                                        reached
 rob_free     prove    8 blocks, stack   k-induction, depth 1      proved       37 s
                       of 2
@@ -244,13 +244,14 @@ that the events stored by a port equal those still in its register, those on the
 the winner register and those already pushed, and that each winner carries the next number
 of its port. Together with the bank proof this means that no stored event is lost or
 duplicated and the events of one port leave the queue in the order they were stored. The
-wrapper also asserts that the credits, the queue and the winners on their way add up to the
-queue size, so the queue never overflows. For the induction step it asserts that the priority
-mask is a run of upper lines.
+wrapper also asserts that the credits, the queue, the winners on their way and the winners
+owed by the second stage add up to the queue size, so the queue never overflows. For the
+induction step it asserts that the second stage works only on registers of its own set and
+owes exactly what it will grant.
 
 Task ``reach`` of each file shows that the proofs are not vacuous. It reaches a full queue,
-four pushes with two reads in one cycle, four winners in one cycle, a cycle held back by the
-credits, no credits at all, and a cycle whose winners wrap past the last line.
+four pushes with two reads in one cycle, four winners in one cycle, a second stage held back
+by the credits, no credits at all, and a register that sits out a set.
 
 The ingress proofs leave out the tick markers, the port checks and the policer, and the
 wrapper's copy of the port registers and credits stands in for those lines of
@@ -258,7 +259,7 @@ wrapper's copy of the port registers and credits stands in for those lines of
 ``store_into_empty``, ``grant_only_eligible``, ``one_entry_per_grant``, ``credits_balance``,
 ``winner_was_granted`` and ``winners_distinct``, the queue's ``lane0_is_oldest``,
 ``lane1_is_second`` and ``lanes_follow_count`` against a reference queue of its own, and the
-concentrator's ``winners_counted`` and ``mask_contiguous``.
+concentrator's ``carry_sits_out`` and ``owed_within_carry``.
 
 Assembler
 ---------

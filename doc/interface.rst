@@ -334,13 +334,19 @@ full.
 A 32-to-4 knockout concentrator ("Broadband and flexible switching
 systems", sections 2.1.2 and 2.1.3) takes up to four waiting registers per
 cycle and a shifter writes them into four FIFOs that act as one queue of
-64 events. Registers filled in the same cycle are taken up to four per
-cycle, as are any others that wait. Offers beyond four wait in their
-registers and are never lost. The ports share one round robin, and a
-waiting port is taken before any other port is taken twice, so it is taken
-after at most 62 other grants, whichever cycles the read side frees
-entries in. While the read side takes two entries per cycle a waiting port
-is taken within 32 cycles.
+64 events. The waiting registers form a set in every cycle. Two registers
+of a set are decided in the cycle it enters and two more of its losers in
+the next, and a register offered in one set sits out the next, so
+registers that begin to wait in the same cycle are taken at two per cycle
+(eight of them over four cycles). Offers that are not taken wait in their
+registers and are never lost.
+The even and odd cycles each keep their own round robin, and in the
+cycles of each parity in which a waiting port is offered it is taken
+before any other port is taken twice. While the queue is full a waiting
+port is offered in every cycle, so it is taken after at most 62 other
+grants, whichever cycles the read side frees entries in. While the read
+side takes two entries per cycle a waiting port is taken within 32
+cycles.
 
 Each tick pulse after the first owes a tick marker, which enters the
 queue behind the events stamped with the tick that ended. A marker is

@@ -23,6 +23,7 @@ module ing_knockout_props #(
   logic [PORTS-1:0] grant;
   logic [LimitW-1:0] limit;
   logic [LimitW-1:0] grant_count;
+  logic [LimitW-1:0] owed;
   logic [Sections-1:0] win_valid;
   logic [Sections-1:0][IndexW-1:0] win_index;
   logic [CreditW-1:0] credits_q;
@@ -42,6 +43,7 @@ module ing_knockout_props #(
       .limit_i      (limit),
       .grant_o      (grant),
       .grant_count_o(grant_count),
+      .owed_o       (owed),
       .win_valid_o  (win_valid),
       .win_index_o  (win_index)
   );
@@ -115,24 +117,28 @@ module ing_knockout_props #(
       end
 
       // the queue never takes more than it has room for
-      assert (32'(credits_q) + 32'(queued_q) + 32'($countones(win_valid)) == CAPACITY);
+      assert (32'(credits_q) + 32'(queued_q) + 32'($countones(win_valid)) + 32'(owed) ==
+              CAPACITY);
       assert (32'(queued_q) <= CAPACITY);
     end
   end
 
-  // the priority mask, for induction
+  // the concentrator's second stage, for induction
   always_comb begin
     if (rst_ni && started) begin
-      assert (((~dut.from_q + 1'b1) & ~dut.from_q) == '0);
+      assert ((dut.carry_q & ~dut.busy_q) == '0);
+      assert ((dut.busy_q & ~occupied_q) == '0);
+      assert (dut.last_count == owed);
+      assert (32'(dut.carry_limit_q) <= Sections / 2);
     end
   end
 
   always_comb begin
     if (rst_ni && started) begin
       cover (win_valid == 4'b1111);
-      cover (grant_count == limit && limit < LimitW'(Sections) && $countones(occupied_q) > 32'(limit));
+      cover (owed != '0 && limit < LimitW'(Sections));
       cover (credits_q == '0);
-      cover ((dut.upper != '0) && (dut.lower != '0) && grant_count > LimitW'(1));
+      cover ((offer_i & dut.busy_q) != '0);
     end
   end
 

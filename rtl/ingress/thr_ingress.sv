@@ -98,6 +98,7 @@ module thr_ingress
   logic [NUM_CORES-1:0] grant;
   logic [LimitW-1:0] limit;
   logic [LimitW-1:0] grant_count;
+  logic [LimitW-1:0] owed;
   logic [NumSections-1:0] win_valid_q;
   logic [NumSections-1:0][CORE_W-1:0] win_index_q;
   logic marker_q;
@@ -279,12 +280,13 @@ module thr_ingress
       .limit_i      (limit),
       .grant_o      (grant),
       .grant_count_o(grant_count),
+      .owed_o       (owed),
       .win_valid_o  (win_valid_q),
       .win_index_o  (win_index_q)
   );
 
-  // The marker leaves once no register of its tick is left, and follows the last of them down the
-  // pipeline.
+  // The marker leaves once no register of its tick is left, which includes those still in the
+  // second stage, and follows the last of them down the pipeline.
   assign marker_issue = pending_valid && !(|eligible) && credits_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -420,7 +422,7 @@ module thr_ingress
   `THR_ASSERT(grant_only_eligible, (grant & ~eligible) == '0)
   `THR_ASSERT_PAST(one_entry_per_grant, 1, $countones(win_valid_q) == $past($countones(grant)))
   `THR_ASSERT(credits_balance, 32'(credits_q) + 32'(queue_count) + $countones(win_valid_q)
-              + 32'(marker_q) == QueueDepth)
+              + 32'(marker_q) + 32'(owed) == QueueDepth)
   `THR_ASSERT(out_lane_order, out_valid_o[1] |-> out_valid_o[0])
   `THR_ASSERT(out_ready_order, out_ready_i[1] |-> out_ready_i[0])
   `THR_ASSERT_PAST(ready_ahead_kept, 2, ($past(ready_ahead_o, 2) & ~$past(accept) & ~ev_ready_o) == '0)

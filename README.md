@@ -157,10 +157,10 @@ test.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Events held back at the event ports vs the 32-to-4 binomial figure, p = 0.025, 0.035, 0.045, 0.055 | within 10% | met: 0.00154, 0.00488, 0.01209, 0.02384 against 0.00157, 0.00507, 0.01162, 0.02181 (ratios 0.980, 0.964, 1.041, 1.093, a349966); before it, 0.0677, 0.1174, 0.1725, 0.2317 (5eea391) | `make test` (ingress) |
-| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | met: 127 or 128 entries per port in 4,000 cycles, at most 31 other entries between two of one port, waits of at most 31 cycles (a349966) | `make test` (ingress) |
-| Concentrator with offers by port in every third cycle and two entries read in every third cycle (`third_cycle_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 127 to 129 entries per port in 6,000 cycles, at most 31 other entries between two of one port, waits of at most 47 cycles (a349966) | `make test` (ingress) |
-| Concentrator alone, queue full, zero to two entries freed per cycle in six repeating patterns and at random (`full_queue_wait_bound`) | at most 62 other grants before a take | met: at most 31 in every pattern and at random (a349966) | `make test` (ingress) |
+| Events held back at the event ports vs the 32-to-4 binomial figure, p = 0.025, 0.035, 0.045, 0.055 | within 10% | not met: 0.0677, 0.1174, 0.1725, 0.2317 against 0.00157, 0.00507, 0.01162, 0.02181, near the 32-to-2 figures, counted at the ports since this landing (at the concentrator's boundary before, which matched by construction); a concentrator that met it (ratios 0.980, 0.964, 1.041, 1.093, a349966) cut the goodput to 1.20 events per cycle and was taken back | `make test` (ingress) |
+| Concentrator under a read side that frees entries in every other cycle, offers alternating by port parity (`alternating_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | not met: 16 of 32 ports got 3 or 4 entries in 4,000 cycles and waited up to 3,995 cycles (0e3af3a, expected failure); with the starving flag of 726787f, taken back, 126 to 130 entries per port, at most 49 other entries between two of one port and waits of at most 38 cycles | `make test` (ingress) |
+| Concentrator with offers by port in every third cycle and two entries read in every third cycle (`third_cycle_offers_starvation`) | every port served, at most 62 other grants while it waits with the queue full | 97 to 186 entries per port in 6,000 cycles, at most 54 other entries between two of one port (the test allows 62 and 8 more), waits of at most 65 cycles (f0c7dae) | `make test` (ingress) |
+| Concentrator alone, queue full, zero to two entries freed per cycle in six repeating patterns and at random (`full_queue_wait_bound`) | at most 62 other grants before a take | not met: 46 to 49 with the patterns, 79 with random freeing (expected failure, f0c7dae); 33 to 41 with the starving flag of 726787f, taken back | `make test` (ingress) |
 | Event ports held for owed markers (`hold_for_owed_markers`) | not ready while six or more are owed, no offer lost | held 409 cycles with the read side stalled, ready 6 cycles after it resumed, every offer delivered once (b799edd) | `make test` (ingress) |
 | Multicast copies per cycle, duplicator | 2 | 2.000 | `make test` (mcast) |
 | Multicast to two endpoints from every core, copies per cycle into the assembler at the top level (review finding R1) | 2, link saturated | 1.127 copies per cycle with the link of a at 0.922 flits per cycle (team simulator, 14ccaaf); the test checks the link only, and passes | `make test` (top, perf) |
@@ -485,15 +485,51 @@ test.
 - Ingress: the event ports are held while six or more markers are owed,
   as the interface specification gives, for as long as the read side
   keeps the queue full (`hold_for_owed_markers`).
-- Concentrator holdback: at p = 0.055 the share of events held back at
-  the ports lies 9.3% above the binomial figure (a349966), because held
-  offers contend again, so a run with another seed can miss the 10%
-  target there. The synthesis margin of the ingress unit at full size fell
-  from +437.3 ps (policer) to +303.7 ps (the concentrator's priority mask,
-  `occupied_q` to `u_knockout.from_q`), and at layout size it is +438.3 ps
-  against +410.3 ps before (`SYNTH_SLACK=report make synth`, `near.rpt`).
-  The goodput runs, the top-level holdback case at the pins and a new
-  layout run were not repeated on this RTL.
+- Concentrator holdback: the share of events held back at the event ports
+  is 0.0677, 0.1174, 0.1725 and 0.2317 at p = 0.025, 0.035, 0.045 and
+  0.055, against the 32-to-4 figures 0.00157, 0.00507, 0.01162 and 0.02181
+  (review finding R11), because registers that begin to wait together are
+  taken at two per cycle (Ingress chapter, Holdback). `test_holdback`
+  (ingress), `eight_offers_at_once` (ingress) and `test_holdback_at_ports`
+  (top level, p = 0.025 and 0.035, held shares 0.0720 and 0.1287 on
+  5eea391) are expected failures. Before this landing the count was taken
+  at the concentrator's boundary, which matched the figure by
+  construction, and the README reported it as met. A concentrator that
+  decides all four winners of a set in the cycle it enters, with one round
+  robin for all ports (a349966), met the figure at all four loads (ratios
+  0.980, 0.964, 1.041 and 1.093) and the wait bound (at most 31 other
+  grants), but under full load it hands the assembler 32 streams in turn,
+  where the assembler takes 1.2 copies per cycle (interface
+  specification, Packets and sequences), and `test_goodput_lossy_short`
+  fell from 1.47 to 1.200 / 1.197 events per cycle against the target of
+  1.4, `test_r1_multicast_full_rate` to 0.872 flits per cycle on the link
+  and the overload cases no longer reached their overload. It was taken
+  back. Meeting both needs an assembler that keeps its rate with 32
+  streams in turn, which was not built.
+- Concentrator fairness: `alternating_offers_starvation` and
+  `full_queue_wait_bound` are expected failures. With offers alternating
+  by cycle and a read side that frees entries in every other cycle, the
+  credits come to one parity of sets and the registers offered in the
+  other parity wait for thousands of cycles (16 of 32 ports took 3 or 4
+  entries in 4,000 cycles, waits up to 3,995 cycles), against the bound of
+  the interface specification (Ingress). The concentrator alone, with the
+  queue full and zero to two entries freed per cycle at random, lets a
+  request wait through 79 other grants against 62. Three changes met the
+  bound and were taken back. Losers that sat out the next set only when
+  the second stage could take them cut the short lossy goodput run to
+  1.318 / 1.427 events per cycle. A starving flag per register (set after
+  31 other grants while it waits, so that after a set with a limit of two
+  or less it does not sit out and is searched first) cut it to 1.323 /
+  1.192 with refusals for room before the tick-close hold. With the hold
+  the same flag (726787f) passed every ingress case (at most 49, 52 and 41
+  other grants in the three starvation cases) and gave 1.420 / 1.430
+  against 1.474 / 1.464 without it, with no refusal, but `make synth`
+  failed at full size by -143 ps in 144 endpoints of the concentrator
+  (the grant count of the set added to the wait counts, `carry_limit_q`
+  to `wait_q`), so it was taken back too. A wait count that adds the
+  registered grant count of the cycle before would take the adder off
+  that path, at one cycle more of wait; it was not built. Why the flag
+  filled the reorder buffers without the hold was not found.
 - `test_resync_software_held` (RESYNC of a for b and for a itself in
   back-to-back writes under traffic) and `test_resync_software_crossing`
   pass with the scoreboard's wire check of the pair state on the merged
