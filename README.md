@@ -179,7 +179,7 @@ test.
 | Release of bin t + 1 once the packets and tick-close that tick t needs have arrived, every packet of tick t + 1 from a lost for 1,200 cycles (`test_tick_not_held_by_later_close`) | within 200 cycles (the test's bound, see Known issues) | 8,944 cycles, 20 cycles after the lost packets arrived (Verilator, RTL of 0e3af3a and 4c60cef) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing: -46 ps in 16 endpoints of `u_rx` (the release tick `u_reorder/u_deliver.rel_tick_q` to the write data of the receive-context RAM) and -14 ps in 7 of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`), layout size met with +132.3 ps; with the starving flag of 726787f, taken back, the concentrator failed by -143 ps in 144 endpoints; on 0e3af3a both sizes met, +32.2 ps / +159.2 ps; on 207f02f (the framer's pair check) full size +86.1 ps; on 5b9ef85 +101.9 ps / +136.3 ps; on a349966 full size -117 ps in the same 7 endpoints of `u_send` as on 5eea391, layout size met; on 548facf (the issue order of the send contexts in one level) `u_send` met with +135.3 ps / +156.4 ps, while 1 endpoint of `u_rx` failed at full size (-22 ps) and 147 of `u_tx` at layout size (-129 ps, `u_tclose_build.timer_q`) | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing: -118 ps in 58 endpoints of `u_assembler` (`u_store.open_q` to `u_store.count_q`) and -47 ps in one of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q`), layout size met with +155.9 ps; on the merge a2e9881 of this round both sizes met, +13.6 ps / +155.9 ps; on 5eea391 full size -117 ps in 7 endpoints of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`); on 0e3af3a +32.2 ps / +159.2 ps; on 5b9ef85 +101.9 ps / +136.3 ps | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 0e3af3a (laid out at 2125dbc, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +542.3 / +1,264.6 ps and hold +42.5 / +21.2 ps at the WC / BC corners on extracted wires, 152,062 um2 and 42.6% utilization, GDS merged; on 91763ae, without the margin, hold +29.6 / +1.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 0e3af3a (2125dbc) in 95 s, on the run of 91763ae in 63 s and on that of 2570ff5 in 290 s, one flat job each with the 70 macros compared at their pins (the units of the netlist of 0e3af3a have not been checked against the RTL by `make equiv`, so the chain to the RTL is not complete for it) | `make equiv-route` |
@@ -197,46 +197,33 @@ test.
 
 ## Known issues
 
-- Seven cases of `test_top_rules` (verification chapter, Rules checked
-  at the ports) are expected failures on the RTL of 5eea391 (Verilator,
-  seed 1), each until the rule it checks is met:
-  - `test_tick_timeout_lowered`: with `TICK_TIMEOUT` written with 1,069
-    after the bin had waited 2,645 cycles, `RELEASE_TICK` stayed at 1003
-    for 1,500 cycles with no PEER_FAIL and no PEER_TIMEOUT record, and the
-    same from a `TICK_TIMEOUT` of 0 (Peer failure).
-  - `test_apb_read_across_reset`: an APB read whose first access cycle
-    starts a reset of 1 to 6 cycles got no PREADY within 200 cycles of
-    the release, on both instances (APB4 slave, Reset).
-  - `test_stale_sack_bitmap`: a SACK with A = U - 1 or U - 3 marking 5 to
-    11 sequences of U to N-1 freed no slot (`FREE` stayed 176), at U = 0
-    and U = 20 (Protocol rules settled by the model check).
-  - `test_empty_map_rate`: the ports took 0.997 events per cycle with an
-    empty table entry, against 2 (Multicast translation).
+- Two cases of the top-level rules (`test_top_rules`, verification
+  chapter, Rules checked at the ports) are expected failures. The other
+  five fail on 5eea391 and pass on the RTL of this landing (`make test`).
   - `test_backlog_bound_held_credits`: with the router keeping the VC0
-    credits, 552, 560 and 568 flits waited at 1, 2 and 3 streams, against
-    547, 555 and 563 (Retransmission), one packet over at every count.
-    The send side stopped at 544 flits of parked and queued packets with
-    no packet open, so the extra packet is the one that the transmit side
-    has read ahead and holds in its framer for want of credits. The bound
-    stops counting a packet at the end of its read, while this case
-    counts it until the router takes it.
-  - `test_short_resets_mid_traffic`: the ingress assertion
-    `ready_ahead_kept` fails two cycles after a one-cycle reset in
-    mid-traffic and stops the simulator. The resets of 2 to 5 cycles
-    before it pass.
-  - `test_holdback_at_ports`: the held share at the event ports is
-    0.0720, 0.1287 and 0.1923 at p = 0.025, 0.035 and 0.045, against the
-    32-to-4 figures 0.00157, 0.00507 and 0.01162 (review finding R11). The
-    measure counts every late ready, so a hold for another cause would
-    count too, and p = 0.055 is not run at the top level (verification
-    chapter). At p = 0.045 about 100 of 4,234 events waited 7 to 29
-    cycles, 0.024 of the events alone, which the concentrator's sets do
-    not explain. A likely cause, not traced, is the assembler: 1.44
-    events per cycle to 32 streams lie above the 1.2 copies per cycle that
-    the specification gives it with 24 or more streams in turn, so that
-    load can miss the figure after a mend of the concentrator too. The
-    long run (`make test-long`) was not run.
-
+    credits, 552, 560 and 568 flits wait at 1, 2 and 3 streams against
+    547, 555 and 563 (560, 576 and 592 on 5eea391), one packet over at
+    every count. The send side stops at 544 flits of parked and queued
+    packets with no packet open, so the extra packet is the one that the
+    transmit side has read ahead and holds in its framer for want of
+    credits. The bound stops counting a packet at the end of its read,
+    while the case counts it until the router takes it. Counting it would
+    need a signal from the framer when the packet's header leaves, which
+    was not built. A close waiting in the assembler's close stages counts
+    as 8 flits until the close port gives its size, so a shorter packet
+    can hold the slot offers back for a few cycles near the bound.
+  - `test_holdback_at_ports_high`: at p = 0.045 from all 32 ports to one
+    endpoint, 236 of 4,416 events (0.0534) wait longer than an event taken
+    at once, against the 32-to-4 figure 0.01162, with waits of 4 to 18
+    cycles. The 1.44 events per cycle offered to 32 streams lie above the
+    1.2 copies per cycle that the assembler takes with 24 or more streams
+    in turn (review finding R1 below), so the event queue fills and holds
+    the ports. The cause was read from the figures and not traced.
+    `test_holdback_at_ports` (p = 0.025 and 0.035) passes inside its
+    allowance of three standard deviations of the count, with ratios of
+    1.41 and 0.84 on 9 and 19 held events. The 10% target is judged by the
+    ingress unit's own count at its ports and by the long run
+    (`make test-long`), which was not run.
 - `test_rob_overload_rnr` (drain after an overload without loss) stays an
   expected failure: its traffic lies beyond the sizing rule of the reorder
   buffer (interface specification, Reorder buffer and release). About 525
@@ -322,25 +309,21 @@ test.
   the context RAM or of its tick-close fields), which was not built
   because it adds a memory to the layout. The bound is for the lead to
   settle.
-- Timing: the full size misses the clock on the RTL of this landing
-  (`make synth`): -46 ps in 16 endpoints from the release tick of the
-  reorder buffer to the write data of the receive-context RAM, whose last
-  net drives 16 macro rows, and -14 ps in 7 endpoints of the send-context
-  issue, behind a two-input gate driving 33 loads. Both were met on
-  0e3af3a (+32.2 ps), and the merge of the tick-close hold, the framer's
-  pair check, the wheel's flush count and the rebuild hold of this landing
-  moved them; which change did was not found. The layout size meets with
-  +132.3 ps. These are the first attempt at these two paths.
-  The send-context path was met on 548facf, which computes the issue
-  order in one level of picks and applies the run flag after the select:
-  `u_send` has +135.3 ps at full size (-264 ps on its
-  parent) and +156.4 ps at layout size (+96.7 ps on its parent), and the read
-  address of the context RAM's macros is no longer within 500 ps of the
-  clock (`SYNTH_SLACK=report make synth`). In that run one endpoint of
-  `u_rx` (`init_done_q` to `u_data.hdr_ptr_q`) failed at full size by
-  -22 ps and 147 of `u_tx` (`u_tclose_build` to its `timer_q`) at layout
-  size by -129 ps, neither in the send unit. A second full-size run of
-  548facf gave the same cells and slacks.
+- Timing: on the RTL of this landing `make synth` misses the clock at
+  full size by -118 ps in 58 endpoints inside the assembler's store
+  (`u_store.open_q` to `u_store.count_q`) and by -47 ps in one endpoint of
+  `u_rx` (`init_done_q` to `u_data.hdr_ptr_q`), and meets it at layout
+  size with +155.9 ps. This is the second attempt at the full-size clock
+  in this round of fixes, and its best figure is the merge a2e9881, which
+  met both sizes (+13.6 ps full, the same `u_rx` endpoint, and +155.9 ps
+  layout). The send-context issue path that missed by -14 to -264 ps
+  before it now computes the issue order in one level of picks (548facf,
+  +135.3 ps for `u_send` in its own run), and the transmit unit's restart
+  lookups are one-hot with the resend timers loaded a cycle after the
+  grant (b1d9a3b, +175.5 ps full, +379.8 ps layout). The assembler path
+  had +224.8 ps before the backlog change of 6362e79, which adds only an
+  output to the assembler, so the miss moved with a change outside the
+  path; why was not found.
   On 0e3af3a the full size met the clock by only 32.2 ps
   (`u_send/u_ctx.s1_q`, the issue of the send contexts). `make synth` met the clock
   at both sizes on 5b9ef85, whose
@@ -353,16 +336,6 @@ test.
   close parks) would be smaller, neither tried. Paths near the period move
   between runs: an assembler path that no fix touched failed by 87 ps at
   layout size in one earlier run (2cab418) and passed in the others.
-  The restart hold of d0e2dbe left the transmit unit +23.8 ps at full
-  size (the restart bit through the tick-close pick to `req_mask_q`, and
-  `send_ptr_q` through the restart select and the grant to the resend
-  timers at +24.0 ps) and +180.2 ps at layout size. With the restart
-  lookups made one-hot and the timer loads moved a cycle after the grant
-  (b1d9a3b) the unit keeps +175.5 ps at full size and +379.8 ps at layout
-  size, and no timer path is within 500 ps (`SYNTH_SLACK=report make
-  synth`, `near.rpt`). The full size still misses in `u_send` (-73 ps in
-  the same 7 endpoints, -264 ps in the run before), which this change does
-  not touch.
 - The top-level silence model (`dv/model/silence.py`) allows 600 cycles
   past `SILENCE_TIMEOUT`, below the 768 of the interface specification
   (Endpoint silence), so a silence check near the end of a spell can be
@@ -463,14 +436,6 @@ test.
   goes down then, where the framer drops it. The
   overload pause check cannot see when a packet closed, and does not check
   the resend order or held exempt packets.
-- Backlog bound: a packet leaves the count at the end of its read, so the
-  packet that the transmit side reads ahead while VC0 lacks credits is
-  not counted although it has not been sent, and the backlog can exceed
-  the bound by that packet (8 flits) as well as by the packets open when
-  it was reached (`test_backlog_bound_held_credits`). A close waiting in
-  the assembler's close stages counts as 8 flits until the close port
-  gives its size, so a shorter packet can hold the slot offers back for
-  a few cycles near the bound.
 - Reorder buffer: the 2,048-cycle bound of a cut list counts from the end
   of its tick, which a stalled stream sink can delay after the link error,
   and a bad link read by the refill while the free list is rebuilt starts
@@ -534,12 +499,16 @@ test.
   rewritten its contexts. Control items and SKIP requests carry the pair
   epoch they were built in, and the control generator drops one of an
   earlier epoch or to a restarting pair unsent. No tick-close build starts
-  for a restarting pair, and a finished one waiting for the link is dropped.
-  `ctrl_old_run_dropped` and `tclose_held_while_restarting` (transmit unit)
-  fail on the RTL before this and pass on it. The top-level restart cases
-  that show the fault at the ports (old-run SACKs, SKIPs, TC_ACKs and
-  tick-closes with the new epoch) were not in this tree and were not run
-  on it.
+  for a restarting pair, and one built or waiting for the link is dropped
+  unless it has started to leave. The item's epoch tag has 4 bits, so an
+  item waiting through 16 restarts of its pair would match again; each
+  restart needs a handshake through the control generator, so this was
+  judged not to occur (by reasoning, not run). A control item or finished
+  tick-close is also dropped when the pair epoch changes through a
+  handshake without a restart, which the receiver would drop as a wrong
+  epoch anyway (not run). No receive-unit test checks that items are not
+  queued while a pair restarts or that its RNR causes are cleared; the
+  top-level restart cases below see only the packets that leave.
 - The scoreboard checks at each link port that no
   data leaves on a pair from its restart until the sender is up: data with a
   new pair epoch before the sender's first resync message after the restart,
@@ -725,53 +694,24 @@ test.
   fails a SACK, NAK, piggybacked acknowledgment, SKIP or TC_ACK with the new
   pair epoch that names sequences or tick-closes the new run has not seen,
   and a packet with the old epoch that leaves after the pair came up with
-  the new one. The rest of the suite has not been run with them. Five
-  cases are expected failures on the RTL of this landing, and each mark
-  comes off with the mend of its fault.
-  `test_restart_stale_ack` sees a SACK of the old run with the new pair
-  epoch 9 to 17 cycles after a `RESYNC` write in 10 of the first 11
-  restarts, one of them carrying a TC_ACK of an old-run tick-close.
-  `test_restart_stale_skip` sees the SKIP of a stream failed before the
-  restart leave with the new epoch in 2 of 8 restarts.
-  `test_restart_close_reads` sees old-run SACKs with the new epoch and
-  tick-closes with the old epoch after the restart. A tick-close with the
-  new epoch that listed old-run sequences of all 32 cores was seen in one
-  earlier run of it, whose network dropped packets by a faulty rule (ids
-  of freed packets used again), and not again since.
-  `test_reset_block_old_closes` resets one instance alone while its peer
-  goes on sending tick-closes of its old run. Before the tick tracker
-  stopped keeping tick-closes taken while the pair is down, those held
-  the release, and the first bin after the pair came up was released
-  29,141 cycles later with the error flag (`TICK_TIMEOUT` 30,000). It now
-  passes (Verilator), after the scoreboard stopped counting those
-  tick-closes for the flags of the bins released while the pair was down.
-  `test_late_rs_ack` sends a late RS_ACK with the pair epoch,
-  which is answered by one RS_CONF and then 20 data packets sent again.
-  `test_restart_stale_sack_loss` passes. Its stale SACK, held 596 cycles
-  and sent in after the new run's first packet was lost twice, did not
-  free that packet, and the reason was not read.
-  `test_close_after_marker` (64-cycle ticks, a tenth of the first
-  transmissions lost) passes on the RTL before the tick-close fix of
-  50b0c5f as well, so it does not show that fault. It does show a build
-  started within three cycles of a marker's issue, which read for the
-  tick before after two more markers had passed and listed a packet of
-  the next tick (assertion `read_lists_no_later_tick`). Markers are now
-  issued at least four cycles apart, and the case passes.
-  `test_restart_stale_ack` sends on after its last restart until four
-  data packets of the new run have arrived, because its check of the new
-  run needs copies accepted after the last resync.
-  `test_close_light_lossless` fails there (a tick-close of b to itself
-  leaves out a core whose next sequence changed) and passes on this RTL.
-  `test_restart_close_reads` stopped on a release of b without a
-  tick-close of a for the tick before it. A probe of b's tick tracker
-  traced it to the scoreboard: b judged bin 1020 on a's applied
-  tick-close for 1019 while bin 1019 was still being read, a's request
-  restarted the pair at b 41 cycles before bin 1020 was handed to the
-  drain, and the scoreboard judged the bin by the empty record of the new
-  run. With the drain rule above the case passes (Verilator). The same
-  stop in `test_restart_stale_ack` was not traced again. On the merged RTL
-  with these scoreboard rules, `test_restart_stale_ack` fails at its end on
-  the check that a copy was accepted after the last resync (none was, on
-  either side), and `test_close_after_marker` stops on the send-context
-  assertion `read_lists_no_later_tick` at 28,550 ns. Neither was run on
-  the scoreboard before these rules, and neither was traced.
+  the new one. The rest of the suite has not been run with them. All eight
+  pass on the RTL of this landing (`make test`). On 5eea391
+  `test_restart_stale_ack`, `test_restart_stale_skip`,
+  `test_restart_close_reads`, `test_reset_block_old_closes` and
+  `test_late_rs_ack` fail, and `test_close_light_lossless` fails on the RTL
+  before the tick-close fix of 50b0c5f. Three cases do not show the fault
+  they were written for: `test_close_after_marker` (64-cycle ticks, a tenth
+  of the first transmissions lost) passes before 50b0c5f as well, though it
+  found the marker gap of e7a0bb6; `test_restart_stale_sack_loss` passes
+  on 5eea391, because its stale SACK, held 596 cycles and sent in after
+  the new run's first packet was lost twice, did not free that packet,
+  for a reason not read; and the tick-close that listed old-run sequences
+  of all 32 cores (case D of the restart rule) was seen in one run of
+  `test_restart_close_reads` only, whose network then reused the ids of
+  freed packets, and not again. The tick-close check excuses a left-out
+  core whose sequence matches an acknowledged state of the last 256
+  cycles, so an omission near an acknowledgment can pass, and a claim
+  still undecided when a run restarts is dropped without a verdict.
+  `test_restart_close_reads` drops the old-epoch packets it flags in the
+  network so that the run goes on, so its timing after the first flag
+  differs from an undisturbed network.
