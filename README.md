@@ -197,9 +197,11 @@ test.
 
 ## Known issues
 
-- Two cases of the top-level rules (`test_top_rules`, verification
-  chapter, Rules checked at the ports) are expected failures. The other
-  five fail on 5eea391 and pass on the RTL of this landing (`make test`).
+- Three cases of the top-level rules (`test_top_rules`, verification
+  chapter, Rules checked at the ports) are expected failures: the two
+  below and `test_holdback_at_ports` (Concentrator holdback, below). The
+  other five fail on 5eea391 and pass on the RTL of this landing
+  (`make test`).
   - `test_backlog_bound_held_credits`: with the router keeping the VC0
     credits, 552, 560 and 568 flits wait at 1, 2 and 3 streams against
     547, 555 and 563 (560, 576 and 592 on 5eea391), one packet over at
@@ -219,11 +221,8 @@ test.
     1.2 copies per cycle that the assembler takes with 24 or more streams
     in turn (review finding R1 below), so the event queue fills and holds
     the ports. The cause was read from the figures and not traced.
-    `test_holdback_at_ports` (p = 0.025 and 0.035) passes inside its
-    allowance of three standard deviations of the count, with ratios of
-    1.41 and 0.84 on 9 and 19 held events. The 10% target is judged by the
-    ingress unit's own count at its ports and by the long run
-    (`make test-long`), which was not run.
+    The figure is missed at the lower loads as well (Concentrator
+    holdback, below).
 - `test_rob_overload_rnr` (drain after an overload without loss) stays an
   expected failure: its traffic lies beyond the sizing rule of the reorder
   buffer (interface specification, Reorder buffer and release). About 525
