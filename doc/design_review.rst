@@ -112,7 +112,12 @@ for none, and the test or run that covers it.
      - check that cannot fail
      - Holdback is measured at the event ports with real holding and the
        queue drained at two per cycle, at four loads.
-     - dv/tests/ingress: holdback_against_binomial
+     - dv/tests/ingress: holdback_against_binomial, which counts at the
+       ports since the count at the concentrator was found to be the one
+       this finding rules out; it misses the figure at all four loads and
+       is an expected failure (README, Known issues). dv/tests/top:
+       test_holdback_at_ports and test_holdback_at_ports_high at the pins
+       of the block (expected failures)
    * - R12
      - The descriptor needed 82 bits for a 64-bit ECC word.
      - lesser
