@@ -656,8 +656,9 @@ test_short_resets_mid_traffic       Every port of both offering; resets of 3, 5,
                                     2, 4, 1 and 1 cycles half a cycle after an    input; exactly once after
                                     edge, each in mid-traffic, then a drain
 test_holdback_at_ports              Bernoulli offers from all 32 ports of a to b  Ingress chapter, Holdback
-                                    at p = 0.025, 0.035 and 0.045, b sending a    (review finding R11)
-                                    SACK for every packet
+                                    at p = 0.025 and 0.035, b sending a SACK for  (review finding R11)
+                                    every packet
+test_holdback_at_ports_high         The same at p = 0.045                         Ingress chapter, Holdback
 =================================== ============================================= ==========================
 
 The tick timeout test allows 64 cycles from the end of the write to the first beat of the
@@ -682,8 +683,10 @@ p = 0.055 is not run at the top level: 32 ports at 0.055 offer 1.76 events per c
 the 1.75 that one endpoint's link carries in packets of 14 events. A hold for any other cause
 (a tick marker, a full queue) also counts in this measure.
 
-The short-reset test stops the simulator when an assertion fails, which no mark of a cocotb
-test can take, so its expected failure is marked in ``test_top.py``.
+Both holdback cases are expected failures. The concentrator takes registers that begin to
+wait together at two per cycle (Ingress chapter, Holdback), and at p = 0.045 the 1.44 events
+per cycle to 32 streams also lie above what the assembler takes with that many streams in
+turn (README, Known issues).
 
 Resync tests
 ~~~~~~~~~~~~
