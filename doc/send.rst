@@ -362,9 +362,8 @@ A change that raises the sum other than by a close (an endpoint that is no longe
 resend at the end of a pause) also holds the offers for four cycles, until the registered sum
 shows it. Held packets released at U come one per cycle, so a release holds the offers only
 while the sum is within 48 flits of the bound (six packets, over the cycles that the sum lags).
-Holding on every release cost the block its overload: with releases in most cycles, the offers
-stopped often enough that ``test_rob_overload_tick_timeout`` no longer reached its overload. The
-bound
+Releases come in most cycles under load, so a hold on each of them would cut the rate of new
+packets. The bound
 is a total because the slot offer is shared: the assembler takes a slot before it knows the
 stream of the packet, so a bound per endpoint could only be enforced by holding back every
 endpoint as well. Parked packets count because they are the backlog that grows when the link
