@@ -359,11 +359,10 @@ flag is set ``slot_valid_o`` is low, an offer already shown included, because th
 a slot only when it opens a packet. A close of fewer than 8 flits can hold the offers back for a
 few cycles while it is in the assembler's close stages, until the port gives its size.
 A change that raises the sum other than by a close (an endpoint that is no longer blocked, a
-resend at the end of a pause) also holds the offers for four cycles, until the registered sum
-shows it. Held packets released at U come one per cycle, so a release holds the offers only
-while the sum is within 48 flits of the bound (six packets, over the cycles that the sum lags).
-Releases come in most cycles under load, so a hold on each of them would cut the rate of new
-packets. The bound
+resend at the end of a pause, a held packet released at U) reaches the flag when the registered
+sum shows it, four cycles later, so a packet opened in those cycles can close above the bound.
+Such changes come with every peer event under load, and a hold of the offers on each of them cut
+the rate of new packets. The bound
 is a total because the slot offer is shared: the assembler takes a slot before it knows the
 stream of the packet, so a bound per endpoint could only be enforced by holding back every
 endpoint as well. Parked packets count because they are the backlog that grows when the link

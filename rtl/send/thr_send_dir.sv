@@ -486,12 +486,6 @@ module thr_send_dir
   );
 
   // unsent backlog
-  // a freed endpoint, a resume or a held packet queued again raises the sum outside the close
-  // count
-  logic backlog_rise;
-
-  assign backlog_rise = (peer_evt_i && !peer_evt_blocked_i) || (admit_go_i && admit_resume_i);
-
   thr_send_dir_backlog u_backlog (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -502,8 +496,6 @@ module thr_send_dir
       .close_wr_i       (close_wr_i.valid),
       .close_wr_nflits_i(close_wr_i.nflits),
       .close_new_i      (close_new_i),
-      .rise_i           (backlog_rise),
-      .release_i        (release_load),
       .backlog_full_o   (backlog_full),
       .below_mark_o     (below_mark_o)
   );

@@ -19,10 +19,6 @@ module thr_send_dir_backlog
     // closes queued in the assembler in the cycle before, markers left out
     input logic [1:0] close_new_i,
 
-    // changes that can raise the sum other than by a close, a held packet released one a cycle
-    input logic rise_i,
-    input logic release_i,
-
     output logic backlog_full_o,
     output logic below_mark_o
 );
@@ -38,7 +34,6 @@ module thr_send_dir_backlog
   localparam int unsigned PART_FLITS_W = $clog2(PART + 1) + NFLITS_W;
   localparam int unsigned GROUP_FLITS_W = GROUP_CNT_W + NFLITS_W;
   localparam int unsigned SUM_LAG = 3;
-  localparam int unsigned SETTLE_W = $clog2(SUM_LAG + 2);
   logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_backlog_q;
   logic [NUM_GROUPS-1:0][GROUP_FLITS_W-1:0] group_backlog_q;
   logic [ NUM_PARTS-1:0][ PART_FLITS_W-1:0] part_ready_q;
@@ -128,14 +123,11 @@ module thr_send_dir_backlog
   // this cycle is added after the register, through the three flags.
   localparam int unsigned PACKET_MAX = 1 << NFLITS_W;
   localparam int unsigned ESTIMATE_W = BACKLOG_W + 2;
-  // one released packet a cycle, over the cycles that the sum lags and the flag behind it
-  localparam int unsigned NEAR_MARGIN = (SUM_LAG + 3) * PACKET_MAX;
   logic [      SLOT_W:0] queued_q;
   logic [      SLOT_W:0] queued_d;
   logic [           1:0] new_count;
   logic [ESTIMATE_W-1:0] estimate;
   logic [           2:0] full_q;
-  logic                  near_q;
 
   assign new_count = 2'(close_new_i[0]) + 2'(close_new_i[1]);
   assign queued_d = queued_q + (SLOT_W + 1)'(new_count) - (SLOT_W + 1)'(close_in_i);
@@ -146,10 +138,8 @@ module thr_send_dir_backlog
     if (!rst_ni) begin
       queued_q <= '0;
       full_q   <= '0;
-      near_q   <= 1'b1;
     end else begin
       queued_q <= queued_d;
-      near_q   <= estimate + ESTIMATE_W'(NEAR_MARGIN) >= ESTIMATE_W'(BACKLOG_LIMIT);
       for (int unsigned k = 0; k < 3; k++) begin
         full_q[k] <= estimate + ESTIMATE_W'(k * PACKET_MAX) >= ESTIMATE_W'(BACKLOG_LIMIT);
       end
@@ -160,22 +150,7 @@ module thr_send_dir_backlog
 
   assign backlog_full = full_q[0] || (close_new_i != '0 && full_q[1]) || (&close_new_i && full_q[2]);
 
-  // Any other rise (a blocked endpoint freed, a resume) is not counted, so no slot is offered
-  // until the registered sum shows it. Released packets come one a cycle, so they hold the offers
-  // only when the sum is within that many packets of the bound.
-  logic [SETTLE_W-1:0] settle_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_q <= '0;
-    end else if (rise_i || (release_i && near_q)) begin
-      settle_q <= SETTLE_W'(SUM_LAG + 1);
-    end else if (settle_q != '0) begin
-      settle_q <= settle_q - 1'b1;
-    end
-  end
-
-  assign backlog_full_o = backlog_full || (settle_q != '0);
+  assign backlog_full_o = backlog_full;
   assign below_mark_o   = below_mark_q;
 
   // checks

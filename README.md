@@ -213,7 +213,14 @@ test.
     need a signal from the framer when the packet's header leaves, which
     was not built. A close waiting in the assembler's close stages counts
     as 8 flits until the close port gives its size, so a shorter packet
-    can hold the slot offers back for a few cycles near the bound.
+    can hold the slot offers back for a few cycles near the bound. A rise
+    of the backlog other than by a close (an endpoint no longer blocked, a
+    resend after a pause, a held packet released at U) reaches the flag
+    four cycles late, so packets opened in those cycles can close above
+    the bound; no test measures by how much. Holding the offers for those
+    four cycles after every such rise kept the bound exact but cut the
+    rate of new packets, so that `test_rob_overload_tick_timeout` no
+    longer reached its overload, and it was taken out.
   - `test_holdback_at_ports_high`: at p = 0.045 from all 32 ports to one
     endpoint, 236 of 4,416 events (0.0534) wait longer than an event taken
     at once, against the 32-to-4 figure 0.01162, with waits of 4 to 18
