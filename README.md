@@ -179,7 +179,7 @@ test.
 | Release of bin t + 1 once the packets and tick-close that tick t needs have arrived, every packet of tick t + 1 from a lost for 1,200 cycles (`test_tick_not_held_by_later_close`) | within 200 cycles (the test's bound, see Known issues) | 8,944 cycles, 20 cycles after the lost packets arrived (Verilator, RTL of 0e3af3a and 4c60cef) | `make test` (top, reasoned) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing: -118 ps in 58 endpoints of `u_assembler` (`u_store.open_q` to `u_store.count_q`) and -47 ps in one of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q`), layout size met with +155.9 ps; on the merge a2e9881 of this round both sizes met, +13.6 ps / +155.9 ps; on 5eea391 full size -117 ps in 7 endpoints of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`); on 0e3af3a +32.2 ps / +159.2 ps; on 5b9ef85 +101.9 ps / +136.3 ps | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing (cb995d8): -40 ps in one endpoint of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q[5]`), layout size met with +136.4 ps; on the merge a2e9881 of this round both sizes met, +13.6 ps / +155.9 ps; on 877ec5e -118 ps in 58 endpoints of the assembler's store; on 5eea391 full size -117 ps in 7 endpoints of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`); on 0e3af3a +32.2 ps / +159.2 ps | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 0e3af3a (laid out at 2125dbc, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +542.3 / +1,264.6 ps and hold +42.5 / +21.2 ps at the WC / BC corners on extracted wires, 152,062 um2 and 42.6% utilization, GDS merged; on 91763ae, without the margin, hold +29.6 / +1.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 0e3af3a (2125dbc) in 95 s, on the run of 91763ae in 63 s and on that of 2570ff5 in 290 s, one flat job each with the 70 macros compared at their pins (the units of the netlist of 0e3af3a have not been checked against the RTL by `make equiv`, so the chain to the RTL is not complete for it) | `make equiv-route` |
@@ -315,21 +315,22 @@ test.
   the context RAM or of its tick-close fields), which was not built
   because it adds a memory to the layout. The bound is for the lead to
   settle.
-- Timing: on the RTL of this landing `make synth` misses the clock at
-  full size by -118 ps in 58 endpoints inside the assembler's store
-  (`u_store.open_q` to `u_store.count_q`) and by -47 ps in one endpoint of
-  `u_rx` (`init_done_q` to `u_data.hdr_ptr_q`), and meets it at layout
-  size with +155.9 ps. This is the second attempt at the full-size clock
-  in this round of fixes, and its best figure is the merge a2e9881, which
-  met both sizes (+13.6 ps full, the same `u_rx` endpoint, and +155.9 ps
-  layout). The send-context issue path that missed by -14 to -264 ps
-  before it now computes the issue order in one level of picks (548facf,
-  +135.3 ps for `u_send` in its own run), and the transmit unit's restart
-  lookups are one-hot with the resend timers loaded a cycle after the
-  grant (b1d9a3b, +175.5 ps full, +379.8 ps layout). The assembler path
-  had +224.8 ps before the backlog change of 6362e79, which adds only an
-  output to the assembler, so the miss moved with a change outside the
-  path; why was not found.
+- Timing: on the RTL of this landing (cb995d8) `make synth` misses the
+  clock at full size by -40 ps in one endpoint of `u_rx` (`init_done_q`,
+  the register of the init sweep's end, to `u_data.hdr_ptr_q[5]`), and
+  meets it at layout size with +136.4 ps. This is the second attempt at
+  the full-size clock in this round of fixes, and its best figure is the
+  merge a2e9881, which met both sizes (+13.6 ps full, on the same `u_rx`
+  endpoint, and +155.9 ps layout). The send-context issue path that missed
+  by -14 to -264 ps before now computes the issue order in one level of
+  picks (548facf, +135.3 ps for `u_send` in its own run), and the transmit
+  unit's restart lookups are one-hot with the resend timers loaded a cycle
+  after the grant (b1d9a3b, +175.5 ps full, +379.8 ps layout). In one run
+  of this round (877ec5e) the assembler's store missed by -118 ps in 58
+  endpoints (`u_store.open_q` to `u_store.count_q`) without a change on
+  that path, and met again on cb995d8. The `u_rx` endpoint has a register
+  of reset-like fan-out in front of it; registering a local copy of
+  `init_done_q` in `u_rx` was not tried.
   On 0e3af3a the full size met the clock by only 32.2 ps
   (`u_send/u_ctx.s1_q`, the issue of the send contexts). `make synth` met the clock
   at both sizes on 5b9ef85, whose
