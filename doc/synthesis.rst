@@ -661,6 +661,29 @@ netlist after floorplan, as a trial of the hook, was proved in 280 s. With
 the unit proofs of ``make equiv`` this ties the routed netlist to the RTL
 for every unit proved, and so not yet for the send side.
 
+``make equiv`` on the layout-size netlist of cb995d8 proved all ten checks,
+one after another, in 1,269 s of wall time beside a layout run and the
+tests (load average 10 to 20). The netlist is the one that the layout run
+of cb995d8 below was given (the same file, byte for byte).
+
+========== ======== ========
+Module     cb995d8  Wall (s)
+========== ======== ========
+send       proved   361
+assembler  proved   175
+rx         proved   324
+reorder    proved   195
+tx         proved   60
+ingress    proved   55
+regs       proved   50
+mcast      proved   28
+resync     proved   12
+top level  proved   9
+========== ======== ========
+
+The send check that ended without an answer on 2570ff5 was proved on
+877ec5e in 827 s and on cb995d8 in 361 s.
+
 The full-size netlist has not been checked. The layout-size checks of one
 netlist took 5,063 s one after another, and the full-size units are up to
 twice as large (the receive side has 153,506 cells against 72,947), so that
@@ -1239,6 +1262,48 @@ cells). The shortest period in the final report is 2,236 ps (447 MHz), and
 slew, capacitance and fan-out have no violation. Against the run of 91763ae
 the BC hold slack rose from +1.2 ps to +21.2 ps, with 13,925 hold buffers
 after the clock tree against 13,231.
+
+Run of cb995d8
+~~~~~~~~~~~~~~
+
+The RTL of main at cb995d8 was laid out with the minimum port delays of
+30 ps and the settings above, with three router threads. ``make pnr``
+synthesized the layout build again to 624,267 cells, 120,417 registers and
+142,799 um2, the netlist that ``make equiv`` proved equal to the RTL (see
+Equivalence). The committed macro placement named every macro and the room
+check passed. A run of 877ec5e earlier the same day, whose RTL was changed
+afterwards, met the same targets (setup +487.4 / +1,240.8 ps, hold
++47.0 / +18.2 ps).
+
+The machine ran the test suite and the equivalence checks beside the
+flow, at a load average of 10 to 20. Floorplan and macros took 1.3
+minutes, global placement 6.4 (5.6 GB at most), resizing 0.9, detailed
+placement 1.2, the clock tree 9.2 (7.1 GB, 15,958 hold buffers) and
+global route 6.0 (6.8 GB, 6,300 hold buffers). After global route and its
+repair the worst setup slack was +468.1 ps. Detailed route closed in 5.0
+minutes (9.2 GB at most): the router left 64,624 violations after its
+first round, 9,259, 2,078, 840 and 574 after the next four, and none from
+the sixth on but one in a later round that it cleared, with 5.73 m of
+wire. ``make pnr-route`` passed its check, and ``make pnr-finish`` wrote
+the final report and merged the GDS:
+
+================================= ================ ====================
+Figure                            Target           cb995d8
+================================= ================ ====================
+Setup slack, WC / BC corner       0 ps or more     +428.1 / +1,220.6 ps
+Hold slack, WC / BC corner        0 ps or more     +48.4 / +19.1 ps
+Design-rule violations            0                0
+Unrouted nets                     0                0
+Cell and macro area               reported         152,459 um2
+Utilization                       reported         42.5%
+================================= ================ ====================
+
+``syn/layout_report.py`` read every figure and passed. Against the run of
+0e3af3a, which had minimum port delays of 50 ps, the input paths carry
+more hold buffers (15,958 and 6,300 against 13,925 and 5,807) and the BC
+hold slack is +19.1 ps against +21.2 ps. ``make equiv-route`` proved the
+routed netlist equal to the netlist the flow was given in 107 s, one flat
+job with the 70 macros compared at their pins.
 
 Gate-level test
 ~~~~~~~~~~~~~~~

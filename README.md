@@ -180,9 +180,9 @@ test.
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | 267 cycles (the test's bound, see Known issues) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing (cb995d8): -40 ps in one endpoint of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q[5]`), layout size met with +136.4 ps; on the merge a2e9881 of this round both sizes met, +13.6 ps / +155.9 ps; on 877ec5e -118 ps in 58 endpoints of the assembler's store; on 5eea391 full size -117 ps in 7 endpoints of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`); on 0e3af3a +32.2 ps / +159.2 ps | `make synth` |
-| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of 0e3af3a (laid out at 2125dbc, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +542.3 / +1,264.6 ps and hold +42.5 / +21.2 ps at the WC / BC corners on extracted wires, 152,062 um2 and 42.6% utilization, GDS merged; on 91763ae, without the margin, hold +29.6 / +1.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of 5b9ef85: send proved in 1,497 s (2,655 compare points), the other units and the top not checked again; RTL of 2570ff5: eight units and the top proved, send undecided after 3,610 s at `u_dir.win_open_q` | `make equiv` (send unit alone) |
-| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 0e3af3a (2125dbc) in 95 s, on the run of 91763ae in 63 s and on that of 2570ff5 in 290 s, one flat job each with the 70 macros compared at their pins (the units of the netlist of 0e3af3a have not been checked against the RTL by `make equiv`, so the chain to the RTL is not complete for it) | `make equiv-route` |
+| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of this landing (cb995d8, minimum port delays 30 ps, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +428.1 / +1,220.6 ps and hold +48.4 / +19.1 ps at the WC / BC corners on extracted wires, 152,459 um2 and 42.5% utilization, GDS merged; on 0e3af3a (50 ps port delays) setup +542.3 / +1,264.6 ps, hold +42.5 / +21.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of this landing (cb995d8): all nine units and the top proved, 1,269 s in turn (send 361 s); on 2570ff5 send ended without an answer after 3,610 s | `make equiv` |
+| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of cb995d8 in 107 s, one flat job with the 70 macros compared at their pins; with `make equiv` on the same netlist this ties the routed netlist to the RTL of this landing; earlier runs: 0e3af3a (2125dbc) 95 s, 91763ae 63 s, 2570ff5 290 s | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | routed netlist of 0e3af3a (2125dbc) in instance a, RTL in b: the reset case passes (every control output known from X through reset), the event case was stopped at 3 us simulated of about 7 after 17 minutes (load average 15 to 28) for the end of the session, so it has no result; synthesized netlist of 2570ff5 in both instances: passes, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes, at most 10.7 GB; `make gate` not run on the netlist of 0e3af3a | `make gate-route`, `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
@@ -349,32 +349,21 @@ test.
   too tight (by reading the model, not run). The figure of 1.3 to 1.5
   events per packet with 128 streams at full load (Packets and sequences)
   has no test in the suite.
-- Minimum port delays: the constraints now give 30 ps, below the 34 ps
-  clock-to-output basis of the synthesis chapter, where the layout run
-  below used 50 ps. That run's hold slacks were timed with 50 ps, so its BC
-  hold slack on input paths can be up to 20 ps better than with the present
-  constraints. No layout run has been made with 30 ps, so hold at the
-  present constraints is not shown.
-- Layout: the run of 0e3af3a (2125dbc) meets the layout target with the
-  hold repair aiming 10 ps past zero (`HOLD_SLACK_MARGIN`): the BC corner
-  holds by +21.2 ps, where 91763ae held by 1.2 ps. The input delays refer
-  to the ideal clock while the clock reaches the registers about 390 ps
-  later at the BC corner, so each input path carries up to 340 ps of hold
-  buffers (13,925 after the clock tree, 5,807 after global route). Detailed
-  route peaked at 9.5 GB, above the 6 GB the team gives one job. The
-  flow's record of the run reads `2125dbc-dirty`, because only the
-  gate-level test and a document were edited during the run. The GDS has
-  had no design-rule check beyond the router's and its memory macros are
-  empty cells. `rst_ni` has no synchronizer. The full size has never been
-  laid out.
-- Equivalence: `make equiv` was not run on the layout netlist of 0e3af3a
-  in the time of the layout run (about 1.5 hours on its own after the
-  flow), so the routed netlist of that run is proved equal only to the
-  netlist it was given. On the netlist of 5b9ef85 the send check is proved
-  (1,497 s), but the other units and the top were not checked again on it.
-  On the netlist of 2570ff5 the send check ended without an answer after
-  3,610 s at the D input of `u_dir.win_open_q`, the wide count that 5b9ef85
-  removed.
+- Layout: the run of cb995d8 meets the layout target with the minimum
+  port delays of 30 ps, below the 34 ps basis of the synthesis chapter,
+  and the hold repair aiming 10 ps past zero (`HOLD_SLACK_MARGIN`): the
+  BC corner holds by +19.1 ps and the WC corner by +48.4 ps. The input
+  delays refer to the ideal clock while the clock reaches the registers
+  later at the BC corner, so input paths carry hold buffers (15,958 after
+  the clock tree, 6,300 after global route, against 13,925 and 5,807 with
+  50 ps on 0e3af3a). Detailed route peaked at 9.2 GB, above the 6 GB the
+  team gives one job. The GDS has had no design-rule check beyond the
+  router's and its memory macros are empty cells. `rst_ni` has no
+  synchronizer. The full size has never been laid out.
+- Equivalence: `make equiv` proved all nine units and the top of the
+  layout-size netlist of cb995d8, which is the netlist that its layout run
+  was given, and `make equiv-route` compares the routed netlist with it
+  (results table). The full-size netlist has not been checked.
 - Gate level: the event case cannot be made much shorter in simulated
   time, because 5.87 of its 6.98 us are the clearing of the memories after
   reset, which the design does one word a cycle. At RTL a 50-cycle tick
