@@ -184,16 +184,16 @@ test.
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of this landing (cb995d8): all nine units and the top proved, 1,269 s in turn (send 361 s); on 2570ff5 send ended without an answer after 3,610 s | `make equiv` |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of cb995d8 in 107 s, one flat job with the 70 macros compared at their pins; with `make equiv` on the same netlist this ties the routed netlist to the RTL of this landing; earlier runs: 0e3af3a (2125dbc) 95 s, 91763ae 63 s, 2570ff5 290 s | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | routed netlist of 0e3af3a (2125dbc) in instance a, RTL in b: the reset case passes (every control output known from X through reset), the event case was stopped at 3 us simulated of about 7 after 17 minutes (load average 15 to 28) for the end of the session, so it has no result; synthesized netlist of 2570ff5 in both instances: passes, 16 events delivered at each endpoint in one tick, 6.98 us simulated in 17 minutes, at most 10.7 GB; `make gate` not run on the netlist of 0e3af3a | `make gate-route`, `make gate` |
-| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.8 minutes (CI run of 18b1213, 8 cores) and in 19.1 minutes on 2 cores (CI run of 2570ff5, the first to judge m29 by its proof) | `make mutants` |
+| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.4 minutes (`.ci/run` of cb995d8, 8 cores, two at a time); 19.1 minutes on 2 cores (CI run of 2570ff5) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
 | Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 24 s; the rows and descriptors by a bounded run of depth 12 in 161 s (process time, load average about 60, RTL of this landing) | `make formal` |
 | Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s, the wheel lists with flushes in any cycles in 21 s on 78d45d1), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Timer wheel, second flush while entries of the first still wait, back to back and 1 to 12 cycles apart (`flushes_in_a_row`) | nothing queued before a flush comes off the wheel | nine flush pairs pass on 78d45d1, each handing out exactly the streams inserted after the second flush and the due stream shown through it; the wheel before that change stops on `due_once` in the first pair | `make test` (timer_wheel) |
-| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.0%, 130 of 136 cover points hit (CI run of 2c97abe, 8 cores); 99.6% / 99.1% and 121 of 126 in the CI run of 18b1213 | `make test`, `make coverage-report` |
+| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.2%, 138 of 143 cover points hit (`.ci/run` of cb995d8, 8 cores); 99.6% / 99.0% and 130 of 136 in the CI run of 2c97abe | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | the 16 top-level resync tests (`-k resync`) pass on 207f02f on both simulators (21.1 minutes on Verilator, 13.8 on the team simulator, two workers), without the scoreboard's check of the pair state; with that check (no data on a pair from its restart until it is up) 14 of them pass on 0e3af3a and the two software `RESYNC` cases fail there on data left over from before the restart, the fault that 207f02f removes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5); the four reorder cases pass again on Verilator with the RTL of b799edd | `make test` (top, ecc) |
-| Team simulator | every folder passes | 111 passed and 1 skipped (CI run of 18b1213), as on Verilator; the 2-core subset (unit directories and the two layout-size tests) 66 passed (CI run of 2570ff5) | `make test-team` |
+| Team simulator | every folder passes | 131 passed and 2 skipped (`.ci/run` of cb995d8, 8 cores), as on Verilator; 111 passed and 1 skipped in the CI run of 18b1213 | `make test-team` |
 
 ## Known issues
 
@@ -666,21 +666,18 @@ test.
   of about 28. The drain model checks loss with one lost data packet, and
   its timers are free, so it cannot show a stop that needs pauses to
   follow each other at set times.
-- CI time: the full `.ci/run` of this landing's RTL (2c97abe, a fresh
-  clone, 8 cores, no other work on the machine except one long goodput
-  run at the lowest priority for its first 13 minutes) passed in 2,743 s
-  against the 30-minute aim. Lint, elaboration and the 29 proofs took
-  373 s, `make test` 2,632 s for 258 items (257 passed, the long run
-  skipped), `make mutants` 12.1 minutes beside it, and the team
-  simulator's 123 items 2,369 s beside it. `make test` is the longest
-  chain. Before this landing the 8-core run of 19a1fa4 took 3,254 s with
-  122 items. Since then the long modules run as one item a cocotb test,
-  the first item of each unit build goes ahead of the rest, the units
-  build at `-O1` and the top level at `-O2`, and the proofs run three at
-  a time on 8 cores (measurements in the verification chapter, CI). The
-  two-core run was not measured again: the last one, of 2570ff5, passed
-  in 81.8 minutes against the 120-minute limit, and the test time has
-  grown since, so the two-core margin is not shown.
+- CI time: the full `.ci/run` of this landing's RTL (cb995d8, a fresh
+  clone, empty HOME, 8 cores) passed in 2,786 s against the 30-minute
+  aim, while the layout run, the routed equivalence and the gate-level
+  test ran beside it (load average 12 to 14), so the figure is an upper
+  bound. Lint, elaboration and the proofs took 522 s, `make test` 2,657 s
+  for 282 items (280 passed, 2 long runs skipped), `make mutants` 10.4
+  minutes beside it, and the team simulator's 133 items 2,264 s beside
+  it. The run of 2c97abe, with 258 items and no other work, took 2,743 s.
+  The two-core run was not measured again: the last one, of 2570ff5,
+  passed in 81.8 minutes against the 120-minute limit, and the test time
+  has grown since by the restart and rules cases (about 1,900 s of
+  items), so the two-core margin is not shown.
 - CI time, known costs left: every top-level test starts with the
   bring-up of the pair, 5,519 cycles at full size, which is more than
   half of a short test. At the start of `make test` on 8 cores each of
