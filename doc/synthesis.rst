@@ -1394,17 +1394,21 @@ minutes at a load average of 15 to 28, with the simulator at 6.7 GB, and
 was stopped there, so it has no result. ``make gate`` was not run on the
 synthesized netlist of 0e3af3a.
 
+On the routed netlist of cb995d8 (run above) in instance a and the RTL in
+instance b, ``make gate-route`` passed both cases in 21 minutes beside the
+CI run: ``test_reset_known`` in 54 s and ``test_events_one_tick`` in
+1,169 s, with all 16 events delivered at each endpoint in tick 1001 at
+6.98 us, as at RTL, and the simulator at 6.7 GB. ``make gate`` was not run
+on the synthesized netlist of cb995d8.
+
 Not run
 ~~~~~~~
 
 The GDS has had no design-rule check of its own beyond the router's. On
 the RTL of 2570ff5 the layout did not close (406 violations after detailed
 route), and the via blockage that removes the cause was not tried on it.
-``make gate-route`` has not been run to the end on any routed netlist. On
-that of 91763ae ``test_reset_known`` passed, and ``test_events_one_tick``
-was stopped at 2 us of simulated time (of about 7) after 19 minutes, at
-8.6 GB, when the time available ran out. The
-GDS of 91763ae has its memory macros as empty cells. The full-size build has never
+``make gate-route`` ran to the end on the routed netlist of cb995d8 only.
+The GDS has its memory macros as empty cells. The full-size build has never
 been laid out, and the full-size netlist has not been checked for
 equivalence.
 
