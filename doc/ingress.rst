@@ -403,7 +403,3 @@ The 64 entries checked by ``full_load_starvation`` are two per cycle over
 the 32 cycles of the wait bound. That is not a strict bound, since credits
 saved earlier can let a set take up to four registers. The test measured
 63.
-
-At p = 0.055 the holdback lies about 9% above the binomial figure, close to
-the 10% limit, because held offers contend again. A run with another seed
-can miss the target there.

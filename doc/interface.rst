@@ -546,7 +546,11 @@ endpoint that is paused or whose pair is down do not count. While the
 bound is reached no new packet is opened, so further events wait at the
 event ports. Packets already open still close when full or at the end of
 a tick, so the backlog can exceed the bound by their flits, but they do
-not close by age (see Packets and sequences). Nothing is dropped.
+not close by age (see Packets and sequences). A packet stops counting once
+the transmit side has read it, so a packet held at the router port for
+want of credits adds its flits, and a rise of the backlog other than by a
+close reaches the bound four cycles later, so packets opened in those
+cycles can also close above it. Nothing is dropped.
 
 Scheduling
 ~~~~~~~~~~

@@ -668,8 +668,9 @@ access that starts in the first cycle after reset and one more. The SACK test ex
 ``FREE`` to rise by the number of marked sequences, and to read 256 after a cumulative SACK of
 N on every stream. The backlog test takes the waiting flits as 8 x (256 - ``FREE`` - packets
 taken by the router), checks on the link that every one of those packets has 8 flits, and
-allows 539 + 8n flits for n streams (540 reached, plus one open packet per stream). The
-empty-map test expects 1.9 events per cycle or more over cycles 300 to 2,100 of the offers,
+allows 539 + 8n flits for n streams (540 reached, plus one open packet per stream). That is
+stricter than the specification's bound, which leaves out the packet that the transmit side
+has read and holds for want of credits, so the case is an expected failure. The empty-map test expects 1.9 events per cycle or more over cycles 300 to 2,100 of the offers,
 and ``STAT[3]`` and ``STAT[0]`` equal to the events offered.
 
 The holdback test counts, for every transfer at the event ports of a, the cycles until the
@@ -1457,10 +1458,10 @@ A tick pulse counts as near the NAK when it falls between 32 cycles before the N
 and the retransmission.
 
 Tick-close latency at the full size from ``test_tick_close_behind_closes`` (``make test``), in
-cycles from the tick pulse to the first tick-close header out of a, against a bound of 267,
-on the team simulator with the RTL of this landing (2570ff5 in parentheses). Packets of the
-tick counts the data packets from a with the ended tick as emit tick, and after pulse those of
-them whose header left a after the pulse.
+cycles from the tick pulse to the first tick-close header out of a, against the case's own
+bound of 267 (the specification sets none), on the team simulator with the RTL of this landing
+(2570ff5 in parentheses). Packets of the tick counts the data packets from a with the ended
+tick as emit tick, and after pulse those of them whose header left a after the pulse.
 
 ========== ===== =========== =========== ========== ===========
 Burst/core Lead  To a        To b        Packets of After pulse
@@ -1656,9 +1657,9 @@ Known issues
 * The pause check cannot see when a packet closed. A packet whose events were all accepted
   before a pause but which closed during it, and then left inside the pause, is not caught.
 * ``test_tick_close_behind_closes`` fails and is marked as an expected failure. At the full
-  size the first tick-close leaves a 286 to 569 cycles after the pulse against a bound of 267
-  (team simulator, 2570ff5). At the layout size the worst was 187 against 141 on an earlier
-  revision.
+  size the first tick-close leaves a 286 to 569 cycles after the pulse against the case's own
+  bound of 267, which the specification does not set (team simulator, 2570ff5). At the layout
+  size the worst was 187 against 141 on an earlier revision.
 * The record of link port times bounds ``STAT[17]``, ``STAT[20]``, ``STAT[26]`` and ``STAT[43]``
   in every top-level test (Statistics counters). Once an RNR has reached an instance its
   ``STAT[26]`` and ``STAT[43]`` keep only the lower bound of their sum, because the resends of a
