@@ -211,12 +211,18 @@ count_reset      A data header carried the context's E with R empty since its la
                  packet, so the next accepted packet counts from zero
 ================ ============================================================================
 
-A scanner registers one bit per group of 32 contexts (8 peers for the receiver-not-ready
-scan) that has a bit set, and picks the first such group after the group it offered last, in
-rotation. The groups at or after that start point are kept as a registered mask and searched
-beside the whole set, so no rotation or add lies in the path to the chosen group. In the next
-cycle the lowest set bit of the chosen group is offered. A pick is taken at most every other
-cycle, because the cycle after a take offers nothing.
+A scanner registers one bit per group of 32 contexts (8 peers in the scans over peers) that has
+a bit set, and picks the first such group after the group of the last take, in rotation. The
+groups at or after that start point are kept as a registered mask and searched beside the whole
+set, so no rotation or add lies in the path to the chosen group. Each group also keeps the entry
+taken from it last, and the entries after that one are registered as a mask beside the chosen
+group. In the next cycle the first set bit of the chosen group after that entry is offered, or
+the lowest set bit when none lies after it. A pick is taken at most every other cycle, because
+the cycle after a take offers nothing, and the take is written to its group in that cycle. An
+entry that stays pending is taken by the N-th take after it was set at the latest, whatever the
+other entries do, because it is taken within G takes from its group of G entries and its group
+is taken from within N / G takes, N being the number of entries in the scan (2,048 contexts at
+the full size and 256 at the layout size, the number of endpoints in the scans over peers).
 
 A scanner over sack_due | nak_due offers one context at a time to the control builder. The
 build reads the context, forms a NAK (seq E, bitmap of the sequences missing below the highest
