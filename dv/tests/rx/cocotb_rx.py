@@ -1089,3 +1089,129 @@ async def rx_held_report_retried(dut):
     assert pb_word(dut, 5) == {"valid": 1, "core": 3, "seq": 1}
     await bench.run(300)
     assert sack_count(bench, 5, 2) == 0, bench.ctrl_items
+
+
+# the pipeline's own time between a SACK by age becoming due and its item on ctrl_o, taken as
+# 32 cycles because the interface specification gives no figure for it
+ACK_FIXED = 32
+# SACKs made due at one phase end leave as one run, and a pause longer than this ends the run
+RUN_GAP = 16
+
+
+def covers(item, seq):
+    """Whether a SACK (E, R) acknowledges the sequence."""
+    if (item["seq"] - 1 - seq) % SEQ_MOD < SEQ_MOD // 2:
+        return True
+    offset = (seq - item["seq"] - 1) % SEQ_MOD
+    return offset < 31 and bool(item["bitmap"] >> offset & 1)
+
+
+def ack_waits(bench, end):
+    """Cycles from each accepted packet to the first SACK on ctrl_o that covers it, keyed by
+    context; a packet never covered counts to the end cycle and is listed as well."""
+    sacks = {}
+    for cycle, item in bench.ctrl_items:
+        if item["ptype"] == PKT_SACK:
+            sacks.setdefault((item["peer"], item["core"]), []).append((cycle, item))
+    waits, open_packets = {}, []
+    for accept, peer, core, seq in bench.accept_log:
+        first = next((cycle for cycle, item in sacks.get((peer, core), [])
+                      if cycle >= accept and covers(item, seq)), None)
+        if first is None:
+            open_packets.append((peer, core, seq, accept))
+            first = end
+        waits.setdefault((peer, core), []).append(first - accept)
+    return waits, open_packets
+
+
+def sack_runs(cycles):
+    runs = [[cycles[0]]] if cycles else []
+    for cycle in cycles[1:]:
+        if cycle - runs[-1][-1] > RUN_GAP:
+            runs.append([])
+        runs[-1].append(cycle)
+    return runs
+
+
+@cocotb.test(expect_fail=True)
+async def rx_sack_burst_every_core(dut):
+    """One packet on every core of two peers in a burst: each SACK by age leaves within
+    ack_age + ACK_FIXED of its packet's accept, and the SACKs that are due together leave at
+    least one every four cycles on average."""
+    bench = Bench(dut, random.Random(39), CFG)
+    await bench.start()
+    bound = CFG["ack_age"] + ACK_FIXED
+    for core in range(NUM_CORES):
+        for peer in PEERS:
+            bench.send(data(peer, core, 0))
+    await bench.drain()
+    accepts = [cycle for cycle, _, _, _ in bench.accept_log]
+    dut._log.info("%d packets accepted in cycles %d to %d", len(accepts), accepts[0], accepts[-1])
+    contexts = len(PEERS) * NUM_CORES
+    for _ in range(4 * bound):
+        if sum(1 for _, item in bench.ctrl_items if item["ptype"] == PKT_SACK) >= contexts:
+            break
+        await bench.step()
+    await bench.run(20)
+
+    sacks = [(cycle, item) for cycle, item in bench.ctrl_items if item["ptype"] == PKT_SACK]
+    dut._log.info("SACK order %s", [(item["peer"], item["core"]) for _, item in sacks])
+    assert all((item["seq"], item["bitmap"]) == (1, 0) for _, item in sacks), sacks
+    assert len({(item["peer"], item["core"]) for _, item in sacks}) == len(sacks), sacks
+    waits, open_packets = ack_waits(bench, bench.cycle)
+    dut._log.info("accept to SACK per core: %s",
+                  {peer: [waits[(peer, core)][0] for core in range(NUM_CORES)] for peer in PEERS})
+    runs = sack_runs([cycle for cycle, _ in sacks])
+    dut._log.info("runs of SACKs (first cycle, count, span): %s",
+                  [(run[0], len(run), run[-1] - run[0]) for run in runs])
+    problems = [f"no SACK for {open_packets}"] if open_packets else []
+    problems += [f"SACK of {key} {wait[0]} cycles after the accept, bound {bound}"
+                 for key, wait in sorted(waits.items()) if wait[0] > bound]
+    problems += [f"{len(run)} SACKs in {run[-1] - run[0]} cycles from cycle {run[0]}"
+                 for run in runs if run[-1] - run[0] > 4 * (len(run) - 1)]
+    assert not problems, "; ".join(problems)
+
+
+@cocotb.test(expect_fail=True)
+async def rx_sack_steady_fair(dut):
+    """Steady random traffic on every core of two peers: every packet is acknowledged within
+    ack_age + ACK_FIXED of its accept, and the highest core is not the last of a run of SACKs
+    as a rule."""
+    rng = random.Random(40)
+    bench = Bench(dut, rng, CFG)
+    await bench.start()
+    bound = CFG["ack_age"] + ACK_FIXED
+    streams = {(peer, core): 0 for peer in PEERS for core in range(NUM_CORES)}
+    keys = sorted(streams)
+    for _ in range(4000):
+        if len(bench.queues[0]) < 4 and rng.random() < 0.3:
+            peer, core = rng.choice(keys)
+            bench.send(data(peer, core, streams[(peer, core)], count=rng.randrange(1, 5)))
+            streams[(peer, core)] += 1
+        await bench.step()
+    await bench.drain()
+    await bench.run(bound + 60)
+
+    waits, open_packets = ack_waits(bench, bench.cycle)
+    worst = {peer: [max(waits.get((peer, core), [0])) for core in range(NUM_CORES)]
+             for peer in PEERS}
+    dut._log.info("%d packets accepted, %d SACKs; longest wait per core %s",
+                  len(bench.accept_log), sum(1 for _, item in bench.ctrl_items
+                                             if item["ptype"] == PKT_SACK), worst)
+    problems = [f"packets never acknowledged: {open_packets[:8]}"] if open_packets else []
+    problems += [f"longest wait of {key} {max(wait)} cycles, bound {bound}"
+                 for key, wait in sorted(waits.items()) if max(wait) > bound]
+
+    # the last SACK of a run names the highest context in it only by chance
+    sacks = [(cycle, item["peer"] * NUM_CORES + item["core"]) for cycle, item in bench.ctrl_items
+             if item["ptype"] == PKT_SACK]
+    runs = [[ctx for cycle, ctx in sacks if run[0] <= cycle <= run[-1]]
+            for run in sack_runs([cycle for cycle, _ in sacks])]
+    judged = [run for run in runs if len(set(run)) >= 4]
+    last_highest = sum(1 for run in judged if run[-1] == max(run))
+    dut._log.info("%d runs of four or more contexts, %d end with the highest", len(judged),
+                  last_highest)
+    if not judged or 3 * last_highest > 2 * len(judged):
+        problems.append(f"{last_highest} of {len(judged)} runs of SACKs end with their highest "
+                        "context")
+    assert not problems, "; ".join(problems)

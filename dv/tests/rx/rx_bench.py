@@ -305,6 +305,7 @@ class Bench:
         self.flit_cycles = []
         self.credit_cycles = []
         self.accept_cycles = []
+        self.accept_log = []
         self.tc_acked = []
         self.adm_latency = []
         self.ctx_errors = []
@@ -568,6 +569,7 @@ class Bench:
             info = pkt.info
             if rsp == ADM_OK:
                 self.ctx(pkt.src, info["core"]).accept(info["seq"])
+                self.accept_log.append((self.cycle, pkt.src, info["core"], info["seq"]))
                 self.expect_events.extend(info["events"])
                 self.counts["accepted"] += 1
             else:

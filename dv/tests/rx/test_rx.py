@@ -32,6 +32,22 @@ def test_rx_parser():
     run_rx("cocotb_rx_parser")
 
 
+# the due scan at both sizes and the receiver-not-ready scan at the layout size
+@pytest.mark.parametrize("entries,group", [(256, 32), (64, 8), (32, 8)])
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_rx_scan.py"))
+def test_rx_scan(name, entries, group):
+    run(
+        f"rx_scan_{entries}x{group}",
+        "thr_rx_scan",
+        "cocotb_rx_scan",
+        sources=[RTL / "rx" / "thr_rx_scan.sv"],
+        filelists=[RTL / "thr_common.f"],
+        parameters={"ENTRIES": entries, "GROUP": group},
+        testcase=name,
+        module_dir=HERE,
+        build_args=BUILD_ARGS,
+    )
+
 
 @pytest.mark.parametrize("name", split_tests(HERE / "cocotb_rx.py"))
 def test_rx_contexts(name):
@@ -43,4 +59,5 @@ def test_rx_full_size():
     run_rx("cocotb_rx", testcase=["rx_tick_close_every_core", "rx_tick_close",
                                   "rx_tick_close_back_to_back", "rx_context_ecc",
                                   "rx_context_ecc_injection", "rx_control_epoch_and_peer_requests",
-                                  "rx_stream_skip", "rx_restart"], full=True)
+                                  "rx_stream_skip", "rx_restart", "rx_sack_burst_every_core"],
+           full=True)
