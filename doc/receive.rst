@@ -422,7 +422,7 @@ Tests
 The tests are cocotb modules in ``dv/tests/rx`` with their own reference model of the contexts
 and of the reorder buffer's admission. They run at the layout size. The two tick-close
 tests, where a record has up to four rows at the full size, and the tests of the context error,
-control epoch, stream-skip and restart cases also run at the full size.
+control epoch, stream-skip, restart and SACK burst cases also run at the full size.
 
 ================================ ===============================================================
 Test                             Checks
@@ -492,7 +492,41 @@ rx_carried_restarts_count        A header that carried E with R empty after five
 rx_held_report_retried           A report in the cycle the entries take another context of its
                                  peer is held back, then moves the second entry up, and no SACK
                                  follows by age
+rx_sack_burst_every_core         One packet on every core of two peers at link rate. Each SACK
+                                 leaves within ``ack_age`` + 32 cycles of its packet's accept,
+                                 and in every run of SACKs (a pause of more than 16 cycles ends
+                                 a run) they leave at one per four cycles or faster
+rx_sack_steady_fair              Random traffic on every core of two peers for 4,000 cycles,
+                                 0.3 packets of one to four events offered per cycle. Every
+                                 packet is covered by a SACK within ``ack_age`` + 32 cycles of
+                                 its accept, and at most two thirds of the runs of four or more
+                                 contexts end with the highest context of the run
 ================================ ===============================================================
+
+The scanner is also tested alone (``cocotb_rx_scan``) at 256 entries in groups of 32, 64 in
+groups of 8 and 32 in groups of 8. Every offer must be of an entry pending in that cycle and
+come with ``group_valid_o``, and nothing may be offered in the cycle after a take. An entry's
+wait is counted in takes from the cycle it became pending, its own take included, and must not
+exceed the number of entries.
+
+======================== ===================================================================
+Test                     Checks
+======================== ===================================================================
+scan_starved_high_entry  Every entry of group 0 is pending. Each one taken, except the top
+                         one, is pending again one cycle later, and the top entry stays
+                         pending. The top entry must be taken within the bound, three times
+                         the bound of takes in all
+scan_random_bounded_wait Sparse sets, a group whose entries are each set with probability
+                         0.3 per cycle, and two sets per cycle anywhere, in seven phases of
+                         1,500 cycles, with a user that takes an offer with probability 1, 0.8
+                         or 0.5. Every wait stays within the bound, and the set drains after
+                         the last phase
+scan_cadence             Every entry pending and every offer taken, a taken entry pending
+                         again one cycle later: the first take at most four cycles after
+                         reset, then one take every other cycle. A random half of the
+                         entries then drains in at most twice its count plus two cycles per
+                         group plus four
+======================== ===================================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with
 the model as it appears. An RNR item must name a peer that was refused or sent while

@@ -197,6 +197,22 @@ test.
 
 ## Known issues
 
+- The SACKs of the receive contexts fall behind the acknowledgments that
+  the rules make due, and the highest contexts of a scanner group wait
+  longest. Four unit cases are expected failures on the RTL of cb995d8
+  (`make test`, rx). One SACK or NAK build is in flight at a time, so a
+  backlog leaves at one SACK per six cycles, and the scanner offers the
+  lowest set bit of its chosen group. In `rx_sack_burst_every_core` the
+  16 SACKs of one packet per core leave in 90 cycles, and the last 8
+  (peer 6) leave 169 to 183 cycles after their accept against `ACK_AGE`
+  + 32 = 160. At the full size the 64 SACKs take 378 cycles and the last
+  one leaves 376 cycles after its accept. In `rx_sack_steady_fair` the
+  longest waits of seven of the eight cores of peer 6 are 164 to 176
+  cycles, and 53 of 54 runs of SACKs end with their highest context. The
+  scanner alone never takes the top entry of group 0 while the others
+  are pending again after each take (`scan_starved_high_entry`, 768
+  takes at 256 entries), and with random sets an entry waits up to 1,674
+  takes against 256 (`scan_random_bounded_wait`).
 - Three cases of the top-level rules (`test_top_rules`, verification
   chapter, Rules checked at the ports) are expected failures: the two
   below and `test_holdback_at_ports` (Concentrator holdback, below). The
