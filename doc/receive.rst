@@ -492,6 +492,17 @@ rx_carried_restarts_count        A header that carried E with R empty after five
 rx_held_report_retried           A report in the cycle the entries take another context of its
                                  peer is held back, then moves the second entry up, and no SACK
                                  follows by age
+rx_rnr_every_peer_served         Peers 0 to 7, one group of the RNR scan, kept due by refusals
+                                 and then by a low reorder buffer, with ``ctrl_ready_i`` high in
+                                 a tenth of the cycles and ``rnr_pause`` 24: while a peer is due
+                                 and not held, at most 13 RNRs leave for the others before its
+                                 own, and no peer gets two within ``rnr_pause``
+rx_recheck_every_core            Every core of two peers guarded by a refused head under a
+                                 requirement, and eight changes of ``rel_tick_i``, three of them
+                                 while a third peer streams: each tick is closed within 6 cycles
+                                 per guarded context plus 24 of the change, and the lowest core
+                                 of the first peer and the highest core of the second each hold
+                                 the tick of their head until that packet is accepted
 ================================ ===============================================================
 
 Every event, admission request, drop cause, acknowledgment and control item is compared with

@@ -44,3 +44,8 @@ def test_rx_full_size():
                                   "rx_tick_close_back_to_back", "rx_context_ecc",
                                   "rx_context_ecc_injection", "rx_control_epoch_and_peer_requests",
                                   "rx_stream_skip", "rx_restart"], full=True)
+
+
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_rx_fair.py"))
+def test_rx_fairness(name):
+    run_rx("cocotb_rx_fair", testcase=name)
