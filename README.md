@@ -439,6 +439,21 @@ test.
   data packet lost on the link loses the acknowledgment it carried, and
   the sender's timeout recovers it. The receive data grant can leave an
   issue slot empty when the chosen scanner group has emptied.
+- Receive scan fairness: `rx_rnr_every_peer_served` (receive unit) is an
+  expected failure. The scans of the receive contexts offer the lowest
+  due entry of the chosen group, so with eight peers of one group kept due
+  for RNR and the control port ready in a tenth of the cycles, peer 7
+  waits up to 101 RNRs to the other peers (1,117 cycles) against the
+  test's bound of 13, and gets 13 RNRs in the run against 100 for peer 0
+  (Verilator, RTL of 031256d). `rx_recheck_every_core` passes there,
+  because the rechecks of one tick change form a batch that is served
+  whole in any order. Its figures fit one recheck every sixth cycle even
+  with nothing else to issue: the closure comes 103 cycles after the
+  release tick changes with 16 guarded contexts at layout size, and 391
+  cycles with 64 in a run of the same module at full size, which is not
+  in the suite. An overload that leaves many contexts with
+  a refused head under a requirement therefore delays every release by
+  about 6 cycles per such context, which no top-level test measures.
 - Ingress: the event ports are held while six or more markers are owed,
   as the interface specification gives, for as long as the read side
   keeps the queue full (`hold_for_owed_markers`).
