@@ -61,3 +61,8 @@ def test_rx_full_size():
                                   "rx_context_ecc_injection", "rx_control_epoch_and_peer_requests",
                                   "rx_stream_skip", "rx_restart", "rx_sack_burst_every_core"],
            full=True)
+
+
+@pytest.mark.parametrize("name", split_tests(HERE / "cocotb_rx_fair.py"))
+def test_rx_fairness(name):
+    run_rx("cocotb_rx_fair", testcase=name)
