@@ -84,7 +84,7 @@ class RnrWaits:
                 self.since[peer] = self.bench.cycle
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def rx_rnr_every_peer_served(dut):
     """Eight peers of one RNR scan group kept due, first by refusals and then while the
     buffer is low: each is served within a bound in RNRs to the others, and none more often

@@ -4,8 +4,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-# the receive chapter states no bound for the rotation yet, so a pending entry must be taken
-# within ENTRIES takes, the product of the group count and the group size
+# receive chapter, status bitmaps: a pending entry is taken by the ENTRIES-th take after it was
+# set, within GROUP takes of its group and its group within ENTRIES / GROUP takes
 
 
 class Scan:
@@ -89,7 +89,7 @@ class Scan:
         return entry, waits[entry]
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def scan_starved_high_entry(dut):
     """The top entry of group 0 stays set while the others are set again after each take."""
     scan = Scan(dut)
@@ -116,7 +116,7 @@ async def scan_starved_high_entry(dut):
     assert worst <= scan.bound, f"entry {top} waited {worst} takes, bound {scan.bound}"
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def scan_random_bounded_wait(dut):
     """Random sets, hot groups and a user that skips at random: every entry is taken within
     the bound, counted in takes from the cycle it became pending."""
