@@ -84,3 +84,17 @@ def test_top_rules(name):
 def test_top_rules_long():
     run_pair("cocotb_top_rules", testcase="test_holdback_at_ports", folder="rules_long",
              extra_env={"THR_LONG": "1"})
+
+
+# acknowledgment latency per receive context and the release under steady traffic
+ACK_TESTS = ["test_ack_latency_per_core", "test_ack_latency_heavy", "test_release_steady_load"]
+
+
+@pytest.mark.parametrize("name", ACK_TESTS)
+def test_top_acks(name):
+    run_pair("cocotb_top_acks", testcase=name, folder=f"acks_{name}")
+
+
+def test_top_acks_layout():
+    run_pair("cocotb_top_acks", layout=True, testcase="test_ack_latency_per_core_layout",
+             folder="acks_layout")
