@@ -689,6 +689,64 @@ wait together at two per cycle (Ingress chapter, Holdback), and at p = 0.045 the
 per cycle to 32 streams also lie above what the assembler takes with that many streams in
 turn (README, Known issues).
 
+Acknowledgment latency and release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests form ``test_top_acks`` (full size) and ``test_top_acks_layout`` in ``make test``,
+one simulation each, and write their figures to ``build/results/acks_<case>.txt``. The
+registers of a keep their reset values (``ACK_COUNT`` 8, ``ACK_AGE`` 128), the gap between two
+tick pulses is drawn from 250 to 400 cycles and the network loses nothing. a offers no events,
+so it sends no data and no piggybacked acknowledgment.
+
+Two endpoints send to a. One is b, and the other is a model sender at endpoint 14 with no
+instance behind it, which a has in ``SUB_MASK`` and ``PEER_MASK`` and b in neither. The model
+sender answers the RS_REQ of a as the silent endpoint does. It keeps the events of a core in one
+packet until the packet holds 14 or the tick ends, sends each packet as soon as the window of 32
+allows, and sends a tick-close that lists every core at each pulse. It sends again what a NAK
+lists and, after 1,024 cycles without progress, its oldest packet, with the wait doubled at each
+expiry. It does not obey RNRs. In every cycle each sender takes one event with the probability
+of the case, on a random core and for a tick one or two ahead. The scoreboard expects the events
+of the model sender at a as it expects those of b.
+
+================================ ============================================ =======================
+Test                             Stimulus                                     Rule checked
+================================ ============================================ =======================
+test_ack_latency_per_core        0.2 events per cycle from each sender for    Receive contexts
+                                 4,000 cycles, delivery port always ready
+test_ack_latency_heavy           The same at 0.4 events per cycle             Receive contexts
+test_release_steady_load         0.4 events per cycle from each sender for    Reorder buffer and
+                                 18,000 cycles, delivery port of a ready in   release, Ticks, Peer
+                                 60% of cycles                                failure
+test_ack_latency_per_core_layout The first case at the layout size (8 cores)  Receive contexts
+================================ ============================================ =======================
+
+The latency cases record at the router port of a the cycle of the last flit of the first copy
+of every data packet, and every SACK, NAK and piggybacked acknowledgment that leaves a. A packet
+is covered by a cumulative value after its sequence or by its bit in a SACK bitmap. Its latency
+runs from its last flit to the first acknowledgment that covers it. After the offers the case
+waits, for at most 2,000 cycles, until b has sent every copy, every packet is covered and none
+has come in for 160 cycles. Every context of both senders must have carried traffic and received a SACK, every
+packet must be covered, and the largest latency of each context must be at most ``ACK_AGE`` +
+32 cycles. The specification bounds the acknowledgment by ``ACK_AGE`` and does not give the
+share of the pipeline, so the 32 cycles are an allowance of the testbench. The results give the
+packets, the SACKs and the largest latency of every context, and the first cycle at which a
+latency passed the bound.
+
+The release case reads ``RELEASE_TICK`` of a back to back and takes a bin as released by the
+first read that shows the release tick past it. Every bin must be released within 1,116 cycles
+of the pulse that starts its tick. The bin waits for the tick-close of the tick before it and
+for the packets that the tick-close lists, which have closed by that pulse. Ahead of the last of
+them at the router port of a are at most the backlog of b and one packet per stream of the model
+sender, and the router port takes one flit per cycle. The interface specification
+(Retransmission) bounds the backlog of b to 540 flits plus the packets that close at the end of
+the tick, one of up to 8 flits per stream. That gives 1,052 cycles, and 64 cycles are allowed
+for the tick-close and the two pipelines. ``STAT[20]``, ``STAT[23]`` and ``STAT[34]`` of a must
+read zero, PEER_FAIL must be clear, the log must hold no PEER_TIMEOUT record and no bin may
+carry the error flag. Every case ends with a drain in which the scoreboard checks that every
+event is delivered once in its bin.
+
+All four cases are expected failures (README, Known issues).
+
 Resync tests
 ~~~~~~~~~~~~
 

@@ -177,6 +177,8 @@ test.
 | Event ports held by owed tick-closes, idle port with its input register empty | not ready from six pending markers (Ingress) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
 | Release of bin t + 1 once the packets and tick-close that tick t needs have arrived, every packet of tick t + 1 from a lost for 1,200 cycles (`test_tick_not_held_by_later_close`) | within 200 cycles (the test's bound, see Known issues) | 8,944 cycles, 20 cycles after the lost packets arrived (Verilator, RTL of 0e3af3a and 4c60cef) | `make test` (top, reasoned) |
+| Acknowledgment latency per receive context, full size, b and a model sender at 0.2 events per cycle each to a, pulses 250 to 400 cycles apart (`test_ack_latency_per_core`) | none set beyond `ACK_AGE` (the case allows `ACK_AGE` + 32, 160 cycles) | not met on c98ecd5: 149 and 147 cycles for core 0, rising with the core number to 1,838 and 708 for core 31 (Verilator; see Known issues) | `make test` (top, acks) |
+| Release under 0.4 events per cycle from each of two senders to a, delivery port ready in 60% of cycles (`test_release_steady_load`) | none set (the case's bound is 1,116 cycles from the pulse of the bin's tick) | not met on c98ecd5: up to 3,993 cycles, mean 557 (Verilator; see Known issues) | `make test` (top, acks) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | none set (the case's own bound is 267 cycles) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing (cb995d8): -40 ps in one endpoint of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q[5]`), layout size met with +136.4 ps; on the merge a2e9881 of this round both sizes met, +13.6 ps / +155.9 ps; on 877ec5e -118 ps in 58 endpoints of the assembler's store; on 5eea391 full size -117 ps in 7 endpoints of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`); on 0e3af3a +32.2 ps / +159.2 ps | `make synth` |
@@ -218,6 +220,21 @@ test.
     the ports. The cause was read from the figures and not traced.
     The figure is missed at the lower loads as well (Concentrator
     holdback, below).
+- The four acknowledgment cases (`test_top_acks` and
+  `test_top_acks_layout`, verification chapter, Acknowledgment latency and
+  release) are expected failures. One SACK or NAK build is in flight at a
+  time (receive chapter), so about one SACK per six cycles leaves a, the
+  contexts age in common phases, and the due scanner serves a backlog from
+  core 0 upward. With b and the model sender at 0.2 events per cycle each,
+  a sends 654 SACKs in 4,148 cycles, and the largest latency is 149 and 147
+  cycles for core 0 of the two senders and grows with the core number to
+  1,838 and 708 cycles for core 31, against the case's 160. At 0.4 events
+  per cycle core 31 waits up to 3,859 and 930 cycles, and at the layout
+  size core 7 waits 186 and 220 cycles. In the release case core 31 of b
+  gets 7 SACKs in 18,000 cycles against 79 for core 0, waits of up to
+  9,140 cycles are seen, and bins are released up to 3,993 cycles after
+  the pulse of their tick, against the case's 1,116. No packet was refused
+  for room and no peer failed within that run.
 - `test_rob_overload_rnr` (drain after an overload without loss) stays an
   expected failure: its traffic lies beyond the sizing rule of the reorder
   buffer (interface specification, Reorder buffer and release). About 525
