@@ -127,8 +127,10 @@ flop, because the candidate itself is selected too late for the data grant. A sl
 therefore stay empty when the chosen group has emptied since. In those slots a
 stream-skip goes first, and the other three take turns. A
 stream-skip takes the place of a build, because both push one item into the control queue, so
-it is issued only with room in the queue and no build in flight. The granted operation is
-registered before the RAM read, so the read address of every macro is driven by a flop.
+it is issued under the same rule of room as a build (see the control builder below). Only one
+stream-skip is in flight at a time, because the record of an applied one has a single
+register. The granted operation is registered before the RAM read, so the read address of
+every macro is driven by a flop.
 
 ======= ======================================================================================
 Stage   Work
@@ -190,26 +192,30 @@ peer.
 Status bitmaps
 --------------
 
-The unit keeps eight bitmaps with one bit per context in flops, because each is updated for
-every context at once (an aging step or a tick change) as well as bit by bit from S4.
+The unit keeps its status bitmaps with one bit per context in flops, because most of them
+are updated for every context at once (an aging step or a tick change) as well as bit by bit
+from S4.
 
-================ ============================================================================
-Bitmap           Meaning
-================ ============================================================================
-sack_due         A SACK should be built: after a duplicate, when ``sack_count`` reaches
-                 ``ack_count``, or from aging
-nak_due          A NAK should be built
-age_new, age_old Two-phase aging: an accepted packet sets age_new. Every ``ack_age``/2 cycles
-                 age_old moves into sack_due and age_new moves into age_old, so a SACK is due
-                 between ``ack_age``/2 and ``ack_age`` cycles after the oldest packet not yet
-                 acknowledged
-blocked          The context holds back the closure of the tick being judged
-guarded          E is behind the requirement but the head was refused, so blocked depends on
-                 the tick
-recheck          A guarded context whose blocked bit must be computed again for a new tick
-count_reset      A data header carried the context's E with R empty since its last accepted
-                 packet, so the next accepted packet counts from zero
-================ ============================================================================
+============================ ================================================================
+Bitmap                       Meaning
+============================ ================================================================
+sack_due                     A SACK should be built: after a duplicate, when ``sack_count``
+                             reaches ``ack_count``, or from aging
+nak_due                      A NAK should be built
+age_new, age_old             Two-phase aging: an accepted packet sets age_new. Every
+                             ``ack_age``/2 cycles age_old moves into sack_due and age_new
+                             moves into age_old, so a SACK is due between ``ack_age``/2 and
+                             ``ack_age`` cycles after the oldest packet not yet acknowledged
+building                     A build of the context has been granted and has not yet left S4
+blocked                      The context holds back the closure of the tick being judged
+guarded                      E is behind the requirement but the head was refused, so blocked
+                             depends on the tick
+recheck                      A guarded context whose blocked bit must be computed again for
+                             a new tick
+count_reset                  A data header carried the context's E with R empty since its
+                             last accepted packet, so the next accepted packet counts from
+                             zero
+============================ ================================================================
 
 A scanner registers one bit per group of 32 contexts (8 peers for the receiver-not-ready
 scan) that has a bit set, and picks the first such group after the group it offered last, in
@@ -218,16 +224,33 @@ beside the whole set, so no rotation or add lies in the path to the chosen group
 cycle the lowest set bit of the chosen group is offered. A pick is taken at most every other
 cycle, because the cycle after a take offers nothing.
 
-A scanner over sack_due | nak_due offers one context at a time to the control builder. The
-build reads the context, forms a NAK (seq E, bitmap of the sequences missing below the highest
-one received) when nak_due is set and a SACK (seq E, bitmap R) otherwise, clears the due bit
-and, for a SACK, the count and the aging bits. A NAK is made due for the E of its packet, but E
-can move before the build. The build therefore forms the NAK from the E it reads and stores that
-E and the cycle as the context's holdoff, so the same E is not NAKed again within
-``nak_holdoff`` cycles. When R is empty at the build, E has passed the gap and nothing beyond
-the new E has arrived, so nak_due is cleared without a NAK. Items wait in a two-entry queue on ``ctrl_o``.
-One build is in flight at a time and only with room in the queue, so the pipeline never waits
-on ``ctrl_ready_i``.
+A scanner over sack_due | nak_due, without the contexts marked building, offers one context at
+a time to the control builder. The build reads the context, forms a NAK (seq E, bitmap of the
+sequences missing below the highest one received) when nak_due is set and a SACK (seq E,
+bitmap R) otherwise, clears the due bit and, for a SACK, the count and the aging bits. A NAK
+is made due for the E of its packet, but E can move before the build. The build therefore
+forms the NAK from the E it reads and stores that E and the cycle as the context's holdoff, so
+the same E is not NAKed again within ``nak_holdoff`` cycles. When R is empty at the build, E
+has passed the gap and nothing beyond the new E has arrived, so nak_due is cleared without a
+NAK.
+
+Items wait in a four-entry queue on ``ctrl_o``. A build or stream-skip is granted in any slot
+that the arbiter gives it while the queue count plus the builds and stream-skips in flight is
+below four, so every operation in flight has an entry for its item and the pipeline never
+waits on ``ctrl_ready_i``. Up to four builds can therefore be in flight while the queue is
+empty. The scanner offers a candidate at most every other cycle, so builds are granted at most
+every other cycle. While the pipeline does not wait, a build is counted in flight for the five
+cycles from the cycle after its grant to S4, and its item stays in the queue for one cycle when
+``ctrl_ready_i`` is high. When the next build is granted, at most three earlier ones are still
+counted, so the four entries hold no build back while the transmit side takes every item as it
+comes.
+
+A context is marked building from the registered take, two cycles after its grant, which is
+early enough because the scanner offers nothing in the cycle after a take, and the mark is
+cleared as the build leaves S4. Without the mark the scanner would offer the context again
+while its build is in flight, and every second build would spend an issue slot, and two cycles
+of the context's stream in S2, on an item that is never pushed. The scanner reads the set from
+a register updated with the bitmaps, so the mask adds nothing to the candidate path.
 
 Piggybacked acknowledgments
 ---------------------------
@@ -286,7 +309,8 @@ Receiver not ready
 
 Each peer has a due bit and a hold bit. A second scanner offers the due peers that are not
 held. The item (type RNR, the peer, pause ``rnr_pause``, release tick ``rel_tick_i``)
-enters the same two-entry queue on ``ctrl_o``, in a cycle with room and no build in flight.
+enters the same four-entry queue on ``ctrl_o``, in a cycle with room and no build or
+stream-skip in flight.
 The release tick is taken in the cycle the item is queued, not when it leaves. A build waits while an RNR item is
 offered. Queuing the item clears the due bit and sets the hold bit. When the item leaves on
 ``ctrl_o``, the peer and the cycle count enter a queue of held peers. Holds end in the order

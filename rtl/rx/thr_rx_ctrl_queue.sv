@@ -4,7 +4,7 @@ module thr_rx_ctrl_queue
   import thr_pkg::*;
   import thr_rx_pkg::*;
 #(
-    parameter  int unsigned DEPTH  = 2,
+    parameter  int unsigned DEPTH  = 4,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
     input  logic                  clk_i,

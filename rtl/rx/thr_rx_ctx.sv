@@ -85,7 +85,7 @@ module thr_rx_ctx
 );
 
   localparam int unsigned DropDepth = 8;
-  localparam int unsigned CtrlDepth = 2;
+  localparam int unsigned CtrlDepth = 4;
   localparam int unsigned DropCountW = $clog2(DropDepth + 1);
   localparam int unsigned CtrlCountW = $clog2(CtrlDepth + 1);
   localparam int unsigned UnstreamedW = $clog2(STREAM_DEPTH + 2);
@@ -192,6 +192,7 @@ module thr_rx_ctx
       .issue_op_o     (issue_op),
       .data_out_i     (s4_data),
       .build_out_i    (s4_build || s4_skip),
+      .skip_out_i     (s4_skip),
       .recheck_out_i  (r4_valid_q && r4_op_q.kind == OP_EVAL),
       .build_busy_o   (build_busy)
   );
@@ -437,6 +438,7 @@ module thr_rx_ctx
       .due_ctx_o         (due_ctx),
       .due_likely_o      (due_likely),
       .due_take_i        (grant_build),
+      .build_done_i      (s4_build),
       .recheck_valid_o   (recheck_valid),
       .recheck_ctx_o     (recheck_ctx),
       .recheck_likely_o  (recheck_likely),

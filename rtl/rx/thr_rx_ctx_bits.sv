@@ -17,6 +17,7 @@ module thr_rx_ctx_bits
     output logic        [      RX_CTX_W-1:0]     due_ctx_o,
     output logic                                 due_likely_o,
     input  logic                                 due_take_i,
+    input  logic                                 build_done_i,
     output logic                                 recheck_valid_o,
     output logic        [      RX_CTX_W-1:0]     recheck_ctx_o,
     output logic                                 recheck_likely_o,
@@ -69,13 +70,15 @@ module thr_rx_ctx_bits
   ctx_bits_t guarded_q;
   ctx_bits_t recheck_q;
   ctx_bits_t count_reset_q;
+  ctx_bits_t building_q;
+  ctx_bits_t due_pending_q;
 
   thr_rx_scan #(
       .ENTRIES(NUM_RX_CTX)
   ) u_due_scan (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .pending_i    (sack_due_q | nak_due_q),
+      .pending_i    (due_pending_q),
       .cand_valid_o (due_valid_o),
       .cand_o       (due_ctx_o),
       .group_valid_o(due_likely_o),
@@ -119,6 +122,8 @@ module thr_rx_ctx_bits
   end
 
   // bitmap updates
+  logic                   take_q;
+  logic    [RX_CTX_W-1:0] take_ctx_q;
   logic      [TICK_W-1:0] tick_now_q;
   logic      [TICK_W-1:0] tick_now;
   logic      [TICK_W-1:0] tick_q;
@@ -133,6 +138,9 @@ module thr_rx_ctx_bits
   ctx_bits_t              covered;
   ctx_bits_t              count_clear;
   ctx_bits_t              newly_guarded;
+  ctx_bits_t              sack_due_d;
+  ctx_bits_t              nak_due_d;
+  ctx_bits_t              building_d;
   logic                   write_blocks;
   logic                   write_guarded;
 
@@ -163,6 +171,25 @@ module thr_rx_ctx_bits
       seq_before(write_word_i.expected, write_word_i.required) && write_word_i.refused_valid;
   assign newly_guarded = tick_changed ? guarded_q : '0;
 
+  // A context is left out of the scan while its build is in flight, because a second build
+  // would spend an issue slot and two cycles of its stream on nothing. The take is registered
+  // before its decode, since the candidate comes late, and the scanner offers nothing in the
+  // cycle after a take.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= 1'b0;
+      take_ctx_q <= '0;
+    end else begin
+      take_q <= due_take_i;
+      take_ctx_q <= due_ctx_o;
+    end
+  end
+
+  assign sack_due_d = (sack_due_q | sack_set | (phase_end ? age_old_q : '0)) & ~sack_clear;
+  assign nak_due_d = (nak_due_q | nak_set) & ~nak_clear;
+  assign building_d = (building_q | (take_q ? ctx_bits_t'(1) << take_ctx_q : '0)) &
+      ~(build_done_i ? write_onehot : '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sack_due_q <= '0;
@@ -173,10 +200,14 @@ module thr_rx_ctx_bits
       guarded_q <= '0;
       recheck_q <= '0;
       count_reset_q <= '0;
+      building_q <= '0;
+      due_pending_q <= '0;
       tick_q <= '1;
     end else begin
-      sack_due_q <= (sack_due_q | sack_set | (phase_end ? age_old_q : '0)) & ~sack_clear;
-      nak_due_q <= (nak_due_q | nak_set) & ~nak_clear;
+      sack_due_q <= sack_due_d;
+      nak_due_q <= nak_due_d;
+      building_q <= building_d;
+      due_pending_q <= (sack_due_d | nak_due_d) & ~building_d;
       age_new_q <= ((phase_end ? '0 : age_new_q) | age_set) & ~age_clear;
       age_old_q <= (phase_end ? age_new_q : age_old_q) & ~age_clear;
       blocked_q <= ((blocked_q | newly_guarded) & ~write_onehot) |
@@ -210,6 +241,9 @@ module thr_rx_ctx_bits
   // checks
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(due_take_pending, due_take_i |-> sack_due_q[due_ctx_o] || nak_due_q[due_ctx_o])
+  `THR_ASSERT(one_build_per_context, due_take_i |-> !building_q[due_ctx_o])
+  `THR_ASSERT(build_done_marked, build_done_i |-> write_valid_i && building_q[write_ctx_i])
+  `THR_ASSERT(due_pending_kept, due_pending_q == ((sack_due_q | nak_due_q) & ~building_q))
   `THR_ASSERT(recheck_take_pending, recheck_take_i |-> recheck_q[recheck_ctx_o])
   `THR_ASSERT(set_apart_from_clear,
               !((sack_set_i || nak_set_i || age_set_i) && (sack_clear_i || nak_clear_i)))

@@ -6,7 +6,7 @@ module thr_rx_ctx_issue
 #(
     parameter  int unsigned STREAM_DEPTH = 8,
     parameter  int unsigned DROP_DEPTH   = 8,
-    parameter  int unsigned CTRL_DEPTH   = 2,
+    parameter  int unsigned CTRL_DEPTH   = 4,
     localparam int unsigned StreamCountW = $clog2(STREAM_DEPTH + 1),
     localparam int unsigned DropCountW   = $clog2(DROP_DEPTH + 1),
     localparam int unsigned CtrlCountW   = $clog2(CTRL_DEPTH + 1)
@@ -50,31 +50,39 @@ module thr_rx_ctx_issue
     // operations leaving the last stage
     input  logic                    data_out_i,
     input  logic                    build_out_i,
+    input  logic                    skip_out_i,
     input  logic                    recheck_out_i,
     output logic                    build_busy_o
 );
 
   localparam int unsigned InflightW = 3;
 
-  logic [InflightW-1:0] data_inflight_q;
-  logic                 build_busy_q;
-  logic                 recheck_busy_q;
-  logic [          1:0] turn_q;
-  logic                 other_turn_q;
-  logic                 data_ok;
-  logic                 build_ok;
-  logic                 recheck_ok;
-  logic                 skip_ok;
-  logic                 other_ok;
+  logic [ InflightW-1:0] data_inflight_q;
+  logic [CtrlCountW-1:0] build_inflight_q;
+  logic                  skip_busy_q;
+  logic                  recheck_busy_q;
+  logic [           1:0] turn_q;
+  logic                  other_turn_q;
+  logic                  data_ok;
+  logic                  ctrl_room;
+  logic                  build_ok;
+  logic                  recheck_ok;
+  logic                  skip_ok;
+  logic                  other_ok;
 
   assign data_ok = data_valid_i &&
       {1'b0, data_inflight_q} + (InflightW + 1)'(stream_count_i) < (InflightW + 1)'(STREAM_DEPTH) &&
       {1'b0, data_inflight_q} + (InflightW + 1)'(drop_count_i) < (InflightW + 1)'(DROP_DEPTH);
-  assign build_ok = due_valid_i && !build_busy_q && ctrl_count_i < CtrlCountW'(CTRL_DEPTH) &&
-      !rnr_valid_i;
+
+  // Every build and stream-skip in flight keeps an entry of the control queue, so the queue
+  // never refuses the item and the pipeline never waits on the transmit side.
+  assign ctrl_room = {1'b0, ctrl_count_i} + {1'b0, build_inflight_q} <
+      (CtrlCountW + 1)'(CTRL_DEPTH);
+  assign build_ok = due_valid_i && ctrl_room && !rnr_valid_i;
   assign recheck_ok = recheck_valid_i && !recheck_busy_q;
-  assign skip_ok = skip_valid_i && !build_busy_q && ctrl_count_i < CtrlCountW'(CTRL_DEPTH) &&
-      !rnr_valid_i && !skip_log_i;
+
+  // One stream-skip at a time, because its log record has a single register.
+  assign skip_ok = skip_valid_i && !skip_busy_q && ctrl_room && !rnr_valid_i && !skip_log_i;
 
   // Data goes first, but a waiting user of another kind gets every other slot, because a burst
   // of one stream leaves only every other cycle free and would starve the control builder.
@@ -82,7 +90,7 @@ module thr_rx_ctx_issue
   // select is too slow for the data grant. A slot is then left empty when a chosen group has
   // emptied in the meantime.
   assign other_ok = req_valid_i || restart_issue_i || skip_ok ||
-      due_likely_i && !build_busy_q && ctrl_count_i < CtrlCountW'(CTRL_DEPTH) && !rnr_valid_i ||
+      due_likely_i && ctrl_room && !rnr_valid_i ||
       recheck_likely_i && !recheck_busy_q;
 
   // A restart takes every slot until its last context is issued. A stream-skip takes the place
@@ -154,14 +162,17 @@ module thr_rx_ctx_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_inflight_q <= '0;
-      build_busy_q <= 1'b0;
+      build_inflight_q <= '0;
+      skip_busy_q <= 1'b0;
       recheck_busy_q <= 1'b0;
       turn_q <= '0;
       other_turn_q <= 1'b0;
     end else begin
       data_inflight_q <= data_inflight_q + InflightW'(grant_data_o) - InflightW'(data_out_i);
-      if (grant_build_o || grant_skip_o) build_busy_q <= 1'b1;
-      else if (build_out_i) build_busy_q <= 1'b0;
+      build_inflight_q <= build_inflight_q + CtrlCountW'(grant_build_o || grant_skip_o) -
+          CtrlCountW'(build_out_i);
+      if (grant_skip_o) skip_busy_q <= 1'b1;
+      else if (skip_out_i) skip_busy_q <= 1'b0;
       if (grant_recheck_o) recheck_busy_q <= 1'b1;
       else if (recheck_out_i) recheck_busy_q <= 1'b0;
       if (grant_data_o) other_turn_q <= other_ok;
@@ -175,7 +186,7 @@ module thr_rx_ctx_issue
     end
   end
 
-  assign build_busy_o = build_busy_q;
+  assign build_busy_o = build_inflight_q != '0;
 
   // checks
   // verilator lint_off SYNCASYNCNET
@@ -184,7 +195,10 @@ module thr_rx_ctx_issue
               {grant_data_o, grant_req_o, grant_build_o, grant_recheck_o, grant_skip_o,
                grant_restart_o}))
   `THR_ASSERT(data_out_counted, data_out_i |-> data_inflight_q != '0)
-  `THR_ASSERT(build_out_owned, build_out_i |-> build_busy_q)
+  `THR_ASSERT(build_out_owned, build_out_i |-> build_inflight_q != '0)
+  `THR_ASSERT(skip_out_owned, skip_out_i |-> skip_busy_q && build_out_i)
+  `THR_ASSERT(ctrl_entries_bound,
+              {1'b0, ctrl_count_i} + {1'b0, build_inflight_q} <= (CtrlCountW + 1)'(CTRL_DEPTH))
   // verilator lint_on SYNCASYNCNET
 
 endmodule
