@@ -202,10 +202,12 @@ Bitmap                       Meaning
 sack_due                     A SACK should be built: after a duplicate, when ``sack_count``
                              reaches ``ack_count``, or from aging
 nak_due                      A NAK should be built
-age_new, age_old             Two-phase aging: an accepted packet sets age_new. Every
-                             ``ack_age``/2 cycles age_old moves into sack_due and age_new
-                             moves into age_old, so a SACK is due between ``ack_age``/2 and
-                             ``ack_age`` cycles after the oldest packet not yet acknowledged
+age_new, age_middle, age_old Aging in phases of ``ack_age``/4 cycles, rounded down and at
+                             least one. An accepted packet sets age_new. At the end of every
+                             phase age_old moves into sack_due, age_middle into age_old and
+                             age_new into age_middle, so a SACK is due between ``ack_age``/2
+                             and 3 x ``ack_age``/4 cycles after the oldest packet not yet
+                             acknowledged
 building                     A build of the context has been granted and has not yet left S4
 blocked                      The context holds back the closure of the tick being judged
 guarded                      E is behind the requirement but the head was refused, so blocked

@@ -65,6 +65,7 @@ module thr_rx_ctx_bits
   ctx_bits_t sack_due_q;
   ctx_bits_t nak_due_q;
   ctx_bits_t age_new_q;
+  ctx_bits_t age_middle_q;
   ctx_bits_t age_old_q;
   ctx_bits_t blocked_q;
   ctx_bits_t guarded_q;
@@ -103,10 +104,14 @@ module thr_rx_ctx_bits
   assign write_sack_due_o   = sack_due_q[write_ctx_i];
   assign write_nak_due_o    = nak_due_q[write_ctx_i];
 
-  // acknowledgment aging in two phases
-  logic [7:0] phase_count_q;
-  logic       phase_end;
+  // acknowledgment aging in quarter phases
+  localparam int unsigned AgeW = $bits(cfg_i.ack_age);
 
+  logic [AgeW-1:0] phase_count_q;
+  logic [AgeW-1:0] phase_length;
+  logic            phase_end;
+
+  assign phase_length = cfg_i.ack_age >> 2;
   assign phase_end = phase_count_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,7 +119,7 @@ module thr_rx_ctx_bits
       phase_count_q <= '0;
     end else begin
       if (phase_end) begin
-        phase_count_q <= (cfg_i.ack_age >> 1) == '0 ? '0 : (cfg_i.ack_age >> 1) - 1'b1;
+        phase_count_q <= phase_length == '0 ? '0 : phase_length - 1'b1;
       end else begin
         phase_count_q <= phase_count_q - 1'b1;
       end
@@ -195,6 +200,7 @@ module thr_rx_ctx_bits
       sack_due_q <= '0;
       nak_due_q <= '0;
       age_new_q <= '0;
+      age_middle_q <= '0;
       age_old_q <= '0;
       blocked_q <= '0;
       guarded_q <= '0;
@@ -209,7 +215,8 @@ module thr_rx_ctx_bits
       building_q <= building_d;
       due_pending_q <= (sack_due_d | nak_due_d) & ~building_d;
       age_new_q <= ((phase_end ? '0 : age_new_q) | age_set) & ~age_clear;
-      age_old_q <= (phase_end ? age_new_q : age_old_q) & ~age_clear;
+      age_middle_q <= (phase_end ? age_new_q : age_middle_q) & ~age_clear;
+      age_old_q <= (phase_end ? age_middle_q : age_old_q) & ~age_clear;
       blocked_q <= ((blocked_q | newly_guarded) & ~write_onehot) |
           (write_blocks ? write_onehot : '0);
       guarded_q <= (guarded_q & ~write_onehot) | (write_guarded ? write_onehot : '0);
