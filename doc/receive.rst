@@ -394,7 +394,8 @@ streamer is empty.
 The contexts register ``rel_tick_i`` - 1 at their input, because it arrives late from the
 reorder buffer and reaches every context bit. The cycle after ``rel_tick_i`` changes, every
 guarded context is marked blocked and queued for a recheck, so a stale bit can only delay a
-release. The summary carries the tick it was judged for, so the extra cycle delays a release by
+release. Rechecks are issued at the scanner's cadence of one every other cycle, several in
+flight, so with nothing else waiting N guarded contexts are rechecked within about 2N cycles. The summary carries the tick it was judged for, so the extra cycle delays a release by
 one cycle and never closes the wrong tick. Each context keeps one
 requirement, that of the record applied last. Because a record is applied only once the judged
 tick has passed the applied one, requirement writes never raise the requirement of a tick that
@@ -544,6 +545,9 @@ rx_recheck_every_core            Every core of two peers guarded by a refused he
                                  per guarded context plus 24 of the change, and the lowest core
                                  of the first peer and the highest core of the second each hold
                                  the tick of their head until that packet is accepted
+rx_recheck_rate                  The same guarded contexts and two changes of ``rel_tick_i``
+                                 with nothing else to issue: each tick is closed within 2 cycles
+                                 per guarded context plus 24 of the change
 ================================ ===============================================================
 
 The scanner is also tested alone (``cocotb_rx_scan``) at 256 entries in groups of 32, 64 in

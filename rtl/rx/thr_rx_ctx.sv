@@ -193,7 +193,6 @@ module thr_rx_ctx
       .data_out_i     (s4_data),
       .build_out_i    (s4_build || s4_skip),
       .skip_out_i     (s4_skip),
-      .recheck_out_i  (r4_valid_q && r4_op_q.kind == OP_EVAL),
       .build_busy_o   (build_busy)
   );
 

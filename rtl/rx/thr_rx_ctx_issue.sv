@@ -51,7 +51,6 @@ module thr_rx_ctx_issue
     input  logic                    data_out_i,
     input  logic                    build_out_i,
     input  logic                    skip_out_i,
-    input  logic                    recheck_out_i,
     output logic                    build_busy_o
 );
 
@@ -60,7 +59,6 @@ module thr_rx_ctx_issue
   logic [ InflightW-1:0] data_inflight_q;
   logic [CtrlCountW-1:0] build_inflight_q;
   logic                  skip_busy_q;
-  logic                  recheck_busy_q;
   logic [           1:0] turn_q;
   logic                  other_turn_q;
   logic                  data_ok;
@@ -79,7 +77,7 @@ module thr_rx_ctx_issue
   assign ctrl_room = {1'b0, ctrl_count_i} + {1'b0, build_inflight_q} <
       (CtrlCountW + 1)'(CTRL_DEPTH);
   assign build_ok = due_valid_i && ctrl_room && !rnr_valid_i;
-  assign recheck_ok = recheck_valid_i && !recheck_busy_q;
+  assign recheck_ok = recheck_valid_i;
 
   // One stream-skip at a time, because its log record has a single register.
   assign skip_ok = skip_valid_i && !skip_busy_q && ctrl_room && !rnr_valid_i && !skip_log_i;
@@ -90,8 +88,7 @@ module thr_rx_ctx_issue
   // select is too slow for the data grant. A slot is then left empty when a chosen group has
   // emptied in the meantime.
   assign other_ok = req_valid_i || restart_issue_i || skip_ok ||
-      due_likely_i && ctrl_room && !rnr_valid_i ||
-      recheck_likely_i && !recheck_busy_q;
+      due_likely_i && ctrl_room && !rnr_valid_i || recheck_likely_i;
 
   // A restart takes every slot until its last context is issued. A stream-skip takes the place
   // of a build, since both push one control item.
@@ -164,7 +161,6 @@ module thr_rx_ctx_issue
       data_inflight_q <= '0;
       build_inflight_q <= '0;
       skip_busy_q <= 1'b0;
-      recheck_busy_q <= 1'b0;
       turn_q <= '0;
       other_turn_q <= 1'b0;
     end else begin
@@ -173,8 +169,6 @@ module thr_rx_ctx_issue
           CtrlCountW'(build_out_i);
       if (grant_skip_o) skip_busy_q <= 1'b1;
       else if (skip_out_i) skip_busy_q <= 1'b0;
-      if (grant_recheck_o) recheck_busy_q <= 1'b1;
-      else if (recheck_out_i) recheck_busy_q <= 1'b0;
       if (grant_data_o) other_turn_q <= other_ok;
       else if (grant_req_o || grant_build_o || grant_recheck_o || grant_skip_o ||
                grant_restart_o) begin

@@ -1133,7 +1133,7 @@ def sack_runs(cycles):
     return runs
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def rx_sack_burst_every_core(dut):
     """One packet on every core of two peers in a burst: each SACK by age leaves within
     ack_age + ACK_FIXED of its packet's accept, and the SACKs that are due together leave at
@@ -1172,7 +1172,7 @@ async def rx_sack_burst_every_core(dut):
     assert not problems, "; ".join(problems)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def rx_sack_steady_fair(dut):
     """Steady random traffic on every core of two peers: every packet is acknowledged within
     ack_age + ACK_FIXED of its accept, and the highest core is not the last of a run of SACKs

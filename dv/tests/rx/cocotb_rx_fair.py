@@ -30,6 +30,8 @@ OTHER_PEER = 6
 # pipeline and its registers, and waits for the events of the other peer's packets in flight.
 RECHECK_CYCLES = 6
 CLOSE_LATENCY = 24
+# rechecks at the scanner's cadence (receive chapter, Status bitmaps)
+RECHECK_RATE_CYCLES = 2
 
 
 def one_event(local, peer, core, seq, emit=EMIT):
@@ -139,15 +141,13 @@ async def stays_open(bench, tick, cycles):
         assert bench.closed_log[-1] != (1, tick), f"tick {tick} closed with a head at or before it"
 
 
-@cocotb.test()
-async def rx_recheck_every_core(dut):
-    """Every core of two peers guarded by a refused head under a requirement: after each change
-    of the release tick the closure is right within the rechecks' bound. The lowest core of the
-    first peer and the highest core of the second each hold one tick on their own."""
+async def guard_every_core(dut, seed):
+    """Every core of the guarded peers holds a refused head under a requirement of one packet,
+    at emit tick 9 but for the lowest core of the first peer (3) and the highest of the last (6)."""
     peers = GUARDED_PEERS + (OTHER_PEER,)
     mask = sum(1 << peer for peer in peers)
-    bench = Bench(dut, random.Random(82), dict(local_ep=LOCAL, epoch=EPOCH, peer_mask=mask,
-                                               sub_mask=mask))
+    bench = Bench(dut, random.Random(seed), dict(local_ep=LOCAL, epoch=EPOCH, peer_mask=mask,
+                                                 sub_mask=mask))
     await bench.start()
     first, last = GUARDED_PEERS[0], GUARDED_PEERS[-1]
     top = NUM_CORES - 1
@@ -166,6 +166,15 @@ async def rx_recheck_every_core(dut):
         bench.refuse_next.append(ADM_ROOM)
         bench.send(one_event(LOCAL, peer, core, 0, emit=emit))
     await bench.drain()
+    return bench, heads
+
+
+@cocotb.test()
+async def rx_recheck_every_core(dut):
+    """Every core of two peers guarded by a refused head under a requirement: after each change
+    of the release tick the closure is right within the rechecks' bound. The lowest core of the
+    first peer and the highest core of the second each hold one tick on their own."""
+    bench, heads = await guard_every_core(dut, 82)
 
     # the other peer streams for a few ticks, so data and builds share the issue slots
     sequence = 0
@@ -192,6 +201,25 @@ async def rx_recheck_every_core(dut):
             got = await closed_within(bench, tick, bound)
             assert got is not None, \
                 f"tick {tick} not closed within {bound} cycles with {guarded} guarded contexts"
+        latencies[tick] = got
+        await bench.drain()
+    dut._log.info("cycles to the closure of each tick from its change %s", latencies)
+
+
+@cocotb.test()
+async def rx_recheck_rate(dut):
+    """With nothing else to issue, the rechecks after a change of the release tick go at the
+    scanner's cadence of one every other cycle, so the closure follows within two cycles per
+    guarded context plus the closure latency."""
+    bench, heads = await guard_every_core(dut, 83)
+    guarded = len(heads)
+    bound = RECHECK_RATE_CYCLES * guarded + CLOSE_LATENCY
+    latencies = {}
+    for tick in (1, 2):
+        bench.rel_tick = bench.cur_tick = tick + 1
+        got = await closed_within(bench, tick, bound)
+        assert got is not None, \
+            f"tick {tick} not closed within {bound} cycles with {guarded} guarded contexts"
         latencies[tick] = got
         await bench.drain()
     dut._log.info("cycles to the closure of each tick from its change %s", latencies)
