@@ -561,6 +561,13 @@ Limitations
 * The SACK count is cleared when the SACK is built, not when it becomes due, so a burst of one
   stream sees a SACK about every ``ack_count`` + 5 packets (13 at ``ack_count`` = 8 in
   ``rx_sack_coalescing``).
+* Builds share the issue slots with data, requirement writes and rechecks. Two-flit data
+  packets at the full link rate take every other slot, and the builds of the SACKs that the age
+  rule makes due then need nearly all the others, so the builds fall behind while the
+  requirement writes of the tick-closes are issued. A data operation that waits in S2 for the
+  streamer before a release holds back the builds behind it too, which happens under loss and
+  with a slow delivery port. In both cases an acknowledgment can come later than the bound that
+  the interface document gives under Receive contexts.
 * The piggyback filter keeps the last (core, sequence) per peer. Repeats that alternate between
   two cores of one peer are not filtered.
 * The offer keeps two contexts per peer. A context that becomes pending while two wait is
