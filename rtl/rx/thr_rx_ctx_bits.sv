@@ -64,9 +64,7 @@ module thr_rx_ctx_bits
   // status bitmaps, one bit per context
   ctx_bits_t sack_due_q;
   ctx_bits_t nak_due_q;
-  ctx_bits_t age_new_q;
-  ctx_bits_t age_middle_q;
-  ctx_bits_t age_old_q;
+  ctx_bits_t age_q[3];
   ctx_bits_t blocked_q;
   ctx_bits_t guarded_q;
   ctx_bits_t recheck_q;
@@ -104,14 +102,14 @@ module thr_rx_ctx_bits
   assign write_sack_due_o   = sack_due_q[write_ctx_i];
   assign write_nak_due_o    = nak_due_q[write_ctx_i];
 
-  // acknowledgment aging in quarter phases
+  // acknowledgment aging in eighth phases
   localparam int unsigned AgeW = $bits(cfg_i.ack_age);
 
   logic [AgeW-1:0] phase_count_q;
   logic [AgeW-1:0] phase_length;
   logic            phase_end;
 
-  assign phase_length = cfg_i.ack_age >> 2;
+  assign phase_length = cfg_i.ack_age >> 3;
   assign phase_end = phase_count_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,7 +188,30 @@ module thr_rx_ctx_bits
     end
   end
 
-  assign sack_due_d = (sack_due_q | sack_set | (phase_end ? age_old_q : '0)) & ~sack_clear;
+  // Each context counts the phase ends since its oldest packet not yet covered, in three
+  // bitmaps as one count: 0 while nothing ages, 1 from the accept, due at the phase end that
+  // finds 5.
+  ctx_bits_t age_idle;
+  ctx_bits_t age_last;
+  ctx_bits_t age_step[3];
+  ctx_bits_t age_held[3];
+  ctx_bits_t age_d[3];
+
+  assign age_idle = ~(age_q[0] | age_q[1] | age_q[2]);
+  assign age_last = age_q[2] & ~age_q[1] & age_q[0];
+  assign age_step[0] = ~age_q[0] & ~age_idle & ~age_last;
+  assign age_step[1] = (age_q[1] ^ age_q[0]) & ~age_last;
+  assign age_step[2] = (age_q[2] ^ (age_q[1] & age_q[0])) & ~age_last;
+
+  for (genvar bit_index = 0; bit_index < 3; bit_index++) begin : g_age
+    assign age_held[bit_index] = phase_end ? age_step[bit_index] : age_q[bit_index];
+  end
+
+  assign age_d[0] = (age_held[0] | (age_set & ~(age_held[1] | age_held[2]))) & ~age_clear;
+  assign age_d[1] = age_held[1] & ~age_clear;
+  assign age_d[2] = age_held[2] & ~age_clear;
+
+  assign sack_due_d = (sack_due_q | sack_set | (phase_end ? age_last : '0)) & ~sack_clear;
   assign nak_due_d = (nak_due_q | nak_set) & ~nak_clear;
   assign building_d = (building_q | (take_q ? ctx_bits_t'(1) << take_ctx_q : '0)) &
       ~(build_done_i ? write_onehot : '0);
@@ -199,9 +220,7 @@ module thr_rx_ctx_bits
     if (!rst_ni) begin
       sack_due_q <= '0;
       nak_due_q <= '0;
-      age_new_q <= '0;
-      age_middle_q <= '0;
-      age_old_q <= '0;
+      age_q <= '{default: '0};
       blocked_q <= '0;
       guarded_q <= '0;
       recheck_q <= '0;
@@ -214,9 +233,7 @@ module thr_rx_ctx_bits
       nak_due_q <= nak_due_d;
       building_q <= building_d;
       due_pending_q <= (sack_due_d | nak_due_d) & ~building_d;
-      age_new_q <= ((phase_end ? '0 : age_new_q) | age_set) & ~age_clear;
-      age_middle_q <= (phase_end ? age_new_q : age_middle_q) & ~age_clear;
-      age_old_q <= (phase_end ? age_middle_q : age_old_q) & ~age_clear;
+      age_q <= age_d;
       blocked_q <= ((blocked_q | newly_guarded) & ~write_onehot) |
           (write_blocks ? write_onehot : '0);
       guarded_q <= (guarded_q & ~write_onehot) | (write_guarded ? write_onehot : '0);
@@ -250,6 +267,7 @@ module thr_rx_ctx_bits
   `THR_ASSERT(due_take_pending, due_take_i |-> sack_due_q[due_ctx_o] || nak_due_q[due_ctx_o])
   `THR_ASSERT(one_build_per_context, due_take_i |-> !building_q[due_ctx_o])
   `THR_ASSERT(build_done_marked, build_done_i |-> write_valid_i && building_q[write_ctx_i])
+  `THR_ASSERT(age_count_bound, (age_q[2] & age_q[1]) == '0)
   `THR_ASSERT(due_pending_kept, due_pending_q == ((sack_due_q | nak_due_q) & ~building_q))
   `THR_ASSERT(recheck_take_pending, recheck_take_i |-> recheck_q[recheck_ctx_o])
   `THR_ASSERT(set_apart_from_clear,

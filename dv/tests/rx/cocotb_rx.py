@@ -712,7 +712,11 @@ async def rx_context_ecc(dut):
 async def rx_context_ecc_injection(dut):
     """ECC_INJECT on the context RAM flips one or two bits of the next write, once per arming."""
     mem_rx_ctx = 6
-    bench = Bench(dut, random.Random(29), CFG)
+    # A word written with the flip is read back corrected only if no operation of the same
+    # context follows the write at once, because that one takes the word by forwarding and
+    # writes it clean. With ACK_AGE 0 each packet's SACK is built a few cycles after it, never
+    # next to it, so every flipped word is read.
+    bench = Bench(dut, random.Random(29), dict(CFG, ack_age=0))
     bench.cur_tick = 90
     await bench.start()
     ctx = 5 * NUM_CORES + 2

@@ -25,6 +25,9 @@ PKT_RS_REQ, PKT_RS_ACK, PKT_RS_CONF, PKT_SKIP, PKT_SKIP_ACK = range(7, 12)
 ACK_CUM, ACK_SACK, ACK_NAK, ACK_SKIP = 0, 1, 2, 3
 RS_TYPES = (PKT_RS_REQ, PKT_RS_ACK, PKT_RS_CONF)
 DEFAULT_EPOCH = 2
+# cycles after the last context of a restart in which an item built before it can leave the
+# control queue
+RESTART_ITEM_CYCLES = 40
 ADM_OK, ADM_ROOM, ADM_WINDOW = 0, 1, 2
 
 ERR = {
@@ -202,6 +205,9 @@ class Context:
         self.received = set()
         self.lost = False
         self.states = {self.key()}
+        # states of the run before a restart, with the last cycle an item built from them leaves
+        self.old_states = set()
+        self.old_until = -1
 
     def key(self):
         return self.expected, self.bitmap()
@@ -499,8 +505,15 @@ class Bench:
             dut.restart_valid_i.value = 1
             dut.restart_peer_i.value = self.restart_req
             if int(dut.restart_ready_o.value):
+                # Items built before the restart reached a context can still leave the control
+                # queue after it. At the top level the pair epoch has changed by then, and the
+                # control generator drops them.
                 for core in range(NUM_CORES):
-                    self.contexts[(self.restart_req, core)] = Context()
+                    old = self.contexts.get((self.restart_req, core))
+                    fresh = Context()
+                    fresh.old_states = old.states if old else set()
+                    fresh.old_until = self.cycle + NUM_CORES + RESTART_ITEM_CYCLES
+                    self.contexts[(self.restart_req, core)] = fresh
                 self.restart_req = None
         else:
             dut.restart_valid_i.value = 0
@@ -754,13 +767,14 @@ class Bench:
             return
         assert item["pause"] == 0 and item["release_tick"] == 0
         ctx = self.ctx(peer, core)
+        states = ctx.states | (ctx.old_states if self.cycle <= ctx.old_until else set())
         if item["ptype"] == PKT_SACK:
             key = (item["seq"], item["bitmap"])
-            assert key in ctx.states, f"SACK {item} matches no state of the context"
+            assert key in states, f"SACK {item} matches no state of the context"
         else:
             assert item["ptype"] == PKT_NAK, item
             ok = False
-            for expected, bits in ctx.states:
+            for expected, bits in states:
                 if expected == item["seq"]:
                     top = bits.bit_length() - 1 if bits else 0
                     if item["bitmap"] == ((~bits) & ((1 << top) - 1) if bits else 0):

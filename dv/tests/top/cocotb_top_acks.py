@@ -415,12 +415,12 @@ async def ack_latency(dut, name, rate, cycles, seed, layout=False):
     await env.drain()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_ack_latency_per_core(dut):
     await ack_latency(dut, "per_core", 0.2, 4000, seed=201)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_ack_latency_heavy(dut):
     await ack_latency(dut, "heavy", 0.4, 4000, seed=202)
 
@@ -531,11 +531,11 @@ async def release_steady(dut, name, rate, cycles, seed):
     await env.drain()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_release_steady_load(dut):
     await release_steady(dut, "release_steady_load", 0.4, 18000, seed=203)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_ack_latency_per_core_layout(dut):
     await ack_latency(dut, "per_core_layout", 0.2, 4000, seed=204, layout=True)
