@@ -660,26 +660,26 @@ changes the packet is classed, in this order:
 A context sends a SACK (cumulative E and bitmap R) after ``ACK_COUNT``
 packets accepted since its last SACK or since a data packet last carried
 its whole state (see below), or by age, whichever is first. The age is
-kept in phases of ``ACK_AGE`` / 4 cycles, rounded down and at least one.
-A SACK is due by age at the end of the second phase after the one in
+kept in phases of ``ACK_AGE`` / 8 cycles, rounded down and at least one.
+A SACK is due by age at the end of the fourth phase after the one in
 which the oldest packet not covered by an acknowledgment since was
-accepted, that is, ``ACK_AGE`` / 2 to 3 x ``ACK_AGE`` / 4 cycles after it.
+accepted, that is, ``ACK_AGE`` / 2 to 5 x ``ACK_AGE`` / 8 cycles after it.
 A new ``ACK_AGE`` applies from the end of the phase in progress. An
 ``ACK_COUNT`` or ``ACK_AGE`` of 0 makes a SACK due for every packet
 accepted.
 
-The last quarter of ``ACK_AGE`` is left for building the SACKs that
-became due together. Every accepted packet is covered by an
-acknowledgment whose first flit is sent on the link within
-``ACK_AGE`` + 80 cycles of the packet's last flit at the router port.
-This holds on a link without loss while the data packets that arrive are
-of three flits or more, the delivery port takes the events as fast as
-they arrive, and the block's control packets are not held back by its own
-data packets or by missing credits. Outside these conditions a SACK can
-come later, because its build shares the issue slots of the receive
-contexts with the data packets and the requirement writes of tick-closes,
-and waits while the events of accepted packets are handed to the reorder
-buffer before a release.
+The rest of ``ACK_AGE`` is left for building the SACKs that became due
+together. Every accepted packet is covered by an acknowledgment whose
+first flit is sent on the link within ``ACK_AGE`` + 64 cycles of the
+packet's last flit at the router port. This holds on a link without loss
+while data packets arrive at no more than one per three cycles, the
+delivery port takes the events as fast as they arrive, and the block's
+control packets are not held back by its own data packets or by missing
+credits. Outside these conditions a SACK can come later, because its
+build shares the issue slots of the receive contexts with the data
+packets and the requirement writes of tick-closes, and waits while the
+events of accepted packets are handed to the reorder buffer before a
+release.
 
 The acknowledgment of a context is pending from the first packet it
 accepts after a data packet last carried it, or after reset or a restart

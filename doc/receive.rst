@@ -202,12 +202,11 @@ Bitmap                       Meaning
 sack_due                     A SACK should be built: after a duplicate, when ``sack_count``
                              reaches ``ack_count``, or from aging
 nak_due                      A NAK should be built
-age_new, age_middle, age_old Aging in phases of ``ack_age``/4 cycles, rounded down and at
-                             least one. An accepted packet sets age_new. At the end of every
-                             phase age_old moves into sack_due, age_middle into age_old and
-                             age_new into age_middle, so a SACK is due between ``ack_age``/2
-                             and 3 x ``ack_age``/4 cycles after the oldest packet not yet
-                             acknowledged
+age (three bitmaps)          A count per context of the ends of phases of ``ack_age``/8
+                             cycles (rounded down, at least one) since its oldest packet not
+                             yet acknowledged: 0 while nothing ages, 1 from the accept, and
+                             the phase end that finds 5 makes a SACK due, between ``ack_age``/2
+                             and 5 x ``ack_age``/8 cycles after that packet
 building                     A build of the context has been granted and has not yet left S4
 blocked                      The context holds back the closure of the tick being judged
 guarded                      E is behind the requirement but the head was refused, so blocked
@@ -622,7 +621,8 @@ Limitations
   requirement writes of the tick-closes are issued. A data operation that waits in S2 for the
   streamer before a release holds back the builds behind it too, which happens under loss and
   with a slow delivery port. In both cases an acknowledgment can come later than the bound that
-  the interface document gives under Receive contexts.
+  the interface specification gives under Receive contexts (221 cycles in
+  ``test_release_steady_load`` with the delivery port ready in 60% of cycles).
 * The piggyback filter keeps the last (core, sequence) per peer. Repeats that alternate between
   two cores of one peer are not filtered.
 * The offer keeps two contexts per peer. A context that becomes pending while two wait is

@@ -725,10 +725,11 @@ of every data packet, and every SACK, NAK and piggybacked acknowledgment that le
 is covered by a cumulative value after its sequence or by its bit in a SACK bitmap. Its latency
 runs from its last flit to the first acknowledgment that covers it. After the offers the case
 waits, for at most 2,000 cycles, until b has sent every copy, every packet is covered and none
-has come in for 160 cycles. Every context of both senders must have carried traffic and received a SACK, every
-packet must be covered, and the largest latency of each context must be at most ``ACK_AGE`` +
-32 cycles. The specification bounds the acknowledgment by ``ACK_AGE`` and does not give the
-share of the pipeline, so the 32 cycles are an allowance of the testbench. The results give the
+has come in for 192 cycles. Every context of both senders must have carried traffic and
+received a SACK, every packet must be covered, and the largest latency of each context must be
+at most ``ACK_AGE`` + 64 cycles, the bound of the interface specification (Receive contexts).
+Both latency loads lie within its conditions, at most 0.32 data packets per cycle. The results
+give the
 packets, the SACKs and the largest latency of every context, and the first cycle at which a
 latency passed the bound.
 
@@ -743,9 +744,22 @@ the tick, one of up to 8 flits per stream. That gives 1,052 cycles, and 64 cycle
 for the tick-close and the two pipelines. ``STAT[20]``, ``STAT[23]`` and ``STAT[34]`` of a must
 read zero, PEER_FAIL must be clear, the log must hold no PEER_TIMEOUT record and no bin may
 carry the error flag. Every case ends with a drain in which the scoreboard checks that every
-event is delivered once in its bin.
+event is delivered once in its bin. The release case runs outside the conditions of the
+acknowledgment bound, because the delivery port is slow, so its results give the latencies
+without a check.
 
-All four cases are expected failures (README, Known issues).
+Figures on the RTL of this landing (``make test``), largest latency over the contexts of each
+sender, b and the model sender:
+
+================================ =============== ==============================================
+Test                             Largest latency Other figures
+================================ =============== ==============================================
+test_ack_latency_per_core        127 / 135       824 SACKs for 939 packets
+test_ack_latency_heavy           171 / 142       963 SACKs for 1,292 packets
+test_release_steady_load         221 / 182       release at most 430 cycles after the pulse of
+                                                 the bin's tick, mean 272
+test_ack_latency_per_core_layout 106 / 110       328 SACKs for 408 packets
+================================ =============== ==============================================
 
 Resync tests
 ~~~~~~~~~~~~
@@ -1996,10 +2010,10 @@ On a machine with 8 cores or more, ``make test`` starts first with six workers, 
 full-size top-level build and the top-level tests that wait for it are the longest chain. Lint,
 elaboration and the proofs (three tasks at a time, ``FORMAL_JOBS``) run beside it, then ``make
 test-team`` (two workers) and ``make mutants`` (two at a time) start beside the rest of the test
-run, and ``make coverage-report`` follows the test run. On a smaller machine
-the steps run one after another, with as many workers as cores, and the team simulator runs
-``TEAM_SUBSET`` (the unit directories and the two layout-size top-level tests) instead of the
-whole suite.
+run, and ``make coverage-report`` follows the test run. On a smaller machine lint,
+elaboration, the proofs, the test run and the coverage report run one after another, with as
+many workers or proof tasks as cores, and neither the mutants nor the team simulator are run,
+because with them a two-core run passed the 120-minute limit of CI.
 
 On Verilator the long test modules (the basic, corner and model-case modules of the top level
 at both sizes, and the send, resync, receive-path, reorder and receive-context units) run as

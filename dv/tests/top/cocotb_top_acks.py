@@ -25,9 +25,8 @@ from cocotb_top_corner import write_results
 from cocotb_top_fail import CAUSE_PEER_TIMEOUT, INT_PEER_FAIL, read_log
 
 ACK_AGE = 128
-# the specification bounds the acknowledgment by ACK_AGE and gives no figure for the share of
-# the pipeline, so this is an allowance of the testbench
-ACK_FIXED = 32
+# interface specification, receive contexts: covered within ACK_AGE + 64 cycles of the last flit
+ACK_FIXED = 64
 ACK_BOUND = ACK_AGE + ACK_FIXED
 
 EP_MODEL = 14

@@ -47,10 +47,12 @@ system and Python packages and runs `make lint`, `make elab`,
 workers, because its full-size build and the top-level tests after it are
 the longest chain, and lint, elaboration and the proofs run beside it; the
 team simulator (two workers) and the mutants (two at a time) follow beside
-the rest of it. With fewer cores the steps run one after another and the
-team simulator runs only the unit directories and the two layout-size
-top-level tests (`TEAM_SUBSET` in the Makefile), not the full-size top
-level. On Verilator the long test modules run as one pytest item a
+the rest of it. With fewer cores lint, elaboration, the proofs, `make
+test` and the coverage report run one after another, and the mutants and
+the team simulator are not run, because with them a two-core run passed
+the 120-minute limit (Known issues, CI time). `make test-team
+TEAM_TESTS='$(TEAM_SUBSET)'` runs the team simulator on the unit
+directories and the two layout-size top-level tests alone. On Verilator the long test modules run as one pytest item a
 cocotb test (`split_tests` in `dv/common/runner.py`), so that the workers
 share them out; the team simulator compiles for every item, so there a
 module stays one item. The per-cycle code of the Verilator models is
@@ -177,8 +179,10 @@ test.
 | Event ports held by owed tick-closes, idle port with its input register empty | not ready from six pending markers (Ingress) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
 | Release of bin t + 1 once the packets and tick-close that tick t needs have arrived, every packet of tick t + 1 from a lost for 1,200 cycles (`test_tick_not_held_by_later_close`) | within 200 cycles (the test's bound, see Known issues) | 8,944 cycles, 20 cycles after the lost packets arrived (Verilator, RTL of 0e3af3a and 4c60cef) | `make test` (top, reasoned) |
-| Acknowledgment latency per receive context, full size, b and a model sender at 0.2 events per cycle each to a, pulses 250 to 400 cycles apart (`test_ack_latency_per_core`) | none set beyond `ACK_AGE` (the case allows `ACK_AGE` + 32, 160 cycles) | not met on c98ecd5: 149 and 147 cycles for core 0, rising with the core number to 1,838 and 708 for core 31 (Verilator; see Known issues) | `make test` (top, acks) |
-| Release under 0.4 events per cycle from each of two senders to a, delivery port ready in 60% of cycles (`test_release_steady_load`) | none set (the case's bound is 1,116 cycles from the pulse of the bin's tick) | not met on c98ecd5: up to 3,993 cycles, mean 557 (Verilator; see Known issues) | `make test` (top, acks) |
+| Acknowledgment latency per receive context, full size, b and a model sender at 0.2 events per cycle each to a, pulses 250 to 400 cycles apart, last flit in to the first acknowledgment that covers the packet (`test_ack_latency_per_core`) | `ACK_AGE` + 64 cycles (192) | 127 / 135 cycles at worst over the 64 contexts (b / model sender), 824 SACKs for 939 packets; on c98ecd5 1,838 cycles for core 31 of b (Verilator) | `make test` (top, acks) |
+| The same at 0.4 events per cycle each (`test_ack_latency_heavy`) | `ACK_AGE` + 64 cycles (192) | 171 / 142 cycles, 963 SACKs for 1,292 packets; on c98ecd5 3,859 cycles (Verilator) | `make test` (top, acks) |
+| The same at layout size, 8 cores (`test_ack_latency_per_core_layout`) | `ACK_AGE` + 64 cycles (192) | 106 / 110 cycles; on c98ecd5 186 / 220 (Verilator) | `make test` (top, acks) |
+| Release under 0.4 events per cycle from each of two senders to a, delivery port ready in 60% of cycles (`test_release_steady_load`) | none set (the case's bound is 1,116 cycles from the pulse of the bin's tick) | at most 430 cycles, mean 272, no refusal, late event or peer failure; on c98ecd5 up to 3,993 cycles (Verilator) | `make test` (top, acks) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | none set (the case's own bound is 267 cycles) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing (cb995d8): -40 ps in one endpoint of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q[5]`), layout size met with +136.4 ps; on the merge a2e9881 of this round both sizes met, +13.6 ps / +155.9 ps; on 877ec5e -118 ps in 58 endpoints of the assembler's store; on 5eea391 full size -117 ps in 7 endpoints of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`); on 0e3af3a +32.2 ps / +159.2 ps | `make synth` |
@@ -199,22 +203,6 @@ test.
 
 ## Known issues
 
-- The SACKs of the receive contexts fall behind the acknowledgments that
-  the rules make due, and the highest contexts of a scanner group wait
-  longest. Four unit cases are expected failures on the RTL of cb995d8
-  (`make test`, rx). One SACK or NAK build is in flight at a time, so a
-  backlog leaves at one SACK per six cycles, and the scanner offers the
-  lowest set bit of its chosen group. In `rx_sack_burst_every_core` the
-  16 SACKs of one packet per core leave in 90 cycles, and the last 8
-  (peer 6) leave 169 to 183 cycles after their accept against `ACK_AGE`
-  + 32 = 160. At the full size the 64 SACKs take 378 cycles and the last
-  one leaves 376 cycles after its accept. In `rx_sack_steady_fair` the
-  longest waits of seven of the eight cores of peer 6 are 164 to 176
-  cycles, and 53 of 54 runs of SACKs end with their highest context. The
-  scanner alone never takes the top entry of group 0 while the others
-  are pending again after each take (`scan_starved_high_entry`, 768
-  takes at 256 entries), and with random sets an entry waits up to 1,674
-  takes against 256 (`scan_random_bounded_wait`).
 - Three cases of the top-level rules (`test_top_rules`, verification
   chapter, Rules checked at the ports) are expected failures: the two
   below and `test_holdback_at_ports` (Concentrator holdback, below). The
@@ -236,21 +224,6 @@ test.
     the ports. The cause was read from the figures and not traced.
     The figure is missed at the lower loads as well (Concentrator
     holdback, below).
-- The four acknowledgment cases (`test_top_acks` and
-  `test_top_acks_layout`, verification chapter, Acknowledgment latency and
-  release) are expected failures. One SACK or NAK build is in flight at a
-  time (receive chapter), so about one SACK per six cycles leaves a, the
-  contexts age in common phases, and the due scanner serves a backlog from
-  core 0 upward. With b and the model sender at 0.2 events per cycle each,
-  a sends 654 SACKs in 4,148 cycles, and the largest latency is 149 and 147
-  cycles for core 0 of the two senders and grows with the core number to
-  1,838 and 708 cycles for core 31, against the case's 160. At 0.4 events
-  per cycle core 31 waits up to 3,859 and 930 cycles, and at the layout
-  size core 7 waits 186 and 220 cycles. In the release case core 31 of b
-  gets 7 SACKs in 18,000 cycles against 79 for core 0, waits of up to
-  9,140 cycles are seen, and bins are released up to 3,993 cycles after
-  the pulse of their tick, against the case's 1,116. No packet was refused
-  for room and no peer failed within that run.
 - `test_rob_overload_rnr` (drain after an overload without loss) stays an
   expected failure: its traffic lies beyond the sizing rule of the reorder
   buffer (interface specification, Reorder buffer and release). About 525
@@ -447,21 +420,17 @@ test.
   data packet lost on the link loses the acknowledgment it carried, and
   the sender's timeout recovers it. The receive data grant can leave an
   issue slot empty when the chosen scanner group has emptied.
-- Receive scan fairness: `rx_rnr_every_peer_served` (receive unit) is an
-  expected failure. The scans of the receive contexts offer the lowest
-  due entry of the chosen group, so with eight peers of one group kept due
-  for RNR and the control port ready in a tenth of the cycles, peer 7
-  waits up to 101 RNRs to the other peers (1,117 cycles) against the
-  test's bound of 13, and gets 13 RNRs in the run against 100 for peer 0
-  (Verilator, RTL of 031256d). `rx_recheck_every_core` passes there,
-  because the rechecks of one tick change form a batch that is served
-  whole in any order. Its figures fit one recheck every sixth cycle even
-  with nothing else to issue: the closure comes 103 cycles after the
-  release tick changes with 16 guarded contexts at layout size, and 391
-  cycles with 64 in a run of the same module at full size, which is not
-  in the suite. An overload that leaves many contexts with
-  a refused head under a requirement therefore delays every release by
-  about 6 cycles per such context, which no top-level test measures.
+- The acknowledgment bound of the receive contexts (`ACK_AGE` + 64
+  cycles, interface specification, Receive contexts) holds only while
+  data packets arrive at one per three cycles or fewer, the delivery port
+  keeps up and nothing is lost. SACK builds share the issue slots of the
+  contexts with data, requirement writes and rechecks, and wait behind a
+  data operation held in S2 for the streamer before a release. With the
+  delivery port of a ready in 60% of cycles `test_release_steady_load`
+  sees 221 cycles, and a run of three-flit packets with 1% loss in a
+  throwaway bench saw 398 cycles at `ACK_AGE` 128 (quarter-phase aging,
+  not rerun). Two-flit packets at the full link rate leave the builds
+  too few slots beside the requirement writes of tick-closes.
 - Ingress: the event ports are held while six or more markers are owed,
   as the interface specification gives, for as long as the read side
   keeps the queue full (`hold_for_owed_markers`).
