@@ -661,25 +661,26 @@ netlist after floorplan, as a trial of the hook, was proved in 280 s. With
 the unit proofs of ``make equiv`` this ties the routed netlist to the RTL
 for every unit proved, and so not yet for the send side.
 
-``make equiv`` on the layout-size netlist of cb995d8 proved all ten checks,
-one after another, in 1,269 s of wall time beside a layout run and the
+``make equiv`` on the layout-size netlist of 6ae8014 proved all ten checks,
+one after another, in 1,193 s of wall time beside a layout run and the
 tests (load average 10 to 20). The netlist is the one that the layout run
-of cb995d8 below was given (the same file, byte for byte).
+of 6ae8014 below was given (the same file, byte for byte). The column of
+cb995d8 is the run of the previous landing.
 
-========== ======== ========
-Module     cb995d8  Wall (s)
-========== ======== ========
-send       proved   361
-assembler  proved   175
-rx         proved   324
-reorder    proved   195
-tx         proved   60
-ingress    proved   55
-regs       proved   50
-mcast      proved   28
-resync     proved   12
-top level  proved   9
-========== ======== ========
+========== ======== ======== ========
+Module     6ae8014  Wall (s) cb995d8
+========== ======== ======== ========
+send       proved   540      proved
+assembler  proved   292      proved
+rx         proved   118      proved
+reorder    proved   139      proved
+tx         proved   42       proved
+ingress    proved   26       proved
+regs       proved   18       proved
+mcast      proved   9        proved
+resync     proved   5        proved
+top level  proved   4        proved
+========== ======== ======== ========
 
 The send check that ended without an answer on 2570ff5 was proved on
 877ec5e in 827 s and on cb995d8 in 361 s.

@@ -135,6 +135,13 @@ async def closed_within(bench, tick, cycles):
     return None
 
 
+async def closed_in_bound(bench, tick, bound, guarded):
+    got = await closed_within(bench, tick, bound)
+    assert got is not None, \
+        f"tick {tick} not closed within {bound} cycles with {guarded} guarded contexts"
+    return got
+
+
 async def stays_open(bench, tick, cycles):
     for _ in range(cycles):
         await bench.step()
@@ -198,9 +205,7 @@ async def rx_recheck_every_core(dut):
             assert got is not None, f"tick {tick} not closed once {holders} were accepted"
             got = ("after the acceptance", got)
         else:
-            got = await closed_within(bench, tick, bound)
-            assert got is not None, \
-                f"tick {tick} not closed within {bound} cycles with {guarded} guarded contexts"
+            got = await closed_in_bound(bench, tick, bound, guarded)
         latencies[tick] = got
         await bench.drain()
     dut._log.info("cycles to the closure of each tick from its change %s", latencies)
@@ -217,9 +222,6 @@ async def rx_recheck_rate(dut):
     latencies = {}
     for tick in (1, 2):
         bench.rel_tick = bench.cur_tick = tick + 1
-        got = await closed_within(bench, tick, bound)
-        assert got is not None, \
-            f"tick {tick} not closed within {bound} cycles with {guarded} guarded contexts"
-        latencies[tick] = got
+        latencies[tick] = await closed_in_bound(bench, tick, bound, guarded)
         await bench.drain()
     dut._log.info("cycles to the closure of each tick from its change %s", latencies)

@@ -185,9 +185,9 @@ test.
 | Release under 0.4 events per cycle from each of two senders to a, delivery port ready in 60% of cycles (`test_release_steady_load`) | none set (the case's bound is 1,116 cycles from the pulse of the bin's tick) | at most 430 cycles, mean 272, no refusal, late event or peer failure; on c98ecd5 up to 3,993 cycles (Verilator) | `make test` (top, acks) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | none set (the case's own bound is 267 cycles) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing (cb995d8): -40 ps in one endpoint of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q[5]`), layout size met with +136.4 ps; on the merge a2e9881 of this round both sizes met, +13.6 ps / +155.9 ps; on 877ec5e -118 ps in 58 endpoints of the assembler's store; on 5eea391 full size -117 ps in 7 endpoints of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`); on 0e3af3a +32.2 ps / +159.2 ps | `make synth` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing (6ae8014): -151 ps in 16 endpoints of `u_rx` (release tick of `u_reorder` to the context RAM's write data, see Known issues) and -21 ps in 4 of `u_tx`, layout size met with +136.4 ps; on cb995d8 -40 ps in one endpoint of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q[5]`) and +136.4 ps; on the merge a2e9881 of this round both sizes met, +13.6 ps / +155.9 ps; on 877ec5e -118 ps in 58 endpoints of the assembler's store; on 5eea391 full size -117 ps in 7 endpoints of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`); on 0e3af3a +32.2 ps / +159.2 ps | `make synth` |
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of this landing (cb995d8, minimum port delays 30 ps, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +428.1 / +1,220.6 ps and hold +48.4 / +19.1 ps at the WC / BC corners on extracted wires, 152,459 um2 and 42.5% utilization, GDS merged; on 0e3af3a (50 ps port delays) setup +542.3 / +1,264.6 ps, hold +42.5 / +21.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of this landing (cb995d8): all nine units and the top proved, 1,269 s in turn (send 361 s); on 2570ff5 send ended without an answer after 3,610 s | `make equiv` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of this landing (6ae8014): all nine units and the top proved, 1,193 s in turn (send 540 s); cb995d8 proved in 1,269 s; on 2570ff5 send ended without an answer after 3,610 s | `make equiv` |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of cb995d8 in 107 s, one flat job with the 70 macros compared at their pins; with `make equiv` on the same netlist this ties the routed netlist to the RTL of this landing; earlier runs: 0e3af3a (2125dbc) 95 s, 91763ae 63 s, 2570ff5 290 s | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | passes on the routed netlist of cb995d8 in instance a with the RTL in b: the reset case (every control output known from X through reset, 54 s) and the event case (16 events delivered at each endpoint in tick 1001, 6.98 us simulated in 19.5 minutes, 6.7 GB); synthesized netlist of 2570ff5 in both instances passed the same; `make gate` not run on the netlist of cb995d8 | `make gate-route`, `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.4 minutes (`.ci/run` of cb995d8, 8 cores, two at a time); 19.1 minutes on 2 cores (CI run of 2570ff5) | `make mutants` |
@@ -296,22 +296,26 @@ test.
   bound of 267 cycles from the tick pulse to the first tick-close, with
   283 to 529 measured (results table). The specification sets no bound on
   that latency.
-- Timing: on the RTL of this landing (cb995d8) `make synth` misses the
-  clock at full size by -40 ps in one endpoint of `u_rx` (`init_done_q`,
-  the register of the init sweep's end, to `u_data.hdr_ptr_q[5]`), and
-  meets it at layout size with +136.4 ps. This is the second attempt at
-  the full-size clock in this round of fixes, and its best figure is the
-  merge a2e9881, which met both sizes (+13.6 ps full, on the same `u_rx`
-  endpoint, and +155.9 ps layout). The send-context issue path that missed
+- Timing: on the RTL of this landing (6ae8014) `make synth` misses the
+  clock at full size by -151 ps in 16 endpoints of `u_rx` and -21 ps in 4
+  of `u_tx`, and meets it at layout size with +136.4 ps. The `u_rx`
+  endpoints are the write data of the 16 context RAM macros: the path
+  runs from the release tick of `u_reorder` through the admission answer
+  and the word select of S4, and ends in one NOR2x1 that drives the same
+  data bit of all 16 macros (584 ps, 1,206 ps slew), which synthesis left
+  unbuffered. The `u_tx` ones run from the tick-close builder's endpoint
+  pick to its buffer epochs. The full-size clock had its two attempts in
+  the last round of fixes: there cb995d8 missed by -40 ps in one endpoint
+  of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q[5]`), and the best figure
+  is the merge a2e9881, which met both sizes (+13.6 ps full, +155.9 ps
+  layout). The send-context issue path that missed
   by -14 to -264 ps before now computes the issue order in one level of
   picks (548facf, +135.3 ps for `u_send` in its own run), and the transmit
   unit's restart lookups are one-hot with the resend timers loaded a cycle
   after the grant (b1d9a3b, +175.5 ps full, +379.8 ps layout). In one run
-  of this round (877ec5e) the assembler's store missed by -118 ps in 58
+  of that round (877ec5e) the assembler's store missed by -118 ps in 58
   endpoints (`u_store.open_q` to `u_store.count_q`) without a change on
-  that path, and met again on cb995d8. The `u_rx` endpoint has a register
-  of reset-like fan-out in front of it; registering a local copy of
-  `init_done_q` in `u_rx` was not tried.
+  that path, and met again on cb995d8.
   On 0e3af3a the full size met the clock by only 32.2 ps
   (`u_send/u_ctx.s1_q`, the issue of the send contexts). `make synth` met the clock
   at both sizes on 5b9ef85, whose
@@ -662,10 +666,15 @@ test.
   for 282 items (280 passed, 2 long runs skipped), `make mutants` 10.4
   minutes beside it, and the team simulator's 133 items 2,264 s beside
   it. The run of 2c97abe, with 258 items and no other work, took 2,743 s.
-  The two-core run was not measured again: the last one, of 2570ff5,
-  passed in 81.8 minutes against the 120-minute limit, and the test time
-  has grown since by the restart and rules cases (about 1,900 s of
-  items), so the two-core margin is not shown.
+  A two-core run of `.ci/run` on a fresh clone of 031256d (the RTL of
+  cb995d8), pinned to two cores of the shared machine while other work
+  ran on the rest, took 8,735 s: 569 s for lint, elaboration and the
+  proofs, 5,940 s for `make test` (282 items, 11,827 s of item time),
+  1,154 s for the mutants and 1,072 s for the team simulator's subset,
+  past the 120-minute limit. CI on fewer than eight cores therefore no
+  longer runs the mutants and the team simulator; that path took 6,509 s
+  in the same run, so its margin under the limit is small, and this
+  landing adds about 360 s of items. It was not measured again.
 - CI time, known costs left: every top-level test starts with the
   bring-up of the pair, 5,519 cycles at full size, which is more than
   half of a short test. At the start of `make test` on 8 cores each of
