@@ -52,8 +52,8 @@ test` and the coverage report run one after another, and the mutants and
 the team simulator are not run, because with them a two-core run passed
 the 120-minute limit (Known issues, CI time). `make test-team
 TEAM_TESTS='$(TEAM_SUBSET)'` runs the team simulator on the unit
-directories and the two layout-size top-level tests alone. On Verilator the long test modules run as one pytest item a
-cocotb test (`split_tests` in `dv/common/runner.py`), so that the workers
+directories and the two layout-size top-level tests alone. On Verilator
+the long test modules run as one pytest item a cocotb test (`split_tests` in `dv/common/runner.py`), so that the workers
 share them out; the team simulator compiles for every item, so there a
 module stays one item. The per-cycle code of the Verilator models is
 compiled at `-O2` instead of Verilator's `-Os` (`THR_OPT_FAST` sets
