@@ -1264,6 +1264,43 @@ slew, capacitance and fan-out have no violation. Against the run of 91763ae
 the BC hold slack rose from +1.2 ps to +21.2 ps, with 13,925 hold buffers
 after the clock tree against 13,231.
 
+Run of 6ae8014
+~~~~~~~~~~~~~~
+
+The RTL of 6ae8014, which changes the receive contexts (a fair scanner,
+builds and rechecks at the scanner's cadence, a four-entry control queue
+and SACK aging in eighth phases), was laid out as a new run with the same
+settings as cb995d8 below; no step was done by hand and no ECO was made.
+``make pnr`` synthesized the layout build to 629,612 cells, 121,613
+registers and 143,593 um2, the netlist that ``make equiv`` proved equal
+to the RTL (see Equivalence). The machine ran the test suite, the
+equivalence checks and CI beside the flow, at a load average of 10 to 20.
+Global placement took 9.2 minutes (5.6 GB at most), the clock tree 7.7
+(6.2 GB, 16,358 hold buffers) and global route 4.6 (6.8 GB, 6,434 hold
+buffers), and the worst setup slack after global route was +442.9 ps.
+Detailed route took 4.7 minutes (9.2 GB at most): the router left 68,583
+violations after its first round and none from the eleventh on, with
+5.93 m of wire. ``make pnr-route`` passed its check, and ``make
+pnr-finish`` wrote the final report and merged the GDS (38 minutes from
+the netlist to the GDS):
+
+================================= ================ ==================== ====================
+Figure                            Target           6ae8014              cb995d8
+================================= ================ ==================== ====================
+Setup slack, WC / BC corner       0 ps or more     +414.7 / +1,229.5 ps +428.1 / +1,220.6 ps
+Hold slack, WC / BC corner        0 ps or more     +50.2 / +20.3 ps     +48.4 / +19.1 ps
+Design-rule violations            0                0                    0
+Unrouted nets                     0                0                    0
+Cell and macro area               reported         153,976 um2          152,459 um2
+Utilization                       reported         42.7%                42.5%
+================================= ================ ==================== ====================
+
+``syn/layout_report.py`` read every figure and passed. ``make
+equiv-route`` proved the routed netlist equal to the netlist the flow was
+given in 54 s, one flat job with the 70 macros compared at their pins, so
+with ``make equiv`` the routed netlist is tied to the RTL of 6ae8014 for
+every unit.
+
 Run of cb995d8
 ~~~~~~~~~~~~~~
 

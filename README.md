@@ -186,9 +186,9 @@ test.
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | none set (the case's own bound is 267 cycles) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing (6ae8014): -151 ps in 16 endpoints of `u_rx` (release tick of `u_reorder` to the context RAM's write data, see Known issues) and -21 ps in 4 of `u_tx`, layout size met with +136.4 ps; on cb995d8 -40 ps in one endpoint of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q[5]`) and +136.4 ps; on the merge a2e9881 of this round both sizes met, +13.6 ps / +155.9 ps; on 877ec5e -118 ps in 58 endpoints of the assembler's store; on 5eea391 full size -117 ps in 7 endpoints of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`); on 0e3af3a +32.2 ps / +159.2 ps | `make synth` |
-| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of this landing (cb995d8, minimum port delays 30 ps, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +428.1 / +1,220.6 ps and hold +48.4 / +19.1 ps at the WC / BC corners on extracted wires, 152,459 um2 and 42.5% utilization, GDS merged; on 0e3af3a (50 ps port delays) setup +542.3 / +1,264.6 ps, hold +42.5 / +21.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
+| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of this landing (6ae8014, a new run, minimum port delays 30 ps, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +414.7 / +1,229.5 ps and hold +50.2 / +20.3 ps at the WC / BC corners on extracted wires, 153,976 um2 and 42.7% utilization, GDS merged; cb995d8 setup +428.1 / +1,220.6 ps, hold +48.4 / +19.1 ps; on 0e3af3a (50 ps port delays) setup +542.3 / +1,264.6 ps, hold +42.5 / +21.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of this landing (6ae8014): all nine units and the top proved, 1,193 s in turn (send 540 s); cb995d8 proved in 1,269 s; on 2570ff5 send ended without an answer after 3,610 s | `make equiv` |
-| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of cb995d8 in 107 s, one flat job with the 70 macros compared at their pins; with `make equiv` on the same netlist this ties the routed netlist to the RTL of this landing; earlier runs: 0e3af3a (2125dbc) 95 s, 91763ae 63 s, 2570ff5 290 s | `make equiv-route` |
+| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 6ae8014 in 54 s, one flat job with the 70 macros compared at their pins; with `make equiv` on the same netlist this ties the routed netlist to the RTL of this landing; earlier runs: cb995d8 107 s, 0e3af3a (2125dbc) 95 s, 91763ae 63 s, 2570ff5 290 s | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | passes on the routed netlist of cb995d8 in instance a with the RTL in b: the reset case (every control output known from X through reset, 54 s) and the event case (16 events delivered at each endpoint in tick 1001, 6.98 us simulated in 19.5 minutes, 6.7 GB); synthesized netlist of 2570ff5 in both instances passed the same; `make gate` not run on the netlist of cb995d8 | `make gate-route`, `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.4 minutes (`.ci/run` of cb995d8, 8 cores, two at a time); 19.1 minutes on 2 cores (CI run of 2570ff5) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
@@ -334,19 +334,20 @@ test.
   too tight (by reading the model, not run). The figure of 1.3 to 1.5
   events per packet with 128 streams at full load (Packets and sequences)
   has no test in the suite.
-- Layout: the run of cb995d8 meets the layout target with the minimum
+- Layout: the run of 6ae8014 meets the layout target with the minimum
   port delays of 30 ps, below the 34 ps basis of the synthesis chapter,
   and the hold repair aiming 10 ps past zero (`HOLD_SLACK_MARGIN`): the
-  BC corner holds by +19.1 ps and the WC corner by +48.4 ps. The input
+  BC corner holds by +20.3 ps and the WC corner by +50.2 ps. The input
   delays refer to the ideal clock while the clock reaches the registers
-  later at the BC corner, so input paths carry hold buffers (15,958 after
-  the clock tree, 6,300 after global route, against 13,925 and 5,807 with
-  50 ps on 0e3af3a). Detailed route peaked at 9.2 GB, above the 6 GB the
+  later at the BC corner, so input paths carry hold buffers (16,358 after
+  the clock tree, 6,434 after global route, against 13,925 and 5,807 with
+  50 ps on 0e3af3a). The RTL change of this landing was laid out as a new
+  run rather than an ECO, and no ECO script or patch exists in the tree. Detailed route peaked at 9.2 GB, above the 6 GB the
   team gives one job. The GDS has had no design-rule check beyond the
   router's and its memory macros are empty cells. `rst_ni` has no
   synchronizer. The full size has never been laid out.
 - Equivalence: `make equiv` proved all nine units and the top of the
-  layout-size netlist of cb995d8, which is the netlist that its layout run
+  layout-size netlist of 6ae8014, which is the netlist that its layout run
   was given, and `make equiv-route` compares the routed netlist with it
   (results table). The full-size netlist has not been checked.
 - Gate level: the event case cannot be made much shorter in simulated
