@@ -1439,13 +1439,19 @@ CI run: ``test_reset_known`` in 54 s and ``test_events_one_tick`` in
 6.98 us, as at RTL, and the simulator at 6.7 GB. ``make gate`` was not run
 on the synthesized netlist of cb995d8.
 
+On the routed netlist of 6ae8014 in instance a and the RTL in instance b,
+``make gate-route`` passed both cases in 25 minutes beside the CI run:
+``test_reset_known`` in 32 s and ``test_events_one_tick`` in 1,439 s, with
+all 16 events delivered at each endpoint in tick 1001 at 6.98 us, as on
+cb995d8. ``make gate`` was not run on the synthesized netlist of 6ae8014.
+
 Not run
 ~~~~~~~
 
 The GDS has had no design-rule check of its own beyond the router's. On
 the RTL of 2570ff5 the layout did not close (406 violations after detailed
 route), and the via blockage that removes the cause was not tried on it.
-``make gate-route`` ran to the end on the routed netlist of cb995d8 only.
+``make gate-route`` ran to the end on the routed netlists of cb995d8 and 6ae8014 only.
 The GDS has its memory macros as empty cells. The full-size build has never
 been laid out, and the full-size netlist has not been checked for
 equivalence.

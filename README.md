@@ -189,7 +189,7 @@ test.
 | Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of this landing (6ae8014, a new run, minimum port delays 30 ps, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +414.7 / +1,229.5 ps and hold +50.2 / +20.3 ps at the WC / BC corners on extracted wires, 153,976 um2 and 42.7% utilization, GDS merged; cb995d8 setup +428.1 / +1,220.6 ps, hold +48.4 / +19.1 ps; on 0e3af3a (50 ps port delays) setup +542.3 / +1,264.6 ps, hold +42.5 / +21.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of this landing (6ae8014): all nine units and the top proved, 1,193 s in turn (send 540 s); cb995d8 proved in 1,269 s; on 2570ff5 send ended without an answer after 3,610 s | `make equiv` |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 6ae8014 in 54 s, one flat job with the 70 macros compared at their pins; with `make equiv` on the same netlist this ties the routed netlist to the RTL of this landing; earlier runs: cb995d8 107 s, 0e3af3a (2125dbc) 95 s, 91763ae 63 s, 2570ff5 290 s | `make equiv-route` |
-| Gate-level test, layout size (short pair case and reset from X) | passes | passes on the routed netlist of cb995d8 in instance a with the RTL in b: the reset case (every control output known from X through reset, 54 s) and the event case (16 events delivered at each endpoint in tick 1001, 6.98 us simulated in 19.5 minutes, 6.7 GB); synthesized netlist of 2570ff5 in both instances passed the same; `make gate` not run on the netlist of cb995d8 | `make gate-route`, `make gate` |
+| Gate-level test, layout size (short pair case and reset from X) | passes | passes on the routed netlist of 6ae8014 in instance a with the RTL in b: the reset case (every control output known from X through reset, 32 s) and the event case (16 events delivered at each endpoint in tick 1001, 6.98 us simulated in 24 minutes beside CI); cb995d8 passed the same; synthesized netlist of 2570ff5 in both instances passed the same; `make gate` not run on the netlist of 6ae8014 | `make gate-route`, `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.4 minutes (`.ci/run` of cb995d8, 8 cores, two at a time); 19.1 minutes on 2 cores (CI run of 2570ff5) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
@@ -354,7 +354,7 @@ test.
   time, because 5.87 of its 6.98 us are the clearing of the memories after
   reset, which the design does one word a cycle. `make gate-route` puts
   the routed netlist in instance a alone and the RTL in b; on the netlist
-  of cb995d8 it passed in 21 minutes. `make gate` (the synthesized
+  of 6ae8014 it passed in 25 minutes. `make gate` (the synthesized
   netlist) was not run on that netlist, whose equality with the RTL
   `make equiv` proved instead.
 - Endpoint silence: the count moves in steps of 256 cycles and looks at
