@@ -190,16 +190,16 @@ test.
 | Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of this landing (6ae8014): all nine units and the top proved, 1,193 s in turn (send 540 s); cb995d8 proved in 1,269 s; on 2570ff5 send ended without an answer after 3,610 s | `make equiv` |
 | Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 6ae8014 in 54 s, one flat job with the 70 macros compared at their pins; with `make equiv` on the same netlist this ties the routed netlist to the RTL of this landing; earlier runs: cb995d8 107 s, 0e3af3a (2125dbc) 95 s, 91763ae 63 s, 2570ff5 290 s | `make equiv-route` |
 | Gate-level test, layout size (short pair case and reset from X) | passes | passes on the routed netlist of 6ae8014 in instance a with the RTL in b: the reset case (every control output known from X through reset, 32 s) and the event case (16 events delivered at each endpoint in tick 1001, 6.98 us simulated in 24 minutes beside CI); cb995d8 passed the same; synthesized netlist of 2570ff5 in both instances passed the same; `make gate` not run on the netlist of 6ae8014 | `make gate-route`, `make gate` |
-| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 10.4 minutes (`.ci/run` of cb995d8, 8 cores, two at a time); 19.1 minutes on 2 cores (CI run of 2570ff5) | `make mutants` |
+| Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 11.7 minutes (`.ci/run` of this landing, 8 cores, two at a time); 10.4 minutes at cb995d8; 19.1 minutes on 2 cores (CI run of 2570ff5) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
 | Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 24 s; the rows and descriptors by a bounded run of depth 12 in 161 s (process time, load average about 60, RTL of this landing) | `make formal` |
 | Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s, the wheel lists with flushes in any cycles in 21 s on 78d45d1), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Timer wheel, second flush while entries of the first still wait, back to back and 1 to 12 cycles apart (`flushes_in_a_row`) | nothing queued before a flush comes off the wheel | nine flush pairs pass on 78d45d1, each handing out exactly the streams inserted after the second flush and the due stream shown through it; the wheel before that change stops on `due_once` in the first pair | `make test` (timer_wheel) |
-| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.2%, 138 of 143 cover points hit (`.ci/run` of cb995d8, 8 cores); 99.6% / 99.0% and 130 of 136 in the CI run of 2c97abe | `make test`, `make coverage-report` |
+| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 138 of 143 cover points hit (`.ci/run` of this landing, 8 cores); 99.6% / 99.2% at cb995d8; 99.6% / 99.0% and 130 of 136 in the CI run of 2c97abe | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | the 16 top-level resync tests (`-k resync`) pass on 207f02f on both simulators (21.1 minutes on Verilator, 13.8 on the team simulator, two workers), without the scoreboard's check of the pair state; with that check (no data on a pair from its restart until it is up) 14 of them pass on 0e3af3a and the two software `RESYNC` cases fail there on data left over from before the restart, the fault that 207f02f removes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5); the four reorder cases pass again on Verilator with the RTL of b799edd | `make test` (top, ecc) |
-| Team simulator | every folder passes | 131 passed and 2 skipped (`.ci/run` of cb995d8, 8 cores), as on Verilator; 111 passed and 1 skipped in the CI run of 18b1213 | `make test-team` |
+| Team simulator | every folder passes | 139 passed and 2 skipped (`.ci/run` of this landing, 8 cores), as on Verilator; 131 and 2 at cb995d8; 111 passed and 1 skipped in the CI run of 18b1213 | `make test-team` |
 
 ## Known issues
 
@@ -659,14 +659,15 @@ test.
   of about 28. The drain model checks loss with one lost data packet, and
   its timers are free, so it cannot show a stop that needs pauses to
   follow each other at set times.
-- CI time: the full `.ci/run` of this landing's RTL (cb995d8, a fresh
-  clone, empty HOME, 8 cores) passed in 2,786 s against the 30-minute
-  aim, while the layout run, the routed equivalence and the gate-level
-  test ran beside it (load average 12 to 14), so the figure is an upper
-  bound. Lint, elaboration and the proofs took 522 s, `make test` 2,657 s
-  for 282 items (280 passed, 2 long runs skipped), `make mutants` 10.4
-  minutes beside it, and the team simulator's 133 items 2,264 s beside
-  it. The run of 2c97abe, with 258 items and no other work, took 2,743 s.
+- CI time: the full `.ci/run` of this landing (a fresh clone, empty
+  HOME, 8 cores) passed in 2,858 s against the 30-minute aim, while the
+  gate-level test of the routed netlist ran beside it for its first 25
+  minutes, so the figure is an upper bound. Lint, elaboration and the
+  proofs took 350 s, `make test` 2,606 s for 300 items (298 passed, 2
+  long runs skipped), `make mutants` 11.7 minutes beside it, and the team
+  simulator's 141 items 2,508 s beside it. The run of cb995d8 took
+  2,786 s beside a layout run, and that of 2c97abe, with 258 items and no
+  other work, 2,743 s.
   A two-core run of `.ci/run` on a fresh clone of 031256d (the RTL of
   cb995d8), pinned to two cores of the shared machine while other work
   ran on the rest, took 8,735 s: 569 s for lint, elaboration and the
