@@ -663,10 +663,10 @@ its whole state (see below), or by age, whichever is first. The age is
 kept in phases of ``ACK_AGE`` / 8 cycles, rounded down and at least one.
 A SACK is due by age at the end of the fourth phase after the one in
 which the oldest packet not covered by an acknowledgment since was
-accepted, that is, ``ACK_AGE`` / 2 to 5 x ``ACK_AGE`` / 8 cycles after it
-(4 to 5 cycles while ``ACK_AGE`` is below 16). A new ``ACK_AGE`` applies from the end of the phase in progress. An
-``ACK_COUNT`` or ``ACK_AGE`` of 0 makes a SACK due for every packet
-accepted.
+accepted, that is, 4 to 5 phases after it (4 to 5 cycles while
+``ACK_AGE`` is below 16). A new ``ACK_AGE`` applies from the end of the
+phase in progress. An ``ACK_COUNT`` or ``ACK_AGE`` of 0 makes a SACK due
+for every packet accepted.
 
 The rest of ``ACK_AGE`` is left for building the SACKs that became due
 together. Every accepted packet is covered by an acknowledgment whose

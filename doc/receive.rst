@@ -205,8 +205,8 @@ nak_due                      A NAK should be built
 age (three bitmaps)          A count per context of the ends of phases of ``ack_age``/8
                              cycles (rounded down, at least one) since its oldest packet not
                              yet acknowledged: 0 while nothing ages, 1 from the accept, and
-                             the phase end that finds 5 makes a SACK due, between ``ack_age``/2
-                             and 5 x ``ack_age``/8 cycles after that packet
+                             the phase end that finds 5 makes a SACK due, 4 to 5 phases after
+                             that packet
 building                     A build of the context has been granted and has not yet left S4
 blocked                      The context holds back the closure of the tick being judged
 guarded                      E is behind the requirement but the head was refused, so blocked
