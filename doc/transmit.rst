@@ -217,7 +217,10 @@ beside the index, so the restart bit of the buffer at the send pointer, the pend
 the timer loads are AND-OR terms, and ``valid_o`` waits on ``restarting_i`` through no select
 by endpoint. The control generator keeps the peer of its output register one-hot for the same
 reason. The three classes of the pick each have their own round robin, and the class is chosen
-from the three results, so that its test does not come before the round robin.
+from the three results, so that its test does not come before the round robin. The round robin
+starts from a register of the endpoints above the last pick rather than from an index, and the
+pair epoch kept with a new build is selected by the one-hot pick, so no decoder or select by
+endpoint lies on the path of the pick.
 
 A peer that never acknowledges, because its pair is down or it has been reset, is rebuilt
 every ``tc_resend`` cycles with every core changed since its last acknowledgment, up to 32

@@ -121,7 +121,8 @@ module thr_tclose_build
   logic                              send_ptr_q;
 
   // endpoint pick
-  logic          [         EP_W-1:0] next_ep_q;
+  logic          [NUM_ENDPOINTS-1:0] next_from_q;
+  logic          [NUM_ENDPOINTS-1:0] next_from;
   logic          [NUM_ENDPOINTS-1:0] answered_onehot;
   logic          [NUM_ENDPOINTS-1:0] new_onehot;
   logic          [NUM_ENDPOINTS-1:0] rebuild_onehot;
@@ -134,6 +135,7 @@ module thr_tclose_build
   logic                              pick_first;
   logic          [    NUM_CORES-1:0] pick_mask;
   logic          [       TICK_W-1:0] pick_built_tick;
+  logic          [      EPOCH_W-1:0] pick_epoch;
   logic          [       CountW-1:0] pick_count;
   logic          [     NFLITS_W-1:0] pick_nflits;
   logic                              req_busy_q;
@@ -156,11 +158,11 @@ module thr_tclose_build
   // The three classes are picked side by side and the class is chosen last, so that the
   // class test is not in front of the round robin. Every answered build is also a new one.
   function automatic logic [NUM_ENDPOINTS-1:0] rr_first(input logic [NUM_ENDPOINTS-1:0] req,
-                                                        input logic [EP_W-1:0] from);
+                                                        input logic [NUM_ENDPOINTS-1:0] from);
     logic [2*NUM_ENDPOINTS-1:0] order;
     logic [2*NUM_ENDPOINTS-1:0] below;
     logic [2*NUM_ENDPOINTS-1:0] lowest;
-    order = {req, req & ({NUM_ENDPOINTS{1'b1}} << from)};
+    order = {req, req & from};
     below = order << 1;
     for (int unsigned span = 1; span < 2 * NUM_ENDPOINTS; span *= 2) begin
       below |= below << span;
@@ -169,9 +171,9 @@ module thr_tclose_build
     return lowest[NUM_ENDPOINTS-1:0] | lowest[2*NUM_ENDPOINTS-1:NUM_ENDPOINTS];
   endfunction
 
-  assign answered_onehot = rr_first(due_answered, next_ep_q);
-  assign new_onehot = rr_first(due_new, next_ep_q);
-  assign rebuild_onehot = rr_first(due_rebuild, next_ep_q);
+  assign answered_onehot = rr_first(due_answered, next_from_q);
+  assign new_onehot = rr_first(due_new, next_from_q);
+  assign rebuild_onehot = rr_first(due_rebuild, next_from_q);
   assign any_answered = due_answered != '0;
   assign any_new = due_new != '0;
   assign any_rebuild = due_rebuild != '0;
@@ -180,15 +182,27 @@ module thr_tclose_build
   assign pick = init_done_i && !req_busy_q && (buf_state_q[wr_ptr_q] == BUF_FREE)
                 && (any_new || any_rebuild);
 
-  // the mask and built tick of the pick are selected by the one-hot pick, not by its index
+  // the mask, built tick and epoch of the pick are selected by the one-hot pick, not by its index
   always_comb begin
     pick_ep = '0;
     pick_mask = '0;
     pick_built_tick = '0;
+    pick_epoch = '0;
     for (int e = 0; e < NUM_ENDPOINTS; e++) begin
       pick_ep |= pick_onehot[e] ? EP_W'(e) : '0;
       pick_mask |= pick_onehot[e] ? changed_acked_q[e] : '0;
       pick_built_tick |= pick_onehot[e] ? built_tick_q[e] : '0;
+      pick_epoch |= pick_onehot[e] ? pair_i[e].epoch : '0;
+    end
+  end
+
+  // The round robin starts from a register of the endpoints above the last pick, so no
+  // decoder is in front of the search. After a pick of the last endpoint it is empty, which
+  // the search takes as a start at endpoint 0.
+  always_comb begin
+    next_from = pick_onehot << 1;
+    for (int unsigned span = 1; span < NUM_ENDPOINTS; span *= 2) begin
+      next_from |= next_from << span;
     end
   end
 
@@ -296,7 +310,7 @@ module thr_tclose_build
       req_index_q   <= '0;
       req_rebuild_q <= 1'b0;
       req_cut_q     <= 1'b0;
-      next_ep_q     <= '0;
+      next_from_q   <= '1;
     end else if (pick) begin
       req_busy_q    <= pick_lists;
       req_mask_q    <= pick_mask;
@@ -307,7 +321,7 @@ module thr_tclose_build
       req_tick_q    <= pick_first ? mark_tick_q : pick_built_tick;
       req_buffer_q  <= wr_ptr_q;
       req_index_q   <= '0;
-      next_ep_q     <= pick_ep + 1'b1;
+      next_from_q   <= next_from;
     end else begin
       if (req_cut) begin
         req_cut_q <= 1'b1;
@@ -497,7 +511,7 @@ module thr_tclose_build
         buf_nflits_q[wr_ptr_q] <= '0;
         buf_crc_q[wr_ptr_q]    <= '1;
         buf_drop_q[wr_ptr_q]   <= 1'b0;
-        buf_epoch_q[wr_ptr_q]  <= pair_i[pick_ep].epoch;
+        buf_epoch_q[wr_ptr_q]  <= pick_epoch;
         wr_ptr_q               <= !wr_ptr_q;
       end
       if (req_cut) begin
