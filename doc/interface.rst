@@ -814,14 +814,15 @@ while leads of 1 to 3 ticks keep about 1,100 plus the lag.
 Beyond that bound a packet that the next release needs can be refused for
 room while every event in the buffer waits for a later bin. Nothing is
 then released until ``TICK_TIMEOUT`` fails the peer (Peer failure), and
-the bin is released with the error flag. A peer whose tick-closes are
-current rejoins at once, so each following bin whose gating packets still
-find no room waits ``TICK_TIMEOUT`` cycles again. Every flagged release
-frees the room of its bin, so the releases go on at one bin per
-``TICK_TIMEOUT`` cycles at worst until the gating packets fit. The peer's
-events that arrive after their bin was released are dropped as late
-(``STAT[23]``, LATE_EVENT), and its events for later bins are delivered.
-With ``TICK_TIMEOUT`` at 0 the release stops for good.
+the bin is released with the error flag once the events of the packets
+already accepted have been handed over. A peer whose tick-closes are
+current rejoins as soon as that bin has been released, so each following
+bin whose gating packets still find no room waits ``TICK_TIMEOUT`` cycles
+again. Every flagged release frees the room of its bin, so the releases go
+on at one bin per ``TICK_TIMEOUT`` cycles at worst until the gating
+packets fit. The peer's events that arrive after their bin was released
+are dropped as late (``STAT[23]``, LATE_EVENT), and its events for later
+bins are delivered. With ``TICK_TIMEOUT`` at 0 the release stops for good.
 
 Ticks
 -----
@@ -1215,10 +1216,10 @@ is dropped only because a peer is failed.
 A failed peer rejoins, and releases wait for it again, when one of these
 happens:
 
-* Its applied tick-close is for a tick after the one it failed on,
-  and for tick t-1 or later, where bin t+1 is the next bin to be released.
-  Bin t+1 then waits for it, and it fails again if it does not close tick
-  t in time.
+* Bin f+1 has been released, where f is the tick it failed on, and its
+  applied tick-close is for tick f+1 or later and for tick t-1 or later,
+  where bin t+1 is the next bin to be released. Bin t+1 then waits for it,
+  and it fails again if it does not close tick t in time.
 * A resync restarts the pair (after a handshake or a ``RESYNC`` write).
 * Software clears its bit in ``PEER_MASK``.
 

@@ -415,10 +415,14 @@ counter keeps running, so a value written later is judged against the whole wait
 waited for are those in ``peer_mask`` without their failed bit.
 
 ``closed_error_o`` is registered with ``closed_o`` and is high while a failed peer in
-``peer_mask`` has not closed t. A failed peer's bit is cleared when its newest applied tick is
-after the tick it failed on and no older than t - 1, when its mask bit is cleared, or by a
-restart. A comparison with its own close of t alone would race with the other peers, whose
-tick-closes release bin t + 1 first.
+``peer_mask`` has not closed t. A failed peer's bit is cleared once the judged tick has moved on
+from the tick it failed on, which happens only after the bin of the failure has been released,
+and its newest applied tick is after the tick it failed on and no older than t - 1. The peer is
+waited for from the cycle in which this holds, which is the first cycle of the next judged tick
+when its tick-closes are current. An earlier rejoin would let unstreamed events hold the bin of
+the failure for another whole timeout, and again after each one. A comparison with its own close
+of t alone would race with the other peers, whose tick-closes release bin t + 1 first. A cleared
+mask bit or a restart also clears the failed bit.
 
 Each failure leaves one ``ERR_PEER_TIMEOUT`` record (id the peer, tick t). The failed peers wait
 in a bitmap with the tick of each, and a scanner offers them one at a time. A record of the row

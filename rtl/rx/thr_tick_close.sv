@@ -46,8 +46,13 @@ module thr_tick_close
   logic          [NUM_ENDPOINTS-1:0]             waited;
   logic          [NUM_ENDPOINTS-1:0]             failed_q;
   logic          [NUM_ENDPOINTS-1:0]             fail_now;
+  logic          [NUM_ENDPOINTS-1:0]             release_due_q;
+  logic          [NUM_ENDPOINTS-1:0]             release_due;
   logic          [NUM_ENDPOINTS-1:0]             rejoin;
+  logic          [NUM_ENDPOINTS-1:0]             still_failed;
+  logic          [       TICK_W-1:0]             wait_tick_q;
   logic          [       TICK_W-1:0]             lag_tick;
+  logic                                          judged_moved;
   logic                                          all_closed;
   logic                                          reached;
   logic                                          drain_q;
@@ -61,19 +66,27 @@ module thr_tick_close
     end
   end
 
-  // A failed peer rejoins once it has applied a tick-close newer than the tick it failed on and at
-  // most one tick behind the tick judged. Waiting for its own close of the judged tick would
-  // race with the other peers, whose closes release the bin first.
+  // A failed peer rejoins once the bin its failure released has been released and it has applied
+  // a tick-close newer than the tick it failed on and at most one tick behind the tick judged.
+  // Waiting for its own close of the judged tick would race with the other peers, whose closes
+  // release the bin first. An earlier rejoin would let a busy streamer keep the bin of the failure
+  // waiting for another whole timeout, and again after each one. The release shows as the judged
+  // tick moving on, and the rejoin counts from that cycle, so the next bin waits for the peer from
+  // its first judgement.
   assign lag_tick = blocked_tick_i - 1'b1;
+  assign judged_moved = blocked_tick_i != wait_tick_q;
+  assign release_due = judged_moved ? '0 : release_due_q;
 
   always_comb begin
     for (int peer = 0; peer < NUM_ENDPOINTS; peer++) begin
-      rejoin[peer] = failed_q[peer] && applied_valid_i[peer] && tick_before(
-          fail_tick_q[peer], applied_tick_i[peer]) && !tick_before(applied_tick_i[peer], lag_tick);
+      rejoin[peer] = failed_q[peer] && !release_due[peer] && applied_valid_i[peer] &&
+          tick_before(fail_tick_q[peer], applied_tick_i[peer]) &&
+          !tick_before(applied_tick_i[peer], lag_tick);
     end
   end
 
-  assign waited = cfg_i.peer_mask & ~failed_q;
+  assign still_failed = failed_q & ~rejoin;
+  assign waited = cfg_i.peer_mask & ~still_failed;
   assign all_closed = &(peer_closed | ~waited);
   assign reached = tick_before(blocked_tick_i, cur_tick_i);
 
@@ -88,7 +101,7 @@ module thr_tick_close
     end else begin
       closed_q.valid <= all_closed && !unstreamed_i;
       closed_q.tick <= blocked_tick_i;
-      closed_error_q <= |(failed_q & cfg_i.peer_mask & ~peer_closed);
+      closed_error_q <= |(still_failed & cfg_i.peer_mask & ~peer_closed);
       drain_q <= all_closed && unstreamed_i && reached;
     end
   end
@@ -101,7 +114,6 @@ module thr_tick_close
   // The count restarts for each tick judged, so a tick that waited behind an earlier one gets the
   // whole timeout from the release of that one.
   logic [TimeoutW-1:0] wait_count_q;
-  logic [  TICK_W-1:0] wait_tick_q;
   logic                waiting;
   logic                expired;
   logic                fail_pulse_q;
@@ -117,6 +129,7 @@ module thr_tick_close
       wait_count_q <= '0;
       wait_tick_q <= '0;
       failed_q <= '0;
+      release_due_q <= '0;
       fail_pulse_q <= 1'b0;
     end else begin
       wait_tick_q <= blocked_tick_i;
@@ -126,7 +139,8 @@ module thr_tick_close
         wait_count_q <= wait_count_q + 1'b1;
       end
       // a cleared mask bit or a restart clears the flag as well
-      failed_q <= (failed_q & ~rejoin | fail_now) & cfg_i.peer_mask & ~restart_mask_i;
+      failed_q <= (still_failed | fail_now) & cfg_i.peer_mask & ~restart_mask_i;
+      release_due_q <= release_due | fail_now;
       fail_pulse_q <= fail_now != '0;
     end
   end
@@ -213,6 +227,7 @@ module thr_tick_close
   `THR_ASSERT_PAST(closed_only_when_streamed, 1, closed_o.valid |-> $past(!unstreamed_i))
   `THR_COVER(peer_failed, fail_now != '0)
   `THR_COVER(peer_rejoined, rejoin != '0)
+  `THR_COVER(rejoined_at_release, (rejoin & release_due_q) != '0)
   // verilator lint_on SYNCASYNCNET
 
 endmodule
