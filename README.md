@@ -612,6 +612,18 @@ test.
   rejoins only with its first tick-close after the pair is up, and the
   bins released until then carry the error flag. No event is lost by
   this, because data from the peer is dropped while the pair is down.
+- Peer failure over half the tick range: ticks are compared modulo 2^16,
+  and a failed peer rejoins only with an applied tick-close after the tick
+  it failed on. Once it has been failed for 32,768 ticks or more, a
+  current tick-close no longer counts as after that tick, so the peer
+  stays failed for up to 32,768 more ticks, and bins are released without
+  waiting for it. The same range makes the applied tick-close of a failed
+  peer that has applied none for 32,768 ticks count as a close of the
+  judged tick, so bins released then carry no error flag for it unless one
+  of its contexts is blocked. Both were found by reading the tick-close
+  unit and were not run. Telling a tick-close applied since the failure
+  from an older one takes more than the tick number, which is all the
+  unit is given.
 - Proofs (Formal proofs chapter): `make formal` proves the FIFO, the error
   log, the transmit credit counters, the reorder block lists, the ingress
   queue, the assembler's input window, the retransmit slot states on a
