@@ -419,8 +419,7 @@ waited for are those in ``peer_mask`` without their failed bit.
 from the tick it failed on, which happens only after the bin of the failure has been released,
 and its newest applied tick is after the tick it failed on and no older than t - 1. The peer is
 waited for from the cycle in which this holds, which is the first cycle of the next judged tick
-when its tick-closes are current. An earlier rejoin would let unstreamed events hold the bin of
-the failure for another whole timeout, and again after each one. A comparison with its own close
+when its tick-closes are current. A comparison with its own close
 of t alone would race with the other peers, whose tick-closes release bin t + 1 first. A cleared
 mask bit or a restart also clears the failed bit.
 
