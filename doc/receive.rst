@@ -487,6 +487,15 @@ rx_tick_close_waits              A tick-close for the tick after the judged one 
                                  missing packet does not hold back the judged tick, is applied
                                  and made due for acknowledgment when the release passes, and a
                                  second waiting tick-close replaces it
+rx_peer_fail_held_stream         One peer is a tick ahead with a tick-close that lists a packet
+                                 never sent, and it fails at ``tick_timeout`` (300) while the
+                                 events of the other peer's packet are held in the streamer for
+                                 750 cycles. It fails once, leaves one PEER_TIMEOUT record and
+                                 stays failed until the tick is closed, with the error flag,
+                                 within 5 cycles of ``ev_ready_i`` rising (three cycles for the
+                                 six events, one for the count and one for ``closed_o``). Once
+                                 the next tick is judged the peer rejoins, and that tick waits
+                                 for its packet
 rx_sequence_wrap                 65,530 packets at link rate, then duplicates, a gap and an
                                  outside-window packet across the wrap at 65,535
 rx_random_with_reset             Random traffic from six streams with resends, stale copies,

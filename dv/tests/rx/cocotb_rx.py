@@ -648,6 +648,113 @@ async def rx_tick_close_while_down(dut):
     await settle(bench, 20)
 
 
+def tracker_of(dut):
+    """The tick tracker below the unit, found by its own ports."""
+    for child in dut:
+        if hasattr(child, "peer_failed_o") and hasattr(child, "tc_hdr_valid_i"):
+            return child
+    raise AssertionError("no instance with the tick tracker's ports below thr_rx")
+
+
+@cocotb.test()
+async def rx_peer_fail_held_stream(dut):
+    """A peer with a current tick-close fails while the events of an accepted packet wait in the
+    streamer. It stays failed until its tick is closed, the close comes with the error flag as
+    soon as the events are handed over, and the tick times out once."""
+    timeout = 300
+    count = 6
+    bench = Bench(dut, random.Random(43), dict(CFG, tick_timeout=timeout))
+    bench.allow_peer_fail = True
+    await bench.start()
+    tracker = tracker_of(dut)
+    flags = {}
+
+    def failed():
+        return int(tracker.peer_failed_o.value) >> 6 & 1
+
+    async def run_until(cycles, done):
+        for _ in range(cycles):
+            await bench.step()
+            flags[bench.cycle] = failed()
+            if done():
+                return True
+        return False
+
+    def closed(tick):
+        return lambda: bench.closed_log[-1] == (1, tick)
+
+    bench.rel_tick = bench.cur_tick = 1
+    bench.send(tclose_packet(LOCAL, 5, 0, {}))
+    bench.send(tclose_packet(LOCAL, 6, 0, {}))
+    assert await wait_closed(bench, 0, 60)
+    assert not bench.closed_error_log[-1]
+
+    # tick 1: peer 5 closes it with a packet whose events stay in the streamer. Peer 6 is a
+    # tick ahead, and its tick-close for 2, applied at once, lists a packet that never comes.
+    bench.ev_ready_rate = 0.0
+    bench.rel_tick = bench.cur_tick = 2
+    start = bench.cycle
+    bench.send(tclose_packet(LOCAL, 5, 1, {0: 1}))
+    bench.send(data(5, 0, 0, count=count, emit=1))
+    bench.send(tclose_packet(LOCAL, 6, 2, {1: 1}))
+    await run_until(40, lambda: False)
+    assert newest(dut, 5) == (1, 1) and newest(dut, 6) == (1, 2)
+    assert bench.counts["accepted"] == 1 and bench.counts["events"] == 0, bench.counts
+    assert await run_until(timeout + 40, lambda: bench.peer_fails), \
+        f"peer 6 not failed {timeout + 40} cycles after tick 2 began"
+    first = bench.peer_fails[0]
+    assert timeout <= first - start <= timeout + 20, (start, first)
+
+    # the stream is held over two and a half timeouts, then let go. The events leave two per
+    # cycle, the count of packets to hand over drops with the last of them, and closed_o is
+    # registered from the count of the cycle before.
+    await run_until(2 * timeout + timeout // 2, closed(1))
+    bench.ev_ready_rate = 1.0
+    let_go = bench.cycle
+    bound = (count + 1) // 2 + 2
+    await run_until(2 * timeout, closed(1))
+    closes = [cycle for cycle, entry in enumerate(bench.closed_log) if entry == (1, 1)]
+    close = closes[0] if closes else None
+    problems = []
+    if close is None:
+        problems.append(f"tick 1 not closed within {2 * timeout} cycles of the stream's release")
+    elif close < let_go:
+        problems.append(f"tick 1 closed in cycle {close}, before its events were handed over")
+    elif close - let_go > bound:
+        problems.append(f"tick 1 closed {close - let_go} cycles after the stream was let go, "
+                        f"bound {bound}")
+    if close is not None and not bench.closed_error_log[close]:
+        problems.append("tick 1 closed without the error flag")
+    end = close if close is not None else bench.cycle
+    cleared = [cycle for cycle in range(first, end + 1) if not flags.get(cycle)]
+    if cleared:
+        problems.append(f"peer 6 not failed in {len(cleared)} cycles from its failure in cycle "
+                        f"{first} to the close, first {cleared[:4]}")
+    if len(bench.peer_fails) != 1:
+        problems.append(f"failure pulses in cycles {bench.peer_fails}, expected one")
+    records = [(rec["id"], rec["tick"]) for _, rec in bench.peer_timeouts]
+    if records != [(6, 1)]:
+        problems.append(f"timeout records {records}, expected one for peer 6 at tick 1")
+    dut._log.info("tick 2 began in cycle %d, failures in %s, stream let go in %d, tick 1 closed "
+                  "in %s", start, bench.peer_fails, let_go, close)
+    assert not problems, "; ".join(problems)
+
+    # with bin 2 released, the applied tick-close for 2 is after the failed tick and current,
+    # so peer 6 rejoins and tick 2 waits for its missing packet
+    bench.rel_tick = bench.cur_tick = 3
+    assert await run_until(20, lambda: not failed()), "peer 6 still failed with tick 2 judged"
+    bench.send(tclose_packet(LOCAL, 5, 2, {}))
+    assert await run_until(60, lambda: newest(dut, 5) == (1, 2))
+    await never_closed(bench, 2, 60)
+    bench.send(data(6, 1, 0, emit=1))
+    bench.send(data(6, 2, 0, emit=2))
+    assert await wait_closed(bench, 2, 60)
+    assert not bench.closed_error_log[-1]
+    await settle(bench, 20)
+    assert not bench.failed_accepts, bench.failed_accepts
+    assert bench.peer_fails == [first] and len(bench.peer_timeouts) == 1
+
+
 @cocotb.test()
 async def rx_context_ecc(dut):
     """A single-bit error in a context is corrected. A double one is logged with the context,

@@ -33,7 +33,7 @@ ADM_OK, ADM_ROOM, ADM_WINDOW = 0, 1, 2
 ERR = {
     "CRC": 6, "LENGTH": 7, "TYPE": 8, "FIELD": 9, "DEST": 10, "SOURCE": 11,
     "DUPLICATE": 12, "EPOCH": 13, "OUT_WINDOW": 14, "ROB_FULL": 15, "CTX_ECC": 19,
-    "STREAM_SKIP": 23,
+    "PEER_TIMEOUT": 20, "STREAM_SKIP": 23,
 }
 
 
@@ -174,10 +174,11 @@ def tclose_packet(dst, src, tick, seqs, nflits=None, reserved=0, extra_mask=0, s
 
 
 def cfg_word(local_ep=3, epoch=DEFAULT_EPOCH, sub_mask=0, peer_mask=0, ack_count=8, ack_age=128,
-             nak_holdoff=540, rnr_pause=512, enable=1):
+             nak_holdoff=540, rnr_pause=512, tick_timeout=0, enable=1):
     fields = [
-        (32, 10), (16384, 24), (0, FREE_W), (rnr_pause, 16), (0, FREE_W), (0, 24), (0, 16), (nak_holdoff, 16), (ack_age, 8),
-        (ack_count, 4), (0, 16), (peer_mask, NUM_ENDPOINTS), (sub_mask, NUM_ENDPOINTS),
+        (32, 10), (16384, 24), (0, FREE_W), (rnr_pause, 16), (0, FREE_W), (tick_timeout, 24),
+        (0, 16), (nak_holdoff, 16), (ack_age, 8), (ack_count, 4), (0, 16),
+        (peer_mask, NUM_ENDPOINTS), (sub_mask, NUM_ENDPOINTS),
         ((1 << NUM_CORES) - 1, NUM_CORES), (0, 8), (epoch, 4), (local_ep, 6), (enable, 1),
     ]
     return pack(fields)
@@ -281,6 +282,7 @@ class Bench:
         self.rel_driven = {}
         self.cur_tick = 0
         self.allow_ctx_errors = False
+        self.allow_peer_fail = False
         self.reset_state()
 
     def reset_state(self):
@@ -338,6 +340,10 @@ class Bench:
         self.ctrl_valid_before = False
         self.inject = 0
         self.inject_done = []
+        self.peer_fails = []
+        self.peer_timeouts = []
+        self.failed_accepts = []
+        self.closed_error_log = []
 
     def ctx(self, peer, core):
         return self.contexts.setdefault((peer, core), Context())
@@ -685,7 +691,10 @@ class Bench:
             assert not int(dut.parser_err_valid_o.value)
         if int(dut.rx_err_valid_o.value):
             rec = unpack(int(dut.rx_err_rec_o.value), ERR_FIELDS)
-            if rec["cause"] == ERR["STREAM_SKIP"]:
+            if rec["cause"] == ERR["PEER_TIMEOUT"]:
+                assert self.allow_peer_fail, f"peer timeout record {rec} with the timeout off"
+                self.peer_timeouts.append((self.cycle, rec))
+            elif rec["cause"] == ERR["STREAM_SKIP"]:
                 assert self.expect_skip_log, f"unexpected stream-skip record {rec}"
                 want = self.expect_skip_log.popleft()
                 assert rec == {"cause": ERR["STREAM_SKIP"], "id": want, "tick": self.cur_tick}, rec
@@ -693,7 +702,11 @@ class Bench:
                 self.ctx_errors.append(rec)
         self.counts["ecc_cor"] += int(dut.ecc_cor_o.value)
         self.counts["ecc_unc"] += int(dut.ecc_unc_o.value)
-        assert not int(dut.peer_fail_o.value)
+        if int(dut.peer_fail_o.value):
+            assert self.allow_peer_fail, "peer failure with the tick timeout off"
+            self.peer_fails.append(self.cycle)
+        if int(dut.rx_peer_failed_o.value):
+            self.failed_accepts.append(self.cycle)
         if int(dut.tc_acked_valid_o.value):
             self.tc_acked.append((int(dut.tc_acked_ep_o.value), int(dut.tc_acked_tick_o.value)))
         if int(dut.rx_accepted_o.value):
@@ -702,6 +715,7 @@ class Bench:
         self.counts["flits"] += int(dut.flit_rcvd_o.value)
         closed = int(dut.closed_o.value)
         self.closed_log.append(((closed >> 16) & 1, closed & 0xFFFF))
+        self.closed_error_log.append(int(dut.closed_error_o.value))
 
         self.rel_tick = (self.rel_tick + self.rel_tick_advance) % SEQ_MOD
         dut.rel_tick_i.value = self.rel_tick
