@@ -107,6 +107,18 @@ An admission never waits for the events of earlier packets, and events never wai
 admission. The limit keeps every admitted event placeable, because a bin with e events uses
 fewer than e / 16 + 1 blocks.
 
+The receive contexts use the answer in the cycle it is given to choose the context word they
+write, so the answer is formed from registers through a few gates. In the request cycle the
+window and reserve conditions are evaluated for each value that R can take in the answering
+cycle: R unchanged, R + 1 when the released bin is handed to the drain, and the local tick plus
+one while R still follows the local tick before the first tick pulse. The release logic
+registers which of the three updates it made, and the answering cycle selects the matching
+pair of flags. The room is prepared in the same way, as the largest occupancy that still
+admits the packet, once against 7,168 and once against the limit without the reserve, so the
+answer compares the occupancy with a register and has no adder. The enable is a register of
+its own, loaded from the next values of ``init_done_i`` (given as ``init_done_d_i``) and of the
+unit's own init flag, so ``adm_ready_o`` also comes straight from a flop.
+
 Events
 ------
 
@@ -234,12 +246,14 @@ Checks
 The modules carry concurrent assertions for the admission and stream handshakes, lane order on
 ``ev_*``, queue overflow, single-port use of the data RAM, releases only with ``closed_i`` valid
 for R - 1, no write into a bin being handed to the drain, events inside the 64-tick window, and
-a free count that matches the stack, list and counter. The owner bits check that a block is
-taken only when it is owned by no bin and given back by the drain only when owned, so a block
-is never on two lists, and that owned and free blocks add up to 512 while no sweep runs. In
-simulation a ghost owner per block checks that the orphan bits mark exactly the blocks left
-behind by cut lists from the cycle after each cut, that no orphan is left when the sweep ends,
-and that the listed bits count the free list.
+a free count that matches the stack, list and counter. Every admission answer is checked against
+the direct form of the window, reserve and room rules with R and the limit of the answering
+cycle, the registered update of R against the change of R, and the enable against both init
+flags. The owner bits check that a block is taken only when it is owned by no bin and given back
+by the drain only when owned, so a block is never on two lists, and that owned and free blocks
+add up to 512 while no sweep runs. In simulation a ghost owner per block checks that the orphan
+bits mark exactly the blocks left behind by cut lists from the cycle after each cut, that no
+orphan is left when the sweep ends, and that the listed bits count the free list.
 
 Verification
 ------------

@@ -358,6 +358,13 @@ package thr_pkg;
     ADM_WINDOW = 2'd2
   } thr_adm_result_e;
 
+  // change of the release tick R in the cycle before
+  typedef enum logic [1:0] {
+    REL_HELD    = 2'd0,
+    REL_ADVANCE = 2'd1,
+    REL_PRESET  = 2'd2
+  } thr_rel_step_e;
+
   // send-side state that gates the age close of an open packet
   typedef struct packed {
     logic [NUM_ENDPOINTS-1:0] paused;

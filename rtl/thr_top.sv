@@ -669,6 +669,7 @@ module thr_top
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .init_done_i    (init_done_q),
+    .init_done_d_i  (init_done),
     .init_done_o    (reorder_init_done),
     .cfg_i          (cfg),
     .cur_tick_i     (cur_tick),

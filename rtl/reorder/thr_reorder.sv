@@ -6,6 +6,7 @@ module thr_reorder
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  init_done_i,
+    input  logic                  init_done_d_i,
     output logic                  init_done_o,
     // only the reserve and the not-ready threshold are read here
     // verilator lint_off UNUSEDSIGNAL
@@ -62,10 +63,12 @@ module thr_reorder
   localparam int unsigned LostW = $clog2(BLOCK_EVENTS + 1);
   localparam int unsigned LeaveW = $clog2(BLOCK_EVENTS + 2 * ROW_EVENTS + 1);
 
+  logic enable_q;
   logic enable;
   logic init_done_q;
   logic store_init_done;
   logic [TICK_W-1:0] rel_tick;
+  thr_rel_step_e rel_step;
   logic [TICK_W-1:0] read_tick;
   logic released;
 
@@ -110,16 +113,20 @@ module thr_reorder
   logic rob_low_q;
 
   // enable after every sweep
+  // The enable has a register of its own, loaded from the next values of both init flags,
+  // because the top's flag reaches every unit and is too slow for the admission handshake.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
+      enable_q    <= 1'b0;
     end else begin
       init_done_q <= store_init_done;
+      enable_q    <= init_done_d_i && store_init_done;
     end
   end
 
   assign init_done_o = init_done_q;
-  assign enable = init_done_i && init_done_q;
+  assign enable = enable_q;
 
   // admission
   thr_reorder_admit u_admit (
@@ -127,7 +134,9 @@ module thr_reorder
       .rst_ni         (rst_ni),
       .enable_i       (enable),
       .reserve_i      (cfg_i.rob_reserve),
+      .cur_tick_i     (cur_tick_i),
       .rel_tick_i     (rel_tick),
+      .rel_step_i     (rel_step),
       .adm_valid_i    (adm_valid_i),
       .adm_ready_o    (adm_ready_o),
       .adm_i          (adm_i),
@@ -208,6 +217,7 @@ module thr_reorder
       .closed_error_i   (closed_error_i),
       .skip_flag_i      (skip_flag_i),
       .rel_tick_o       (rel_tick),
+      .rel_step_o       (rel_step),
       .read_tick_o      (read_tick),
       .released_o       (released),
       .bin_busy_i       (bin_busy),
@@ -305,6 +315,7 @@ module thr_reorder
   // verilator lint_off SYNCASYNCNET
   `THR_ASSERT(stream_idle_until_enabled, !enable |-> !m_axis_tvalid_o)
   `THR_ASSERT(nothing_accepted_before_init, !init_done_i |-> !adm_ready_o && ev_ready_o == '0)
+  `THR_ASSERT(enable_follows_init, enable == (init_done_i && init_done_q))
   `THR_ASSERT_KNOWN(adm_valid_known, adm_valid_i)
   `THR_ASSERT_KNOWN(ev_valid_known, ev_valid_i)
   `THR_ASSERT_KNOWN(tready_known, m_axis_tready_i)

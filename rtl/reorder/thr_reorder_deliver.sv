@@ -16,6 +16,7 @@ module thr_reorder_deliver
     input  logic                       closed_error_i,
     input  logic                       skip_flag_i,
     output logic          [TICK_W-1:0] rel_tick_o,
+    output thr_rel_step_e              rel_step_o,
     output logic          [TICK_W-1:0] read_tick_o,
     output logic                       released_o,
 
@@ -69,6 +70,7 @@ module thr_reorder_deliver
   rel_state_e state_d, state_q;
   logic started_q;
   logic [TICK_W-1:0] rel_tick_d, rel_tick_q;
+  thr_rel_step_e rel_step_d, rel_step_q;
   logic [TICK_W-1:0] tick_ahead;
   logic reached;
   logic gate_closed;
@@ -135,10 +137,12 @@ module thr_reorder_deliver
   always_comb begin
     state_d    = state_q;
     rel_tick_d = rel_tick_q;
+    rel_step_d = REL_HELD;
     unique case (state_q)
       REL_IDLE: begin
         if (!started_q) begin
           rel_tick_d = cur_tick_i + TICK_W'(1);
+          rel_step_d = REL_PRESET;
         end
         if (release_now) begin
           state_d = REL_WAIT;
@@ -148,6 +152,7 @@ module thr_reorder_deliver
         if (drain_start_o) begin
           state_d    = REL_IDLE;
           rel_tick_d = rel_tick_q + TICK_W'(1);
+          rel_step_d = REL_ADVANCE;
         end
       end
       default: state_d = REL_IDLE;
@@ -159,14 +164,17 @@ module thr_reorder_deliver
       state_q    <= REL_IDLE;
       started_q  <= 1'b0;
       rel_tick_q <= '0;
+      rel_step_q <= REL_HELD;
     end else begin
       state_q    <= state_d;
       started_q  <= started_q || tick_seen_i;
       rel_tick_q <= rel_tick_d;
+      rel_step_q <= rel_step_d;
     end
   end
 
   assign rel_tick_o = rel_tick_q;
+  assign rel_step_o = rel_step_q;
   assign released_o = state_q == REL_WAIT;
 
   // An applied SKIP flags every bin that is not released yet. The released bin waiting for the
@@ -343,6 +351,10 @@ module thr_reorder_deliver
   `THR_ASSERT_HANDSHAKE(axis, m_axis_tvalid_o, m_axis_tready_i, {m_axis_tdata_o, m_axis_tkeep_o,
                                                                  m_axis_tlast_o, m_axis_tuser_o})
   `THR_ASSERT(release_when_closed, tick_released_o |-> gate_closed && reached && tick_seen_i)
+  `THR_ASSERT_PAST(rel_step_told, 1,
+                   rel_tick_q == (rel_step_q == REL_ADVANCE ? $past(rel_tick_q) + TICK_W'(1) :
+                                  rel_step_q == REL_PRESET ? $past(cur_tick_i) + TICK_W'(1) :
+                                  $past(rel_tick_q)))
   `THR_ASSERT(rows_only_while_pending, row_valid_i |-> pending_q)
   `THR_ASSERT(done_only_while_pending, drain_done_i |-> pending_q && !armed_q)
   `THR_ASSERT(no_stream_before_enable, !enable_i |-> !m_axis_tvalid_o)

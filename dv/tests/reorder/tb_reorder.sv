@@ -54,6 +54,8 @@ module tb_reorder
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_done_i    (init_done_i),
+      // the test drives init_done_i from init_done_o one cycle late, as the top level does
+      .init_done_d_i  (init_done_o),
       .init_done_o    (init_done_o),
       .cfg_i          (cfg_i),
       .cur_tick_i     (cur_tick_i),

@@ -142,13 +142,16 @@ module tb_rxpath
   // init sweep, registered as the top level does
   logic rx_init_done;
   logic reorder_init_done;
+  logic init_done;
   logic init_done_q;
+
+  assign init_done = rx_init_done && reorder_init_done && others_init_done_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
     end else begin
-      init_done_q <= rx_init_done && reorder_init_done && others_init_done_i;
+      init_done_q <= init_done;
     end
   end
 
@@ -279,6 +282,7 @@ module tb_rxpath
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .init_done_i    (init_done_q),
+    .init_done_d_i  (init_done),
     .init_done_o    (reorder_init_done),
     .cfg_i          (cfg),
     .cur_tick_i     (cur_tick_i),
