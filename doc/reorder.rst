@@ -299,9 +299,30 @@ rebuild                the backlog leaves at two events per cycle during the reb
 cut_during_rebuild     the same backlog with a bin whose links are bad, cut while the free list
                        is rebuilt: only its tick is flagged, its lost events match, the sweep
                        ends within 2,048 cycles of the last error and every block comes back
+admit_around_release   requests in every cycle around single and triple steps of R across the
+                       tick wrap, with the buffer at the non-gating limit so that both the
+                       window and the reserve turn with R, then the reserve filled to 7,168
+                       events by requests in consecutive cycles
+admit_before_tick      R following the tick number across the wrap before the first tick pulse,
+                       also around the first enabled cycle after reset, the pulse with and
+                       without a tick step, R held while the tick moves on and its steps after
+                       the hold, with requests in every cycle around each change
+admit_rule_edges       events 62 to 65 ticks past R = 0xFFFF, the signed window at 2^15, emit
+                       ticks R - 1 and R at both limits, reserves of 447, 448 and 460 blocks,
+                       and requests in consecutive cycles that meet at 7,168 events
+admit_random_edges     random requests at the window and reserve edges in every cycle, while R
+                       steps at random times behind a slow, fast or stopped sink under four
+                       reserves
 ====================== =======================================================================
 
 Every beat is also checked for zero lanes outside TKEEP.
+
+The admission tests also check ``rel_tick_o``. It must show the tick input plus one, one cycle
+later, up to the cycle after ``tick_seen_i`` is first high, and after that move by one only
+after a release. Each answer is compared with the model under the R of its own cycle. The tests
+count the answers that would have changed under the R of the request cycle, under the R of the
+next cycle, without the admission answered just before or with the events that left last still
+counted, and each test requires a minimum of them.
 
 Measured results
 ----------------

@@ -43,6 +43,17 @@ def unwrap(tick16, near):
     return near + signed16(tick16 - near)
 
 
+def admission(emit, amax, nevents, rel, occupancy, reserve):
+    beyond = signed16(emit + amax - rel)
+    gating = 0 < signed16(rel - emit)
+    limit = CAPACITY if gating else max(0, CAPACITY - reserve * BLOCK_EVENTS)
+    if beyond > TICK_AHEAD:
+        return ADM_WINDOW
+    if occupancy + nevents > limit:
+        return ADM_ROOM
+    return ADM_OK
+
+
 def pack_event(chip, core, uid, tick):
     neuron = (uid >> 23) & 0x3FFF
     payload = (uid >> 15) & 0xFF
@@ -311,16 +322,9 @@ class Tb:
         answer = int(dut.adm_rsp_o.value)
 
         # model decision
-        beyond = signed16(packet.emit + packet.amax - rel16)
         gating = 0 < signed16(rel16 - packet.emit)
         needed = self.occupancy + len(packet.events)
-        limit = CAPACITY if gating else max(0, CAPACITY - self.reserve * BLOCK_EVENTS)
-        if beyond > TICK_AHEAD:
-            expect = ADM_WINDOW
-        elif needed > limit:
-            expect = ADM_ROOM
-        else:
-            expect = ADM_OK
+        expect = admission(packet.emit, packet.amax, len(packet.events), rel16, self.occupancy, self.reserve)
         assert answer == expect, (
             f"cycle {c}: answer {answer}, model {expect} (occupancy {self.occupancy}, "
             f"nevents {len(packet.events)}, emit {packet.emit}, amax {packet.amax}, R {rel16})"
@@ -569,8 +573,9 @@ class Tb:
         return frames
 
 
-async def start(dut, seed, start_tick=100, **kwargs):
-    tb = Tb(dut, seed, **kwargs)
+async def start(dut, seed, start_tick=100, bench=None, ticking=True, **kwargs):
+    tb = (bench or Tb)(dut, seed, **kwargs)
+    tb.tick_running = ticking
     await tb.reset(start_tick)
     await tb.run(5)
     while not tb.init_done_in:
@@ -1294,3 +1299,469 @@ async def cut_during_rebuild(dut):
     """A bin of the backlog is cut by a bad link while the free list is rebuilt: its tick is
     flagged, its lost events leave the count, and every block comes back once."""
     await backlog_during_rebuild(dut, 33, cut=8)
+
+
+class EdgeTb(Tb):
+    """The bench with a log of every admission decision and a check of R at rel_tick_o: it
+    follows the tick input, one cycle later, up to the cycle after tick_seen_i is first high,
+    and then moves only by one after a release."""
+
+    def reset_model(self, start_tick):
+        super().reset_model(start_tick)
+        self.decisions = []
+        self.occupancy_at = {}
+        self.probes = set()
+        self.rel_at = {}
+        self.rel_changes = []
+        self.rel_prev = None
+        self.tick_prev = None
+        self.seen_prev = 0
+        self.frozen = False
+        self.releases = 0
+        self.advances = 0
+
+    def rel_now(self):
+        return unwrap(self.rel_prev, self.local_tick + 1)
+
+    def check_release(self, c, rel16):
+        if self.init_cycle is not None and self.tick_prev is not None:
+            released = int(self.dut.tick_released_o.value)
+            if not self.frozen:
+                assert rel16 == (self.tick_prev + 1) & 0xFFFF, (
+                    f"cycle {c}: R {rel16} with tick {self.tick_prev} in the cycle before")
+                self.frozen = bool(self.seen_prev)
+            else:
+                step = (rel16 - self.rel_prev) & 0xFFFF
+                assert step in (0, 1), f"cycle {c}: R moved from {self.rel_prev} to {rel16}"
+                self.advances += step
+            self.releases += released
+            assert self.advances <= self.releases, f"cycle {c}: R advanced without a release"
+            assert self.releases <= self.advances + 1, f"cycle {c}: a release before R advanced"
+        if self.rel_prev is not None and rel16 != self.rel_prev:
+            self.rel_changes.append(c)
+        self.rel_at[c] = rel16
+        self.rel_prev = rel16
+        self.tick_prev = self.driven["cur_tick"]
+        self.seen_prev = int(self.dut.tick_seen_i.value)
+        super().check_release(c, rel16)
+
+    def check_admission(self, c, rel16):
+        pending = self.adm_prev
+        occupancy = self.occupancy
+        self.occupancy_at[c] = occupancy
+        try:
+            super().check_admission(c, rel16)
+        except AssertionError as error:
+            raise AssertionError(f"{error}, R of the request cycle {self.rel_at.get(c - 1)}") from None
+        if pending is None:
+            return
+        answer = int(self.dut.adm_rsp_o.value)
+        self.decisions.append((c, rel16, occupancy, self.reserve, pending, answer))
+        # refused probes are dropped, not retried
+        if pending in self.probes and answer != ADM_OK:
+            self.adm_queue.remove(pending)
+
+    def probe(self, emit, aheads):
+        packet = Packet(emit, aheads, self.rng.randrange(64), self, gates=False)
+        self.probes.add(packet)
+        self.adm_queue.append(packet)
+        return packet
+
+    def busy(self):
+        return self.adm_queue or self.adm_current is not None or self.adm_prev is not None
+
+    def edge_counts(self):
+        """Decisions whose answer would change with the R of the request cycle (stale), with the
+        R of the cycle after the decision (early), without the admission answered in the cycle
+        before (chained), or with the events that left the count last in it still counted
+        (leaving)."""
+        stale = early = chained = leaving = 0
+        admitted = {}
+        for c, rel, occupancy, reserve, packet, answer in self.decisions:
+            rule = (packet.emit, packet.amax, len(packet.events))
+            if c - 1 in self.rel_at and admission(*rule, self.rel_at[c - 1], occupancy, reserve) != answer:
+                stale += 1
+            if c + 1 in self.rel_at and admission(*rule, self.rel_at[c + 1], occupancy, reserve) != answer:
+                early += 1
+            if c - 1 in admitted and admission(*rule, rel, occupancy - admitted[c - 1], reserve) != answer:
+                chained += 1
+            if c - 1 in self.occupancy_at:
+                left = self.occupancy_at[c - 1] + admitted.get(c - 1, 0) - occupancy
+                if left and admission(*rule, rel, occupancy + left, reserve) != answer:
+                    leaving += 1
+            if answer == ADM_OK:
+                admitted[c] = len(packet.events)
+        return stale, early, chained, leaving
+
+    def request_offsets(self, decisions):
+        """Request cycles relative to the nearest change of R, as the bench sees it."""
+        offsets = set()
+        for c, *_ in decisions:
+            if self.rel_changes:
+                change = min(self.rel_changes, key=lambda cycle: abs(c - 1 - cycle))
+                offsets.add(c - 1 - change)
+        return offsets
+
+
+def raise_tick_seen(tb, advance):
+    """The first tick pulse, with the tick number moving on in the same cycle or not."""
+    if advance:
+        tb.set_tick(tb.local_tick + 1)
+    tb.tick_seen = True
+    tb.next_release = tb.local_tick + 1
+    tb.first_rel_tick = tb.next_release
+    tb.seen_cycle = tb.cycle + 1
+    tb.rel_seen = tb.next_release
+    tb.dut.tick_seen_i.value = 1
+
+
+async def fill_to(tb, target, emit, low, high):
+    """Packets emitted at emit with events low to high ticks after it, until exactly target
+    events are promised and every one of them has entered."""
+    refused = tb.results[ADM_ROOM] + tb.results[ADM_WINDOW]
+    left = target - tb.occupancy
+    assert left >= 0
+    while left:
+        count = min(MAX_EVENTS, left)
+        aheads = [tb.rng.randint(low, high) for _ in range(count)]
+        tb.adm_queue.append(Packet(emit, aheads, tb.rng.randrange(64), tb, gates=False))
+        left -= count
+    while tb.busy() or tb.ev_queue:
+        await tb.step()
+    await tb.run(4)
+    assert tb.occupancy == target
+    assert tb.results[ADM_ROOM] + tb.results[ADM_WINDOW] == refused, "a filling packet was refused"
+
+
+# probes whose answer turns at the step of R to R + 1 + later: the window one from ADM_WINDOW
+# to whatever room gives, the reserve one from ADM_ROOM to ADM_OK once the non-gating limit is
+# reached
+def window_probe(tb, rel, later=0):
+    return tb.probe(rel + 1 + later, [TICK_AHEAD])
+
+
+def reserve_probe(tb, rel, later=0):
+    return tb.probe(rel + later, [50])
+
+
+async def around_change(tb, probes, trigger, lead=4, count=16):
+    """One probe a cycle, with trigger called after lead cycles; returns the decisions."""
+    rel = tb.rel_now()
+    first = len(tb.decisions)
+    for index in range(count):
+        kind, later = probes[index % len(probes)]
+        kind(tb, rel, later)
+    await tb.run(lead)
+    outcome = trigger()
+    if outcome is not None:
+        await outcome
+    while tb.busy():
+        await tb.step()
+    await tb.run(10)
+    return tb.decisions[first:]
+
+
+def advance_by(tb, ticks):
+    def trigger():
+        tb.set_tick(tb.local_tick + ticks)
+    return trigger
+
+
+SINGLE_STEPS = (
+    [(window_probe, 0)],
+    [(reserve_probe, 0)],
+    [(window_probe, 0), (reserve_probe, 0)],
+    [(reserve_probe, 0), (window_probe, 0)],
+)
+TRIPLE_STEPS = [(window_probe, 0), (window_probe, 1), (reserve_probe, 1), (window_probe, 2),
+                (reserve_probe, 2), (reserve_probe, 0)]
+
+
+def assert_edges(tb, decisions, label):
+    offsets = tb.request_offsets(decisions)
+    assert {-2, -1, 0, 1} <= offsets, f"{label}: request offsets from the change of R {sorted(offsets)}"
+
+
+@cocotb.test()
+async def admit_around_release(dut):
+    """Requests in every cycle around single and triple steps of R across the tick wrap, with
+    the buffer at the non-gating limit, then the last events up to 7,168 in back-to-back
+    requests."""
+    tb = await start(dut, 34, start_tick=TICK_MOD - 6, bench=EdgeTb, ticking=False)
+    raise_tick_seen(tb, advance=False)
+    await tb.run(10)
+    rel = tb.rel_now()
+    limit = CAPACITY - tb.reserve * BLOCK_EVENTS
+    await fill_to(tb, limit, rel, 40, TICK_AHEAD)
+
+    for probes in SINGLE_STEPS:
+        rel = tb.rel_now()
+        decisions = await around_change(tb, probes, advance_by(tb, 1))
+        assert tb.rel_now() == rel + 1
+        assert_edges(tb, decisions, "single step")
+    rel = tb.rel_now()
+    decisions = await around_change(tb, TRIPLE_STEPS, advance_by(tb, 3), count=24)
+    assert tb.rel_now() == rel + 3
+    assert_edges(tb, decisions, "triple step")
+    assert tb.rel_now() > TICK_MOD, "R did not cross the wrap"
+
+    # the reserve filled to the last event by packets in consecutive cycles
+    rel = tb.rel_now()
+    room = CAPACITY - tb.occupancy
+    sizes = [MAX_EVENTS] * (room // MAX_EVENTS) + ([room % MAX_EVENTS] if room % MAX_EVENTS else [])
+    for size in sizes:
+        tb.probe(rel - 1, [tb.rng.randint(45, 60) for _ in range(size)])
+    last = tb.probe(rel - 1, [50])
+    later = tb.probe(rel, [50])
+    while tb.busy():
+        await tb.step()
+    assert tb.occupancy == CAPACITY
+    tail = tb.decisions[-3:]
+    assert [answer for *_, answer in tail] == [ADM_OK, ADM_ROOM, ADM_ROOM]
+    assert tail[2][0] - tail[0][0] == 2 and tail[1][4] is last and tail[2][4] is later
+    decisions = await around_change(tb, SINGLE_STEPS[2], advance_by(tb, 1))
+    assert_edges(tb, decisions, "full buffer")
+
+    stale, early, chained, _ = tb.edge_counts()
+    dut._log.info("answers %s, turning on the R of the request cycle %d, of the next cycle %d, "
+                  "on the answer before %d", tb.results, stale, early, chained)
+    assert stale >= 6 and early >= 6 and chained >= 1
+    tb.tick_period = 10
+    await tb.drain()
+    tb.check_idle()
+
+
+@cocotb.test()
+async def admit_before_tick(dut):
+    """R follows the tick number across the wrap until the first tick pulse, is set by it and
+    then stays while the tick moves on; requests in every cycle around each change. Run with
+    the pulse on a tick step, and after resets around the first enabled cycle with the tick
+    stepping one cycle after the pulse."""
+    tb = await start(dut, 35, start_tick=TICK_MOD - 3, bench=EdgeTb, ticking=False, reserve=440)
+    # the bench counts the first cycle with init_done_i high as the next one
+    enable = tb.cycle + 1
+    for advance in (True, False):
+        if not advance:
+            # requests wait through the reset for the first enabled cycle, and the tick steps
+            # in the cycle before it, in it or in one of the two after it
+            for offset in (-1, 0, 1, 2):
+                tb.tick_running = False
+                await tb.reset(TICK_MOD - 3)
+                rel = tb.local_tick + 1
+                first = [window_probe(tb, rel) for _ in range(3)]
+                while tb.cycle < enable + offset - 1:
+                    await tb.step()
+                tb.set_tick(tb.local_tick + 1)
+                while tb.busy():
+                    await tb.step()
+                assert tb.init_cycle == enable
+                decisions = tb.decisions[-3:]
+                assert [decision[4] for decision in decisions] == first
+                assert decisions[0][0] == enable + 1, "a request was not taken in the first enabled cycle"
+            await tb.run(4)
+            while tb.ev_queue:
+                await tb.step()
+            await tb.run(4)
+        rel = tb.rel_now()
+        limit = CAPACITY - tb.reserve * BLOCK_EVENTS
+        await fill_to(tb, limit, rel, 40, TICK_AHEAD)
+
+        for probes in SINGLE_STEPS:
+            rel = tb.rel_now()
+            decisions = await around_change(tb, probes, advance_by(tb, 1))
+            assert tb.rel_now() == rel + 1 and not tb.tick_seen
+            assert_edges(tb, decisions, "R following the tick")
+        assert tb.rel_now() > TICK_MOD, "R did not cross the wrap"
+        rel = tb.rel_now()
+        decisions = await around_change(tb, TRIPLE_STEPS, advance_by(tb, 3), count=24)
+        assert tb.rel_now() == rel + 3
+        assert_edges(tb, decisions, "tick step of three")
+
+        # the first pulse, with a hold on the closure so that only the tick moves afterwards
+        async def first_pulse():
+            raise_tick_seen(tb, advance)
+            tb.outstanding[tb.local_tick] = 1
+            if not advance:
+                await tb.step()
+                tb.set_tick(tb.local_tick + 1)
+
+        rel = tb.rel_now()
+        changes = len(tb.rel_changes)
+        decisions = await around_change(tb, SINGLE_STEPS[2], first_pulse, count=20)
+        held = tb.rel_now()
+        assert held == rel + int(advance), f"R {held} after the first pulse, {rel} before it"
+        if advance:
+            assert_edges(tb, decisions, "first pulse")
+        else:
+            assert len(tb.rel_changes) == changes, "R moved at the first pulse"
+        await around_change(tb, SINGLE_STEPS[3], advance_by(tb, 2))
+        assert tb.rel_now() == held and not tb.releases, "R followed the tick after the first pulse"
+
+        # the hold ends and R steps up to the tick
+        hold = held - 1
+
+        def end_hold():
+            del tb.outstanding[hold]
+
+        decisions = await around_change(tb, TRIPLE_STEPS, end_hold, count=24)
+        assert tb.rel_now() == tb.local_tick + 1 > held + 1
+        assert_edges(tb, decisions, "steps after the hold")
+
+        stale, early, _, _ = tb.edge_counts()
+        dut._log.info("answers %s, turning on the R of the request cycle %d, of the next cycle %d",
+                      tb.results, stale, early)
+        assert stale >= 6 and early >= 6
+        tb.tick_period = 10
+        await tb.drain()
+        tb.check_idle()
+
+
+async def expect_answers(tb, cases):
+    """Requests in consecutive cycles, each (emit, aheads, answer)."""
+    first = len(tb.decisions)
+    for emit, aheads, _ in cases:
+        tb.probe(emit, aheads)
+    while tb.busy():
+        await tb.step()
+    decisions = tb.decisions[first:]
+    assert decisions[-1][0] - decisions[0][0] == len(cases) - 1, "requests not in consecutive cycles"
+    for (emit, aheads, expect), decision in zip(cases, decisions):
+        assert decision[-1] == expect, f"emit {emit}, aheads {aheads}: answer {decision[-1]}, wanted {expect}"
+
+
+async def set_reserve(tb, reserve):
+    tb.reserve = reserve
+    tb.dut.cfg_i.value = pack_cfg(reserve, tb.threshold)
+    await tb.run(4)
+
+
+@cocotb.test()
+async def admit_rule_edges(dut):
+    """Window and room edges at R = 0xFFFF and R = 0: events 62 to 65 ticks past R, the
+    signed wrap of the window at 2^15, emit ticks R - 1 and R at both limits, a reserve above
+    the limit, and requests in consecutive cycles that meet at the limit."""
+    tb = await start(dut, 38, start_tick=TICK_MOD - 8, bench=EdgeTb, ticking=False, reserve=2)
+    tb.set_tick(TICK_MOD - 2)
+    await tb.run(3)
+    raise_tick_seen(tb, advance=False)
+    await tb.run(6)
+    rel = tb.rel_now()
+    assert rel & 0xFFFF == 0xFFFF
+    far = 0x7FFF - TICK_AHEAD
+
+    # window, empty buffer
+    await expect_answers(tb, [
+        (rel, [TICK_AHEAD], ADM_OK),
+        (rel + 1, [TICK_AHEAD], ADM_WINDOW),
+        (rel + 1, [62, 3], ADM_OK),
+        (rel + 2, [TICK_AHEAD, 1], ADM_WINDOW),
+        (rel - 1, [TICK_AHEAD], ADM_OK),
+        (rel + far, [TICK_AHEAD], ADM_WINDOW),
+        (rel + 1, [TICK_AHEAD], ADM_WINDOW),
+        (rel, [1, 2, TICK_AHEAD], ADM_OK),
+    ])
+
+    # a reserve of 448 blocks or more leaves nothing to packets that do not gate
+    for reserve in (460, 448):
+        await set_reserve(tb, reserve)
+        await expect_answers(tb, [
+            (rel, [30], ADM_ROOM),
+            (rel - 1, [30], ADM_OK),
+            (rel + 1, [30], ADM_ROOM),
+            (rel - 2, [30, 31], ADM_OK),
+        ])
+    await set_reserve(tb, 447)
+    room = CAPACITY - 447 * BLOCK_EVENTS - tb.occupancy
+    assert 0 < room <= MAX_EVENTS
+    await expect_answers(tb, [(rel, [30] * (room + 1), ADM_ROOM), (rel, [30] * room, ADM_OK),
+                              (rel, [30], ADM_ROOM)])
+    await set_reserve(tb, 2)
+
+    # emit R - 1 and R at the non-gating limit
+    limit = CAPACITY - tb.reserve * BLOCK_EVENTS
+    await fill_to(tb, limit - 3, rel, 41, 62)
+    await expect_answers(tb, [
+        (rel, [45] * 4, ADM_ROOM),
+        (rel - 1, [45] * 4, ADM_OK),
+        (rel, [45], ADM_ROOM),
+        (rel + 1, [45], ADM_ROOM),
+        (rel - 1, [45], ADM_OK),
+        (rel + far + 1, [TICK_AHEAD], ADM_ROOM),
+        (rel + far, [TICK_AHEAD], ADM_WINDOW),
+        (rel + 1, [TICK_AHEAD], ADM_WINDOW),
+    ])
+
+    # one step of R to 0, then emit R - 1 and R at 7,168
+    decisions = await around_change(tb, SINGLE_STEPS[2], advance_by(tb, 1))
+    assert_edges(tb, decisions, "step to 0")
+    rel = tb.rel_now()
+    assert rel & 0xFFFF == 0
+    await fill_to(tb, CAPACITY - MAX_EVENTS - 2, rel - 1, 41, 62)
+    await expect_answers(tb, [
+        (rel, [50] * 2, ADM_ROOM),
+        (rel - 1, [50] * 2, ADM_OK),
+        (rel - 1, [50] * MAX_EVENTS, ADM_OK),
+        (rel - 1, [50], ADM_ROOM),
+        (rel - 2, [50], ADM_ROOM),
+        (rel, [50], ADM_ROOM),
+        (rel + 1, [TICK_AHEAD], ADM_WINDOW),
+        (rel - 1, [TICK_AHEAD], ADM_ROOM),
+    ])
+    assert tb.occupancy == CAPACITY
+    _, _, chained, _ = tb.edge_counts()
+    assert chained >= 1
+    tb.tick_period = 10
+    await tb.drain()
+    tb.check_idle()
+
+
+def random_request(tb):
+    """A packet against the R the bench last saw: bulk far ahead, at the window edge of R or
+    of one of the next two values, or a few events emitted around R."""
+    rng = tb.rng
+    rel = tb.rel_now()
+    roll = rng.random()
+    if roll < 0.4:
+        emit = rel + rng.randint(0, 1)
+        aheads = [rng.randint(20, 62) for _ in range(MAX_EVENTS)]
+    elif roll < 0.7:
+        amax = rng.randint(40, TICK_AHEAD)
+        emit = rel + rng.randint(0, 2) + 64 + rng.randint(-1, 1) - amax
+        aheads = [amax] + [rng.randint(1, amax) for _ in range(rng.randint(0, MAX_EVENTS - 1))]
+    else:
+        emit = rel + rng.randint(-2, 2)
+        aheads = [rng.randint(1, 12) for _ in range(rng.randint(1, 6))]
+    tb.probe(emit, aheads)
+
+
+@cocotb.test()
+async def admit_random_edges(dut):
+    """Random requests at the window and reserve edges in every cycle, across the tick wrap,
+    while R steps at random times behind a slow, fast or stopped sink, under five reserves."""
+    # the run's seed moves the stream, and seed 1 gives the stream of 39
+    tb = await start(dut, 38 + cocotb.RANDOM_SEED, start_tick=TICK_MOD - 60, bench=EdgeTb, reserve=124)
+    tb.obey_rnr = False
+    phases = ((5_000, 12, 0.6, 124), (1_000, 12, 1.0, 124), (5_000, 6, 0.0, 440), (5_000, 8, 0.2, 400),
+              (4_000, 16, 0.1, 300))
+    for cycles, period, pause, reserve in phases:
+        while tb.busy():
+            await tb.step()
+        await set_reserve(tb, reserve)
+        tb.tick_period = period
+        tb.pause_rate = pause
+        for _ in range(cycles):
+            # the tick waits while R is far behind, so that the drain at the end stays short
+            tb.tick_running = tb.local_tick - tb.rel_now() < 12
+            if len(tb.adm_queue) < 2 and len(tb.ev_queue) < 64:
+                random_request(tb)
+            await tb.step()
+    stale, early, chained, leaving = tb.edge_counts()
+    dut._log.info("answers %s, reserve used %d, R changes %d, turning on the R of the request "
+                  "cycle %d, of the next cycle %d, on the answer before %d, on the events that "
+                  "left last %d", tb.results, tb.reserve_used, len(tb.rel_changes), stale, early,
+                  chained, leaving)
+    tb.tick_period = 10
+    await tb.drain()
+    tb.check_idle()
+    assert stale >= 100 and early >= 100 and chained >= 50 and leaving >= 50 and tb.reserve_used >= 100
+    assert tb.rel_now() > TICK_MOD, "R did not cross the wrap"
