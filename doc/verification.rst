@@ -1278,9 +1278,9 @@ test_resync_software_held          fails,     a sends data with the new pair epo
 test_tick_not_held_by_later_close  fails,     bin t + 1 released 8,944 cycles after what tick t
                                    expected   needs had arrived, 20 cycles after the last
                                               dropped packet of t + 1 (Known issues)
-test_rob_overload_tick_timeout     pass       9 ticks of b flagged, 28 events lost in them
-                                              and counted in STAT[23], then no flag (c78c511,
-                                              both simulators)
+test_rob_overload_tick_timeout     pass       6 ticks of b flagged, 30 events lost in them
+                                              and counted in STAT[23], then no flag (27096bb,
+                                              Verilator)
 test_rob_full_retransmissions      pass       with the held packet at U released at once and
                                               no resend repeated (sender commit dc4a9cb): 396
                                               refusals, 11 RNRs, 622 retransmissions into b,

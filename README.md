@@ -175,7 +175,7 @@ test.
 | Goodput, full size, an event waiting at every port of both instances in every cycle, each for the other instance (32 streams each way), delivery ticks 1 or 2 ahead, 1,000-cycle ticks, 540-cycle round trip, 1 flit in 1,000 corrupted, 20,344 cycles, delivered into b / a | 1.4 events per cycle | 1.474 / 1.464, 12.3 / 11.8 events per data packet, no refusal or RNR (Verilator, RTL of 31220c1, the tick-close hold); 1.420 / 1.430 with the starving flag of 726787f, taken back; 1.405 / 1.459 on the team simulator at 14ccaaf | `make test` (top, goodput) |
 | Goodput as above over 100,000 cycles, lossless / lossy, delivered into b / a | 1.4 events per cycle | 1.539 / 1.542 without loss (RTL of 18b1213); 1.536 / 1.512 with loss, drain complete (RTL of 31220c1, and again on the RTL of this landing, 2c97abe, 12.3 / 12.2 events per data packet, 2 RNRs); before a later tick-close waited, 0.724 / 0.780 with a drain that stopped (RTL of 18b1213 and 91763ae) | `make test-long` |
 | Goodput run with TREADY of b high in 60% of the cycles (`test_goodput_backpressure`): review finding R10 and the drain | no retry inside a pause, every event delivered | 0.931 / 1.531 events per cycle into b / a, 1,399 refusals at b, 79 RNRs into a, no retry inside a pause, drain complete (RTL of 31220c1); its drain stopped on 45e00ae | `make test-long` |
-| Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 9 ticks are flagged and the 28 events missing from them count as late, then the pair runs clean (team simulator, RTL of c78c511); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete; since the tick-close hold (31220c1) `test_rob_overload_drops_1` stops and is an expected failure, and `test_rob_overload_tick_timeout` passes with the scoreboard's excuse rule of 9f5d498 (Verilator; see Known issues) | `make test` (top, corner) |
+| Drain after an overload with RNR, every accepted event delivered in its bin | every event | inside the sizing rule of the reorder buffer (`test_rob_overload_short_leads`) every event is delivered; beyond it with `TICK_TIMEOUT` 1,000 (`test_rob_overload_tick_timeout`) 6 ticks are flagged and the 30 events missing from them count as late, then the pair runs clean (Verilator, RTL of 27096bb); beyond it at the reset values `test_rob_overload_rnr` stops (see Known issues), while the lossy variants complete; since the tick-close hold (31220c1) `test_rob_overload_drops_1` stops and is an expected failure, and `test_rob_overload_tick_timeout` passes with the scoreboard's excuse rule of 9f5d498 (Verilator; see Known issues) | `make test` (top, corner) |
 | Event ports held by owed tick-closes, idle port with its input register empty | not ready from six pending markers (Ingress) | from the sixth, no event lost (Verilator, 91763ae) | `make test` (top, reasoned) |
 | Tick-close to b while a rebuild for an endpoint that left `SUB_MASK` is due or reading | no delay | 37 cycles after the pulse in eight trials, 37 without the endpoint (Verilator and team simulator, 91763ae) | `make test` (top, reasoned) |
 | Release of bin t + 1 once the packets and tick-close that tick t needs have arrived, every packet of tick t + 1 from a lost for 1,200 cycles (`test_tick_not_held_by_later_close`) | within 200 cycles (the test's bound, see Known issues) | 8,944 cycles, 20 cycles after the lost packets arrived (Verilator, RTL of 0e3af3a and 4c60cef) | `make test` (top, reasoned) |
@@ -185,11 +185,11 @@ test.
 | Release under 0.4 events per cycle from each of two senders to a, delivery port ready in 60% of cycles (`test_release_steady_load`) | none set (the case's bound is 1,116 cycles from the pulse of the bin's tick) | at most 430 cycles, mean 272, no refusal, late event or peer failure; on c98ecd5 up to 3,993 cycles (Verilator) | `make test` (top, acks) |
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | none set (the case's own bound is 267 cycles) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
-| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | not met at full size on the RTL of this landing (6ae8014): -151 ps in 16 endpoints of `u_rx` (release tick of `u_reorder` to the context RAM's write data, see Known issues) and -21 ps in 4 of `u_tx`, layout size met with +136.4 ps; on cb995d8 -40 ps in one endpoint of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q[5]`) and +136.4 ps; on the merge a2e9881 of this round both sizes met, +13.6 ps / +155.9 ps; on 877ec5e -118 ps in 58 endpoints of the assembler's store; on 5eea391 full size -117 ps in 7 endpoints of `u_send` (`u_ctx.u_issue.running_q` to `u_ctx.s1_q`); on 0e3af3a +32.2 ps / +159.2 ps | `make synth` |
-| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of this landing (6ae8014, a new run, minimum port delays 30 ps, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +414.7 / +1,229.5 ps and hold +50.2 / +20.3 ps at the WC / BC corners on extracted wires, 153,976 um2 and 42.7% utilization, GDS merged; cb995d8 setup +428.1 / +1,220.6 ps, hold +48.4 / +19.1 ps; on 0e3af3a (50 ps port delays) setup +542.3 / +1,264.6 ps, hold +42.5 / +21.2 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of this landing (6ae8014): all nine units and the top proved, 1,193 s in turn (send 540 s); cb995d8 proved in 1,269 s; on 2570ff5 send ended without an answer after 3,610 s | `make equiv` |
-| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 6ae8014 in 54 s, one flat job with the 70 macros compared at their pins; with `make equiv` on the same netlist this ties the routed netlist to the RTL of this landing; earlier runs: cb995d8 107 s, 0e3af3a (2125dbc) 95 s, 91763ae 63 s, 2570ff5 290 s | `make equiv-route` |
-| Gate-level test, layout size (short pair case and reset from X) | passes | passes on the routed netlist of 6ae8014 in instance a with the RTL in b: the reset case (every control output known from X through reset, 32 s) and the event case (16 events delivered at each endpoint in tick 1001, 6.98 us simulated in 24 minutes beside CI); cb995d8 passed the same; synthesized netlist of 2570ff5 in both instances passed the same; `make gate` not run on the netlist of 6ae8014 | `make gate-route`, `make gate` |
+| Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on the RTL of this landing (27096bb): +6.0 ps / +93.4 ps, no failing endpoint; on 6ae8014 -151 ps in 16 endpoints of `u_rx` and -21 ps in 4 of `u_tx` / +136.4 ps | `make synth` |
+| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of this landing (27096bb, a new run, minimum port delays 30 ps, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +574.0 / +1,305.9 ps and hold +40.0 / +17.9 ps at the WC / BC corners on extracted wires, 153,653 um2 and 42.6% utilization, GDS merged; on 6ae8014 setup +414.7 / +1,229.5 ps, hold +50.2 / +20.3 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of this landing (27096bb): all nine units and the top proved, 448 s in turn (send 205 s) | `make equiv` |
+| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 27096bb in 33 s, one flat job with the 70 macros compared at their pins; with `make equiv` on the same netlist this ties the routed netlist to the RTL of this landing | `make equiv-route` |
+| Gate-level test, layout size (short pair case and reset from X) | passes | passes on the routed netlist of 27096bb in instance a with the RTL in b: the reset case (every control output known from X through reset, 18 s) and the event case (16 events delivered at each endpoint in tick 1001, 763 s); `make gate` not run on the netlist of 27096bb | `make gate-route`, `make gate` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 11.7 minutes (`.ci/run` of this landing, 8 cores, two at a time); 10.4 minutes at cb995d8; 19.1 minutes on 2 cores (CI run of 2570ff5) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
@@ -296,65 +296,45 @@ test.
   bound of 267 cycles from the tick pulse to the first tick-close, with
   283 to 529 measured (results table). The specification sets no bound on
   that latency.
-- Timing: on the RTL of this landing (6ae8014) `make synth` misses the
-  clock at full size by -151 ps in 16 endpoints of `u_rx` and -21 ps in 4
-  of `u_tx`, and meets it at layout size with +136.4 ps. The `u_rx`
-  endpoints are the write data of the 16 context RAM macros: the path
-  runs from the release tick of `u_reorder` through the admission answer
-  and the word select of S4, and ends in one NOR2x1 that drives the same
-  data bit of all 16 macros (584 ps, 1,206 ps slew), which synthesis left
-  unbuffered. The `u_tx` ones run from the tick-close builder's endpoint
-  pick to its buffer epochs. The full-size clock had its two attempts in
-  the last round of fixes: there cb995d8 missed by -40 ps in one endpoint
-  of `u_rx` (`init_done_q` to `u_data.hdr_ptr_q[5]`), and the best figure
-  is the merge a2e9881, which met both sizes (+13.6 ps full, +155.9 ps
-  layout). The send-context issue path that missed
-  by -14 to -264 ps before now computes the issue order in one level of
-  picks (548facf, +135.3 ps for `u_send` in its own run), and the transmit
-  unit's restart lookups are one-hot with the resend timers loaded a cycle
-  after the grant (b1d9a3b, +175.5 ps full, +379.8 ps layout). In one run
-  of that round (877ec5e) the assembler's store missed by -118 ps in 58
-  endpoints (`u_store.open_q` to `u_store.count_q`) without a change on
-  that path, and met again on cb995d8.
-  On 0e3af3a the full size met the clock by only 32.2 ps
-  (`u_send/u_ctx.s1_q`, the issue of the send contexts). `make synth` met the clock
-  at both sizes on 5b9ef85, whose
-  send directory keeps a registered count of live slots per stream for
-  the window query of the age close. At full size the counts take 18,432
-  registers (2,048 streams of 9 bits) in flops, above the 4,096-bit rule
-  for arrays, because every cycle reads them at three streams; the full
-  build grows by 12,928 um2 (6.0%) against 3c101c0. A macro would need
-  two copies, and a bit per stream kept by the context pipeline (next
-  close parks) would be smaller, neither tried. Paths near the period move
-  between runs: an assembler path that no fix touched failed by 87 ps at
-  layout size in one earlier run (2cab418) and passed in the others.
+- Timing: on the RTL of this landing (27096bb) `make synth` meets the
+  clock with +6.0 ps at full size and +93.4 ps at layout size, so the
+  full size has almost no margin. Paths near the period move between runs
+  without a change on them (the layout size's worst endpoint moved from
+  the link RAM read of the reorder buffer to the receive contexts' offer
+  logic with no change on either path). The send directory keeps a
+  registered count of live slots per stream for the window query of the
+  age close; at full size the counts take 18,432 registers (2,048 streams
+  of 9 bits) in flops, above the 4,096-bit rule for arrays, because every
+  cycle reads them at three streams. A macro would need two copies, and a
+  bit per stream kept by the context pipeline would be smaller, neither
+  tried.
 - The top-level silence model (`dv/model/silence.py`) allows 600 cycles
   past `SILENCE_TIMEOUT`, below the 768 of the interface specification
   (Endpoint silence), so a silence check near the end of a spell can be
   too tight (by reading the model, not run). The figure of 1.3 to 1.5
   events per packet with 128 streams at full load (Packets and sequences)
   has no test in the suite.
-- Layout: the run of 6ae8014 meets the layout target with the minimum
+- Layout: the run of 27096bb meets the layout target with the minimum
   port delays of 30 ps, below the 34 ps basis of the synthesis chapter,
   and the hold repair aiming 10 ps past zero (`HOLD_SLACK_MARGIN`): the
-  BC corner holds by +20.3 ps and the WC corner by +50.2 ps. The input
+  BC corner holds by +17.9 ps and the WC corner by +40.0 ps. The input
   delays refer to the ideal clock while the clock reaches the registers
-  later at the BC corner, so input paths carry hold buffers (16,358 after
-  the clock tree, 6,434 after global route, against 13,925 and 5,807 with
-  50 ps on 0e3af3a). The RTL change of this landing was laid out as a new
-  run rather than an ECO, and no ECO script or patch exists in the tree. Detailed route peaked at 9.2 GB, above the 6 GB the
-  team gives one job. The GDS has had no design-rule check beyond the
-  router's and its memory macros are empty cells. `rst_ni` has no
+  later at the BC corner, so input paths carry hold buffers (15,092 after
+  the clock tree, 7,807 after global route). The RTL change of this
+  landing was laid out as a new run rather than an ECO, and no ECO script
+  or patch exists in the tree. Detailed route peaked at 9.3 GB, above the
+  6 GB the team gives one job. The GDS has had no design-rule check beyond
+  the router's and its memory macros are empty cells. `rst_ni` has no
   synchronizer. The full size has never been laid out.
-- Equivalence: `make equiv` proved all nine units and the top of the
-  layout-size netlist of 6ae8014, which is the netlist that its layout run
-  was given, and `make equiv-route` compares the routed netlist with it
-  (results table). The full-size netlist has not been checked.
+- Equivalence: `make equiv` on the layout-size netlist of 27096bb, which
+  is the netlist that its layout run was given, and `make equiv-route`
+  compares the routed netlist with it (results table). The full-size
+  netlist has not been checked.
 - Gate level: the event case cannot be made much shorter in simulated
   time, because 5.87 of its 6.98 us are the clearing of the memories after
   reset, which the design does one word a cycle. `make gate-route` puts
   the routed netlist in instance a alone and the RTL in b; on the netlist
-  of 6ae8014 it passed in 25 minutes. `make gate` (the synthesized
+  of 27096bb it passed in 13 minutes. `make gate` (the synthesized
   netlist) was not run on that netlist, whose equality with the RTL
   `make equiv` proved instead.
 - Endpoint silence: the count moves in steps of 256 cycles and looks at
