@@ -261,7 +261,8 @@ test_reset_mid_traffic             Both instances reset under traffic, an     Re
 test_apb_access_held_across_reset  Resets of 1 to 6 cycles falling in the     APB access held
                                    first access cycle of a read of STATUS on  across a reset
                                    a and a write of LOCAL_EP on b, under
-                                   traffic, with the access held by the master
+                                   traffic, with the access held by the
+                                   master
 test_r2_tick_with_64_open_packets  All 32 cores of both instances offer one   Review finding R2
                                    event to both endpoints for the next
                                    tick, 6 to 40 cycles before the pulse
@@ -312,6 +313,19 @@ test_rob_overload_short_leads      As test_rob_overload_rnr, with delivery 1  Ov
 test_rob_overload_tick_timeout     As test_rob_overload_rnr, with             Outcome beyond the
                                    ``TICK_TIMEOUT`` 1,000 at b, then traffic  sizing rule, and
                                    1 to 3 ticks ahead at the reset value      recovery
+test_timeout_release_after_stall   ``TICK_TIMEOUT`` 3,000 at a, b and a model Release after a
+                                   sender that obeys RNRs each offer 0.3      peer failure
+                                   events per cycle to a, 1 to 3 ticks        beyond the sizing
+                                   ahead, ticks every 260 cycles, TREADY of   rule
+                                   a low for 14,000 cycles. Each bin within
+                                   ``TICK_TIMEOUT`` + 64 cycles of the later
+                                   of its pulse and the release before it,
+                                   and within 64 cycles of each failure and
+                                   of the last beat of the bin before it; one
+                                   failure a bin at most
+test_timeout_release_long_stall    As test_timeout_release_after_stall,       Count start of
+                                   TREADY low for 20,000 cycles, offers for   the peer timeout
+                                   8,000 more; expected to fail
 test_tick_close_as_of_marker       Every core of a sends to b in every cycle  Tick-close read
                                    for 3,000 cycles, ticks every 300 cycles   (review finding
                                                                               L5)

@@ -36,6 +36,9 @@ SECONDS = {
     # measured alone with two workers, before the mends of their rules
     "top/test_top.py::test_top_rules[test_short_resets_mid_traffic]": 115,
     "top/test_top.py::test_top_rules[": 60,
+    # measured alone, two at a time
+    "top/test_top.py::test_top_rejoin[test_timeout_release_long_stall]": 127,
+    "top/test_top.py::test_top_rejoin[test_timeout_release_after_stall]": 87,
 }
 
 

@@ -192,6 +192,7 @@ class ModelSender(SilentEndpoint):
         self.rng = random.Random(seed)
         self.serials = itertools.count(1)
         self.rate = 0.0
+        self.ahead = AHEAD
         self.peer = None
         self.tick = None
         self.ticks_seen = 0
@@ -246,7 +247,7 @@ class ModelSender(SilentEndpoint):
             if self.rate and self.tick is not None and self.rng.random() < self.rate:
                 core = self.rng.randrange(len(self.cores))
                 _, ticks = self.open.setdefault(core, (self.tick, []))
-                ticks.append((self.tick + self.rng.randint(*AHEAD)) % 65536)
+                ticks.append((self.tick + self.rng.randint(*self.ahead)) % 65536)
                 if len(ticks) == MAX_EVENTS:
                     self.close(core)
             if env.cycle % 8 == 0:

@@ -98,3 +98,12 @@ def test_top_acks(name):
 def test_top_acks_layout():
     run_pair("cocotb_top_acks", layout=True, testcase="test_ack_latency_per_core_layout",
              folder="acks_layout")
+
+
+# releases after a peer failure while the reorder buffer is beyond its sizing rule
+REJOIN_TESTS = ["test_timeout_release_after_stall", "test_timeout_release_long_stall"]
+
+
+@pytest.mark.parametrize("name", REJOIN_TESTS)
+def test_top_rejoin(name):
+    run_pair("cocotb_top_rejoin", testcase=name, folder=f"rejoin_{name}")
