@@ -224,6 +224,24 @@ test.
     the ports. The cause was read from the figures and not traced.
     The figure is missed at the lower loads as well (Concentrator
     holdback, below).
+- `test_timeout_release_long_stall` (top level, release after a peer
+  failure beyond the sizing rule, `TICK_TIMEOUT` 3,000) is an expected
+  failure: with seed 303 the peer failed for bin 1019 3,087 cycles after
+  bin 1018 was released by a normal closure, against the 3,000 cycles that
+  the interface specification (Peer failure) counts from that release, and
+  bin 1019 was released 9 cycles later. The same late count showed once on
+  the RTL before the rejoin mend; about 100 other failures in 17 runs came
+  2,999 to 3,006 cycles after the count start. The cause was not traced.
+  The same test with a 14,000-cycle stall (`test_timeout_release_after_stall`)
+  passes, and has no layout-size variant, because at layout size the stall
+  did not push the buffer past its sizing rule.
+- Peer failure, unit test: `rx_peer_fail_held_stream` does not check that
+  the peer stays failed between the close of the failed tick and the
+  judgement of the next one. The reorder buffer's admission edge tests
+  take R from `rel_tick_o` one cycle behind the tick before the first tick
+  pulse, which is the design's behaviour and not a rule of the
+  specification; a change of `ROB_RESERVE` near a request and R advancing
+  in two cycles in a row are not tested.
 - `test_rob_overload_rnr` (drain after an overload without loss) stays an
   expected failure: its traffic lies beyond the sizing rule of the reorder
   buffer (interface specification, Reorder buffer and release). About 525
