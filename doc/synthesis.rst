@@ -359,6 +359,33 @@ registers and 12,928 um2 (6.0%), and the layout build, with 256 streams, by
 and 69,928 um2 at full size and 199,610 cells and 44,514 um2 at layout
 size.
 
+The admission answer of the reorder buffer is taken from registers: the
+window and reserve flags are found in the request cycle for each value
+that R can take in the answering cycle, and the release logic reports
+which one it took. The tick-close builder starts its round robin from a
+registered mask and takes the pair epoch by the one-hot pick. ``make
+synth`` (four threads) meets the clock at both sizes on 27096bb:
+
+========================= ========= =========
+Figure                    full      layout
+                          27096bb   27096bb
+========================= ========= =========
+Cells                     942,066   632,809
+Registers                 183,907   121,657
+Cell area (um2)           239,115   143,741
+Worst setup slack (ps)    +6.0      +93.4
+Failing endpoints         0         0
+========================= ========= =========
+
+The worst path at full size runs from the RNR scan of the receive
+contexts (``u_rx/u_ctx.u_ctrl.u_rnr_scan.group_q``) into the piggyback
+offer memory (``u_rx/u_data.u_pb.mem_q``), and at layout size within the
+offer logic of the receive contexts (``u_ctx.u_offer.event_ctx_q`` to
+``first_q``). The admission answer reaches the receive contexts with
++370 ps or more in the designer's run of the same RTL of the reorder
+buffer, and no path from the release tick is among the endpoints within
+500 ps of failing.
+
 Units
 -----
 
@@ -661,25 +688,24 @@ netlist after floorplan, as a trial of the hook, was proved in 280 s. With
 the unit proofs of ``make equiv`` this ties the routed netlist to the RTL
 for every unit proved, and so not yet for the send side.
 
-``make equiv`` on the layout-size netlist of 6ae8014 proved all ten checks,
-one after another, in 1,193 s of wall time beside a layout run and the
-tests (load average 10 to 20). The netlist is the one that the layout run
-of 6ae8014 below was given (the same file, byte for byte). The column of
-cb995d8 is the run of the previous landing.
+``make equiv`` on the layout-size netlist of 27096bb proved all ten checks,
+one after another, in 448 s of wall time beside the tests. The netlist is
+the one that the layout run of 27096bb below was given (the same file,
+byte for byte). The column of 6ae8014 is the run of the previous landing.
 
 ========== ======== ======== ========
-Module     6ae8014  Wall (s) cb995d8
+Module     27096bb  Wall (s) 6ae8014
 ========== ======== ======== ========
-send       proved   540      proved
-assembler  proved   292      proved
-rx         proved   118      proved
-reorder    proved   139      proved
-tx         proved   42       proved
-ingress    proved   26       proved
-regs       proved   18       proved
-mcast      proved   9        proved
-resync     proved   5        proved
-top level  proved   4        proved
+send       proved   205      proved
+assembler  proved   90       proved
+rx         proved   47       proved
+reorder    proved   50       proved
+tx         proved   22       proved
+ingress    proved   13       proved
+regs       proved   11       proved
+mcast      proved   5        proved
+resync     proved   3        proved
+top level  proved   2        proved
 ========== ======== ======== ========
 
 The send check that ended without an answer on 2570ff5 was proved on
@@ -1264,6 +1290,39 @@ slew, capacitance and fan-out have no violation. Against the run of 91763ae
 the BC hold slack rose from +1.2 ps to +21.2 ps, with 13,925 hold buffers
 after the clock tree against 13,231.
 
+Run of 27096bb
+~~~~~~~~~~~~~~
+
+The RTL of 27096bb, which changes the admission answer of the reorder
+buffer, the endpoint pick of the tick-close builder and the rejoin of a
+failed peer, was laid out as a new run with the settings of 6ae8014
+below; no step was done by hand and no ECO was made. ``make pnr``
+synthesized the layout build to 632,809 cells, 121,657 registers and
+143,741 um2, the netlist that ``make equiv`` proved equal to the RTL.
+Global placement took 1.6 minutes (5.6 GB at most), the clock tree 2.1
+(7.2 GB, 15,092 hold buffers) and global route 1.8 (6.8 GB, 7,807 hold
+buffers), and the worst setup slack after global route was +553.7 ps.
+Detailed route took 2.4 minutes (9.3 GB at most): the router left 68,910
+violations after its first round and none from the fourteenth on. ``make
+pnr-route`` passed its check, and ``make pnr-finish`` wrote the final
+report and merged the GDS (12 minutes from the netlist to the GDS):
+
+================================= ================ ==================== ====================
+Figure                            Target           27096bb              6ae8014
+================================= ================ ==================== ====================
+Setup slack, WC / BC corner       0 ps or more     +574.0 / +1,305.9 ps +414.7 / +1,229.5 ps
+Hold slack, WC / BC corner        0 ps or more     +40.0 / +17.9 ps     +50.2 / +20.3 ps
+Design-rule violations            0                0                    0
+Unrouted nets                     0                0                    0
+Cell and macro area               reported         153,653 um2          153,976 um2
+Utilization                       reported         42.6%                42.7%
+================================= ================ ==================== ====================
+
+``syn/layout_report.py`` read every figure and passed. ``make
+equiv-route`` proved the routed netlist equal to the netlist the flow was
+given in 33 s, so with ``make equiv`` the routed netlist is tied to the
+RTL of 27096bb for every unit.
+
 Run of 6ae8014
 ~~~~~~~~~~~~~~
 
@@ -1445,13 +1504,19 @@ On the routed netlist of 6ae8014 in instance a and the RTL in instance b,
 all 16 events delivered at each endpoint in tick 1001 at 6.98 us, as on
 cb995d8. ``make gate`` was not run on the synthesized netlist of 6ae8014.
 
+On the routed netlist of 27096bb in instance a and the RTL in instance b,
+``make gate-route`` passed both cases in 13 minutes: ``test_reset_known``
+in 18 s and ``test_events_one_tick`` in 763 s. ``make gate`` was not run on
+the synthesized netlist of 27096bb.
+
 Not run
 ~~~~~~~
 
 The GDS has had no design-rule check of its own beyond the router's. On
 the RTL of 2570ff5 the layout did not close (406 violations after detailed
 route), and the via blockage that removes the cause was not tried on it.
-``make gate-route`` ran to the end on the routed netlists of cb995d8 and 6ae8014 only.
+``make gate-route`` ran to the end on the routed netlists of cb995d8, 6ae8014
+and 27096bb only.
 The GDS has its memory macros as empty cells. The full-size build has never
 been laid out, and the full-size netlist has not been checked for
 equivalence.
