@@ -381,10 +381,9 @@ The worst path at full size runs from the RNR scan of the receive
 contexts (``u_rx/u_ctx.u_ctrl.u_rnr_scan.group_q``) into the piggyback
 offer memory (``u_rx/u_data.u_pb.mem_q``), and at layout size within the
 offer logic of the receive contexts (``u_ctx.u_offer.event_ctx_q`` to
-``first_q``). The admission answer reaches the receive contexts with
-+370 ps or more in the designer's run of the same RTL of the reorder
-buffer, and no path from the release tick is among the endpoints within
-500 ps of failing.
+``first_q``). At full size the write data of the receive contexts' RAM
+has +463 ps, its worst path starting at the admission unit's room
+register (``u_reorder/u_admit.room_later_q``).
 
 Units
 -----
