@@ -316,10 +316,9 @@ test.
   that latency.
 - Timing: on the RTL of this landing (27096bb) `make synth` meets the
   clock with +6.0 ps at full size and +93.4 ps at layout size, so the
-  full size has almost no margin. Paths near the period move between runs
-  without a change on them (the layout size's worst endpoint moved from
-  the link RAM read of the reorder buffer to the receive contexts' offer
-  logic with no change on either path). The send directory keeps a
+  full size has almost no margin (worst path from the RNR scan of the
+  receive contexts into the piggyback offer memory). Paths near the period
+  move between runs without a change on them. The send directory keeps a
   registered count of live slots per stream for the window query of the
   age close; at full size the counts take 18,432 registers (2,048 streams
   of 9 bits) in flops, above the 4,096-bit rule for arrays, because every
