@@ -196,7 +196,7 @@ test.
 | Proof of the assembler's packets at two open assemblers and two streams: every copy taken in exactly one packet, in stream order, no packet across two ticks | proved | proved by induction in 24 s; the rows and descriptors by a bounded run of depth 12 in 161 s (process time, load average about 60, RTL of this landing) | `make formal` |
 | Proofs of the send side: send window and on-wheel bit of the context update, retransmit slot states at 64 slots, timer wheel lists at 8 slots and 4 streams | proved | proved by induction (slot states re-proved on the split directory of 5b9ef85 in 193 s, the wheel lists with flushes in any cycles in 21 s on 78d45d1), and the pair-down timing by a bounded run of depth 12 | `make formal` |
 | Timer wheel, second flush while entries of the first still wait, back to back and 1 to 12 cycles apart (`flushes_in_a_row`) | nothing queued before a flush comes off the wheel | nine flush pairs pass on 78d45d1, each handing out exactly the streams inserted after the second flush and the due stream shown through it; the wheel before that change stops on `due_once` in the first pair | `make test` (timer_wheel) |
-| Line / branch coverage of the whole Verilator suite | 90% | 99.6% / 99.1%, 138 of 143 cover points hit (`.ci/run` of this landing, 8 cores); 99.6% / 99.2% at cb995d8; 99.6% / 99.0% and 130 of 136 in the CI run of 2c97abe | `make test`, `make coverage-report` |
+| Line / branch coverage of the whole Verilator suite | 90% | 99.7% / 99.1%, 142 of 147 cover points hit (`.ci/run` of this landing, 8 cores); 99.6% / 99.1% and 138 of 143 in the CI run of the previous landing | `make test`, `make coverage-report` |
 | Peer reset mid-tick, one side reset with traffic both ways, silent endpoint | no hang, exactly once after the resync | the 16 top-level resync tests (`-k resync`) pass on 207f02f on both simulators (21.1 minutes on Verilator, 13.8 on the team simulator, two workers), without the scoreboard's check of the pair state; with that check (no data on a pair from its restart until it is up) 14 of them pass on 0e3af3a and the two software `RESYNC` cases fail there on data left over from before the restart, the fault that 207f02f removes | `make test` (top, fail) |
 | Double-bit error in each of the ten ECC memories under traffic | the specified outcome, no hang | passes in all ten under traffic from every core, and at set words (first, middle and last retransmit row, descriptor and send and receive context of one stream, first, middle and last reorder row of a block, reorder link on the free list), on both simulators (RTL of 2570ff5); the four reorder cases pass again on Verilator with the RTL of b799edd | `make test` (top, ecc) |
 | Team simulator | every folder passes | 139 passed and 2 skipped (`.ci/run` of this landing, 8 cores), as on Verilator; 131 and 2 at cb995d8; 111 passed and 1 skipped in the CI run of 18b1213 | `make test-team` |
@@ -668,24 +668,24 @@ test.
   of about 28. The drain model checks loss with one lost data packet, and
   its timers are free, so it cannot show a stop that needs pauses to
   follow each other at set times.
-- CI time: the full `.ci/run` of this landing (a fresh clone, empty
-  HOME, 8 cores) passed in 2,858 s against the 30-minute aim, while the
-  gate-level test of the routed netlist ran beside it for its first 25
-  minutes, so the figure is an upper bound. Lint, elaboration and the
-  proofs took 350 s, `make test` 2,606 s for 300 items (298 passed, 2
-  long runs skipped), `make mutants` 11.7 minutes beside it, and the team
-  simulator's 141 items 2,508 s beside it. The run of cb995d8 took
-  2,786 s beside a layout run, and that of 2c97abe, with 258 items and no
-  other work, 2,743 s.
-  A two-core run of `.ci/run` on a fresh clone of 031256d (the RTL of
-  cb995d8), pinned to two cores of the shared machine while other work
-  ran on the rest, took 8,735 s: 569 s for lint, elaboration and the
-  proofs, 5,940 s for `make test` (282 items, 11,827 s of item time),
-  1,154 s for the mutants and 1,072 s for the team simulator's subset,
-  past the 120-minute limit. CI on fewer than eight cores therefore no
-  longer runs the mutants and the team simulator; that path took 6,509 s
-  in the same run, so its margin under the limit is small, and this
-  landing adds about 360 s of items. It was not measured again.
+- CI time: the full `.ci/run` of this landing (a fresh clone of 2077489,
+  empty HOME, 8 cores, no other work on the machine) passed in 1,727 s,
+  inside the 30-minute aim by 73 s only. Lint, elaboration and the proofs
+  took 201 s, `make test` 1,536 s for 307 items (305 passed, 2 long runs
+  skipped, 8,803 s of item time), `make mutants` beside it 30 of 30, and
+  the team simulator's 143 items 1,520 s beside it (141 passed, 2
+  skipped). The run of the previous landing took 2,858 s with the
+  gate-level test beside it.
+  A two-core run of `.ci/run` on a fresh clone of 031256d, pinned to two
+  cores of the shared machine while other work ran on the rest, took
+  8,735 s: 569 s for lint, elaboration and the proofs, 5,940 s for `make
+  test` (282 items, 11,827 s of item time), 1,154 s for the mutants and
+  1,072 s for the team simulator's subset, past the 120-minute limit. CI
+  on fewer than eight cores therefore runs neither the mutants nor the
+  team simulator; that path took 6,509 s in the same run. Since then 25
+  items have been added (the acknowledgment-latency, admission-edge and
+  peer-failure tests), so the margin under the limit is small, and the
+  two-core path was not measured again.
 - CI time, known costs left: every top-level test starts with the
   bring-up of the pair, 5,519 cycles at full size, which is more than
   half of a short test. At the start of `make test` on 8 cores each of
