@@ -20,7 +20,8 @@ SYNTH_RUN = SYNTH_THREADS=$(SYNTH_THREADS) sh tools/synth.sh
 # the flow reads its own copy of the netlist, so a later synthesis run cannot change it mid-run
 PNR_NETLIST = build/pnr/netlist/thr_top.v
 PNR_TAKE    = mkdir -p $(dir $(PNR_NETLIST)) && cp build/syn/layout/thr_top.v $(PNR_NETLIST)
-PNR_SYNTH   = SYNTH_SLACK=report $(SYNTH_RUN) layout && $(PNR_TAKE)
+# one synthesis run gives the netlist and the stages of its equivalence check
+PNR_SYNTH   = SYNTH_STAGES=1 SYNTH_SLACK=report $(SYNTH_RUN) layout && $(PNR_TAKE)
 PNR_VARIANT ?= base
 PNR_CORES   ?= 3
 PNR_RESULTS = $(CURDIR)/build/pnr/results/asap7/thr_top/$(PNR_VARIANT)
