@@ -18,7 +18,7 @@ SCHEDULE := --dist load --maxschedchunk 1
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-team elab mutants model synth equiv pnr-macros pnr pnr-route pnr-reroute pnr-finish gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test test-long test-team elab mutants model synth equiv pnr-macros pnr gate gate-route clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
 
 all: lint test elab
 
@@ -73,35 +73,44 @@ pnr-macros: | build
 	  MACRO_EXPORT=$(CURDIR)/$(PNR_MACROS_DIR)/macro_place.tcl $(CURDIR)/$(PNR_MACROS_DIR)/2_2_floorplan_macro.odb
 	cp $(PNR_MACROS_DIR)/macro_place.tcl syn/macro_place.tcl
 
-# layout-size place and route to global route, outside CI
+# the release check of the layout-size build, outside CI: one synthesis run with the stages
+# of the equivalence check, then the layout to GDS, the equivalence check and the gate-level
+# test side by side, then the routed netlist against the netlist that layout was given
+# it fails on any missed layout figure, any check that ends without a proof, and any failed case
 PNR_COMMIT = build/pnr/netlist/commit
+PNR_LOGS   = build/pnr/check
 pnr: | build
+	rm -rf $(PNR_LOGS) build/pnr/eq/$(PNR_VARIANT) \
+	  $(foreach dir,logs objects reports results,build/pnr/$(dir)/asap7/thr_top/$(PNR_VARIANT))
+	mkdir -p $(PNR_LOGS)
 	$(PNR_SYNTH)
 	git describe --always --dirty --abbrev=7 > $(PNR_COMMIT)
-	$(PNR_RUN) grt
+	$(MAKE) --no-print-directory -j 3 pnr-layout pnr-equiv pnr-gate
+	$(MAKE) --no-print-directory equiv-route
+	@echo "make pnr: every check passed on the netlist of $$(cat $(PNR_COMMIT))"
 
-# the last pnr run carried on to detailed route, without its earlier stages again
-# detailed route fails on any design-rule violation left in its report
+# the parts of make pnr, each with its own log in build/pnr/check
+# the flow runs its stages one at a time, outside the job slots of make pnr
 PNR_DRC = build/pnr/reports/asap7/thr_top/$(PNR_VARIANT)/5_route_drc.rpt
-PNR_DRC_CHECK = test -f $(PNR_DRC) || { echo "missing $(PNR_DRC)"; exit 1; }; \
-	count=$$(grep -c '^violation type' $(PNR_DRC)); \
-	echo "detailed route: $$count design-rule violations"; test "$$count" -eq 0
-
-pnr-route: | build
-	$(PNR_RUN) $(PNR_KEEP) route
-	@$(PNR_DRC_CHECK)
-
-# global and detailed route again on the last run's clock tree, after a change of routing settings
-pnr-reroute: | build
-	$(PNR_RUN) $(PNR_KEEP) do-route
-	@$(PNR_DRC_CHECK)
-
-# timing of the routed design with extracted wires, and the GDS with the cells merged in
-# the figures of the run as rows of the README's results table, failing on any miss
-pnr-finish: | build
-	$(PNR_RUN) $(PNR_KEEP) finish
-	@test -s $(PNR_COMMIT) || { echo "missing $(PNR_COMMIT)"; exit 1; }
+.PHONY: pnr-layout pnr-equiv pnr-gate
+pnr-layout: | build
+	@mkdir -p $(PNR_LOGS)
+	@echo "layout: floorplan to GDS, log in $(PNR_LOGS)/layout.log"
+	@$(PNR_RUN) -j 1 finish > $(PNR_LOGS)/layout.log 2>&1 || \
+	  { tail -30 $(PNR_LOGS)/layout.log; echo "layout: the flow failed"; exit 1; }
+	@test -f $(PNR_DRC) || { echo "layout: missing $(PNR_DRC)"; exit 1; }
+	@test -s $(PNR_COMMIT) || { echo "layout: missing $(PNR_COMMIT)"; exit 1; }
 	python3 syn/layout_report.py build/pnr $(PNR_VARIANT) "the netlist of $$(cat $(PNR_COMMIT))"
+
+pnr-equiv: | build
+	@mkdir -p $(PNR_LOGS)
+	@echo "equivalence: layout-size netlist against the RTL, log in $(PNR_LOGS)/equiv.log"
+	@$(EQUIV_RUN) layout > $(PNR_LOGS)/equiv.log 2>&1; status=$$?; tail -11 $(PNR_LOGS)/equiv.log; exit $$status
+
+pnr-gate: | build
+	@mkdir -p $(PNR_LOGS)
+	@echo "gate level: synthesized netlist, log in $(PNR_LOGS)/gate.log"
+	@$(MAKE) --no-print-directory gate > $(PNR_LOGS)/gate.log 2>&1; status=$$?; tail -3 $(PNR_LOGS)/gate.log; exit $$status
 
 # final netlist of the last layout run against the netlist it was given, reports in build/pnr/eq
 .PHONY: equiv-route

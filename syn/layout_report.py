@@ -13,7 +13,7 @@ import re
 import sys
 from pathlib import Path
 
-TARGET = "`make pnr`, `make pnr-route`, `make pnr-finish`"
+TARGET = "`make pnr`"
 
 
 class Missing(Exception):
