@@ -38,9 +38,13 @@ def corner_figures(text, path, corners):
     slacks = {}
     unrouted = None
     for line in text.splitlines():
-        match = re.fullmatch(r"(setup|hold) (\S+) (-?[0-9.]+)", line.strip())
+        match = re.fullmatch(r"(setup|hold) (\S+) (-?[0-9.]+(?:[eE][-+]?[0-9]+)?)", line.strip())
         if match:
-            slacks[(match[1], match[2])] = float(match[3])
+            slack = float(match[3])
+            # a corner with no timed path reports a slack far beyond any period
+            if abs(slack) >= 1e6:
+                raise Missing(f"no timed path for {match[1]} at corner {match[2]} in {path}")
+            slacks[(match[1], match[2])] = slack
             continue
         match = re.fullmatch(r"unrouted nets (\d+)", line.strip())
         if match:

@@ -3,9 +3,10 @@
 set report_file $::env(REPORTS_DIR)/6_layout.rpt
 set out [open $report_file w]
 
+# unrounded, so that a slack a little below zero is not written as zero
 foreach corner $::env(CORNERS) {
-  puts $out "setup $corner [format %.1f [worst_slack -max -corner $corner]]"
-  puts $out "hold $corner [format %.1f [worst_slack -min -corner $corner]]"
+  puts $out "setup $corner [worst_slack -max -corner $corner]"
+  puts $out "hold $corner [worst_slack -min -corner $corner]"
 }
 
 # a signal net with two or more pins needs a wire
