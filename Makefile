@@ -109,8 +109,8 @@ pnr-equiv: | build
 
 pnr-gate: | build
 	@mkdir -p $(PNR_LOGS)
-	@echo "gate level: synthesized netlist, log in $(PNR_LOGS)/gate.log"
-	@$(MAKE) --no-print-directory gate > $(PNR_LOGS)/gate.log 2>&1; status=$$?; tail -3 $(PNR_LOGS)/gate.log; exit $$status
+	@echo "gate level: the netlist given to layout, log in $(PNR_LOGS)/gate.log"
+	@$(MAKE) --no-print-directory gate GATE_NETLIST=$(PNR_NETLIST) > $(PNR_LOGS)/gate.log 2>&1; status=$$?; tail -3 $(PNR_LOGS)/gate.log; exit $$status
 
 # final netlist of the last layout run against the netlist it was given, reports in build/pnr/eq
 .PHONY: equiv-route
@@ -127,8 +127,9 @@ GATE_TEST   = THR_SIM=team THR_SEED=$(SEED) THR_GATE_CELLS="$(GATE_CELLS)" THR_G
               THR_GATE_CASES=$(GATE_CASES) \
               $(PYTEST) -q -p no:cacheprovider dv/gate
 
+GATE_NETLIST ?= build/syn/layout/thr_top.v
 gate: | build
-	THR_GATE_NETLIST=$(CURDIR)/build/syn/layout/thr_top.v THR_GATE_LABEL=synth $(GATE_TEST)
+	THR_GATE_NETLIST=$(CURDIR)/$(GATE_NETLIST) THR_GATE_LABEL=synth $(GATE_TEST)
 
 gate-route: | build
 	$(PNR_RUN) $(PNR_KEEP) 5_route.odb.v

@@ -77,9 +77,19 @@ at 2570ff5 (verification chapter, CI).
 | `make model` | The Murphi models of the link protocol and the resync handshake, outside CI |
 | `make synth` | Full-size and layout-size synthesis at the slow corner, outside CI |
 | `make equiv` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
-| `make pnr`, `make pnr-route`, `make pnr-reroute`, `make pnr-finish` | Layout-size place and route to global route, then on to detailed route (which fails on any design-rule violation left), or global and detailed route again after a change of routing settings, then the final timing report and the GDS, outside CI |
+| `make pnr` | The release check of the layout-size build, outside CI: one synthesis run with the stages of the equivalence check, then side by side the layout from floorplan to GDS (`make pnr-layout`), the equivalence of that netlist with the RTL (`make pnr-equiv`) and the short gate-level cases on it (`make pnr-gate`), then `make equiv-route`; it fails on a negative setup or hold slack at either corner, a design-rule violation, an unrouted net, a check that ends without a proof, a failed case, or a report it cannot read |
 | `make equiv-route` | Equivalence of the routed netlist of the last layout run with the netlist it was given, one flat check, outside CI |
-| `make gate`, `make gate-route` | Short layout-size pair cases (reset from X, events through both instances in one tick) with the synthesized or the routed netlist in one instance and the RTL in the other (`THR_GATE_PAIR=both` for the netlist in both), on the team simulator, outside CI |
+| `make gate`, `make gate-route` | Short layout-size pair cases (reset from X with every control output known after it, events through both instances in one tick) with the synthesized or the routed netlist in one instance and the RTL in the other (`THR_GATE_PAIR=both` for the netlist in both), on the team simulator, outside CI |
+| `make pnr-macros` | Writes the committed macro placement `syn/macro_place.tcl` from the macro placer's result on the layout-size netlist, outside CI |
+
+The full size is far past 40,000 cells, so it is synthesized and timed
+(`make synth`) and not laid out. `make pnr` lays out the layout-size build
+(`thr_top` with 8 core ports, 32 endpoints and 256 contexts per side,
+`syn/thr_layout.f`) whole, from one configuration (`syn/config.mk`) and one
+SDC (`syn/thr_top.sdc`), so every unit is placed and routed as part of it.
+Each part writes its log to `build/pnr/check`, and the flow's reports and
+the GDS are under `build/pnr`. The synthesis chapter describes the flow
+and its settings, and tools/README.rst names the tool of each step.
 
 Requirements: Verilator 5.052 with `verilator_coverage`, slang, SymbiYosys,
 Yosys 0.69 with its slang plugin for the mutant proofs, Python 3.11 with
