@@ -140,31 +140,27 @@ only for the RTL measured.
 Units
 ~~~~~
 
-The tables give each kept module from the ``make synth`` run of 4b97061,
-the last run whose unit figures were recorded. Registers are the
-flip-flop cells of the module, and its area includes its memory macros,
-whose share is given beside it. The row of the top level holds the few
-cells outside the units. The design has grown since then (see the totals
-above). Much of the growth is in the send unit, which had 287,452 cells at
-full size and 199,610 at layout size on 5b9ef85, when it took a registered
-count of live slots per stream.
+The tables give each kept module from the ``make synth`` run of 27096bb.
+Registers are the flip-flop cells of the module, and its area includes its
+memory macros, whose share is given beside it. The row of the top level
+holds the cells outside the units.
 
 Full size:
 
 =============== ========= ========= ====== =========== ============
 Unit            Cells     Registers Macros Area (um2)  Macros (um2)
 =============== ========= ========= ====== =========== ============
-ingress         60,701    12,642    0      9,155       0
-mcast           13,180    2,529     8      28,607      26,831
-assembler       123,078   23,203    0      18,388      0
-send            124,421   18,211    60     45,617      27,639
-tx              66,271    15,608    0      10,351      0
-rx              153,506   35,004    54     39,309      14,860
-reorder         99,131    22,930    12     43,229      27,932
-regs            22,815    6,111     0      3,995       0
-resync          11,940    2,336     0      1,796       0
-top level       48        1         0      5           0
-total           675,091   138,575   134    200,450     97,262
+ingress         62,261    12,642    0      9,162       0
+mcast           13,023    2,531     8      28,641      26,831
+assembler       123,698   23,268    0      18,445      0
+send            290,147   45,707    60     70,027      27,639
+tx              82,392    18,239    0      12,402      0
+rx              215,890   46,490    54     48,642      14,860
+reorder         114,135   24,227    12     45,107      27,932
+regs            23,638    6,183     0      4,059       0
+resync          12,209    2,400     0      1,851       0
+top level       4,673     2,220     0      780         0
+total           942,066   183,907   134    239,115     97,262
 =============== ========= ========= ====== =========== ============
 
 Layout size:
@@ -172,17 +168,17 @@ Layout size:
 =============== ========= ========= ====== =========== ============
 Unit            Cells     Registers Macros Area (um2)  Macros (um2)
 =============== ========= ========= ====== =========== ============
-ingress         30,784    7,102     0      4,472       0
-mcast           9,027     2,021     20     4,733       3,440
-assembler       120,543   22,972    0      18,050      0
-send            124,489   19,643    29     34,174      16,236
-tx              44,368    10,147    0      6,564       0
-rx              72,947    17,094    9      13,949      2,477
-reorder         99,151    22,930    12     43,275      27,932
-regs            12,215    3,461     0      2,206       0
-resync          6,288     1,210     0      940         0
-top level       41        1         0      4           0
-total           519,853   106,581   70     128,366     50,084
+ingress         30,800    7,102     0      4,473       0
+mcast           8,866     2,023     20     4,738       3,440
+assembler       121,177   23,004    0      18,110      0
+send            199,557   29,353    29     44,546      16,236
+tx              47,918    10,764    0      7,089       0
+rx              86,778    19,773    9      16,131      2,477
+reorder         117,262   24,227    12     45,206      27,932
+regs            12,936    3,533     0      2,255       0
+resync          6,089     1,242     0      954         0
+top level       1,426     636       0      238         0
+total           632,809   121,657   70     143,741     50,084
 =============== ========= ========= ====== =========== ============
 
 Arrays and memory macros
@@ -359,8 +355,8 @@ Target                              Action
 ``make pnr-equiv``                  The layout-size netlist against the RTL, each of
                                     the nine units and the top with its units as black
                                     boxes (``equiv.log``), where only a proof passes
-``make pnr-gate``                   ``make gate`` on the synthesized netlist
-                                    (``gate.log``)
+``make pnr-gate``                   ``make gate`` on the netlist that layout was
+                                    given (``gate.log``)
 ``make equiv-route``                The routed netlist against the netlist that layout
                                     was given, as one flat check
 ``make pnr-macros``                 Writes ``syn/macro_place.tcl`` from the macro
@@ -375,17 +371,15 @@ Target                              Action
 =================================== =================================================
 
 The layout flow runs its stages one at a time, outside the job slots of
-``make pnr``. The three parts run at once, so their memory adds up.
-Detailed route of 27096bb took 9.3 GB at most, and the gate-level
-simulator has taken up to 10.7 GB on a layout-size netlist.
+``make pnr``. The three parts run at once, so their memory adds up. In the
+latest run detailed route took 9.2 GB at most, and the machine as a whole
+used at most 18.3 GB, with a two-core test run beside it.
 
-Note that the equivalence check and the gate-level test read the netlist
-in ``build/syn/layout``, while the layout reads its copy in
-``build/pnr/netlist``. A synthesis of the layout build started during
-``make pnr`` (by ``make synth``, ``make equiv`` or ``make pnr-macros``)
-can therefore change the netlist under those two parts, which would then
-no longer check the netlist that was laid out. No such run should be
-started until ``make pnr`` has ended.
+The gate-level test reads the same copy of the netlist as the layout, but
+the equivalence check reads the netlist in ``build/syn/layout``. A
+synthesis of the layout build started during ``make pnr`` (by ``make
+synth``, ``make equiv`` or ``make pnr-macros``) would change the netlist
+under that check, so none should be started until ``make pnr`` has ended.
 
 Figures of a run
 ~~~~~~~~~~~~~~~~
@@ -486,62 +480,67 @@ GATE_CASES=test_tick_wrap`` for a basic test (18.8 us simulated), which
 Latest run
 ----------
 
-The figures below are of the RTL of 27096bb, laid out as a new run by the
-committed flow with the settings above, with no step by hand and no ECO.
-Its synthesis gave the layout-size figures under Results, and the
-equivalence check and the layout were given that same netlist. The layout
-took 12 minutes from the netlist to the GDS. The figures were taken by the
-same flow, report script and checks that ``make pnr`` runs, but before
-``make pnr`` ran them as one target, so ``make pnr`` in its present form
-has not yet been run as a whole.
+The figures below are of one ``make pnr`` run of the RTL of 27096bb on a
+clean checkout, after ``make synth``, with no step by hand and no ECO. It
+took 32 minutes on 8 cores with a two-core test run beside it: synthesis
+115 s, then the layout 29 minutes from the netlist to the GDS, beside it
+the equivalence check and the gate-level test, then ``make equiv-route``
+46 s. The layout-size figures under Results are those of the same netlist.
+The report script and the gate-level netlist path were changed after this
+run, and ``make pnr`` was run again on the final tree, as the README
+records.
 
-================================= ================ ==================== =======================
+================================= ================ ==================== ===================
 Figure                            Target           27096bb              Measured by
-================================= ================ ==================== =======================
-Setup slack, WC / BC corner       0 ps or more     +574.0 / +1,305.9 ps ``make pnr-layout``
-Hold slack, WC / BC corner        0 ps or more     +40.0 / +17.9 ps     ``make pnr-layout``
-Design-rule violations after      0                0                    ``make pnr-layout``
+================================= ================ ==================== ===================
+Setup slack, WC / BC corner       0 ps or more     +574.0 / +1,305.9 ps ``make pnr``
+Hold slack, WC / BC corner        0 ps or more     +40.0 / +17.9 ps     ``make pnr``
+Design-rule violations after      0                0                    ``make pnr``
 detailed route
-Unrouted nets                     0                0                    ``make pnr-layout``
-Cell and macro area               reported         153,653 um2          ``make pnr-layout``
-Utilization                       reported         42.6%                ``make pnr-layout``
-Hold buffers, after the clock     reported         15,092 / 7,807       ``make pnr-layout``
+Unrouted nets                     0                0                    ``make pnr``
+Cell and macro area               reported         153,653 um2          ``make pnr``
+Utilization                       reported         42.6%                ``make pnr``
+Hold buffers, after the clock     reported         15,092 / 7,807       ``make pnr``
 tree / after global route                                               (flow logs)
-Layout-size netlist against the   every check      all ten proved,      ``make equiv``
-RTL, nine units and the top       proved           448 s in turn
-Routed netlist against the        proved           proved, 33 s         ``make equiv-route``
+Layout-size netlist against the   every check      all ten proved,      ``make pnr``
+RTL, nine units and the top       proved           983 s in turn
+Routed netlist against the        proved           proved, 46 s         ``make pnr``
 netlist layout was given
-Gate-level test, routed netlist   both cases pass  both pass, 13 min    ``make gate-route``
-================================= ================ ==================== =======================
+Gate-level test, synthesized      both cases pass  both pass, 1,048 s   ``make pnr``
+netlist
+================================= ================ ==================== ===================
 
-The unit checks of ``make equiv`` ran in this order:
+The unit checks ran in this order, beside the layout:
 
 ========== ======== ========
 Module     Result   Wall (s)
 ========== ======== ========
-send       proved   205
-assembler  proved   90
-rx         proved   47
-reorder    proved   50
-tx         proved   22
-ingress    proved   13
-regs       proved   11
-mcast      proved   5
-resync     proved   3
-top level  proved   2
+send       proved   545
+assembler  proved   181
+rx         proved   89
+reorder    proved   88
+tx         proved   30
+ingress    proved   22
+regs       proved   13
+mcast      proved   8
+resync     proved   4
+top level  proved   3
 ========== ======== ========
 
-In the gate-level test of the routed netlist ``test_reset_known`` took
-18 s and ``test_events_one_tick`` 763 s.
+Stage times of the layout, as the flow logged them: floorplan 1 minute,
+global placement 5.1, resizing 1.7, detailed placement 2.1, clock tree
+5.4, global route 3.6, detailed route 5.1, fill and GDS merge 2.3, final
+report 1.6. ``make gate-route`` (the routed netlist in the gate-level
+test) was not run on this layout. On the routed netlist of an earlier run
+of the same RTL it passed, the reset case in 18 s and the event case in
+763 s.
 
 Not run
 -------
 
 The following checks have not been run, and no figure above covers them:
 
-* ``make gate`` on the synthesized netlist of 27096bb. It last passed on
-  the synthesized layout-size netlist of 2570ff5.
-* ``make pnr`` in its present form, as noted under Latest run.
+* ``make gate-route`` on the routed netlist of the latest run.
 * A design-rule check of the GDS beyond that of the router.
 * Layout of the full size.
 * An equivalence check of the full-size netlist. Its units are up to twice
