@@ -76,7 +76,7 @@ at 2570ff5 (verification chapter, CI).
 | `make test-long` | Long top-level runs (goodput under loss and backpressure, slow ticks, holdback at the event ports), outside CI |
 | `make model` | The Murphi models of the link protocol and the resync handshake, outside CI |
 | `make synth` | Full-size and layout-size synthesis at the slow corner, outside CI |
-| `make equiv` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (about 1.5 hours) |
+| `make equiv` | Equivalence of the layout-size synthesized netlist with the RTL, unit by unit and the top with its units as black boxes, outside CI (also part of `make pnr`) |
 | `make pnr` | The release check of the layout-size build, outside CI: one synthesis run with the stages of the equivalence check, then side by side the layout from floorplan to GDS (`make pnr-layout`), the equivalence of that netlist with the RTL (`make pnr-equiv`) and the short gate-level cases on it (`make pnr-gate`), then `make equiv-route`; it fails on a negative setup or hold slack at either corner, a design-rule violation, an unrouted net, a check that ends without a proof, a failed case, or a report it cannot read |
 | `make equiv-route` | Equivalence of the routed netlist of the last layout run with the netlist it was given, one flat check, outside CI |
 | `make gate`, `make gate-route` | Short layout-size pair cases (reset from X with every control output known after it, events through both instances in one tick) with the synthesized or the routed netlist in one instance and the RTL in the other (`THR_GATE_PAIR=both` for the netlist in both), on the team simulator, outside CI |
