@@ -60,8 +60,8 @@ compiled at `-O2` instead of Verilator's `-Os` (`THR_OPT_FAST` sets
 another level). The order of the tests is set in `dv/tests/conftest.py`, and
 `python3 dv/common/schedule.py build/test-report.xml -n 4 6` replays the
 times of the last run on a number of workers in that order (a model of the
-scheduler, not a measurement). A whole run on 2 cores took 81.8 minutes
-at 2570ff5 (verification chapter, CI).
+scheduler, not a measurement). The two-core path of `.ci/run` took 86.9
+minutes on aa595a7 (Known issues, CI time).
 
 | Target | What it runs |
 | --- | --- |
@@ -686,16 +686,13 @@ test.
   the team simulator's 143 items 1,520 s beside it (141 passed, 2
   skipped). The run of the previous landing took 2,858 s with the
   gate-level test beside it.
-  A two-core run of `.ci/run` on a fresh clone of 031256d, pinned to two
-  cores of the shared machine while other work ran on the rest, took
-  8,735 s: 569 s for lint, elaboration and the proofs, 5,940 s for `make
-  test` (282 items, 11,827 s of item time), 1,154 s for the mutants and
-  1,072 s for the team simulator's subset, past the 120-minute limit. CI
-  on fewer than eight cores therefore runs neither the mutants nor the
-  team simulator; that path took 6,509 s in the same run. Since then 25
-  items have been added (the acknowledgment-latency, admission-edge and
-  peer-failure tests), so the margin under the limit is small, and the
-  two-core path was not measured again.
+  A two-core run of `.ci/run` on a fresh clone of aa595a7 (the tests of
+  this landing), pinned to two cores of the machine while a layout ran on
+  the others for its first half hour, passed in 5,212 s: 334 s for lint,
+  elaboration and the proofs and 4,863 s for `make test` (305 passed, 2
+  skipped), inside the 120-minute limit. CI on fewer than eight cores runs
+  neither the mutants nor the team simulator, because with them a
+  two-core run of 031256d took 8,735 s, past the limit.
 - CI time, known costs left: every top-level test starts with the
   bring-up of the pair, 5,519 cycles at full size, which is more than
   half of a short test. At the start of `make test` on 8 cores each of
