@@ -372,8 +372,8 @@ Target                              Action
 
 The layout flow runs its stages one at a time, outside the job slots of
 ``make pnr``. The three parts run at once, so their memory adds up. In the
-latest run detailed route took 9.2 GB at most, and the machine as a whole
-used at most 18.3 GB, with a two-core test run beside it.
+latest run detailed route took 9.5 GB at most, and the machine as a whole
+used at most 15.1 GB.
 
 The gate-level test reads the same copy of the netlist as the layout, but
 the equivalence check reads the netlist in ``build/syn/layout``. A
@@ -480,18 +480,18 @@ GATE_CASES=test_tick_wrap`` for a basic test (18.8 us simulated), which
 Latest run
 ----------
 
-The figures below are of one ``make pnr`` run of the RTL of 27096bb on a
-clean checkout, after ``make synth``, with no step by hand and no ECO. It
-took 32 minutes on 8 cores with a two-core test run beside it: synthesis
-115 s, then the layout 29 minutes from the netlist to the GDS, beside it
-the equivalence check and the gate-level test, then ``make equiv-route``
-46 s. The layout-size figures under Results are those of the same netlist.
-The report script and the gate-level netlist path were changed after this
-run, and ``make pnr`` was run again on the final tree, as the README
-records.
+The figures below are of one ``make pnr`` run on a clean checkout of
+bd51c32 (the RTL of 27096bb; later commits change the flow's make targets,
+the report script and documents), after ``make synth``, with no step by
+hand and no ECO, on 8 cores with no other work on the machine. It took
+29 minutes: synthesis 102 s, then the layout 26 minutes from the netlist to
+the GDS, with the equivalence check and the gate-level test beside it,
+then ``make equiv-route`` 58 s. The machine used at most 15.1 GB in all,
+and detailed route at most 9.5 GB. The layout-size figures under Results
+are those of the same netlist.
 
 ================================= ================ ==================== ===================
-Figure                            Target           27096bb              Measured by
+Figure                            Target           bd51c32              Measured by
 ================================= ================ ==================== ===================
 Setup slack, WC / BC corner       0 ps or more     +574.0 / +1,305.9 ps ``make pnr``
 Hold slack, WC / BC corner        0 ps or more     +40.0 / +17.9 ps     ``make pnr``
@@ -503,11 +503,11 @@ Utilization                       reported         42.6%                ``make p
 Hold buffers, after the clock     reported         15,092 / 7,807       ``make pnr``
 tree / after global route                                               (flow logs)
 Layout-size netlist against the   every check      all ten proved,      ``make pnr``
-RTL, nine units and the top       proved           983 s in turn
-Routed netlist against the        proved           proved, 46 s         ``make pnr``
+RTL, nine units and the top       proved           782 s in turn
+Routed netlist against the        proved           proved, 58 s         ``make pnr``
 netlist layout was given
-Gate-level test, synthesized      both cases pass  both pass, 1,048 s   ``make pnr``
-netlist
+Gate-level test, the netlist      both cases pass  both pass, 1,014 s   ``make pnr``
+given to layout
 ================================= ================ ==================== ===================
 
 The unit checks ran in this order, beside the layout:
@@ -515,32 +515,33 @@ The unit checks ran in this order, beside the layout:
 ========== ======== ========
 Module     Result   Wall (s)
 ========== ======== ========
-send       proved   545
-assembler  proved   181
-rx         proved   89
-reorder    proved   88
-tx         proved   30
-ingress    proved   22
-regs       proved   13
+send       proved   372
+assembler  proved   160
+rx         proved   84
+reorder    proved   76
+tx         proved   37
+ingress    proved   23
+regs       proved   15
 mcast      proved   8
 resync     proved   4
 top level  proved   3
 ========== ======== ========
 
-Stage times of the layout, as the flow logged them: floorplan 1 minute,
-global placement 5.1, resizing 1.7, detailed placement 2.1, clock tree
-5.4, global route 3.6, detailed route 5.1, fill and GDS merge 2.3, final
-report 1.6. ``make gate-route`` (the routed netlist in the gate-level
-test) was not run on this layout. On the routed netlist of an earlier run
-of the same RTL it passed, the reset case in 18 s and the event case in
-763 s.
+Stage times of the layout, as the flow logged them: floorplan 0.5 minutes,
+global placement 4.0, resizing 0.9, detailed placement 1.2, clock tree
+4.6, global route 3.8, detailed route 5.0, GDS merge 2.1, final report
+1.7. An earlier ``make pnr`` run of the same RTL, on 1ea50f1
+with a two-core test run beside it, gave the same layout figures in
+32 minutes.
 
 Not run
 -------
 
 The following checks have not been run, and no figure above covers them:
 
-* ``make gate-route`` on the routed netlist of the latest run.
+* ``make gate-route`` on the routed netlist of the latest run. On the
+  routed netlist of an earlier layout of the same RTL it passed, the reset
+  case in 18 s and the event case in 763 s.
 * A design-rule check of the GDS beyond that of the router.
 * Layout of the full size.
 * An equivalence check of the full-size netlist. Its units are up to twice

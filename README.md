@@ -196,10 +196,10 @@ test.
 | Tick-close latency, full size, tick pulse during a burst from every core to both endpoints, pulse to the first tick-close to each endpoint | none set (the case's own bound is 267 cycles) | 283 to 529 cycles, the same on both simulators (RTL of this landing; 286 to 569 on 2570ff5) | `make test` (top, model cases) |
 | Link use, full size, unicast both ways from every core | saturated | 0.963 / 0.965 flits per cycle (team simulator, 14ccaaf) | `make test` (top, perf) |
 | Setup slack at 2,778 ps, slow corner, full / layout size | 0 ps or more | met at both sizes on the RTL of this landing (27096bb): +6.0 ps / +93.4 ps, no failing endpoint; on 6ae8014 -151 ps in 16 endpoints of `u_rx` and -21 ps in 4 of `u_tx` / +136.4 ps | `make synth` |
-| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met | met on the RTL of this landing (27096bb, a new run, minimum port delays 30 ps, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +574.0 / +1,305.9 ps and hold +40.0 / +17.9 ps at the WC / BC corners on extracted wires, 153,653 um2 and 42.6% utilization, GDS merged; on 6ae8014 setup +414.7 / +1,229.5 ps, hold +50.2 / +20.3 ps | `make pnr`, `make pnr-route`, `make pnr-finish` |
-| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | RTL of this landing (27096bb): all nine units and the top proved, 448 s in turn (send 205 s) | `make equiv` |
-| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved on the run of 27096bb in 33 s, one flat job with the 70 macros compared at their pins; with `make equiv` on the same netlist this ties the routed netlist to the RTL of this landing | `make equiv-route` |
-| Gate-level test, layout size (short pair case and reset from X) | passes | passes on the routed netlist of 27096bb in instance a with the RTL in b: the reset case (every control output known from X through reset, 18 s) and the event case (16 events delivered at each endpoint in tick 1001, 763 s); `make gate` not run on the netlist of 27096bb | `make gate-route`, `make gate` |
+| Layout size, place and route in the committed flow, no step by hand | every net routed, no violation, timing met at both corners | met in `make pnr` on a clean checkout of bd51c32 (RTL of 27096bb, minimum port delays 30 ps, hold repair margin 10 ps): 0 design-rule violations, 0 unrouted nets, setup +574.0 / +1,305.9 ps and hold +40.0 / +17.9 ps at the WC / BC corners on extracted wires, 153,653 um2 and 42.6% utilization, GDS merged; the whole target took 29 minutes on 8 cores | `make pnr` |
+| Equivalence of the layout-size netlist with the RTL, nine units and the top | proved | all nine units and the top proved, 782 s in turn beside the layout (send 372 s), on the netlist that layout was given | `make pnr` |
+| Equivalence of the routed layout-size netlist with the netlist handed to layout | proved | proved in 58 s, one flat job with the 70 macros compared at their pins; with the unit checks on the same netlist this ties the routed netlist to the RTL | `make pnr` |
+| Gate-level test, layout size (short pair case and reset from X) | passes | both cases pass on the netlist that layout was given, in instance a with the RTL in b (every control output known from X through reset, 16 events delivered at each endpoint in tick 1001), 1,014 s; `make gate-route` passed on the routed netlist of an earlier layout of the same RTL (18 s and 763 s) | `make pnr`, `make gate-route` |
 | Mutants killed, equivalent or waived | 30 of 30 | 30 of 30 (27 killed, m04 and m29 proved equivalent, m17 waived on a reading) in 11.7 minutes (`.ci/run` of this landing, 8 cores, two at a time); 10.4 minutes at cb995d8; 19.1 minutes on 2 cores (CI run of 2570ff5) | `make mutants` |
 | Protocol models: window, tick-close, pipelines, resync, one side reset, three RNR pause runs, two drain runs | no error | the first eight runs without error in one run of the target; the drain runs without error when run on their own (2,464,867 states in 232 s, the closest to the 300 s limit) | `make model` |
 | Proofs: FIFO at depths 4 and 3, error log counts and records, transmit credit counters, reorder free list and block lists, ingress banks and concentrator, assembler input window | proved | proved by induction (RTL of this landing, see Formal proofs chapter) | `make formal` |
@@ -341,29 +341,25 @@ test.
   too tight (by reading the model, not run). The figure of 1.3 to 1.5
   events per packet with 128 streams at full load (Packets and sequences)
   has no test in the suite.
-- Layout: the run of 27096bb meets the layout target with the minimum
-  port delays of 30 ps, below the 34 ps basis of the synthesis chapter,
-  and the hold repair aiming 10 ps past zero (`HOLD_SLACK_MARGIN`): the
-  BC corner holds by +17.9 ps and the WC corner by +40.0 ps. The input
-  delays refer to the ideal clock while the clock reaches the registers
-  later at the BC corner, so input paths carry hold buffers (15,092 after
-  the clock tree, 7,807 after global route). The RTL change of this
-  landing was laid out as a new run rather than an ECO, and no ECO script
-  or patch exists in the tree. Detailed route peaked at 9.3 GB, above the
-  6 GB the team gives one job. The GDS has had no design-rule check beyond
-  the router's and its memory macros are empty cells. `rst_ni` has no
-  synchronizer. The full size has never been laid out.
-- Equivalence: `make equiv` on the layout-size netlist of 27096bb, which
-  is the netlist that its layout run was given, and `make equiv-route`
-  compares the routed netlist with it (results table). The full-size
-  netlist has not been checked.
+- Layout: `make pnr` meets the layout target with the minimum port delays
+  of 30 ps, below the 34 ps basis of the synthesis chapter, and the hold
+  repair aiming 10 ps past zero (`HOLD_SLACK_MARGIN`): the BC corner holds
+  by +17.9 ps and the WC corner by +40.0 ps. The input delays refer to the
+  ideal clock while the clock reaches the registers later at the BC corner,
+  so input paths carry hold buffers (15,092 after the clock tree, 7,807
+  after global route). Detailed route peaked at 9.5 GB, and the three
+  parts of `make pnr` together at 15.1 GB. The GDS has had no design-rule
+  check beyond the router's, and its memory macros are empty cells.
+  `rst_ni` has no synchronizer. The full size has never been laid out.
+- Equivalence: the full-size netlist has not been checked.
+  The equivalence check in `make pnr` reads the netlist in
+  `build/syn/layout`, so a synthesis of the layout build started in the
+  same tree while `make pnr` runs would change the netlist under it.
 - Gate level: the event case cannot be made much shorter in simulated
   time, because 5.87 of its 6.98 us are the clearing of the memories after
-  reset, which the design does one word a cycle. `make gate-route` puts
-  the routed netlist in instance a alone and the RTL in b; on the netlist
-  of 27096bb it passed in 13 minutes. `make gate` (the synthesized
-  netlist) was not run on that netlist, whose equality with the RTL
-  `make equiv` proved instead.
+  reset, which the design does one word a cycle. `make pnr` runs the cases
+  on the synthesized netlist; `make gate-route` (the routed netlist) was
+  not run on the layout of bd51c32.
 - Endpoint silence: the count moves in steps of 256 cycles and looks at
   each retransmit slot once per step, so it fires between
   `SILENCE_TIMEOUT` and `SILENCE_TIMEOUT` + 768 cycles after the last
