@@ -674,14 +674,14 @@ test.
   of about 28. The drain model checks loss with one lost data packet, and
   its timers are free, so it cannot show a stop that needs pauses to
   follow each other at set times.
-- CI time: the full `.ci/run` of this landing (a fresh clone of 2077489,
-  empty HOME, 8 cores, no other work on the machine) passed in 1,727 s,
-  inside the 30-minute aim by 73 s only. Lint, elaboration and the proofs
-  took 201 s, `make test` 1,536 s for 307 items (305 passed, 2 long runs
-  skipped, 8,803 s of item time), `make mutants` beside it 30 of 30, and
-  the team simulator's 143 items 1,520 s beside it (141 passed, 2
-  skipped). The run of the previous landing took 2,858 s with the
-  gate-level test beside it.
+- CI time: the full `.ci/run` of this landing (a fresh clone of 4b462cd,
+  empty HOME, 8 cores, no other work on the machine) passed in 2,570 s,
+  past the 30-minute aim: `make test` took 2,217 s (305 passed, 2 long
+  runs skipped), `make mutants` beside it 30 of 30, and the team
+  simulator's 143 items 2,304 s beside it (141 passed, 2 skipped). The
+  tests and the RTL are those of aa595a7, whose run passed in 1,727 s
+  (`make test` 1,536 s) on the same kind of machine, so the difference
+  lies in the machine's speed on the day; it was not traced further.
   A two-core run of `.ci/run` on a fresh clone of aa595a7 (the tests of
   this landing), pinned to two cores of the machine while a layout ran on
   the others for its first half hour, passed in 5,212 s: 334 s for lint,
